@@ -1,0 +1,2 @@
++define+NSP_REDUCED
+-f rtl/nsp.f
