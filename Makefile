@@ -31,11 +31,15 @@ lint-verilator:
 	@echo "lint: verilator reduced build"
 	verilator --lint-only -Wall --top-module $(LINT_TOP) syn/lint_waivers.vlt -f rtl/nsp_reduced.f $(SIM_MODELS)
 
+# Casts that one build needs are useless in the other, and a default arm stays in every unique case
+# on purpose so that unused state encodings recover.
+SLANG_FLAGS := -Wextra -Werror -Wno-useless-cast -Wno-case-redundant-default --error-limit=0
+
 lint-slang:
 	@echo "lint: slang full build"
-	slang --top $(LINT_TOP) -Weverything -Wno-missing-top --error-limit=0 -f rtl/nsp.f $(SIM_MODELS)
+	slang --top $(LINT_TOP) $(SLANG_FLAGS) -f rtl/nsp.f $(SIM_MODELS)
 	@echo "lint: slang reduced build"
-	slang --top $(LINT_TOP) -Weverything -Wno-missing-top --error-limit=0 -f rtl/nsp_reduced.f $(SIM_MODELS)
+	slang --top $(LINT_TOP) $(SLANG_FLAGS) -f rtl/nsp_reduced.f $(SIM_MODELS)
 
 # Structural checks in Yosys
 elab:

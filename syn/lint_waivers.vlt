@@ -1,3 +1,9 @@
 `verilator_config
 // Behavioral models of the ASAP7 memory macros keep the macro's own pin names and style.
-lint_off -file "*/rtl/common/fakeram/*"
+lint_off -file "*rtl/common/fakeram/*"
+// The shared packages serve every unit and build, so a build need not use every constant.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+// Unused outputs of library instances are left open on purpose, connected by name with no signal.
+lint_off -rule PINCONNECTEMPTY
+// Assertions disable on the asynchronous reset, which Verilator counts as a synchronous use.
+lint_off -rule SYNCASYNCNET

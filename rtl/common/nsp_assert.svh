@@ -12,16 +12,18 @@
 
 `else
 
+// Every property is also disabled at time zero. A simulator that starts from random state can see a
+// clock edge there before the testbench has applied reset.
 `define NSP_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni) \
-  name : assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n) || $time == 0) (prop)) \
     else $error("assertion %m failed");
 
 `define NSP_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni) \
-  name : assert property (@(posedge clk) disable iff (!(rst_n)) !$isunknown(sig)) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n) || $time == 0) !$isunknown(sig)) \
     else $error("assertion %m failed");
 
 `define NSP_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
-  name : cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
+  name : cover property (@(posedge clk) disable iff (!(rst_n) || $time == 0) (prop));
 
 `endif
 

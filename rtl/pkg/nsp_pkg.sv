@@ -152,9 +152,9 @@ package nsp_pkg;
 
   // Memory response status
   typedef enum logic [1:0] {
-    MemOkay          = 2'd0,
-    MemCorrected     = 2'd1,
-    MemPoison        = 2'd2
+    MemOkay      = 2'd0,
+    MemCorrected = 2'd1,
+    MemPoison    = 2'd2
   } mem_status_e;
 
   // Work-item header
@@ -179,89 +179,89 @@ package nsp_pkg;
 
   // Ingest to RFI: one time sample of one channel group
   typedef struct packed {
-    logic                              is_header;
-    item_header_t                      header;
-    logic [GroupW-1:0]                 group;
-    logic [SpanIndexW-1:0]             sample;
-    logic                              present;
+    logic                               is_header;
+    item_header_t                       header;
+    logic [GroupW-1:0]                  group;
+    logic [SpanIndexW-1:0] sample;
+    logic                               present;
     logic [GroupChannels-1:0][RawW-1:0] power;
-    logic                              last_group;
-    logic                              last;
+    logic                               last_group;
+    logic                               last;
   } tile_beat_t;
 
   // RFI to ladder: one cleaned time sample of one channel group
   typedef struct packed {
-    logic                                  is_header;
-    item_header_t                          header;
-    logic [GroupW-1:0]                     group;
-    logic [SpanIndexW-1:0]                 sample;
-    logic [GroupChannels-1:0]              weight;
-    logic [GroupChannels-1:0][CleanW-1:0]  value;
-    logic                                  last_group;
-    logic                                  last;
+    logic                                 is_header;
+    item_header_t                         header;
+    logic [GroupW-1:0]                    group;
+    logic [SpanIndexW-1:0] sample;
+    logic [GroupChannels-1:0]             weight;
+    logic [GroupChannels-1:0][CleanW-1:0] value;
+    logic                                 last_group;
+    logic                                 last;
   } clean_beat_t;
 
   // Ladder to near engine: one level sample of one channel group
   typedef struct packed {
-    logic                                         is_header;
-    item_header_t                                 header;
-    logic [GroupW-1:0]                            group;
-    logic [LevelSampleW-1:0]                      sample;
-    logic [GroupChannels-1:0][LadderWeightW-1:0]  weight;
-    logic [GroupChannels-1:0][LadderW-1:0]        value;
-    logic                                         last;
+    logic                                        is_header;
+    item_header_t                                header;
+    logic [GroupW-1:0]                           group;
+    logic [LevelSampleW-1:0] sample;
+    logic [GroupChannels-1:0][LadderWeightW-1:0] weight;
+    logic [GroupChannels-1:0][LadderW-1:0]       value;
+    logic                                        last;
   } ladder_beat_t;
 
   // Near to far engine, and far to boxcar: one row of one item
   typedef struct packed {
-    logic                                    is_header;
-    item_header_t                            header;
-    logic [PlanIndexW-1:0]                   subband;
-    logic [RowW-1:0]                         row;
+    logic                                            is_header;
+    item_header_t                                    header;
+    logic [PlanIndexW-1:0]                           subband;
+    logic [RowW-1:0]                                 row;
     logic [GrainSamples-1:0][RowSampleW-1:0] sample;
-    logic [CountW-1:0]                       count;
-    logic                                    last;
+    logic [CountW-1:0]                               count;
+    logic                                            last;
   } row_beat_t;
 
   // Boxcar to cluster: one hit, or an item boundary
   typedef struct packed {
-    logic                     is_header;
-    item_header_t             header;
-    logic [RowW-1:0]          row;
-    logic [LevelSampleW-1:0]  sample;
-    logic [WidthIndexW-1:0]   width;
-    logic [SnrW-1:0]          snr;
-    logic                     last;
+    logic                            is_header;
+    item_header_t                    header;
+    logic [RowW-1:0]                 row;
+    logic [LevelSampleW-1:0] sample;
+    logic [WidthIndexW-1:0]          width;
+    logic [SnrW-1:0]                 snr;
+    logic                            last;
   } hit_beat_t;
 
   // Candidate from cluster to cand
   typedef struct packed {
-    logic [BeamW-1:0]        beam;
-    logic [LevelW-1:0]       level;
-    logic [EpochW-1:0]       epoch;
-    logic [SweepW-1:0]       sweep;
-    logic [SampleTimeW-1:0]  sample_time;
-    logic [WidthIndexW-1:0]  width;
-    logic [SnrW-1:0]         snr;
-    logic [SweepW-1:0]       sweep_low;
-    logic [SweepW-1:0]       sweep_high;
-    logic [SampleTimeW-1:0]  time_low;
-    logic [SampleTimeW-1:0]  time_high;
-    logic [15:0]             hits;
-    logic                    forced;
-    logic                    flushed;
+    logic [BeamW-1:0]       beam;
+    logic [LevelW-1:0]      level;
+    logic [EpochW-1:0]      epoch;
+    logic [SweepW-1:0]      sweep;
+    logic [SampleTimeW-1:0] sample_time;
+    logic [WidthIndexW-1:0] width;
+    logic [SnrW-1:0]        snr;
+    logic [SweepW-1:0]      sweep_low;
+    logic [SweepW-1:0]      sweep_high;
+    logic [SampleTimeW-1:0] time_low;
+    logic [SampleTimeW-1:0] time_high;
+    logic [15:0]            hits;
+    logic                   forced;
+    logic                   flushed;
   } candidate_t;
 
   // Trigger record at the trigger port
   typedef struct packed {
-    logic [BeamW-1:0]        beam;
-    logic [LevelW-1:0]       level;
-    logic [SweepW-1:0]       sweep;
-    logic [SampleTimeW-1:0]  sample_time;
-    logic [WidthIndexW-1:0]  width;
-    logic [SnrW-1:0]         snr;
-    logic [SampleTimeW-1:0]  dump_start;
-    logic [SweepW:0]         dump_length;
+    logic [BeamW-1:0]       beam;
+    logic [LevelW-1:0]      level;
+    logic [SweepW-1:0]      sweep;
+    logic [SampleTimeW-1:0] sample_time;
+    logic [WidthIndexW-1:0] width;
+    logic [SnrW-1:0]        snr;
+    logic [SampleTimeW-1:0] dump_start;
+    logic [SweepW:0]        dump_length;
   } trigger_t;
   localparam int unsigned TriggerW = $bits(trigger_t);
 
@@ -292,9 +292,7 @@ package nsp_pkg;
   } mem_read_t;
 
   // Memory write response to a client, in request order
-  typedef struct packed {
-    logic okay;
-  } mem_write_response_t;
+  typedef struct packed {logic okay;} mem_write_response_t;
 
   // Plan-table entry
   typedef struct packed {
@@ -311,32 +309,32 @@ package nsp_pkg;
 
   // Configuration of one epoch, as the units see it
   typedef struct packed {
-    logic [3:0]                beams_log2;
-    logic [3:0]                channels_log2;
-    logic [3:0]                delay_log2;
-    span_e                     span;
-    logic                      plan_bank;
-    logic [FarShiftW-1:0]      far_shift;
-    logic [15:0]               clip_threshold;
-    logic [7:0]                mean_shift;
-    logic [7:0]                spread_shift;
-    logic [15:0]               spread_low;
-    logic [15:0]               spread_high;
-    logic [7:0]                excision_limit;
-    logic [7:0]                mask_hold;
-    logic [SnrW-1:0]           cand_threshold;
-    logic [SnrW-1:0]           trigger_threshold;
-    logic [CountW-1:0]         min_count;
-    logic [15:0]               link_sweep;
-    logic [15:0]               link_time;
-    logic [3:0]                link_width;
-    logic [31:0]               noise_var_seed;
-    logic [15:0]               noise_mean_seed;
-    logic [15:0]               trigger_holdoff;
-    logic [15:0]               dump_pre;
-    logic [15:0]               dump_post;
-    logic [AxiAddrW-1:0]       data_base;
-    logic [AxiAddrW-1:0]       beam_stride;
+    logic [3:0]           beams_log2;
+    logic [3:0]           channels_log2;
+    logic [3:0]           delay_log2;
+    span_e                span;
+    logic                 plan_bank;
+    logic [FarShiftW-1:0] far_shift;
+    logic [15:0]          clip_threshold;
+    logic [7:0]           mean_shift;
+    logic [7:0]           spread_shift;
+    logic [15:0]          spread_low;
+    logic [15:0]          spread_high;
+    logic [7:0]           excision_limit;
+    logic [7:0]           mask_hold;
+    logic [SnrW-1:0]      cand_threshold;
+    logic [SnrW-1:0]      trigger_threshold;
+    logic [CountW-1:0]    min_count;
+    logic [15:0]          link_sweep;
+    logic [15:0]          link_time;
+    logic [3:0]           link_width;
+    logic [31:0]          noise_var_seed;
+    logic [15:0]          noise_mean_seed;
+    logic [15:0]          trigger_holdoff;
+    logic [15:0]          dump_pre;
+    logic [15:0]          dump_post;
+    logic [AxiAddrW-1:0]  data_base;
+    logic [AxiAddrW-1:0]  beam_stride;
   } config_t;
 
   // Item issue and retire pulses for epoch tracking

@@ -1,0 +1,187 @@
+"""Draw and run one-line RTL mutants.
+
+These are deliberate test bugs. Each is applied to a copy of the tree, never to the product.
+
+  mutate.py draw UNIT COUNT   append COUNT rows for rtl/UNIT to mutants.tsv (lines drawn with shuf)
+  mutate.py run [ID ...]      apply each row to a copy and run its test; fail on a survivor
+"""
+
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+SHUF_SEED = "novara-sps mutant draw"
+TEST_SECONDS = 900
+
+# Fixed operator list, tried in order on the drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>=", ">"),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![&|~^])&(?![&])", "|"),
+    (r"(?<![&|~^])\|(?![|])", "&"),
+    (r"!(?!=)", ""),
+    (r"~(?![&|^])", ""),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|else)\b|state|valid|ready|gnt|req|busy|done|full|empty|pending")
+SKIP_LINE = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|input|output|logic\s|assign\s+\w+\s*=\s*'0)")
+
+
+def read_table():
+    """Return the rows of the mutant table."""
+    if not TABLE.exists():
+        return []
+    rows = []
+    for text in TABLE.read_text().splitlines()[1:]:
+        if text.strip():
+            rows.append(dict(zip(COLUMNS, text.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    """Write the mutant table."""
+    lines = ["\t".join(COLUMNS)]
+    lines += ["\t".join(row.get(column, "") for column in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def mutate_line(text):
+    """Return the line with the first applicable operator changed, or None."""
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None
+
+
+def test_for(path):
+    """Return the unit test that names the mutated module's file."""
+    name = path.name
+    tests = sorted((ROOT / "dv" / "tests" / "unit").rglob("test_*.py"))
+    for test in tests:
+        if name in test.read_text():
+            return str(test.relative_to(ROOT))
+    return ""
+
+
+def shuffled(items):
+    """Shuffle with shuf and a fixed random source."""
+    source = subprocess.run(["bash", "-c", f"yes '{SHUF_SEED}' | head -c 1000000"],
+                            capture_output=True, check=True).stdout
+    source_file = WORK / "shuf_source"
+    WORK.mkdir(parents=True, exist_ok=True)
+    source_file.write_bytes(source)
+    result = subprocess.run(["shuf", f"--random-source={source_file}"], input="\n".join(items),
+                            capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def draw(unit, count):
+    """Append `count` new rows for `unit`, half of them in control logic."""
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    candidates = {"control": [], "data": []}
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        lines = path.read_text().splitlines()
+        for number, text in enumerate(lines, start=1):
+            relative = str(path.relative_to(ROOT))
+            if SKIP_LINE.match(text) or (relative, str(number)) in taken:
+                continue
+            if mutate_line(text) is None or not test_for(path):
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            candidates[kind].append(f"{relative}:{number}")
+    control_count = (count + 1) // 2
+    picks = shuffled(candidates["control"])[:control_count]
+    picks += shuffled(candidates["data"])[:count - len(picks)]
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for pick in picks:
+        relative, number = pick.rsplit(":", 1)
+        text = (ROOT / relative).read_text().splitlines()[int(number) - 1]
+        rows.append({
+            "id": str(next_id), "unit": unit,
+            "kind": "control" if pick in candidates["control"] else "data",
+            "file": relative, "line": number, "old": text.strip(),
+            "new": mutate_line(text).strip(), "test": test_for(ROOT / relative), "waiver": "",
+        })
+        print(f"drew mutant {next_id}: {relative}:{number}")
+        next_id += 1
+    write_table(rows)
+
+
+def run_one(row):
+    """Apply one mutant to a copy and run its test. Return (id, verdict)."""
+    copy = WORK / f"m{row['id']}"
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
+    target = copy / row["file"]
+    lines = target.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines) + "\n")
+    python = str(ROOT / "build" / "venv" / "bin" / "python")
+    try:
+        result = subprocess.run([python, "-m", "pytest", "-x", "-q", row["test"]], cwd=copy,
+                                capture_output=True, text=True, timeout=TEST_SECONDS)
+    except subprocess.TimeoutExpired:
+        return row["id"], "wall-clock time-out (not a kill)"
+    log = result.stdout + result.stderr
+    (WORK / f"m{row['id']}.log").write_text(log)
+    if result.returncode == 0:
+        return row["id"], "survived"
+    if re.search(r"%Error(-[A-Z0-9]+)?: \S+\.s?vh?:\d+:\d+:", log):
+        return row["id"], "does not build"
+    return row["id"], "killed"
+
+
+def run(ids):
+    """Run the selected mutants in parallel and fail on any unwaived survivor."""
+    rows = [row for row in read_table() if not ids or row["id"] in ids]
+    if not rows:
+        print("mutants: the table has no rows to run")
+        return 1
+    failures = 0
+    workers = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for identity, verdict in pool.map(run_one, rows):
+            row = next(row for row in rows if row["id"] == identity)
+            waived = verdict == "survived" and row["waiver"]
+            print(f"mutant {identity} ({row['file']}:{row['line']}): {verdict}"
+                  + (f", waived: {row['waiver']}" if waived else ""))
+            if verdict != "killed" and not waived:
+                failures += 1
+    print(f"mutants: {len(rows) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) >= 4 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]))
+    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
+        sys.exit(run(sys.argv[2:]))
+    else:
+        print(__doc__)
+        sys.exit(2)

@@ -1,0 +1,263 @@
+"""Ladder unit test: level items against a Python model of the decimation."""
+
+import pathlib
+import random
+
+import cocotb
+import cocotb.utils
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+
+import nsp_sim
+
+HERE = pathlib.Path(__file__).resolve().parent
+
+# Reduced-build field widths
+BEAM_W = 2
+GROUP_W = 5
+SPAN_INDEX_W = 5
+CHANNELS = 32
+MAX_GROUPS = 32
+HEADER_FIELDS = [("beam", BEAM_W), ("grain", 32), ("level", 2), ("epoch", 2), ("state", 3),
+                 ("prime_start", 32), ("flush", 1)]
+
+
+def pack(fields, values):
+    """Pack (name, width) fields, first field most significant."""
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), (name, value)
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    """Unpack (name, width) fields, first field most significant."""
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+HEADER_W = sum(width for _, width in HEADER_FIELDS)
+
+
+def pack_array(items, width):
+    """Pack a list with element 0 least significant."""
+    word = 0
+    for index, item in enumerate(items):
+        word |= (item & ((1 << width) - 1)) << (index * width)
+    return word
+
+
+def unpack_array(word, width, count, signed=False):
+    """Unpack an array with element 0 least significant."""
+    items = []
+    for index in range(count):
+        item = (word >> (index * width)) & ((1 << width) - 1)
+        if signed and item >> (width - 1):
+            item -= 1 << width
+        items.append(item)
+    return items
+
+
+CLEAN_FIELDS = [("is_header", 1), ("header", HEADER_W), ("group", GROUP_W), ("sample", SPAN_INDEX_W),
+                ("weight", CHANNELS), ("value", CHANNELS * 8), ("last_group", 1), ("last", 1)]
+LADDER_FIELDS = [("is_header", 1), ("header", HEADER_W), ("group", GROUP_W), ("sample", 3),
+                 ("weight", CHANNELS * 3), ("value", CHANNELS * 10), ("last", 1)]
+
+
+def make_item(rng, beam, grain, groups, flush):
+    """Return the header and the cleaned beats of one beam-grain."""
+    header = {"beam": beam, "grain": grain, "level": 0, "epoch": rng.randrange(4),
+              "state": 2, "prime_start": rng.randrange(1 << 16), "flush": flush}
+    samples = []
+    for group in range(groups):
+        rows = []
+        for sample in range(8):
+            weights = [rng.random() < 0.9 for _ in range(CHANNELS)]
+            values = [rng.randrange(-128, 128) if weight else 0 for weight in weights]
+            rows.append((values, weights))
+        samples.append(rows)
+    return header, samples
+
+
+def expected_items(header, samples):
+    """Model the three level items of one beam-grain."""
+    items = []
+    for level in range(3):
+        item_header = dict(header, level=level, flush=header["flush"] if level == 2 else 0)
+        beats = []
+        for group, rows in enumerate(samples):
+            values = [row[0] for row in rows]
+            weights = [[int(w) for w in row[1]] for row in rows]
+            for _ in range(level):
+                values = [[a + b for a, b in zip(values[2 * k], values[2 * k + 1])]
+                          for k in range(len(values) // 2)]
+                weights = [[a + b for a, b in zip(weights[2 * k], weights[2 * k + 1])]
+                           for k in range(len(weights) // 2)]
+            for sample, (value, weight) in enumerate(zip(values, weights)):
+                beats.append((group, sample, value, weight))
+        items.append((item_header, beats))
+    return items
+
+
+async def start(dut):
+    """Hold reset, then start the clock and release reset."""
+    dut.rst_ni.value = 0
+    dut.clk_i.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+    await reset(dut)
+
+
+async def reset(dut):
+    """Apply reset for a few cycles."""
+    dut.rst_ni.value = 0
+    dut.in_valid_i.value = 0
+    dut.out_ready_i.value = 0
+    dut.error_ready_i.value = 1
+    await ClockCycles(dut.clk_i, 3)
+    dut.rst_ni.value = 1
+
+
+async def drive(dut, rng, items, valid_rate):
+    """Drive the cleaned beats of every item with random gaps."""
+    for header, samples in items:
+        beats = [pack(CLEAN_FIELDS, {"is_header": 1, "header": pack(HEADER_FIELDS, header)})]
+        groups = len(samples)
+        for group, rows in enumerate(samples):
+            for sample, (values, weights) in enumerate(rows):
+                beats.append(pack(CLEAN_FIELDS, {
+                    "header": pack(HEADER_FIELDS, header), "group": group,
+                    "sample": sample + 8 * rng.randrange(4),
+                    "weight": pack_array([int(w) for w in weights], 1),
+                    "value": pack_array(values, 8),
+                    "last_group": int(group == groups - 1),
+                    "last": int(group == groups - 1 and sample == 7)}))
+        for beat in beats:
+            while rng.random() > valid_rate:
+                dut.in_valid_i.value = 0
+                await RisingEdge(dut.clk_i)
+            dut.in_valid_i.value = 1
+            dut.in_data_i.value = beat
+            while True:
+                await ReadOnly()
+                accepted = int(dut.in_ready_o.value)
+                await RisingEdge(dut.clk_i)
+                if accepted:
+                    break
+        dut.in_valid_i.value = 0
+
+
+async def collect(dut, rng, count, ready_rate):
+    """Collect `count` output beats under random back-pressure."""
+    beats = []
+    idle = 0
+    while len(beats) < count:
+        dut.out_ready_i.value = int(rng.random() < ready_rate)
+        await ReadOnly()
+        if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
+            beats.append(unpack(LADDER_FIELDS, int(dut.out_data_o.value)))
+            idle = 0
+        idle += 1
+        assert idle < 2000, f"no output beat for 2000 cycles after {len(beats)} of {count}"
+        await RisingEdge(dut.clk_i)
+    dut.out_ready_i.value = 0
+    return beats
+
+
+def check(items, beats, log):
+    """Compare collected beats with the model, item by item."""
+    position = 0
+    for header, samples in items:
+        for item_header, expected in expected_items(header, samples):
+            beat = beats[position]
+            position += 1
+            assert beat["is_header"] == 1, f"beat {position - 1} should be a header"
+            got_header = unpack(HEADER_FIELDS, beat["header"])
+            assert got_header == item_header, (got_header, item_header)
+            for index, (group, sample, value, weight) in enumerate(expected):
+                beat = beats[position]
+                position += 1
+                assert beat["is_header"] == 0
+                assert beat["group"] == group and beat["sample"] == sample, (beat, group, sample)
+                assert unpack_array(beat["value"], 10, CHANNELS, signed=True) == value, \
+                    f"level {item_header['level']} group {group} sample {sample} value"
+                assert unpack_array(beat["weight"], 3, CHANNELS) == weight
+                assert beat["last"] == int(index == len(expected) - 1)
+            log.info("item beam %d grain %d level %d matches (%d beats)",
+                     item_header["beam"], item_header["grain"], item_header["level"], len(expected))
+    assert position == len(beats)
+
+
+def beat_count(items):
+    """Count output beats of all items."""
+    return sum(1 + len(samples) * (8 + 4 + 2) + 2 for _, samples in items)
+
+
+async def run_items(dut, seed, groups_choices, count, valid_rate, ready_rate):
+    """Drive random items and check every output beat."""
+    rng = random.Random(seed)
+    items = []
+    for index in range(count):
+        groups = rng.choice(groups_choices)
+        items.append(make_item(rng, index % 4, 100 + index // 4, groups, int(rng.random() < 0.3)))
+    driver = cocotb.start_soon(drive(dut, rng, items, valid_rate))
+    beats = await collect(dut, rng, beat_count(items), ready_rate)
+    await driver
+    check(items, beats, dut._log)
+
+
+@cocotb.test()
+async def ladder_random_items(dut):
+    """Random beam-grains of 2 to 32 groups with back-pressure on both sides."""
+    await start(dut)
+    await run_items(dut, 11, [2, 3, 8, MAX_GROUPS], 12, 0.8, 0.7)
+
+
+@cocotb.test()
+async def ladder_full_rate(dut):
+    """No back-pressure: every output beat costs one cycle plus a few per item."""
+    await start(dut)
+    items = 3
+    start_time = cocotb.utils.get_sim_time(unit="ns")
+    await run_items(dut, 12, [MAX_GROUPS], items, 1.0, 1.0)
+    cycles = (cocotb.utils.get_sim_time(unit="ns") - start_time) / 2
+    beats = items * (3 + MAX_GROUPS * 14)
+    dut._log.info("%d output beats in %d cycles", beats, cycles)
+    assert cycles <= beats + 8 * items, f"{beats} beats took {cycles} cycles"
+
+
+@cocotb.test()
+async def ladder_reset_mid_item(dut):
+    """Reset in the middle of an item, then a beat in the first cycle after reset."""
+    await start(dut)
+    rng = random.Random(13)
+    items = [make_item(rng, 1, 5, 8, 0)]
+    driver = cocotb.start_soon(drive(dut, rng, items, 1.0))
+    dut.out_ready_i.value = 1
+    await ClockCycles(dut.clk_i, 40)
+    driver.cancel()
+    dut.rst_ni.value = 0
+    dut.in_valid_i.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    dut.rst_ni.value = 1
+    dut._log.info("reset released mid-item, driving a fresh item at once")
+    await run_items(dut, 14, [4], 2, 1.0, 0.9)
+
+
+def test_ladder():
+    nsp_sim.run("ladder", "nsp_ladder",
+                nsp_sim.rtl("common/nsp_secded_pkg.sv", "common/nsp_secded_72_64_enc.sv",
+                            "common/nsp_secded_72_64_dec.sv", "common/nsp_ram_1rw.sv",
+                            "common/nsp_ram_1r1w.sv", "common/nsp_fifo_sync.sv",
+                            "common/fakeram/fakeram7_2048x39.sv", "common/fakeram/fakeram7_256x256.sv",
+                            "common/fakeram/fakeram7_64x256.sv", "common/fakeram/fakeram7_256x32.sv",
+                            "common/fakeram/fakeram7_128x64.sv",
+                            "common/fakeram/fakeregfile_128x64.sv",
+                            "common/fakeram/fakeregfile_64x64.sv",
+                            "common/fakeram/fakeregfile_32x46.sv", "ladder/nsp_ladder.sv"),
+                "test_ladder", HERE)

@@ -1,0 +1,1 @@
+rtl/ladder/nsp_ladder.sv
