@@ -257,7 +257,7 @@ module nsp_ladder
     state_d = state_q;
     unique case (state_q)
       StatePass: begin
-        if (in_accept && in_data_i.last) begin
+        if (in_accept && in_data_i.last && !in_header) begin
           state_d = StateHeader1;
         end
       end
@@ -402,13 +402,12 @@ module nsp_ladder
       queue_valid = !pipeline_busy;
       queue_data.is_header = 1'b1;
       queue_data.header.level = (state_q == StateHeader1) ? LevelW'(1) : LevelW'(2);
-      queue_data.header.flush = (state_q == StateHeader2) && header_q.flush;
+      queue_data.header.flush = 1'b0;
     end else if (state_q == StatePass) begin
       queue_valid = in_valid_i && !pipeline_busy;
       queue_data.is_header = in_header;
       queue_data.header = in_data_i.header;
       queue_data.header.level = '0;
-      queue_data.header.flush = 1'b0;
       queue_data.group = in_data_i.group;
       queue_data.sample = LevelSampleW'(in_sample);
       queue_data.last = in_data_i.last;

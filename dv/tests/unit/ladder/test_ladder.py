@@ -85,10 +85,12 @@ def make_item(rng, beam, grain, groups, flush):
 
 
 def expected_items(header, samples):
-    """Model the three level items of one beam-grain."""
+    """Model the three level items of one beam-grain, or a header-only item."""
+    if not samples:
+        return [(dict(header, level=0), [])]
     items = []
     for level in range(3):
-        item_header = dict(header, level=level, flush=header["flush"] if level == 2 else 0)
+        item_header = dict(header, level=level, flush=header["flush"] if level == 0 else 0)
         beats = []
         for group, rows in enumerate(samples):
             values = [row[0] for row in rows]
@@ -126,7 +128,8 @@ async def reset(dut):
 async def drive(dut, rng, items, valid_rate):
     """Drive the cleaned beats of every item with random gaps."""
     for header, samples in items:
-        beats = [pack(CLEAN_FIELDS, {"is_header": 1, "header": pack(HEADER_FIELDS, header)})]
+        beats = [pack(CLEAN_FIELDS, {"is_header": 1, "header": pack(HEADER_FIELDS, header),
+                                     "last": int(not samples)})]
         groups = len(samples)
         for group, rows in enumerate(samples):
             for sample, (values, weights) in enumerate(rows):
@@ -179,6 +182,7 @@ def check(items, beats, log):
             assert beat["is_header"] == 1, f"beat {position - 1} should be a header"
             got_header = unpack(HEADER_FIELDS, beat["header"])
             assert got_header == item_header, (got_header, item_header)
+            assert beat["last"] == int(not expected), "a header-only item ends at its header"
             for index, (group, sample, value, weight) in enumerate(expected):
                 beat = beats[position]
                 position += 1
@@ -195,7 +199,7 @@ def check(items, beats, log):
 
 def beat_count(items):
     """Count output beats of all items."""
-    return sum(1 + len(samples) * (8 + 4 + 2) + 2 for _, samples in items)
+    return sum(1 + len(samples) * (8 + 4 + 2) + (2 if samples else 0) for _, samples in items)
 
 
 async def run_items(dut, seed, groups_choices, count, valid_rate, ready_rate):
@@ -204,7 +208,11 @@ async def run_items(dut, seed, groups_choices, count, valid_rate, ready_rate):
     items = []
     for index in range(count):
         groups = rng.choice(groups_choices)
-        items.append(make_item(rng, index % 4, 100 + index // 4, groups, int(rng.random() < 0.3)))
+        if rng.random() < 0.15:
+            header, _ = make_item(rng, index % 4, 100 + index // 4, 1, 1)
+            items.append((header, []))
+        else:
+            items.append(make_item(rng, index % 4, 100 + index // 4, groups, int(rng.random() < 0.3)))
     driver = cocotb.start_soon(drive(dut, rng, items, valid_rate))
     beats = await collect(dut, rng, beat_count(items), ready_rate)
     await driver
