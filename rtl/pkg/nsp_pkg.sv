@@ -271,6 +271,7 @@ package nsp_pkg;
     logic                 write;
     logic                 raw;
     logic                 search;
+    logic                 stale;
     logic [BeatAddrW-1:0] beat_addr;
     logic [BurstW-1:0]    beats;
     logic [BeamW-1:0]     beam;
