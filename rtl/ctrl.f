@@ -1,0 +1,9 @@
+rtl/ctrl/nsp_ctrl_apb.sv
+rtl/ctrl/nsp_ctrl_regs.sv
+rtl/ctrl/nsp_ctrl_epoch.sv
+rtl/ctrl/nsp_ctrl_beam.sv
+rtl/ctrl/nsp_ctrl_plan.sv
+rtl/ctrl/nsp_ctrl_mask.sv
+rtl/ctrl/nsp_ctrl_init.sv
+rtl/ctrl/nsp_ctrl_log.sv
+rtl/ctrl/nsp_ctrl.sv

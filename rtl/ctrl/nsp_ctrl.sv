@@ -1,0 +1,386 @@
+// Control unit
+
+`include "nsp_assert.svh"
+
+module nsp_ctrl
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 slave
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [  ApbAddrW-1:0] paddr_i,
+    input  logic [  ApbDataW-1:0] pwdata_i,
+    input  logic [ApbDataW/8-1:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic                  pready_o,
+    output logic [  ApbDataW-1:0] prdata_o,
+    output logic                  pslverr_o,
+
+    // Grain count and frame boundary from ingest
+    input logic [GrainW-1:0] grain_i,
+    input logic              frame_tick_i,
+
+    // Configuration epochs
+    output config_t                   config_o      [NumEpochs],
+    output logic         [EpochW-1:0] epoch_o,
+    output logic         [      15:0] frame_grains_o,
+    input  epoch_pulse_t              issue_i,
+    input  epoch_pulse_t              retire_i,
+
+    // Beam state lookup
+    input  beam_query_t beam_query_i,
+    output beam_reply_t beam_reply_o,
+
+    // Plan banks
+    input  plan_read_t  plan_read_i,
+    output logic        plan_valid_o,
+    output plan_entry_t plan_data_o,
+    output logic        plan_poison_o,
+
+    // Host mask
+    input  mask_read_t        mask_read_i,
+    output logic              mask_valid_o,
+    output logic       [31:0] mask_data_o,
+
+    // Unit counters
+    output counter_read_t        counter_read_o,
+    input  logic          [31:0] counter_data_i,
+
+    // Memory initialization
+    output logic init_o,
+    input  logic init_done_i,
+    output logic init_busy_o,
+
+    // Error events
+    input  logic         error_valid_i,
+    output logic         error_ready_o,
+    input  error_event_t error_i,
+
+    // Host ring
+    output ring_config_t                  ring_config_o,
+    input  logic         [RingIndexW-1:0] ring_write_index_i,
+    input  logic                          ring_fault_i,
+    output logic                          ring_clear_o,
+    input  logic                          cand_overflow_i,
+
+    // Fault limits
+    output fault_limits_t fault_limits_o,
+
+    // Interrupt
+    output logic irq_o
+);
+
+  localparam int unsigned NumPlanRams = 4;
+  localparam int unsigned NumMaskRams = 3;
+  localparam int unsigned NumRams = NumPlanRams + NumMaskRams;
+  localparam int unsigned LogLevelW = $clog2(LogDepth + 1);
+
+  // APB request path
+  logic request_valid;
+  logic request_write;
+  logic [ApbAddrW-1:0] request_addr;
+  logic [ApbDataW-1:0] request_wdata;
+  logic [ApbDataW/8-1:0] request_strb;
+  logic response_valid;
+  logic [ApbDataW-1:0] response_rdata;
+  logic response_error;
+
+  // Shadow, commit and epochs
+  config_t shadow_config;
+  logic [15:0] shadow_frame_grains;
+  logic [MaxBeams-1:0] shadow_enable;
+  logic commit_request;
+  logic commit_pending;
+  logic commit_blocked;
+  logic apply;
+  logic shape_change;
+  logic [EpochW-1:0] epoch;
+  logic [EpochW-1:0] next_epoch;
+  logic [1:0] plan_busy;
+  logic [NumEpochs-1:0] epoch_busy;
+  logic mask_ready;
+  logic beam_ready;
+  logic any_enabled;
+  config_t configs[NumEpochs];
+
+  // Windows
+  logic plan_request;
+  logic plan_write;
+  logic plan_bank;
+  logic [PlanIndexW-1:0] plan_index;
+  logic [PlanWordW-1:0] plan_word;
+  logic [ApbDataW-1:0] plan_wdata;
+  logic plan_done;
+  logic [ApbDataW-1:0] plan_rdata;
+  logic plan_error;
+  logic mask_request;
+  logic mask_write;
+  logic [MaskWordW-1:0] mask_word;
+  logic [ApbDataW-1:0] mask_wdata;
+  logic mask_done;
+  logic [ApbDataW-1:0] mask_rdata;
+  logic mask_error;
+  logic beam_request;
+  logic [BeamW-1:0] beam_select;
+  logic beam_done;
+  beam_state_e beam_state;
+  logic [GrainW-1:0] beam_prime_start;
+
+  // Initialization
+  logic plan_init_done;
+  logic mask_init_done;
+  logic init;
+  logic init_busy;
+  logic init_finished;
+
+  // Error log
+  logic [NumRams-1:0] ram_error_valid;
+  logic [NumRams-1:0] ram_error_uncorrectable;
+  logic [NumRams-1:0][DetailW-1:0] ram_error_detail;
+  logic log_valid;
+  error_event_t log_head;
+  logic [LogLevelW-1:0] log_level;
+  logic [31:0] log_overflow_count;
+  logic log_pop;
+  logic log_overflow_clear;
+  logic log_overflow;
+  logic [NumIrq-1:0] irq_raw;
+
+  nsp_ctrl_apb u_apb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .psel_i(psel_i),
+      .penable_i(penable_i),
+      .pwrite_i(pwrite_i),
+      .paddr_i(paddr_i),
+      .pwdata_i(pwdata_i),
+      .pstrb_i(pstrb_i),
+      .pprot_i(pprot_i),
+      .pready_o(pready_o),
+      .prdata_o(prdata_o),
+      .pslverr_o(pslverr_o),
+      .request_valid_o(request_valid),
+      .request_write_o(request_write),
+      .request_addr_o(request_addr),
+      .request_wdata_o(request_wdata),
+      .request_strb_o(request_strb),
+      .response_valid_i(response_valid),
+      .response_rdata_i(response_rdata),
+      .response_error_i(response_error)
+  );
+
+  nsp_ctrl_regs u_regs (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .request_valid_i(request_valid),
+      .request_write_i(request_write),
+      .request_addr_i(request_addr),
+      .request_wdata_i(request_wdata),
+      .request_strb_i(request_strb),
+      .response_valid_o(response_valid),
+      .response_rdata_o(response_rdata),
+      .response_error_o(response_error),
+      .shadow_config_o(shadow_config),
+      .shadow_frame_grains_o(shadow_frame_grains),
+      .shadow_enable_o(shadow_enable),
+      .commit_request_o(commit_request),
+      .commit_pending_i(commit_pending),
+      .commit_blocked_i(commit_blocked),
+      .epoch_i(epoch),
+      .plan_busy_i(plan_busy),
+      .epoch_busy_i(epoch_busy),
+      .init_done_i(!init_busy),
+      .plan_request_o(plan_request),
+      .plan_write_o(plan_write),
+      .plan_bank_o(plan_bank),
+      .plan_index_o(plan_index),
+      .plan_word_o(plan_word),
+      .plan_wdata_o(plan_wdata),
+      .plan_done_i(plan_done),
+      .plan_rdata_i(plan_rdata),
+      .plan_error_i(plan_error),
+      .mask_request_o(mask_request),
+      .mask_write_o(mask_write),
+      .mask_word_o(mask_word),
+      .mask_wdata_o(mask_wdata),
+      .mask_done_i(mask_done),
+      .mask_rdata_i(mask_rdata),
+      .mask_error_i(mask_error),
+      .counter_read_o(counter_read_o),
+      .counter_data_i(counter_data_i),
+      .beam_request_o(beam_request),
+      .beam_select_o(beam_select),
+      .beam_done_i(beam_done),
+      .beam_state_i(beam_state),
+      .beam_prime_start_i(beam_prime_start),
+      .log_valid_i(log_valid),
+      .log_head_i(log_head),
+      .log_level_i(log_level),
+      .log_overflow_i(log_overflow_count),
+      .log_pop_o(log_pop),
+      .log_overflow_clear_o(log_overflow_clear),
+      .ring_config_o(ring_config_o),
+      .ring_write_index_i(ring_write_index_i),
+      .ring_fault_i(ring_fault_i),
+      .ring_clear_o(ring_clear_o),
+      .fault_limits_o(fault_limits_o),
+      .irq_raw_i(irq_raw),
+      .irq_o(irq_o)
+  );
+
+  nsp_ctrl_epoch u_epoch (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .shadow_config_i(shadow_config),
+      .shadow_frame_grains_i(shadow_frame_grains),
+      .commit_request_i(commit_request),
+      .frame_tick_i(frame_tick_i),
+      .mask_ready_i(mask_ready),
+      .beam_ready_i(beam_ready),
+      .any_enabled_i(any_enabled),
+      .issue_i(issue_i),
+      .retire_i(retire_i),
+      .config_o(configs),
+      .epoch_o(epoch),
+      .frame_grains_o(frame_grains_o),
+      .apply_o(apply),
+      .shape_change_o(shape_change),
+      .next_epoch_o(next_epoch),
+      .commit_pending_o(commit_pending),
+      .commit_blocked_o(commit_blocked),
+      .plan_busy_o(plan_busy),
+      .epoch_busy_o(epoch_busy)
+  );
+
+  assign config_o = configs;
+  assign epoch_o  = epoch;
+
+  nsp_ctrl_beam u_beam (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .apply_i(apply),
+      .shape_change_i(shape_change),
+      .shadow_enable_i(shadow_enable),
+      .shadow_beams_log2_i(shadow_config.beams_log2),
+      .delay_log2_i(configs[epoch].delay_log2),
+      .grain_i(grain_i),
+      .ready_o(beam_ready),
+      .any_enabled_o(any_enabled),
+      .query_i(beam_query_i),
+      .reply_o(beam_reply_o),
+      .host_request_i(beam_request),
+      .host_beam_i(beam_select),
+      .host_done_o(beam_done),
+      .host_state_o(beam_state),
+      .host_prime_start_o(beam_prime_start)
+  );
+
+  nsp_ctrl_plan u_plan (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init),
+      .init_done_o(plan_init_done),
+      .read_i(plan_read_i),
+      .read_valid_o(plan_valid_o),
+      .read_data_o(plan_data_o),
+      .read_poison_o(plan_poison_o),
+      .host_request_i(plan_request),
+      .host_write_i(plan_write),
+      .host_bank_i(plan_bank),
+      .host_index_i(plan_index),
+      .host_word_i(plan_word),
+      .host_wdata_i(plan_wdata),
+      .host_done_o(plan_done),
+      .host_rdata_o(plan_rdata),
+      .host_error_o(plan_error),
+      .error_valid_o(ram_error_valid[NumPlanRams-1:0]),
+      .error_uncorrectable_o(ram_error_uncorrectable[NumPlanRams-1:0]),
+      .error_detail_o(ram_error_detail[NumPlanRams-1:0])
+  );
+
+  nsp_ctrl_mask u_mask (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init),
+      .init_done_o(mask_init_done),
+      .epoch_i(epoch),
+      .next_epoch_i(next_epoch),
+      .epoch_busy_i(epoch_busy),
+      .commit_pending_i(commit_pending),
+      .apply_i(apply),
+      .ready_o(mask_ready),
+      .read_i(mask_read_i),
+      .read_valid_o(mask_valid_o),
+      .read_data_o(mask_data_o),
+      .host_request_i(mask_request),
+      .host_write_i(mask_write),
+      .host_word_i(mask_word),
+      .host_wdata_i(mask_wdata),
+      .host_done_o(mask_done),
+      .host_rdata_o(mask_rdata),
+      .host_error_o(mask_error),
+      .error_valid_o(ram_error_valid[NumRams-1:NumPlanRams]),
+      .error_uncorrectable_o(ram_error_uncorrectable[NumRams-1:NumPlanRams]),
+      .error_detail_o(ram_error_detail[NumRams-1:NumPlanRams])
+  );
+
+  nsp_ctrl_init #(
+      .NumSources(3)
+  ) u_init (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_o(init),
+      .done_i({init_done_i, mask_init_done, plan_init_done}),
+      .busy_o(init_busy),
+      .finished_o(init_finished)
+  );
+
+  assign init_o = init;
+  assign init_busy_o = init_busy;
+
+  nsp_ctrl_log #(
+      .NumRams(NumRams)
+  ) u_log (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .grain_i(grain_i),
+      .error_valid_i(error_valid_i),
+      .error_ready_o(error_ready_o),
+      .error_i(error_i),
+      .ram_error_valid_i(ram_error_valid),
+      .ram_error_uncorrectable_i(ram_error_uncorrectable),
+      .ram_error_detail_i(ram_error_detail),
+      .head_valid_o(log_valid),
+      .head_o(log_head),
+      .level_o(log_level),
+      .pop_i(log_pop),
+      .overflow_count_o(log_overflow_count),
+      .overflow_clear_i(log_overflow_clear),
+      .overflow_o(log_overflow)
+  );
+
+  // Collect interrupt sources; quarantine has no source until the beam state machine exists
+  always_comb begin
+    irq_raw = '0;
+    irq_raw[IrqLogNotEmpty] = log_valid;
+    irq_raw[IrqLogOverflow] = log_overflow;
+    irq_raw[IrqRingFault] = ring_fault_i;
+    irq_raw[IrqQuarantine] = 1'b0;
+    irq_raw[IrqCandOverflow] = cand_overflow_i;
+    irq_raw[IrqInitDone] = init_finished;
+    irq_raw[IrqCommitDone] = apply;
+  end
+
+  // Unit-level checks
+  `NSP_ASSERT(NoIssueDuringInit, init_busy |-> !issue_i.valid)
+  `NSP_ASSERT(NoEngineReadDuringInit, init_busy |-> !plan_read_i.valid && !mask_read_i.valid)
+  `NSP_ASSERT(ApplyOnlyWhenPending, apply |-> commit_pending)
+  `NSP_ASSERT_KNOWN(IrqKnown, irq_o)
+  `NSP_ASSERT_KNOWN(InitBusyKnown, init_busy_o)
+
+endmodule

@@ -1,0 +1,219 @@
+// Beam state lookup
+
+`include "nsp_assert.svh"
+
+module nsp_ctrl_beam
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Commit application
+    input  logic                apply_i,
+    input  logic                shape_change_i,
+    input  logic [MaxBeams-1:0] shadow_enable_i,
+    input  logic [         3:0] shadow_beams_log2_i,
+    input  logic [         3:0] delay_log2_i,
+    input  logic [  GrainW-1:0] grain_i,
+    output logic                ready_o,
+    output logic                any_enabled_o,
+
+    // Ingest lookup
+    input  beam_query_t query_i,
+    output beam_reply_t reply_o,
+
+    // Host lookup
+    input  logic                     host_request_i,
+    input  logic        [ BeamW-1:0] host_beam_i,
+    output logic                     host_done_o,
+    output beam_state_e              host_state_o,
+    output logic        [GrainW-1:0] host_prime_start_o
+);
+
+  localparam int unsigned WalkW = $clog2(MaxBeams + 1);
+
+  logic [MaxBeams-1:0] enabled_q;
+  logic [MaxBeams-1:0] stamp_pending_q;
+  logic [MaxBeams-1:0] enabled_next;
+  logic [GrainW-1:0] stamp_grain_q;
+  logic walking_q;
+  logic [WalkW-1:0] walk_index_q;
+  logic [BeamW-1:0] walk_beam;
+  logic walk_write;
+
+  logic host_pending_q;
+  logic lookup_valid;
+  logic lookup_host;
+  logic [BeamW-1:0] lookup_beam;
+  logic [GrainW-1:0] lookup_grain;
+  logic [GrainW-1:0] stored_prime;
+
+  logic s1_valid_q;
+  logic s1_host_q;
+  logic s1_pending_q;
+  logic s1_enabled_q;
+  logic [GrainW-1:0] s1_grain_q;
+  logic [GrainW-1:0] s1_stamp_q;
+  logic s2_valid_q;
+  logic s2_host_q;
+  logic s2_enabled_q;
+  logic [GrainW-1:0] s2_prime_q;
+  logic [GrainW-1:0] s2_elapsed_q;
+  logic s3_valid_q;
+  logic s3_host_q;
+  beam_state_e s3_state_q;
+  logic [GrainW-1:0] s3_prime_q;
+  logic [GrainW-1:0] sweep_mask;
+  logic primed;
+
+  // Enable only beams inside the configured count
+  always_comb begin
+    for (int b = 0; b < MaxBeams; b++) begin
+      enabled_next[b] = shadow_enable_i[b] && ((b >> shadow_beams_log2_i) == 0);
+    end
+  end
+
+  // Stamp prime starts one beam a cycle after a commit applies
+  assign walk_beam  = walk_index_q[BeamW-1:0];
+  assign walk_write = walking_q && stamp_pending_q[walk_beam];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_q <= '0;
+      stamp_pending_q <= '0;
+      stamp_grain_q <= '0;
+      walking_q <= 1'b0;
+      walk_index_q <= '0;
+    end else if (apply_i) begin
+      enabled_q <= enabled_next;
+      stamp_pending_q <= shape_change_i ? enabled_next : (enabled_next & ~enabled_q);
+      stamp_grain_q <= grain_i;
+      walking_q <= 1'b1;
+      walk_index_q <= '0;
+    end else if (walking_q) begin
+      stamp_pending_q[walk_beam] <= 1'b0;
+      walk_index_q <= walk_index_q + 1'b1;
+      if (walk_index_q == WalkW'(MaxBeams - 1)) begin
+        walking_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ready_o = !walking_q;
+  assign any_enabled_o = |enabled_q;
+
+  // Hold a host lookup until the ingest port leaves a slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_pending_q <= 1'b0;
+    end else if (host_request_i) begin
+      host_pending_q <= 1'b1;
+    end else if (!query_i.valid) begin
+      host_pending_q <= 1'b0;
+    end
+  end
+
+  assign lookup_valid = query_i.valid || host_pending_q;
+  assign lookup_host  = !query_i.valid;
+  assign lookup_beam  = query_i.valid ? query_i.beam : host_beam_i;
+  assign lookup_grain = query_i.valid ? query_i.grain : grain_i;
+
+  nsp_ram_1r1w #(
+      .Width(GrainW),
+      .Depth(MaxBeams)
+  ) u_prime_ram (
+      .clk_i(clk_i),
+      .write_i(walk_write),
+      .write_addr_i(walk_beam),
+      .write_data_i(stamp_grain_q),
+      .read_i(lookup_valid),
+      .read_addr_i(lookup_beam),
+      .read_data_o(stored_prime)
+  );
+
+  // Read the stored prime start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_host_q <= 1'b0;
+      s1_pending_q <= 1'b0;
+      s1_enabled_q <= 1'b0;
+      s1_grain_q <= '0;
+      s1_stamp_q <= '0;
+    end else begin
+      s1_valid_q <= lookup_valid;
+      if (lookup_valid) begin
+        s1_host_q <= lookup_host;
+        s1_pending_q <= stamp_pending_q[lookup_beam];
+        s1_enabled_q <= enabled_q[lookup_beam];
+        s1_grain_q <= lookup_grain;
+        s1_stamp_q <= stamp_grain_q;
+      end
+    end
+  end
+
+  // Measure the time since prime start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_host_q <= 1'b0;
+      s2_enabled_q <= 1'b0;
+      s2_prime_q <= '0;
+      s2_elapsed_q <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_host_q <= s1_host_q;
+        s2_enabled_q <= s1_enabled_q;
+        s2_prime_q <= s1_pending_q ? s1_stamp_q : stored_prime;
+        s2_elapsed_q <= s1_grain_q - (s1_pending_q ? s1_stamp_q : stored_prime);
+      end
+    end
+  end
+
+  // Compare against one largest sweep, 4 x D samples or D / 2 grains
+  assign sweep_mask = ~((GrainW'(1) << (delay_log2_i - 4'd1)) - 1'b1);
+  assign primed = !s2_elapsed_q[GrainW-1] && ((s2_elapsed_q & sweep_mask) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+      s3_host_q  <= 1'b0;
+      s3_state_q <= BeamOff;
+      s3_prime_q <= '0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+      if (s2_valid_q) begin
+        s3_host_q <= s2_host_q;
+        if (!s2_enabled_q) begin
+          s3_state_q <= BeamOff;
+          s3_prime_q <= '0;
+        end else begin
+          s3_state_q <= primed ? BeamRun : BeamPrime;
+          s3_prime_q <= s2_prime_q;
+        end
+      end
+    end
+  end
+
+  assign reply_o = '{
+          valid: s3_valid_q && !s3_host_q,
+          state: s3_state_q,
+          prime_start: s3_prime_q
+      };
+  assign host_done_o = s3_valid_q && s3_host_q;
+  assign host_state_o = s3_state_q;
+  assign host_prime_start_o = s3_prime_q;
+
+  // Walk and lookup invariants
+  `NSP_ASSERT(ApplyOnlyWhenIdle, apply_i |-> !walking_q)
+  `NSP_ASSERT(WalkEndsClean,
+              walking_q && walk_index_q == WalkW'(MaxBeams - 1) |=> stamp_pending_q == '0)
+  `NSP_ASSERT(WalkBounded, walking_q |-> ##[1:MaxBeams] !walking_q)
+  `NSP_ASSERT(ReplyLatency, query_i.valid |-> ##BeamLookupLatency reply_o.valid)
+  `NSP_ASSERT(DisabledReadsOff,
+              reply_o.valid && reply_o.state == BeamOff |-> reply_o.prime_start == '0)
+  `NSP_ASSERT_KNOWN(ReplyValidKnown, reply_o.valid)
+
+endmodule
