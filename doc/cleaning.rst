@@ -1,0 +1,208 @@
+Cleaning
+========
+
+nsp_rfi turns each present input sample into a cleaned sample, an 8-bit
+signed value with a 1-bit weight, scaled so that the noise sigma is 16 LSB. A
+flagged sample has value 0 and weight 0. Every step below is integer
+arithmetic, and an integer model that follows it matches the RTL bit for bit.
+
+In this section, ``>>>`` is an arithmetic right shift (floor division by a
+power of two), and "round half up" of a quotient by 2^k is ``(a + 2^(k-1))
+>>> k``.
+
+Channel state
+-------------
+
+Each beam and channel has one 64-bit state word, stored with SECDED (72,64).
+
+.. list-table:: Channel state word
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 23:0
+     - M
+     - Running mean of the raw power, unsigned Q16.8.
+   * - 47:24
+     - A
+     - Running mean absolute deviation, unsigned Q16.8.
+   * - 55:48
+     - H
+     - Automatic-mask hold counter in grains.
+   * - 56
+     - seeded
+     - M and A hold valid estimates.
+   * - 63:57
+     - zero
+     -
+
+The grains of a packet span are handled in time order. Each grain's samples
+are normalized with the state left by the grain before, and the state is then
+updated once from the grain.
+
+Seeding
+-------
+
+When an item's grain equals the beam's prime start, the stored words of that
+beam are ignored and every channel starts from a cleared word (seeded 0,
+H 0). This happens on entry to PRIME and to REJOIN.
+
+A channel whose state is not seeded is seeded from its own grain. Let U be the
+present samples of the grain and n their number. With n = 0 the state stays
+cleared and every sample of the grain is flagged anyway. Otherwise
+
+.. math::
+
+   M = (\textstyle\sum_U x \cdot R[n] + 2^{15}) \ggg 16
+
+   A = (\textstyle\sum_U |256 x - M| \cdot R[n] + 2^{23}) \ggg 24
+
+and seeded is set. The grain is then normalized with the state it has just
+seeded, and the update step is skipped for it. R[n] is the table of
+reciprocals round-half-up(2^24 / n):
+
+.. list-table:: Reciprocal table R[n]
+   :header-rows: 1
+
+   * - n
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - R[n]
+     - 16,777,216
+     - 8,388,608
+     - 5,592,405
+     - 4,194,304
+     - 3,355,443
+     - 2,796,203
+     - 2,396,745
+     - 2,097,152
+
+Normalization
+-------------
+
+The sigma estimate is the deviation times sqrt(pi/2), held as the constant
+K = 20,534 in unsigned Q2.14:
+
+.. math::
+
+   S = \max(1, \min(2^{24} - 1, (A \cdot K + 2^{13}) \ggg 14))
+
+S goes through the shared reciprocal unit (``nsp_recip`` with a 24-bit input
+and a 16-bit output). The unit returns a mantissa m and an exponent e with
+1/S = m x 2^-15 x 2^-e, where e = floor(log2 S) and 2^14 < m <= 2^15. It
+computes m exactly as follows, and a model must do the same:
+
+#. Normalize S to f in [1, 2) as the 16 bits below and including its leading
+   one, in Q1.15, dropping lower bits.
+#. Take the seed y0 = (floor(2^25 / (513 + 2i)) + 1) >> 1, where i is the 8
+   fraction bits of f below the leading one.
+#. Form c = bits 30 to 15 of (2^31 + 2^14 - f y0), which is 2 - f y0 rounded
+   to Q1.15.
+#. Form y1 = y0 c in Q2.30 and round it half up to 16 bits,
+   m = ((y1 >> 14) + 1) >> 1.
+
+With d = 256 x - M, a signed value, the scaled sample is
+
+.. math::
+
+   v = (d \cdot m + 2^{10 + e}) \ggg (11 + e)
+
+which is round-half-up(16 (x - mean) / sigma) in cleaned LSB.
+
+Each sample then gets one outcome, checked in this order:
+
+.. list-table:: Sample outcomes
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Case
+     - Output
+     - State update and counters
+   * - Not present (flagged by ingest)
+     - Value 0, weight 0
+     - Not used
+   * - abs(v) > ``CLIP_THRESHOLD``
+     - Value 0, weight 0 (excised)
+     - Not used. Adds one to the grain's excision count E.
+   * - Host mask bit of the channel set, or H > 0 at the start of the grain
+     - Value 0, weight 0 (masked)
+     - Used
+   * - Otherwise
+     - v saturated to -128 to 127, weight 1
+     - Used
+
+An excised sample is counted in ``CountMasked`` when the channel is masked
+and in ``CountExcised`` otherwise. Masked samples are counted in
+``CountMasked``.
+
+Zero-DM subtraction
+-------------------
+
+For each time sample of a beam, let V be the channels whose weight is 1 and n
+their number. When n > 0, the zero-DM mean is
+
+.. math::
+
+   z = \mathrm{rhe}\left(\textstyle\sum_V \text{value} \,/\, n\right)
+
+rounded half to even, exactly. Every channel in V gets value sat8(value - z)
+and keeps weight 1. Channels outside V stay at 0. A time sample with no valid
+channel is unchanged. The RTL forms the quotient with a reciprocal of n from a
+table and corrects the last bit with a multiply, so the result is the exact
+rounded quotient and no divide operator is used.
+
+State update
+------------
+
+After its samples, the grain updates a seeded state that it did not seed. Let
+U be the samples marked "used" above and n their number. With n = 0, M and A
+are unchanged. Otherwise, with the mean shift ``MEAN_SHIFT`` = a and the
+spread shift ``SPREAD_SHIFT`` = b,
+
+.. math::
+
+   G = (\textstyle\sum_U x \cdot R[n] + 2^{15}) \ggg 16
+
+   D = (\textstyle\sum_U |256 x - M| \cdot R[n] + 2^{23}) \ggg 24
+
+   M' = M + ((G - M + 2^{a-1}) \ggg a)
+
+   A' = A + ((D - A + 2^{b-1}) \ggg b)
+
+where the deviations use the old mean M. A shift of 0 replaces the value
+outright (M' = G, A' = D). Shifts run from 0 to 15, and a larger register
+value acts as 15.
+
+Automatic mask
+--------------
+
+At the end of every grain, including a seed grain, the channel trips its
+automatic mask when E > ``EXCISION_LIMIT``, or when the state is seeded and
+the integer part of the new deviation, A' >> 8, is below ``SPREAD_LOW`` or
+above ``SPREAD_HIGH``. A trip loads H with ``MASK_HOLD``. Otherwise H counts
+down by one if it is above 0. The mask applies to every grain that starts
+with H > 0, so a trip masks the next ``MASK_HOLD`` grains, and a channel that
+keeps tripping stays masked. Masked samples still update the state, so the
+spread test can release the mask.
+
+The host mask has one bit per channel and applies to every beam.
+
+Ladder
+------
+
+nsp_ladder forms level 1 and level 2 per beam and channel within each grain.
+Level-1 sample k (0 to 3) is the sum of cleaned samples 2k and 2k + 1 of the
+grain, 9 bits signed, and level-2 sample k (0 or 1) is the sum of level-1
+samples 2k and 2k + 1, 10 bits signed. A level sample's weight is the number
+of weight-1 input samples behind it (0 to 2 at level 1, 0 to 4 at level 2).
+Flagged samples add 0. No level sample crosses a grain, so the ladder keeps
+no state between grains and holds a grain's levels 1 and 2 only until their
+turn in the work order.

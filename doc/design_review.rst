@@ -1,0 +1,157 @@
+Design review
+=============
+
+Before design work began, the architecture plan (Novara-SPS architecture)
+was reviewed against the requirements by
+working concrete cases through it. Rows 1 to 12 come from the first review
+and rows a to e from a second review of the revised work order. The covering
+tests are listed in the *Test plan*, where their status is kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Latency was counted from the last packet of a 32-sample block. A
+       boxcar completed by a block's first sample waits 31 intervals for the
+       block, and the last beam then waits behind 63 others, about 63
+       intervals against 16.
+     - High
+     - Work in grains of 8 samples with P = 8, level-0 items of every beam
+       first in each grain period, latency counted from the completing
+       sample.
+     - ``test_top_latency`` (planned)
+   * - 2
+     - Rounding the ladder sums as (a + b + 1) >> 1 biases levels 1 and 2 by
+       a quarter and half an LSB. A level-2 row of 4,096 channels sits 4
+       sigma high and width 256 reaches 64 sigma, so noise floods the
+       candidates.
+     - High
+     - Exact ladder sums, round half to even in far shifts, the running
+       row mean subtracted in the S/N.
+     - ``test_top_noise``, ``test_top_snr`` (planned)
+   * - 3
+     - Eight stored block sums cannot form width 256 at levels 1 and 2,
+       which need 16 and 32 blocks.
+     - High
+     - Prefix sums and counts in a per-row ring, tails for the narrow
+       widths.
+     - ``test_boxcar_widths`` (planned)
+   * - 4
+     - With a tile-major stream the far engine's two stage buffers fill with
+       levels 0 and 1 of one subband, level 2 finds no buffer, and the
+       pipeline deadlocks on the first beam.
+     - High
+     - One global work order, level by level within each span. The ladder
+       holds levels 1 and 2 until their turn.
+     - ``test_top_end_to_end`` (planned)
+   * - 5
+     - A commit that swaps the plan bank or a far shift bit mixes two plans
+       or two scales in stored history for a whole sweep, and the old bank
+       can be rewritten while in use.
+     - High
+     - Such commits put every enabled beam in PRIME. A bank in use refuses
+       writes with PSLVERR.
+     - ``test_ctrl[prime_on_shape_change]``, ``test_ctrl[plan_banks]``
+       (present), ``test_top_commit_plan`` (planned)
+   * - 6
+     - The S/N used only the current block's count. A lost block gives a
+       count of 0 and an unbounded scale, and partial loss raises the S/N by
+       up to 4, so a dropout fires triggers.
+     - High
+     - A count per window, the larger neighboring count for unaligned
+       windows, ``MIN_COUNT``, reseeding after a poisoned record.
+     - ``test_boxcar_dropout`` (planned)
+   * - 7
+     - Open clusters of a beam that is disabled, quarantined or dropped by a
+       mode change never close, so their candidates are lost uncounted or
+       appear hours late.
+     - High
+     - Flush flag on the beam's last item, clusters of unconfigured beams
+       closed at an epoch switch.
+     - ``test_cluster[flush]``, ``test_cluster[epoch_fewer_beams]``
+       (present), ``test_top_mode_drain`` (planned)
+   * - 8
+     - A ring write error falls under the memory write-error rule, so a
+       healthy beam is quarantined and the error logged twice, and the
+       write index either skips the failed slot or stops for good.
+     - Medium
+     - Responses go to the issuing client, ring errors never quarantine,
+       descriptors carry sequence numbers, retries then a ring fault with an
+       interrupt.
+     - ``test_cand_ring``, ``test_top_ring_faults`` (planned)
+   * - 9
+     - A scrub or correction write-back lands after a functional write to
+       the same SRAM word and restores old data with a valid codeword.
+     - Medium
+     - Functional writes win, and a queued write-back to the same word is
+       cancelled.
+     - ``test_ecc_ram_writeback`` (planned)
+   * - 10
+     - A separate check beat per transfer doubles the traffic of short
+       transfers, about 177,000 beats per 32 samples against 150,000.
+     - High
+     - Self-checking 64-byte beats, burst reads of adjacent rows, levels 1
+       and 2 pruned to their rows. The recount for the revised work order
+       exceeds the allowance (see *Budgets*).
+     - ``test_top_throughput`` (planned)
+   * - 11
+     - Separate data and check reads need 67,000 to 92,000 reads per 300,000
+       cycles, and 64 tags at 300 cycles sustain about 64,000.
+     - High
+     - No check reads, and reads of several beats. The recount gives 62% of
+       the tag pool (see *Budgets*).
+     - ``test_top_throughput`` (planned), ``test_mem`` (present)
+   * - 12
+     - Comparing a hit with 16 clusters and merging in one loop takes about
+       7 ns, so one hit a cycle fails and stale tables split events.
+     - Medium
+     - Compare in one registered stage to a match vector, merge pipelined
+       behind it with forwarding.
+     - ``test_cluster[hit_storm]`` (present), synthesis timing of
+       nsp_cluster
+   * - a
+     - With level-major order in the top-size mode, every fourth grain period
+       carries levels 1 and 2 of all 64 beams, about 2.1 M boxcar cycles
+       against 75,000 per beam and grain, so ``tready`` falls for about
+       3 ms.
+     - High
+     - Items of 8, 4 and 2 samples at levels 0, 1 and 2 in every grain
+       period.
+     - ``test_top_throughput`` (planned)
+   * - b
+     - One beam whose packetizer skips a sequence number lies a full round
+       ahead in the single window, forcing gaps and late drops on healthy
+       beams every round.
+     - High
+     - A jump of one beam is rejected until a second beam confirms it.
+     - ``test_ingest_sequence_jump``, ``test_top_sequence_jump`` (planned)
+   * - c
+     - An uncorrectable boxcar state record restarts the prefix sum while the
+       ring holds prefixes on the old base, giving S/N near 18 on noise for
+       up to 32 grains.
+     - High
+     - A restart grain in the record. Windows that start before it are not
+       searched, and the logged span covers them.
+     - ``test_boxcar_prefix_restart`` (planned)
+   * - d
+     - nsp_mem's write-back of a corrected external word races the client's
+       rewrite of the same beat and can restore an old record with valid
+       check bits.
+     - High
+     - No write-back of external words. Clients rewrite every word within a
+       history depth.
+     - ``test_mem_no_writeback`` (planned)
+   * - e
+     - Level-1 and level-2 triggers measured in level intervals allow 32 and
+       64 input samples, and a level-2 grain alone waits up to 28 input
+       samples.
+     - High
+     - A budget of 16 input intervals at every level, with items of every
+       level in every grain period.
+     - ``test_top_latency`` (planned)

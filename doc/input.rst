@@ -1,0 +1,221 @@
+Packet input
+============
+
+Packet format
+-------------
+
+Packets arrive on a 256-bit AXI4-Stream. Bytes are little-endian within a
+beat, so byte j of a beat is bits 8j + 7 to 8j. A packet carries 32 channels
+of one beam for up to 32 time samples and has one header beat, 2n payload
+beats and one trailer beat with ``tlast``, 2n + 2 beats in all.
+
+.. list-table:: Header beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 7:0
+     - Format code, ``8'h4E``
+   * - 15:8
+     - Sample count n
+   * - 31:16
+     - Beam
+   * - 47:32
+     - First channel, a multiple of 32
+   * - 79:48
+     - Sequence number s
+   * - 255:80
+     - Zero. Covered by the CRC and not checked.
+
+The payload is sample-major. Time sample k (0 to n - 1) takes beats 2k and
+2k + 1 after the header. Beat 2k holds channels first + 0 to first + 15 and
+beat 2k + 1 channels first + 16 to first + 31, channel i of a beat in bits
+16i + 15 to 16i as unsigned 16-bit power.
+
+The trailer holds the CRC-32 of IEEE 802.3 (the value of ``zlib.crc32``) in
+bits 31:0, computed over the 32 bytes of every header and payload beat in
+order. The rest of the trailer is zero and not checked.
+
+Channels are numbered from the top of the band, so channel 0 has the highest
+frequency. The same numbering holds everywhere in the block.
+
+Packet span and global order
+----------------------------
+
+The packet span P is 8, 16 or 32 samples, set by the mode register. Packet s
+of a beam covers input samples sP to sP + P - 1, so it carries grains sP/8 to
+(s + 1)P/8 - 1. A packet with n < P has its samples n to P - 1 missing.
+
+With B configured beams and G = channels / 32 channel groups, the packets are
+expected in the global order of (sequence, beam, channel group). The global
+index of a packet is
+
+.. math::
+
+   i = (s \cdot B + b) \cdot G + c / 32
+
+for sequence number s, beam b and first channel c. One round is B x G
+packets, the packets of one span for every beam. Every packet should arrive
+within 16 places of its position in this order. Packets of beams that are
+configured but not enabled keep their places in the order, and the sender
+may omit them.
+
+Checks
+------
+
+Ingest takes a packet as every beat up to and including the beat with
+``tlast``. The last beat is the trailer. It checks the packet in this order
+and rejects it at the first check that fails:
+
+.. list-table:: Packet checks
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Error kind
+     - Rejected when
+     - Detail field
+   * - ``ErrCrc``
+     - The CRC over every beat before the trailer differs from the trailer.
+     - 0
+   * - ``ErrHeader``
+     - The format code is wrong, n is 0 or above P, the beam is not below B,
+       or the first channel is not a multiple of 32 below the channel count.
+     - Bit 0 format, bit 1 count, bit 2 beam, bit 3 channel
+   * - ``ErrLength``
+     - The packet does not have exactly 2n + 2 beats. Beats past 66 are
+       discarded as they arrive.
+     - Beat count, saturated at 65,535
+   * - ``ErrSeqJump``
+     - The packet lies a round or more from the window (see below).
+     - 0 rejected, 1 jump confirmed
+
+A packet rejected for CRC or header errors is logged against the beam in its
+header when that beam is below B, and otherwise against beam 0 with bit 15 of
+the detail set. The logged grain is the packet's first grain when the header
+fields are in range, and the window head's grain otherwise.
+
+Reorder window
+--------------
+
+The window has 16 slots and a head, the global index h of the oldest packet
+not yet released. A packet with global index i that passes the checks is
+handled as follows.
+
+.. list-table:: Window outcomes
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Position
+     - Outcome
+   * - h <= i < h + 16, slot empty
+     - Stored in slot i mod 16.
+   * - h <= i < h + 16, slot full
+     - Dropped as a duplicate (``ErrDuplicate``).
+   * - h - 16 <= i < h, released full
+     - Dropped as a duplicate (``ErrDuplicate``). Ingest keeps the filled
+       bit of the 16 indices below the head for this.
+   * - i < h otherwise
+     - Dropped as late (``ErrLate``).
+   * - h + 16 <= i < h + J
+     - The head advances to i - 15, releasing every slot it passes, and the
+       packet is stored.
+   * - i >= h + J or i < h - J
+     - Sequence jump, see below.
+
+The head slot is released as soon as it is full, and the head then moves on.
+Released slots leave in global order, full or empty. An empty slot becomes a
+tile of flagged samples, logged as ``ErrGap`` except in the cases listed
+under accounting. Duplicates and late packets are logged with the packet's
+beam and first grain and the channel group as detail.
+
+A packet that fails a check but whose header fields are in range and whose
+index lies in the window marks its slot as rejected. If no good packet fills
+that slot before it is released, its samples are counted as rejected rather
+than as a gap, and no gap is logged for it.
+
+Flush timer
+-----------
+
+When no packet has been stored for ``FLUSH_TIMEOUT`` cycles and the window
+holds a full slot, the head advances past the newest full slot and releases
+every slot on the way. The timer restarts after every stored packet and after
+every flush. An empty window is left alone, so when the input stops
+altogether no items are produced and no beam counts the time as a stall.
+
+Sequence jumps
+--------------
+
+The jump distance J is one round (B x G packets) or 32 packets, whichever is
+larger, so that a small configuration still has the whole window for
+reordering. A packet whose global index lies J or more from the head in
+either direction is a sequence jump. It is rejected as ``ErrSeqJump`` against its
+beam, and ingest records its beam and index in a single jump record.
+
+A later jump packet of a different configured beam confirms the jump. The
+window then releases every slot, empty ones as gaps, the head moves to the
+first index of the round that holds the lower of the two recorded indices,
+and the confirming packet is stored. ``ErrSeqJump`` is logged once more with
+detail 1. Every beam that was searching re-enters PRIME at the first grain of
+the new head (see *Errors, beam states and configuration*), because its history no longer joins the
+new samples. The skipped sequence numbers produce no items and no sample
+counts. With one configured beam a jump is confirmed at once.
+
+A jump packet of the same beam as the record replaces the record. The record
+is cleared when its index is no longer J or more from the head, so an old
+record cannot confirm a later jump of another beam. This rule keeps one beam whose
+packetizer skips a sequence number from pushing the shared window ahead of
+every other beam.
+
+Flagged samples and accounting
+------------------------------
+
+A released tile has 32 channels by P samples, and each of its channel-samples
+is passed on or counted as flagged with exactly one cause. The counters are
+kept per beam and read through the counter window described with the
+registers. ``CountReceived`` counts packets, and the flagged counters count
+channel-samples.
+
+.. list-table:: Accounting per beam
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Counter
+     - Counts
+   * - ``CountReceived``
+     - Packets stored in the window, whatever the beam's state.
+   * - ``CountFlaggedGap``
+     - Channel-samples of an empty slot not marked rejected.
+   * - ``CountFlaggedReject``
+     - Channel-samples of an empty slot marked rejected.
+   * - ``CountFlaggedShort``
+     - Samples n to P - 1 of a stored packet, 32 channels each.
+   * - ``CountFlaggedOff``
+     - Channel-samples of a stored packet while the beam is OFF.
+   * - ``CountFlaggedQuar``
+     - Channel-samples of a stored packet while the beam is QUARANTINE.
+
+For every beam, with T released tiles and passed-on channel-samples N,
+
+.. math::
+
+   32 P \cdot T = 32 P \cdot \text{Received} + \text{FlaggedGap} + \text{FlaggedReject}
+
+   32 P \cdot \text{Received} = N + \text{FlaggedShort} + \text{FlaggedOff} + \text{FlaggedQuar}
+
+Empty slots of a beam in OFF or QUARANTINE are counted as gaps but not
+logged, and stored packets of an OFF beam are also counted once each in
+``CountDroppedOff``. Duplicate, late and rejected packets are counted once
+each in ``CountDuplicate``, ``CountLate``, ``CountCrcFail`` and
+``CountHeaderFail`` (header, length and jump errors). They add nothing to
+the sums above, because their tile is counted when its slot is released.
+
+A searching beam's tiles pass to nsp_rfi with every flagged sample marked not
+present. Of the N channel-samples passed on, nsp_rfi counts its removals in
+``CountExcised`` and ``CountMasked``, and every other one leaves with weight 1
+and reaches the rows of the transform.
+
+Flow control
+------------
+
+Ingest holds ``s_axis_tready_o`` low only while its window and output buffer
+are full, and while the block is in reset or initializing.

@@ -1,0 +1,363 @@
+Search
+======
+
+Boxcar
+------
+
+nsp_boxcar takes each searched row of an item from the row stream and sums
+its samples over windows of w level samples. Let x(t) be the row's samples
+at the level, n_s = 8 >> L the samples per item, and c_g the row's count for
+item g. Samples of items before the prime start are 0, and so are their
+counts.
+
+.. list-table:: Widths
+   :header-rows: 1
+
+   * - Width index i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - w (level samples)
+     - 1
+     - 2
+     - 4
+     - 8
+     - 16
+     - 32
+     - 64
+     - 128
+     - 256
+   * - Evaluated at
+     - every sample
+     - every sample
+     - every sample
+     - every sample
+     - every sample
+     - every sample
+     - last sample of the item
+     - last sample of the item
+     - last sample of the item
+
+The window of width w ending at level sample t has the exact sum
+
+.. math::
+
+   B_w(t) = \textstyle\sum_{u = t - w + 1}^{t} x(u)
+
+which fits 24 signed bits. The hardware forms the narrow widths from the
+row's tail of recent samples and the wide widths as differences of prefix
+sums modulo 2^32, which give the same exact value.
+
+Window counts
+-------------
+
+A window's count is the number of valid input samples behind it, expressed
+per level sample in unsigned Q.8 so that it is an integer. For the window of
+width w that ends at the last sample of item g (an aligned window),
+
+.. math::
+
+   n_w(g) = \begin{cases}
+     256\, c_g / n_s & w < n_s \\
+     256 \sum_{i = g - w/n_s + 1}^{g} c_i \,/\, w & w \ge n_s
+   \end{cases}
+
+A window that ends at any other sample of item g uses the larger of the two
+neighboring aligned counts, max(n_w(g), n_w(g - 1)), so a dropout can lower
+an S/N but never raise it.
+
+Width w is searched in item g only if n_w(g) >= 256 ``MIN_COUNT``, so
+``MIN_COUNT`` is a number of valid input samples per level sample. Each row,
+item and width that fails this test adds one to the beam's
+``CountMinCountMiss``.
+
+Noise estimate
+--------------
+
+Each row keeps a mean mu per level sample (signed Q16.8) and a variance v
+per unit of count (unsigned Q16.16) in its state record. Both are integer
+exponential averages with the shift k = ``NOISE_SHIFT`` (0 to 15), updated
+once per item from the item sum S_g = sum of the item's samples.
+
+An item updates the estimate when c_g > 0 and none of its data came back
+uncorrectable. With the old mu,
+
+.. math::
+
+   e = 256\, S_g - n_s\, \mu \qquad \text{(Q.8)}
+
+   \nu = \mathrm{sat}_{32}\big((e^2 \cdot m + 2^{14 + x}) \gg (15 + x)\big)
+
+   \mu' = \mu + ((2^{5+L} S_g - \mu + 2^{k-1}) \ggg k)
+
+   v' = v + ((\nu - v + 2^{k-1}) \ggg k)
+
+where m and x are the reciprocal of c_g from the shared reciprocal unit
+(1/c_g = m 2^-15 2^-x, see *Cleaning*). With k = 0 the new values
+replace the old ones. The estimate the item uses for its own S/N is the one
+before the update.
+
+When an item's grain equals the prime start and the beam is in PRIME, mu and
+v are seeded from ``NOISE_MEAN_SEED`` (signed Q8.8, sign-extended) and
+``NOISE_VAR_SEED`` (unsigned Q16.16). In REJOIN they keep their stored
+values.
+
+S/N
+---
+
+The S/N of width w at sample t is
+
+.. math::
+
+   \mathrm{S/N}(w) = (B_w - w \mu)\; g_w\, h_w, \qquad
+   g_w = 1/\sqrt{v\, n_w}, \qquad h_w = 1/\sqrt{w}
+
+with mu, v and n_w taken as the real values of their fixed-point codes. It is
+reported as ``SnrW`` = 16 bits unsigned with ``SnrFracW`` = 6 fraction bits
+(Q10.6), rounded to nearest, with negative values reported as 0 and values
+above 1,023.984 saturated to 65,535. A window with v n_w = 0 is not searched.
+
+The RTL evaluates g_w with the shared reciprocal square root unit and h_w
+from a constant table of round(2^15 / sqrt(w)). The contract is that the
+reported S/N lies within 0.2% plus one LSB of the formula above evaluated in
+floating point on the same integer inputs. A hit whose S/N lies within that
+band of a threshold may be reported or not, and the testbench allows for it.
+For injected pulses at S/N 10 and above, the S/N must be within 5% of the
+floating-point dedispersion model.
+
+Eligibility
+-----------
+
+A window takes part in the search only when all of these hold:
+
+* The input samples from the prime start through the window's last input
+  sample number at least S + W, where S = dt 2^L is the row's sweep and
+  W = w 2^L the width in input samples.
+* The width passed the ``MIN_COUNT`` test for the item.
+* The window starts at or after the row's restart grain (see below).
+* No sample, count or prefix that the window reads came back uncorrectable.
+
+Hits
+----
+
+For each row and level sample, the boxcar passes on at most one hit, for the
+width with the highest S/N among the windows that take part and reach
+``CAND_THRESHOLD``. On equal S/N the narrower width wins. A hit carries the
+row, the level sample k within the item, the width index and the S/N
+(``hit_beat_t``), behind the item header.
+
+Lost prefix
+-----------
+
+The state record of a row holds a restart grain. When the state record reads
+back uncorrectable, the row restarts its prefix sum and prefix count at 0
+from the current item, reseeds mu and v from the registers, sets its restart
+grain to the current item's grain and produces no hits in that item. From
+then on, every window whose first level sample lies in an item before the
+restart grain is not searched and is counted in ``CountMinCountMiss``. The
+boxcar reports ``ErrPrefixRestart`` for the row in every item until no
+window reaches back past the restart grain, 32 items at level 0, 64 at level
+1 and 128 at level 2 after it, so the logged span covers the whole time in
+which the row's wide windows were withheld.
+
+Without this rule the new prefix base would be compared with ring entries on
+the old base, which gives S/N near 18 on pure noise for up to 32 grains.
+
+Clustering
+----------
+
+nsp_cluster groups the hits of each beam into events. A hit at level L, row
+dt, level sample k of item g and width index i has these coordinates, all in
+input samples:
+
+.. list-table:: Hit coordinates
+   :header-rows: 1
+
+   * - Coordinate
+     - Value
+   * - Sweep
+     - S = dt 2^L
+   * - Time
+     - T = 8g + (k + 1) 2^L - 1, the last input sample of the window
+   * - Width
+     - lambda = i + L, the log2 of the width in input samples
+
+Each open cluster keeps a bounding box over the three coordinates, its peak
+hit, its hit count (16 bits, saturating), whether it has triggered, and its
+opening order. A hit matches a cluster when each coordinate lies inside the
+box widened by the linking length of that coordinate (``LINK_SWEEP``,
+``LINK_TIME`` and ``LINK_WIDTH``, the last in steps of lambda).
+
+Each beam has 16 cluster slots. Hits are taken in work order, one per cycle.
+
+* A hit that matches no open cluster opens one in the lowest free slot. With
+  no free slot, the cluster with the earliest opening order is closed first
+  and emitted with its forced mark set.
+* A hit that matches one or more clusters joins them. They merge into the
+  matching slot with the lowest index, whose box becomes the union, hit count
+  the sum, opening order the earliest and peak the better of the peaks.
+  Merged clusters have triggered if any part had.
+
+The better of two hits is the one with the higher S/N, then the smaller
+width in input samples, then the smaller sweep, then the earlier time. These
+rules order any two hits of a beam, so the peak does not depend on timing.
+
+A beam's progress at level L is 8g + 7 for the latest item at that level
+whose hits have all been taken. After each item, every open cluster of the
+beam whose time box ends before min over the levels of the progress minus
+``LINK_TIME`` closes, because no later hit can reach it. Until every level
+has had an item since the beam's prime start, nothing closes this way.
+Clusters that close together are emitted in slot order.
+
+An item with the flush flag closes every open cluster of its beam with the
+flushed mark, in slot order, before it takes any hit. At the first item of a
+new epoch, every open cluster of a beam that the new epoch does not configure
+closes with the flushed mark, in beam and slot order.
+
+A closed cluster yields exactly one candidate, its peak, as a
+``candidate_t``: beam, level, sweep, sample time and width index of the peak
+(the width index counts in the peak's level samples), its S/N, the box in
+sweep and time, the hit count, the epoch of the item that closed it and the
+forced and flushed marks.
+
+The first time a cluster's peak reaches ``TRIGGER_THRESHOLD``, the cluster
+sends a trigger event for that peak and is marked triggered. Merging never
+sends a second trigger for a cluster that has already sent one.
+
+Candidate descriptors
+---------------------
+
+nsp_cand writes each candidate as a 64-byte descriptor to the host ring,
+little-endian.
+
+.. list-table:: Descriptor
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Offset
+     - Bytes
+     - Field
+   * - 0
+     - 4
+     - Sequence number, counting every descriptor written since the ring was
+       set up, from 0
+   * - 4
+     - 1
+     - Type, 0 normal, 1 overflow
+   * - 5
+     - 1
+     - Level
+   * - 6
+     - 2
+     - Beam
+   * - 8
+     - 2
+     - S/N, Q10.6
+   * - 10
+     - 1
+     - Width index
+   * - 11
+     - 1
+     - Bit 0 forced, bit 1 flushed, bits 5:4 epoch, others zero
+   * - 12
+     - 4
+     - Sweep
+   * - 16
+     - 8
+     - Sample time
+   * - 24
+     - 4
+     - Lowest sweep of the box
+   * - 28
+     - 4
+     - Highest sweep of the box
+   * - 32
+     - 8
+     - Earliest time of the box
+   * - 40
+     - 8
+     - Latest time of the box
+   * - 48
+     - 4
+     - Hit count
+   * - 52
+     - 4
+     - Lost candidates (overflow type only, otherwise 0)
+   * - 56
+     - 8
+     - Zero
+
+An overflow descriptor has every field zero except the sequence number, the
+type and the lost count.
+
+Host ring
+---------
+
+The ring is ``RING_SIZE`` slots of 64 bytes from ``RING_BASE``, and slot j
+lies at RING_BASE + 64 j. Both indices run from 0 to RING_SIZE - 1 and wrap.
+You write ``RING_READ_INDEX`` after you have consumed descriptors.
+nsp_cand issues a descriptor to the next slot only while that slot plus one
+differs from the read index, so at most RING_SIZE - 1 descriptors wait for
+the host. Descriptors are written as single raw beats, without check bytes,
+through the cand client's own write ID.
+
+``RING_WRITE_INDEX`` is the first slot that has not been acknowledged with
+OKAY. It advances over the longest run of acknowledged slots, so the host
+never sees a slot whose write has not completed. A slot whose write returns
+SLVERR or DECERR is written again, up to ``RING_RETRIES`` times. When its
+last retry also fails, the ring is faulted. The fault bit of ``RING_STATUS``
+is set, the ring-fault interrupt is raised, no further slot is issued, and the
+write index stays at the failed slot until the host sets the ring up again. Each error response is logged as ``ErrRingWrite`` against the
+candidate's beam and grain. A ring error never quarantines a beam.
+
+Overflow accounting
+-------------------
+
+A candidate that finds the candidate queue full, or the ring faulted, is
+dropped. It adds one to ``CountCandOverflow`` and to a pending lost count,
+and it is logged as ``ErrCandOverflow`` against its beam. When the ring can
+take a descriptor again and the pending count is not 0, nsp_cand writes an
+overflow descriptor carrying the count before the next normal descriptor and
+clears the count. Every dropped candidate is therefore counted once.
+
+Trigger records
+---------------
+
+A trigger event becomes a ``trigger_t`` record for the trigger port.
+
+.. list-table:: Trigger record
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Value
+   * - ``beam``, ``level``, ``sweep``, ``sample_time``, ``width``, ``snr``
+     - The cluster's peak when it reached the trigger threshold, as in the
+       candidate.
+   * - ``dump_start``
+     - sample_time - sweep - ``DUMP_PRE``, modulo 2^35.
+   * - ``dump_length``
+     - sweep + ``DUMP_PRE`` + ``DUMP_POST`` + 1, saturated to the field.
+
+The dump window thus runs from the pulse's arrival at the top of the band,
+less the margin, to the margin after its end at the bottom.
+
+Each beam has a hold-off. A trigger whose sample time is below the sample
+time of the beam's last sent trigger plus ``TRIGGER_HOLDOFF`` is not sent and
+is counted in ``CountTriggerHoldoff``. A trigger that passes the hold-off
+but finds the trigger queue full is counted in ``CountTriggerOverflow`` and
+logged as ``ErrTriggerOverflow``. Records leave in the order their events
+were made, and ``CountTriggers`` counts the records sent.
+
+Trigger latency
+---------------
+
+A trigger must leave within 16 input sample intervals of the input sample
+that ends the level sample completing its boxcar, at every level and with a
+packet span of 8. *Budgets* shows how the work order meets this.
