@@ -1,0 +1,1 @@
+"""Novara-SPS testbench components"""

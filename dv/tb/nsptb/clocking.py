@@ -1,0 +1,125 @@
+"""Clock, reset and watchdog"""
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
+
+CLOCK_PERIOD_PS = 1666
+
+
+def value_of(handle):
+    """Return the integer value of a signal, or None when any bit is X or Z."""
+    value = handle.value
+    try:
+        return int(value)
+    except ValueError:
+        return None
+
+
+class ClockReset:
+    """Drives clk_i and rst_ni and counts rising edges.
+
+    Every testbench component drives its inputs at the falling edge and samples at the read-only
+    phase after it. A handshake seen there completes at the next rising edge, so no component
+    depends on the order in which the simulator runs callbacks at a rising edge.
+    """
+
+    def __init__(self, dut, clock="clk_i", reset="rst_ni"):
+        self.dut = dut
+        self.clk = getattr(dut, clock)
+        self.rst_n = getattr(dut, reset)
+        self.cycle = 0
+        self.in_reset = True
+        self.reset_released = Event()
+        self._clock = Clock(self.clk, CLOCK_PERIOD_PS, unit="ps")
+
+    def start(self):
+        self.rst_n.value = 0
+        self._clock.start()
+        cocotb.start_soon(self._count())
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.clk)
+            self.cycle += 1
+
+    async def falling(self):
+        await FallingEdge(self.clk)
+
+    async def settle(self):
+        await ReadOnly()
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await FallingEdge(self.clk)
+
+    # Assert reset asynchronously, between clock edges
+    async def assert_reset(self, now=False):
+        if not now:
+            await FallingEdge(self.clk)
+        self.rst_n.value = 0
+        self.in_reset = True
+        self.reset_released.clear()
+        self.dut._log.info("reset asserted at cycle %d", self.cycle)
+
+    # Release reset at a falling edge
+    async def release_reset(self):
+        await FallingEdge(self.clk)
+        self.rst_n.value = 1
+        self.in_reset = False
+        self.reset_released.set()
+        self.dut._log.info("reset released at cycle %d", self.cycle)
+
+    async def reset(self, length=8):
+        await self.assert_reset()
+        await self.cycles(length)
+        await self.release_reset()
+
+
+class Watchdog:
+    """Fails the test when no component reports progress for `idle_limit` cycles,
+    or when the run passes `cycle_limit` cycles. It is the only time-out in the bench."""
+
+    def __init__(self, clock, idle_limit=20000, cycle_limit=2_000_000, name="watchdog"):
+        self.clock = clock
+        self.idle_limit = idle_limit
+        self.cycle_limit = cycle_limit
+        self.name = name
+        self.last_progress = 0
+        self.last_reason = "start"
+        self.paused = False
+        self._task = None
+
+    def start(self):
+        self._task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self._task is not None:
+            self._task.cancel()
+            self._task = None
+
+    def progress(self, reason=""):
+        self.last_progress = self.clock.cycle
+        self.last_reason = reason
+
+    async def _run(self):
+        self.last_progress = self.clock.cycle
+        while True:
+            await RisingEdge(self.clock.clk)
+            cycle = self.clock.cycle
+            if cycle >= self.cycle_limit:
+                raise AssertionError(f"{self.name}: cycle limit {self.cycle_limit} reached")
+            if not self.paused and cycle - self.last_progress > self.idle_limit:
+                raise AssertionError(
+                    f"{self.name}: no progress for {self.idle_limit} cycles at cycle {cycle}, "
+                    f"last progress '{self.last_reason}' at cycle {self.last_progress}")
+
+    # Wait until `condition()` holds, sampled after each falling edge
+    async def wait_for(self, condition, what):
+        start = self.clock.cycle
+        while True:
+            await FallingEdge(self.clock.clk)
+            await ReadOnly()
+            if condition():
+                self.progress(what)
+                return self.clock.cycle - start
