@@ -1,0 +1,298 @@
+"""RFI unit test: cleaned spans against the model's cleaner with zero-DM subtraction."""
+
+import pathlib
+import random
+import types
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+
+import nsp_sim
+from nspmodel import rfi
+from nsptb import svpackage
+
+HERE = pathlib.Path(__file__).resolve().parent
+PACKAGE = svpackage.nsp_pkg()
+REGISTERS = svpackage.nsp_reg_pkg()
+STATE_RUN = 2
+SPAN_CODES = {8: 0, 16: 1, 32: 2}
+
+
+def settings_for(rng):
+    """Draw cleaning settings that let noise pass and outliers be excised."""
+    return types.SimpleNamespace(clip_threshold=rng.choice([64, 100]), mean_shift=rng.choice([2, 4]),
+                                 spread_shift=rng.choice([3, 5]), spread_low=0,
+                                 spread_high=rng.choice([400, 65535]),
+                                 excision_limit=rng.choice([1, 3]), mask_hold=rng.choice([2, 6]))
+
+
+class Bench:
+    """Drives nsp_rfi, answers its host-mask reads and collects its output."""
+
+    def __init__(self, dut, rng, channels, span, settings, host_mask):
+        self.dut = dut
+        self.rng = rng
+        self.channels = channels
+        self.groups = channels // 32
+        self.span = span
+        self.settings = settings
+        self.host_mask = host_mask
+        self.output = []
+        self.responder = None
+        self.clock = None
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.clk_i.value = 0
+        dut.in_valid_i.value = 0
+        dut.out_ready_i.value = 0
+        dut.init_i.value = 0
+        dut.mask_valid_i.value = 0
+        dut.counter_read_i.value = 0
+        dut.error_ready_i.value = 1
+        config = PACKAGE.encode("config_t", {
+            "channels_log2": self.channels.bit_length() - 1, "span": SPAN_CODES[self.span],
+            "clip_threshold": self.settings.clip_threshold,
+            "mean_shift": self.settings.mean_shift, "spread_shift": self.settings.spread_shift,
+            "spread_low": self.settings.spread_low, "spread_high": self.settings.spread_high,
+            "excision_limit": self.settings.excision_limit,
+            "mask_hold": self.settings.mask_hold})
+        for epoch in range(4):
+            dut.config_i[epoch].value = config
+        if self.clock is None:
+            await Timer(1, unit="ns")
+            self.clock = cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        await ClockCycles(dut.clk_i, 3)
+        dut.rst_ni.value = 1
+        dut.in_valid_i.value = 1
+        dut.in_data_i.value = PACKAGE.encode("tile_beat_t", {"is_header": 1, "last": 1})
+        for cycle in range(10):
+            await ReadOnly()
+            assert not int(dut.in_ready_o.value), f"input taken {cycle} cycles after reset"
+            await RisingEdge(dut.clk_i)
+            if cycle == 0:
+                dut.init_i.value = 1
+            else:
+                dut.init_i.value = 0
+        dut.in_valid_i.value = 0
+        cycles = 10
+        while not int(dut.init_done_o.value):
+            await RisingEdge(dut.clk_i)
+            cycles += 1
+            assert cycles < 20000, "initialization did not finish"
+        dut._log.info("initialization took %d cycles", cycles)
+        if self.responder is None:
+            self.responder = cocotb.start_soon(self.mask_responder())
+
+    async def mask_responder(self):
+        """Answer host-mask reads three cycles later, as the control unit does."""
+        dut = self.dut
+        pipeline = [None, None, None]
+        while True:
+            await ReadOnly()
+            request = REGISTERS.decode("mask_read_t", int(dut.mask_read_o.value))
+            await RisingEdge(dut.clk_i)
+            answer = pipeline.pop(0)
+            pipeline.append(request["word"] if request["valid"] else None)
+            if answer is None:
+                dut.mask_valid_i.value = 0
+            else:
+                bits = self.host_mask[answer * 32:(answer + 1) * 32]
+                dut.mask_valid_i.value = 1
+                dut.mask_data_i.value = sum(int(bit) << k for k, bit in enumerate(bits))
+
+    async def drive(self, spans, valid_rate):
+        """Send every span as a header and group-major tile beats."""
+        dut = self.dut
+        for header, power, present in spans:
+            beats = [PACKAGE.encode("tile_beat_t", {"is_header": 1, "header": header,
+                                                    "last": int(power is None)})]
+            for group in range(self.groups if power is not None else 0):
+                for sample in range(self.span):
+                    beats.append(PACKAGE.encode("tile_beat_t", {
+                        "header": header, "group": group, "sample": sample,
+                        "present": int(present[sample]),
+                        "power": [int(p) for p in power[group * 32:(group + 1) * 32, sample]],
+                        "last_group": int(group == self.groups - 1),
+                        "last": int(group == self.groups - 1 and sample == self.span - 1)}))
+            for beat in beats:
+                while self.rng.random() > valid_rate:
+                    dut.in_valid_i.value = 0
+                    await RisingEdge(dut.clk_i)
+                dut.in_valid_i.value = 1
+                dut.in_data_i.value = beat
+                while True:
+                    await ReadOnly()
+                    accepted = int(dut.in_ready_o.value)
+                    await RisingEdge(dut.clk_i)
+                    if accepted:
+                        break
+            dut.in_valid_i.value = 0
+
+    async def collect(self, count, ready_rate):
+        """Collect `count` output beats under random back-pressure."""
+        dut = self.dut
+        idle = 0
+        while len(self.output) < count:
+            dut.out_ready_i.value = int(self.rng.random() < ready_rate)
+            await ReadOnly()
+            if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
+                self.output.append(PACKAGE.decode("clean_beat_t", int(dut.out_data_o.value)))
+                idle = 0
+            idle += 1
+            assert idle < 50000, f"no output for 50000 cycles after {len(self.output)} of {count}"
+            await RisingEdge(dut.clk_i)
+        dut.out_ready_i.value = 0
+
+    async def read_counter(self, beam, name):
+        """Read one counter through the counter port."""
+        dut = self.dut
+        index = REGISTERS.enums["counter_e"][name]
+        dut.counter_read_i.value = REGISTERS.encode("counter_read_t",
+                                                    {"valid": 1, "beam": beam, "index": index})
+        await RisingEdge(dut.clk_i)
+        dut.counter_read_i.value = 0
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        value = int(dut.counter_data_o.value)
+        await RisingEdge(dut.clk_i)
+        return value
+
+
+def make_spans(rng, beams, channels, span, count, prime_start):
+    """Draw spans in work order with noise, outliers, dropouts and a flagged beat."""
+    spans = []
+    levels = rng.integers(2000, 40000, size=(beams, channels))
+    sigmas = rng.integers(50, 900, size=(beams, channels))
+    for index in range(count):
+        for beam in range(beams):
+            grain = index * (span // 8)
+            power = rng.normal(levels[beam][:, None], sigmas[beam][:, None], size=(channels, span))
+            if rng.random() < 0.5:
+                power[rng.integers(channels), rng.integers(span)] += 60 * sigmas[beam].max()
+            power = np.clip(power, 0, 65535).astype(np.int64)
+            present = rng.random(span) > 0.1
+            header = {"beam": beam, "grain": grain, "level": 0, "epoch": 0, "state": STATE_RUN,
+                      "prime_start": prime_start, "flush": int(grain == prime_start)}
+            spans.append((header, power, present))
+            if rng.random() < 0.2:
+                spans.append((dict(header, flush=1), None, None))
+    return spans
+
+
+def expected_beats(spans, cleaners, host_mask, span, groups):
+    """Model every output beat of the spans."""
+    beats = []
+    for header, power, present in spans:
+        if power is None:
+            beats.append(("header_only", header))
+            continue
+        cleaner = cleaners[header["beam"]]
+        present_grid = np.broadcast_to(present[None, :], power.shape)
+        values, weights = rfi.clean_span(cleaner, power, present_grid, host_mask,
+                                         restart=header["grain"] == header["prime_start"])
+        for grain in range(span // 8):
+            item = dict(header, grain=header["grain"] + grain,
+                        flush=header["flush"] if grain == 0 else 0)
+            beats.append(("header", item))
+            for group in range(groups):
+                for sample in range(8):
+                    time = grain * 8 + sample
+                    rows = slice(group * 32, (group + 1) * 32)
+                    beats.append(("beat", group, time,
+                                  [int(v) & 0xFF for v in values[rows, time]],
+                                  [int(w) for w in weights[rows, time]]))
+    return beats
+
+
+def check(dut, output, expected):
+    """Compare collected beats with the model, beat by beat."""
+    assert len(output) == len(expected)
+    for index, (got, want) in enumerate(zip(output, expected)):
+        if want[0] == "header_only":
+            assert got["is_header"] == 1 and got["last"] == 1, f"beat {index} header-only item"
+            assert got["header"] == want[1], f"beat {index} header {got['header']} != {want[1]}"
+            continue
+        if want[0] == "header":
+            assert got["is_header"] == 1, f"beat {index} should be a header"
+            assert got["header"] == want[1], f"beat {index} header {got['header']} != {want[1]}"
+            continue
+        _, group, time, values, weights = want
+        assert got["is_header"] == 0, f"beat {index} should carry samples"
+        assert (got["group"], got["sample"]) == (group, time), f"beat {index} position"
+        got_weights = [(got["weight"] >> channel) & 1 for channel in range(32)]
+        assert got_weights == weights, f"beat {index} group {group} sample {time} weights"
+        assert got["value"] == values, f"beat {index} group {group} sample {time} values"
+    dut._log.info("%d output beats match the model", len(output))
+
+
+async def run_case(dut, seed, channels, span, beams, count, valid_rate, ready_rate, clock=None):
+    """Clean random spans and compare with the model, then check the counters."""
+    rng = np.random.default_rng(seed)
+    pyrng = random.Random(seed)
+    settings = settings_for(pyrng)
+    host_mask = rng.random(channels) < 0.05
+    bench = Bench(dut, pyrng, channels, span, settings, host_mask)
+    bench.clock = clock
+    await bench.start()
+    spans = make_spans(rng, beams, channels, span, count, prime_start=0)
+    cleaners = [rfi.Cleaner(settings, channels) for _ in range(beams)]
+    expected = expected_beats(spans, cleaners, host_mask, span, channels // 32)
+    driver = cocotb.start_soon(bench.drive(spans, valid_rate))
+    await bench.collect(len(expected), ready_rate)
+    await driver
+    check(dut, bench.output, expected)
+    for beam in range(beams):
+        for name in ("CountExcised", "CountMasked"):
+            got = await bench.read_counter(beam, name)
+            assert got == cleaners[beam].counters[name], \
+                f"beam {beam} {name} {got} != {cleaners[beam].counters[name]}"
+        dut._log.info("beam %d counters match: %s", beam, dict(cleaners[beam].counters))
+
+
+@cocotb.test()
+async def rfi_spans_of_8(dut):
+    """Two beams of 256 channels with spans of 8 samples and back-pressure."""
+    await run_case(dut, 31, 256, 8, 2, 6, 0.9, 0.8)
+
+
+@cocotb.test()
+async def rfi_reset_mid_span(dut):
+    """Reset in the middle of a span; fresh spans after it are cleaned as from a fresh start."""
+    pyrng = random.Random(34)
+    rng = np.random.default_rng(34)
+    settings = settings_for(pyrng)
+    bench = Bench(dut, pyrng, 256, 8, settings, np.zeros(256, dtype=bool))
+    await bench.start()
+    spans = make_spans(rng, 2, 256, 8, 2, prime_start=0)
+    driver = cocotb.start_soon(bench.drive(spans, 1.0))
+    dut.out_ready_i.value = 1
+    await ClockCycles(dut.clk_i, 150)
+    driver.cancel()
+    dut._log.info("resetting in mid-span")
+    bench.responder.cancel()
+    await run_case(dut, 35, 256, 8, 2, 3, 1.0, 0.9, clock=bench.clock)
+
+
+@cocotb.test()
+async def rfi_spans_of_16(dut):
+    """Two beams of 64 channels with spans of 16 samples."""
+    await run_case(dut, 32, 64, 16, 2, 4, 1.0, 1.0)
+
+
+@cocotb.test()
+async def rfi_spans_of_32(dut):
+    """One beam of 1,024 channels with a span of 32 samples."""
+    await run_case(dut, 33, 1024, 32, 1, 2, 1.0, 0.9)
+
+
+def test_rfi():
+    sources = []
+    for listing in ("common.f", "common_sim.f", "rfi.f"):
+        for line in (nsp_sim.ROOT / "rtl" / listing).read_text().splitlines():
+            if line.strip():
+                sources.append(nsp_sim.ROOT / line.strip())
+    nsp_sim.run("rfi_unit", "nsp_rfi", sources, "test_rfi", HERE)
