@@ -1,0 +1,95 @@
+"""Candidate descriptors and triggers"""
+
+import struct
+from collections import Counter
+from dataclasses import dataclass
+
+DESCRIPTOR_BYTES = 64
+SAMPLE_TIME_BITS = 35
+
+
+def descriptor(candidate, sequence):
+    """Pack a normal descriptor. Follows "Candidate descriptors" in the Search section."""
+    flags = int(candidate.forced) | (int(candidate.flushed) << 1) | ((candidate.epoch & 3) << 4)
+    return struct.pack("<IBBHHBBIQIIQQII8x", sequence & 0xFFFF_FFFF, 0, candidate.level,
+                       candidate.beam, candidate.snr, candidate.width, flags, candidate.sweep,
+                       candidate.sample_time, candidate.sweep_low, candidate.sweep_high,
+                       candidate.time_low, candidate.time_high, candidate.hits, 0)
+
+
+def overflow_descriptor(lost, sequence):
+    """Pack an overflow descriptor: sequence, type 1 and the lost count only."""
+    data = bytearray(DESCRIPTOR_BYTES)
+    struct.pack_into("<IB", data, 0, sequence & 0xFFFF_FFFF, 1)
+    struct.pack_into("<I", data, 52, lost & 0xFFFF_FFFF)
+    return bytes(data)
+
+
+@dataclass
+class TriggerRecord:
+    """trigger_t. Follows "Trigger records" in the Search section."""
+
+    beam: int
+    level: int
+    sweep: int
+    sample_time: int
+    width: int
+    snr: int
+    dump_start: int
+    dump_length: int
+
+
+class CandidateWriter:
+    """nsp_cand: descriptors in order, trigger records after the hold-off.
+
+    Follows "Candidate descriptors", "Overflow accounting" and "Trigger
+    records" in the Search section of the Novara-SPS specification. The ring
+    and both queues are taken as never full unless drop() is called, because
+    their fill depends on host and port timing that a transaction model
+    does not have.
+    """
+
+    def __init__(self, config, dump_length_bits=16):
+        self.config = config
+        self.dump_length_max = (1 << dump_length_bits) - 1
+        self.sequence = 0
+        self.lost = 0
+        self.descriptors = []
+        self.triggers = []
+        self.last_trigger = {}
+        self.counters = Counter()
+        self.beam_counters = {}
+
+    def _count(self, beam, name):
+        self.beam_counters.setdefault(beam, Counter())[name] += 1
+
+    def candidate(self, candidate):
+        """Write one candidate, after an overflow descriptor if some were lost."""
+        if self.lost:
+            self.descriptors.append(overflow_descriptor(self.lost, self.sequence))
+            self.sequence += 1
+            self.lost = 0
+        self.descriptors.append(descriptor(candidate, self.sequence))
+        self.sequence += 1
+        self._count(candidate.beam, "CountCandidates")
+
+    def drop(self, candidate):
+        """Count a candidate that found the queue full or the ring faulted."""
+        self.lost += 1
+        self._count(candidate.beam, "CountCandOverflow")
+
+    def trigger(self, peak):
+        """Send a trigger record unless the beam's hold-off blocks it."""
+        config = self.config
+        last = self.last_trigger.get(peak.beam)
+        if last is not None and peak.time < last + config.trigger_holdoff:
+            self._count(peak.beam, "CountTriggerHoldoff")
+            return None
+        record = TriggerRecord(
+            peak.beam, peak.level, peak.sweep, peak.time, peak.width, peak.snr,
+            (peak.time - peak.sweep - config.dump_pre) % (1 << SAMPLE_TIME_BITS),
+            min(peak.sweep + config.dump_pre + config.dump_post + 1, self.dump_length_max))
+        self.last_trigger[peak.beam] = peak.time
+        self.triggers.append(record)
+        self._count(peak.beam, "CountTriggers")
+        return record

@@ -1,0 +1,178 @@
+"""Event clustering"""
+
+from dataclasses import dataclass, field
+
+from .config import GRAIN_SAMPLES, NUM_LEVELS
+
+SLOTS = 16
+HIT_COUNT_MAX = 0xFFFF
+
+
+@dataclass
+class ClusterHit:
+    """A hit in input-sample coordinates. Follows "Clustering" in the Search section."""
+
+    beam: int
+    level: int
+    row: int
+    grain: int
+    sample: int
+    width: int
+    snr: int
+
+    @property
+    def sweep(self):
+        return self.row << self.level
+
+    @property
+    def time(self):
+        return GRAIN_SAMPLES * self.grain + ((self.sample + 1) << self.level) - 1
+
+    @property
+    def log_width(self):
+        return self.width + self.level
+
+
+def better(first, second):
+    """True when first is the better peak: S/N, then narrower, smaller sweep, earlier."""
+    return ((-first.snr, first.log_width, first.sweep, first.time)
+            < (-second.snr, second.log_width, second.sweep, second.time))
+
+
+@dataclass
+class Cluster:
+    """One open cluster slot."""
+
+    peak: ClusterHit
+    order: int
+    sweep_low: int = 0
+    sweep_high: int = 0
+    time_low: int = 0
+    time_high: int = 0
+    width_low: int = 0
+    width_high: int = 0
+    hits: int = 1
+    triggered: bool = False
+
+    @classmethod
+    def open(cls, hit, order):
+        return cls(hit, order, hit.sweep, hit.sweep, hit.time, hit.time, hit.log_width,
+                   hit.log_width)
+
+    def matches(self, hit, config):
+        return (self.sweep_low - config.link_sweep <= hit.sweep <= self.sweep_high + config.link_sweep
+                and self.time_low - config.link_time <= hit.time <= self.time_high + config.link_time
+                and self.width_low - config.link_width <= hit.log_width
+                <= self.width_high + config.link_width)
+
+    def absorb(self, other):
+        """Merge another cluster or a lone hit's cluster into this one."""
+        self.sweep_low = min(self.sweep_low, other.sweep_low)
+        self.sweep_high = max(self.sweep_high, other.sweep_high)
+        self.time_low = min(self.time_low, other.time_low)
+        self.time_high = max(self.time_high, other.time_high)
+        self.width_low = min(self.width_low, other.width_low)
+        self.width_high = max(self.width_high, other.width_high)
+        self.hits = min(self.hits + other.hits, HIT_COUNT_MAX)
+        self.order = min(self.order, other.order)
+        if better(other.peak, self.peak):
+            self.peak = other.peak
+        self.triggered = self.triggered or other.triggered
+
+
+@dataclass
+class Candidate:
+    """candidate_t. Follows "Clustering" in the Search section."""
+
+    beam: int
+    level: int
+    epoch: int
+    sweep: int
+    sample_time: int
+    width: int
+    snr: int
+    sweep_low: int
+    sweep_high: int
+    time_low: int
+    time_high: int
+    hits: int
+    forced: bool = False
+    flushed: bool = False
+
+
+@dataclass
+class BeamClusters:
+    """The 16 cluster slots and level progress of one beam."""
+
+    slots: list = field(default_factory=lambda: [None] * SLOTS)
+    progress: list = field(default_factory=lambda: [None] * NUM_LEVELS)
+
+
+class Clusterer:
+    """nsp_cluster over every beam, fed item by item in work order.
+
+    Follows "Clustering" in the Search section of the Novara-SPS
+    specification. item() returns the candidates and trigger events that
+    the item produced, in the order they are made.
+    """
+
+    def __init__(self, config):
+        self.config = config
+        self.beams = {}
+        self.opened = 0
+
+    def item(self, header, hits):
+        config = self.config
+        beam = self.beams.setdefault(header.beam, BeamClusters())
+        candidates, triggers = [], []
+
+        # Close everything on a flush item before its hits
+        if header.flush:
+            for index, cluster in enumerate(beam.slots):
+                if cluster is not None:
+                    candidates.append(self._candidate(cluster, header, flushed=True))
+                    beam.slots[index] = None
+
+        for hit in hits:
+            matching = [index for index, cluster in enumerate(beam.slots)
+                        if cluster is not None and cluster.matches(hit, config)]
+            single = Cluster.open(hit, self.opened)
+            self.opened += 1
+            if matching:
+                target = beam.slots[matching[0]]
+                target.absorb(single)
+                single.order = target.order
+                for index in matching[1:]:
+                    target.absorb(beam.slots[index])
+                    beam.slots[index] = None
+                cluster = target
+            else:
+                free = [index for index, slot in enumerate(beam.slots) if slot is None]
+                if not free:
+                    oldest = min(range(SLOTS), key=lambda index: beam.slots[index].order)
+                    candidates.append(self._candidate(beam.slots[oldest], header, forced=True))
+                    beam.slots[oldest] = None
+                    free = [oldest]
+                beam.slots[free[0]] = single
+                cluster = single
+
+            # Trigger the first time the peak reaches the threshold
+            if not cluster.triggered and cluster.peak.snr >= config.trigger_threshold:
+                cluster.triggered = True
+                triggers.append(cluster.peak)
+
+        # Close clusters that no later hit can reach
+        beam.progress[header.level] = GRAIN_SAMPLES * header.grain + GRAIN_SAMPLES - 1
+        if all(progress is not None for progress in beam.progress):
+            horizon = min(beam.progress) - config.link_time
+            for index, cluster in enumerate(beam.slots):
+                if cluster is not None and cluster.time_high < horizon:
+                    candidates.append(self._candidate(cluster, header))
+                    beam.slots[index] = None
+        return candidates, triggers
+
+    def _candidate(self, cluster, header, forced=False, flushed=False):
+        peak = cluster.peak
+        return Candidate(header.beam, peak.level, header.epoch, peak.sweep, peak.time, peak.width,
+                         peak.snr, cluster.sweep_low, cluster.sweep_high, cluster.time_low,
+                         cluster.time_high, cluster.hits, forced, flushed)

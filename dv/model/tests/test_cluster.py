@@ -1,0 +1,81 @@
+"""Clustering and candidate self-checks"""
+
+import struct
+
+from nspmodel.cand import CandidateWriter, descriptor
+from nspmodel.cluster import SLOTS, ClusterHit, Clusterer
+from nspmodel.config import Config
+from nspmodel.streams import ItemHeader
+
+
+def cluster_config(**changes):
+    settings = dict(beams=2, channels=64, delay=64, link_sweep=4, link_time=8, link_width=1,
+                    trigger_threshold=600, trigger_holdoff=100, dump_pre=10, dump_post=20)
+    settings.update(changes)
+    return Config(**settings)
+
+
+def feed(clusterer, items):
+    """Run (level, grain, flush, hits) items for beam 0 and collect the output."""
+    candidates, triggers = [], []
+    for level, grain, flush, hits in items:
+        header = ItemHeader(0, grain, level, flush=flush)
+        made, fired = clusterer.item(header, [ClusterHit(0, level, *hit) for hit in hits])
+        candidates += made
+        triggers += fired
+    return candidates, triggers
+
+
+def test_event_gives_one_candidate_at_its_peak():
+    clusterer = Clusterer(cluster_config())
+    items = []
+    for grain in range(12):
+        hits = []
+        if grain in (3, 4):
+            hits = [(20, grain, 2, 1, 500 + grain), (21, grain, 3, 1, 650 if grain == 4 else 400)]
+        for level in range(3):
+            items.append((level, grain, False, hits if level == 0 else []))
+    candidates, triggers = feed(clusterer, items)
+    assert len(candidates) == 1
+    peak = candidates[0]
+    assert (peak.sweep, peak.sample_time, peak.snr, peak.hits) == (21, 8 * 4 + 3, 650, 4)
+    assert (peak.time_low, peak.time_high) == (8 * 3 + 2, 8 * 4 + 3)
+    assert len(triggers) == 1 and triggers[0].snr == 650
+
+
+def test_full_table_forces_oldest():
+    clusterer = Clusterer(cluster_config())
+    hits = [(row * 10, 0, 0, 0, 100) for row in range(SLOTS + 1)]
+    candidates, _ = feed(clusterer, [(0, 0, False, hits)])
+    assert len(candidates) == 1 and candidates[0].forced and candidates[0].sweep == 0
+
+
+def test_flush_closes_everything():
+    clusterer = Clusterer(cluster_config())
+    feed(clusterer, [(0, 0, False, [(5, 0, 0, 0, 100), (40, 0, 0, 0, 120)])])
+    candidates, _ = feed(clusterer, [(0, 1, True, [])])
+    assert [candidate.flushed for candidate in candidates] == [True, True]
+    assert [candidate.sweep for candidate in candidates] == [5, 40]
+
+
+def test_descriptor_and_trigger_fields():
+    config = cluster_config()
+    clusterer = Clusterer(config)
+    candidates, peaks = feed(clusterer, [(1, 7, False, [(30, 7, 1, 2, 700)]),
+                                         (0, 8, True, [])])
+    writer = CandidateWriter(config)
+    writer.drop(candidates[0])
+    writer.candidate(candidates[0])
+    overflow, normal = writer.descriptors
+    assert struct.unpack_from("<IB", overflow) == (0, 1) and struct.unpack_from("<I", overflow,
+                                                                                   52) == (1,)
+    assert overflow[5:52] == bytes(47) and overflow[56:] == bytes(8)
+    fields = struct.unpack("<IBBHHBBIQIIQQII8x", normal)
+    assert fields == (1, 0, 1, 0, 700, 2, 0b10, 60, 8 * 7 + 3, 60, 60, 59, 59, 1, 0)
+    assert normal == descriptor(candidates[0], 1)
+
+    record = writer.trigger(peaks[0])
+    assert record.dump_start == 59 - 60 - 10 + (1 << 35)
+    assert record.dump_length == 60 + 10 + 20 + 1
+    assert writer.trigger(peaks[0]) is None
+    assert writer.beam_counters[0]["CountTriggerHoldoff"] == 1
