@@ -1,0 +1,137 @@
+"""Reference model of the host ring, descriptors and trigger records"""
+
+from nsptb.svpackage import nsp_pkg
+
+PKG = nsp_pkg()
+SWEEP_W = PKG.constants["SweepW"]
+TIME_W = PKG.constants["SampleTimeW"]
+GRAIN_SAMPLES = PKG.constants["GrainSamples"]
+DESCRIPTOR_BYTES = 64
+TYPE_NORMAL = 0
+TYPE_OVERFLOW = 1
+
+
+def put(buffer, offset, size, value):
+    buffer[offset:offset + size] = value.to_bytes(size, "little")
+
+
+def descriptor(seq, candidate=None, lost=0):
+    """Return the 64 descriptor bytes of a candidate, or of an overflow record."""
+    data = bytearray(DESCRIPTOR_BYTES)
+    put(data, 0, 4, seq)
+    if candidate is None:
+        put(data, 4, 1, TYPE_OVERFLOW)
+        put(data, 52, 4, lost)
+        return bytes(data)
+    c = candidate
+    put(data, 4, 1, TYPE_NORMAL)
+    put(data, 5, 1, c["level"])
+    put(data, 6, 2, c["beam"])
+    put(data, 8, 2, c["snr"])
+    put(data, 10, 1, c["width"])
+    put(data, 11, 1, c["forced"] | (c["flushed"] << 1) | (c["epoch"] << 4))
+    put(data, 12, 4, c["sweep"])
+    put(data, 16, 8, c["sample_time"])
+    put(data, 24, 4, c["sweep_low"])
+    put(data, 28, 4, c["sweep_high"])
+    put(data, 32, 8, c["time_low"])
+    put(data, 40, 8, c["time_high"])
+    put(data, 48, 4, c["hits"])
+    return bytes(data)
+
+
+def parse(data):
+    """Split descriptor bytes into sequence number, type and lost count."""
+    return (int.from_bytes(data[0:4], "little"), data[4], int.from_bytes(data[52:56], "little"))
+
+
+def grain_of(candidate):
+    return candidate["sample_time"] // GRAIN_SAMPLES
+
+
+class RingChecker:
+    """Checks what the host sees against the candidates offered to the block.
+
+    Every normal descriptor must be the next offered candidate that the ring has not yet
+    accounted for, byte for byte, and every candidate skipped over must be paid for by the lost
+    count of an overflow descriptor. Sequence numbers restart at 0 whenever the ring is set up.
+    """
+
+    def __init__(self):
+        self.offered = []
+        self.seen = []
+        self.next_seq = 0
+        self.next_candidate = 0
+        self.lost_paid = 0
+        self.skipped = []
+        self.normals_per_beam = {}
+
+    def offer(self, candidate):
+        self.offered.append(candidate)
+
+    def restart(self):
+        self.next_seq = 0
+
+    def host_reads(self, data):
+        seq, kind, lost = parse(data)
+        assert seq == self.next_seq, f"sequence {seq}, expected {self.next_seq}"
+        self.next_seq = (self.next_seq + 1) & 0xFFFFFFFF
+        self.seen.append((kind, lost))
+        if kind == TYPE_OVERFLOW:
+            assert lost > 0, "overflow descriptor with a zero count"
+            assert data == descriptor(seq, lost=lost), "overflow descriptor has stray fields"
+            self.lost_paid += lost
+            return
+        assert kind == TYPE_NORMAL, f"descriptor type {kind}"
+        for index in range(self.next_candidate, len(self.offered)):
+            if data == descriptor(seq, self.offered[index]):
+                self.skipped.extend(range(self.next_candidate, index))
+                self.next_candidate = index + 1
+                beam = self.offered[index]["beam"]
+                self.normals_per_beam[beam] = self.normals_per_beam.get(beam, 0) + 1
+                return
+        raise AssertionError(f"descriptor {seq} matches no candidate still owed: {data.hex()}")
+
+    def normals(self):
+        return sum(self.normals_per_beam.values())
+
+    def settle(self):
+        """At the end every offered candidate is written or paid for by an overflow count."""
+        lost = len(self.offered) - self.normals()
+        assert self.lost_paid == lost, \
+            f"overflow descriptors count {self.lost_paid} lost candidates, {lost} were lost"
+        return lost
+
+
+class TriggerModel:
+    """Hold-off per beam and the dump window of each record."""
+
+    def __init__(self, holdoff, dump_pre, dump_post):
+        self.holdoff = holdoff
+        self.dump_pre = dump_pre
+        self.dump_post = dump_post
+        self.last_sent = {}
+        self.holdoff_count = {}
+
+    def record(self, event):
+        length = event["sweep"] + self.dump_pre + self.dump_post + 1
+        return {
+            "beam": event["beam"], "level": event["level"], "sweep": event["sweep"],
+            "sample_time": event["sample_time"], "width": event["width"], "snr": event["snr"],
+            "dump_start": (event["sample_time"] - event["sweep"] - self.dump_pre) % (1 << TIME_W),
+            "dump_length": min(length, (1 << (SWEEP_W + 1)) - 1),
+        }
+
+    def offer(self, event, queued=True):
+        """Return the record the event makes, or None when the hold-off suppresses it.
+
+        `queued` tells whether a record that passed found room in the queue, because only a
+        sent record starts a new hold-off."""
+        beam = event["beam"]
+        last = self.last_sent.get(beam)
+        if last is not None and event["sample_time"] < last + self.holdoff:
+            self.holdoff_count[beam] = self.holdoff_count.get(beam, 0) + 1
+            return None
+        if queued:
+            self.last_sent[beam] = event["sample_time"]
+        return self.record(event)

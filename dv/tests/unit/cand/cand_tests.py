@@ -1,0 +1,585 @@
+"""nsp_cand unit tests"""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from cand_model import RingChecker, TriggerModel, grain_of
+from nsptb.clocking import ClockReset, value_of
+from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
+
+PKG = nsp_pkg()
+REG = nsp_reg_pkg()
+MAX_BEAMS = PKG.constants["MaxBeams"]
+SWEEP_W = PKG.constants["SweepW"]
+TIME_W = PKG.constants["SampleTimeW"]
+CLIENT_CAND = PKG.constants["ClientCand"]
+ERR_RING_WRITE = PKG.constants["ErrRingWrite"]
+ERR_CAND_OVERFLOW = PKG.constants["ErrCandOverflow"]
+ERR_TRIGGER_OVERFLOW = PKG.constants["ErrTriggerOverflow"]
+UNIT_CAND = PKG.constants["UnitCand"]
+COUNT_CANDIDATES = REG.constants["CountCandidates"]
+COUNT_TRIGGERS = REG.constants["CountTriggers"]
+COUNT_HOLDOFF = REG.constants["CountTriggerHoldoff"]
+COUNT_CAND_OVERFLOW = REG.constants["CountCandOverflow"]
+COUNT_TRIGGER_OVERFLOW = REG.constants["CountTriggerOverflow"]
+COUNT_RECEIVED = REG.constants["CountReceived"]
+RING_BASE = 0x12_3456_7000
+BEAT = 64
+
+
+def random_candidate(rng, time=None):
+    sweep = rng.randrange(1 << SWEEP_W)
+    sample_time = time if time is not None else rng.randrange(1 << 30)
+    return {
+        "beam": rng.randrange(MAX_BEAMS), "level": rng.randrange(3), "epoch": rng.randrange(4),
+        "sweep": sweep, "sample_time": sample_time, "width": rng.randrange(9),
+        "snr": rng.randrange(1 << 16), "sweep_low": rng.randrange(1 << SWEEP_W),
+        "sweep_high": rng.randrange(1 << SWEEP_W), "time_low": rng.randrange(1 << TIME_W),
+        "time_high": rng.randrange(1 << TIME_W), "hits": rng.randrange(1 << 16),
+        "forced": rng.randrange(2), "flushed": rng.randrange(2),
+    }
+
+
+class Bench:
+    """Drives every input at the falling edge and samples every output in ReadOnly."""
+
+    def __init__(self, dut, seed=1, ring_size=8, retries=4, holdoff=0, dump_pre=0, dump_post=0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.clock = ClockReset(dut)
+        self.ring_size = ring_size
+        self.retries = retries
+        self.config = {"trigger_holdoff": holdoff, "dump_pre": dump_pre, "dump_post": dump_post}
+        self.checker = RingChecker()
+        self.cand_pending = []
+        self.trigger_pending = []
+        self.trigger_offered = []
+        self.trigger_accept_cycle = []
+        self.records = []
+        self.errors = []
+        self.overflow_pulses = 0
+        self.mem_ready = 0.7
+        self.write_ready = 0.7
+        self.delay = (1, 20)
+        self.host_rate = 0.8
+        self.host_blocked = False
+        self.trig_ready = 1.0
+        self.error_ready = 1.0
+        self.fail = lambda slot, attempt: False
+        self.requests = []
+        self.beats = []
+        self.responses = []
+        self.last_due = 0
+        self.memory = {}
+        self.attempts = {}
+        self.read_index = 0
+        self.clear_request = False
+        self.init_request = False
+        self.counter_request = None
+        self.counter_trace = {}
+        self.fault_cycle = None
+        self.requests_after_fault = 0
+        self.held_record = None
+        self.in_reset = True
+
+    async def start(self):
+        self.clock.start()
+        self.drive_idle()
+        await self.clock.cycles(4)
+        await self.clock.release_reset()
+        self.in_reset = False
+        await self.initialize()
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.init_i.value = 0
+        dut.cand_valid_i.value = 0
+        dut.cand_i.value = 0
+        dut.trigger_valid_i.value = 0
+        dut.trigger_i.value = 0
+        dut.mem_req_ready_i.value = 0
+        dut.mem_write_ready_i.value = 0
+        dut.mem_response_valid_i.value = 0
+        dut.mem_response_i.value = 0
+        dut.trig_ready_i.value = 0
+        dut.error_ready_i.value = 0
+        dut.ring_clear_i.value = 0
+        dut.counter_read_i.value = 0
+        dut.config_i.value = PKG.encode("config_t", self.config)
+        dut.ring_config_i.value = self.ring_config()
+
+    def ring_config(self):
+        return REG.encode("ring_config_t", {"base": RING_BASE, "size": self.ring_size,
+                                            "read_index": self.read_index,
+                                            "retries": self.retries})
+
+    async def initialize(self):
+        """Pulse the initialization request as the control unit does, then wait for done."""
+        self.init_request = True
+        for _ in range(2 * MAX_BEAMS + 20):
+            await self.step()
+            if value_of(self.dut.init_done_o) == 1:
+                self.dut._log.info("initialized at cycle %d", self.clock.cycle)
+                return
+        raise AssertionError("init_done_o never rose")
+
+    # One clock cycle of every component
+    async def step(self):
+        await FallingEdge(self.dut.clk_i)
+        self.drive()
+        await ReadOnly()
+        self.sample()
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        cycle = self.clock.cycle
+        dut.init_i.value = int(self.init_request)
+        self.init_request = False
+        dut.ring_clear_i.value = int(self.clear_request)
+        self.clear_request = False
+        dut.config_i.value = PKG.encode("config_t", self.config)
+        dut.ring_config_i.value = self.ring_config()
+
+        # Offer candidates and trigger events
+        if self.cand_pending and self.cand_pending[0][0] <= cycle:
+            dut.cand_valid_i.value = 1
+            dut.cand_i.value = PKG.encode("candidate_t", self.cand_pending[0][1])
+        else:
+            dut.cand_valid_i.value = 0
+        if self.trigger_pending and self.trigger_pending[0][0] <= cycle:
+            dut.trigger_valid_i.value = 1
+            dut.trigger_i.value = PKG.encode("candidate_t", self.trigger_pending[0][1])
+        else:
+            dut.trigger_valid_i.value = 0
+
+        # Memory client
+        dut.mem_req_ready_i.value = int(rng.random() < self.mem_ready)
+        dut.mem_write_ready_i.value = int(rng.random() < self.write_ready)
+        if self.responses and self.responses[0][0] <= cycle:
+            _, slot, okay, data = self.responses.pop(0)
+            dut.mem_response_valid_i.value = 1
+            dut.mem_response_i.value = okay
+            self.memory[slot] = data if okay else bytes(rng.randrange(256) for _ in range(64))
+        else:
+            dut.mem_response_valid_i.value = 0
+
+        dut.trig_ready_i.value = int(rng.random() < self.trig_ready)
+        dut.error_ready_i.value = int(rng.random() < self.error_ready)
+
+        # Counter select
+        if self.counter_request is not None:
+            beam, index = self.counter_request
+            dut.counter_read_i.value = REG.encode("counter_read_t",
+                                                  {"valid": 1, "beam": beam, "index": index})
+            self.counter_request = None
+        else:
+            dut.counter_read_i.value = 0
+
+    def sample(self):
+        dut = self.dut
+        cycle = self.clock.cycle
+        if self.in_reset:
+            return
+        if dut.cand_valid_i.value == 1 and dut.cand_ready_o.value == 1:
+            self.checker.offer(self.cand_pending.pop(0)[1])
+        if dut.trigger_valid_i.value == 1 and dut.trigger_ready_o.value == 1:
+            self.trigger_offered.append(self.trigger_pending.pop(0)[1])
+            self.trigger_accept_cycle.append(cycle)
+
+        # Requests and write beats
+        if dut.mem_req_valid_o.value == 1 and dut.mem_req_ready_i.value == 1:
+            request = PKG.decode("mem_request_t", int(dut.mem_req_o.value))
+            assert request["client"] == CLIENT_CAND and request["write"] == 1
+            assert request["raw"] == 1 and request["search"] == 0 and request["beats"] == 1
+            self.requests.append(request)
+            if self.fault_cycle is not None:
+                self.requests_after_fault += 1
+        if dut.mem_write_valid_o.value == 1 and dut.mem_write_ready_i.value == 1:
+            beat = PKG.decode("mem_write_t", int(dut.mem_write_o.value))
+            assert beat["last"] == 1
+            self.beats.append(beat["data"].to_bytes(64, "little"))
+        while self.requests and self.beats:
+            self.complete_write(self.requests.pop(0), self.beats.pop(0))
+
+        # Host reads what the write index releases
+        write_index = int(dut.ring_write_index_o.value)
+        if (not self.host_blocked and write_index != self.read_index
+                and self.rng.random() < self.host_rate):
+            self.checker.host_reads(self.memory[self.read_index])
+            self.read_index = (self.read_index + 1) % self.ring_size
+
+        if dut.ring_fault_o.value == 1 and self.fault_cycle is None:
+            self.fault_cycle = cycle
+            dut._log.info("ring faulted at cycle %d", cycle)
+
+        # Trigger port, held stable while not taken
+        if dut.trig_valid_o.value == 1:
+            data = int(dut.trig_data_o.value)
+            if self.held_record is not None:
+                assert data == self.held_record, "trigger record changed while not taken"
+            if dut.trig_ready_i.value == 1:
+                self.records.append(PKG.decode("trigger_t", data))
+                self.held_record = None
+            else:
+                self.held_record = data
+        if dut.error_valid_o.value == 1 and dut.error_ready_i.value == 1:
+            self.errors.append(PKG.decode("error_event_t", int(dut.error_o.value)))
+        if dut.cand_overflow_o.value == 1:
+            self.overflow_pulses += 1
+        self.counter_trace[cycle] = int(dut.counter_data_o.value)
+
+    def complete_write(self, request, data):
+        slot = request["beat_addr"] - RING_BASE // BEAT
+        assert 0 <= slot < self.ring_size, f"write outside the ring at slot {slot}"
+        attempt = self.attempts.get(slot, 0)
+        self.attempts[slot] = attempt + 1
+        okay = 0 if self.fail(slot, attempt) else 1
+        due = max(self.clock.cycle + self.rng.randint(*self.delay), self.last_due + 1)
+        self.last_due = due
+        self.responses.append((due, slot, okay, data))
+
+    def send(self, candidates, gap=(0, 0)):
+        cycle = max([self.clock.cycle] + [entry[0] for entry in self.cand_pending])
+        for candidate in candidates:
+            cycle += self.rng.randint(*gap)
+            self.cand_pending.append((cycle, candidate))
+
+    def send_triggers(self, events, gap=(0, 0)):
+        cycle = max([self.clock.cycle] + [entry[0] for entry in self.trigger_pending])
+        for event in events:
+            cycle += self.rng.randint(*gap)
+            self.trigger_pending.append((cycle, event))
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=20000):
+        """Run until inputs, memory and host are idle."""
+        quiet = 0
+        for _ in range(limit):
+            await self.step()
+            busy = (self.cand_pending or self.trigger_pending or self.responses or self.requests
+                    or int(self.dut.ring_write_index_o.value) != self.read_index
+                    or self.dut.trig_valid_o.value == 1 or self.dut.mem_req_valid_o.value == 1)
+            quiet = 0 if busy else quiet + 1
+            if quiet > 40:
+                return
+        raise AssertionError("traffic did not drain")
+
+    async def read_counter(self, index, beam=0):
+        """Select a counter and return the data seen exactly two cycles later."""
+        await self.run(3)
+        self.counter_request = (beam, index)
+        await self.step()
+        select_cycle = self.clock.cycle
+        await self.run(3)
+        assert self.counter_trace[select_cycle] == 0, "counter data before the select"
+        assert self.counter_trace[select_cycle + 1] == 0, "counter data one cycle early"
+        assert self.counter_trace[select_cycle + 3] == 0, "counter data held too long"
+        return self.counter_trace[select_cycle + 2]
+
+    async def check_counters(self, candidates_per_beam, cand_overflow, triggers_per_beam=None,
+                             holdoff_per_beam=None, trigger_overflow=0):
+        for beam in range(MAX_BEAMS):
+            value = await self.read_counter(COUNT_CANDIDATES, beam)
+            assert value == candidates_per_beam.get(beam, 0), \
+                f"CANDIDATES beam {beam}: {value}, expected {candidates_per_beam.get(beam, 0)}"
+            if triggers_per_beam is not None:
+                value = await self.read_counter(COUNT_TRIGGERS, beam)
+                assert value == triggers_per_beam.get(beam, 0), f"TRIGGERS beam {beam}: {value}"
+            if holdoff_per_beam is not None:
+                value = await self.read_counter(COUNT_HOLDOFF, beam)
+                assert value == holdoff_per_beam.get(beam, 0), \
+                    f"TRIGGER_HOLDOFF beam {beam}: {value}, expected {holdoff_per_beam.get(beam, 0)}"
+        for beam in range(MAX_BEAMS):
+            value = await self.read_counter(COUNT_CAND_OVERFLOW, beam)
+            assert value == cand_overflow, f"CAND_OVERFLOW {value}, expected {cand_overflow}"
+        value = await self.read_counter(COUNT_TRIGGER_OVERFLOW, MAX_BEAMS - 1)
+        assert value == trigger_overflow, f"TRIGGER_OVERFLOW {value}, expected {trigger_overflow}"
+        assert await self.read_counter(COUNT_RECEIVED, 0) == 0, "foreign counter index answered"
+        self.dut._log.info("counters match the model")
+
+    def errors_of(self, kind):
+        return [event for event in self.errors if event["kind"] == kind]
+
+
+def expected_triggers(bench, model, queued=None):
+    records = []
+    for position, event in enumerate(bench.trigger_offered):
+        record = model.offer(event, True if queued is None else queued(position))
+        if record is not None:
+            records.append(record)
+    return records
+
+
+@cocotb.test()
+async def descriptors_random(dut):
+    """Random candidates through a wrapping ring with random memory and host timing."""
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED, ring_size=7)
+    await bench.start()
+    rng = random.Random(cocotb.RANDOM_SEED + 5)
+    candidates = [random_candidate(rng) for _ in range(200)]
+    bench.send(candidates, gap=(0, 12))
+    await bench.drain()
+    lost = bench.checker.settle()
+    dut._log.info("%d candidates, %d written, %d lost", len(candidates),
+                  bench.checker.normals(), lost)
+    assert lost == 0, "candidates lost although the host kept up"
+    assert len(bench.errors) == 0
+    await bench.check_counters(bench.checker.normals_per_beam, 0)
+
+
+@cocotb.test()
+async def ring_full_burst(dut):
+    """A burst while the host reads nothing: drops are counted and reported afterwards."""
+    size = 6
+    bench = Bench(dut, seed=12, ring_size=size)
+    bench.host_blocked = True
+    await bench.start()
+    rng = random.Random(6)
+    burst = [random_candidate(rng) for _ in range(48)]
+    bench.send(burst)
+    await bench.run(400)
+    assert int(dut.ring_write_index_o.value) == size - 1, "ring did not fill to RING_SIZE - 1"
+    drops = bench.errors_of(ERR_CAND_OVERFLOW)
+    dut._log.info("ring full with %d candidates dropped", len(drops))
+    assert len(drops) > 0
+
+    bench.host_blocked = False
+    await bench.drain()
+    seen = bench.checker.seen
+    normal_before = size - 1
+    assert all(kind == 0 for kind, _ in seen[:normal_before])
+    kind, lost = seen[normal_before]
+    assert kind == 1, "no overflow descriptor after the ring drained"
+    queued = len(seen) - normal_before - 1
+    assert all(kind == 0 for kind, _ in seen[normal_before + 1:])
+    kept = normal_before + queued
+    assert lost == len(burst) - kept
+    assert bench.checker.next_candidate == kept and bench.checker.skipped == []
+    assert bench.checker.settle() == lost
+    dropped = burst[kept:]
+    assert [(event["beam"], event["grain"]) for event in drops] == \
+        [(c["beam"], grain_of(c)) for c in dropped], "overflow events name the wrong candidates"
+    assert all(event["unit"] == UNIT_CAND for event in drops)
+    assert bench.overflow_pulses == lost
+    dut._log.info("overflow descriptor carried %d lost candidates, %d were queued", lost, queued)
+
+    # A second burst with the host reading loses nothing
+    more = [random_candidate(rng) for _ in range(30)]
+    bench.send(more, gap=(2, 6))
+    await bench.drain()
+    assert bench.checker.settle() == lost
+    await bench.check_counters(bench.checker.normals_per_beam, lost)
+
+
+@cocotb.test()
+async def ring_retry_recovers(dut):
+    """Failed writes within RING_RETRIES are rewritten and the host sees every descriptor."""
+    bench = Bench(dut, seed=13, ring_size=9, retries=2)
+    failures = {(1, 0), (2, 0), (2, 1), (5, 0)}
+    bench.fail = lambda slot, attempt: (slot, attempt) in failures and bench.clock.cycle < 3000
+    await bench.start()
+    rng = random.Random(7)
+    candidates = [random_candidate(rng) for _ in range(24)]
+    bench.send(candidates, gap=(0, 3))
+    await bench.drain()
+    assert bench.checker.settle() == 0
+    assert bench.fault_cycle is None, "ring faulted within its retries"
+    ring_errors = bench.errors_of(ERR_RING_WRITE)
+    assert sorted(event["detail"] for event in ring_errors) == [1, 2, 2, 5]
+    for event in ring_errors:
+        candidate = candidates[event["detail"]]
+        assert (event["beam"], event["grain"]) == (candidate["beam"], grain_of(candidate))
+    await bench.check_counters(bench.checker.normals_per_beam, 0)
+
+
+@cocotb.test()
+async def ring_fault_and_clear(dut):
+    """A slot that fails past its retries faults the ring; a clear sets it up again."""
+    retries = 2
+    bench = Bench(dut, seed=14, ring_size=8, retries=retries)
+    bad_slot = 3
+    failing = [True]
+    bench.fail = lambda slot, attempt: slot == bad_slot and failing[0]
+    await bench.start()
+    rng = random.Random(8)
+    first = [random_candidate(rng) for _ in range(16)]
+    bench.send(first, gap=(1, 4))
+    await bench.run(600)
+    assert bench.fault_cycle is not None, "ring never faulted"
+    assert int(dut.ring_write_index_o.value) == bad_slot, "write index moved past the failed slot"
+    assert bench.read_index == bad_slot and bench.checker.normals() == bad_slot
+    assert bench.requests_after_fault <= 1, "slots were issued after the fault"
+    ring_errors = bench.errors_of(ERR_RING_WRITE)
+    assert len(ring_errors) == retries + 1, f"{len(ring_errors)} ring errors"
+    assert all(event["detail"] == bad_slot for event in ring_errors)
+    assert (ring_errors[0]["beam"], ring_errors[0]["grain"]) == \
+        (first[bad_slot]["beam"], grain_of(first[bad_slot]))
+
+    # Writes stop while faulted and new candidates are dropped
+    requests = sum(bench.attempts.values())
+    late = [random_candidate(rng) for _ in range(5)]
+    bench.send(late, gap=(1, 2))
+    await bench.run(200)
+    assert sum(bench.attempts.values()) == requests, "a write was issued while faulted"
+    assert int(dut.ring_write_index_o.value) == bad_slot
+    assert len(bench.errors_of(ERR_CAND_OVERFLOW)) == len(late)
+
+    # Set the ring up again with the read index at 0, and read once the fault is gone
+    bench.host_blocked = True
+    bench.attempts = {}
+    failing[0] = False
+    bench.read_index = 0
+    await bench.run(2)
+    bench.clear_request = True
+    await bench.run(100)
+    assert dut.ring_fault_o.value == 0, "clear left the ring faulted"
+    bench.fault_cycle = None
+    bench.checker.restart()
+    bench.host_blocked = False
+    after = [random_candidate(rng) for _ in range(6)]
+    bench.send(after, gap=(1, 3))
+    await bench.drain()
+    assert bench.fault_cycle is None, "ring faulted again after the clear"
+    lost = bench.checker.settle()
+    kind, count = bench.checker.seen[bad_slot]
+    assert bench.checker.next_seq == len(bench.checker.seen) - bad_slot
+    assert kind == 1 and count == lost, "first descriptor after the clear is not the overflow"
+    dut._log.info("clear re-armed the ring, %d candidates reported lost", lost)
+    await bench.check_counters(bench.checker.normals_per_beam, lost)
+
+
+@cocotb.test()
+async def trigger_holdoff(dut):
+    """Hold-off per beam, dump windows and counts, with random port back-pressure."""
+    holdoff, pre, post = 100, 20, 3000
+    bench = Bench(dut, seed=15, holdoff=holdoff, dump_pre=pre, dump_post=post)
+    await bench.start()
+    rng = random.Random(9)
+    events = []
+    time = 5000
+    for _ in range(40):
+        time += rng.randrange(0, 120)
+        event = random_candidate(rng, time=time)
+        events.append(event)
+        # Same beam in the next cycles, inside and outside the hold-off
+        if rng.random() < 0.3:
+            for step in (rng.randrange(holdoff), holdoff + rng.randrange(3)):
+                events.append(dict(event, sample_time=event["sample_time"] + step))
+    bench.send_triggers(events[:20], gap=(6, 14))
+    bench.send_triggers(events[20:], gap=(1, 3))
+    bench.trig_ready = 0.7
+    await bench.drain()
+    model = TriggerModel(holdoff, pre, post)
+    expected = expected_triggers(bench, model)
+    assert bench.records == expected, "trigger records differ from the model"
+    triggers = {}
+    for record in expected:
+        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
+    dut._log.info("%d events, %d records, %d held off", len(events), len(expected),
+                  sum(model.holdoff_count.values()))
+    assert sum(model.holdoff_count.values()) > 0
+    await bench.check_counters({}, 0, triggers, model.holdoff_count, 0)
+
+    # A port that stalls for a few cycles at a time keeps every record
+    bench.trig_ready = 0.3
+    more = [random_candidate(rng, time=time + 1000 + 400 * index) for index in range(20)]
+    bench.send_triggers(more, gap=(10, 20))
+    await bench.drain()
+    expected += [model.offer(event) for event in more]
+    assert bench.records == expected
+
+
+@cocotb.test()
+async def trigger_backpressure(dut):
+    """A blocked trigger port: the queue keeps the oldest records and counts the rest."""
+    bench = Bench(dut, seed=16, dump_pre=7, dump_post=9)
+    bench.trig_ready = 0.0
+    await bench.start()
+    rng = random.Random(10)
+    events = [random_candidate(rng, time=1000 + index) for index in range(30)]
+    bench.send_triggers(events)
+    await bench.run(200)
+    assert bench.records == []
+    bench.trig_ready = 1.0
+    await bench.drain()
+    kept = len(bench.records)
+    model = TriggerModel(0, 7, 9)
+    assert kept > 0
+    assert bench.records == [model.record(event) for event in events[:kept]]
+    lost = events[kept:]
+    drops = bench.errors_of(ERR_TRIGGER_OVERFLOW)
+    assert [(event["beam"], event["grain"]) for event in drops] == \
+        [(event["beam"], grain_of(event)) for event in lost]
+    assert bench.overflow_pulses == len(lost)
+    dut._log.info("%d records kept, %d counted as overflow", kept, len(lost))
+    triggers = {}
+    for record in bench.records:
+        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
+    await bench.check_counters({}, 0, triggers, {}, len(lost))
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in mid-traffic, then inputs offered in the first cycle after reset."""
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED, ring_size=5, holdoff=10)
+    bench.trig_ready = 0.6
+    await bench.start()
+    rng = random.Random(cocotb.RANDOM_SEED + 11)
+    bench.send([random_candidate(rng) for _ in range(40)], gap=(0, 2))
+    bench.send_triggers([random_candidate(rng) for _ in range(20)], gap=(0, 3))
+    await bench.run(rng.randrange(40, 80))
+
+    # Reset alone, between clock edges
+    await bench.clock.assert_reset()
+    bench.in_reset = True
+    bench.drive_idle()
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        for name in ("cand_ready_o", "trigger_ready_o", "mem_req_valid_o", "mem_write_valid_o",
+                     "trig_valid_o", "error_valid_o", "ring_fault_o", "init_done_o"):
+            assert getattr(dut, name).value == 0, f"{name} high in reset"
+    bench.cand_pending.clear()
+    bench.trigger_pending.clear()
+    bench.requests.clear()
+    bench.beats.clear()
+    bench.responses.clear()
+    bench.memory.clear()
+    bench.attempts.clear()
+    bench.read_index = 0
+    bench.last_due = 0
+    bench.checker = RingChecker()
+    bench.trigger_offered.clear()
+    bench.records.clear()
+    bench.errors.clear()
+    bench.held_record = None
+    bench.overflow_pulses = 0
+
+    # Offer a candidate and a trigger in the first cycle after the release
+    first = random_candidate(rng)
+    trigger = random_candidate(rng)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    bench.in_reset = False
+    bench.cand_pending.append((0, first))
+    bench.trigger_pending.append((0, trigger))
+    dut.cand_valid_i.value = 1
+    dut.cand_i.value = PKG.encode("candidate_t", first)
+    dut.trigger_valid_i.value = 1
+    dut.trigger_i.value = PKG.encode("candidate_t", trigger)
+    await ReadOnly()
+    assert int(dut.ring_write_index_o.value) == 0
+    assert dut.cand_ready_o.value == 0, "candidate taken before initialization"
+    await bench.initialize()
+    bench.trig_ready = 1.0
+    await bench.drain()
+    assert bench.checker.offered == [first]
+    assert bench.checker.seen == [(0, 0)]
+    assert bench.records == [TriggerModel(10, 0, 0).record(trigger)]
+    await bench.check_counters({first["beam"]: 1}, 0, {trigger["beam"]: 1}, {}, 0)

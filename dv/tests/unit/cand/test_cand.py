@@ -1,0 +1,31 @@
+"""Run the nsp_cand unit tests on the reduced build"""
+
+import pathlib
+
+import pytest
+
+from nsp_sim import ROOT, run
+
+HERE = pathlib.Path(__file__).resolve().parent
+TESTS = ["descriptors_random", "ring_full_burst", "ring_retry_recovers", "ring_fault_and_clear",
+         "trigger_holdoff", "trigger_backpressure", "reset_in_traffic"]
+
+
+def sources():
+    files = []
+    for listing in ("common.f", "common_sim.f", "cand.f"):
+        for line in (ROOT / "rtl" / listing).read_text().split():
+            if line.endswith(".sv"):
+                files.append(ROOT / line)
+    return files
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_cand(testcase):
+    run("cand_unit", "nsp_cand", sources(), "cand_tests", HERE, testcase=testcase)
+
+
+@pytest.mark.parametrize("seed", [2, 3, 4])
+@pytest.mark.parametrize("testcase", ["descriptors_random", "reset_in_traffic"])
+def test_cand_seeds(testcase, seed):
+    run("cand_unit", "nsp_cand", sources(), "cand_tests", HERE, seed=seed, testcase=testcase)
