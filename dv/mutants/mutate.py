@@ -41,7 +41,8 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(r"\b(if|case|else)\b|state|valid|ready|gnt|req|busy|done|full|empty|pending")
-SKIP_LINE = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|input|output|logic\s|assign\s+\w+\s*=\s*'0)")
+SKIP_LINE = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|input|output|logic\s)"
+                       r"|\|->|\|=>|NSP_ASSERT|NSP_COVER")
 
 
 def read_table():
@@ -73,13 +74,16 @@ def mutate_line(text):
 
 
 def test_for(path):
-    """Return the unit test that names the mutated module's file."""
-    name = path.name
-    tests = sorted((ROOT / "dv" / "tests" / "unit").rglob("test_*.py"))
+    """Return the unit test that names the mutated module, or else the unit's test folder."""
+    unit = path.parent.name
+    folder = ROOT / "dv" / "tests" / "unit" / unit
+    if not folder.is_dir():
+        return ""
+    tests = sorted(folder.glob("test_*.py"))
     for test in tests:
-        if name in test.read_text():
+        if path.stem in test.read_text():
             return str(test.relative_to(ROOT))
-    return ""
+    return str(folder.relative_to(ROOT))
 
 
 def shuffled(items):
@@ -101,9 +105,16 @@ def draw(unit, count):
     candidates = {"control": [], "data": []}
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
         lines = path.read_text().splitlines()
+        depth = 0
         for number, text in enumerate(lines, start=1):
             relative = str(path.relative_to(ROOT))
-            if SKIP_LINE.match(text) or (relative, str(number)) in taken:
+
+            # Skip assertion macros, whose arguments may span several lines
+            code = text.split("//")[0]
+            if depth > 0 or "`NSP_" in code:
+                depth = max(0, depth + code.count("(") - code.count(")"))
+                continue
+            if SKIP_LINE.search(text) or (relative, str(number)) in taken:
                 continue
             if mutate_line(text) is None or not test_for(path):
                 continue
@@ -142,7 +153,7 @@ def run_one(row):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
-    python = str(ROOT / "build" / "venv" / "bin" / "python")
+    python = sys.executable
     try:
         result = subprocess.run([python, "-m", "pytest", "-x", "-q", row["test"]], cwd=copy,
                                 capture_output=True, text=True, timeout=TEST_SECONDS)
