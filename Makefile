@@ -6,11 +6,14 @@ PYTHON := $(VENV)/bin/python
 PIP_PACKAGES := cocotb==2.0.1 pytest==8.3.4 pytest-xdist==3.6.1 numpy==2.2.1
 JOBS ?= $(shell nproc)
 LINT_TOP := nsp_top
+# Units that nsp_top does not instantiate yet are checked as tops of their own.
+UNIT_TOPS := nsp_rfi nsp_ladder nsp_mem nsp_cluster
+TOPS := $(LINT_TOP) $(UNIT_TOPS)
 SIM_MODELS := -f rtl/common_sim.f
 
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top venv clean
+.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top mutants venv clean
 
 all: lint elab test
 
@@ -26,10 +29,12 @@ venv: $(VENV)/.done
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@echo "lint: verilator full build"
-	verilator --lint-only -Wall --top-module $(LINT_TOP) syn/lint_waivers.vlt -f rtl/nsp.f $(SIM_MODELS)
-	@echo "lint: verilator reduced build"
-	verilator --lint-only -Wall --top-module $(LINT_TOP) syn/lint_waivers.vlt -f rtl/nsp_reduced.f $(SIM_MODELS)
+	@set -e; for top in $(TOPS); do \
+	  for build in nsp nsp_reduced; do \
+	    echo "lint: verilator $$top ($$build)"; \
+	    verilator --lint-only -Wall --top-module $$top syn/lint_waivers.vlt -f rtl/$$build.f $(SIM_MODELS); \
+	  done; \
+	done
 
 # Casts that one build needs are useless in the other, and a default arm stays in every unique case
 # on purpose so that unused state encodings recover.
@@ -37,16 +42,19 @@ SLANG_FLAGS := -Wextra -Werror -Wno-useless-cast -Wno-case-redundant-default --e
 
 lint-slang:
 	@echo "lint: slang full build"
-	slang --top $(LINT_TOP) $(SLANG_FLAGS) -f rtl/nsp.f $(SIM_MODELS)
+	slang $(addprefix --top ,$(TOPS)) $(SLANG_FLAGS) -f rtl/nsp.f $(SIM_MODELS)
 	@echo "lint: slang reduced build"
-	slang --top $(LINT_TOP) $(SLANG_FLAGS) -f rtl/nsp_reduced.f $(SIM_MODELS)
+	slang $(addprefix --top ,$(TOPS)) $(SLANG_FLAGS) -f rtl/nsp_reduced.f $(SIM_MODELS)
 
 # Structural checks in Yosys
 elab:
-	@echo "elab: full build"
-	yosys -q -l build/elab_full.log -c syn/elab.tcl -- full
-	@echo "elab: reduced build"
-	yosys -q -l build/elab_reduced.log -c syn/elab.tcl -- reduced
+	@mkdir -p build
+	@set -e; for top in $(TOPS); do \
+	  for build in full reduced; do \
+	    echo "elab: $$top ($$build)"; \
+	    NSP_TOP=$$top NSP_BUILD=$$build yosys -q -l build/elab_$${top}_$$build.log -c syn/elab.tcl; \
+	  done; \
+	done
 
 # Simulation
 test: venv
@@ -60,6 +68,10 @@ test-unit: venv
 
 test-top: venv
 	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -q dv/tests/top
+
+# One-line RTL faults, each run on a copy of the tree against its unit test
+mutants: venv
+	$(PYTHON) dv/mutants/mutate.py run
 
 clean:
 	rm -rf build

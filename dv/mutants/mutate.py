@@ -148,8 +148,13 @@ def run_one(row):
     target = copy / row["file"]
     lines = target.read_text().splitlines()
     index = int(row["line"]) - 1
+
+    # Follow the line if edits elsewhere in the file moved it
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone"
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "line gone"
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
