@@ -7,9 +7,10 @@ grain period. They are per beam and grain period, for which the cycle budget
 is 75,000 cycles and the port peak is 75,000 beats (one 64-byte beat a
 cycle), so 50% of peak allows 37,500 beats.
 
-Row counts depend on the transform plan. They were computed with the reference model's
-plan code for an example band whose bottom edge lies at 0.8 times its top
-edge, with levels 1 and 2 from row D/2. Memory beats follow the layouts in
+Row counts depend on the transform plan. They were computed with the
+reference model's plan code for a band from 1,500 MHz at the top edge to
+1,200 MHz at the bottom edge, the default of the model's configuration, with
+levels 1 and 2 from row D/2. Memory beats follow the layouts in
 *External memory*, counting for each group of high-half rows every stored item
 that its windows touch, with the current item taken from the stage buffer.
 These are estimates from the transform plan and the layouts. No RTL has been measured
@@ -151,11 +152,19 @@ The read transactions take 62% of the tag pool, above the architecture plan's 50
 Trigger latency
 ---------------
 
-The upstream sends a grain's packets within the next grain period, and the
-level-0 items of a period are processed as their packets arrive. The levels 1
-and 2 of all beams follow the last level-0 item, and the far engine at one
-row a cycle is their slowest stage, 0.79 M cycles (1.32 ms) per level for 64
-beams. One item crosses the pipeline in about 0.1 ms.
+The upstream sends a grain's packets within the next grain period. In the
+worst case every beam's packets of a grain arrive together at the end of that
+period. The engines then handle the beams in work order, and a beam's three
+items of the grain leave together, so the last beam's level-0 item is
+preceded by the three items of each of the 63 earlier beams.
+
+A beam's three items take 51,200 cycles at the slowest stage, the boxcar's
+reciprocal square roots on the two units that the cycle table calls for, with
+the far engine close behind. The 63 earlier beams therefore take
+63 x 51,200 = 3,225,600 cycles, 5.38 ms or 5.38 input sample intervals. The
+beam's own items take 32,768 cycles at level 0 (boxcar row-samples), 13,312 at
+level 1 and 15,360 at level 2 (reciprocal square roots on two units), and one
+item crosses the pipeline in about 0.1 ms.
 
 .. list-table:: Worst-case trigger latency in input sample intervals (target 16)
    :header-rows: 1
@@ -166,21 +175,28 @@ beams. One item crosses the pipeline in about 0.1 ms.
      - Latency
      - Margin
    * - 0
-     - 15 waiting for the grain and its packets, 0.04 last beam, 0.1 pipeline
-     - 15.1
-     - 0.9
+     - 7 for the grain to complete, 8 for its packets, 5.38 earlier beams,
+       0.05 own level-0 item, 0.1 pipeline
+     - 20.5
+     - -4.5
    * - 1
-     - 14 waiting, 0.04, 1.32 level 1, 0.1
-     - 15.5
-     - 0.5
+     - 6 for the grain, 8 for its packets, 5.38, 0.05 own level-0 item,
+       0.02 own level-1 item, 0.1
+     - 19.6
+     - -3.6
    * - 2
-     - 12 waiting, 0.04, 1.32 level 1, 1.32 level 2, 0.1
-     - 14.8
-     - 1.2
+     - 4 for the grain, 8 for its packets, 5.38, 0.05, 0.02, 0.03 own
+       level-2 item, 0.1
+     - 17.6
+     - -1.6
 
-These figures hold only while the memory keeps up. Under the 50% throttle the
-memory traffic of a grain period takes longer than the period, so the
-latency target is not met there either.
+**The trigger latency target is not met at the top size when the packets of
+a grain arrive in one burst.** When the upstream spreads a grain's packets
+evenly over the period in beam order, the engines keep pace with them at 68%
+of the period, and the last beam waits only for its own items. This case is
+an estimate of about 15.2 intervals at level 0, and it has not been run.
+These figures also hold only while the memory keeps up. Under the 50%
+throttle the memory traffic of a grain period takes longer than the period.
 
 Storage
 -------
@@ -193,14 +209,14 @@ Storage
      - Arithmetic
      - Size
    * - Near history
-     - (28,662 + 21,608 + 21,608) words x 72 bits x 64 beams
-     - 331 Mbit
+     - (26,956 + 20,073 + 20,073) words x 72 bits x 64 beams
+     - 309 Mbit
    * - Near history with exact tails x 1.25
-     - (83,140 + 65,199 + 65,199) / 4 x 1.25 words x 72 bits x 64 beams
-     - 307 Mbit
-   * - Ladder, levels 1 and 2 until their turn
-     - 262,144 channels x 70 bits per grain, 1 grain at P = 8, 4 at P = 32
-     - 18 Mbit (73 Mbit)
+     - (81,434 + 63,664 + 63,664) / 4 x 1.25 words x 72 bits x 64 beams
+     - 301 Mbit
+   * - Ladder, levels 1 and 2 of one beam-grain
+     - 16,384 channels x 70 bits before check bits, at every packet span
+     - 1.1 Mbit
    * - RFI channel state
      - 262,144 x 72 bits
      - 19 Mbit
@@ -208,9 +224,13 @@ Storage
      - far history 80 MB, boxcar area 5.5 MB
      - 86 MB
 
-Per-row rounding of the near tails to whole words gives 1.38, 1.33 and 1.33
+Per-row rounding of the near tails to whole words gives 1.32, 1.26 and 1.26
 times the exact tails at levels 0, 1 and 2, so **the near history exceeds the
-1.25 bound** by about 24 Mbit at full size. A beam's external data do not
-fit a 64 MB region. ``BEAM_STRIDE`` must be 128 MB, and the data window for
-64 beams 8 GB, against about 3 GB in the architecture plan. Far buffers are rounded up to a
-power of two in items, which accounts for much of the excess.
+1.25 bound** by about 9 Mbit at full size. The word counts follow *Near
+history* in *Transform*, where the stage-1 high half is one channel with a
+single tail.
+
+A beam's external data do not fit a 64 MB region. ``BEAM_STRIDE`` must be
+128 MB, and the data window for 64 beams 8 GB, against about 3 GB in the
+architecture plan. Far buffers are rounded up to a power of two in items,
+which accounts for much of the excess.

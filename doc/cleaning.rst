@@ -47,7 +47,9 @@ Seeding
 
 When an item's grain equals the beam's prime start, the stored words of that
 beam are ignored and every channel starts from a cleared word (seeded 0,
-H 0). This happens on entry to PRIME and to REJOIN.
+H 0). This happens on entry to PRIME and to REJOIN. A state word that reads
+back uncorrectable is also replaced by a cleared word, so that channel
+reseeds from the grain. The error is reported.
 
 A channel whose state is not seeded is seeded from its own grain. Let U be the
 present samples of the grain and n their number. With n = 0 the state stays
@@ -97,8 +99,9 @@ K = 20,534 in unsigned Q2.14:
 
 S goes through the shared reciprocal unit (``nsp_recip`` with a 24-bit input
 and a 16-bit output). The unit returns a mantissa m and an exponent e with
-1/S = m x 2^-15 x 2^-e, where e = floor(log2 S) and 2^14 < m <= 2^15. It
-computes m exactly as follows, and a model must do the same:
+1/S = m x 2^-15 x 2^-e, where e = floor(log2 S) and 2^14 <= m <= 2^15. Some
+inputs return m = 2^14 exactly. The unit computes m as follows, and a model
+must do the same:
 
 #. Normalize S to f in [1, 2) as the 16 bits below and including its leading
    one, in Q1.15, dropping lower bits.
@@ -155,7 +158,12 @@ their number. When n > 0, the zero-DM mean is
 
 rounded half to even, exactly. Every channel in V gets value sat8(value - z)
 and keeps weight 1. Channels outside V stay at 0. A time sample with no valid
-channel is unchanged. The RTL forms the quotient with a reciprocal of n from a
+channel is unchanged.
+
+The cleaned samples of a span wait for this pass in a span buffer with
+SECDED. A buffer word that reads back uncorrectable flags all 32 channels of
+its time sample (value 0, weight 0) before the zero-DM mean is formed, and
+the error is reported. The RTL forms the quotient with a reciprocal of n from a
 table and corrects the last bit with a multiply, so the result is the exact
 rounded quotient and no divide operator is used.
 
@@ -195,6 +203,18 @@ spread test can release the mask.
 
 The host mask has one bit per channel and applies to every beam.
 
+Limitation
+----------
+
+Excised samples never update the state. If a channel's spread collapses,
+for example after a run of constant samples, then with a small
+``CLIP_THRESHOLD`` every later sample of the channel can exceed the threshold
+and be excised. The state then stops updating, and the channel stays excised
+until the beam next primes. This is a property of the cleaning algorithm, not
+of the implementation. The automatic mask cannot recover the channel either,
+because excision is checked before the mask and the deviation it tests stays
+frozen.
+
 Ladder
 ------
 
@@ -204,5 +224,10 @@ grain, 9 bits signed, and level-2 sample k (0 or 1) is the sum of level-1
 samples 2k and 2k + 1, 10 bits signed. A level sample's weight is the number
 of weight-1 input samples behind it (0 to 2 at level 1, 0 to 4 at level 2).
 Flagged samples add 0. No level sample crosses a grain, so the ladder keeps
-no state between grains and holds a grain's levels 1 and 2 only until their
-turn in the work order.
+no state between grains.
+
+In work order the ladder sends a beam-grain's level-0 item while it forms
+the level-1 and level-2 samples, and then sends the level-1 and level-2
+items. It holds those samples for one beam-grain, all channels, in buffers
+protected by SECDED. The flush flag stays on the level-0 item only, and a
+header-only item passes through unchanged.

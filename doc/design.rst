@@ -37,7 +37,8 @@ asynchronous reset, ``rst_ni``. The reset is synchronized inside ``nsp_top``
        applies the host and automatic masks and subtracts the zero-DM mean.
    * - nsp_ladder
      - Forms the level-1 and level-2 samples and hands the three levels of a
-       grain to the near engine in work order.
+       beam-grain to the near engine in work order, holding one beam-grain
+       of levels 1 and 2 in SECDED-protected buffers.
    * - nsp_fdmt_near
      - Stages 1 to 6 of the transform in on-chip SRAM with 16 adder lanes.
    * - nsp_fdmt_far
@@ -194,6 +195,11 @@ earlier search. When a beam leaves the search (to OFF or QUARANTINE), ingest
 sends one header-only item for the beam at level 0 of the first grain of the
 new state, with the flush flag set and no samples or rows. It is the beam's
 last item until it searches again.
+
+With a packet span of 16 or 32 the flag set for a span goes on the item of
+the span's first grain only. Of a grain's three items only the level-0 item
+carries the flag, and the units after ingest pass a header-only item on
+unchanged.
 
 Streams
 -------

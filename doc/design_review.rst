@@ -22,9 +22,10 @@ tests are listed in the *Test plan*, where their status is kept.
        block, and the last beam then waits behind 63 others, about 63
        intervals against 16.
      - High
-     - Work in grains of 8 samples with P = 8, level-0 items of every beam
-       first in each grain period, latency counted from the completing
-       sample.
+     - Work in grains of 8 samples with P = 8, items of every level in every
+       grain period in beam-major order, latency counted from the completing
+       sample. The recount for beam-major order misses the target when a
+       grain's packets arrive in one burst (see *Budgets*).
      - ``test_top_latency`` (planned)
    * - 2
      - Rounding the ladder sums as (a + b + 1) >> 1 biases levels 1 and 2 by
@@ -41,14 +42,15 @@ tests are listed in the *Test plan*, where their status is kept.
      - High
      - Prefix sums and counts in a per-row ring, tails for the narrow
        widths.
-     - ``test_boxcar_widths`` (planned)
+     - ``test_boxcar[levels_and_widths]`` (present)
    * - 4
      - With a tile-major stream the far engine's two stage buffers fill with
        levels 0 and 1 of one subband, level 2 finds no buffer, and the
        pipeline deadlocks on the first beam.
      - High
-     - One global work order, level by level within each span. The ladder
-       holds levels 1 and 2 until their turn.
+     - One global work order, beam by beam within each span and levels 0, 1
+       and 2 of each grain together. The ladder holds levels 1 and 2 of one
+       beam-grain while it sends the level-0 item.
      - ``test_top_end_to_end`` (planned)
    * - 5
      - A commit that swaps the plan bank or a far shift bit mixes two plans
@@ -66,7 +68,7 @@ tests are listed in the *Test plan*, where their status is kept.
      - High
      - A count per window, the larger neighboring count for unaligned
        windows, ``MIN_COUNT``, reseeding after a poisoned record.
-     - ``test_boxcar_dropout`` (planned)
+     - ``test_boxcar[dropout_and_min_count]`` (present)
    * - 7
      - Open clusters of a beam that is disabled, quarantined or dropped by a
        mode change never close, so their candidates are lost uncounted or
@@ -84,14 +86,15 @@ tests are listed in the *Test plan*, where their status is kept.
      - Responses go to the issuing client, ring errors never quarantine,
        descriptors carry sequence numbers, retries then a ring fault with an
        interrupt.
-     - ``test_cand_ring``, ``test_top_ring_faults`` (planned)
+     - ``test_cand[ring_retry_recovers]``, ``test_cand[ring_fault_and_clear]``
+       (present), ``test_top_ring_faults`` (planned)
    * - 9
      - A scrub or correction write-back lands after a functional write to
        the same SRAM word and restores old data with a valid codeword.
      - Medium
      - Functional writes win, and a queued write-back to the same word is
        cancelled.
-     - ``test_ecc_ram_writeback`` (planned)
+     - ``test_ecc_ram`` (present)
    * - 10
      - A separate check beat per transfer doubles the traffic of short
        transfers, about 177,000 beats per 32 samples against 150,000.
@@ -116,13 +119,14 @@ tests are listed in the *Test plan*, where their status is kept.
      - ``test_cluster[hit_storm]`` (present), synthesis timing of
        nsp_cluster
    * - a
-     - With level-major order in the top-size mode, every fourth grain period
-       carries levels 1 and 2 of all 64 beams, about 2.1 M boxcar cycles
-       against 75,000 per beam and grain, so ``tready`` falls for about
-       3 ms.
+     - With level-grains of 8 level samples in the top-size mode, every
+       fourth grain period carries levels 1 and 2 of all 64 beams, about
+       2.1 M boxcar cycles against 75,000 per beam and grain, so ``tready``
+       falls for about 3 ms.
      - High
      - Items of 8, 4 and 2 samples at levels 0, 1 and 2 in every grain
-       period.
+       period, in beam-major order, so every grain period carries the same
+       work.
      - ``test_top_throughput`` (planned)
    * - b
      - One beam whose packetizer skips a sequence number lies a full round
@@ -130,7 +134,8 @@ tests are listed in the *Test plan*, where their status is kept.
        beams every round.
      - High
      - A jump of one beam is rejected until a second beam confirms it.
-     - ``test_ingest_sequence_jump``, ``test_top_sequence_jump`` (planned)
+     - ``test_ingest[sequence_jump]`` (present), ``test_top_sequence_jump``
+       (planned)
    * - c
      - An uncorrectable boxcar state record restarts the prefix sum while the
        ring holds prefixes on the old base, giving S/N near 18 on noise for
@@ -138,7 +143,7 @@ tests are listed in the *Test plan*, where their status is kept.
      - High
      - A restart grain in the record. Windows that start before it are not
        searched, and the logged span covers them.
-     - ``test_boxcar_prefix_restart`` (planned)
+     - ``test_boxcar[poisoned_record]`` (present)
    * - d
      - nsp_mem's write-back of a corrected external word races the client's
        rewrite of the same beat and can restore an old record with valid

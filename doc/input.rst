@@ -86,7 +86,7 @@ and rejects it at the first check that fails:
        discarded as they arrive.
      - Beat count, saturated at 65,535
    * - ``ErrSeqJump``
-     - The packet lies a round or more from the window (see below).
+     - The packet meets the sequence-jump rule (see below).
      - 0 rejected, 1 jump confirmed
 
 A packet rejected for CRC or header errors is logged against the beam in its
@@ -114,7 +114,7 @@ handled as follows.
    * - h - 16 <= i < h, released full
      - Dropped as a duplicate (``ErrDuplicate``). Ingest keeps the filled
        bit of the 16 indices below the head for this.
-   * - i < h otherwise
+   * - h - J <= i < h otherwise
      - Dropped as late (``ErrLate``).
    * - h + 16 <= i < h + J
      - The head advances to i - 15, releasing every slot it passes, and the
@@ -147,9 +147,10 @@ Sequence jumps
 
 The jump distance J is one round (B x G packets) or 32 packets, whichever is
 larger, so that a small configuration still has the whole window for
-reordering. A packet whose global index lies J or more from the head in
-either direction is a sequence jump. It is rejected as ``ErrSeqJump`` against its
-beam, and ingest records its beam and index in a single jump record.
+reordering. A packet with global index i is a sequence jump when
+i >= h + J or i < h - J, the rule of the window table. It is rejected as
+``ErrSeqJump`` against its beam, and ingest records its beam and index in a
+single jump record.
 
 A later jump packet of a different configured beam confirms the jump. The
 window then releases every slot, empty ones as gaps, the head moves to the
@@ -161,10 +162,10 @@ new samples. The skipped sequence numbers produce no items and no sample
 counts. With one configured beam a jump is confirmed at once.
 
 A jump packet of the same beam as the record replaces the record. The record
-is cleared when its index is no longer J or more from the head, so an old
-record cannot confirm a later jump of another beam. This rule keeps one beam whose
-packetizer skips a sequence number from pushing the shared window ahead of
-every other beam.
+is cleared when its index no longer meets the jump rule for the current head,
+so an old record cannot confirm a later jump of another beam. This rule keeps
+one beam whose packetizer skips a sequence number from pushing the shared
+window ahead of every other beam.
 
 Flagged samples and accounting
 ------------------------------

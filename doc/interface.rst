@@ -259,9 +259,10 @@ The memory port is an AXI4 master. It issues INCR bursts of 1 to 16 beats of
 64 bytes inside one 4 KB page, with ``wstrb`` all ones and no narrow
 transfers. Write IDs name the client, so each client's writes complete in
 order. Read IDs are tags from a pool of 64, and the memory may answer them
-in any order and interleave them. ``m_axi_rready_o`` is high whenever the
-block is out of reset, because read space is reserved at issue, and
-``m_axi_bready_o`` is high likewise. The port has no cache, protection,
+in any order and interleave them. ``m_axi_rready_o`` and ``m_axi_bready_o``
+are high from the second cycle after reset ends, because read space is
+reserved at issue. Clients never issue a burst that crosses a 4 KB page, and
+``DATA_BASE`` and ``BEAM_STRIDE`` must be multiples of 4 KB. The port has no cache, protection,
 lock, QoS, region or user signals, and the integrator ties those of the
 interconnect. The use of the memory is in *External memory*.
 
@@ -319,9 +320,9 @@ Requests that meet
        word
      - The functional write wins. A write-back queued for that word is
        cancelled, so old data are never restored.
-   * - Far and boxcar requests at the memory port
-     - Weighted round robin between the clients. The order between them is
-       free.
+   * - Far, boxcar and ring requests at the memory port
+     - Weighted round robin with weights 4, 3 and 1. The order between the
+       clients is free.
    * - A read after a write of the same beat
      - nsp_mem does not order them. They are ordered only by the client's
        barrier, which delays history reads of an item until the previous
@@ -339,6 +340,11 @@ Requests that meet
        and changes nothing, so the pending commit applies as it was given.
    * - An APB write to a plan bank that a live epoch uses
      - PSLVERR, and the bank is unchanged.
+   * - A ring clear (a one written to ``RING_STATUS``) while ring writes are
+       outstanding
+     - No new slot is issued until every outstanding write has its
+       response. Acknowledged head slots retire, and the rest are given up
+       and counted (see *Search*).
    * - Host ring read index and nsp_cand's writes
      - nsp_cand reads the index when it issues a slot. A newer value is
        seen at the next issue. The block never writes the read index.
@@ -378,7 +384,8 @@ initializing.
      - Plain registers work. Table windows (plan banks, host mask) return
        PSLVERR.
    * - Memory port
-     - Every valid and ready output low
+     - Every valid and ready output low, and every ready output stays low in
+       the first cycle after reset ends
      - No requests. ``rready`` and ``bready`` high.
    * - Trigger port
      - ``trig_valid_o`` low

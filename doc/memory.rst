@@ -46,9 +46,10 @@ Beam regions
 ------------
 
 All search data live in the data window. Beam b owns the bytes from
-``DATA_BASE`` + b ``BEAM_STRIDE`` up to the next beam's base. Every search
-request is checked against the region of the beam it is tagged with. Offsets
-below count beats from the beam's base.
+``DATA_BASE`` + b ``BEAM_STRIDE`` up to the next beam's base. ``DATA_BASE``
+and ``BEAM_STRIDE`` must be multiples of 4 KB. Every search request is checked
+against the region of the beam it is tagged with. Offsets below count beats
+from the beam's base.
 
 Boxcar area
 -----------
@@ -132,10 +133,15 @@ boxcar area and checks that everything fits the beam stride.
 Requests
 --------
 
-A client request is a burst of 1 to 16 consecutive beats inside one 4 KB
-page, tagged with its client, beam, level and grain. Search requests of the
+A client request is a burst of 1 to 16 consecutive beats, tagged with its
+client, beam, level and grain. A client must never issue a request that
+crosses a 4 KB page, and nsp_mem does not split one. Search requests of the
 far engine and the boxcar carry check bytes, and nsp_mem encodes and checks
 them. nsp_cand's requests are raw.
+
+Search read data reach the client with the check bytes removed, so bits 511
+to 448 of every beat are zero. A poisoned beat reaches the client with all
+its data bits zero and its poison mark set.
 
 .. list-table:: AXI use
    :header-rows: 1
@@ -154,8 +160,10 @@ them. nsp_cand's requests are raw.
        ``wstrb`` all ones.
 
 Far and boxcar requests meet at a weighted round-robin arbiter together with
-nsp_cand's ring writes. nsp_mem imposes no order between the requests of
-different clients, nor between a read and a write of the same client.
+nsp_cand's ring writes. The weights are 4 for the far engine, 3 for the
+boxcar and 1 for nsp_cand, set by parameters of nsp_mem. nsp_mem imposes no
+order between the requests of different clients, nor between a read and a
+write of the same client.
 
 A read is issued only when the reorder buffer has room for all its beats,
 which is reserved at issue. ``rready`` is therefore always high, and each
@@ -201,9 +209,15 @@ Errors on external data
      - Not issued. Read data return poisoned and write data are dropped.
        ``ErrRegion``, and the beam is quarantined at once.
 
-nsp_mem reports one event per beat, with its unit, beam and grain. The
-detail holds the mask of affected granules in bits 6:0, the AXI response in
-bits 8:7, the client in bits 13:12 and the level in bits 15:14.
+nsp_mem reports a read error once per beat, as the most severe kind that
+the beat shows (AXI error response, then uncorrectable, then correctable).
+It reports a write error response once per burst and a region violation once
+per request, and the poisoned beats of a violating read raise no further
+event. Raw requests of nsp_cand raise
+no events in nsp_mem, because nsp_cand reports its own ring errors. Every
+event carries its unit, beam and grain. The detail holds the mask of affected
+granules in bits 6:0, the AXI response in bits 8:7, the client in bits 13:12
+and the level in bits 15:14.
 
 nsp_mem never writes back a corrected external word. A write-back would race
 the client's own rewrite of the same beat, and a late write-back can restore

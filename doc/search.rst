@@ -82,8 +82,10 @@ Noise estimate
 
 Each row keeps a mean mu per level sample (signed Q16.8) and a variance v
 per unit of count (unsigned Q16.16) in its state record. Both are integer
-exponential averages with the shift k = ``NOISE_SHIFT`` (0 to 15), updated
-once per item from the item sum S_g = sum of the item's samples.
+exponential averages with the shift k = ``NOISE_SHIFT``, updated once per
+item from the item sum S_g = sum of the item's samples. ``NOISE_SHIFT`` is
+bits 23:16 of the shadowed ``NOISE_MEAN_SEED`` register, and a value above 15
+acts as 15.
 
 An item updates the estimate when c_g > 0 and none of its data came back
 uncorrectable. With the old mu,
@@ -128,8 +130,14 @@ from a constant table of round(2^15 / sqrt(w)). The contract is that the
 reported S/N lies within 0.2% plus one LSB of the formula above evaluated in
 floating point on the same integer inputs. A hit whose S/N lies within that
 band of a threshold may be reported or not, and the testbench allows for it.
-For injected pulses at S/N 10 and above, the S/N must be within 5% of the
-floating-point dedispersion model.
+
+For injected pulses at S/N 10 and above, the reported S/N must be within 5%
+of the floating-point reference. The reference subtracts the zero-DM mean of
+every time sample from the normalized data, as nsp_rfi does, dedisperses by
+brute force along the ideal sweeps and searches the same boxcar grid. The
+target assumes ``MEAN_SHIFT`` and ``SPREAD_SHIFT`` of 8. With both at 4 the
+reference model's S/N came out 4 to 6.5% low. The model's accuracy check also uses a
+``NOISE_SHIFT`` of 10.
 
 Eligibility
 -----------
@@ -205,26 +213,37 @@ Each beam has 16 cluster slots. Hits are taken in work order, one per cycle.
   Merged clusters have triggered if any part had.
 
 The better of two hits is the one with the higher S/N, then the smaller
-width in input samples, then the smaller sweep, then the earlier time. These
+width code lambda, then the smaller sweep, then the earlier time. These
 rules order any two hits of a beam, so the peak does not depend on timing.
 
 A beam's progress at level L is 8g + 7 for the latest item at that level
-whose hits have all been taken. After each item, every open cluster of the
-beam whose time box ends before min over the levels of the progress minus
-``LINK_TIME`` closes, because no later hit can reach it. Until every level
-has had an item since the beam's prime start, nothing closes this way.
-Clusters that close together are emitted in slot order.
+whose hits have all been taken. A level that has had no item yet counts as
+reached and does not hold the others back. After each item, every open
+cluster of the beam whose latest time plus ``LINK_TIME`` is strictly less
+than the smallest progress over the levels closes, because no later hit can
+reach it.
 
 An item with the flush flag closes every open cluster of its beam with the
 flushed mark, in slot order, before it takes any hit. At the first item of a
 new epoch, every open cluster of a beam that the new epoch does not configure
 closes with the flushed mark, in beam and slot order.
 
+Candidates leave in this order:
+
+#. At an item header, the clusters of beams that the new epoch drops, then
+   the clusters that the flush flag closes.
+#. During the item, a forced close at the hit that causes it.
+#. After the item, the normal closes in slot order.
+
 A closed cluster yields exactly one candidate, its peak, as a
 ``candidate_t``: beam, level, sweep, sample time and width index of the peak
-(the width index counts in the peak's level samples), its S/N, the box in
-sweep and time, the hit count, the epoch of the item that closed it and the
-forced and flushed marks.
+(the width index i, which counts in the peak's level samples), its S/N, the
+box in sweep and time, the hit count, the epoch of the item being processed
+when the candidate leaves, and the forced and flushed marks.
+
+The cluster tables are protected by SECDED. An error found in them is
+reported with the slot in detail bits 3:0, the banks that had an error in
+bits 7:4 and the banks that were uncorrectable in bits 11:8.
 
 The first time a cluster's peak reaches ``TRIGGER_THRESHOLD``, the cluster
 sends a trigger event for that peak and is marked triggered. Merging never
@@ -313,15 +332,38 @@ never sees a slot whose write has not completed. A slot whose write returns
 SLVERR or DECERR is written again, up to ``RING_RETRIES`` times. When its
 last retry also fails, the ring is faulted. The fault bit of ``RING_STATUS``
 is set, the ring-fault interrupt is raised, no further slot is issued, and the
-write index stays at the failed slot until the host sets the ring up again. Each error response is logged as ``ErrRingWrite`` against the
-candidate's beam and grain. A ring error never quarantines a beam.
+write index stays at the failed slot until you set the ring up again. Each
+error response is logged as ``ErrRingWrite`` against the candidate's beam
+and grain, with bits 15:0 of the slot index as detail. A ring error never
+quarantines a beam.
+
+You set the ring up again by writing one to ``RING_STATUS``. nsp_cand then
+clears the ring as follows:
+
+#. It issues no new slot until every outstanding write has its response.
+#. Acknowledged slots at the head retire as usual and advance the write
+   index.
+#. The first slot that is not acknowledged and every slot after it are given
+   up. Each given-up candidate adds one to ``CountCandOverflow`` and to the
+   pending lost count.
+#. The write index, the next slot and the sequence number return to 0, and
+   the fault bit clears.
+#. Candidates still queued are then written from slot 0, after an overflow
+   descriptor that carries the lost count.
+
+After a ring fault, consume the descriptors below ``RING_WRITE_INDEX``,
+change ``RING_BASE`` and ``RING_SIZE`` if you need to, write 0 to
+``RING_READ_INDEX`` and then write one to ``RING_STATUS``. The ring is ready
+again when the fault bit reads 0.
 
 Overflow accounting
 -------------------
 
 A candidate that finds the candidate queue full, or the ring faulted, is
 dropped. It adds one to ``CountCandOverflow`` and to a pending lost count,
-and it is logged as ``ErrCandOverflow`` against its beam. When the ring can
+and it is logged as ``ErrCandOverflow`` against its beam and grain with
+detail 0. ``CountCandOverflow`` and ``CountTriggerOverflow`` are global
+counters of the block, not counters per beam. When the ring can
 take a descriptor again and the pending count is not 0, nsp_cand writes an
 overflow descriptor carrying the count before the next normal descriptor and
 clears the count. Every dropped candidate is therefore counted once.
@@ -349,10 +391,12 @@ The dump window thus runs from the pulse's arrival at the top of the band,
 less the margin, to the margin after its end at the bottom.
 
 Each beam has a hold-off. A trigger whose sample time is below the sample
-time of the beam's last sent trigger plus ``TRIGGER_HOLDOFF`` is not sent and
-is counted in ``CountTriggerHoldoff``. A trigger that passes the hold-off
-but finds the trigger queue full is counted in ``CountTriggerOverflow`` and
-logged as ``ErrTriggerOverflow``. Records leave in the order their events
+time of the beam's last queued trigger plus ``TRIGGER_HOLDOFF`` is not sent
+and is counted in ``CountTriggerHoldoff``. A hold-off starts only when a
+record enters the trigger queue, so a trigger lost to a full queue starts
+none. A trigger that passes the hold-off but finds the trigger queue full is
+counted in ``CountTriggerOverflow`` and logged as ``ErrTriggerOverflow``
+against its beam and grain with detail 0. Records leave in the order their events
 were made, and ``CountTriggers`` counts the records sent.
 
 Trigger latency
@@ -360,4 +404,5 @@ Trigger latency
 
 A trigger must leave within 16 input sample intervals of the input sample
 that ends the level sample completing its boxcar, at every level and with a
-packet span of 8. *Budgets* shows how the work order meets this.
+packet span of 8. *Budgets* estimates this latency for the work order at the
+top size.

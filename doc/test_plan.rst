@@ -21,11 +21,11 @@ Tests
      - Covers
      - Status
    * - ``test_secded_encoder``, ``test_secded_decoder``
-     - The (72,64) code against an independent model, every single and
-       double error
+     - The (72,64) code against an independent model, every single and double
+       error
      - Memory beat
      - present
-   * - ``test_beat_encoder``, ``test_beat_decoder``
+   * - ``test_beat_encoder``, ``test_beat_decoder``, ``test_beat_layouts``
      - Beat layout, check bytes per granule, poison
      - Memory beat
      - present
@@ -33,23 +33,26 @@ Tests
      - CRC-32 at 256 bits a cycle against ``zlib.crc32``
      - Packet format
      - present
-   * - ``test_ram``, ``test_fifo_sync``, ``test_skid_buffer``
-     - RAM wrappers and queues under random traffic and reset
+   * - ``test_ram_1rw``, ``test_ram_1r1w``, ``test_fifo_sync``,
+       ``test_skid_buffer``, ``test_rr_arbiter``, ``test_wrr_arbiter``,
+       ``test_reset_sync``
+     - RAM wrappers, queues, arbiters and the reset synchronizer under random
+       traffic and reset
      - Common library
      - present
-   * - ``test_ecc_ram_writeback``
-     - Correctable error, functional write and write-back in every order.
-       No write-back follows a functional write to its word.
+   * - ``test_ecc_ram``
+     - Correction, functional write and write-back in every order, from reads
+       and from scrubs, and random traffic with injected errors
      - Review 9
-     - planned
+     - present
    * - ``test_recip``, ``test_rsqrt``
-     - Every step of the reciprocal against the algorithm in Cleaning, and
-       the square root within its tolerance
+     - Reciprocal for every input below 2^16 and random wide inputs against
+       Python arithmetic, and the reciprocal square root likewise
      - Cleaning, Search
-     - planned
+     - present
    * - ``test_ctrl[reset_values]``, ``[access_types]``,
-       ``[unmapped_addresses]``
-     - Register reset values, access types and failing accesses
+       ``[unmapped_addresses]``, ``[wait_states]``
+     - Register reset values, access types, failing accesses and wait states
      - Registers
      - present
    * - ``test_ctrl[shadow_commit]``, ``[epochs_and_inflight]``,
@@ -62,107 +65,141 @@ Tests
      - Review 5
      - present
    * - ``test_ctrl[error_log]``
-     - Coalescing by key, ``LOG_SPAN_MAX``, queue overflow count and
-       interrupt
+     - Event queue, overflow count and interrupt
      - Error log
      - present
-   * - ``test_ctrl[init_sequence]``, ``[reset_mid_transfer]``
-     - PSLVERR on table windows during initialization, reset in mid access
+   * - ``test_ctrl[init_sequence]``, ``[reset_mid_transfer]``,
+       ``test_top[top_init_and_quiet_ports]``,
+       ``test_top[top_reset_mid_transfer]``
+     - PSLVERR on table windows during initialization, quiet ports, reset in
+       mid access
      - Reset
+     - present
+   * - ``test_header_matches_package``
+     - The C register header, the register package and the testbench's register table agree on every address and code
+     - Registers
      - present
    * - ``test_ctrl_beam_states``
      - Every transition of the beam state machine, stall, ``ERR_LIMIT``,
        rejoin conditions
      - Beam states
      - planned
-   * - ``test_mem``
-     - Out-of-order IDs, reorder, write-response routing, ECC and AXI errors,
-       region violations, stale reads, reset in flight, throttling
+   * - ``test_mem[out_of_order_reads]``, ``[writes_then_read_back]``,
+       ``[mixed_random_traffic]``
+     - Out-of-order IDs, reorder, write-response routing
      - Review 11
+     - present
+   * - ``test_mem[ecc_errors]``, ``[axi_error_responses]``,
+       ``[region_violations]``
+     - ECC and AXI errors, region violations and their events
+     - External memory
+     - present
+   * - ``test_mem[throttled_bandwidth]``, ``[reset_in_flight]``,
+       ``[init_busy_holds_issue]``
+     - Throttled memory, reset in flight, no issue during initialization
+     - Review 11, reset
      - present
    * - ``test_mem_no_writeback``
      - Corrected and poisoned reads cause no write on the port, and a client
        rewrite of the same beat lands as written
      - Review (d)
      - planned
-   * - ``test_ingest_window``
+   * - ``test_ingest[in_order_throughput]``, ``[permuted_order]``,
+       ``[duplicates_and_late]``, ``[flush_timer]``
      - Reorder within 16 places, duplicates in and below the window, late
        packets, flush timer
      - Packet input
-     - planned
-   * - ``test_ingest_rejections``
+     - present
+   * - ``test_ingest[rejections]``, ``test_ingest_payload_errors``
      - CRC, header and length errors with their details, rejected slots
      - Packet input
-     - planned
-   * - ``test_ingest_sequence_jump``
-     - A jump of one beam is rejected, a second beam confirms it, one
-       configured beam accepts at once
+     - present
+   * - ``test_ingest[sequence_jump]``, ``[sequence_restart]``
+     - A jump of one beam is rejected, a second beam confirms it
      - Review (b)
-     - planned
-   * - ``test_ingest_accounting``
-     - Accounting invariant under random loss, corruption and beam states
+     - present
+   * - ``test_ingest[stalled_beam]``, ``[beam_states]``, ``[mode_change]``,
+       ``[long_random]``, ``[reset_mid_traffic]``, ``[event_backpressure]``
+     - Accounting under loss, corruption, beam states and mode changes, reset
+       in traffic
      - Accounting
-     - planned
-   * - ``test_rfi_numerics``
-     - Every cleaned sample and state word bit for bit against the model,
-       seed grains, shifts 0 to 15
+     - present
+   * - ``test_rfi[rfi_spans_of_8]``, ``[rfi_spans_of_16]``,
+       ``[rfi_spans_of_32]``, ``[rfi_reset_mid_span]``, ``test_rfi_lane``
+     - Cleaned samples against the model at every packet span with excision,
+       host and automatic masks, reset in a span
      - Cleaning
-     - planned
-   * - ``test_rfi_masks``
-     - Excision, host mask, automatic mask trips and hold, zero-DM ties
-     - Cleaning
-     - planned
-   * - ``test_ladder``
+     - present
+   * - ``test_ladder[ladder_random_items]``, ``[ladder_full_rate]``,
+       ``[ladder_reset_mid_item]``
      - Ladder sums, weights and work order under backpressure and reset
      - Ladder
      - present
-   * - ``test_fdmt_near_rows``
-     - Every row and count of stages 1 to 6 at three levels for random plans,
-       history before prime start empty
+   * - ``test_near[level0_small]``, ``[levels_two_beams]``, ``[deep_lags]``,
+       ``[wide_band]``
+     - Rows and counts of stages 1 to 6 at three levels against the model
      - Row invariant
-     - planned
-   * - ``test_fdmt_far_rows``
+     - present
+   * - ``test_near[header_only]``, ``[reset_mid_item]``,
+       ``[uncorrectable_history]``
+     - Header-only items, reset in an item, poisoned history read as 0
+     - Row invariant
+     - present
+   * - ``test_far[pass_through_64]``, ``[one_stage_level0]``,
+       ``[two_stages_shift_saturation]``, ``[all_levels_prime_poison]``
      - Far stages through the memory model, shift rounding, saturation
-       counts, poisoned words read as 0
+       counts, history before prime start and poisoned words read as 0
      - Row invariant
-     - planned
-   * - ``test_boxcar_widths``
+     - present
+   * - ``test_boxcar[levels_and_widths]``
      - Every width at every level against the model, including width 256 at
        level 2
      - Review 3
-     - planned
-   * - ``test_boxcar_dropout``
+     - present
+   * - ``test_boxcar[dropout_and_min_count]``
      - Whole grain lost, 15 of 16 groups lost, automatic-mask edge. No noise
        hit, miss counts match.
      - Review 6
-     - planned
-   * - ``test_boxcar_prefix_restart``
+     - present
+   * - ``test_boxcar[poisoned_record]``, ``[reset_in_traffic]``
      - Poisoned state record restarts the prefix, no window before the
-       restart, logged span
+       restart, logged span, reset in traffic
      - Review (c)
-     - planned
-   * - ``test_cluster[merges]``, ``[three_way_merge]``,
-       ``[table_overflow]``, ``[trigger_once]``
-     - Linking, merging, forced close, one trigger per cluster
+     - present
+   * - ``test_cluster[single_hits]``, ``[across_items_and_levels]``,
+       ``[merges]``, ``[three_way_merge]``, ``[table_overflow]``,
+       ``[trigger_once]``
+     - Linking, closing, merging, forced close, one trigger per cluster
      - Clustering
      - present
    * - ``test_cluster[flush]``, ``[epoch_fewer_beams]``
      - Flush items and epoch switches close clusters as flushed
      - Review 7
      - present
-   * - ``test_cluster[hit_storm]``
-     - One hit a cycle against the sequential model
+   * - ``test_cluster[hit_storm]``, ``[back_pressure]``
+     - One hit a cycle against the sequential model, backpressure
      - Review 12
      - present
-   * - ``test_cand_ring``
-     - Descriptor layout, write index over acknowledged slots, retries,
-       fault, one log entry per failure burst
+   * - ``test_cluster[reset_in_traffic]``, ``[random_initial_state]``,
+       ``[table_errors]``
+     - Reset in traffic, random initial state, SECDED errors in the tables
+     - Clustering
+     - present
+   * - ``test_cand[descriptors_random]``, ``test_cand_seeds``
+     - Descriptor layout and order on several seeds
+     - Candidate descriptors
+     - present
+   * - ``test_cand[ring_full_burst]``, ``[ring_retry_recovers]``,
+       ``[ring_fault_and_clear]``
+     - Ring full, retries, fault and ring clear, write index over
+       acknowledged slots
      - Review 8
-     - planned
-   * - ``test_cand_overflow_trigger``
-     - Overflow descriptors, trigger hold-off and queue overflow counts
+     - present
+   * - ``test_cand[trigger_holdoff]``, ``[trigger_backpressure]``,
+       ``[reset_in_traffic]``
+     - Trigger hold-off, queue overflow counts, reset in traffic
      - Overflow
-     - planned
+     - present
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -172,6 +209,12 @@ Tests
      - Checks
      - Covers
      - Status
+   * - ``test_package_constants``, ``test_register_names``,
+       ``test_packets_match_model_builder``, ``test_global_order_and_window``,
+       ``test_fault_bookkeeping``
+     - Testbench components against the package and the reference model
+     - Testbench
+     - present
    * - ``test_reset_and_id``, ``test_init_sequence``,
        ``test_first_cycle_access``, ``test_reset_mid_traffic``,
        ``test_commit_shadow``
@@ -196,7 +239,7 @@ Tests
      - planned
    * - ``test_top_snr``
      - Injected pulses at S/N 10 and above within 5% of the floating-point
-       model at every level
+       reference at every level, with ``MEAN_SHIFT`` and ``SPREAD_SHIFT`` of 8
      - Review 2
      - planned
    * - ``test_top_throughput``

@@ -162,7 +162,9 @@ A near merge at level L reads high-half row h at lags up to
 
    \mathrm{lag}(h) = \max\{dt_l : dt \text{ computed},\ dt_h = h\}
 
-(0 when no computed row uses h). Each high-half row keeps a tail of its
+(0 when no computed row uses h). At stage 1 the high half is a single
+channel, so it has one row whose lag is the largest dt_l of the merge. Each
+high-half row keeps a tail of its
 lag(h) samples before the current item, in a circular buffer of
 ceil(lag(h) / 4) words of four samples (72 bits with SECDED), with its write
 position kept beside it. Samples of the current item come from the stage
