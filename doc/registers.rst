@@ -163,7 +163,8 @@ ignore writes.
      - NOISE_MEAN_SEED
      - SH
      - 0
-     - 15:0 noise mean seed.
+     - 15:0 noise mean seed, 23:16 NOISE_SHIFT (the boxcar noise estimator's shift, a value above
+       15 acting as 15).
    * - 0x048
      - TRIG_HOLDOFF
      - SH

@@ -100,6 +100,10 @@
 #define NSP_STATUS_EPOCH_BUSY_LSB  12u
 #define NSP_STATUS_EPOCH_BUSY_MASK (0xFu << NSP_STATUS_EPOCH_BUSY_LSB)
 
+/* NOISE_MEAN_SEED fields */
+#define NSP_NOISE_SHIFT_LSB        16u
+#define NSP_NOISE_SHIFT_MASK       (0xFFu << NSP_NOISE_SHIFT_LSB)
+
 /* MODE fields */
 #define NSP_MODE_BEAMS_LSB         0u
 #define NSP_MODE_CHANNELS_LSB      4u

@@ -305,6 +305,7 @@ module nsp_ctrl_regs
       RegNoiseMeanSeed: begin
         shadowed = 1'b1;
         image[15:0] = shadow_q.noise_mean_seed;
+        image[NoiseShiftLsb+:NoiseShiftW] = shadow_q.noise_shift;
       end
       RegTrigHoldoff: begin
         shadowed = 1'b1;
@@ -529,7 +530,10 @@ module nsp_ctrl_regs
               end
               RegLinkWidth: shadow_d.link_width = merged[3:0];
               RegNoiseVarSeed: shadow_d.noise_var_seed = merged;
-              RegNoiseMeanSeed: shadow_d.noise_mean_seed = merged[15:0];
+              RegNoiseMeanSeed: begin
+                shadow_d.noise_mean_seed = merged[15:0];
+                shadow_d.noise_shift = merged[NoiseShiftLsb+:NoiseShiftW];
+              end
               RegTrigHoldoff: shadow_d.trigger_holdoff = merged[15:0];
               RegDumpWindow: begin
                 shadow_d.dump_pre  = merged[15:0];

@@ -331,6 +331,7 @@ package nsp_pkg;
     logic [3:0]           link_width;
     logic [31:0]          noise_var_seed;
     logic [15:0]          noise_mean_seed;
+    logic [7:0]           noise_shift;
     logic [15:0]          trigger_holdoff;
     logic [15:0]          dump_pre;
     logic [15:0]          dump_post;

@@ -138,6 +138,10 @@ package nsp_reg_pkg;
   localparam int unsigned RingRetriesW = 8;
   localparam int unsigned RingFaultBit = 0;
 
+  // NOISE_MEAN_SEED fields
+  localparam int unsigned NoiseShiftLsb = 16;
+  localparam int unsigned NoiseShiftW = 8;
+
   // BEAM_COMMAND operations
   typedef enum logic [1:0] {
     BeamCommandNone       = 2'd0,

@@ -133,7 +133,8 @@ def register_values(config):
         "LINK": field(config.link_sweep, 16) | field(config.link_time, 16) << 16,
         "LINK_WIDTH": field(config.link_width, 4),
         "NOISE_VAR_SEED": field(config.noise_var_seed, 32),
-        "NOISE_MEAN_SEED": field(config.noise_mean_seed & 0xFFFF, 16),
+        "NOISE_MEAN_SEED": field(config.noise_mean_seed & 0xFFFF, 16)
+        | field(min(config.noise_shift, 255), 8) << 16,
         "TRIG_HOLDOFF": field(config.trigger_holdoff, 16),
         "DUMP_WINDOW": field(config.dump_pre, 16) | field(config.dump_post, 16) << 16,
     }
@@ -166,6 +167,7 @@ def from_register_values(values, **software):
         min_count=values["MIN_COUNT"] & 0x3FFFF, link_sweep=values["LINK"] & 0xFFFF,
         link_time=values["LINK"] >> 16, link_width=values["LINK_WIDTH"] & 0xF,
         noise_var_seed=values["NOISE_VAR_SEED"], noise_mean_seed=values["NOISE_MEAN_SEED"] & 0xFFFF,
+        noise_shift=(values["NOISE_MEAN_SEED"] >> 16) & 0xFF,
         trigger_holdoff=values["TRIG_HOLDOFF"] & 0xFFFF, dump_pre=values["DUMP_WINDOW"] & 0xFFFF,
         dump_post=values["DUMP_WINDOW"] >> 16, enabled=enabled or (), **software)
 
