@@ -1,0 +1,25 @@
+"""Run the nsp_boxcar unit tests on the reduced build"""
+
+import pathlib
+
+import pytest
+
+from nsp_sim import ROOT, run
+
+HERE = pathlib.Path(__file__).resolve().parent
+TESTS = ["levels_and_widths", "dropout_and_min_count", "poisoned_record", "reset_in_traffic"]
+
+
+def sources():
+    files = []
+    for listing in ("common.f", "common_sim.f", "boxcar.f"):
+        for line in (ROOT / "rtl" / listing).read_text().split():
+            if line.endswith(".sv"):
+                files.append(ROOT / line)
+    return files
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_boxcar(testcase):
+    run("boxcar_unit", "nsp_boxcar", sources(), "boxcar_tests", HERE, testcase=testcase,
+        parameters={"NoiseShift": 4})

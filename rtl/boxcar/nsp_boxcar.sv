@@ -1,0 +1,570 @@
+// Boxcar search
+
+`include "nsp_assert.svh"
+
+module nsp_boxcar
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+  import nsp_boxcar_pkg::*;
+#(
+    parameter int unsigned NoiseShift = 4,
+    parameter int unsigned RowDepth   = 64,
+    parameter int unsigned OutDepth   = 48,
+    parameter int unsigned WriteDepth = 32,
+    parameter int unsigned EventDepth = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input config_t [NumEpochs-1:0] config_i,
+
+    // Rows from the far engine
+    input  logic      in_valid_i,
+    output logic      in_ready_o,
+    input  row_beat_t in_data_i,
+
+    // Hits to the cluster unit
+    output logic      out_valid_o,
+    input  logic      out_ready_i,
+    output hit_beat_t out_data_o,
+
+    // Memory client
+    output logic                mem_req_valid_o,
+    input  logic                mem_req_ready_i,
+    output mem_request_t        mem_req_o,
+    output logic                mem_write_valid_o,
+    input  logic                mem_write_ready_i,
+    output mem_write_t          mem_write_o,
+    input  logic                mem_read_valid_i,
+    output logic                mem_read_ready_o,
+    input  mem_read_t           mem_read_i,
+    input  logic                mem_response_valid_i,
+    input  mem_write_response_t mem_response_i,
+
+    // Counter reads
+    input counter_read_t counter_read_i,
+    output logic [31:0] counter_data_o,
+
+    // Error events
+    output logic         error_valid_o,
+    input  logic         error_ready_i,
+    output error_event_t error_o
+);
+
+  localparam int unsigned HeaderDepth = 8;
+  localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
+  localparam int unsigned WriteLevelW = $clog2(WriteDepth + 1);
+  localparam int unsigned EventLevelW = $clog2(EventDepth + 1);
+
+  // Item table
+  logic [ItemSlots-1:0] busy_q;
+  logic [ItemSlots-1:0] done_q;
+  logic [ItemSlots-1:0][7:0] pending_q;
+  logic [ItemSlots-1:0][ItemSlots-1:0] wait_q;
+  item_t [ItemSlots-1:0] items_q;
+  logic [ItemSlots-1:0] free;
+  logic [ItemSlotW-1:0] free_slot;
+  logic slot_available;
+
+  // Input
+  logic is_header;
+  logic header_only;
+  logic header_accept;
+  logic row_accept;
+  logic read_item_ready;
+  logic gather_item_ready;
+  logic header_fifo_ready;
+  logic row_fifo_ready;
+  item_t new_item;
+  // The boxcar reads only its own fields of the epoch configuration
+  /* verilator lint_off UNUSEDSIGNAL */
+  config_t epoch_config;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign is_header = in_data_i.is_header;
+  assign header_only = in_data_i.last;
+  assign epoch_config = config_i[in_data_i.header.epoch];
+
+  always_comb begin
+    slot_available = 1'b0;
+    free_slot = '0;
+    for (int slot = ItemSlots - 1; slot >= 0; slot--) begin
+      if (!busy_q[slot]) begin
+        slot_available = 1'b1;
+        free_slot = ItemSlotW'(slot);
+      end
+    end
+  end
+
+  // Look up the item's settings by its epoch
+  always_comb begin
+    new_item = '0;
+    new_item.header = in_data_i.header;
+    new_item.header_only = header_only;
+    new_item.slot = free_slot;
+    new_item.threshold = epoch_config.cand_threshold;
+    new_item.min_count = epoch_config.min_count;
+    new_item.variance_seed = epoch_config.noise_var_seed;
+    new_item.mean_seed = epoch_config.noise_mean_seed;
+    new_item.block = Layout[epoch_config.delay_log2][in_data_i.header.level];
+    new_item.first_row = (in_data_i.header.level == '0) ? '0 :
+        RowW'((32'(1) << epoch_config.delay_log2) >> 1);
+  end
+
+  assign header_accept = in_valid_i && is_header && gather_item_ready && header_fifo_ready &&
+      (header_only || (slot_available && read_item_ready));
+  assign row_accept = in_valid_i && !is_header && row_fifo_ready;
+  assign in_ready_o = is_header ? header_accept : row_fifo_ready;
+
+  // Queue items for the reads, the gather and the output
+  logic read_queue_valid;
+  item_t read_queue_item;
+  logic read_queue_pop;
+  logic read_start_ready;
+  logic gather_queue_valid;
+  item_t gather_queue_item;
+  logic gather_queue_pop;
+  logic header_queue_valid;
+  item_header_t header_queue;
+  logic header_queue_pop;
+
+  nsp_fifo_sync #(
+      .Width($bits(item_t)),
+      .Depth(ItemSlots)
+  ) u_read_items (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(header_accept && !header_only),
+      .in_ready_o(read_item_ready),
+      .in_data_i(new_item),
+      .out_valid_o(read_queue_valid),
+      .out_ready_i(read_queue_pop),
+      .out_data_o(read_queue_item),
+      .level_o()
+  );
+
+  nsp_fifo_sync #(
+      .Width($bits(item_t)),
+      .Depth(HeaderDepth)
+  ) u_gather_items (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(header_accept),
+      .in_ready_o(gather_item_ready),
+      .in_data_i(new_item),
+      .out_valid_o(gather_queue_valid),
+      .out_ready_i(gather_queue_pop),
+      .out_data_o(gather_queue_item),
+      .level_o()
+  );
+
+  nsp_fifo_sync #(
+      .Width($bits(item_header_t)),
+      .Depth(HeaderDepth)
+  ) u_headers (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(header_accept),
+      .in_ready_o(header_fifo_ready),
+      .in_data_i(in_data_i.header),
+      .out_valid_o(header_queue_valid),
+      .out_ready_i(header_queue_pop),
+      .out_data_o(header_queue),
+      .level_o()
+  );
+
+  logic row_valid;
+  logic row_ready;
+  row_beat_t row_beat;
+
+  nsp_fifo_sync #(
+      .Width($bits(row_beat_t)),
+      .Depth(RowDepth)
+  ) u_rows (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(row_accept),
+      .in_ready_o(row_fifo_ready),
+      .in_data_i(in_data_i),
+      .out_valid_o(row_valid),
+      .out_ready_i(row_ready),
+      .out_data_o(row_beat),
+      .level_o()
+  );
+
+  // Start an item's reads once older items of its beam and level have their writes acknowledged
+  assign read_queue_pop = read_queue_valid && read_start_ready &&
+      wait_q[read_queue_item.slot] == '0;
+
+  // History reads
+  logic read_req_valid;
+  logic read_req_ready;
+  mem_request_t read_req;
+  logic [NumKinds-1:0] beat_valid;
+  logic [NumKinds-1:0] beat_pop;
+  logic [NumKinds-1:0][BeatDataW-1:0] beat_data;
+  logic [NumKinds-1:0] beat_poison;
+
+  nsp_boxcar_read u_read (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .item_valid_i(read_queue_valid && wait_q[read_queue_item.slot] == '0),
+      .item_ready_o(read_start_ready),
+      .item_i(read_queue_item),
+      .req_valid_o(read_req_valid),
+      .req_ready_i(read_req_ready),
+      .req_o(read_req),
+      .read_valid_i(mem_read_valid_i),
+      .read_ready_o(mem_read_ready_o),
+      .read_i(mem_read_i),
+      .beat_valid_o(beat_valid),
+      .beat_pop_i(beat_pop),
+      .beat_data_o(beat_data),
+      .beat_poison_o(beat_poison)
+  );
+
+  // Row gather
+  logic gather_valid;
+  logic gather_ready;
+  logic gather_marker;
+  item_t gather_item;
+  row_context_t gather_row;
+
+  nsp_boxcar_gather u_gather (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .item_valid_i(gather_queue_valid),
+      .item_ready_o(gather_queue_pop),
+      .item_i(gather_queue_item),
+      .row_valid_i(row_valid),
+      .row_ready_o(row_ready),
+      .row_i(row_beat),
+      .beat_valid_i(beat_valid),
+      .beat_pop_o(beat_pop),
+      .beat_data_i(beat_data),
+      .beat_poison_i(beat_poison),
+      .out_valid_o(gather_valid),
+      .out_ready_i(gather_ready),
+      .out_marker_o(gather_marker),
+      .out_item_o(gather_item),
+      .out_row_o(gather_row)
+  );
+
+  // Search pipeline
+  logic allow;
+  logic [5:0] samples_in_flight;
+  logic [5:0] rows_in_flight;
+  logic event_valid;
+  logic event_marker;
+  logic event_header_only;
+  // Markers find their header in the header queue, so the slot is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ItemSlotW-1:0] event_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic event_hit;
+  logic event_end;
+  logic [RowW-1:0] event_row;
+  logic [LevelSampleW-1:0] event_sample;
+  logic [WidthIndexW-1:0] event_width;
+  logic [SnrW-1:0] event_snr;
+  logic result_valid;
+  row_result_t result;
+  logic [3:0] result_misses;
+  logic result_restart;
+
+  nsp_boxcar_core #(
+      .NoiseShift(NoiseShift)
+  ) u_core (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(gather_valid),
+      .in_ready_o(gather_ready),
+      .in_marker_i(gather_marker),
+      .in_item_i(gather_item),
+      .in_row_i(gather_row),
+      .allow_i(allow),
+      .samples_in_flight_o(samples_in_flight),
+      .rows_in_flight_o(rows_in_flight),
+      .event_valid_o(event_valid),
+      .event_marker_o(event_marker),
+      .event_header_only_o(event_header_only),
+      .event_slot_o(event_slot),
+      .event_hit_o(event_hit),
+      .event_end_o(event_end),
+      .event_row_o(event_row),
+      .event_sample_o(event_sample),
+      .event_width_o(event_width),
+      .event_snr_o(event_snr),
+      .result_valid_o(result_valid),
+      .result_o(result),
+      .result_misses_o(result_misses),
+      .result_restart_o(result_restart)
+  );
+
+  // History writes
+  logic write_req_valid;
+  logic write_req_ready;
+  mem_request_t write_req;
+  logic [NumWriteKinds-1:0][WriteLevelW-1:0] write_level;
+  logic push_valid;
+  logic [ItemSlotW-1:0] push_slot;
+  logic [2:0] push_count;
+  logic done_valid;
+  logic ack_valid;
+  logic [ItemSlotW-1:0] ack_slot;
+
+  nsp_boxcar_write #(
+      .Depth(WriteDepth)
+  ) u_write (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .result_valid_i(result_valid),
+      .result_i(result),
+      .items_i(items_q),
+      .level_o(write_level),
+      .push_valid_o(push_valid),
+      .push_slot_o(push_slot),
+      .push_count_o(push_count),
+      .done_valid_o(done_valid),
+      .ack_valid_o(ack_valid),
+      .ack_slot_o(ack_slot),
+      .req_valid_o(write_req_valid),
+      .req_ready_i(write_req_ready),
+      .req_o(write_req),
+      .write_valid_o(mem_write_valid_o),
+      .write_ready_i(mem_write_ready_i),
+      .write_o(mem_write_o),
+      .response_valid_i(mem_response_valid_i)
+  );
+
+  // Write responses carry no information the boxcar acts on; nsp_mem reports errors
+  logic unused_response;
+  assign unused_response = mem_response_i.okay;
+
+  // Share the request port, keeping a waiting request in place
+  logic owner_write_q;
+  logic owner_hold_q;
+  logic owner_write;
+  assign owner_write = owner_hold_q ? owner_write_q : write_req_valid;
+  assign mem_req_valid_o = owner_write ? write_req_valid : read_req_valid;
+  assign mem_req_o = owner_write ? write_req : read_req;
+  assign write_req_ready = owner_write && mem_req_ready_i;
+  assign read_req_ready = !owner_write && mem_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_write_q <= 1'b0;
+      owner_hold_q  <= 1'b0;
+    end else begin
+      owner_write_q <= owner_write;
+      owner_hold_q  <= mem_req_valid_o && !mem_req_ready_i;
+    end
+  end
+
+  // Update the item table
+  always_comb begin
+    for (int unsigned slot = 0; slot < ItemSlots; slot++) begin
+      free[slot] = busy_q[slot] && done_q[slot] && pending_q[slot] == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      done_q <= '0;
+      pending_q <= '0;
+      wait_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < ItemSlots; slot++) begin
+        pending_q[slot] <= pending_q[slot]
+            + ((push_valid && push_slot == ItemSlotW'(slot)) ? 8'(push_count) : 8'd0)
+            - ((ack_valid && ack_slot == ItemSlotW'(slot)) ? 8'd1 : 8'd0);
+        if (done_valid && push_slot == ItemSlotW'(slot)) begin
+          done_q[slot] <= 1'b1;
+        end
+        if (free[slot]) begin
+          busy_q[slot] <= 1'b0;
+          done_q[slot] <= 1'b0;
+        end
+        wait_q[slot] <= wait_q[slot] & ~free;
+      end
+      if (header_accept && !header_only) begin
+        busy_q[free_slot] <= 1'b1;
+        done_q[free_slot] <= 1'b0;
+        for (int unsigned slot = 0; slot < ItemSlots; slot++) begin
+          wait_q[free_slot][slot] <= busy_q[slot] && !free[slot] &&
+              items_q[slot].header.beam == in_data_i.header.beam &&
+              items_q[slot].header.level == in_data_i.header.level;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (header_accept && !header_only) begin
+      items_q[free_slot] <= new_item;
+    end
+  end
+
+  // Gate the pipeline on room for everything it may still produce
+  logic [  OutLevelW-1:0] out_level;
+  logic [EventLevelW-1:0] event_level;
+  always_comb begin
+    allow = 32'(out_level) + 32'(samples_in_flight) + 3 <= OutDepth;
+    allow = allow && 32'(event_level) + 32'(rows_in_flight) + 1 <= EventDepth;
+    for (int unsigned kind = 0; kind < NumWriteKinds; kind++) begin
+      allow = allow && 32'(write_level[kind]) + 32'(rows_in_flight) + 1 <= WriteDepth;
+    end
+  end
+
+  // Hold back one beat so the item's final beat can carry last
+  logic held_valid_q;
+  logic held_final_q;
+  hit_beat_t held_q;
+  logic out_push;
+  hit_beat_t out_beat;
+  hit_beat_t hit_beat;
+
+  always_comb begin
+    hit_beat = '0;
+    hit_beat.row = event_row;
+    hit_beat.sample = event_sample;
+    hit_beat.width = event_width;
+    hit_beat.snr = event_snr;
+    out_push = 1'b0;
+    out_beat = held_q;
+    if (held_valid_q && held_final_q) begin
+      out_push = 1'b1;
+      out_beat.last = 1'b1;
+    end else if (event_valid && !event_marker && (event_hit || event_end)) begin
+      out_push = 1'b1;
+      out_beat.last = event_end && !event_hit;
+    end
+  end
+  assign header_queue_pop = event_valid && event_marker;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_final_q <= 1'b0;
+    end else begin
+      if (held_valid_q && held_final_q) begin
+        held_valid_q <= 1'b0;
+        held_final_q <= 1'b0;
+      end
+      if (event_valid && event_marker) begin
+        held_valid_q <= 1'b1;
+        held_final_q <= event_header_only;
+      end else if (event_valid && event_hit) begin
+        held_valid_q <= 1'b1;
+        held_final_q <= event_end;
+      end else if (event_valid && event_end) begin
+        held_valid_q <= 1'b0;
+        held_final_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (event_valid && event_marker) begin
+      held_q <= '0;
+      held_q.is_header <= 1'b1;
+      held_q.header <= header_queue;
+    end else if (event_valid && event_hit) begin
+      held_q <= hit_beat;
+    end
+  end
+
+  nsp_fifo_sync #(
+      .Width($bits(hit_beat_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(out_push),
+      .in_ready_o(),
+      .in_data_i(out_beat),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o(out_data_o),
+      .level_o(out_level)
+  );
+
+  // Count windows not searched, per beam
+  logic [MaxBeams-1:0][31:0] misses_q;
+  // Counters and events take only the beam, grain and first row of the item
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t result_item;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign result_item = items_q[result.slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      misses_q <= '0;
+    end else if (result_valid && result_misses != '0) begin
+      misses_q[result_item.header.beam] <= misses_q[result_item.header.beam] + 32'(result_misses);
+    end
+  end
+
+  // Answer counter reads two cycles after the select
+  logic counter_hit_q;
+  logic [BeamW-1:0] counter_beam_q;
+  logic [31:0] counter_data_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_hit_q  <= 1'b0;
+      counter_beam_q <= '0;
+      counter_data_q <= '0;
+    end else begin
+      counter_hit_q  <= counter_read_i.valid && counter_read_i.index == CountMinCountMiss;
+      counter_beam_q <= counter_read_i.beam;
+      counter_data_q <= counter_hit_q ? misses_q[counter_beam_q] : '0;
+    end
+  end
+  assign counter_data_o = counter_data_q;
+
+  // Report rows whose wide windows are withheld after a lost prefix
+  error_event_t restart_event;
+  always_comb begin
+    restart_event = '0;
+    restart_event.kind = ErrPrefixRestart;
+    restart_event.unit = UnitBoxcar;
+    restart_event.beam = result_item.header.beam;
+    restart_event.grain = result_item.header.grain;
+    restart_event.detail = DetailW'(result_item.first_row) + DetailW'(result.index);
+  end
+
+  nsp_fifo_sync #(
+      .Width($bits(error_event_t)),
+      .Depth(EventDepth)
+  ) u_events (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(result_valid && result_restart),
+      .in_ready_o(),
+      .in_data_i(restart_event),
+      .out_valid_o(error_valid_o),
+      .out_ready_i(error_ready_i),
+      .out_data_o(error_o),
+      .level_o(event_level)
+  );
+
+  `NSP_ASSERT(OutRoom, out_push |-> out_level < OutLevelW'(OutDepth))
+  `NSP_ASSERT(EventRoom, result_valid && result_restart |-> event_level < EventLevelW'(EventDepth))
+  `NSP_ASSERT(HeaderForMarker, event_valid && event_marker |-> header_queue_valid)
+  `NSP_ASSERT(HitAfterHeader, event_valid && event_hit |-> held_valid_q)
+  `NSP_ASSERT(OutputStable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
+  `NSP_ASSERT(PendingNoUnderflow,
+              ack_valid |-> pending_q[ack_slot] != '0 || (push_valid && push_slot == ack_slot))
+  `NSP_ASSERT_KNOWN(InReadyKnown, in_ready_o)
+  `NSP_ASSERT_KNOWN(OutValidKnown, out_valid_o)
+  `NSP_ASSERT_KNOWN(MemRequestValidKnown, mem_req_valid_o)
+  `NSP_ASSERT_KNOWN(ErrorValidKnown, error_valid_o)
+
+endmodule

@@ -1,0 +1,694 @@
+// Boxcar search pipeline
+
+`include "nsp_assert.svh"
+
+module nsp_boxcar_core
+  import nsp_pkg::*;
+  import nsp_boxcar_pkg::*;
+#(
+    parameter int unsigned NoiseShift = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Row contexts and item markers
+    input  logic         in_valid_i,
+    output logic         in_ready_o,
+    input  logic         in_marker_i,
+    input  item_t        in_item_i,
+    input  row_context_t in_row_i,
+    input  logic         allow_i,
+
+    // Samples and rows inside the pipeline, for credit checks
+    output logic [5:0] samples_in_flight_o,
+    output logic [5:0] rows_in_flight_o,
+
+    // Item markers and hits in stream order
+    output logic                    event_valid_o,
+    output logic                    event_marker_o,
+    output logic                    event_header_only_o,
+    output logic [   ItemSlotW-1:0] event_slot_o,
+    output logic                    event_hit_o,
+    output logic                    event_end_o,
+    output logic [        RowW-1:0] event_row_o,
+    output logic [LevelSampleW-1:0] event_sample_o,
+    output logic [ WidthIndexW-1:0] event_width_o,
+    output logic [        SnrW-1:0] event_snr_o,
+
+    // Row results
+    output logic              result_valid_o,
+    output row_result_t       result_o,
+    output logic        [3:0] result_misses_o,
+    output logic              result_restart_o
+);
+
+  localparam int unsigned LaneLatency = 18;
+  localparam int unsigned LaneStage = 8;
+  localparam int unsigned CodeStage = LaneStage + LaneLatency;
+  localparam int unsigned EventStage = CodeStage + 2;
+  localparam int unsigned ResultStage = 18;
+  localparam int unsigned VarianceExpW = $clog2(VarianceW) - 1;
+  localparam int unsigned RecipExpW = $clog2(CountW);
+  localparam int unsigned ElapsedItemsW = 14;
+  localparam logic [NumWidths-1:0][15:0] Heights = {
+    16'd2048, 16'd2896, 16'd4096, 16'd5793, 16'd8192, 16'd11585, 16'd16384, 16'd23170, 16'd32768
+  };
+
+  // Sample information carried to the hit stage
+  typedef struct packed {
+    logic                            marker;
+    logic                            header_only;
+    logic [ItemSlotW-1:0]            slot;
+    logic                            last_sample;
+    logic                            last_row;
+    logic [RowW-1:0]                 row;
+    logic [LevelSampleW-1:0] sample;
+    logic [SnrW-1:0]                 threshold;
+    logic                            quiet;
+  } info_t;
+
+  // Row information carried to the result stage
+  typedef struct packed {
+    logic [ItemSlotW-1:0]                    slot;
+    logic [LevelW-1:0]                       level;
+    logic [OffsetW-1:0]                      index;
+    logic                                    last;
+    record_t                                 record;
+    logic [GrainSamples-1:0][RowSampleW-1:0] samples;
+    logic [CountW-1:0]                       count;
+    logic                                    restart;
+    logic                                    seed;
+  } row_info_t;
+
+  // Issue register
+  logic issue_valid_q;
+  logic issue_marker_q;
+  // The pipeline takes only the header and thresholds of the item
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t issue_item_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  row_context_t issue_row_q;
+  logic [LevelSampleW-1:0] issue_sample_q;
+  logic issue_fire;
+  logic issue_last_sample;
+  logic [3:0] issue_samples_per_item;
+
+  assign issue_samples_per_item = level_samples(issue_item_q.header.level);
+  assign issue_last_sample = issue_marker_q ||
+      (4'(issue_sample_q) == issue_samples_per_item - 4'd1);
+  assign issue_fire = issue_valid_q && allow_i;
+  assign in_ready_o = !issue_valid_q || (issue_fire && issue_last_sample);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q  <= 1'b0;
+      issue_sample_q <= '0;
+    end else if (in_valid_i && in_ready_o) begin
+      issue_valid_q  <= 1'b1;
+      issue_sample_q <= '0;
+    end else if (issue_fire) begin
+      if (issue_last_sample) begin
+        issue_valid_q <= 1'b0;
+      end
+      issue_sample_q <= issue_sample_q + LevelSampleW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_ready_o) begin
+      issue_marker_q <= in_marker_i;
+      issue_item_q <= in_item_i;
+      issue_row_q <= in_row_i;
+    end
+  end
+
+  // Stage 1: select the 32 samples ending at this sample
+  info_t info_q[1:EventStage];
+  logic [EventStage:1] valid_q;
+  row_info_t row_q[1:ResultStage];
+  logic [TailSamples-1:0][RowSampleW-1:0] window_1_q;
+  logic [CountItems-1:0][CountW-1:0] counts_1_q;
+  logic [MaxSlots:1] poisoned_1_q;
+  logic [WideWidths-1:0][RingEntryW-1:0] ring_q[1:6];
+  logic [WideWidths-1:0] ring_poisoned_q[1:LaneStage-1];
+  logic [LevelW-1:0] level_q[1:LaneStage-1];
+  logic [ElapsedW-1:0] elapsed_1_q;
+  logic [CountW-1:0] min_count_q[1:LaneStage-1];
+
+  always_ff @(posedge clk_i) begin
+    logic [GrainW-1:0] elapsed_items;
+    logic [ElapsedItemsW-1:0] items;
+    info_q[1].marker <= issue_marker_q;
+    info_q[1].header_only <= issue_item_q.header_only;
+    info_q[1].slot <= issue_item_q.slot;
+    info_q[1].last_sample <= issue_last_sample;
+    info_q[1].last_row <= issue_row_q.last;
+    info_q[1].row <= issue_row_q.row;
+    info_q[1].sample <= issue_sample_q;
+    info_q[1].threshold <= issue_item_q.threshold;
+    info_q[1].quiet <= issue_row_q.restart;
+    for (int unsigned back = 0; back < TailSamples; back++) begin
+      window_1_q[back] <= issue_row_q.samples[TailSamples+32'(issue_sample_q)-back];
+    end
+    counts_1_q <= issue_row_q.counts;
+    poisoned_1_q <= issue_row_q.poisoned;
+    ring_q[1] <= issue_row_q.ring;
+    ring_poisoned_q[1] <= issue_row_q.ring_poisoned;
+    level_q[1] <= issue_item_q.header.level;
+    min_count_q[1] <= issue_item_q.min_count;
+
+    // Count level samples since the prime start through this sample
+    elapsed_items = issue_item_q.header.grain - issue_item_q.header.prime_start;
+    items = (elapsed_items >= GrainW'(1 << ElapsedItemsW) - GrainW'(1)) ? '1 :
+        ElapsedItemsW'(elapsed_items);
+    elapsed_1_q <= (ElapsedW'(items) << (3 - issue_item_q.header.level)) +
+        ElapsedW'(issue_sample_q) + ElapsedW'(1);
+
+    row_q[1].slot <= issue_item_q.slot;
+    row_q[1].level <= issue_item_q.header.level;
+    row_q[1].index <= issue_row_q.index;
+    row_q[1].last <= issue_row_q.last;
+    row_q[1].record <= issue_row_q.record;
+    row_q[1].samples <= issue_row_q.samples[RowSamples-1:TailSamples];
+    row_q[1].count <= issue_row_q.counts[0];
+    row_q[1].restart <= issue_row_q.restart;
+    row_q[1].seed <= issue_row_q.seed;
+  end
+
+  // Stages 2 to 6: sum the window tree
+  logic [15:0][BoxW-1:0] pairs_2_q;
+  logic [7:0][BoxW-1:0] quads_3_q;
+  logic [3:0][BoxW-1:0] octets_4_q;
+  logic [1:0][BoxW-1:0] sixteens_5_q;
+  logic [NarrowWidths-1:0][BoxW-1:0] narrow_q[2:7];
+
+  function automatic logic [BoxW-1:0] widen(logic [RowSampleW-1:0] value);
+    return BoxW'(signed'(value));
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < 16; index++) begin
+      pairs_2_q[index] <= widen(window_1_q[2*index]) + widen(window_1_q[2*index+1]);
+    end
+    narrow_q[2] <= '0;
+    narrow_q[2][0] <= widen(window_1_q[0]);
+    for (int unsigned index = 0; index < 8; index++) begin
+      quads_3_q[index] <= pairs_2_q[2*index] + pairs_2_q[2*index+1];
+    end
+    narrow_q[3] <= narrow_q[2];
+    narrow_q[3][1] <= pairs_2_q[0];
+    for (int unsigned index = 0; index < 4; index++) begin
+      octets_4_q[index] <= quads_3_q[2*index] + quads_3_q[2*index+1];
+    end
+    narrow_q[4] <= narrow_q[3];
+    narrow_q[4][2] <= quads_3_q[0];
+    for (int unsigned index = 0; index < 2; index++) begin
+      sixteens_5_q[index] <= octets_4_q[2*index] + octets_4_q[2*index+1];
+    end
+    narrow_q[5] <= narrow_q[4];
+    narrow_q[5][3] <= octets_4_q[0];
+    narrow_q[6] <= narrow_q[5];
+    narrow_q[6][4] <= sixteens_5_q[0];
+    narrow_q[6][5] <= sixteens_5_q[0] + sixteens_5_q[1];
+    narrow_q[7] <= narrow_q[6];
+  end
+
+  // Stages 2 to 5: sum the counts over item windows, aligned (from the item) and shifted by one
+  logic [7:0][WindowCountW-1:0] count_pairs_2_q;
+  logic [7:0][WindowCountW-1:0] count_pairs_late_2_q;
+  logic [3:0][WindowCountW-1:0] count_quads_3_q;
+  logic [3:0][WindowCountW-1:0] count_quads_late_3_q;
+  logic [1:0][WindowCountW-1:0] count_octets_4_q;
+  logic [1:0][WindowCountW-1:0] count_octets_late_4_q;
+  logic [4:0][WindowCountW-1:0] aligned_q[2:7];
+  logic [4:0][WindowCountW-1:0] late_q[2:7];
+  logic [MaxSlots:0] poison_reach_q[2:7];
+  logic [ElapsedW-1:0] elapsed_q[2:7];
+
+  always_ff @(posedge clk_i) begin
+    logic [MaxSlots:0] reach;
+    for (int unsigned index = 0; index < 8; index++) begin
+      count_pairs_2_q[index] <= WindowCountW'(counts_1_q[2*index]) +
+          WindowCountW'(counts_1_q[2*index+1]);
+      count_pairs_late_2_q[index] <= WindowCountW'(counts_1_q[2*index+1]) +
+          WindowCountW'(counts_1_q[2*index+2]);
+    end
+    aligned_q[2] <= '0;
+    late_q[2] <= '0;
+    aligned_q[2][0] <= WindowCountW'(counts_1_q[0]);
+    late_q[2][0] <= WindowCountW'(counts_1_q[1]);
+
+    // Mark, for each distance back, whether any item up to it is poisoned
+    reach[0] = 1'b0;
+    for (int unsigned back = 1; back <= MaxSlots; back++) begin
+      reach[back] = reach[back-1] || poisoned_1_q[back];
+    end
+    poison_reach_q[2] <= reach;
+    elapsed_q[2] <= elapsed_1_q;
+
+    for (int unsigned index = 0; index < 4; index++) begin
+      count_quads_3_q[index] <= count_pairs_2_q[2*index] + count_pairs_2_q[2*index+1];
+      count_quads_late_3_q[index] <= count_pairs_late_2_q[2*index] +
+          count_pairs_late_2_q[2*index+1];
+    end
+    aligned_q[3] <= aligned_q[2];
+    late_q[3] <= late_q[2];
+    aligned_q[3][1] <= count_pairs_2_q[0];
+    late_q[3][1] <= count_pairs_late_2_q[0];
+
+    for (int unsigned index = 0; index < 2; index++) begin
+      count_octets_4_q[index] <= count_quads_3_q[2*index] + count_quads_3_q[2*index+1];
+      count_octets_late_4_q[index] <= count_quads_late_3_q[2*index] +
+          count_quads_late_3_q[2*index+1];
+    end
+    aligned_q[4] <= aligned_q[3];
+    late_q[4] <= late_q[3];
+    aligned_q[4][2] <= count_quads_3_q[0];
+    late_q[4][2] <= count_quads_late_3_q[0];
+
+    aligned_q[5] <= aligned_q[4];
+    late_q[5] <= late_q[4];
+    aligned_q[5][3] <= count_octets_4_q[0];
+    late_q[5][3] <= count_octets_late_4_q[0];
+    aligned_q[5][4] <= count_octets_4_q[0] + count_octets_4_q[1];
+    late_q[5][4] <= count_octets_late_4_q[0] + count_octets_late_4_q[1];
+
+    aligned_q[6] <= aligned_q[5];
+    late_q[6] <= late_q[5];
+    aligned_q[7] <= aligned_q[6];
+    late_q[7] <= late_q[6];
+    for (int unsigned stage = 3; stage <= 7; stage++) begin
+      poison_reach_q[stage] <= poison_reach_q[stage-1];
+      elapsed_q[stage] <= elapsed_q[stage-1];
+    end
+  end
+
+  // Stages 6 and 7: the prefix at the end of the item and the wide windows
+  logic [PrefixW-1:0] prefix_sum_6_q;
+  logic [PrefixW-1:0] prefix_count_6_q;
+  logic [WideWidths-1:0][BoxW-1:0] wide_7_q;
+  logic [WideWidths-1:0][WindowCountW-1:0] wide_count_7_q;
+  logic [BoxW-1:0] item_sum_6_q;
+  logic [BoxW-1:0] item_sum;
+
+  always_comb begin
+    case (row_q[5].level)
+      2'd0: item_sum = narrow_q[5][3];
+      2'd1: item_sum = narrow_q[5][2];
+      default: item_sum = narrow_q[5][1];
+    endcase
+  end
+
+  // Differences keep only the bits of a window sum or count
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_ff @(posedge clk_i) begin
+    logic [PrefixW-1:0] difference;
+    item_sum_6_q <= item_sum;
+    prefix_sum_6_q <= row_q[5].record.sum + PrefixW'(signed'(item_sum));
+    prefix_count_6_q <= row_q[5].record.count + PrefixW'(row_q[5].count);
+    for (int unsigned lane = 0; lane < WideWidths; lane++) begin
+      difference = prefix_sum_6_q - ring_q[6][lane][PrefixW-1:0];
+      wide_7_q[lane] <= difference[BoxW-1:0];
+      difference = prefix_count_6_q - ring_q[6][lane][RingEntryW-1:PrefixW];
+      wide_count_7_q[lane] <= difference[WindowCountW-1:0];
+    end
+    for (int unsigned stage = 2; stage <= 6; stage++) begin
+      ring_q[stage] <= ring_q[stage-1];
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stage 8: numerators, counts and the search decision of every width
+  // The decision reads only the mean and restart fields of the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [NumWidths-1:0][NumeratorW-1:0] numerator_8_q;
+  logic [NumWidths-1:0][WindowCountW-1:0] count_8_q;
+  logic [NumWidths-1:0] searched_8_q;
+  logic [3:0] misses_8_q;
+  logic [3:0] misses_q[9:ResultStage];
+
+  always_ff @(posedge clk_i) begin
+    int unsigned width;
+    int unsigned level;
+    int unsigned samples;
+    int unsigned sample;
+    int unsigned items;
+    int unsigned back;
+    int unsigned count_reach;
+    logic [BoxW-1:0] box;
+    logic [WindowCountW-1:0] aligned;
+    logic [WindowCountW-1:0] late;
+    logic [WindowCountW-1:0] count;
+    logic passed;
+    logic withheld;
+    logic eligible;
+    logic clean;
+    logic [3:0] misses;
+    logic [8:0] limit;
+    record_t record;
+    level   = 32'(level_q[7]);
+    samples = 8 >> level;
+    sample  = 32'(info_q[7].sample);
+    record  = row_q[7].record;
+    misses  = '0;
+    if (row_q[7].restart) begin
+      limit = '0;
+    end else if (record.restart == NoRestart) begin
+      limit = '1;
+    end else begin
+      limit = 9'(record.restart) + 9'd1;
+    end
+    for (int unsigned index = 0; index < NumWidths; index++) begin
+      width = 1 << index;
+      if (index < NarrowWidths) begin
+        box = narrow_q[7][index];
+        if (width < samples) begin
+          aligned = aligned_q[7][0] << (5 + level);
+          late = late_q[7][0] << (5 + level);
+          count_reach = (sample == samples - 1) ? 0 : 1;
+        end else begin
+          items = width >> (3 - level);
+          aligned = aligned_q[7][index-(3-level)] << (8 - index);
+          late = late_q[7][index-(3-level)] << (8 - index);
+          count_reach = (sample == samples - 1) ? items - 1 : items;
+        end
+        count = (sample == samples - 1 || late < aligned) ? aligned : late;
+        back  = (width - 1 > sample) ? (width - 1 - sample + samples - 1) >> (3 - level) : 0;
+        clean = !poison_reach_q[7][(back>count_reach)?back : count_reach];
+      end else begin
+        box = wide_7_q[index-NarrowWidths];
+        aligned = wide_count_7_q[index-NarrowWidths] << (8 - index);
+        count = aligned;
+        back = (width >> (3 - level)) - 1;
+        clean = !ring_poisoned_q[7][index-NarrowWidths] && (sample == samples - 1);
+      end
+      passed   = aligned >= (WindowCountW'(min_count_q[7]) << 8);
+      withheld = 9'(back) > limit;
+      eligible = elapsed_q[7] >= ElapsedW'(info_q[7].row) + ElapsedW'(width);
+      numerator_8_q[index] <= (NumeratorW'(signed'(box)) <<< 8) -
+          (NumeratorW'(signed'(record.mean)) <<< index);
+      count_8_q[index] <= count;
+      searched_8_q[index] <= passed && !withheld && eligible && clean && !row_q[7].restart;
+      if (!passed || withheld) begin
+        misses = misses + 4'd1;
+      end
+    end
+    misses_8_q <= misses;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Stage 9 to the code stage: one S/N lane per width, all fed every sample
+  logic [15:0] variance_mant;
+  logic [VarianceExpW-1:0] variance_exp;
+  logic variance_zero;
+  logic [NumWidths-1:0][SnrW-1:0] code;
+  logic [NumWidths-1:0] code_zero;
+  logic [NumWidths-1:0] searched_q[9:CodeStage];
+
+  nsp_rsqrt #(
+      .InW (VarianceW),
+      .OutW(16),
+      .TagW(1)
+  ) u_variance_root (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(valid_q[8]),
+      .in_tag_i(1'b0),
+      .in_data_i(row_q[8].record.variance),
+      .out_valid_o(),
+      .out_tag_o(),
+      .out_mant_o(variance_mant),
+      .out_exp_o(variance_exp),
+      .out_zero_o(variance_zero)
+  );
+
+  for (genvar index = 0; index < NumWidths; index++) begin : gen_lane
+    nsp_boxcar_snr #(
+        .Height(Heights[index])
+    ) u_lane (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .valid_i(valid_q[8]),
+        .numerator_i(numerator_8_q[index]),
+        .count_i(count_8_q[index]),
+        .variance_mant_i(variance_mant),
+        .variance_exp_i(variance_exp),
+        .variance_zero_i(variance_zero),
+        .code_o(code[index]),
+        .zero_o(code_zero[index])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    searched_q[9] <= searched_8_q;
+    for (int unsigned stage = 10; stage <= CodeStage; stage++) begin
+      searched_q[stage] <= searched_q[stage-1];
+    end
+  end
+
+  // Two stages: pick the best width reaching the threshold, the narrower on equal S/N
+  typedef struct packed {
+    logic                   ok;
+    logic [SnrW-1:0]        code;
+    logic [WidthIndexW-1:0] width;
+  } pick_t;
+
+  function automatic pick_t better(pick_t narrow, pick_t wide);
+    if (narrow.ok && (!wide.ok || narrow.code >= wide.code)) begin
+      return narrow;
+    end
+    return wide;
+  endfunction
+
+  pick_t [2:0] pick_q;
+  pick_t best_q;
+
+  always_ff @(posedge clk_i) begin
+    pick_t [NumWidths-1:0] picks;
+    for (int unsigned index = 0; index < NumWidths; index++) begin
+      picks[index].ok = valid_q[CodeStage] && !info_q[CodeStage].marker &&
+          searched_q[CodeStage][index] && !code_zero[index] &&
+          code[index] >= info_q[CodeStage].threshold;
+      picks[index].code = code[index];
+      picks[index].width = WidthIndexW'(index);
+    end
+    pick_q[0] <= better(better(picks[0], picks[1]), better(picks[2], picks[3]));
+    pick_q[1] <= better(better(picks[4], picks[5]), better(picks[6], picks[7]));
+    pick_q[2] <= picks[8];
+    best_q <= better(better(pick_q[0], pick_q[1]), pick_q[2]);
+  end
+
+  // Stages 7 to the result: update the noise estimate
+  logic signed [31:0] error_7_q;
+  logic signed [31:0] mean_target_7_q;
+  logic [27:0] error_magnitude_8_q;
+  logic signed [31:0] mean_step_8_q;
+  logic [MeanW-1:0] mean_q[9:ResultStage];
+  logic [23:0] square_high_9_q;
+  logic [31:0] square_mid_9_q;
+  logic [31:0] square_low_9_q;
+  logic [55:0] square_tail_10_q;
+  logic [23:0] square_high_10_q;
+  logic [55:0] square_11_q;
+  logic [15:0] recip_mant;
+  logic [RecipExpW-1:0] recip_exp;
+  // A zero count never updates the estimate, so the zero flag is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic recip_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RecipExpW-1:0] recip_exp_q[12:15];
+  logic [3:0][31:0] limb_12_q;
+  logic [47:0] low_13_q;
+  logic [47:0] high_13_q;
+  logic [79:0] product_14_q;
+  logic [VarianceW-1:0] nu_15_q;
+  logic signed [33:0] variance_step_16_q;
+  logic [VarianceW-1:0] variance_17_q;
+  logic [VarianceW-1:0] variance_18_q;
+
+  nsp_recip #(
+      .InW (CountW),
+      .OutW(16),
+      .TagW(1)
+  ) u_count_recip (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(valid_q[3]),
+      .in_tag_i(1'b0),
+      .in_data_i(row_q[3].count),
+      .out_valid_o(),
+      .out_tag_o(),
+      .out_mant_o(recip_mant),
+      .out_exp_o(recip_exp),
+      .out_zero_o(recip_zero)
+  );
+
+  // The exponential averages round by 2^(k-1), or not at all with k = 0
+  localparam logic signed [33:0] Round = (NoiseShift == 0) ? 34'sd0 : 34'sd1 <<< (NoiseShift - 1);
+
+  always_ff @(posedge clk_i) begin
+    logic signed [31:0] mean;
+    logic [79:0] rounded;
+    logic [79:0] scaled;
+    logic signed [33:0] nu_minus;
+    mean = 32'(signed'(row_q[6].record.mean));
+    error_7_q <= (32'(signed'(item_sum_6_q)) <<< 8) - (mean <<< (3 - row_q[6].level));
+    mean_target_7_q <= (32'(signed'(item_sum_6_q)) <<< (5 + row_q[6].level)) - mean;
+
+    error_magnitude_8_q <= 28'(error_7_q[31] ? -error_7_q : error_7_q);
+    mean_step_8_q <= 32'((34'(mean_target_7_q) + Round) >>> NoiseShift);
+
+    mean_q[9] <= MeanW'(32'(signed'(row_q[8].record.mean)) + mean_step_8_q);
+    square_high_9_q <= 24'(error_magnitude_8_q[27:16] * error_magnitude_8_q[27:16]);
+    square_mid_9_q <= 32'(error_magnitude_8_q[27:16] * error_magnitude_8_q[15:0]);
+    square_low_9_q <= error_magnitude_8_q[15:0] * error_magnitude_8_q[15:0];
+
+    square_tail_10_q <= (56'(square_mid_9_q) << 17) + 56'(square_low_9_q);
+    square_high_10_q <= square_high_9_q;
+
+    square_11_q <= (56'(square_high_10_q) << 32) + square_tail_10_q;
+
+    recip_exp_q[12] <= recip_exp;
+    for (int unsigned limb = 0; limb < 4; limb++) begin
+      limb_12_q[limb] <= 32'((limb == 3) ? {8'd0, square_11_q[55:48]} : square_11_q[16*limb+:16]) * recip_mant;
+    end
+
+    low_13_q <= 48'(limb_12_q[0]) + (48'(limb_12_q[1]) << 16);
+    high_13_q <= 48'(limb_12_q[2]) + (48'(limb_12_q[3]) << 16);
+
+    product_14_q <= 80'(low_13_q) + (80'(high_13_q) << 32);
+
+    rounded = product_14_q + (80'(1) << (14 + 32'(recip_exp_q[14])));
+    scaled  = rounded >> (15 + 32'(recip_exp_q[14]));
+    nu_15_q <= (scaled[79:VarianceW] != '0) ? '1 : scaled[VarianceW-1:0];
+
+    nu_minus = 34'(nu_15_q) - 34'(row_q[15].record.variance) + Round;
+    variance_step_16_q <= nu_minus >>> NoiseShift;
+
+    variance_17_q <= VarianceW'(34'(row_q[16].record.variance) + variance_step_16_q);
+    variance_18_q <= variance_17_q;
+
+    for (int unsigned stage = 13; stage <= 15; stage++) begin
+      recip_exp_q[stage] <= recip_exp_q[stage-1];
+    end
+    for (int unsigned stage = 10; stage <= ResultStage; stage++) begin
+      mean_q[stage] <= mean_q[stage-1];
+    end
+  end
+
+  // Carry information down the pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q[1] <= issue_fire;
+      for (int unsigned stage = 2; stage <= EventStage; stage++) begin
+        valid_q[stage] <= valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned stage = 2; stage <= EventStage; stage++) begin
+      info_q[stage] <= info_q[stage-1];
+    end
+    for (int unsigned stage = 2; stage <= ResultStage; stage++) begin
+      row_q[stage] <= row_q[stage-1];
+    end
+    for (int unsigned stage = 2; stage <= LaneStage - 1; stage++) begin
+      ring_poisoned_q[stage] <= ring_poisoned_q[stage-1];
+      level_q[stage] <= level_q[stage-1];
+      min_count_q[stage] <= min_count_q[stage-1];
+    end
+    misses_q[9] <= misses_8_q;
+    for (int unsigned stage = 10; stage <= ResultStage; stage++) begin
+      misses_q[stage] <= misses_q[stage-1];
+    end
+  end
+
+  // Form the row result
+  logic [PrefixW-1:0] prefix_sum_q  [7:ResultStage];
+  logic [PrefixW-1:0] prefix_count_q[7:ResultStage];
+
+  always_ff @(posedge clk_i) begin
+    prefix_sum_q[7]   <= prefix_sum_6_q;
+    prefix_count_q[7] <= prefix_count_6_q;
+    for (int unsigned stage = 8; stage <= ResultStage; stage++) begin
+      prefix_sum_q[stage]   <= prefix_sum_q[stage-1];
+      prefix_count_q[stage] <= prefix_count_q[stage-1];
+    end
+  end
+
+  // The result stage does not need the seed flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    row_info_t row;
+    logic [8:0] next;
+    logic update;
+    row = row_q[ResultStage];
+    result_o = '0;
+    result_o.slot = row.slot;
+    result_o.level = row.level;
+    result_o.index = row.index;
+    result_o.last = row.last;
+    result_o.samples = row.samples;
+    result_o.count = row.count;
+    result_o.ring.sum = prefix_sum_q[ResultStage];
+    result_o.ring.count = prefix_count_q[ResultStage];
+    result_o.record.sum = prefix_sum_q[ResultStage];
+    result_o.record.count = prefix_count_q[ResultStage];
+    update = row.count != '0 && !row.restart;
+    result_o.record.mean = update ? mean_q[ResultStage] : row.record.mean;
+    result_o.record.variance = update ? variance_18_q : row.record.variance;
+    next = 9'(row.record.restart) + 9'd1;
+    if (row.restart) begin
+      result_o.record.restart = '0;
+    end else if (row.record.restart == NoRestart || next >= (9'd32 << row.level)) begin
+      result_o.record.restart = NoRestart;
+    end else begin
+      result_o.record.restart = RestartW'(next);
+    end
+    result_restart_o = result_o.record.restart != NoRestart;
+    result_misses_o  = misses_q[ResultStage];
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign result_valid_o = valid_q[ResultStage] && !info_q[ResultStage].marker &&
+      info_q[ResultStage].last_sample;
+
+  // Emit markers and hits
+  assign event_valid_o = valid_q[EventStage];
+  assign event_marker_o = info_q[EventStage].marker;
+  assign event_header_only_o = info_q[EventStage].header_only;
+  assign event_slot_o = info_q[EventStage].slot;
+  assign event_hit_o = best_q.ok && !info_q[EventStage].quiet;
+  assign event_end_o = !info_q[EventStage].marker && info_q[EventStage].last_sample &&
+      info_q[EventStage].last_row;
+  assign event_row_o = info_q[EventStage].row;
+  assign event_sample_o = info_q[EventStage].sample;
+  assign event_width_o = best_q.width;
+  assign event_snr_o = best_q.code;
+
+  // Count what is inside the pipeline
+  logic [5:0] samples_q;
+
+  logic [5:0] rows_q;
+  logic row_enter;
+  assign row_enter = issue_fire && !issue_marker_q && issue_last_sample;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      samples_q <= '0;
+      rows_q <= '0;
+    end else begin
+      samples_q <= samples_q + 6'(issue_fire) - 6'(event_valid_o);
+      rows_q <= rows_q + 6'(row_enter) - 6'(result_valid_o);
+    end
+  end
+  assign samples_in_flight_o = samples_q;
+  assign rows_in_flight_o = rows_q;
+
+  `NSP_ASSERT(SamplesBounded, samples_q <= 6'(EventStage))
+  `NSP_ASSERT(RowsBounded, rows_q <= 6'(ResultStage))
+  `NSP_ASSERT_KNOWN(EventValidKnown, event_valid_o)
+  `NSP_ASSERT_KNOWN(ResultValidKnown, result_valid_o)
+
+endmodule

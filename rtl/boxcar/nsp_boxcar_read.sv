@@ -1,0 +1,282 @@
+// Boxcar history reads
+
+`include "nsp_assert.svh"
+
+module nsp_boxcar_read
+  import nsp_pkg::*;
+  import nsp_boxcar_pkg::*;
+#(
+    parameter int unsigned RecordDepth = 32,
+    parameter int unsigned TailDepth   = 64,
+    parameter int unsigned CountDepth  = 32,
+    parameter int unsigned RingDepth   = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Items whose reads may start
+    input  logic  item_valid_i,
+    output logic  item_ready_o,
+    input  item_t item_i,
+
+    // Read requests
+    output logic         req_valid_o,
+    input  logic         req_ready_i,
+    output mem_request_t req_o,
+
+    // Read data in request order
+    input  logic      read_valid_i,
+    output logic      read_ready_o,
+    input  mem_read_t read_i,
+
+    // Buffered beats per kind
+    output logic [NumKinds-1:0]                beat_valid_o,
+    input  logic [NumKinds-1:0]                beat_pop_i,
+    output logic [NumKinds-1:0][BeatDataW-1:0] beat_data_o,
+    output logic [NumKinds-1:0]                beat_poison_o
+);
+
+  localparam int unsigned PageBeats = 64;
+  localparam int unsigned CreditW = 8;
+  localparam int unsigned OrderDepth = 64;
+  localparam int unsigned BeatW = BeatDataW + 1;
+
+  function automatic int unsigned kind_depth(int unsigned kind);
+    case (kind)
+      0: return RecordDepth;
+      1: return TailDepth;
+      2: return CountDepth;
+      default: return RingDepth;
+    endcase
+  endfunction
+
+  // Requests carry only the header fields of the item
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t item_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumKinds-1:0] busy_q;
+  logic [NumKinds-1:0][OffsetW-1:0] addr_q;
+  logic [NumKinds-1:0][OffsetW-1:0] remaining_q;
+  logic [NumKinds-1:0][CreditW-1:0] outstanding_q;
+  logic [NumKinds-1:0][BurstW-1:0] burst;
+  logic [NumKinds-1:0] can_issue;
+  logic [NumKinds-1:0] grant;
+  logic [NumKinds-1:0][CreditW-1:0] level;
+  logic [NumKinds-1:0] push;
+  logic [NumKinds-1:0] arrive;
+  logic order_push;
+  logic order_ready;
+  logic order_valid;
+  logic [2:0] order_kind;
+  logic [2:0] grant_kind;
+  logic [NumKinds-1:0][OffsetW-1:0] start_addr;
+  logic [NumKinds-1:0][OffsetW-1:0] start_beats;
+  logic [NumKinds-1:0] start_stale;
+  logic [NumKinds-1:0] stale_q;
+  logic [GrainW-1:0] elapsed;
+  logic [7:0] ring_mask;
+
+  // Find each kind's range for the item
+  assign elapsed   = item_i.header.grain - item_i.header.prime_start;
+  assign ring_mask = level_ring_slots(item_i.header.level) - 8'd1;
+
+  always_comb begin
+    logic [7:0] lag;
+    logic [7:0] slot;
+    start_addr[KindRecord] = item_i.block.record_base;
+    start_beats[KindRecord] = item_i.block.record_beats;
+    start_stale[KindRecord] = (elapsed == '0) && (item_i.header.state == BeamPrime);
+    start_addr[KindTail] = item_i.block.tail_base;
+    start_beats[KindTail] = item_i.block.tail_beats;
+    start_stale[KindTail] = (elapsed == '0);
+    start_addr[KindCount] = item_i.block.count_base;
+    start_beats[KindCount] = item_i.block.count_beats;
+    start_stale[KindCount] = (elapsed == '0);
+    for (int unsigned lane = 0; lane < WideWidths; lane++) begin
+      lag = 8'(8 << (lane + 32'(item_i.header.level)));
+      slot = (8'(item_i.header.grain) - lag) & ring_mask;
+      start_addr[32'(KindRing0) + lane] = item_i.block.ring_base + OffsetW'(slot) * item_i.block.ring_beats;
+      start_beats[32'(KindRing0)+lane] = item_i.block.ring_beats;
+      start_stale[32'(KindRing0)+lane] = elapsed < GrainW'(lag);
+    end
+  end
+
+  assign item_ready_o = busy_q == '0;
+
+  // Hold the item until every kind has issued its range
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+        if (grant[kind] && req_ready_i && remaining_q[kind] == OffsetW'(burst[kind])) begin
+          busy_q[kind] <= 1'b0;
+        end
+      end
+      if (item_valid_i && item_ready_o) begin
+        for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+          busy_q[kind] <= start_beats[kind] != '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (item_valid_i && item_ready_o) begin
+      item_q <= item_i;
+      addr_q <= start_addr;
+      remaining_q <= start_beats;
+      stale_q <= start_stale;
+    end else begin
+      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+        if (grant[kind] && req_ready_i) begin
+          addr_q[kind] <= addr_q[kind] + OffsetW'(burst[kind]);
+          remaining_q[kind] <= remaining_q[kind] - OffsetW'(burst[kind]);
+        end
+      end
+    end
+  end
+
+  // Size each burst and check its buffer credit
+  always_comb begin
+    logic [OffsetW-1:0] page_room;
+    logic [OffsetW-1:0] size;
+    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+      page_room = OffsetW'(PageBeats) - OffsetW'(addr_q[kind][5:0]);
+      size = remaining_q[kind];
+      if (size > OffsetW'(MaxBurstBeats)) begin
+        size = OffsetW'(MaxBurstBeats);
+      end
+      if (size > page_room) begin
+        size = page_room;
+      end
+      burst[kind] = BurstW'(size);
+      can_issue[kind] = busy_q[kind] &&
+          (32'(level[kind]) + 32'(outstanding_q[kind]) + 32'(burst[kind]) <= kind_depth(kind));
+    end
+  end
+
+  // Grant the lowest kind that can issue, and keep a waiting grant
+  logic hold_q;
+  logic [2:0] hold_kind_q;
+  always_comb begin
+    grant = '0;
+    grant_kind = '0;
+    for (int kind = NumKinds - 1; kind >= 0; kind--) begin
+      if (can_issue[kind]) begin
+        grant = '0;
+        grant[kind] = 1'b1;
+        grant_kind = 3'(kind);
+      end
+    end
+    if (hold_q) begin
+      grant = '0;
+      grant[hold_kind_q] = 1'b1;
+      grant_kind = hold_kind_q;
+    end
+    if (!order_ready) begin
+      grant = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      hold_kind_q <= '0;
+    end else begin
+      hold_q <= req_valid_o && !req_ready_i;
+      hold_kind_q <= grant_kind;
+    end
+  end
+
+  always_comb begin
+    req_o = '0;
+    req_o.client = ClientBoxcar;
+    req_o.write = 1'b0;
+    req_o.search = 1'b1;
+    req_o.stale = stale_q[grant_kind];
+    req_o.beat_addr = BeatAddrW'(addr_q[grant_kind]);
+    req_o.beats = burst[grant_kind];
+    req_o.beam = item_q.header.beam;
+    req_o.level = item_q.header.level;
+    req_o.grain = item_q.header.grain;
+  end
+  assign req_valid_o = grant != '0;
+  assign order_push  = req_valid_o && req_ready_i;
+
+  // Count beats requested and not yet arrived
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+        outstanding_q[kind] <= outstanding_q[kind]
+            + ((grant[kind] && req_ready_i) ? CreditW'(burst[kind]) : '0)
+            - (arrive[kind] ? CreditW'(1) : '0);
+      end
+    end
+  end
+
+  // Remember the kind of each request
+  nsp_fifo_sync #(
+      .Width(3),
+      .Depth(OrderDepth)
+  ) u_order (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(order_push),
+      .in_ready_o(order_ready),
+      .in_data_i(grant_kind),
+      .out_valid_o(order_valid),
+      .out_ready_i(read_valid_i && read_i.last),
+      .out_data_o(order_kind),
+      .level_o()
+  );
+
+  // Steer each beat to its kind's buffer
+  assign read_ready_o = 1'b1;
+  always_comb begin
+    arrive = '0;
+    if (read_valid_i && order_valid) begin
+      arrive[order_kind] = 1'b1;
+    end
+  end
+  assign push = arrive;
+
+  for (genvar kind = 0; kind < NumKinds; kind++) begin : gen_buffer
+    localparam int unsigned Depth = kind_depth(kind);
+    logic [$clog2(Depth+1)-1:0] fifo_level;
+    logic [BeatW-1:0] out_beat;
+
+    nsp_fifo_sync #(
+        .Width(BeatW),
+        .Depth(Depth)
+    ) u_buffer (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .flush_i(1'b0),
+        .in_valid_i(push[kind]),
+        .in_ready_o(),
+        .in_data_i({read_i.status == MemPoison, read_i.data[BeatDataW-1:0]}),
+        .out_valid_o(beat_valid_o[kind]),
+        .out_ready_i(beat_pop_i[kind]),
+        .out_data_o(out_beat),
+        .level_o(fifo_level)
+    );
+
+    assign level[kind] = CreditW'(fifo_level);
+    assign beat_data_o[kind] = out_beat[BeatDataW-1:0];
+    assign beat_poison_o[kind] = out_beat[BeatDataW];
+  end
+
+  // Read data bits above the beat data carry check bytes that nsp_mem has consumed
+  logic unused_read;
+  assign unused_read = ^read_i.data[AxiDataW-1:BeatDataW];
+
+  `NSP_ASSERT(ReadHasOrder, read_valid_i |-> order_valid)
+  `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+  `NSP_ASSERT(PopHasBeat, (beat_pop_i & ~beat_valid_o) == '0)
+  `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
+
+endmodule
