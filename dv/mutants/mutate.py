@@ -4,6 +4,8 @@ These are deliberate test bugs. Each is applied to a copy of the tree, never to 
 
   mutate.py draw UNIT COUNT   append COUNT rows for rtl/UNIT to mutants.tsv (lines drawn with shuf)
   mutate.py run [ID ...]      apply each row to a copy and run its test; fail on a survivor
+
+A mutant counts as killed only where its test fails on the mutant and passes on an unmutated copy.
 """
 
 import concurrent.futures
@@ -11,8 +13,10 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -20,6 +24,8 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 SHUF_SEED = "novara-sps mutant draw"
 TEST_SECONDS = 900
+COPIED_FOLDERS = ["rtl", "dv", "doc", "sw"]
+BUILD_ERROR = re.compile(r"%Error(-[A-Z0-9]+)?: \S+\.s?vh?:\d+:\d+:|%Error: Exiting due to")
 
 # Fixed operator list, tried in order on the drawn line
 OPERATORS = [
@@ -138,58 +144,128 @@ def draw(unit, count):
     write_table(rows)
 
 
-def run_one(row):
-    """Apply one mutant to a copy and run its test. Return (id, verdict)."""
-    copy = WORK / f"m{row['id']}"
+def make_copy(name):
+    """Copy the tree that the tests read to build/mutants/NAME and return the copy."""
+    copy = WORK / name
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
-    for part in ("rtl", "dv"):
+
+    # Copy pytest.ini as well, so that pytest takes the copy as its root and imports the build
+    # helper from the copy rather than from the product tree
+    for part in COPIED_FOLDERS:
         shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
+    shutil.copy(ROOT / "pytest.ini", copy / "pytest.ini")
+    return copy
+
+
+def run_test(copy, test, first_failure):
+    """Run one test in a copy and keep its log. Return (verdict, failed test cases).
+
+    The verdict is "passed", "failed" or the reason that the run counts as neither.
+    """
+    log_path = WORK / f"{copy.name}.log"
+    command = [sys.executable, "-m", "pytest", "-q", "-rA", "-p", "no:cacheprovider", test]
+    if first_failure:
+        command.insert(3, "-x")
+
+    # Run the test in its own session so that a time-out also stops the simulator
+    process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True)
+    try:
+        log, _ = process.communicate(timeout=TEST_SECONDS)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        log, _ = process.communicate()
+        log_path.write_text(log)
+        return "wall-clock time-out (not a kill)", set()
+    log_path.write_text(log)
+    failed = set(re.findall(r"^(?:FAILED|ERROR) (\S+)", log, re.MULTILINE))
+    if process.returncode == 0:
+        return "passed", failed
+
+    # Count only failing tests as a kill, not an error in pytest itself or a failed build
+    if process.returncode != 1:
+        return f"pytest error {process.returncode} (not a kill)", failed
+    if BUILD_ERROR.search(log):
+        return "does not build", failed
+    return "failed", failed
+
+
+def run_baseline(test, number):
+    """Run a mutant test to the end on an unmutated copy. Return (test, verdict, failed cases)."""
+    return test, *run_test(make_copy(f"base{number}"), test, first_failure=False)
+
+
+def run_one(row):
+    """Apply one mutant to a copy and run its test. Return (id, verdict, failed cases)."""
+    copy = make_copy(f"m{row['id']}")
     target = copy / row["file"]
     lines = target.read_text().splitlines()
     index = int(row["line"]) - 1
 
     # Follow the line if edits elsewhere in the file moved it
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return row["id"], "line gone"
-        index = matches[0]
+        matches = sorted((abs(number - index), number) for number, text in enumerate(lines)
+                         if text.strip() == row["old"])
+
+        # Take the nearest copy of the line, and none where two are equally near
+        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+            return row["id"], "line gone", set()
+        index = matches[0][1]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines) + "\n")
-    python = sys.executable
-    try:
-        result = subprocess.run([python, "-m", "pytest", "-x", "-q", row["test"]], cwd=copy,
-                                capture_output=True, text=True, timeout=TEST_SECONDS)
-    except subprocess.TimeoutExpired:
-        return row["id"], "wall-clock time-out (not a kill)"
-    log = result.stdout + result.stderr
-    (WORK / f"m{row['id']}.log").write_text(log)
-    if result.returncode == 0:
-        return row["id"], "survived"
-    if re.search(r"%Error(-[A-Z0-9]+)?: \S+\.s?vh?:\d+:\d+:", log):
-        return row["id"], "does not build"
-    return row["id"], "killed"
+    verdict, failed = run_test(copy, row["test"], first_failure=True)
+    return row["id"], {"passed": "survived", "failed": "killed"}.get(verdict, verdict), failed
 
 
 def run(ids):
-    """Run the selected mutants in parallel and fail on any unwaived survivor."""
+    """Run the selected mutants in parallel and fail on any unwaived survivor.
+
+    Each test also runs once on an unmutated copy, and a mutant counts as killed only where
+    a test case fails that passes there.
+    """
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         print("mutants: the table has no rows to run")
         return 1
-    failures = 0
+    tests = sorted({row["test"] for row in rows})
     workers = max(1, (os.cpu_count() or 2) // 2)
+    started = time.monotonic()
+    print(f"mutants: {len(rows)} mutants and {len(tests)} baseline runs on {workers} workers")
+    baselines = {}
+    verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for identity, verdict in pool.map(run_one, rows):
-            row = next(row for row in rows if row["id"] == identity)
-            waived = verdict == "survived" and row["waiver"]
-            print(f"mutant {identity} ({row['file']}:{row['line']}): {verdict}"
-                  + (f", waived: {row['waiver']}" if waived else ""))
-            if verdict != "killed" and not waived:
-                failures += 1
-    print(f"mutants: {len(rows) - failures} passed, {failures} failed")
+        jobs = {pool.submit(run_baseline, test, number): "base"
+                for number, test in enumerate(tests)}
+        jobs.update({pool.submit(run_one, row): "mutant" for row in rows})
+        for job in concurrent.futures.as_completed(jobs):
+            name, verdict, failed = job.result()
+            minutes = (time.monotonic() - started) / 60
+            if jobs[job] == "base":
+                baselines[name] = failed
+                detail = f", failing {', '.join(sorted(failed))}" if failed else ""
+                print(f"[{minutes:5.1f} min] baseline {name}: {verdict}{detail}", flush=True)
+            else:
+                verdicts[name] = (verdict, failed)
+                print(f"[{minutes:5.1f} min] mutant {name}: {verdict}", flush=True)
+
+    # Report in table order
+    failures = 0
+    print("mutants: results")
+    for row in rows:
+        verdict, failed = verdicts[row["id"]]
+        if verdict == "killed" and not failed:
+            verdict = "no kill, the log names no failing test case"
+        elif verdict == "killed" and failed <= baselines[row["test"]]:
+            verdict = f"no kill, {', '.join(sorted(failed))} also fails on the product"
+        waived = verdict == "survived" and row["waiver"]
+        print(f"mutant {row['id']} ({row['file']}:{row['line']}): {verdict}"
+              + (f", waived: {row['waiver']}" if waived else ""))
+        if verdict != "killed" and not waived:
+            failures += 1
+    minutes = (time.monotonic() - started) / 60
+    print(f"mutants: {len(rows) - failures} passed, {failures} failed in {minutes:.1f} minutes")
     return 1 if failures else 0
 
 
