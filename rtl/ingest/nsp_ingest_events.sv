@@ -1,0 +1,106 @@
+// Ingest error event merge
+
+`include "nsp_assert.svh"
+
+module nsp_ingest_events
+  import nsp_pkg::*;
+#(
+    parameter int unsigned Sources = 4,
+    parameter int unsigned Depth   = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Event pulses, lower index first
+    input logic         [Sources-1:0] event_valid_i,
+    input error_event_t [Sources-1:0] event_i,
+
+    // Events to the control unit
+    output logic         error_valid_o,
+    input  logic         error_ready_i,
+    output error_event_t error_o,
+
+    // Events that found no room
+    output logic [31:0] error_lost_o
+);
+
+  logic [Sources-1:0] held_q;
+  error_event_t [Sources-1:0] held_event_q;
+  logic [Sources-1:0] take;
+  logic queue_ready;
+  error_event_t chosen;
+  logic [$clog2(Sources+1)-1:0] lost_now;
+
+  // Move one held event a cycle into the queue
+  always_comb begin
+    take   = '0;
+    chosen = '0;
+    if (queue_ready) begin
+      for (int source = Sources - 1; source >= 0; source--) begin
+        if (held_q[source]) begin
+          take = '0;
+          take[source] = 1'b1;
+          chosen = held_event_q[source];
+        end
+      end
+    end
+  end
+
+  nsp_fifo_sync #(
+      .Width($bits(error_event_t)),
+      .Depth(Depth)
+  ) u_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(|take),
+      .in_ready_o(queue_ready),
+      .in_data_i(chosen),
+      .out_valid_o(error_valid_o),
+      .out_ready_i(error_ready_i),
+      .out_data_o(error_o),
+      .level_o()
+  );
+
+  // Hold one event per source and count those that arrive to a full holder
+  always_comb begin
+    lost_now = '0;
+    for (int source = 0; source < Sources; source++) begin
+      if (event_valid_i[source] && held_q[source] && !take[source]) begin
+        lost_now = lost_now + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      error_lost_o <= '0;
+    end else begin
+      for (int source = 0; source < Sources; source++) begin
+        if (event_valid_i[source] && (!held_q[source] || take[source])) begin
+          held_q[source] <= 1'b1;
+        end else if (take[source]) begin
+          held_q[source] <= 1'b0;
+        end
+      end
+      if (error_lost_o != '1) begin
+        error_lost_o <= error_lost_o + 32'(lost_now);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int source = 0; source < Sources; source++) begin
+      if (event_valid_i[source] && (!held_q[source] || take[source])) begin
+        held_event_q[source] <= event_i[source];
+      end
+    end
+  end
+
+  `NSP_ASSERT(OneTake, $onehot0(take))
+  `NSP_ASSERT(ErrorHeldUntilReady, error_valid_o && !error_ready_i |=> error_valid_o && $stable
+                                   (error_o))
+  `NSP_ASSERT_KNOWN(ErrorValidKnown, error_valid_o)
+
+endmodule

@@ -1,0 +1,164 @@
+// Ingest output assembly
+
+`include "nsp_assert.svh"
+
+module nsp_ingest_output
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+  import nsp_ingest_pkg::*;
+#(
+    parameter int unsigned DescDepth = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Output beats before payload
+    input  logic        desc_valid_i,
+    output logic        desc_ready_o,
+    input  descriptor_t desc_i,
+
+    // Sample data in read order
+    input  logic             data_valid_i,
+    output logic             data_ready_o,
+    input  half_data_t [1:0] data_i,
+
+    // Tile stream
+    output logic       tile_valid_o,
+    input  logic       tile_ready_i,
+    output tile_beat_t tile_o,
+
+    // Buffers read out
+    output logic               free_valid_o,
+    output logic [BufferW-1:0] free_buffer_o,
+
+    // Poisoned samples of each tile
+    output logic         count_valid_o,
+    input  logic         count_ready_i,
+    output count_event_t count_o,
+    output logic         event_valid_o,
+    output error_event_t event_o,
+
+    // Issue pulses
+    output epoch_pulse_t issue_o
+);
+
+  logic head_valid;
+  descriptor_t head;
+  logic head_pop;
+  logic poisoned;
+  logic sample_beat;
+  logic present;
+  logic count_free;
+  logic count_needed;
+  logic [SampleCountW-1:0] poisoned_q;
+  logic [SampleCountW-1:0] poisoned_total;
+  logic out_ready;
+  logic out_valid;
+  tile_beat_t entry;
+  logic handshake;
+
+  // Queue descriptors while their payload is read
+  nsp_fifo_sync #(
+      .Width($bits(descriptor_t)),
+      .Depth(DescDepth)
+  ) u_descriptors (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(desc_valid_i),
+      .in_ready_o(desc_ready_o),
+      .in_data_i(desc_i),
+      .out_valid_o(head_valid),
+      .out_ready_i(head_pop),
+      .out_data_o(head),
+      .level_o()
+  );
+
+  // Join each descriptor with its payload
+  assign poisoned = head.needs_data && (|(data_i[0].poison | data_i[1].poison));
+  assign present = head.needs_data && !poisoned;
+  assign sample_beat = !head.is_header && !head.silent;
+  assign poisoned_total = poisoned_q + SampleCountW'(poisoned);
+  assign count_needed = sample_beat && head.tile_end && (poisoned_total != '0);
+  assign count_free = !count_valid_o || count_ready_i;
+  assign head_pop = head_valid && (out_ready || head.silent) && (!head.needs_data || data_valid_i)
+      && (!count_needed || count_free);
+  assign data_ready_o = head_pop && head.needs_data;
+
+  always_comb begin
+    entry.is_header = head.is_header;
+    entry.header = head.header;
+    entry.group = head.group;
+    entry.sample = head.sample;
+    entry.present = present;
+    entry.power = head.needs_data ? {data_i[1].data, data_i[0].data} : '0;
+    entry.last_group = head.last_group;
+    entry.last = head.last;
+  end
+
+  nsp_skid_buffer #(
+      .Width($bits(tile_beat_t))
+  ) u_out (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(head_pop && !head.silent),
+      .in_ready_o(out_ready),
+      .in_data_i(entry),
+      .out_valid_o(out_valid),
+      .out_ready_i(tile_ready_i),
+      .out_data_o(tile_o)
+  );
+
+  assign tile_valid_o = out_valid;
+  assign handshake = tile_valid_o && tile_ready_i;
+
+  // Free buffers and count and report poisoned samples
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_o <= 1'b0;
+      count_valid_o <= 1'b0;
+      event_valid_o <= 1'b0;
+      poisoned_q <= '0;
+    end else begin
+      free_valid_o  <= head_pop && head.free;
+      event_valid_o <= head_pop && poisoned;
+      count_valid_o <= (count_valid_o && !count_ready_i) || (head_pop && count_needed);
+      if (head_pop && sample_beat) begin
+        poisoned_q <= head.tile_end ? '0 : poisoned_total;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    free_buffer_o <= head.buffer;
+    if (head_pop && count_needed) begin
+      count_o.beam   <= head.header.beam;
+      count_o.index  <= CountFlaggedReject;
+      count_o.amount <= AmountW'(poisoned_total) << $clog2(GroupChannels);
+    end
+    if (head_pop && poisoned) begin
+      event_o.kind   <= ErrUncorrectable;
+      event_o.unit   <= UnitIngest;
+      event_o.beam   <= head.header.beam;
+      event_o.grain  <= head.header.grain;
+      event_o.detail <= DetailW'({head.group, head.sample});
+    end
+  end
+
+  // Pulse issue for every header sent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_o <= '0;
+    end else begin
+      issue_o.valid <= handshake && tile_o.is_header;
+      issue_o.epoch <= tile_o.header.epoch;
+    end
+  end
+
+  `NSP_ASSERT(TileHeldUntilReady, tile_valid_o && !tile_ready_i |=> tile_valid_o && $stable(tile_o))
+  `NSP_ASSERT(DataOnlyForDescriptor, data_ready_o |-> data_valid_i)
+  `NSP_ASSERT(HeaderNeedsNoData, head_valid && head.is_header |-> !head.needs_data)
+  `NSP_ASSERT_KNOWN(TileValidKnown, tile_valid_o)
+  `NSP_ASSERT_KNOWN(IssueKnown, issue_o.valid)
+
+endmodule
