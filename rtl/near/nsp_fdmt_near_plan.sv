@@ -1,0 +1,152 @@
+// Near engine plan cache
+
+`include "nsp_assert.svh"
+
+module nsp_fdmt_near_plan
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+  import nsp_fdmt_near_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                start_i,
+    input  logic [         3:0] channels_log2_i,
+    input  logic [ChannelW-6:0] block_i,
+    input  logic [  LevelW-1:0] level_i,
+    input  logic                bank_i,
+    output logic                done_o,
+
+    output plan_read_t  plan_read_o,
+    input  logic        plan_ready_i,
+    input  logic        plan_valid_i,
+    // The depth field serves far merges only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  plan_entry_t plan_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic         [CacheIndexW-1:0] merge_index_i,
+    input  logic         [CacheIndexW-1:0] high_index_i,
+    input  logic         [CacheIndexW-1:0] low_index_i,
+    output cache_entry_t                   merge_o,
+    output cache_entry_t                   high_o,
+    output cache_entry_t                   low_o
+);
+
+  localparam logic [CacheIndexW:0] LastEntry = (CacheIndexW + 1)'(CacheEntries);
+
+  cache_entry_t cache_q[CacheEntries];
+  logic fetch_q;
+  logic [CacheIndexW:0] issue_count_q;
+  logic [StageW-1:0] issue_stage_q;
+  logic [SubbandW-1:0] issue_sub_q;
+  logic [CacheIndexW:0] receive_count_q;
+  logic [StageW-1:0] receive_stage_q;
+  logic [SubbandW-1:0] receive_sub_q;
+  logic [BufferAddrW-1:0] receive_end_q;
+
+  // Form the table index of the next merge
+  logic plan_issue;
+  logic receive;
+  // The index is formed one bit wider so that the channel count itself fits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PlanIndexW:0] plan_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PlanIndexW:0] channels;
+
+  assign channels = (PlanIndexW + 1)'(1) << channels_log2_i;
+  assign plan_index = channels - (channels >> (issue_stage_q - 3'd1))
+      + ((PlanIndexW + 1)'(block_i) << (3'(NearStages) - issue_stage_q))
+      + (PlanIndexW + 1)'(issue_sub_q);
+  assign plan_read_o.valid = fetch_q && issue_count_q != LastEntry;
+  assign plan_read_o.bank = bank_i;
+  assign plan_read_o.index = plan_index[PlanIndexW-1:0];
+  assign plan_issue = plan_read_o.valid && plan_ready_i;
+  assign receive = plan_valid_i && fetch_q;
+  assign done_o = !start_i && receive_count_q == LastEntry;
+
+  // Reduce the answer to the item's level
+  cache_entry_t receive_entry;
+
+  always_comb begin
+    unique case (level_i)
+      2'd1: begin
+        receive_entry.low_row = plan_data_i.low_row_level1;
+        receive_entry.base = plan_data_i.base_level1;
+      end
+      2'd2: begin
+        receive_entry.low_row = plan_data_i.low_row_level2;
+        receive_entry.base = plan_data_i.base_level2;
+      end
+      default: begin
+        receive_entry.low_row = '0;
+        receive_entry.base = plan_data_i.base_level0;
+      end
+    endcase
+    receive_entry.ratio   = plan_data_i.ratio;
+    receive_entry.max_row = plan_data_i.max_row;
+    receive_entry.offset  = (receive_sub_q == '0) ? '0 : receive_end_q;
+  end
+
+  // Count issued and answered reads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q <= 1'b0;
+      issue_count_q <= '0;
+      issue_stage_q <= 3'd1;
+      issue_sub_q <= '0;
+      receive_count_q <= '0;
+      receive_stage_q <= 3'd1;
+      receive_sub_q <= '0;
+      receive_end_q <= '0;
+    end else if (start_i) begin
+      fetch_q <= 1'b1;
+      issue_count_q <= '0;
+      issue_stage_q <= 3'd1;
+      issue_sub_q <= '0;
+      receive_count_q <= '0;
+      receive_stage_q <= 3'd1;
+      receive_sub_q <= '0;
+    end else begin
+      if (plan_issue) begin
+        issue_count_q <= issue_count_q + 1'b1;
+        if (issue_sub_q == stage_merges(issue_stage_q) - 1'b1) begin
+          issue_sub_q   <= '0;
+          issue_stage_q <= issue_stage_q + 1'b1;
+        end else begin
+          issue_sub_q <= issue_sub_q + 1'b1;
+        end
+      end
+      if (receive) begin
+        receive_count_q <= receive_count_q + 1'b1;
+        receive_end_q <= receive_entry.offset
+            + BufferAddrW'(receive_entry.max_row - receive_entry.low_row + 1'b1);
+        if (receive_sub_q == stage_merges(receive_stage_q) - 1'b1) begin
+          receive_sub_q   <= '0;
+          receive_stage_q <= receive_stage_q + 1'b1;
+        end else begin
+          receive_sub_q <= receive_sub_q + 1'b1;
+        end
+        if (receive_count_q + 1'b1 == LastEntry) begin
+          fetch_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Store entries in table order
+  always_ff @(posedge clk_i) begin
+    if (receive) begin
+      cache_q[receive_count_q[CacheIndexW-1:0]] <= receive_entry;
+    end
+  end
+
+  assign merge_o = cache_q[merge_index_i];
+  assign high_o  = cache_q[high_index_i];
+  assign low_o   = cache_q[low_index_i];
+
+  `NSP_ASSERT(PlanAnswerExpected, plan_valid_i |-> fetch_q)
+  `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> plan_read_o.valid && $stable
+                        (plan_read_o.index))
+  `NSP_ASSERT(AnswersFollowReads, receive |-> receive_count_q < issue_count_q)
+
+endmodule
