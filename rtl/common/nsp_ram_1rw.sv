@@ -1,0 +1,184 @@
+// Single-port RAM wrapper
+
+`include "nsp_assert.svh"
+
+// Read data appear on rdata_o one cycle after the request and hold until the next read. rdata_o is
+// undefined after a write. Arrays up to 4,096 bits are flops. Larger arrays are tiled onto the
+// ASAP7 fakeram7 macro whose tiling takes the least area.
+module nsp_ram_1rw #(
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Depth = 64,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             write_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  localparam int unsigned FlopLimit = 4096;
+
+  typedef longint unsigned cost_t;
+  localparam int unsigned NumKinds = 5;
+
+  // Macro table: fakeram7_2048x39, 256x256, 64x256, 256x32, 128x64
+  localparam cost_t KindDepth[NumKinds] = '{2048, 256, 64, 256, 128};
+  localparam cost_t KindWidth[NumKinds] = '{39, 256, 256, 32, 64};
+  localparam cost_t KindSizeX[NumKinds] = '{2033, 3325, 3325, 836, 1672};
+  localparam cost_t KindSizeY[NumKinds] = '{16660, 8400, 4680, 4200, 2160};
+
+  localparam cost_t Halo = 400;
+
+  // Pick the macro whose tiling covers the array in the least area, counting a 2 um halo.
+  // Sizes are in units of 10 nm.
+  function automatic int unsigned pick_kind();
+    cost_t best_cost;
+    cost_t cost;
+    int unsigned best;
+    best = 0;
+    best_cost = '1;
+    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+      cost = ((cost_t'(Width) + KindWidth[kind] - 1) / KindWidth[kind])
+          * ((cost_t'(Depth) + KindDepth[kind] - 1) / KindDepth[kind])
+          * (KindSizeX[kind] + Halo) * (KindSizeY[kind] + Halo);
+      if (cost < best_cost) begin
+        best_cost = cost;
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit UseMacro = (Width * Depth) > FlopLimit;
+
+  if (!UseMacro) begin : gen_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    // Write or read one word
+    always_ff @(posedge clk_i) begin
+      if (req_i && write_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end
+      if (req_i && !write_i) begin
+        rdata_q <= mem_q[addr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end else begin : gen_macro
+    localparam int unsigned Kind = pick_kind();
+    localparam int unsigned MacroDepth = int'(KindDepth[Kind]);
+    localparam int unsigned MacroWidth = int'(KindWidth[Kind]);
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PaddedW = Columns * MacroWidth;
+
+    logic [MacroAddrW-1:0] macro_addr;
+    logic [RowW-1:0] row;
+    logic [RowW-1:0] read_row_q;
+    logic [PaddedW-1:0] wdata_padded;
+    logic [Rows-1:0][PaddedW-1:0] row_rdata;
+    // Padding columns above Width are never read back
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PaddedW-1:0] rdata_padded;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Split the address into macro row and word
+    if (AddrW > MacroAddrW) begin : gen_row_split
+      assign macro_addr = addr_i[MacroAddrW-1:0];
+      assign row = RowW'(addr_i[AddrW-1:MacroAddrW]);
+    end else begin : gen_single_row
+      always_comb begin
+        macro_addr = '0;
+        macro_addr[AddrW-1:0] = addr_i;
+      end
+
+      assign row = '0;
+    end
+
+    always_comb begin
+      wdata_padded = '0;
+      wdata_padded[Width-1:0] = wdata_i;
+    end
+
+    // Remember which row answers the read
+    always_ff @(posedge clk_i) begin
+      if (req_i && !write_i) begin
+        read_row_q <= row;
+      end
+    end
+
+    for (genvar row_index = 0; row_index < Rows; row_index++) begin : gen_row
+      localparam logic [RowW-1:0] RowIndex = row_index;
+
+      logic enable;
+
+      assign enable = req_i && (row == RowIndex);
+
+      for (genvar column = 0; column < Columns; column++) begin : gen_column
+        logic [MacroWidth-1:0] macro_rdata;
+
+        if (Kind == 0) begin : gen_2048x39
+          fakeram7_2048x39 u_macro (
+              .rd_out(macro_rdata),
+              .addr_in(macro_addr),
+              .we_in(write_i),
+              .wd_in(wdata_padded[column*MacroWidth+:MacroWidth]),
+              .clk(clk_i),
+              .ce_in(enable)
+          );
+        end else if (Kind == 1) begin : gen_256x256
+          fakeram7_256x256 u_macro (
+              .rd_out(macro_rdata),
+              .addr_in(macro_addr),
+              .we_in(write_i),
+              .wd_in(wdata_padded[column*MacroWidth+:MacroWidth]),
+              .clk(clk_i),
+              .ce_in(enable)
+          );
+        end else if (Kind == 2) begin : gen_64x256
+          fakeram7_64x256 u_macro (
+              .rd_out(macro_rdata),
+              .addr_in(macro_addr),
+              .we_in(write_i),
+              .wd_in(wdata_padded[column*MacroWidth+:MacroWidth]),
+              .clk(clk_i),
+              .ce_in(enable)
+          );
+        end else if (Kind == 3) begin : gen_256x32
+          fakeram7_256x32 u_macro (
+              .rd_out(macro_rdata),
+              .addr_in(macro_addr),
+              .we_in(write_i),
+              .wd_in(wdata_padded[column*MacroWidth+:MacroWidth]),
+              .clk(clk_i),
+              .ce_in(enable)
+          );
+        end else begin : gen_128x64
+          fakeram7_128x64 u_macro (
+              .rd_out(macro_rdata),
+              .addr_in(macro_addr),
+              .we_in(write_i),
+              .wd_in(wdata_padded[column*MacroWidth+:MacroWidth]),
+              .clk(clk_i),
+              .ce_in(enable)
+          );
+        end
+
+        assign row_rdata[row_index][column*MacroWidth+:MacroWidth] = macro_rdata;
+      end
+    end
+
+    assign rdata_padded = row_rdata[read_row_q];
+    assign rdata_o = rdata_padded[Width-1:0];
+  end
+
+  `NSP_ASSERT(AddressInRange, req_i |-> 32'(addr_i) < Depth, clk_i, 1'b1)
+  `NSP_ASSERT_KNOWN(RequestKnown, req_i, clk_i, 1'b1)
+
+endmodule
