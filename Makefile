@@ -6,9 +6,7 @@ PYTHON := $(VENV)/bin/python
 PIP_PACKAGES := cocotb==2.0.1 pytest==8.3.4 pytest-xdist==3.6.1 numpy==2.2.1
 JOBS ?= $(shell nproc)
 LINT_TOP := nsp_top
-# Units that nsp_top does not instantiate yet are checked as tops of their own.
-UNIT_TOPS := nsp_rfi nsp_ladder nsp_mem nsp_cluster
-TOPS := $(LINT_TOP) $(UNIT_TOPS)
+TOPS := $(LINT_TOP)
 SIM_MODELS := -f rtl/common_sim.f
 
 export TMPDIR := /tmp

@@ -16,6 +16,20 @@ def rtl(*paths):
     return [ROOT / "rtl" / path for path in paths]
 
 
+def file_list(name):
+    """Return the source files of a .f list, following nested lists, paths from the root."""
+    sources = []
+    for line in (ROOT / name).read_text().splitlines():
+        words = line.split()
+        if not words or words[0].startswith(("+", "//")):
+            continue
+        if words[0] == "-f":
+            sources += file_list(words[1])
+        else:
+            sources.append(ROOT / words[0])
+    return sources
+
+
 def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         reduced=True, seed=1, testcase=None, public=False):
     """Build `toplevel` from the packages and `sources`, then run `test_module` on it.

@@ -76,123 +76,501 @@ module nsp_top
 
 );
 
+  // Reset and configuration
   logic rst_n;
-
-  // Applied configuration
   config_t configs[NumEpochs];
+  config_t [NumEpochs-1:0] configs_packed;
+  config_t current_config;
   logic [EpochW-1:0] epoch;
   logic [15:0] frame_grains;
 
   // Control unit side ports
+  beam_query_t beam_query;
   beam_reply_t beam_reply;
+  plan_read_t plan_read;
   logic plan_valid;
   plan_entry_t plan_data;
   logic plan_poison;
+  mask_read_t mask_read;
   logic mask_valid;
   logic [31:0] mask_data;
   counter_read_t counter_read;
+  logic [31:0] counter_data;
   logic init;
+  logic init_done;
   logic init_busy;
+  logic error_valid;
   logic error_ready;
+  error_event_t error_event;
+  epoch_pulse_t issue;
+  epoch_pulse_t retire;
+  logic [GrainW-1:0] grain;
+  logic frame_tick;
   ring_config_t ring_config;
   logic ring_clear;
+  logic [RingIndexW-1:0] ring_write_index;
+  logic ring_fault;
+  logic cand_overflow;
   fault_limits_t fault_limits;
 
+  // Streams between the units
+  logic tile_valid;
+  logic tile_ready;
+  tile_beat_t tile;
+  logic clean_valid;
+  logic clean_ready;
+  clean_beat_t clean;
+  logic ladder_valid;
+  logic ladder_ready;
+  ladder_beat_t ladder;
+  logic near_valid;
+  logic near_ready;
+  row_beat_t near_rows;
+  logic far_to_boxcar_valid;
+  logic far_to_boxcar_ready;
+  row_beat_t far_to_boxcar_data;
+  logic hit_valid;
+  logic hit_ready;
+  hit_beat_t hit;
+  logic cand_valid;
+  logic cand_ready;
+  candidate_t cand;
+  logic trigger_event_valid;
+  logic trigger_event_ready;
+  candidate_t trigger_event;
+  trigger_t trigger_record;
+  config_t cluster_config;
+
+  // Memory clients
+  logic [NumClients-1:0] mem_req_valid;
+  logic [NumClients-1:0] mem_req_ready;
+  mem_request_t [NumClients-1:0] mem_req;
+  logic [NumClients-1:0] mem_write_valid;
+  logic [NumClients-1:0] mem_write_ready;
+  mem_write_t [NumClients-1:0] mem_write;
+  logic [NumClients-1:0] mem_read_valid;
+  logic [NumClients-1:0] mem_read_ready;
+  mem_read_t [NumClients-1:0] mem_read;
+  logic [NumClients-1:0] mem_response_valid;
+  mem_write_response_t [NumClients-1:0] mem_response;
+
+  // Plan port clients, the near engine first
+  plan_read_t [1:0] engine_plan_read;
+  logic [1:0] engine_plan_ready;
+  logic [1:0] engine_plan_valid;
+
+  // Error sources
+  localparam int unsigned ErrorSources = 9;
+  logic [ErrorSources-1:0] unit_error_valid;
+  logic [ErrorSources-1:0] unit_error_ready;
+  error_event_t [ErrorSources-1:0] unit_error;
+
+  // Initialization and counters of the units
+  logic [6:0] unit_init_done;
+  logic [31:0] ingest_counter;
+  logic [31:0] rfi_counter;
+  logic [31:0] far_counter;
+  logic [31:0] boxcar_counter;
+  logic [31:0] cand_counter;
+
   nsp_reset_sync u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
   );
 
-  // The units other than nsp_ctrl are not built yet. Their inputs to nsp_ctrl are tied to idle
-  // values, every unit reports its RAMs initialized, and the ports they own stay quiet below.
+  for (genvar slot = 0; slot < NumEpochs; slot++) begin : gen_configs
+    assign configs_packed[slot] = configs[slot];
+  end
+  assign current_config = configs[epoch];
+
+  // Control, registers and initialization
   nsp_ctrl u_ctrl (
-      .clk_i(clk_i),
-      .rst_ni(rst_n),
-      .psel_i(psel_i),
-      .penable_i(penable_i),
-      .pwrite_i(pwrite_i),
-      .paddr_i(paddr_i),
-      .pwdata_i(pwdata_i),
-      .pstrb_i(pstrb_i),
-      .pprot_i(pprot_i),
-      .pready_o(pready_o),
-      .prdata_o(prdata_o),
-      .pslverr_o(pslverr_o),
-      .grain_i('0),
-      .frame_tick_i(1'b0),
-      .config_o(configs),
-      .epoch_o(epoch),
-      .frame_grains_o(frame_grains),
-      .issue_i('0),
-      .retire_i('0),
-      .beam_query_i('0),
-      .beam_reply_o(beam_reply),
-      .plan_read_i('0),
-      .plan_valid_o(plan_valid),
-      .plan_data_o(plan_data),
-      .plan_poison_o(plan_poison),
-      .mask_read_i('0),
-      .mask_valid_o(mask_valid),
-      .mask_data_o(mask_data),
-      .counter_read_o(counter_read),
-      .counter_data_i('0),
-      .init_o(init),
-      .init_done_i(1'b1),
-      .init_busy_o(init_busy),
-      .error_valid_i(1'b0),
-      .error_ready_o(error_ready),
-      .error_i('0),
-      .ring_config_o(ring_config),
-      .ring_write_index_i('0),
-      .ring_fault_i(1'b0),
-      .ring_clear_o(ring_clear),
-      .cand_overflow_i(1'b0),
-      .fault_limits_o(fault_limits),
-      .irq_o(irq_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .psel_i            (psel_i),
+    .penable_i         (penable_i),
+    .pwrite_i          (pwrite_i),
+    .paddr_i           (paddr_i),
+    .pwdata_i          (pwdata_i),
+    .pstrb_i           (pstrb_i),
+    .pprot_i           (pprot_i),
+    .pready_o          (pready_o),
+    .prdata_o          (prdata_o),
+    .pslverr_o         (pslverr_o),
+    .grain_i           (grain),
+    .frame_tick_i      (frame_tick),
+    .config_o          (configs),
+    .epoch_o           (epoch),
+    .frame_grains_o    (frame_grains),
+    .issue_i           (issue),
+    .retire_i          (retire),
+    .beam_query_i      (beam_query),
+    .beam_reply_o      (beam_reply),
+    .plan_read_i       (plan_read),
+    .plan_valid_o      (plan_valid),
+    .plan_data_o       (plan_data),
+    .plan_poison_o     (plan_poison),
+    .mask_read_i       (mask_read),
+    .mask_valid_o      (mask_valid),
+    .mask_data_o       (mask_data),
+    .counter_read_o    (counter_read),
+    .counter_data_i    (counter_data),
+    .init_o            (init),
+    .init_done_i       (init_done),
+    .init_busy_o       (init_busy),
+    .error_valid_i     (error_valid),
+    .error_ready_o     (error_ready),
+    .error_i           (error_event),
+    .ring_config_o     (ring_config),
+    .ring_write_index_i(ring_write_index),
+    .ring_fault_i      (ring_fault),
+    .ring_clear_o      (ring_clear),
+    .cand_overflow_i   (cand_overflow),
+    .fault_limits_o    (fault_limits),
+    .irq_o             (irq_o)
   );
 
-  // Packet input accepts nothing until ingest exists, and init_busy will gate its ready
-  assign s_axis_tready_o = 1'b0;
+  // Packet ingest
+  logic ingest_tready;
+  logic [31:0] ingest_error_lost;
 
-  // External memory stays idle until nsp_mem exists
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = '0;
-  assign m_axi_awlen_o = '0;
-  assign m_axi_awsize_o = '0;
-  assign m_axi_awburst_o = '0;
-  assign m_axi_wvalid_o = 1'b0;
-  assign m_axi_wdata_o = '0;
-  assign m_axi_wstrb_o = '0;
-  assign m_axi_wlast_o = 1'b0;
-  assign m_axi_bready_o = 1'b0;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_arid_o = '0;
-  assign m_axi_araddr_o = '0;
-  assign m_axi_arlen_o = '0;
-  assign m_axi_arsize_o = '0;
-  assign m_axi_arburst_o = '0;
-  assign m_axi_rready_o = 1'b0;
+  nsp_ingest u_ingest (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .s_axis_tvalid_i(s_axis_tvalid_i && !init_busy),
+    .s_axis_tready_o(ingest_tready),
+    .s_axis_tdata_i (s_axis_tdata_i),
+    .s_axis_tlast_i (s_axis_tlast_i),
+    .config_i       (current_config),
+    .epoch_i        (epoch),
+    .flush_cycles_i (fault_limits.flush_timeout),
+    .frame_grains_i (frame_grains),
+    .init_i         (init),
+    .init_done_o    (unit_init_done[0]),
+    .beam_query_o   (beam_query),
+    .beam_reply_i   (beam_reply),
+    .tile_valid_o   (tile_valid),
+    .tile_ready_i   (tile_ready),
+    .tile_o         (tile),
+    .error_valid_o  (unit_error_valid[0]),
+    .error_ready_i  (unit_error_ready[0]),
+    .error_o        (unit_error[0]),
+    .error_lost_o   (ingest_error_lost),
+    .counter_read_i (counter_read),
+    .counter_data_o (ingest_counter),
+    .issue_o        (),
+    .grain_o        (grain),
+    .frame_tick_o   (frame_tick),
+    .span_valid_o   (),
+    .span_beam_o    (),
+    .span_grain_o   (),
+    .span_missing_o (),
+    .span_complete_o()
+  );
 
-  // No trigger leaves until nsp_cand exists
-  assign trig_valid_o = 1'b0;
-  assign trig_data_o = '0;
+  // No port accepts a transfer while the logic behind it initializes.
+  assign s_axis_tready_o = ingest_tready && !init_busy;
 
-  // Sink the signals whose consumers are not built yet
+  // Count the work items of every span for the epoch slots
+  nsp_item_tally u_item_tally (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .header_i     (tile_valid && tile_ready && tile.is_header),
+    .header_data_i(tile.header),
+    .header_only_i(tile.last),
+    .config_i     (configs),
+    .issue_o      (issue)
+  );
+
+  // Cleaning
+  nsp_rfi u_rfi (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .init_i        (init),
+    .init_done_o   (unit_init_done[1]),
+    .in_valid_i    (tile_valid),
+    .in_ready_o    (tile_ready),
+    .in_data_i     (tile),
+    .out_valid_o   (clean_valid),
+    .out_ready_i   (clean_ready),
+    .out_data_o    (clean),
+    .config_i      (configs),
+    .mask_read_o   (mask_read),
+    .mask_valid_i  (mask_valid),
+    .mask_data_i   (mask_data),
+    .counter_read_i(counter_read),
+    .counter_data_o(rfi_counter),
+    .error_valid_o (unit_error_valid[1]),
+    .error_ready_i (unit_error_ready[1]),
+    .error_o       (unit_error[1])
+  );
+
+  // Time-decimation ladder
+  nsp_ladder u_ladder (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .in_valid_i   (clean_valid),
+    .in_ready_o   (clean_ready),
+    .in_data_i    (clean),
+    .out_valid_o  (ladder_valid),
+    .out_ready_i  (ladder_ready),
+    .out_data_o   (ladder),
+    .error_valid_o(unit_error_valid[2]),
+    .error_ready_i(unit_error_ready[2]),
+    .error_o      (unit_error[2])
+  );
+
+  // Transform stages 1 to 6
+  nsp_fdmt_near u_near (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .config_i     (configs_packed),
+    .init_i       (init),
+    .init_done_o  (unit_init_done[2]),
+    .in_valid_i   (ladder_valid),
+    .in_ready_o   (ladder_ready),
+    .in_data_i    (ladder),
+    .out_valid_o  (near_valid),
+    .out_ready_i  (near_ready),
+    .out_data_o   (near_rows),
+    .plan_read_o  (engine_plan_read[0]),
+    .plan_ready_i (engine_plan_ready[0]),
+    .plan_valid_i (engine_plan_valid[0]),
+    .plan_data_i  (plan_data),
+    .error_valid_o(unit_error_valid[3]),
+    .error_ready_i(unit_error_ready[3]),
+    .error_o      (unit_error[3])
+  );
+
+  // Transform stages 7 onward
+  nsp_fdmt_far u_far (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .config_i        (configs_packed),
+    .init_i          (init),
+    .init_done_o     (unit_init_done[3]),
+    .in_valid_i      (near_valid),
+    .in_ready_o      (near_ready),
+    .in_data_i       (near_rows),
+    .out_valid_o     (far_to_boxcar_valid),
+    .out_ready_i     (far_to_boxcar_ready),
+    .out_data_o      (far_to_boxcar_data),
+    .plan_read_o     (engine_plan_read[1]),
+    .plan_ready_i    (engine_plan_ready[1]),
+    .plan_data_i     (plan_data),
+    .req_valid_o     (mem_req_valid[ClientFar]),
+    .req_ready_i     (mem_req_ready[ClientFar]),
+    .req_o           (mem_req[ClientFar]),
+    .write_valid_o   (mem_write_valid[ClientFar]),
+    .write_ready_i   (mem_write_ready[ClientFar]),
+    .write_o         (mem_write[ClientFar]),
+    .read_valid_i    (mem_read_valid[ClientFar]),
+    .read_ready_o    (mem_read_ready[ClientFar]),
+    .read_i          (mem_read[ClientFar]),
+    .response_valid_i(mem_response_valid[ClientFar]),
+    .response_i      (mem_response[ClientFar]),
+    .counter_read_i  (counter_read),
+    .counter_data_o  (far_counter),
+    .error_valid_o   (unit_error_valid[4]),
+    .error_ready_i   (unit_error_ready[4]),
+    .error_o         (unit_error[4])
+  );
+
+  // Share the control unit's plan port between the two engines
+  nsp_plan_arbiter #(
+    .Clients(2)
+  ) u_plan_arbiter (
+    .clk_i  (clk_i),
+    .rst_ni (rst_n),
+    .read_i (engine_plan_read),
+    .ready_o(engine_plan_ready),
+    .valid_o(engine_plan_valid),
+    .read_o (plan_read),
+    .valid_i(plan_valid)
+  );
+
+  // Boxcar search
+  nsp_boxcar u_boxcar (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .config_i            (configs_packed),
+    .in_valid_i          (far_to_boxcar_valid),
+    .in_ready_o          (far_to_boxcar_ready),
+    .in_data_i           (far_to_boxcar_data),
+    .out_valid_o         (hit_valid),
+    .out_ready_i         (hit_ready),
+    .out_data_o          (hit),
+    .mem_req_valid_o     (mem_req_valid[ClientBoxcar]),
+    .mem_req_ready_i     (mem_req_ready[ClientBoxcar]),
+    .mem_req_o           (mem_req[ClientBoxcar]),
+    .mem_write_valid_o   (mem_write_valid[ClientBoxcar]),
+    .mem_write_ready_i   (mem_write_ready[ClientBoxcar]),
+    .mem_write_o         (mem_write[ClientBoxcar]),
+    .mem_read_valid_i    (mem_read_valid[ClientBoxcar]),
+    .mem_read_ready_o    (mem_read_ready[ClientBoxcar]),
+    .mem_read_i          (mem_read[ClientBoxcar]),
+    .mem_response_valid_i(mem_response_valid[ClientBoxcar]),
+    .mem_response_i      (mem_response[ClientBoxcar]),
+    .counter_read_i      (counter_read),
+    .counter_data_o      (boxcar_counter),
+    .error_valid_o       (unit_error_valid[5]),
+    .error_ready_i       (unit_error_ready[5]),
+    .error_o             (unit_error[5])
+  );
+
+  // The cluster samples its configuration with each header, so give it the header's epoch
+  assign cluster_config = configs[hit.header.epoch];
+
+  // Clustering
+  nsp_cluster u_cluster (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .init_i         (init),
+    .init_done_o    (unit_init_done[4]),
+    .config_i       (cluster_config),
+    .hit_valid_i    (hit_valid),
+    .hit_ready_o    (hit_ready),
+    .hit_i          (hit),
+    .cand_valid_o   (cand_valid),
+    .cand_ready_i   (cand_ready),
+    .cand_o         (cand),
+    .trigger_valid_o(trigger_event_valid),
+    .trigger_ready_i(trigger_event_ready),
+    .trigger_o      (trigger_event),
+    .retire_o       (retire),
+    .scrub_req_i    (1'b0),
+    .scrub_addr_i   ('0),
+    .scrub_gnt_o    (),
+    .error_valid_o  (unit_error_valid[6]),
+    .error_ready_i  (unit_error_ready[6]),
+    .error_o        (unit_error[6])
+  );
+
+  // Candidate ring and trigger port
+  nsp_cand u_cand (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .init_i              (init),
+    .init_done_o         (unit_init_done[5]),
+    .config_i            (current_config),
+    .cand_valid_i        (cand_valid),
+    .cand_ready_o        (cand_ready),
+    .cand_i              (cand),
+    .trigger_valid_i     (trigger_event_valid),
+    .trigger_ready_o     (trigger_event_ready),
+    .trigger_i           (trigger_event),
+    .mem_req_valid_o     (mem_req_valid[ClientCand]),
+    .mem_req_ready_i     (mem_req_ready[ClientCand]),
+    .mem_req_o           (mem_req[ClientCand]),
+    .mem_write_valid_o   (mem_write_valid[ClientCand]),
+    .mem_write_ready_i   (mem_write_ready[ClientCand]),
+    .mem_write_o         (mem_write[ClientCand]),
+    .mem_response_valid_i(mem_response_valid[ClientCand]),
+    .mem_response_i      (mem_response[ClientCand]),
+    .trig_valid_o        (trig_valid_o),
+    .trig_ready_i        (trig_ready_i),
+    .trig_data_o         (trigger_record),
+    .ring_config_i       (ring_config),
+    .ring_clear_i        (ring_clear),
+    .ring_write_index_o  (ring_write_index),
+    .ring_fault_o        (ring_fault),
+    .cand_overflow_o     (cand_overflow),
+    .counter_read_i      (counter_read),
+    .counter_data_o      (cand_counter),
+    .error_valid_o       (unit_error_valid[7]),
+    .error_ready_i       (unit_error_ready[7]),
+    .error_o             (unit_error[7])
+  );
+
+  assign trig_data_o = trigger_record;
+
+  // The candidate writer never reads
+  assign mem_read_ready[ClientCand] = 1'b1;
+
+  // External memory master
+  nsp_mem u_mem (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_i           (current_config),
+    .init_busy_i     (init_busy),
+    .req_valid_i     (mem_req_valid),
+    .req_ready_o     (mem_req_ready),
+    .req_i           (mem_req),
+    .write_valid_i   (mem_write_valid),
+    .write_ready_o   (mem_write_ready),
+    .write_i         (mem_write),
+    .read_valid_o    (mem_read_valid),
+    .read_ready_i    (mem_read_ready),
+    .read_o          (mem_read),
+    .response_valid_o(mem_response_valid),
+    .response_o      (mem_response),
+    .error_valid_o   (unit_error_valid[8]),
+    .error_ready_i   (unit_error_ready[8]),
+    .error_o         (unit_error[8]),
+    .stats_o         (),
+    .m_axi_awvalid_o (m_axi_awvalid_o),
+    .m_axi_awready_i (m_axi_awready_i),
+    .m_axi_awid_o    (m_axi_awid_o),
+    .m_axi_awaddr_o  (m_axi_awaddr_o),
+    .m_axi_awlen_o   (m_axi_awlen_o),
+    .m_axi_awsize_o  (m_axi_awsize_o),
+    .m_axi_awburst_o (m_axi_awburst_o),
+    .m_axi_wvalid_o  (m_axi_wvalid_o),
+    .m_axi_wready_i  (m_axi_wready_i),
+    .m_axi_wdata_o   (m_axi_wdata_o),
+    .m_axi_wstrb_o   (m_axi_wstrb_o),
+    .m_axi_wlast_o   (m_axi_wlast_o),
+    .m_axi_bvalid_i  (m_axi_bvalid_i),
+    .m_axi_bready_o  (m_axi_bready_o),
+    .m_axi_bid_i     (m_axi_bid_i),
+    .m_axi_bresp_i   (m_axi_bresp_i),
+    .m_axi_arvalid_o (m_axi_arvalid_o),
+    .m_axi_arready_i (m_axi_arready_i),
+    .m_axi_arid_o    (m_axi_arid_o),
+    .m_axi_araddr_o  (m_axi_araddr_o),
+    .m_axi_arlen_o   (m_axi_arlen_o),
+    .m_axi_arsize_o  (m_axi_arsize_o),
+    .m_axi_arburst_o (m_axi_arburst_o),
+    .m_axi_rvalid_i  (m_axi_rvalid_i),
+    .m_axi_rready_o  (m_axi_rready_o),
+    .m_axi_rid_i     (m_axi_rid_i),
+    .m_axi_rdata_i   (m_axi_rdata_i),
+    .m_axi_rresp_i   (m_axi_rresp_i),
+    .m_axi_rlast_i   (m_axi_rlast_i)
+  );
+
+  // Merge the error events of every unit
+  nsp_error_merge #(
+    .Sources(ErrorSources)
+  ) u_error_merge (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_n),
+    .in_valid_i (unit_error_valid),
+    .in_ready_o (unit_error_ready),
+    .in_event_i (unit_error),
+    .out_valid_o(error_valid),
+    .out_ready_i(error_ready),
+    .out_event_o(error_event)
+  );
+
+  // Collect initialization and counters
+  assign unit_init_done[6] = 1'b1;
+  assign init_done = &unit_init_done;
+  assign counter_data = ingest_counter | rfi_counter | far_counter | boxcar_counter | cand_counter;
+
+  // Sink the signals that no unit uses yet. The fault limits wait for the beam state machine and
+  // the patrol scrub, and the far engine takes plan data at its fixed latency without a valid.
   logic unused;
-  assign unused = ^{s_axis_tvalid_i, s_axis_tdata_i, s_axis_tlast_i, m_axi_awready_i,
-                    m_axi_wready_i, m_axi_bvalid_i, m_axi_bid_i, m_axi_bresp_i, m_axi_arready_i,
-                    m_axi_rvalid_i, m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i,
-                    trig_ready_i, configs[0], configs[1], configs[2], configs[3], epoch,
-                    frame_grains, beam_reply, plan_valid, plan_data, plan_poison, mask_valid,
-                    mask_data, counter_read, init, error_ready, ring_config, ring_clear,
-                    fault_limits};
+  assign unused = ^{plan_poison, ingest_error_lost, fault_limits, mem_read_valid[ClientCand],
+                    mem_read[ClientCand], engine_plan_valid[1]};
 
-  // Port quiet checks
+  // Port checks
   `NSP_ASSERT(PacketInputHeldDuringInit, init_busy |-> !s_axis_tready_o, clk_i, rst_n)
-  `NSP_ASSERT(NoMemoryTraffic, !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_arvalid_o, clk_i,
+  `NSP_ASSERT(NoMemoryTrafficDuringInit, init_busy |-> !m_axi_awvalid_o && !m_axi_arvalid_o, clk_i,
               rst_n)
-  `NSP_ASSERT(NoTrigger, !trig_valid_o, clk_i, rst_n)
+  `NSP_ASSERT(UnitCountersExclusive,
+              $onehot0({ingest_counter != '0, rfi_counter != '0, far_counter != '0,
+                        boxcar_counter != '0, cand_counter != '0}), clk_i, rst_n)
 
 endmodule

@@ -43,7 +43,7 @@ def test_ctrl(testcase):
 def test_top(testcase):
     print(f"running nsp_top test {testcase}")
     nsp_sim.run("ctrl_top", "nsp_top",
-                sources("common.f", "common_sim.f", "ctrl.f") + [nsp_sim.ROOT / "rtl/top/nsp_top.sv"],
+                nsp_sim.file_list("rtl/nsp_reduced.f") + nsp_sim.file_list("rtl/common_sim.f"),
                 "top_tests", HERE, testcase=testcase, public=True)
 
 

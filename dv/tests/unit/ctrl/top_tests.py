@@ -7,8 +7,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from ctrl_bench import Apb, IRQ_INIT_DONE, REGISTERS, start_clock, value
 
-QUIET_OUTPUTS = ["m_axi_awvalid_o", "m_axi_wvalid_o", "m_axi_arvalid_o", "m_axi_bready_o",
-                 "m_axi_rready_o", "trig_valid_o", "s_axis_tready_o"]
+QUIET_OUTPUTS = ["m_axi_awvalid_o", "m_axi_wvalid_o", "m_axi_arvalid_o", "trig_valid_o",
+                 "s_axis_tready_o"]
+RESET_OUTPUTS = QUIET_OUTPUTS + ["m_axi_bready_o", "m_axi_rready_o"]
 
 
 def idle_inputs(dut):
@@ -22,7 +23,7 @@ def idle_inputs(dut):
 
 
 def offer_traffic(dut):
-    """Offer a packet beat and memory responses that a quiet top must ignore."""
+    """Offer a packet beat and memory readiness that the top must ignore while it initializes."""
     dut.s_axis_tvalid_i.value = 1
     dut.s_axis_tdata_i.value = random.getrandbits(256)
     dut.m_axi_awready_i.value = 1
@@ -31,11 +32,17 @@ def offer_traffic(dut):
 
 
 async def watch_quiet(dut, cycles):
-    """Check every cycle that the ports owned by unbuilt units stay idle."""
+    """Check every cycle of initialization that no port accepts or starts a transfer."""
+    started = False
     for _ in range(cycles):
         await FallingEdge(dut.clk_i)
+        busy = value(dut.u_ctrl.init_busy_o)
+        started = started or busy
+        if started and not busy:
+            idle_inputs(dut)
+            return
         for name in QUIET_OUTPUTS:
-            assert value(getattr(dut, name)) == 0, f"{name} asserted"
+            assert value(getattr(dut, name)) == 0, f"{name} asserted during initialization"
 
 
 async def reset(dut, apb, cycles=4):
@@ -49,7 +56,7 @@ async def reset(dut, apb, cycles=4):
 
 @cocotb.test()
 async def top_init_and_quiet_ports(dut):
-    """Access right after reset and right after init, with tready low throughout."""
+    """Access right after reset and right after init, with every port quiet during init."""
     start_clock(dut)
     apb = Apb(dut, dut._log)
     dut.rst_ni.value = 0
@@ -114,7 +121,7 @@ async def top_reset_mid_transfer(dut):
     for _ in range(4):
         await ReadOnly()
         assert not value(dut.pready_o) and not value(dut.pslverr_o), "response during reset"
-        for name in QUIET_OUTPUTS:
+        for name in RESET_OUTPUTS:
             assert value(getattr(dut, name)) == 0, f"{name} asserted in reset"
         await FallingEdge(dut.clk_i)
     apb.idle()

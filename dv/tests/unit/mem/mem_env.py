@@ -132,6 +132,7 @@ class Slave:
         self.read_ids = set()
         self.tokens = 0.0
         self.write_addresses = collections.deque()
+        self.write_address_count = 0
         self.write_beats = collections.deque()
         self.responses = collections.defaultdict(collections.deque)
         self.current_response = None
@@ -548,6 +549,7 @@ class Env:
             awid, address, length, size, burst = hs["aw"]
             slave.check_burst("AW", address, length, size, burst)
             slave.write_addresses.append((awid, address, length))
+            slave.write_address_count += 1
         if "w" in hs:
             slave.write_beats.append(hs["w"])
         slave.complete_writes()

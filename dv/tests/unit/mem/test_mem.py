@@ -164,6 +164,11 @@ async def ecc_errors(dut):
             env.add(search_read(env, BOXCAR, 0, page_first, beats, grain=200 + page_first))
     env.add(search_read(env, FAR, 0, 2, 2, grain=300, stale=True))
     await env.drain()
+
+    # Check that no corrected word was written back to external memory
+    assert env.slave.write_address_count == 0, \
+        f"{env.slave.write_address_count} writes after read-only traffic with correctable words"
+    dut._log.info("no write-back followed %d corrected and uncorrectable reads", len(cases))
     env.finish(dut._log)
 
 
