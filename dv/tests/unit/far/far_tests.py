@@ -1,0 +1,622 @@
+"""nsp_fdmt_far unit tests"""
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from far_model import NEAR_STAGES, FarScenario
+from nspmodel.fdmt import item_lag
+from nspmodel.plan import COUNT_ROWS_PER_BEAT, SAMPLE_ROWS_PER_BEAT, plan_entries, round_ratio
+from nsptb.clocking import ClockReset, Watchdog, value_of
+from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
+
+PKG = nsp_pkg()
+REG = nsp_reg_pkg()
+BEAM_RUN = PKG.constants["BeamRun"]
+COUNT_SATURATED = REG.constants["CountSaturated"]
+POISON = PKG.constants["MemPoison"]
+OKAY = PKG.constants["MemOkay"]
+CONFIG_W = PKG.widths["config_t"]
+DATA_MASK = (1 << 448) - 1
+
+
+class MemoryClient:
+    """The far client side of nsp_mem: sparse beats, in-order reads and write responses."""
+
+    def __init__(self, bench, seed, poison_writes=(), fail_writes=()):
+        self.bench = bench
+        self.rng = random.Random(seed)
+        self.store = {}
+        self.poisoned = set()
+        self.poison_writes = set(poison_writes)
+        self.fail_writes = set(fail_writes)
+        self.failed = set()
+        self.failed_responses = 0
+        self.failed_reads = 0
+        self.pending_writes = []
+        self.unanswered = {}
+        self.reads = []
+        self.stats = {}
+        self.barrier_faults = 0
+
+    def item_stats(self, request):
+        key = (request["beam"], request["level"], request["grain"])
+        return self.stats.setdefault(key, {"read_beats": 0, "reads": 0, "write_beats": 0,
+                                           "stale_beats": 0, "poisoned_beats": 0})
+
+    def accept(self, request, cycle):
+        stats = self.item_stats(request)
+        if request["write"]:
+            self.pending_writes.append(request)
+            stats["write_beats"] += request["beats"]
+        else:
+            stats["reads"] += 1
+            stats["read_beats"] += request["beats"]
+            for beat in range(request["beats"]):
+                address = request["beat_addr"] + beat
+                if self.unanswered.get(address, 0) and not request["stale"]:
+                    self.barrier_faults += 1
+            delay = self.rng.randrange(50, 301)
+            ready_at = max(cycle + delay, self.reads[-1][0] if self.reads else 0)
+            beats = []
+            for beat in range(request["beats"]):
+                address = request["beat_addr"] + beat
+                if request["stale"]:
+                    data = self.rng.getrandbits(448)
+                    status = OKAY
+                    stats["stale_beats"] += 1
+                else:
+                    data = self.store.get(address)
+                    status = POISON if address in self.poisoned else OKAY
+                    stats["poisoned_beats"] += int(status == POISON)
+                    if data is None and address in self.failed:
+                        data = self.rng.getrandbits(448)
+                        self.failed_reads += 1
+                    elif data is None:
+                        data = self.rng.getrandbits(448)
+                        self.bench.unwritten_reads += 1
+                        self.bench.dut._log.warning("read of never-written beat %#x by %s",
+                                                    address, request)
+                beats.append((data, status, int(beat == request["beats"] - 1)))
+            self.reads.append((ready_at, beats))
+
+    def reset(self):
+        """Forget every request in flight, as nsp_mem does in reset."""
+        self.pending_writes.clear()
+        self.unanswered.clear()
+        self.reads.clear()
+        self.bench.responses.clear()
+
+    def write_data(self, data, cycle):
+        request = self.pending_writes.pop(0)
+        address = request["beat_addr"]
+        self.unanswered[address] = self.unanswered.get(address, 0) + 1
+        self.bench.responses.append((cycle + self.rng.randrange(20, 120), address,
+                                     data & DATA_MASK, request))
+
+
+class Bench:
+    def __init__(self, dut, scenario, seed=1, out_ready=1.0, req_ready=0.8, poison_writes=(),
+                 fail_writes=(), error_ready=1.0, idle_limit=4000):
+        self.dut = dut
+        self.scenario = scenario
+        self.rng = random.Random(seed)
+        self.clock = ClockReset(dut)
+        self.watchdog = Watchdog(self.clock, idle_limit=idle_limit, cycle_limit=3_000_000)
+        self.memory = MemoryClient(self, seed, poison_writes, fail_writes)
+        self.error_ready = error_ready
+        self.header_cycles = []
+        self.out_ready = out_ready
+        self.req_ready = req_ready
+        self.received = []
+        self.errors = []
+        self.responses = []
+        self.unwritten_reads = 0
+        self.entries = plan_entries(scenario.plan)
+
+    def config(self):
+        plan = self.scenario.plan
+        stride = ((plan.region_beats * 64 + 4095) // 4096) * 4096
+        fields = {"beams_log2": 2, "channels_log2": plan.channels.bit_length() - 1,
+                  "delay_log2": plan.delay.bit_length() - 1, "plan_bank": 1,
+                  "far_shift": self.far_shift, "beam_stride": stride}
+        word = PKG.encode("config_t", fields)
+        return sum(word << (CONFIG_W * epoch) for epoch in range(4))
+
+    async def start(self, far_shift=0, first_beat=None):
+        dut = self.dut
+        self.far_shift = far_shift
+        for name in ("in_valid_i", "in_data_i", "out_ready_i", "plan_ready_i", "plan_data_i",
+                     "req_ready_i", "write_ready_i", "read_valid_i", "read_i",
+                     "response_valid_i", "response_i", "counter_read_i", "error_ready_i",
+                     "init_i"):
+            getattr(dut, name).value = 0
+        dut.config_i.value = self.config()
+        self.clock.start()
+        self.watchdog.start()
+        await self.clock.cycles(5)
+        await self.clock.release_reset()
+        if first_beat is not None:
+            dut.in_valid_i.value = 1
+            dut.in_data_i.value = PKG.encode("row_beat_t", first_beat)
+        await self.initialize()
+        for task in (self._plan, self._memory, self._output, self._errors):
+            cocotb.start_soon(task())
+
+    # Pulse init_i and hold off every port until the stage buffers are written
+    async def initialize(self):
+        dut = self.dut
+        await self.clock.falling()
+        dut.init_i.value = 1
+        await self.clock.falling()
+        dut.init_i.value = 0
+        while True:
+            await ReadOnly()
+            if value_of(dut.init_done_o) == 1:
+                break
+            assert dut.in_ready_o.value == 0, "input accepted before the stage buffers are ready"
+            await FallingEdge(dut.clk_i)
+        self.first_taken = dut.in_valid_i.value == 1 and dut.in_ready_o.value == 1
+        self.watchdog.progress("init")
+        dut._log.info("stage buffers initialized at cycle %d", self.clock.cycle)
+
+    async def _plan(self):
+        dut = self.dut
+        due = []
+        while True:
+            await FallingEdge(dut.clk_i)
+            dut.plan_ready_i.value = 1
+            due = [(count - 1, index) for count, index in due]
+            for count, index in due:
+                if count == 0:
+                    dut.plan_data_i.value = self.entries[index]
+            due = [(count, index) for count, index in due if count > 0]
+            await ReadOnly()
+            raw = int(dut.plan_read_o.value)
+            valid = raw >> (REG.widths["plan_read_t"] - 1)
+            index = raw & ((1 << PKG.constants["PlanIndexW"]) - 1)
+            bank = (raw >> PKG.constants["PlanIndexW"]) & 1
+            if valid:
+                assert bank == 1, "plan read from the wrong bank"
+                due.append((3, index))
+
+    async def _memory(self):
+        dut = self.dut
+        memory = self.memory
+        while True:
+            await FallingEdge(dut.clk_i)
+            cycle = self.clock.cycle
+            dut.req_ready_i.value = int(self.rng.random() < self.req_ready)
+            dut.write_ready_i.value = int(self.rng.random() < self.req_ready)
+            dut.response_valid_i.value = 0
+            if self.responses and self.responses[0][0] <= cycle:
+                _, address, data, request = self.responses.pop(0)
+                key = (request["beam"], request["level"], request["grain"], address)
+                okay = int(key not in memory.fail_writes)
+                if okay:
+                    memory.store[address] = data
+                else:
+                    memory.failed.add(address)
+                    memory.failed_responses += 1
+                    self.dut._log.info("write of beat %#x of grain %d fails", address,
+                                       request["grain"])
+                memory.unanswered[address] -= 1
+                if key in memory.poison_writes:
+                    memory.poisoned.add(address)
+                    self.dut._log.info("poisoned beat %#x of grain %d", address,
+                                       request["grain"])
+                else:
+                    memory.poisoned.discard(address)
+                dut.response_valid_i.value = 1
+                dut.response_i.value = okay
+            offer = None
+            if memory.reads and memory.reads[0][0] <= cycle:
+                offer = memory.reads[0][1][0]
+                data, status, last = offer
+                dut.read_valid_i.value = 1
+                dut.read_i.value = PKG.encode("mem_read_t", {"data": data, "status": status,
+                                                             "last": last})
+            else:
+                dut.read_valid_i.value = 0
+            await ReadOnly()
+            if offer is not None and dut.read_ready_o.value == 1:
+                memory.reads[0][1].pop(0)
+                if not memory.reads[0][1]:
+                    memory.reads.pop(0)
+            if dut.req_valid_o.value == 1 and dut.req_ready_i.value == 1:
+                request = PKG.decode("mem_request_t", int(dut.req_o.value))
+                assert request["client"] == 0 and request["search"] == 1
+                memory.accept(request, cycle)
+            if dut.write_valid_o.value == 1 and dut.write_ready_i.value == 1:
+                beat = PKG.decode("mem_write_t", int(dut.write_o.value))
+                assert beat["last"] == 1
+                memory.write_data(beat["data"], cycle)
+
+    async def _output(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            dut.out_ready_i.value = int(self.rng.random() < self.out_ready)
+            await ReadOnly()
+            if dut.out_valid_o.value == 1 and dut.out_ready_i.value == 1:
+                beat = PKG.decode("row_beat_t", int(dut.out_data_o.value))
+                if beat["is_header"]:
+                    self.header_cycles.append(self.clock.cycle)
+                self.received.append(beat)
+                self.watchdog.progress("output")
+
+    async def _errors(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            dut.error_ready_i.value = int(self.rng.random() < self.error_ready)
+            await ReadOnly()
+            if dut.error_valid_o.value == 1 and dut.error_ready_i.value == 1:
+                self.errors.append(PKG.decode("error_event_t", int(dut.error_o.value)))
+
+    async def drive(self, items, skip_header=False):
+        dut = self.dut
+        for index, item in enumerate(items):
+            header = {"beam": item["beam"], "grain": item["grain"], "level": item["level"],
+                      "epoch": 0, "state": BEAM_RUN, "prime_start": item["prime_start"],
+                      "flush": 0}
+            beats = [{"is_header": 1, "header": header}] + item["near"]
+            if index == 0 and skip_header:
+                beats = item["near"]
+            for beat in beats:
+                await FallingEdge(dut.clk_i)
+                dut.in_valid_i.value = 1
+                dut.in_data_i.value = PKG.encode("row_beat_t", beat)
+                while True:
+                    await ReadOnly()
+                    if dut.in_ready_o.value == 1:
+                        break
+                    await FallingEdge(dut.clk_i)
+            self.watchdog.progress("input item")
+        await FallingEdge(dut.clk_i)
+        dut.in_valid_i.value = 0
+
+    async def read_counter(self, beam):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.counter_read_i.value = (1 << (REG.widths["counter_read_t"] - 1)) \
+            | (beam << 8) | COUNT_SATURATED
+        await FallingEdge(dut.clk_i)
+        dut.counter_read_i.value = 0
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        return int(dut.counter_data_o.value)
+
+    def check(self, items, received=None, exact=lambda item: True):
+        """Compare the output stream item by item with the model.
+
+        Items for which exact() is false are checked for their header and beat count only.
+        """
+        received = self.received if received is None else received
+        groups = []
+        for beat in received:
+            if beat["is_header"]:
+                groups.append([])
+            assert groups, f"row beat {beat} before any header"
+            groups[-1].append(PKG.encode("row_beat_t", beat))
+        assert len(groups) == len(items), f"{len(groups)} items received, {len(items)} expected"
+        matched = 0
+        for got, item in zip(groups, items):
+            header = {"beam": item["beam"], "grain": item["grain"], "level": item["level"],
+                      "epoch": 0, "state": BEAM_RUN, "prime_start": item["prime_start"],
+                      "flush": 0}
+            want = [PKG.encode("row_beat_t", {"is_header": 1, "header": header})]
+            want += [PKG.encode("row_beat_t", beat) for beat in item["far"]]
+            where = f"beam {item['beam']} level {item['level']} grain {item['grain']}"
+            assert len(got) == len(want), f"{where}: {len(got)} beats, {len(want)} expected"
+            assert got[0] == want[0], f"{where}: header {PKG.decode('row_beat_t', got[0])}"
+            if not exact(item):
+                continue
+            for index, (beat, expected) in enumerate(zip(got, want)):
+                assert beat == expected, (f"{where} beat {index}: got "
+                                          f"{PKG.decode('row_beat_t', beat)}, expected "
+                                          f"{PKG.decode('row_beat_t', expected)}")
+            matched += len(want)
+        self.dut._log.info("%d beats match the model", matched)
+        return matched
+
+    def report(self):
+        for key, stats in sorted(self.memory.stats.items()):
+            self.dut._log.info("beam %d level %d grain %d: %d read beats in %d reads, "
+                               "%d write beats, %d stale and %d poisoned beats read", *key,
+                               stats["read_beats"], stats["reads"], stats["write_beats"],
+                               stats["stale_beats"], stats["poisoned_beats"])
+
+    def total(self, field, beam=None, grains=range(1 << 32)):
+        return sum(stats[field] for (item_beam, _, grain), stats in self.memory.stats.items()
+                   if beam in (None, item_beam) and grain in grains)
+
+
+async def run_scenario(dut, scenario, far_shift=0, check_saturation=False,
+                       exact=lambda item: True, **options):
+    bench = Bench(dut, scenario, **options)
+    await bench.start(far_shift)
+    dut._log.info("driving %d items", len(scenario.items))
+    await bench.drive(scenario.items)
+    expected_beats = sum(len(item["far"]) + 1 for item in scenario.items)
+    await bench.watchdog.wait_for(lambda: len(bench.received) >= expected_beats, "all beats")
+    await bench.clock.cycles(400)
+    bench.report()
+    dut._log.info("%d barrier faults, %d reads of never-written beats",
+                  bench.memory.barrier_faults, bench.unwritten_reads)
+    bench.check(scenario.items, exact=exact)
+    assert bench.memory.barrier_faults == 0, "history read before the previous write's response"
+    assert bench.unwritten_reads == 0, f"{bench.unwritten_reads} reads of never-written beats"
+    assert not bench.errors, f"unexpected error events {bench.errors}"
+    for beam, count in enumerate(scenario.saturated):
+        if not all(exact(item) for item in scenario.items if item["beam"] == beam):
+            continue
+        got = await bench.read_counter(beam)
+        dut._log.info("beam %d saturations: %d, model %d", beam, got, count)
+        assert got == count
+    if check_saturation:
+        assert any(scenario.saturated), "scenario forced no saturation"
+    return bench
+
+
+@cocotb.test()
+async def pass_through_64(dut):
+    """64 channels: stage-6 rows pass through at every level."""
+    scenario = FarScenario(64, 64, beams=2, grains=3, seed=1)
+    await run_scenario(dut, scenario)
+
+
+@cocotb.test()
+async def one_stage_level0(dut):
+    """128 channels, one far stage at level 0 over enough grains to read history."""
+    scenario = FarScenario(128, 128, beams=2, grains=12, levels=(0,), seed=2)
+    await run_scenario(dut, scenario)
+
+
+@cocotb.test()
+async def two_stages_shift_saturation(dut):
+    """256 channels, two far stages, level 0 shifted, level 1 unshifted and saturating."""
+    loud = {(0, 1, grain): 255 for grain in range(24)}
+    loud.update({(1, 1, grain): -256 for grain in range(4, 24)})
+    scenario = FarScenario(256, 256, beams=2, grains=24, levels=(0, 1), far_shift=0x3, seed=3,
+                           loud=loud)
+    dut._log.info("model saturations per beam: %s", scenario.saturated)
+    await run_scenario(dut, scenario, far_shift=0x3, out_ready=0.6, check_saturation=True)
+
+
+@cocotb.test()
+async def all_levels_prime_poison(dut):
+    """256 channels at three levels with pruning, a prime start mid-run and a poisoned beat."""
+    scenario = FarScenario(256, 256, beams=2, grains=20, far_shift=0x010201, seed=4,
+                           prime={1: 9}, poison={(0, 0, 6): (7, 0, 1)})
+    plan = scenario.plan
+    base = int(plan.base[0][7][0])
+    depth = 1 << int(plan.depth_log2[7][0])
+    address = base + 1 * depth + (6 % depth)
+    bench = await run_scenario(dut, scenario, far_shift=0x010201, out_ready=0.7,
+                               poison_writes={(0, 0, 6, address)})
+    poisoned = bench.total("poisoned_beats")
+    stale_after_prime = bench.total("stale_beats", beam=1, grains=range(9, 20))
+    dut._log.info("%d poisoned beats read, %d stale beats read by beam 1 after its prime start",
+                  poisoned, stale_after_prime)
+    assert poisoned > 0, "the poisoned beat was never read"
+    assert stale_after_prime > 0, "no read reached back before the prime start"
+
+
+MACRO_DEPTH = {"gen_2048x39": 2048, "gen_256x256": 256, "gen_64x256": 64, "gen_256x32": 256,
+               "gen_128x64": 128}
+STATE_DERIVE = 5
+DERIVE_FOR_MERGE = 1
+UNIT_FAR = PKG.constants["UnitFar"]
+ERR_CORRECTABLE = PKG.constants["ErrCorrectable"]
+ERR_UNCORRECTABLE = PKG.constants["ErrUncorrectable"]
+
+
+def stored_word(ecc_ram, address):
+    """Handle of the RAM model word holding one address of an ECC RAM, data bits lowest."""
+    ram = ecc_ram.u_ram
+    if hasattr(ram, "gen_flops"):
+        return ram.gen_flops.mem_q[address]
+    for name, depth in MACRO_DEPTH.items():
+        if hasattr(ram.gen_macro.gen_row[0].gen_column[0], name):
+            column = ram.gen_macro.gen_row[address // depth].gen_column[0]
+            return getattr(column, name).u_macro.mem[address % depth]
+    raise AssertionError("no RAM model found under the ECC RAM")
+
+
+def stored_beats(plan, level):
+    """Write beats of one item, one per group of stored high-half rows ("Far history")."""
+    total = 0
+    for stage in range(NEAR_STAGES + 1, plan.stages + 1):
+        for subband in range(plan.channels >> stage):
+            low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
+            rows = int(plan.max_row[stage - 1][2 * subband]) - low + 1
+            total += -(-rows // SAMPLE_ROWS_PER_BEAT[level])
+            if level:
+                total += -(-rows // COUNT_ROWS_PER_BEAT)
+    return total
+
+
+def touched_beats(plan, level):
+    """Read beats and rows of one item when each group reads just the stored items it touches.
+
+    This is the counting rule of the memory-beat table in the Budgets section. The current item
+    comes from the stage buffer and is not counted.
+    """
+    samples = 8 >> level
+    beats = 0
+    rows_total = 0
+    for stage in range(NEAR_STAGES + 1, plan.stages + 1):
+        for subband in range(plan.channels >> stage):
+            low = int(plan.low_row[level][stage][subband]) if level else 0
+            rows = np.arange(low, int(plan.max_row[stage][subband]) + 1)
+            rows_total += len(rows)
+            high = round_ratio(rows, int(plan.ratio[stage][subband]))
+            lag = rows - high
+            high_low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
+            sample_items = {}
+            count_items = {}
+            for row_high, row_lag in zip(high.tolist(), lag.tolist()):
+                backs = set(range(row_lag // samples, -(-row_lag // samples) + 1))
+                group = (row_high - high_low) // SAMPLE_ROWS_PER_BEAT[level]
+                sample_items.setdefault(group, set()).update(backs)
+                if level:
+                    count_group = (row_high - high_low) // COUNT_ROWS_PER_BEAT
+                    count_items.setdefault(count_group, set()).add(item_lag(row_lag, samples))
+            for items in list(sample_items.values()) + list(count_items.values()):
+                beats += len(items - {0})
+    return beats, rows_total
+
+
+@cocotb.test()
+async def three_stages_backpressure(dut):
+    """512 channels, three far stages at three levels, a prime start and every port throttled."""
+    scenario = FarScenario(512, 512, beams=2, grains=6, far_shift=0x050302, seed=21, prime={0: 3})
+    await run_scenario(dut, scenario, far_shift=0x050302, out_ready=0.5, req_ready=0.5,
+                       error_ready=0.5, idle_limit=20000)
+
+
+@cocotb.test()
+async def traffic_per_item(dut):
+    """Beats, read transactions and cycles per item at three levels, against the budget method."""
+    scenario = FarScenario(256, 256, beams=1, grains=12, seed=5)
+    bench = await run_scenario(dut, scenario, req_ready=1.0)
+    plan = scenario.plan
+    headers = bench.header_cycles
+    cycles = [later - earlier for earlier, later in zip(headers, headers[1:])]
+    for level in range(3):
+        writes = stored_beats(plan, level)
+        touched, rows = touched_beats(plan, level)
+        keys = [key for key in bench.memory.stats if key[1] == level and key[2] >= 1]
+        stats = [bench.memory.stats[key] for key in keys]
+        read_beats = sum(entry["read_beats"] for entry in stats) / len(stats)
+        reads = sum(entry["reads"] for entry in stats) / len(stats)
+        level_cycles = [cycles[index] for index, item in enumerate(scenario.items[:-1])
+                        if item["level"] == level and item["grain"] >= 1]
+        mean_cycles = sum(level_cycles) / len(level_cycles)
+        dut._log.info("level %d per item: %d write beats (layout %d), %.1f read beats "
+                      "(touched items %d, %.2f times), %.1f read transactions of %.1f beats, "
+                      "%d far rows in %.0f cycles (%.2f rows a cycle)", level,
+                      stats[0]["write_beats"], writes, read_beats, touched, read_beats / touched,
+                      reads, read_beats / reads, rows, mean_cycles, rows / mean_cycles)
+        for entry in stats:
+            assert entry["write_beats"] == writes, f"level {level}: write beats off the layout"
+            assert entry["read_beats"] >= touched, f"level {level}: fewer reads than touched items"
+
+
+@cocotb.test()
+async def reset_mid_item(dut):
+    """Reset alone in the middle of an item, then a fresh run from the first cycle after it."""
+    before = FarScenario(256, 256, beams=2, grains=3, seed=6)
+    after = FarScenario(256, 256, beams=2, grains=4, seed=7)
+    bench = Bench(dut, before, out_ready=0.8)
+    await bench.start()
+    dut._log.info("driving %d items before the reset", len(before.items))
+    driver = cocotb.start_soon(bench.drive(before.items))
+    first_item = len(before.items[0]["far"]) + 1
+    await bench.watchdog.wait_for(lambda: len(bench.received) > first_item + 40, "mid item")
+    driver.cancel()
+    await bench.clock.assert_reset()
+    dut.in_valid_i.value = 0
+    bench.memory.reset()
+    for _ in range(8):
+        await ReadOnly()
+        for name in ("out_valid_o", "in_ready_o", "req_valid_o", "write_valid_o",
+                     "error_valid_o", "init_done_o"):
+            assert getattr(dut, name).value == 0, f"{name} high in reset"
+        await FallingEdge(dut.clk_i)
+    await bench.clock.release_reset()
+    await bench.initialize()
+    received = len(bench.received)
+    dut._log.info("%d beats left before the reset, driving %d items after it", received,
+                  len(after.items))
+    await bench.drive(after.items)
+    expected = sum(len(item["far"]) + 1 for item in after.items)
+    await bench.watchdog.wait_for(lambda: len(bench.received) >= received + expected, "all beats")
+    await bench.clock.cycles(400)
+    bench.check(after.items, received=bench.received[received:])
+    assert bench.memory.barrier_faults == 0, "history read before the previous write's response"
+    assert not bench.errors, f"unexpected error events {bench.errors}"
+
+
+@cocotb.test()
+async def beat_after_reset(dut):
+    """A header offered in the first cycle after reset waits for the stage buffers."""
+    scenario = FarScenario(128, 128, beams=1, grains=3, levels=(0,), seed=8)
+    item = scenario.items[0]
+    header = {"beam": item["beam"], "grain": item["grain"], "level": item["level"], "epoch": 0,
+              "state": BEAM_RUN, "prime_start": item["prime_start"], "flush": 0}
+    bench = Bench(dut, scenario)
+    await bench.start(first_beat={"is_header": 1, "header": header})
+    dut._log.info("header offered from the first cycle after reset, taken at cycle %d",
+                  bench.clock.cycle)
+    assert bench.first_taken, "header not taken when the stage buffers became ready"
+    await bench.drive(scenario.items, skip_header=True)
+    expected = sum(len(item["far"]) + 1 for item in scenario.items)
+    await bench.watchdog.wait_for(lambda: len(bench.received) >= expected, "all beats")
+    bench.check(scenario.items)
+
+
+@cocotb.test()
+async def stage_buffer_ecc(dut):
+    """A single-bit and a double-bit error in one stage-buffer word, with a slow event port."""
+    row = 2
+    scenario = FarScenario(256, 256, beams=2, grains=5, levels=(0,), seed=9,
+                           buffer_poison={(1, 0, 3): (0, row)})
+    reads = scenario.reads_of_high_row(0, 0, row)
+    dut._log.info("row %d of the first high half is read %d times per item", row, reads)
+    bench = Bench(dut, scenario, error_ready=0.3)
+    await bench.start()
+
+    # Flip stored bits once the item's rows are in the stage buffer, before its first merge
+    async def inject(beam, grain, mask):
+        while True:
+            await FallingEdge(dut.clk_i)
+            header = PKG.decode("item_header_t", int(dut.header_q.value))
+            if (header["beam"], header["grain"]) == (beam, grain) \
+                    and int(dut.state_q.value) == STATE_DERIVE \
+                    and int(dut.derive_for_q.value) == DERIVE_FOR_MERGE \
+                    and int(dut.stage_q.value) == NEAR_STAGES + 1:
+                break
+        word = stored_word(dut.gen_buffer[0].gen_bank[0].u_ram.u_low, row)
+        word.value = int(word.value) ^ mask
+        dut._log.info("flipped stored bits %#x of beam %d grain %d at cycle %d", mask, beam,
+                      grain, bench.clock.cycle)
+
+    async def injections():
+        await inject(0, 2, 0b1)
+        await inject(1, 3, 0b11)
+
+    cocotb.start_soon(injections())
+    await bench.drive(scenario.items)
+    expected = sum(len(item["far"]) + 1 for item in scenario.items)
+    await bench.watchdog.wait_for(lambda: len(bench.received) >= expected, "all beats")
+    await bench.clock.cycles(400)
+    bench.check(scenario.items)
+    corrected = [event for event in bench.errors if event["kind"] == ERR_CORRECTABLE]
+    lost = [event for event in bench.errors if event["kind"] == ERR_UNCORRECTABLE]
+    dut._log.info("%d correctable and %d uncorrectable events", len(corrected), len(lost))
+    assert len(corrected) + len(lost) == len(bench.errors), f"other events {bench.errors}"
+    assert 1 <= len(corrected) <= reads
+    assert len(lost) == reads
+    for events, beam, grain in ((corrected, 0, 2), (lost, 1, 3)):
+        for event in events:
+            assert (event["unit"], event["beam"], event["grain"], event["detail"]) \
+                == (UNIT_FAR, beam, grain, row), f"event {event}"
+
+
+@cocotb.test()
+async def write_error_isolated(dut):
+    """A failed history write of one beam raises no far event and leaves the other beam exact."""
+    scenario = FarScenario(256, 256, beams=2, grains=6, levels=(0,), seed=10)
+    plan = scenario.plan
+    stride = ((plan.region_beats * 64 + 4095) // 4096) * 4096 // 64
+    depth = 1 << int(plan.depth_log2[NEAR_STAGES + 1][0])
+    address = stride + int(plan.base[0][NEAR_STAGES + 1][0]) + 2 % depth
+    bench = await run_scenario(dut, scenario, fail_writes={(1, 0, 2, address)},
+                               exact=lambda item: item["beam"] == 0 or item["grain"] <= 2)
+    dut._log.info("%d failed write responses, %d reads of the failed beat",
+                  bench.memory.failed_responses, bench.memory.failed_reads)
+    assert bench.memory.failed_responses == 1, "the failing write was never answered"

@@ -1,0 +1,35 @@
+"""Run the nsp_fdmt_far unit tests on the reduced build"""
+
+import pathlib
+
+import pytest
+
+from nsp_sim import ROOT, run
+
+HERE = pathlib.Path(__file__).resolve().parent
+TESTS = [
+    "pass_through_64",
+    "one_stage_level0",
+    "two_stages_shift_saturation",
+    "all_levels_prime_poison",
+    "three_stages_backpressure",
+    "traffic_per_item",
+    "reset_mid_item",
+    "beat_after_reset",
+    "stage_buffer_ecc",
+    "write_error_isolated",
+]
+
+
+def sources():
+    files = []
+    for listing in ("common.f", "common_sim.f", "far.f"):
+        for line in (ROOT / "rtl" / listing).read_text().split():
+            if line.endswith(".sv"):
+                files.append(ROOT / line)
+    return files
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_far(testcase):
+    run("far_unit", "nsp_fdmt_far", sources(), "far_tests", HERE, testcase=testcase)

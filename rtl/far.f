@@ -1,0 +1,8 @@
+rtl/far/nsp_far_pkg.sv
+rtl/far/nsp_fdmt_far_row_ram.sv
+rtl/far/nsp_fdmt_far_history.sv
+rtl/far/nsp_fdmt_far_derive.sv
+rtl/far/nsp_fdmt_far_errors.sv
+rtl/far/nsp_fdmt_far_fetch.sv
+rtl/far/nsp_fdmt_far_merge.sv
+rtl/far/nsp_fdmt_far.sv

@@ -1,0 +1,110 @@
+// Far engine definitions
+
+package nsp_far_pkg;
+
+  import nsp_pkg::*;
+
+  // Geometry
+  localparam int unsigned Buffers = 2;
+  localparam int unsigned Banks = 2;
+  localparam int unsigned BlockCount = MaxChannels / NearChannels;
+  localparam int unsigned BufferDepth = MaxDelay + BlockCount;
+  localparam int unsigned BufferAddrW = $clog2(BufferDepth);
+  localparam int unsigned BackW = RowW + 1;
+  localparam int unsigned RunBeats = MaxBurstBeats;
+  localparam int unsigned RunW = $clog2(RunBeats + 1);
+  localparam int unsigned RunIndexW = $clog2(RunBeats);
+  localparam int unsigned HistoryGroupW = RowW + 1;
+  localparam int unsigned PageBeats = 64;
+  localparam int unsigned PlanRowW = 13;
+  localparam int unsigned RatioW = 16;
+  localparam int unsigned ProductW = PlanRowW + RatioW;
+  localparam int unsigned StageW = 4;
+  localparam int unsigned SubbandW = ChannelW;
+  localparam int unsigned SaturationW = 4;
+  localparam int unsigned SaturationCountW = 32;
+  localparam int unsigned DepthShiftW = 5;
+
+  typedef logic [GrainSamples-1:0][RowSampleW-1:0] samples_t;
+  typedef logic [BeatDataW-1:0] beat_t;
+
+  // One row of one item in a stage buffer
+  typedef struct packed {
+    samples_t sample;
+    logic [CountW-1:0] count;
+  } row_word_t;
+
+  // One merge of one subband, from the sequencer to the merge unit
+  typedef struct packed {
+    logic [LevelW-1:0]        level;
+    logic [GrainW-1:0]        grain;
+    logic [GrainW-1:0]        prime_start;
+    logic [RatioW-1:0]        ratio;
+    logic [RowW-1:0]          low_row;
+    logic [RowW-1:0]          max_row;
+    logic [RowW-1:0]          high_low_row;
+    logic [RowW-1:0]          low_low_row;
+    logic [BufferAddrW-1:0]   high_base;
+    logic [BufferAddrW-1:0]   low_base;
+    logic [BeatAddrW-1:0]     history_base;
+    logic [DepthShiftW-1:0]   depth_shift;
+    logic [HistoryGroupW-1:0] count_group_base;
+    logic                     shift;
+  } merge_t;
+
+  // One row walked by the generator, in output order
+  typedef struct packed {
+    logic [RowW-1:0]        row;
+    logic [BufferAddrW-1:0] high_addr;
+    logic [BufferAddrW-1:0] low_addr;
+    logic [RowW-1:0]        lag;
+    logic [3:0]             position;
+    logic [4:0]             count_position;
+    logic                   segment_start;
+    logic                   last;
+  } row_step_t;
+
+  // One segment of rows that share one history read
+  typedef struct packed {
+    logic [HistoryGroupW-1:0] group;
+    logic [HistoryGroupW-1:0] count_group;
+    logic [BackW-1:0] oldest;
+    logic [RunW-1:0] beats;
+    logic [BackW-1:0] count_oldest;
+    logic [RunW-1:0] count_beats;
+  } segment_t;
+
+  // The part of a segment that its load needs
+  typedef struct packed {
+    logic [BackW-1:0] oldest;
+    logic [RunW-1:0]  beats;
+    logic [BackW-1:0] count_oldest;
+    logic [RunW-1:0]  count_beats;
+  } load_t;
+
+  // One merged output row
+  typedef struct packed {
+    logic [RowW-1:0]        row;
+    samples_t sample;
+    logic [CountW-1:0]      count;
+    logic [SaturationW-1:0] saturated;
+    logic                   last;
+  } row_result_t;
+
+  // One history beat to write
+  typedef struct packed {
+    logic [BeatAddrW-1:0] beat_addr;
+    logic [BeatDataW-1:0] data;
+  } history_write_t;
+
+  // History write target of one subband
+  typedef struct packed {
+    logic                     enable;
+    logic [LevelW-1:0]        level;
+    logic [GrainW-1:0]        grain;
+    logic [BeatAddrW-1:0]     base;
+    logic [DepthShiftW-1:0]   depth_shift;
+    logic [HistoryGroupW-1:0] count_group_base;
+  } history_target_t;
+
+endpackage

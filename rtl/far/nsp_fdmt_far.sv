@@ -1,0 +1,751 @@
+// Far transform engine
+
+`include "nsp_assert.svh"
+
+module nsp_fdmt_far
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+  import nsp_far_pkg::*;
+(
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  config_t             [NumEpochs-1:0] config_i,
+    input  logic                                init_i,
+    output logic                                init_done_o,
+    // Rows from the near engine
+    input  logic                                in_valid_i,
+    output logic                                in_ready_o,
+    input  row_beat_t                           in_data_i,
+    // Rows to the boxcar
+    output logic                                out_valid_o,
+    input  logic                                out_ready_i,
+    output row_beat_t                           out_data_o,
+    // Plan entries
+    output plan_read_t                          plan_read_o,
+    input  logic                                plan_ready_i,
+    input  plan_entry_t                         plan_data_i,
+    // Memory client
+    output logic                                req_valid_o,
+    input  logic                                req_ready_i,
+    output mem_request_t                        req_o,
+    output logic                                write_valid_o,
+    input  logic                                write_ready_i,
+    output mem_write_t                          write_o,
+    input  logic                                read_valid_i,
+    output logic                                read_ready_o,
+    input  mem_read_t                           read_i,
+    input  logic                                response_valid_i,
+    input  mem_write_response_t                 response_i,
+    // Counters
+    input  counter_read_t                       counter_read_i,
+    output logic                [         31:0] counter_data_o,
+    // Error events
+    output logic                                error_valid_o,
+    input  logic                                error_ready_i,
+    output error_event_t                        error_o
+);
+
+  localparam int unsigned MarkW = 16;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned WriteDepth = 4;
+  localparam int unsigned RegionStepW = BeamW > 1 ? $clog2(BeamW) : 1;
+
+  typedef enum logic [3:0] {
+    StateIdle,
+    StateConfig,
+    StateRegion,
+    StatePass,
+    StateInput,
+    StateDerive,
+    StateNext,
+    StateRun,
+    StateDrain,
+    StateFinish
+  } state_e;
+
+  typedef enum logic [1:0] {
+    ForInput,
+    ForMerge,
+    ForTarget
+  } derive_for_e;
+
+  state_e state_q;
+  derive_for_e derive_for_q;
+  item_header_t header_q;
+  logic [3:0] channels_log2_q;
+  logic plan_bank_q;
+  logic [FarShiftW-1:0] far_shift_q;
+  logic [AxiAddrW-1:0] beam_stride_q;
+  logic [3:0] stages_q;
+  logic [StageW-1:0] stage_q;
+  logic [SubbandW-1:0] subband_q;
+  logic [RegionStepW-1:0] region_step_q;
+  logic [BeatAddrW-1:0] region_q;
+  logic [BeatAddrW-1:0] stride_q;
+  logic [PlanIndexW-1:0] block_q;
+  logic first_row_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Output queue
+
+  logic out_push;
+  logic out_room;
+  row_beat_t out_beat;
+
+  nsp_fifo_sync #(
+      .Width($bits(row_beat_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (out_room),
+      .in_data_i  (out_beat),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_data_o),
+      .level_o    ()
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage buffers
+
+  logic [Buffers-1:0][Banks-1:0] ram_init_done;
+  logic [Buffers-1:0][Banks-1:0] ram_req;
+  logic [Buffers-1:0][Banks-1:0] ram_write;
+  logic [Buffers-1:0][Banks-1:0][BufferAddrW-1:0] ram_addr;
+  row_word_t [Buffers-1:0][Banks-1:0] ram_wdata;
+  logic [Buffers-1:0][Banks-1:0] ram_rvalid;
+  row_word_t [Buffers-1:0][Banks-1:0] ram_rdata;
+  logic [Buffers-1:0][Banks-1:0] ram_rpoison;
+  logic [Buffers-1:0][Banks-1:0] ram_error;
+  logic [Buffers-1:0][Banks-1:0] ram_uncorrectable;
+  logic [Buffers-1:0][Banks-1:0][BufferAddrW-1:0] ram_error_addr;
+  logic error_hold;
+
+  for (genvar buffer = 0; buffer < Buffers; buffer++) begin : gen_buffer
+    for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
+      nsp_fdmt_far_row_ram u_ram (
+          .clk_i                (clk_i),
+          .rst_ni               (rst_ni),
+          .init_i               (init_i),
+          .init_done_o          (ram_init_done[buffer][bank]),
+          .req_i                (ram_req[buffer][bank]),
+          .write_i              (ram_write[buffer][bank]),
+          .addr_i               (ram_addr[buffer][bank]),
+          .wdata_i              (ram_wdata[buffer][bank]),
+          .rvalid_o             (ram_rvalid[buffer][bank]),
+          .rdata_o              (ram_rdata[buffer][bank]),
+          .rpoison_o            (ram_rpoison[buffer][bank]),
+          .error_valid_o        (ram_error[buffer][bank]),
+          .error_uncorrectable_o(ram_uncorrectable[buffer][bank]),
+          .error_addr_o         (ram_error_addr[buffer][bank])
+      );
+    end
+  end
+
+  assign init_done_o = &ram_init_done;
+
+  // ---------------------------------------------------------------------------------------------
+  // Plan entries and their derived rows
+
+  logic derive_done;
+  logic [SubbandW-1:0] entry_subband;
+  logic [StageW-1:0] entry_stage;
+  logic [ChannelW:0] channels;
+  logic [RatioW-1:0] entry_ratio;
+  logic [BeatAddrW-1:0] entry_base;
+  logic [DepthShiftW-1:0] entry_depth_shift;
+  logic [RowW-1:0] derive_low;
+  logic [RowW-1:0] derive_max;
+  logic [RowW-1:0] high_low;
+  logic [RowW-1:0] high_max;
+  logic [HistoryGroupW-1:0] high_groups;
+
+  assign channels = (ChannelW + 1)'(1) << channels_log2_q;
+  assign entry_stage = derive_for_q == ForInput ? StageW'(NearStages + 1)
+      : derive_for_q == ForTarget ? stage_q + 1'b1 : stage_q;
+  assign entry_subband = derive_for_q == ForInput ? SubbandW'(block_q >> 1)
+      : derive_for_q == ForTarget ? subband_q >> 1 : subband_q;
+
+  nsp_fdmt_far_derive u_derive (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (state_q == StateDerive),
+      .level_i      (header_q.level),
+      .channels_i   (channels),
+      .stage_i      (entry_stage),
+      .subband_i    (entry_subband),
+      .plan_bank_i  (plan_bank_q),
+      .plan_read_o  (plan_read_o),
+      .plan_ready_i (plan_ready_i),
+      .plan_data_i  (plan_data_i),
+      .done_o       (derive_done),
+      .ratio_o      (entry_ratio),
+      .base_o       (entry_base),
+      .depth_shift_o(entry_depth_shift),
+      .low_row_o    (derive_low),
+      .max_row_o    (derive_max),
+      .high_low_o   (high_low),
+      .high_max_o   (high_max),
+      .high_groups_o(high_groups)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // History writes
+
+  history_target_t target_q;
+  logic history_valid;
+  logic history_ready;
+  row_word_t history_row;
+  logic history_last;
+  logic history_idle;
+  logic history_write_valid;
+  logic history_write_ready;
+  history_write_t history_write;
+
+  nsp_fdmt_far_history u_history (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .target_i     (target_q),
+      .row_valid_i  (history_valid),
+      .row_ready_o  (history_ready),
+      .row_i        (history_row),
+      .row_last_i   (history_last),
+      .write_valid_o(history_write_valid),
+      .write_ready_i(history_write_ready),
+      .write_o      (history_write),
+      .idle_o       (history_idle)
+  );
+
+  logic write_queue_valid;
+  logic write_queue_pop;
+  history_write_t write_queue_head;
+  logic data_room;
+
+  nsp_fifo_sync #(
+      .Width($bits(history_write_t)),
+      .Depth(WriteDepth)
+  ) u_write_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (history_write_valid),
+      .in_ready_o (history_write_ready),
+      .in_data_i  (history_write),
+      .out_valid_o(write_queue_valid),
+      .out_ready_i(write_queue_pop),
+      .out_data_o (write_queue_head),
+      .level_o    ()
+  );
+
+  mem_write_t write_beat;
+
+  assign write_beat.data = AxiDataW'(write_queue_head.data);
+  assign write_beat.last = 1'b1;
+
+  nsp_fifo_sync #(
+      .Width($bits(mem_write_t)),
+      .Depth(WriteDepth)
+  ) u_write_data (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (write_queue_pop),
+      .in_ready_o (data_room),
+      .in_data_i  (write_beat),
+      .out_valid_o(write_valid_o),
+      .out_ready_i(write_ready_i),
+      .out_data_o (write_o),
+      .level_o    ()
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Barrier per beam and level
+
+  logic [MarkW-1:0] written_q;
+  logic [MarkW-1:0] answered_q;
+  logic [MaxBeams-1:0][NumLevels-1:0][MarkW-1:0] mark_q;
+  logic barrier_ok_q;
+  logic [MarkW-1:0] item_mark;
+
+  logic unused_response_okay;
+
+  assign item_mark = mark_q[header_q.beam][header_q.level];
+
+  // Count every write response toward the barrier, failed or not. nsp_mem reports a failed write
+  // and nsp_ctrl quarantines its beam, so the status needs no action here, and a second event
+  // would log the error twice.
+  assign unused_response_okay = response_i.okay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q  <= '0;
+      answered_q <= '0;
+      for (int unsigned beam = 0; beam < MaxBeams; beam++) begin
+        mark_q[beam] <= '0;
+      end
+      barrier_ok_q <= 1'b0;
+    end else begin
+      written_q <= written_q + MarkW'(history_write_valid && history_write_ready);
+      answered_q <= answered_q + MarkW'(response_valid_i);
+      barrier_ok_q <= written_q - item_mark >= written_q - answered_q;
+      if (state_q == StateFinish) begin
+        mark_q[header_q.beam][header_q.level] <= written_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Merge unit
+
+  merge_t merge;
+  merge_t merge_start_fields;
+  logic merge_start;
+  logic merge_idle;
+  logic merge_ram_req;
+  logic [BufferAddrW-1:0] merge_high_addr;
+  logic [BufferAddrW-1:0] merge_low_addr;
+  logic merge_req_valid;
+  logic merge_req_ready;
+  mem_request_t merge_req;
+  logic merge_out_valid;
+  logic merge_out_ready;
+  row_result_t merge_out;
+  logic source_q;
+  logic final_stage;
+  logic [BufferAddrW-1:0] high_base_q;
+  logic [BufferAddrW-1:0] low_base_q;
+  logic [Banks-1:0][BufferAddrW-1:0] write_pointer_q;
+  logic [RowW-1:0] merge_high_rows_q;
+  logic [RowW-1:0] merge_low_rows_q;
+
+  assign final_stage = stage_q == StageW'(stages_q);
+
+  always_comb begin
+    merge.level = header_q.level;
+    merge.grain = header_q.grain;
+    merge.prime_start = header_q.prime_start;
+    merge.ratio = entry_ratio;
+    merge.low_row = derive_low;
+    merge.max_row = derive_max;
+    merge.high_low_row = high_low;
+    merge.low_low_row = derive_low - high_low;
+    merge.high_base = high_base_q;
+    merge.low_base = low_base_q;
+    merge.history_base = entry_base;
+    merge.depth_shift = entry_depth_shift;
+    merge.count_group_base = high_groups;
+    merge.shift = far_shift_q[5'(header_q.level)*8+5'(stage_q-StageW'(NearStages+1))];
+  end
+
+  nsp_fdmt_far_merge u_merge (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (merge_start),
+      .merge_i      (merge_start_fields),
+      .beam_i       (header_q.beam),
+      .region_i     (region_q),
+      .barrier_ok_i (barrier_ok_q),
+      .hold_i       (error_hold),
+      .idle_o       (merge_idle),
+      .ram_req_o    (merge_ram_req),
+      .high_addr_o  (merge_high_addr),
+      .low_addr_o   (merge_low_addr),
+      .ram_valid_i  (ram_rvalid[source_q][0]),
+      .high_data_i  (ram_rdata[source_q][0]),
+      .high_poison_i(ram_rpoison[source_q][0]),
+      .low_data_i   (ram_rdata[source_q][1]),
+      .low_poison_i (ram_rpoison[source_q][1]),
+      .req_valid_o  (merge_req_valid),
+      .req_ready_i  (merge_req_ready),
+      .req_o        (merge_req),
+      .read_valid_i (read_valid_i),
+      .read_ready_o (read_ready_o),
+      .read_i       (read_i),
+      .out_valid_o  (merge_out_valid),
+      .out_ready_i  (merge_out_ready),
+      .out_o        (merge_out)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Request port
+
+  logic prefer_write_q;
+  logic write_request;
+
+  assign write_request = write_queue_valid && data_room && (prefer_write_q || !merge_req_valid);
+  assign req_valid_o = write_request || merge_req_valid;
+  assign write_queue_pop = write_request && req_ready_i;
+  assign merge_req_ready = !write_request && req_ready_i;
+
+  always_comb begin
+    req_o = merge_req;
+    if (write_request) begin
+      req_o = '0;
+      req_o.client = ClientFar;
+      req_o.write = 1'b1;
+      req_o.search = 1'b1;
+      req_o.beat_addr = write_queue_head.beat_addr;
+      req_o.beats = BurstW'(1);
+      req_o.beam = header_q.beam;
+      req_o.level = header_q.level;
+      req_o.grain = header_q.grain;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_write_q <= 1'b0;
+    end else if (req_valid_o && req_ready_i) begin
+      prefer_write_q <= !write_request;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequencer
+
+  logic in_take;
+  logic new_block;
+  logic even_block;
+  logic merge_take;
+  logic last_subband;
+
+  assign new_block = first_row_q || in_data_i.subband != block_q;
+  assign even_block = !in_data_i.subband[0];
+  assign merge_take = merge_out_valid && merge_out_ready;
+  assign last_subband = subband_q == SubbandW'((channels >> stage_q) - 1'b1);
+
+  always_comb begin
+    in_ready_o = 1'b0;
+    unique case (state_q)
+      StateIdle: in_ready_o = init_done_o && out_room;
+      StatePass: in_ready_o = out_room;
+      StateInput: in_ready_o = !new_block && (block_q[0] || history_ready);
+      default: in_ready_o = 1'b0;
+    endcase
+  end
+  assign in_take = in_valid_i && in_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StateIdle;
+      derive_for_q <= ForInput;
+      stages_q <= '0;
+      stage_q <= '0;
+      subband_q <= '0;
+      block_q <= '0;
+      first_row_q <= 1'b0;
+      region_step_q <= '0;
+      source_q <= 1'b0;
+      target_q <= '0;
+    end else begin
+      unique case (state_q)
+        StateIdle: begin
+          if (in_take && in_data_i.is_header && !in_data_i.last) begin
+            state_q <= StateConfig;
+          end
+        end
+        StateConfig: begin
+          stages_q <= channels_log2_q;
+          region_step_q <= '0;
+          state_q <= channels_log2_q == 4'(NearStages) ? StatePass : StateRegion;
+        end
+        StateRegion: begin
+          region_step_q <= region_step_q + 1'b1;
+          if (32'(region_step_q) == BeamW - 1) begin
+            state_q <= StateInput;
+            first_row_q <= 1'b1;
+            target_q <= '0;
+          end
+        end
+        StatePass: begin
+          if (in_take && in_data_i.last) begin
+            state_q <= StateIdle;
+          end
+        end
+        StateInput: begin
+          if (in_valid_i && new_block) begin
+            block_q <= in_data_i.subband;
+            first_row_q <= 1'b0;
+            target_q.enable <= 1'b0;
+            if (even_block) begin
+              derive_for_q <= ForInput;
+              state_q <= StateDerive;
+            end
+          end else if (in_take && in_data_i.last) begin
+            stage_q <= StageW'(NearStages + 1);
+            subband_q <= '0;
+            source_q <= 1'b0;
+            derive_for_q <= ForMerge;
+            state_q <= StateDerive;
+          end
+        end
+        StateDerive: begin
+          if (derive_done) begin
+            unique case (derive_for_q)
+              ForInput: begin
+                target_q.enable <= 1'b1;
+                target_q.level <= header_q.level;
+                target_q.grain <= header_q.grain;
+                target_q.base <= region_q + entry_base;
+                target_q.depth_shift <= entry_depth_shift;
+                target_q.count_group_base <= high_groups;
+                state_q <= StateInput;
+              end
+              ForTarget: begin
+                target_q.enable <= 1'b1;
+                target_q.level <= header_q.level;
+                target_q.grain <= header_q.grain;
+                target_q.base <= region_q + entry_base;
+                target_q.depth_shift <= entry_depth_shift;
+                target_q.count_group_base <= high_groups;
+                state_q <= StateRun;
+              end
+              default: begin
+                target_q.enable <= 1'b0;
+                state_q <= StateNext;
+              end
+            endcase
+          end
+        end
+        StateNext: begin
+          if (!final_stage && !subband_q[0]) begin
+            derive_for_q <= ForTarget;
+            state_q <= StateDerive;
+          end else begin
+            state_q <= StateRun;
+          end
+        end
+        StateRun: state_q <= StateDrain;
+        StateDrain: begin
+          if (merge_idle && history_idle && !history_write_valid) begin
+            if (!last_subband) begin
+              subband_q <= subband_q + 1'b1;
+              derive_for_q <= ForMerge;
+              state_q <= StateDerive;
+            end else if (!final_stage) begin
+              stage_q <= stage_q + 1'b1;
+              subband_q <= '0;
+              source_q <= !source_q;
+              derive_for_q <= ForMerge;
+              state_q <= StateDerive;
+            end else begin
+              state_q <= StateFinish;
+            end
+          end
+        end
+        StateFinish: state_q <= StateIdle;
+        default: state_q <= StateIdle;
+      endcase
+    end
+  end
+
+  // Derive the merge's own geometry before its target replaces the entry
+  logic [RowW-1:0] saved_low_q;
+  logic [RowW-1:0] saved_max_q;
+  logic [RowW-1:0] saved_high_low;
+  logic [HistoryGroupW-1:0] saved_high_groups;
+  logic [BeatAddrW-1:0] saved_base_q;
+  logic [DepthShiftW-1:0] saved_depth_shift_q;
+  logic [RatioW-1:0] saved_ratio_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StateIdle && in_take && in_data_i.is_header) begin
+      header_q <= in_data_i.header;
+      channels_log2_q <= config_i[in_data_i.header.epoch].channels_log2;
+      plan_bank_q <= config_i[in_data_i.header.epoch].plan_bank;
+      far_shift_q <= config_i[in_data_i.header.epoch].far_shift;
+      beam_stride_q <= config_i[in_data_i.header.epoch].beam_stride;
+    end
+    if (state_q == StateConfig) begin
+      stride_q <= BeatAddrW'(beam_stride_q >> $clog2(BeatBytes));
+      region_q <= '0;
+    end
+    if (state_q == StateRegion) begin
+      if (header_q.beam[region_step_q]) begin
+        region_q <= region_q + (stride_q << region_step_q);
+      end
+    end
+    if (state_q == StateDerive && derive_done && derive_for_q == ForMerge) begin
+      saved_low_q <= derive_low;
+      saved_max_q <= derive_max;
+      saved_high_low <= high_low;
+      saved_high_groups <= high_groups;
+      saved_base_q <= entry_base;
+      saved_depth_shift_q <= entry_depth_shift;
+      saved_ratio_q <= entry_ratio;
+      merge_high_rows_q <= high_max - high_low + 1'b1;
+      merge_low_rows_q <= (derive_max - high_max) - (derive_low - high_low) + 1'b1;
+    end
+  end
+
+  // Restore the merge fields for the start
+  always_comb begin
+    merge_start_fields = merge;
+    merge_start_fields.ratio = saved_ratio_q;
+    merge_start_fields.low_row = saved_low_q;
+    merge_start_fields.max_row = saved_max_q;
+    merge_start_fields.high_low_row = saved_high_low;
+    merge_start_fields.low_low_row = saved_low_q - saved_high_low;
+    merge_start_fields.history_base = saved_base_q;
+    merge_start_fields.depth_shift = saved_depth_shift_q;
+    merge_start_fields.count_group_base = saved_high_groups;
+  end
+
+  assign merge_start = state_q == StateRun;
+
+  // Advance the buffer pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_base_q <= '0;
+      low_base_q <= '0;
+      write_pointer_q <= '0;
+    end else begin
+      if (state_q == StateRegion || (state_q == StateDrain && merge_idle && history_idle
+          && !history_write_valid && last_subband)) begin
+        high_base_q <= '0;
+        low_base_q <= '0;
+        write_pointer_q <= '0;
+      end else if (state_q == StateDrain && merge_idle && history_idle && !history_write_valid)
+      begin
+        high_base_q <= high_base_q + BufferAddrW'(merge_high_rows_q);
+        low_base_q  <= low_base_q + BufferAddrW'(merge_low_rows_q);
+      end
+      if (state_q == StateInput && in_take) begin
+        write_pointer_q[in_data_i.subband[0]] <= write_pointer_q[in_data_i.subband[0]] + 1'b1;
+      end
+      if (merge_take && !final_stage) begin
+        write_pointer_q[subband_q[0]] <= write_pointer_q[subband_q[0]] + 1'b1;
+      end
+
+      // Start the first far stage's output at the bottom of its buffer
+      if (state_q == StateInput && in_take && in_data_i.last) begin
+        write_pointer_q <= '0;
+      end
+    end
+  end
+
+  // Route merged rows
+  assign merge_out_ready = final_stage ? out_room : (!target_q.enable || history_ready);
+
+  always_comb begin
+    history_valid = 1'b0;
+    history_row.sample = in_data_i.sample;
+    history_row.count = in_data_i.count;
+    history_last = in_data_i.row == high_max;
+    if (state_q == StateInput) begin
+      history_valid = in_valid_i && !new_block && target_q.enable;
+    end else begin
+      history_valid = merge_out_valid && target_q.enable && !final_stage;
+      history_row.sample = merge_out.sample;
+      history_row.count = merge_out.count;
+      history_last = merge_out.last;
+    end
+  end
+
+  // Drive the stage buffer ports
+  always_comb begin
+    ram_req   = '0;
+    ram_write = '0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    if (state_q == StateInput) begin
+      ram_req[0][in_data_i.subband[0]] = in_take;
+      ram_write[0][in_data_i.subband[0]] = 1'b1;
+      ram_addr[0][in_data_i.subband[0]] = write_pointer_q[in_data_i.subband[0]];
+      ram_wdata[0][in_data_i.subband[0]].sample = in_data_i.sample;
+      ram_wdata[0][in_data_i.subband[0]].count = in_data_i.count;
+    end else begin
+      ram_req[source_q][0] = merge_ram_req;
+      ram_req[source_q][1] = merge_ram_req;
+      ram_addr[source_q][0] = merge_high_addr;
+      ram_addr[source_q][1] = merge_low_addr;
+      ram_req[!source_q][subband_q[0]] = merge_take && !final_stage;
+      ram_write[!source_q][subband_q[0]] = 1'b1;
+      ram_addr[!source_q][subband_q[0]] = write_pointer_q[subband_q[0]];
+      ram_wdata[!source_q][subband_q[0]].sample = merge_out.sample;
+      ram_wdata[!source_q][subband_q[0]].count = merge_out.count;
+    end
+  end
+
+  // Form the output beats
+  always_comb begin
+    out_push = 1'b0;
+    out_beat = '0;
+    if (state_q == StateIdle) begin
+      out_push = in_take && in_data_i.is_header;
+      out_beat.is_header = 1'b1;
+      out_beat.header = in_data_i.header;
+      out_beat.last = in_data_i.last;
+    end else if (state_q == StatePass) begin
+      out_push = in_take;
+      out_beat.row = in_data_i.row;
+      out_beat.count = in_data_i.count;
+      out_beat.last = in_data_i.last;
+      for (int unsigned k = 0; k < GrainSamples; k++) begin
+        if (k < (GrainSamples >> header_q.level)) begin
+          out_beat.sample[k] = in_data_i.sample[k];
+        end
+      end
+    end else if (final_stage) begin
+      out_push = merge_take;
+      out_beat.row = merge_out.row;
+      out_beat.sample = merge_out.sample;
+      out_beat.count = merge_out.count;
+      out_beat.last = merge_out.last && last_subband;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Saturation counters
+
+  logic [MaxBeams-1:0][SaturationCountW-1:0] saturated_q;
+  logic counter_hit_q;
+  logic [BeamW-1:0] counter_beam_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturated_q <= '0;
+      counter_hit_q <= 1'b0;
+      counter_beam_q <= '0;
+      counter_data_o <= '0;
+    end else begin
+      if (merge_take) begin
+        saturated_q[header_q.beam] <= saturated_q[header_q.beam]
+            + SaturationCountW'(merge_out.saturated);
+      end
+      counter_hit_q  <= counter_read_i.valid && counter_read_i.index == CountSaturated;
+      counter_beam_q <= counter_read_i.beam;
+      counter_data_o <= counter_hit_q ? saturated_q[counter_beam_q] : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Stage buffer error events
+
+  nsp_fdmt_far_errors u_errors (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .beam_i             (header_q.beam),
+      .grain_i            (header_q.grain),
+      .ram_error_i        (ram_error),
+      .ram_uncorrectable_i(ram_uncorrectable),
+      .ram_error_addr_i   (ram_error_addr),
+      .hold_o             (error_hold),
+      .error_valid_o      (error_valid_o),
+      .error_ready_i      (error_ready_i),
+      .error_o            (error_o)
+  );
+
+  `NSP_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i)
+  `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
+  `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
+  `NSP_ASSERT(NoInputBeforeInit, in_ready_o |-> init_done_o)
+  `NSP_ASSERT(ResponsesExpected, response_valid_i |-> written_q != answered_q)
+  `NSP_ASSERT(MergeStartsIdle, merge_start |-> merge_idle)
+  `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
+  `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
+
+endmodule

@@ -1,0 +1,169 @@
+// Far plan entry derivation
+
+`include "nsp_assert.svh"
+
+module nsp_fdmt_far_derive
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+  import nsp_far_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            run_i,
+    input  logic        [       LevelW-1:0] level_i,
+    input  logic        [       ChannelW:0] channels_i,
+    input  logic        [       StageW-1:0] stage_i,
+    input  logic        [     SubbandW-1:0] subband_i,
+    input  logic                            plan_bank_i,
+    // Plan entries
+    output plan_read_t                      plan_read_o,
+    input  logic                            plan_ready_i,
+    input  plan_entry_t                     plan_data_i,
+    // Entry fields and derived rows
+    output logic                            done_o,
+    output logic        [       RatioW-1:0] ratio_o,
+    output logic        [    BeatAddrW-1:0] base_o,
+    output logic        [  DepthShiftW-1:0] depth_shift_o,
+    output logic        [         RowW-1:0] low_row_o,
+    output logic        [         RowW-1:0] max_row_o,
+    output logic        [         RowW-1:0] high_low_o,
+    output logic        [         RowW-1:0] high_max_o,
+    output logic        [HistoryGroupW-1:0] high_groups_o
+);
+
+  localparam int unsigned DivideThree = 43691;
+  localparam int unsigned DivideShift = 17;
+
+  typedef enum logic [2:0] {
+    DeriveRead,
+    DeriveWait,
+    DeriveMultiply,
+    DeriveRound,
+    DeriveGroups,
+    DeriveDone
+  } derive_e;
+
+  derive_e derive_q;
+  logic [1:0] wait_q;
+  logic [PlanIndexW-1:0] entry_index;
+
+  logic [RatioW-1:0] entry_ratio_q;
+  logic [NumLevels-1:0][PlanBaseW-1:0] entry_bases_q;
+  logic [DepthShiftW-1:0] entry_depth_q;
+  logic [RowW-1:0] derive_low_q;
+  logic [RowW-1:0] derive_max_q;
+  logic [ProductW-1:0] low_product_q;
+  logic [ProductW-1:0] max_product_q;
+  logic [RowW-1:0] high_low_q;
+  logic [RowW-1:0] high_max_q;
+  logic [RowW:0] high_rows_q;
+  logic [HistoryGroupW-1:0] high_groups_q;
+  logic [BeatAddrW-1:0] entry_base;
+  logic [DepthShiftW-1:0] entry_depth_shift;
+  logic [RowW+1:0] high_rows_scaled;
+
+  assign entry_index = PlanIndexW'(channels_i - (channels_i >> (stage_i - 1'b1))
+      + (ChannelW + 1)'(subband_i));
+
+  logic [1:0] unused_reserved;
+
+  assign unused_reserved   = plan_data_i.reserved;
+  assign plan_read_o.valid = run_i && derive_q == DeriveRead;
+  assign plan_read_o.bank  = plan_bank_i;
+  assign plan_read_o.index = entry_index;
+
+  always_comb begin
+    unique case (level_i)
+      2'd1: entry_base = BeatAddrW'(entry_bases_q[1]);
+      2'd2: entry_base = BeatAddrW'(entry_bases_q[2]);
+      default: entry_base = BeatAddrW'(entry_bases_q[0]);
+    endcase
+  end
+  assign entry_depth_shift = entry_depth_q + DepthShiftW'(level_i);
+
+  // Round up the row counts to whole beats with a constant multiply
+  always_comb begin
+    unique case (level_i)
+      2'd1: begin
+        high_rows_scaled = ((RowW + 2)'(high_rows_q) + (RowW + 2)'(5)) >> 1;
+      end
+      2'd2: begin
+        high_rows_scaled = ((RowW + 2)'(high_rows_q) + (RowW + 2)'(11)) >> 2;
+      end
+      default: begin
+        high_rows_scaled = (RowW + 2)'(high_rows_q) + (RowW + 2)'(2);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      derive_q <= DeriveRead;
+      wait_q   <= '0;
+    end else if (run_i) begin
+      unique case (derive_q)
+        DeriveRead: begin
+          if (plan_ready_i) begin
+            derive_q <= DeriveWait;
+            wait_q   <= '0;
+          end
+        end
+        DeriveWait: begin
+          wait_q <= wait_q + 1'b1;
+          if (wait_q == 2'(TableReadLatency - 1)) begin
+            derive_q <= DeriveMultiply;
+          end
+        end
+        DeriveMultiply: derive_q <= DeriveRound;
+        DeriveRound: derive_q <= DeriveGroups;
+        DeriveGroups: derive_q <= DeriveDone;
+        default: derive_q <= DeriveRead;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_i) begin
+      if (derive_q == DeriveWait && wait_q == 2'(TableReadLatency - 1)) begin
+        entry_ratio_q <= plan_data_i.ratio;
+        entry_bases_q <= {
+          plan_data_i.base_level2, plan_data_i.base_level1, plan_data_i.base_level0
+        };
+        entry_depth_q <= plan_data_i.depth_log2;
+        derive_max_q <= RowW'(plan_data_i.max_row);
+        unique case (level_i)
+          2'd1: derive_low_q <= RowW'(plan_data_i.low_row_level1);
+          2'd2: derive_low_q <= RowW'(plan_data_i.low_row_level2);
+          default: derive_low_q <= '0;
+        endcase
+      end
+      if (derive_q == DeriveMultiply) begin
+        low_product_q <= ProductW'(derive_low_q) * ProductW'(entry_ratio_q) + ProductW'(1 << 15);
+        max_product_q <= ProductW'(derive_max_q) * ProductW'(entry_ratio_q) + ProductW'(1 << 15);
+      end
+      if (derive_q == DeriveRound) begin
+        high_low_q <= RowW'(low_product_q >> RatioW);
+        high_max_q <= RowW'(max_product_q >> RatioW);
+        high_rows_q <= (RowW + 1)'(max_product_q >> RatioW) - (RowW + 1)'(low_product_q >> RatioW)
+            + 1'b1;
+      end
+      if (derive_q == DeriveGroups) begin
+        high_groups_q <= HistoryGroupW'((32'(high_rows_scaled) * DivideThree) >> DivideShift);
+      end
+    end
+  end
+
+  assign done_o = derive_q == DeriveDone;
+  assign ratio_o = entry_ratio_q;
+  assign base_o = entry_base;
+  assign depth_shift_o = entry_depth_shift;
+  assign low_row_o = derive_low_q;
+  assign max_row_o = derive_max_q;
+  assign high_low_o = high_low_q;
+  assign high_max_o = high_max_q;
+  assign high_groups_o = high_groups_q;
+
+  `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> plan_read_o.valid)
+  `NSP_ASSERT(DeriveOnlyWhenRun, derive_q != DeriveRead |-> run_i)
+
+endmodule

@@ -1,0 +1,591 @@
+// Far merge of one subband
+
+`include "nsp_assert.svh"
+
+module nsp_fdmt_far_merge
+  import nsp_pkg::*;
+  import nsp_far_pkg::*;
+#(
+    parameter int unsigned RowDepth  = 64,
+    parameter int unsigned ReadDepth = 32
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           start_i,
+    input  merge_t                         merge_i,
+    input  logic         [      BeamW-1:0] beam_i,
+    input  logic         [  BeatAddrW-1:0] region_i,
+    input  logic                           barrier_ok_i,
+    input  logic                           hold_i,
+    output logic                           idle_o,
+    // Stage buffer reads
+    output logic                           ram_req_o,
+    output logic         [BufferAddrW-1:0] high_addr_o,
+    output logic         [BufferAddrW-1:0] low_addr_o,
+    input  logic                           ram_valid_i,
+    input  row_word_t                      high_data_i,
+    input  logic                           high_poison_i,
+    input  row_word_t                      low_data_i,
+    input  logic                           low_poison_i,
+    // History reads
+    output logic                           req_valid_o,
+    input  logic                           req_ready_i,
+    output mem_request_t                   req_o,
+    input  logic                           read_valid_i,
+    output logic                           read_ready_o,
+    input  mem_read_t                      read_i,
+    // Merged rows
+    output logic                           out_valid_o,
+    input  logic                           out_ready_i,
+    output row_result_t                    out_o
+);
+
+  localparam int unsigned OutDepth = 16;
+  localparam int unsigned SegmentDepth = 16;
+  localparam int unsigned RowLevelW = $clog2(RowDepth + 1);
+  localparam int unsigned SegmentLevelW = $clog2(SegmentDepth + 1);
+  localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
+  localparam int unsigned SumW = RowSampleW + 1;
+  localparam int unsigned RamLatency = 3;
+
+
+  merge_t merge_q;
+  logic [2:0] item_shift;
+  logic [3:0] item_samples;
+  logic [3:0] rows_per_beat;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      merge_q <= merge_i;
+    end
+  end
+
+  assign item_shift = 3'd3 - 3'(merge_q.level);
+  assign item_samples = 4'd8 >> merge_q.level;
+  assign rows_per_beat = merge_q.level == 2'd2 ? 4'd12 : merge_q.level == 2'd1 ? 4'd6 : 4'd3;
+
+  // ---------------------------------------------------------------------------------------------
+  // Row walk
+
+  logic walk_q;
+  logic [RowW-1:0] walk_row_q;
+  logic walk_flush_q;
+  logic walk_first_q;
+  logic walk_issue;
+  logic [RowLevelW-1:0] row_level;
+  logic [SegmentLevelW-1:0] fetch_level;
+  logic [SegmentLevelW-1:0] use_level;
+  logic [1:0] walk_valid_q;
+  logic [1:0][RowW-1:0] walk_rows_q;
+  logic [1:0] walk_flushes_q;
+  logic [1:0] walk_firsts_q;
+  logic [1:0] walk_lasts_q;
+  logic [ProductW-1:0] product_q;
+  logic [RowW-1:0] high_row_q;
+  logic [RowW-1:0] lag_q;
+
+  assign walk_issue = walk_q
+      && 32'(row_level) + 4 < RowDepth
+      && 32'(fetch_level) + 4 < SegmentDepth
+      && 32'(use_level) + 4 < SegmentDepth;
+
+  // Walk rows low to max, then one flush token
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q <= 1'b0;
+      walk_row_q <= '0;
+      walk_flush_q <= 1'b0;
+      walk_first_q <= 1'b0;
+    end else if (start_i) begin
+      walk_q <= 1'b1;
+      walk_row_q <= merge_i.low_row;
+      walk_flush_q <= 1'b0;
+      walk_first_q <= 1'b1;
+    end else if (walk_issue) begin
+      walk_first_q <= 1'b0;
+      if (walk_flush_q) begin
+        walk_q <= 1'b0;
+      end else if (walk_row_q == merge_q.max_row) begin
+        walk_flush_q <= 1'b1;
+      end else begin
+        walk_row_q <= walk_row_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q <= '0;
+    end else begin
+      walk_valid_q <= {walk_valid_q[0], walk_issue};
+    end
+  end
+
+  // Multiply by the ratio, then split the row
+  always_ff @(posedge clk_i) begin
+    walk_rows_q[0] <= walk_row_q;
+    walk_flushes_q[0] <= walk_flush_q;
+    walk_firsts_q[0] <= walk_first_q;
+    walk_lasts_q[0] <= walk_row_q == merge_q.max_row;
+    product_q <= ProductW'(walk_row_q) * ProductW'(merge_q.ratio);
+    walk_rows_q[1] <= walk_rows_q[0];
+    walk_flushes_q[1] <= walk_flushes_q[0];
+    walk_firsts_q[1] <= walk_firsts_q[0];
+    walk_lasts_q[1] <= walk_lasts_q[0];
+    high_row_q <= RowW'((product_q + ProductW'(1 << (RatioW - 1))) >> RatioW);
+    lag_q <= walk_rows_q[0] - RowW'((product_q + ProductW'(1 << (RatioW - 1))) >> RatioW);
+  end
+
+  // Group rows into segments
+  logic [BackW-1:0] lag_floor;
+  logic [BackW-1:0] lag_ceil;
+  logic [BackW-1:0] lag_round;
+  logic [RowW-1:0] previous_high_q;
+  logic [3:0] position_q;
+  logic [3:0] position_d;
+  logic [4:0] count_position_q;
+  logic [4:0] count_position_d;
+  logic [HistoryGroupW-1:0] group_q;
+  logic [HistoryGroupW-1:0] group_d;
+  logic [HistoryGroupW-1:0] count_group_q;
+  logic [HistoryGroupW-1:0] count_group_d;
+  logic high_step;
+  logic group_change;
+  logic new_segment;
+  logic [BackW-1:0] segment_oldest_q;
+  logic [BackW-1:0] segment_newest_q;
+  logic [BackW-1:0] segment_count_oldest_q;
+  logic [BackW-1:0] segment_count_newest_q;
+  logic [HistoryGroupW-1:0] segment_group_q;
+  logic [HistoryGroupW-1:0] segment_count_group_q;
+  logic [BackW-1:0] first_newest;
+  logic [BackW-1:0] first_count_newest;
+  logic segment_push;
+  segment_t segment;
+  logic row_push;
+  row_step_t step;
+  logic walk_token;
+
+  assign walk_token = walk_valid_q[1];
+  assign lag_floor = BackW'(lag_q) >> item_shift;
+  assign lag_ceil = (BackW'(lag_q) + BackW'(item_samples) - 1'b1) >> item_shift;
+  assign lag_round = ((BackW'(lag_q) << 1) + BackW'(item_samples)) >> (item_shift + 1'b1);
+  assign first_newest = lag_floor == '0 ? BackW'(1) : lag_floor;
+  assign first_count_newest = lag_round == '0 ? BackW'(1) : lag_round;
+
+  assign high_step = !walk_firsts_q[1] && high_row_q != previous_high_q;
+
+  always_comb begin
+    position_d = position_q;
+    group_d = group_q;
+    count_position_d = count_position_q;
+    count_group_d = count_group_q;
+    if (walk_firsts_q[1]) begin
+      position_d = '0;
+      group_d = '0;
+      count_position_d = '0;
+      count_group_d = '0;
+    end else if (high_step) begin
+      if (position_q == rows_per_beat - 1'b1) begin
+        position_d = '0;
+        group_d = group_q + 1'b1;
+      end else begin
+        position_d = position_q + 1'b1;
+      end
+      if (count_position_q == 5'd23) begin
+        count_position_d = '0;
+        count_group_d = count_group_q + 1'b1;
+      end else begin
+        count_position_d = count_position_q + 1'b1;
+      end
+    end
+  end
+
+  assign group_change = high_step && position_q == rows_per_beat - 1'b1;
+  assign new_segment = walk_firsts_q[1] || group_change
+      || (lag_ceil != '0 && lag_ceil + 1'b1 - segment_newest_q > BackW'(RunBeats))
+      || (merge_q.level != '0 && lag_round != '0
+          && lag_round + 1'b1 - segment_count_newest_q > BackW'(RunBeats));
+
+  // Close a segment before a new one opens and at the flush token
+  assign segment_push = walk_token && (walk_flushes_q[1] || (new_segment && !walk_firsts_q[1]));
+  assign row_push = walk_token && !walk_flushes_q[1];
+
+  always_comb begin
+    segment.group = segment_group_q;
+    segment.count_group = segment_count_group_q;
+    segment.oldest = segment_oldest_q;
+    segment.beats = segment_oldest_q == '0 ? '0 : RunW'(segment_oldest_q - segment_newest_q + 1'b1);
+    segment.count_oldest = segment_count_oldest_q;
+    segment.count_beats = (merge_q.level == '0 || segment_count_oldest_q == '0) ? '0
+        : RunW'(segment_count_oldest_q - segment_count_newest_q + 1'b1);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_token && !walk_flushes_q[1]) begin
+      previous_high_q <= high_row_q;
+      position_q <= position_d;
+      group_q <= group_d;
+      count_position_q <= count_position_d;
+      count_group_q <= count_group_d;
+      if (new_segment) begin
+        segment_group_q <= group_d;
+        segment_count_group_q <= count_group_d;
+        segment_newest_q <= first_newest;
+        segment_count_newest_q <= first_count_newest;
+      end
+      segment_oldest_q <= lag_ceil;
+      segment_count_oldest_q <= lag_round;
+    end
+  end
+
+  assign step.row = walk_rows_q[1];
+  assign step.high_addr = merge_q.high_base + BufferAddrW'(high_row_q - merge_q.high_low_row);
+  assign step.low_addr = merge_q.low_base + BufferAddrW'(lag_q - merge_q.low_low_row);
+  assign step.lag = lag_q;
+  assign step.position = position_d;
+  assign step.count_position = count_position_d;
+  assign step.segment_start = new_segment;
+  assign step.last = walk_lasts_q[1];
+
+  logic row_valid;
+  logic row_pop;
+  logic row_start;
+  logic row_start_pop;
+  row_step_t row_head;
+
+  nsp_fifo_sync #(
+      .Width($bits(row_step_t)),
+      .Depth(RowDepth)
+  ) u_rows (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (row_push),
+      .in_ready_o (),
+      .in_data_i  (step),
+      .out_valid_o(row_valid),
+      .out_ready_i(row_pop),
+      .out_data_o (row_head),
+      .level_o    (row_level)
+  );
+
+  logic fetch_valid;
+  logic fetch_pop;
+  segment_t fetch_head;
+
+  nsp_fifo_sync #(
+      .Width($bits(segment_t)),
+      .Depth(SegmentDepth)
+  ) u_fetch (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (segment_push),
+      .in_ready_o (),
+      .in_data_i  (segment),
+      .out_valid_o(fetch_valid),
+      .out_ready_i(fetch_pop),
+      .out_data_o (fetch_head),
+      .level_o    (fetch_level)
+  );
+
+  logic  use_valid;
+  logic  use_pop;
+  load_t segment_load;
+  load_t use_head;
+
+  assign segment_load.oldest = segment.oldest;
+  assign segment_load.beats = segment.beats;
+  assign segment_load.count_oldest = segment.count_oldest;
+  assign segment_load.count_beats = segment.count_beats;
+
+  nsp_fifo_sync #(
+      .Width($bits(load_t)),
+      .Depth(SegmentDepth)
+  ) u_use (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (segment_push),
+      .in_ready_o (),
+      .in_data_i  (segment_load),
+      .out_valid_o(use_valid),
+      .out_ready_i(use_pop),
+      .out_data_o (use_head),
+      .level_o    (use_level)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // History reads and segment loads
+
+  logic loading;
+  logic loaded;
+  logic fetch_idle;
+  logic [BackW-1:0] load_oldest;
+  logic [BackW-1:0] load_count_oldest;
+  beat_t [RunBeats-1:0] sample_beats;
+  beat_t [RunBeats-1:0] count_beats;
+
+  nsp_fdmt_far_fetch #(
+      .ReadDepth(ReadDepth)
+  ) u_history_reads (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .level_i           (merge_q.level),
+      .grain_i           (merge_q.grain),
+      .prime_start_i     (merge_q.prime_start),
+      .history_base_i    (merge_q.history_base),
+      .depth_shift_i     (merge_q.depth_shift),
+      .count_group_base_i(merge_q.count_group_base),
+      .beam_i            (beam_i),
+      .region_i          (region_i),
+      .barrier_ok_i      (barrier_ok_i),
+      .fetch_valid_i     (fetch_valid),
+      .fetch_ready_o     (fetch_pop),
+      .fetch_i           (fetch_head),
+      .use_valid_i       (use_valid),
+      .use_ready_o       (use_pop),
+      .use_i             (use_head),
+      .row_start_i       (row_start),
+      .row_start_pop_i   (row_start_pop),
+      .loading_o         (loading),
+      .loaded_o          (loaded),
+      .oldest_o          (load_oldest),
+      .count_oldest_o    (load_count_oldest),
+      .sample_beats_o    (sample_beats),
+      .count_beats_o     (count_beats),
+      .idle_o            (fetch_idle),
+      .req_valid_o       (req_valid_o),
+      .req_ready_i       (req_ready_i),
+      .req_o             (req_o),
+      .read_valid_i      (read_valid_i),
+      .read_ready_o      (read_ready_o),
+      .read_i            (read_i)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Row issue
+
+  logic [OutLevelW-1:0] out_level;
+  logic [3:0] pending_q;
+  logic [BackW-1:0] floor_back;
+  logic [BackW-1:0] count_back;
+  logic [2:0] offset;
+  logic [RunIndexW-1:0] older_index;
+  logic [RunIndexW-1:0] newer_index;
+  logic [RunIndexW-1:0] count_index;
+  beat_t older_beat;
+  beat_t newer_beat;
+  beat_t count_beat;
+  samples_t older_samples;
+  samples_t newer_samples;
+  logic [CountW-1:0] history_count;
+
+  assign row_start = row_valid && row_head.segment_start;
+  assign row_start_pop = row_pop && row_head.segment_start;
+  assign row_pop = row_valid && !hold_i && !loading && (!row_head.segment_start || loaded)
+      && 32'(out_level) + 32'(pending_q) + 1 < OutDepth;
+
+  assign floor_back = BackW'(row_head.lag) >> item_shift;
+  assign offset = 3'(row_head.lag) & 3'(item_samples - 1'b1);
+  assign count_back = ((BackW'(row_head.lag) << 1) + BackW'(item_samples)) >> (item_shift + 1'b1);
+  assign older_index = RunIndexW'(load_oldest - floor_back - 1'b1);
+  assign newer_index = RunIndexW'(load_oldest - floor_back);
+  assign count_index = merge_q.level == '0 ? RunIndexW'(load_oldest - count_back)
+      : RunIndexW'(load_count_oldest - count_back);
+
+  // Pick the row's words out of its beats
+  always_comb begin
+    older_beat = sample_beats[older_index];
+    newer_beat = sample_beats[newer_index];
+    count_beat = merge_q.level == '0 ? sample_beats[count_index] : count_beats[count_index];
+    older_samples = '0;
+    newer_samples = '0;
+    for (int unsigned k = 0; k < GrainSamples; k++) begin
+      for (int unsigned row = 0; row < 12; row++) begin
+        if (32'(row_head.position) == row && k < 32'(item_samples)
+            && row * 32'(item_samples) + k < BeatWords) begin
+          older_samples[k] = older_beat[RowSampleW*(row*32'(item_samples)+k)+:RowSampleW];
+          newer_samples[k] = newer_beat[RowSampleW*(row*32'(item_samples)+k)+:RowSampleW];
+        end
+      end
+    end
+    history_count = '0;
+    if (merge_q.level == '0) begin
+      for (int unsigned row = 0; row < 3; row++) begin
+        if (32'(row_head.position) == row) begin
+          history_count = count_beat[nsp_beat_pkg::TailBase+CountW*row+:CountW];
+        end
+      end
+    end else begin
+      for (int unsigned row = 0; row < 24; row++) begin
+        if (32'(row_head.count_position) == row) begin
+          history_count = count_beat[CountW*row+:CountW];
+        end
+      end
+    end
+  end
+
+  typedef struct packed {
+    logic [RowW-1:0]   row;
+    logic              last;
+    samples_t          older;
+    samples_t          newer;
+    logic              newer_current;
+    logic [2:0]        offset;
+    logic [CountW-1:0] count;
+    logic              count_current;
+  } issue_t;
+
+  issue_t [RamLatency:1] issue_q;
+  logic   [RamLatency:1] issue_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= '0;
+    end else begin
+      issue_valid_q <= {issue_valid_q[RamLatency-1:1], row_pop};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    issue_q[1].row <= row_head.row;
+    issue_q[1].last <= row_head.last;
+    issue_q[1].older <= older_samples;
+    issue_q[1].newer <= newer_samples;
+    issue_q[1].newer_current <= floor_back == '0;
+    issue_q[1].offset <= offset;
+    issue_q[1].count <= history_count;
+    issue_q[1].count_current <= count_back == '0;
+    for (int unsigned stage = 2; stage <= RamLatency; stage++) begin
+      issue_q[stage] <= issue_q[stage-1];
+    end
+  end
+
+  assign ram_req_o   = row_pop;
+  assign high_addr_o = row_head.high_addr;
+  assign low_addr_o  = row_head.low_addr;
+
+  // ---------------------------------------------------------------------------------------------
+  // Add, shift and saturate
+
+  samples_t high_current;
+  samples_t low_current;
+  logic [CountW-1:0] high_count;
+  logic [CountW-1:0] low_count;
+  samples_t newer_window;
+  samples_t high_window;
+  logic [GrainSamples-1:0][SumW-1:0] sum_q;
+  logic [CountW-1:0] count_q;
+  logic [RowW-1:0] sum_row_q;
+  logic sum_last_q;
+  logic sum_valid_q;
+  issue_t arrived;
+
+  assign arrived = issue_q[RamLatency];
+  assign high_current = high_poison_i ? '0 : high_data_i.sample;
+  assign high_count = high_poison_i ? '0 : high_data_i.count;
+  assign low_current = low_poison_i ? '0 : low_data_i.sample;
+  assign low_count = low_poison_i ? '0 : low_data_i.count;
+  assign newer_window = arrived.newer_current ? high_current : arrived.newer;
+
+  // Read the high half at t minus the lag
+  always_comb begin
+    high_window = '0;
+    for (int unsigned t = 0; t < GrainSamples; t++) begin
+      for (int unsigned b = 0; b < GrainSamples; b++) begin
+        if (32'(arrived.offset) == b && t < 32'(item_samples)) begin
+          if (t < b) begin
+            high_window[t] = arrived.older[(32'(item_samples)-b+t)%GrainSamples];
+          end else begin
+            high_window[t] = newer_window[(t-b)%GrainSamples];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= issue_valid_q[RamLatency];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < GrainSamples; t++) begin
+      sum_q[t] <= t < 32'(item_samples) ?
+          SumW'($signed(low_current[t])) + SumW'($signed(high_window[t])) : '0;
+    end
+    count_q <= low_count + (arrived.count_current ? high_count : arrived.count);
+    sum_row_q <= arrived.row;
+    sum_last_q <= arrived.last;
+  end
+
+  localparam logic signed [SumW-1:0] SampleMax = SumW'(32767);
+  localparam logic signed [SumW-1:0] SampleMin = -SumW'(32768);
+
+  row_result_t result;
+  logic signed [SumW-1:0] shifted;
+
+  always_comb begin
+    result.row = sum_row_q;
+    result.count = count_q;
+    result.last = sum_last_q;
+    result.sample = '0;
+    result.saturated = '0;
+    for (int unsigned t = 0; t < GrainSamples; t++) begin
+      shifted = $signed(sum_q[t]);
+      if (merge_q.shift) begin
+        shifted = $signed(sum_q[t]) >>> 1;
+        shifted = shifted + $signed({{(SumW - 1) {1'b0}}, sum_q[t][0] & sum_q[t][1]});
+      end
+      if (shifted > SampleMax) begin
+        result.sample[t] = 16'h7fff;
+        result.saturated = result.saturated + 1'b1;
+      end else if (shifted < SampleMin) begin
+        result.sample[t] = 16'h8000;
+        result.saturated = result.saturated + 1'b1;
+      end else begin
+        result.sample[t] = RowSampleW'(shifted);
+      end
+    end
+  end
+
+  nsp_fifo_sync #(
+      .Width($bits(row_result_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sum_valid_q),
+      .in_ready_o (),
+      .in_data_i  (result),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o),
+      .level_o    (out_level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + 4'(row_pop) - 4'(sum_valid_q);
+    end
+  end
+
+  assign idle_o = !walk_q && walk_valid_q == '0 && !row_valid && !fetch_valid && !use_valid
+      && fetch_idle && pending_q == '0 && !out_valid_o;
+
+  `NSP_ASSERT(RowsNeverOverflow, row_push |-> 32'(row_level) < RowDepth)
+  `NSP_ASSERT(SegmentsNeverOverflow, segment_push |-> 32'(fetch_level) < SegmentDepth)
+  `NSP_ASSERT(OutNeverOverflow, sum_valid_q |-> 32'(out_level) < OutDepth)
+  `NSP_ASSERT(WalkWithinRows, walk_issue && !walk_flush_q |-> walk_row_q >= merge_q.low_row)
+  `NSP_ASSERT(SegmentBeforeRow, row_pop |-> !loading)
+  `NSP_ASSERT(RamInStep, ram_valid_i == issue_valid_q[RamLatency])
+
+endmodule
