@@ -71,8 +71,9 @@ module nsp_ecc_ram #(
   logic init_done_q;
   logic [AddrW-1:0] init_addr_q;
   logic init_last;
+  logic [AddrW-1:0] init_row_last;
 
-  assign init_last = init_addr_q == AddrW'(Depth - 1);
+  assign init_last = init_addr_q == init_row_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,6 +199,8 @@ module nsp_ecc_ram #(
       .write_i(ram_write),
       .addr_i (ram_addr),
       .wdata_i({ram_code[CodeDataW+:CheckW], ram_code[DataW-1:0]}),
+      .broadcast_i(init_busy_q),
+      .row_last_o(init_row_last),
       .rdata_o(ram_rdata)
   );
 

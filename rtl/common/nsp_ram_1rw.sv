@@ -4,7 +4,8 @@
 
 // Read data appear on rdata_o one cycle after the request and hold until the next read. rdata_o is
 // undefined after a write. Arrays up to 4,096 bits are flops. Larger arrays are tiled onto the
-// ASAP7 fakeram7 macro whose tiling takes the least area.
+// ASAP7 fakeram7 macro whose tiling takes the least area. A write with broadcast_i set reaches the
+// same word of every macro row, so a walk of addresses 0 to row_last_o fills the whole array.
 module nsp_ram_1rw #(
     parameter  int unsigned Width = 32,
     parameter  int unsigned Depth = 64,
@@ -15,6 +16,8 @@ module nsp_ram_1rw #(
     input  logic             write_i,
     input  logic [AddrW-1:0] addr_i,
     input  logic [Width-1:0] wdata_i,
+    input  logic             broadcast_i,
+    output logic [AddrW-1:0] row_last_o,
     output logic [Width-1:0] rdata_o
 );
 
@@ -68,6 +71,7 @@ module nsp_ram_1rw #(
     end
 
     assign rdata_o = rdata_q;
+    assign row_last_o = AddrW'(Depth - 1);
   end else begin : gen_macro
     localparam int unsigned Kind = pick_kind();
     localparam int unsigned MacroDepth = int'(KindDepth[Kind]);
@@ -106,6 +110,8 @@ module nsp_ram_1rw #(
       wdata_padded[Width-1:0] = wdata_i;
     end
 
+    assign row_last_o = AddrW'(((Depth < MacroDepth) ? Depth : MacroDepth) - 1);
+
     // Remember which row answers the read
     always_ff @(posedge clk_i) begin
       if (req_i && !write_i) begin
@@ -118,7 +124,7 @@ module nsp_ram_1rw #(
 
       logic enable;
 
-      assign enable = req_i && (row == RowIndex);
+      assign enable = req_i && ((write_i && broadcast_i) || (row == RowIndex));
 
       for (genvar column = 0; column < Columns; column++) begin : gen_column
         logic [MacroWidth-1:0] macro_rdata;

@@ -206,6 +206,8 @@ module nsp_ladder
       .write_i(level1_write),
       .addr_i (level1_addr),
       .wdata_i(level1_code),
+      .broadcast_i(1'b0),
+      .row_last_o (),
       .rdata_o(level1_read_code)
   );
 
@@ -218,6 +220,8 @@ module nsp_ladder
       .write_i(level2_write),
       .addr_i (level2_addr),
       .wdata_i(level2_code),
+      .broadcast_i(1'b0),
+      .row_last_o (),
       .rdata_o(level2_read_code)
   );
 

@@ -187,6 +187,8 @@ module nsp_rfi
         .write_i(filling),
         .addr_i (filling ? buffer_addr : drain_addr),
         .wdata_i(buffer_code),
+        .broadcast_i(1'b0),
+        .row_last_o (),
         .rdata_o(buffer_rdata[buffer])
     );
   end

@@ -26,7 +26,9 @@ async def ram_1rw(dut):
     depth = int(os.environ["NSP_RAM_DEPTH"])
     rng = bench_random(21)
     dut.req_i.value = Immediate(0)
+    dut.broadcast_i.value = Immediate(0)
     await start(dut, reset=False)
+    row_words = value(dut.row_last_o) + 1
     contents = {}
     pending = None
     reads = 0
@@ -44,11 +46,18 @@ async def ram_1rw(dut):
         write = rng.random() < (0.6 if cycle < 1000 else 0.4)
         address = rng.choice(hot) if rng.random() < 0.3 else rng.randrange(depth)
         data = rng.getrandbits(width)
+        broadcast = write and rng.random() < 0.05
+        if broadcast:
+            address %= row_words
         dut.req_i.value = int(request)
         dut.write_i.value = int(write)
+        dut.broadcast_i.value = int(broadcast)
         dut.addr_i.value = address
         dut.wdata_i.value = data
-        if request and write:
+        if request and write and broadcast and row_words < depth:
+            for target in range(address, depth, row_words):
+                contents[target] = data
+        elif request and write:
             contents[address] = data
         elif request and address in contents:
             pending = (address, contents[address])
