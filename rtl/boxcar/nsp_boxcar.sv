@@ -7,8 +7,7 @@ module nsp_boxcar
   import nsp_reg_pkg::*;
   import nsp_boxcar_pkg::*;
 #(
-    parameter int unsigned NoiseShift = 4,
-    parameter int unsigned RowDepth   = 64,
+    parameter int unsigned RowDepth   = 256,
     parameter int unsigned OutDepth   = 48,
     parameter int unsigned WriteDepth = 32,
     parameter int unsigned EventDepth = 32
@@ -100,21 +99,34 @@ module nsp_boxcar
   always_comb begin
     new_item = '0;
     new_item.header = in_data_i.header;
+    new_item.elapsed = in_data_i.header.grain - in_data_i.header.prime_start;
     new_item.header_only = header_only;
     new_item.slot = free_slot;
     new_item.threshold = epoch_config.cand_threshold;
     new_item.min_count = epoch_config.min_count;
     new_item.variance_seed = epoch_config.noise_var_seed;
     new_item.mean_seed = epoch_config.noise_mean_seed;
+    new_item.noise_shift = (epoch_config.noise_shift > 8'(AverageShiftMax)) ?
+        AverageShiftW'(AverageShiftMax) : epoch_config.noise_shift[AverageShiftW-1:0];
     new_item.block = Layout[epoch_config.delay_log2][in_data_i.header.level];
     new_item.first_row = (in_data_i.header.level == '0) ? '0 :
         RowW'((32'(1) << epoch_config.delay_log2) >> 1);
   end
 
-  assign header_accept = in_valid_i && is_header && gather_item_ready && header_fifo_ready &&
-      (header_only || (slot_available && read_item_ready));
-  assign row_accept = in_valid_i && !is_header && row_fifo_ready;
-  assign in_ready_o = is_header ? header_accept : row_fifo_ready;
+  // Refuse input in reset and in the first cycle after it
+  logic running_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign header_accept = running_q && in_valid_i && is_header && gather_item_ready &&
+      header_fifo_ready && (header_only || (slot_available && read_item_ready));
+  assign row_accept = running_q && in_valid_i && !is_header && row_fifo_ready;
+  assign in_ready_o = is_header ? header_accept : row_accept;
 
   // Queue items for the reads, the gather and the output
   logic read_queue_valid;
@@ -276,9 +288,7 @@ module nsp_boxcar
   logic [3:0] result_misses;
   logic result_restart;
 
-  nsp_boxcar_core #(
-      .NoiseShift(NoiseShift)
-  ) u_core (
+  nsp_boxcar_core u_core (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .in_valid_i(gather_valid),
@@ -496,37 +506,21 @@ module nsp_boxcar
   );
 
   // Count windows not searched, per beam
-  logic [MaxBeams-1:0][31:0] misses_q;
   // Counters and events take only the beam, grain and first row of the item
   /* verilator lint_off UNUSEDSIGNAL */
   item_t result_item;
   /* verilator lint_on UNUSEDSIGNAL */
   assign result_item = items_q[result.slot];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      misses_q <= '0;
-    end else if (result_valid && result_misses != '0) begin
-      misses_q[result_item.header.beam] <= misses_q[result_item.header.beam] + 32'(result_misses);
-    end
-  end
-
-  // Answer counter reads two cycles after the select
-  logic counter_hit_q;
-  logic [BeamW-1:0] counter_beam_q;
-  logic [31:0] counter_data_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      counter_hit_q  <= 1'b0;
-      counter_beam_q <= '0;
-      counter_data_q <= '0;
-    end else begin
-      counter_hit_q  <= counter_read_i.valid && counter_read_i.index == CountMinCountMiss;
-      counter_beam_q <= counter_read_i.beam;
-      counter_data_q <= counter_hit_q ? misses_q[counter_beam_q] : '0;
-    end
-  end
-  assign counter_data_o = counter_data_q;
+  nsp_boxcar_counter u_counter (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .update_valid_i(result_valid && result_misses != '0),
+      .update_beam_i(result_item.header.beam),
+      .update_amount_i(result_misses),
+      .counter_read_i(counter_read_i),
+      .counter_data_o(counter_data_o)
+  );
 
   // Report rows whose wide windows are withheld after a lost prefix
   error_event_t restart_event;

@@ -5,9 +5,7 @@
 module nsp_boxcar_core
   import nsp_pkg::*;
   import nsp_boxcar_pkg::*;
-#(
-    parameter int unsigned NoiseShift = 4
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -42,13 +40,12 @@ module nsp_boxcar_core
     output logic              result_restart_o
 );
 
-  localparam int unsigned LaneLatency = 18;
+  localparam int unsigned LaneLatency = 19;
   localparam int unsigned LaneStage = 8;
   localparam int unsigned CodeStage = LaneStage + LaneLatency;
   localparam int unsigned EventStage = CodeStage + 2;
-  localparam int unsigned ResultStage = 18;
+  localparam int unsigned ResultStage = 21;
   localparam int unsigned VarianceExpW = $clog2(VarianceW) - 1;
-  localparam int unsigned RecipExpW = $clog2(CountW);
   localparam int unsigned ElapsedItemsW = 14;
   localparam logic [NumWidths-1:0][15:0] Heights = {
     16'd2048, 16'd2896, 16'd4096, 16'd5793, 16'd8192, 16'd11585, 16'd16384, 16'd23170, 16'd32768
@@ -78,6 +75,7 @@ module nsp_boxcar_core
     logic [CountW-1:0]                       count;
     logic                                    restart;
     logic                                    seed;
+    logic [AverageShiftW-1:0]                noise_shift;
   } row_info_t;
 
   // Issue register
@@ -158,7 +156,7 @@ module nsp_boxcar_core
     min_count_q[1] <= issue_item_q.min_count;
 
     // Count level samples since the prime start through this sample
-    elapsed_items = issue_item_q.header.grain - issue_item_q.header.prime_start;
+    elapsed_items = issue_item_q.elapsed;
     items = (elapsed_items >= GrainW'(1 << ElapsedItemsW) - GrainW'(1)) ? '1 :
         ElapsedItemsW'(elapsed_items);
     elapsed_1_q <= (ElapsedW'(items) << (3 - issue_item_q.header.level)) +
@@ -173,6 +171,7 @@ module nsp_boxcar_core
     row_q[1].count <= issue_row_q.counts[0];
     row_q[1].restart <= issue_row_q.restart;
     row_q[1].seed <= issue_row_q.seed;
+    row_q[1].noise_shift <= issue_item_q.noise_shift;
   end
 
   // Stages 2 to 6: sum the window tree
@@ -478,100 +477,31 @@ module nsp_boxcar_core
     best_q <= better(better(pick_q[0], pick_q[1]), pick_q[2]);
   end
 
-  // Stages 7 to the result: update the noise estimate
-  logic signed [31:0] error_7_q;
-  logic signed [31:0] mean_target_7_q;
-  logic [27:0] error_magnitude_8_q;
-  logic signed [31:0] mean_step_8_q;
-  logic [MeanW-1:0] mean_q[9:ResultStage];
-  logic [23:0] square_high_9_q;
-  logic [31:0] square_mid_9_q;
-  logic [31:0] square_low_9_q;
-  logic [55:0] square_tail_10_q;
-  logic [23:0] square_high_10_q;
-  logic [55:0] square_11_q;
-  logic [15:0] recip_mant;
-  logic [RecipExpW-1:0] recip_exp;
-  // A zero count never updates the estimate, so the zero flag is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic recip_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [RecipExpW-1:0] recip_exp_q[12:15];
-  logic [3:0][31:0] limb_12_q;
-  logic [47:0] low_13_q;
-  logic [47:0] high_13_q;
-  logic [79:0] product_14_q;
-  logic [VarianceW-1:0] nu_15_q;
-  logic signed [33:0] variance_step_16_q;
-  logic [VarianceW-1:0] variance_17_q;
-  logic [VarianceW-1:0] variance_18_q;
+  // Stages 3 to 21: update the noise estimate
+  logic [MeanW-1:0] mean_q[11:ResultStage];
+  logic [MeanW-1:0] new_mean;
+  logic [VarianceW-1:0] variance_21_q;
 
-  nsp_recip #(
-      .InW (CountW),
-      .OutW(16),
-      .TagW(1)
-  ) u_count_recip (
+  nsp_boxcar_noise u_noise (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(valid_q[3]),
-      .in_tag_i(1'b0),
-      .in_data_i(row_q[3].count),
-      .out_valid_o(),
-      .out_tag_o(),
-      .out_mant_o(recip_mant),
-      .out_exp_o(recip_exp),
-      .out_zero_o(recip_zero)
+      .count_valid_i(valid_q[3]),
+      .count_i(row_q[3].count),
+      .item_sum_i(item_sum_6_q),
+      .mean_i(row_q[6].record.mean),
+      .level_i(row_q[6].level),
+      .mean_shift_i(row_q[7].noise_shift),
+      .mean_base_i(row_q[9].record.mean),
+      .variance_i(row_q[17].record.variance),
+      .variance_shift_i(row_q[18].noise_shift),
+      .variance_base_i(row_q[20].record.variance),
+      .mean_o(new_mean),
+      .variance_o(variance_21_q)
   );
 
-  // The exponential averages round by 2^(k-1), or not at all with k = 0
-  localparam logic signed [33:0] Round = (NoiseShift == 0) ? 34'sd0 : 34'sd1 <<< (NoiseShift - 1);
-
   always_ff @(posedge clk_i) begin
-    logic signed [31:0] mean;
-    logic [79:0] rounded;
-    logic [79:0] scaled;
-    logic signed [33:0] nu_minus;
-    mean = 32'(signed'(row_q[6].record.mean));
-    error_7_q <= (32'(signed'(item_sum_6_q)) <<< 8) - (mean <<< (3 - row_q[6].level));
-    mean_target_7_q <= (32'(signed'(item_sum_6_q)) <<< (5 + row_q[6].level)) - mean;
-
-    error_magnitude_8_q <= 28'(error_7_q[31] ? -error_7_q : error_7_q);
-    mean_step_8_q <= 32'((34'(mean_target_7_q) + Round) >>> NoiseShift);
-
-    mean_q[9] <= MeanW'(32'(signed'(row_q[8].record.mean)) + mean_step_8_q);
-    square_high_9_q <= 24'(error_magnitude_8_q[27:16] * error_magnitude_8_q[27:16]);
-    square_mid_9_q <= 32'(error_magnitude_8_q[27:16] * error_magnitude_8_q[15:0]);
-    square_low_9_q <= error_magnitude_8_q[15:0] * error_magnitude_8_q[15:0];
-
-    square_tail_10_q <= (56'(square_mid_9_q) << 17) + 56'(square_low_9_q);
-    square_high_10_q <= square_high_9_q;
-
-    square_11_q <= (56'(square_high_10_q) << 32) + square_tail_10_q;
-
-    recip_exp_q[12] <= recip_exp;
-    for (int unsigned limb = 0; limb < 4; limb++) begin
-      limb_12_q[limb] <= 32'((limb == 3) ? {8'd0, square_11_q[55:48]} : square_11_q[16*limb+:16]) * recip_mant;
-    end
-
-    low_13_q <= 48'(limb_12_q[0]) + (48'(limb_12_q[1]) << 16);
-    high_13_q <= 48'(limb_12_q[2]) + (48'(limb_12_q[3]) << 16);
-
-    product_14_q <= 80'(low_13_q) + (80'(high_13_q) << 32);
-
-    rounded = product_14_q + (80'(1) << (14 + 32'(recip_exp_q[14])));
-    scaled  = rounded >> (15 + 32'(recip_exp_q[14]));
-    nu_15_q <= (scaled[79:VarianceW] != '0) ? '1 : scaled[VarianceW-1:0];
-
-    nu_minus = 34'(nu_15_q) - 34'(row_q[15].record.variance) + Round;
-    variance_step_16_q <= nu_minus >>> NoiseShift;
-
-    variance_17_q <= VarianceW'(34'(row_q[16].record.variance) + variance_step_16_q);
-    variance_18_q <= variance_17_q;
-
-    for (int unsigned stage = 13; stage <= 15; stage++) begin
-      recip_exp_q[stage] <= recip_exp_q[stage-1];
-    end
-    for (int unsigned stage = 10; stage <= ResultStage; stage++) begin
+    mean_q[11] <= new_mean;
+    for (int unsigned stage = 12; stage <= ResultStage; stage++) begin
       mean_q[stage] <= mean_q[stage-1];
     end
   end
@@ -639,7 +569,7 @@ module nsp_boxcar_core
     result_o.record.count = prefix_count_q[ResultStage];
     update = row.count != '0 && !row.restart;
     result_o.record.mean = update ? mean_q[ResultStage] : row.record.mean;
-    result_o.record.variance = update ? variance_18_q : row.record.variance;
+    result_o.record.variance = update ? variance_21_q : row.record.variance;
     next = 9'(row.record.restart) + 9'd1;
     if (row.restart) begin
       result_o.record.restart = '0;

@@ -86,7 +86,7 @@ module nsp_boxcar_gather
   assign samples_per_item = level_samples(level);
   assign slots = level_slots(level);
   assign rows_per_beat = level_rows(level);
-  assign elapsed = item_q.header.grain - item_q.header.prime_start;
+  assign elapsed = item_q.elapsed;
   assign prime_item = elapsed == '0;
   assign last_row = row_index_q == item_q.block.rows - OffsetW'(1);
 
@@ -240,6 +240,7 @@ module nsp_boxcar_gather
     record_t stored;
     logic record_poison;
     logic old;
+    logic lost;
     int unsigned item_back;
     int unsigned sample_index;
     tails = tail_bank_q[tail_use_bank_q];
@@ -300,10 +301,13 @@ module nsp_boxcar_gather
       context_d.record.variance = item_q.variance_seed;
     end
 
-    // Take the ring entries, zero before the prime start
+    // Take the ring entries, zero before the prime start and before a restart grain. The entry
+    // just before the restart grain is the base of the restarted prefix, so it reads as zero.
     for (int unsigned lane = 0; lane < WideWidths; lane++) begin
       old = elapsed < GrainW'(8 << (lane + 32'(level)));
-      if (!old) begin
+      lost = !prime_item && !record_poison && stored.restart != NoRestart &&
+          9'(stored.restart) + 9'd1 < 9'(8 << (lane + 32'(level)));
+      if (!old && !lost) begin
         context_d.ring[lane] = beat_data_i[32'(KindRing0)+lane][RingEntryW*ring_row_q+:RingEntryW];
         context_d.ring_poisoned[lane] = beat_poison_i[32'(KindRing0)+lane];
       end

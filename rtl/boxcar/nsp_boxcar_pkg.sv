@@ -23,6 +23,8 @@ package nsp_boxcar_pkg;
   localparam int unsigned RestartW = 8;
   localparam int unsigned ElapsedW = 18;
   localparam logic [RestartW-1:0] NoRestart = '1;
+  localparam int unsigned AverageShiftW = 4;
+  localparam int unsigned AverageShiftMax = 15;
 
   // Beat packing
   localparam int unsigned RecordW = 128;
@@ -54,7 +56,7 @@ package nsp_boxcar_pkg;
   localparam int unsigned NumWriteKinds = 4;
 
   // Items in flight between read issue and the last write response
-  localparam int unsigned ItemSlots = 4;
+  localparam int unsigned ItemSlots = 8;
   localparam int unsigned ItemSlotW = $clog2(ItemSlots);
 
   // State record of one row
@@ -87,15 +89,17 @@ package nsp_boxcar_pkg;
 
   // Item as the boxcar stages see it
   typedef struct packed {
-    item_header_t         header;
-    logic                 header_only;
-    logic [ItemSlotW-1:0] slot;
-    logic [SnrW-1:0]      threshold;
-    logic [CountW-1:0]    min_count;
-    logic [VarianceW-1:0] variance_seed;
-    logic [15:0]          mean_seed;
-    logic [RowW-1:0]      first_row;
-    block_t               block;
+    item_header_t             header;
+    logic [GrainW-1:0]        elapsed;
+    logic                     header_only;
+    logic [ItemSlotW-1:0]     slot;
+    logic [SnrW-1:0]          threshold;
+    logic [CountW-1:0]        min_count;
+    logic [VarianceW-1:0]     variance_seed;
+    logic [15:0]              mean_seed;
+    logic [AverageShiftW-1:0] noise_shift;
+    logic [RowW-1:0]          first_row;
+    block_t                   block;
   } item_t;
 
   // Row context handed from the gather stage to the search pipeline

@@ -6,10 +6,11 @@ module nsp_boxcar_read
   import nsp_pkg::*;
   import nsp_boxcar_pkg::*;
 #(
-    parameter int unsigned RecordDepth = 32,
-    parameter int unsigned TailDepth   = 64,
-    parameter int unsigned CountDepth  = 32,
-    parameter int unsigned RingDepth   = 16
+    // Buffers cover a 300-cycle read latency at level 2
+    parameter int unsigned RecordDepth = 64,
+    parameter int unsigned TailDepth   = 256,
+    parameter int unsigned CountDepth  = 128,
+    parameter int unsigned RingDepth   = 32
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,7 +38,7 @@ module nsp_boxcar_read
 );
 
   localparam int unsigned PageBeats = 64;
-  localparam int unsigned CreditW = 8;
+  localparam int unsigned CreditW = 10;
   localparam int unsigned OrderDepth = 64;
   localparam int unsigned BeatW = BeatDataW + 1;
 
@@ -77,7 +78,7 @@ module nsp_boxcar_read
   logic [7:0] ring_mask;
 
   // Find each kind's range for the item
-  assign elapsed   = item_i.header.grain - item_i.header.prime_start;
+  assign elapsed   = item_i.elapsed;
   assign ring_mask = level_ring_slots(item_i.header.level) - 8'd1;
 
   always_comb begin
@@ -229,16 +230,25 @@ module nsp_boxcar_read
       .in_ready_o(order_ready),
       .in_data_i(grant_kind),
       .out_valid_o(order_valid),
-      .out_ready_i(read_valid_i && read_i.last),
+      .out_ready_i(read_valid_i && read_ready_o && read_i.last),
       .out_data_o(order_kind),
       .level_o()
   );
 
   // Steer each beat to its kind's buffer
-  assign read_ready_o = 1'b1;
+  // Take read data whenever out of reset, because buffer space is reserved at issue
+  logic running_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+  assign read_ready_o = running_q;
   always_comb begin
     arrive = '0;
-    if (read_valid_i && order_valid) begin
+    if (read_valid_i && read_ready_o && order_valid) begin
       arrive[order_kind] = 1'b1;
     end
   end
@@ -274,7 +284,7 @@ module nsp_boxcar_read
   logic unused_read;
   assign unused_read = ^read_i.data[AxiDataW-1:BeatDataW];
 
-  `NSP_ASSERT(ReadHasOrder, read_valid_i |-> order_valid)
+  `NSP_ASSERT(ReadHasOrder, read_valid_i && read_ready_o |-> order_valid)
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(PopHasBeat, (beat_pop_i & ~beat_valid_o) == '0)
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)

@@ -49,16 +49,20 @@ module nsp_boxcar_snr
   logic [32:0] mid_q;
   logic [31:0] low_15_q;
   logic [31:0] high_15_q;
+  logic [32:0] total_middle_16_q;
+  logic [15:0] total_low_16_q;
+  logic [15:0] total_high_16_q;
+  logic [1:0] total_carry_16_q;
   logic [ProductW-1:0] total_q;
   logic [ProductW-1:0] shifted_q;
   logic [SnrW-1:0] code_q;
-  logic [ShiftW-1:0] shift_q[11:17];
-  logic zero_q[11:18];
+  logic [ShiftW-1:0] shift_q[11:18];
+  logic zero_q[11:19];
 
   // Round of the first gain leaves its low bits unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] gain1_rounded;
-  logic [ProductW-1:0] rounded;
+  logic [SnrW+1:0] rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nsp_rsqrt #(
@@ -82,7 +86,7 @@ module nsp_boxcar_snr
   assign positive = numerator_i[NumeratorW-1] ? '0 :
       (numerator_i[NumeratorW-2:32] != '0) ? '1 : numerator_i[31:0];
   assign gain1_rounded = gain1_q + 32'h4000;
-  assign rounded = shifted_q + ProductW'(1);
+  assign rounded = (SnrW + 2)'(shifted_q[SnrW:0]) + (SnrW + 2)'(1);
 
   always_ff @(posedge clk_i) begin
     // Wait for the roots
@@ -116,26 +120,35 @@ module nsp_boxcar_snr
     low_15_q <= part_low_q;
     high_15_q <= part_high_q;
 
-    // Add the rows
-    total_q <= {high_15_q, low_15_q} + (ProductW'(mid_q) << 16);
+    // Add the middle product to the rows over two stages, the low 32 bits first
+    total_middle_16_q <= {1'b0, high_15_q[15:0], low_15_q[31:16]} + {1'b0, mid_q[31:0]};
+    total_low_16_q <= low_15_q[15:0];
+    total_high_16_q <= high_15_q[31:16];
+    total_carry_16_q <= {1'b0, mid_q[32]};
+
+    total_q <= {
+      total_high_16_q + 16'(total_carry_16_q) + 16'(total_middle_16_q[32]),
+      total_middle_16_q[31:0],
+      total_low_16_q
+    };
 
     // Shift to one bit below the code
-    shifted_q <= total_q >> (shift_q[16] - ShiftW'(1));
+    shifted_q <= total_q >> (shift_q[17] - ShiftW'(1));
 
     // Round and saturate
-    code_q <= (rounded[ProductW-1:SnrW+1] != '0) ? '1 : rounded[SnrW:1];
+    code_q <= (shifted_q[ProductW-1:SnrW+1] != '0 || &shifted_q[SnrW:0]) ? '1 : rounded[SnrW:1];
 
-    for (int unsigned stage = 12; stage <= 17; stage++) begin
+    for (int unsigned stage = 12; stage <= 18; stage++) begin
       shift_q[stage] <= shift_q[stage-1];
     end
-    for (int unsigned stage = 12; stage <= 18; stage++) begin
+    for (int unsigned stage = 12; stage <= 19; stage++) begin
       zero_q[stage] <= zero_q[stage-1];
     end
   end
 
   assign code_o = code_q;
-  assign zero_o = zero_q[18];
+  assign zero_o = zero_q[19];
 
-  `NSP_ASSERT(ShiftAboveOne, shift_q[16] >= ShiftW'(1))
+  `NSP_ASSERT(ShiftAboveOne, shift_q[17] >= ShiftW'(1))
 
 endmodule

@@ -213,26 +213,32 @@ module nsp_boxcar_write
     );
   end
 
-  // Send one beat at a time, the data after its request
-  logic busy_q;
-  logic [1:0] kind_q;
-  logic request_done_q;
+  // Issue one request a cycle, the lowest waiting kind first, keeping a waiting request in place
+  localparam int unsigned DataDepth = 2;
+
+  logic hold_q;
+  logic [1:0] hold_kind_q;
   logic [1:0] pick;
+  logic [1:0] issue_kind;
   logic ack_ready;
+  logic data_ready;
+  logic issue;
   write_beat_t beat;
 
   always_comb begin
     pick = '0;
-    for (int kind = NumWriteKinds - 1; kind >= 0; kind--) begin
-      if (queue_valid[kind]) begin
-        pick = 2'(kind);
+    for (int index = NumWriteKinds - 1; index >= 0; index--) begin
+      if (queue_valid[index]) begin
+        pick = 2'(index);
       end
     end
   end
 
-  assign beat = queue_beat[kind_q];
-  assign req_valid_o = busy_q && !request_done_q && ack_ready;
-  assign write_valid_o = busy_q && request_done_q;
+  assign issue_kind = hold_q ? hold_kind_q : pick;
+  assign beat = queue_beat[issue_kind];
+  assign req_valid_o = queue_valid[issue_kind] && data_ready && ack_ready;
+  assign issue = req_valid_o && req_ready_i;
+
   always_comb begin
     req_o = '0;
     req_o.client = ClientBoxcar;
@@ -243,32 +249,46 @@ module nsp_boxcar_write
     req_o.beam = beat.beam;
     req_o.level = beat.level;
     req_o.grain = beat.grain;
-    write_o = '0;
-    write_o.data[BeatDataW-1:0] = beat.data;
-    write_o.last = 1'b1;
   end
 
   always_comb begin
     queue_pop = '0;
-    queue_pop[kind_q] = write_valid_o && write_ready_i;
+    queue_pop[issue_kind] = issue;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
-      kind_q <= '0;
-      request_done_q <= 1'b0;
-    end else if (!busy_q) begin
-      busy_q <= queue_valid != '0;
-      kind_q <= pick;
-    end else if (queue_pop != '0) begin
-      busy_q <= 1'b0;
-      request_done_q <= 1'b0;
+      hold_q <= 1'b0;
+      hold_kind_q <= '0;
     end else begin
-      if (req_valid_o && req_ready_i) begin
-        request_done_q <= 1'b1;
-      end
+      hold_q <= req_valid_o && !req_ready_i;
+      hold_kind_q <= issue_kind;
     end
+  end
+
+  // Send each beat's data after its request
+  logic [BeatDataW-1:0] data;
+
+  nsp_fifo_sync #(
+      .Width(BeatDataW),
+      .Depth(DataDepth)
+  ) u_data (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(issue),
+      .in_ready_o(data_ready),
+      .in_data_i(beat.data),
+      .out_valid_o(write_valid_o),
+      .out_ready_i(write_ready_i),
+      .out_data_o(data),
+      .level_o()
+  );
+
+  always_comb begin
+    write_o = '0;
+    write_o.data[BeatDataW-1:0] = data;
+    write_o.last = 1'b1;
   end
 
   // Match responses to items in request order
@@ -279,7 +299,7 @@ module nsp_boxcar_write
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
-      .in_valid_i(req_valid_o && req_ready_i),
+      .in_valid_i(issue),
       .in_ready_o(ack_ready),
       .in_data_i(beat.slot),
       .out_valid_o(),

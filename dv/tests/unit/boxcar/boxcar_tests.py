@@ -1,5 +1,6 @@
 """nsp_boxcar cocotb tests against the reference boxcar model"""
 
+import math
 import random
 
 import cocotb
@@ -8,42 +9,58 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 from nspmodel.boxcar import Boxcar
-from nspmodel.config import Config
+from nspmodel.config import WIDTHS, Config
 from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
 
 PKG = nsp_pkg()
 REG = nsp_reg_pkg()
 DELAY = 64
 DELAY_LOG2 = 6
-NOISE_SHIFT = 4
 UNIT_VARIANCE = 16.0
-BEAM_PRIME = PKG.enums["beam_state_e"]["BeamPrime"] if "beam_state_e" in PKG.enums else 1
-ERR_PREFIX_RESTART = 17
-MIN_COUNT_INDEX = 48
+FULL_COUNT = 64
+BEAM_PRIME = PKG.enums["beam_state_e"]["BeamPrime"]
+BEAM_RUN = PKG.enums["beam_state_e"]["BeamRun"]
+BEAM_REJOIN = PKG.enums["beam_state_e"]["BeamRejoin"]
+ERR_PREFIX_RESTART = PKG.enums["error_kind_e"]["ErrPrefixRestart"]
+MIN_COUNT_INDEX = REG.enums["counter_e"]["CountMinCountMiss"]
 SNR_BAND = 0.002
+NARROW = 6
+
+# Boxcar block of level 0 at D = 64, from the boxcar area layout
+RECORD_BASE = 0
+TAIL_BASE = math.ceil(DELAY / 3)
+TAIL_SLOTS = 4
+RING_BASE = TAIL_BASE + math.ceil(DELAY / 3) * TAIL_SLOTS
+RING_BEATS = math.ceil(DELAY / 7)
+RING_SLOTS = 32
 
 
 def first_row(level):
     return 0 if level == 0 else DELAY // 2
 
 
-def make_config(threshold, min_count=1):
+def make_config(threshold, min_count=1, noise_shift=4, mean_seed=0):
     return Config(beams=4, channels=64, delay=DELAY, cand_threshold=threshold,
                   min_count=min_count, noise_var_seed=int(UNIT_VARIANCE * 65536),
-                  noise_mean_seed=0, noise_shift=NOISE_SHIFT)
+                  noise_mean_seed=mean_seed, noise_shift=noise_shift)
 
 
 def config_word(config):
     fields = {"beams_log2": 2, "channels_log2": 6, "delay_log2": DELAY_LOG2,
               "cand_threshold": config.cand_threshold, "min_count": config.min_count,
-              "noise_var_seed": config.noise_var_seed, "noise_mean_seed": config.noise_mean_seed}
+              "noise_var_seed": config.noise_var_seed, "noise_mean_seed": config.noise_mean_seed,
+              "noise_shift": config.noise_shift}
     one = PKG.encode("config_t", fields)
     width = PKG.widths["config_t"]
     return sum(one << (width * epoch) for epoch in range(4))
 
 
 class Memory:
-    """Boxcar client of nsp_mem: sparse beat store, reads in order after a random delay."""
+    """Boxcar client of nsp_mem: sparse beat store, reads in order after a random delay.
+
+    A beat is returned poisoned while its key is in `poison`, or when a read
+    of it is issued for a grain listed in `poison_reads`.
+    """
 
     def __init__(self, dut, rng, latency=(40, 120)):
         self.dut = dut
@@ -51,12 +68,16 @@ class Memory:
         self.latency = latency
         self.store = {}
         self.poison = set()
+        self.poison_reads = set()
         self.reads = []
         self.writes = []
         self.responses = []
         self.read_requests = 0
         self.read_beats = 0
         self.write_beats = 0
+        self.poisoned_beats = 0
+        self.by_level = {level: {"requests": 0, "read_beats": 0, "write_beats": 0}
+                         for level in range(3)}
         self.cycle = 0
 
     def reset(self):
@@ -94,15 +115,21 @@ class Memory:
             assert 1 <= request["beats"] <= 16
             assert (request["beat_addr"] % 64) + request["beats"] <= 64, "burst crosses a page"
             key = (request["beam"], request["beat_addr"])
+            tally = self.by_level[request["level"]]
             if request["write"]:
                 assert request["beats"] == 1
                 self.writes.append(key)
+                tally["write_beats"] += 1
             else:
                 self.read_requests += 1
+                tally["requests"] += 1
+                tally["read_beats"] += request["beats"]
                 ready = self.cycle + self.rng.randint(*self.latency)
                 for beat in range(request["beats"]):
-                    self.reads.append((ready, (request["beam"], request["beat_addr"] + beat),
-                                       beat == request["beats"] - 1))
+                    address = request["beat_addr"] + beat
+                    poisoned = (request["beam"], address, request["grain"]) in self.poison_reads
+                    self.reads.append((ready, (request["beam"], address),
+                                       beat == request["beats"] - 1, poisoned))
         if int(dut.mem_write_valid_o.value) and int(dut.mem_write_ready_i.value):
             write = PKG.decode("mem_write_t", int(dut.mem_write_o.value))
             assert self.writes, "write data without a request"
@@ -122,11 +149,13 @@ class Memory:
         dut.mem_req_ready_i.value = int(self.rng.random() < 0.8)
         dut.mem_write_ready_i.value = int(self.rng.random() < 0.8)
         if self.reads and self.reads[0][0] <= self.cycle:
-            _, key, last = self.reads[0]
-            status = 2 if key in self.poison else 0
-            data = self.store.get(key, 0)
+            _, key, last, poisoned = self.reads[0]
+            poisoned = poisoned or key in self.poison
+            self.poisoned_beats += int(poisoned)
+            data = 0 if poisoned else self.store.get(key, 0)
             dut.mem_read_valid_i.value = 1
-            dut.mem_read_i.value = PKG.encode("mem_read_t", {"data": data, "status": status,
+            dut.mem_read_i.value = PKG.encode("mem_read_t", {"data": data,
+                                                             "status": 2 if poisoned else 0,
                                                              "last": int(last)})
         else:
             dut.mem_read_valid_i.value = 0
@@ -160,9 +189,9 @@ def row_beats(header, values, counts, level):
     return beats
 
 
-async def drive(dut, rng, beats):
-    for beat in beats:
-        while rng.random() < 0.1:
+async def drive(dut, rng, beats, idle=0.1):
+    for number, beat in enumerate(beats):
+        while number and rng.random() < idle:
             dut.in_valid_i.value = 0
             await RisingEdge(dut.clk_i)
         dut.in_valid_i.value = 1
@@ -176,6 +205,18 @@ async def drive(dut, rng, beats):
     dut.in_valid_i.value = 0
 
 
+async def read_counter(dut, beam, index):
+    dut.counter_read_i.value = REG.encode("counter_read_t", {"valid": 1, "beam": beam,
+                                                               "index": index})
+    await RisingEdge(dut.clk_i)
+    dut.counter_read_i.value = 0
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    value = int(dut.counter_data_o.value)
+    await RisingEdge(dut.clk_i)
+    return value
+
+
 class Collector:
     """Collect hit beats under random back-pressure, item by item."""
 
@@ -185,12 +226,15 @@ class Collector:
         self.ready_rate = ready_rate
         self.items = []
         self.events = []
+        self.last_cycle = 0
+        self.cycle = 0
 
     async def run(self):
         dut = self.dut
         current = None
         while True:
             await RisingEdge(dut.clk_i)
+            self.cycle += 1
             await Timer(1, unit="ps")
             dut.out_ready_i.value = int(self.rng.random() < self.ready_rate)
             await ReadOnly()
@@ -206,63 +250,96 @@ class Collector:
                     current[1].append((beat["row"], beat["sample"], beat["width"], beat["snr"]))
                 if beat["last"]:
                     self.items.append(current)
+                    self.last_cycle = self.cycle
                     current = None
 
 
 class Stream:
-    """One beam and level: stimulus and the model's expectations at three thresholds."""
+    """One beam and level: the model's expectations at three thresholds around the real one."""
 
-    def __init__(self, beam, level, threshold, min_count=1, prime=0):
+    def __init__(self, beam, level, threshold, min_count=1, noise_shift=4, mean_seed=0, prime=0):
         self.beam = beam
         self.level = level
         self.rows = DELAY - first_row(level)
         self.samples = 8 >> level
         band = SNR_BAND * threshold + 1
-        self.models = [Boxcar(make_config(int(t), min_count), level, first_row(level), self.rows)
+        self.models = [Boxcar(make_config(int(t), min_count, noise_shift, mean_seed), level,
+                              first_row(level), self.rows)
                        for t in (threshold - band, threshold, threshold + band)]
+        self.state = BEAM_PRIME
+        self.reprime(prime, BEAM_PRIME)
+
+    def reprime(self, grain, state):
+        """Start the history again at `grain`, seeding the estimate only in PRIME."""
         for model in self.models:
-            model.prime(prime)
-        self.prime = prime
+            model.prime(grain, seed=state == BEAM_PRIME)
+        self.prime = grain
+        self.state = state
+
+    def header(self, grain):
+        return {"beam": self.beam, "grain": grain, "level": self.level, "epoch": 0,
+                "state": self.state, "prime_start": self.prime, "flush": 0}
 
     def step(self, grain, values, counts):
         return [model.step(grain, values, counts) for model in self.models]
 
 
-def noise(rng, rows, samples, counts):
+def noise(rng, rows, samples, counts, offset=0.0):
+    """Gaussian rows of variance UNIT_VARIANCE per unit of count, rounded to integers."""
     scale = np.sqrt(UNIT_VARIANCE * np.maximum(counts, 0) / samples)[:, None]
-    return np.round(rng.normal(0.0, 1.0, (rows, samples)) * scale).astype(np.int64)
+    values = rng.normal(0.0, 1.0, (rows, samples)) * scale + offset
+    return np.floor(values + 0.5).astype(np.int64)
 
 
-def compare(log, key, got, expected):
-    """Every strict hit must be reported; every reported hit must be a loose hit."""
-    loose, middle, strict = expected
+def compare(key, got, expected, withheld=None):
+    """Check one item's hits against the model at the loose, middle and strict thresholds.
+
+    Every strict hit must be reported and every reported hit must be a loose hit.
+    `withheld(row, sample, width)` names windows that the specification keeps out
+    of the search after a memory error. A strict hit on such a window need not be
+    reported, and no reported hit may use one.
+    """
+    loose, _, strict = expected
     loose_map = {(h.row, h.sample): h for h in loose}
     got_map = {(row, sample): (width, snr) for row, sample, width, snr in got}
     for hit in strict:
+        if withheld and withheld(hit.row, hit.sample, hit.width):
+            continue
         assert (hit.row, hit.sample) in got_map, f"{key}: missing hit {hit}"
     for (row, sample), (width, snr) in got_map.items():
         assert (row, sample) in loose_map, f"{key}: unexpected hit row {row} sample {sample}"
+        assert not (withheld and withheld(row, sample, width)), \
+            f"{key}: hit on withheld window row {row} sample {sample} width {width}"
         model = loose_map[(row, sample)]
+        if withheld and withheld(row, sample, model.width):
+            continue
         assert abs(snr - model.value * 64) <= SNR_BAND * model.value * 64 + 1.5 or \
             model.width != width, f"{key}: S/N {snr} against {model.value * 64:.1f}"
     return len(got)
 
 
-async def run_items(dut, rng, plan, threshold, ready_rate=0.7, memory=None):
-    """Drive items in work order and check the hits of each against the model."""
+async def run_items(dut, rng, plan, ready_rate=0.7, memory=None, withheld=None, timeout=400000):
+    """Drive items in work order and check the hits of each against the model.
+
+    A plan entry is (stream, grain, values, counts) or, to start the history
+    again first, (stream, grain, values, counts, state).
+    """
     memory = memory or Memory(dut, rng)
     cocotb.start_soon(memory.run())
     collector = Collector(dut, rng, ready_rate)
     cocotb.start_soon(collector.run())
     expected = []
     beats = []
-    for stream, grain, values, counts in plan:
-        header = {"beam": stream.beam, "grain": grain, "level": stream.level, "epoch": 0,
-                  "state": BEAM_PRIME, "prime_start": stream.prime, "flush": 0}
-        beats.extend(row_beats(header, values, counts, stream.level))
+    for entry in plan:
+        stream, grain, values, counts = entry[:4]
+        if len(entry) > 4:
+            stream.reprime(grain, entry[4])
+        beats.extend(row_beats(stream.header(grain), values, counts, stream.level))
         expected.append((stream, grain, stream.step(grain, values, counts)))
+    dut._log.info("driving %d items, %d beats", len(expected), len(beats))
+    first_cycle = collector.cycle
     await drive(dut, rng, beats)
-    for _ in range(200000):
+    for _ in range(timeout):
         if len(collector.items) >= len(expected):
             break
         await RisingEdge(dut.clk_i)
@@ -272,58 +349,160 @@ async def run_items(dut, rng, plan, threshold, ready_rate=0.7, memory=None):
     for (stream, grain, hits), (header, got) in zip(expected, collector.items):
         assert header["beam"] == stream.beam and header["grain"] == grain
         assert header["level"] == stream.level
-        total += compare(dut._log, (stream.beam, stream.level, grain), got, hits)
-    dut._log.info("%d items, %d hits match; %d read requests, %d read beats, %d write beats",
-                  len(expected), total, memory.read_requests, memory.read_beats,
-                  memory.write_beats)
+        check = withheld(stream, grain) if withheld else None
+        total += compare((stream.beam, stream.level, grain), got, hits, check)
+    dut._log.info("%d items, %d hits match in %d cycles; %d read requests, %d read beats, "
+                  "%d write beats", len(expected), total, collector.last_cycle - first_cycle,
+                  memory.read_requests, memory.read_beats, memory.write_beats)
     return collector, memory
 
 
-def pulse(values, row, end, width, amplitude, samples):
-    """Add a boxcar of `width` level samples ending at item sample `end` of the last item."""
-    for offset in range(width):
-        position = end - offset
-        item_back = (samples - 1 - position) // samples if position < 0 else 0
-        if item_back == 0:
-            values[row, position] += amplitude
-    return values
+def window_reach(width, sample, samples):
+    """Items back to the first sample of a window, and to the oldest count it reads."""
+    back = max(0, (width - 1 - sample + samples - 1) // samples)
+    if width < samples:
+        counts = 0 if sample == samples - 1 else 1
+    else:
+        counts = width // samples - (1 if sample == samples - 1 else 0)
+    return back, counts
 
 
 @cocotb.test()
 async def levels_and_widths(dut):
-    """Noise with pulses of every width at every level, width 256 at level 2 included."""
+    """A pulse of every width at every level, width 256 at level 2 included: each is reported."""
     rng = np.random.default_rng(1)
     prng = random.Random(1)
     threshold = 8 * 64
-    config = make_config(threshold)
-    await start(dut, config)
-    streams = [Stream(level, level, threshold) for level in range(3)]
-    grains = {0: 45, 1: 80, 2: 150}
-    plan = []
-    pulses = {}
+    noise_shift = 12
+    await start(dut, make_config(threshold, noise_shift=noise_shift))
+    streams = [Stream(level, level, threshold, noise_shift=noise_shift) for level in range(3)]
+    grains = {0: 44, 1: 82, 2: 164}
+    plan = {}
+    order = []
     for grain in range(max(grains.values())):
         for stream in streams:
-            if grain >= grains[stream.level]:
-                continue
-            counts = np.full(stream.rows, 8 * 8)
-            values = noise(rng, stream.rows, stream.samples, counts)
-            plan.append((stream, grain, values, counts))
-    # Spread pulses of each width over the rows, ending at item boundaries
-    for index, (stream, grain, values, counts) in enumerate(plan):
-        span = 1 << ((grain * 7 + stream.level) % 9)
-        items = max(1, span // stream.samples)
-        if grain >= grains[stream.level] - 1 or grain % 4 != 3:
-            continue
-        row = (grain * 5) % stream.rows
-        height = int(12 * np.sqrt(UNIT_VARIANCE * counts[row] / stream.samples / span)) + 1
-        for back in range(items):
-            later = [p for p in plan if p[0] is stream and p[1] == grain - back]
-            if later:
-                later[0][2][row, max(0, stream.samples - span):] += height
-        pulses[(stream.level, grain, row)] = span
-    collector, _ = await run_items(dut, prng, plan, threshold)
-    seen = sorted({(header["level"], hit[2]) for header, hits in collector.items for hit in hits})
-    dut._log.info("pulses placed: %d; (level, width index) reported: %s", len(pulses), seen)
+            if grain < grains[stream.level]:
+                counts = np.full(stream.rows, FULL_COUNT)
+                plan[(stream.level, grain)] = noise(rng, stream.rows, stream.samples, counts)
+                order.append((stream, grain, counts))
+
+    # Place each width on its own row, ending at the last sample of the level's last item
+    for stream in streams:
+        samples = stream.samples
+        last = grains[stream.level] - 1
+        sigma = math.sqrt(UNIT_VARIANCE * FULL_COUNT / samples)
+        for index, width in enumerate(WIDTHS):
+            row = 2 + 3 * index
+            height = int(round(12 * sigma / math.sqrt(width)))
+            for position in range(width):
+                grain = last - position // samples
+                plan[(stream.level, grain)][row, samples - 1 - position % samples] += height
+    items = [(stream, grain, plan[(stream.level, grain)], counts)
+             for stream, grain, counts in order]
+    collector, _ = await run_items(dut, prng, items)
+    seen = {(header["level"], hit[2]) for header, hits in collector.items for hit in hits}
+    missing = [(level, index) for level in range(3) for index in range(len(WIDTHS))
+               if (level, index) not in seen]
+    dut._log.info("(level, width index) reported: %s", sorted(seen))
+    assert not missing, f"widths never reported: {missing}"
+
+
+def gaussian_hits(level, items, threshold, noise_shift, replicas, seed):
+    """Hits per width index for unit Gaussian rows on the boxcar grid, per replica.
+
+    Runs in floating point the running mean and variance of "Noise estimate",
+    seeded with the true values, and evaluates every width where the
+    specification does, with the prime-start eligibility rule. The best width
+    at each sample wins, the narrower one on equal codes, as in the hardware.
+    """
+    rng = np.random.default_rng(seed)
+    samples = 8 >> level
+    rows = np.arange(first_row(level), DELAY)
+    total = items * samples
+    rate = 2.0 ** -noise_shift
+    counts = np.zeros((replicas, len(WIDTHS)))
+    for replica in range(replicas):
+        series = rng.normal(0.0, 1.0, (len(rows), total))
+        prefix = np.concatenate([np.zeros((len(rows), 1)), np.cumsum(series, axis=1)], axis=1)
+
+        # Track the estimate each item uses, before its own update
+        mean = np.zeros((len(rows), items))
+        variance = np.ones((len(rows), items))
+        for item in range(items - 1):
+            item_sum = series[:, item * samples:(item + 1) * samples].sum(axis=1)
+            error = item_sum - samples * mean[:, item]
+            mean[:, item + 1] = mean[:, item] + rate * (item_sum / samples - mean[:, item])
+            variance[:, item + 1] = variance[:, item] + rate * (error * error / samples -
+                                                                variance[:, item])
+        sample_mean = np.repeat(mean, samples, axis=1)
+        sample_variance = np.repeat(variance, samples, axis=1)
+
+        best_code = np.full((len(rows), total), -1.0)
+        best_width = np.zeros((len(rows), total), dtype=int)
+        end = np.arange(total)
+        for index, width in enumerate(WIDTHS):
+            start = end + 1 - width
+            valid = start >= 0
+            if index >= NARROW:
+                valid &= (end % samples) == samples - 1
+            box = np.where(valid, prefix[:, end + 1] - prefix[:, np.maximum(start, 0)], 0.0)
+            value = (box - width * sample_mean) / np.sqrt(sample_variance * width)
+            code = np.floor(value * 64 + 0.5)
+            eligible = valid[None, :] & ((end + 1)[None, :] >= rows[:, None] + width)
+            better = eligible & (code >= threshold) & (code > best_code)
+            best_code = np.where(better, code, best_code)
+            best_width = np.where(better, index, best_width)
+        for index in range(len(WIDTHS)):
+            counts[replica, index] = np.sum((best_code >= 0) & (best_width == index))
+    return counts
+
+
+@cocotb.test()
+async def noise_hit_rate(dut):
+    """Noise only, with a mean offset, at three levels: hits per level and width as Gaussian.
+
+    The rows carry a mean of 0.5 per level sample, which the seeded running mean
+    must remove. Expected hits per width come from unit Gaussian rows on the same
+    grid with the specified running estimate in floating point, over 40 replicas.
+    The bound is the replica mean plus or minus five replica standard deviations
+    plus 3 hits, per level and width and per level total.
+    """
+    rng = np.random.default_rng(5)
+    prng = random.Random(5)
+    threshold = 176
+    noise_shift = 10
+    mean_seed = 128
+    await start(dut, make_config(threshold, noise_shift=noise_shift, mean_seed=mean_seed))
+    streams = [Stream(level, level, threshold, noise_shift=noise_shift, mean_seed=mean_seed)
+               for level in range(3)]
+    grains = {0: 48, 1: 100, 2: 320}
+    plan = []
+    for grain in range(max(grains.values())):
+        for stream in streams:
+            if grain < grains[stream.level]:
+                counts = np.full(stream.rows, FULL_COUNT)
+                values = noise(rng, stream.rows, stream.samples, counts, offset=0.5)
+                plan.append((stream, grain, values, counts))
+    collector, _ = await run_items(dut, prng, plan)
+    for level in range(3):
+        got = np.zeros(len(WIDTHS))
+        for header, hits in collector.items:
+            if header["level"] == level:
+                for hit in hits:
+                    got[hit[2]] += 1
+        reference = gaussian_hits(level, grains[level], threshold, noise_shift, 40, 100 + level)
+        mean = reference.mean(axis=0)
+        spread = reference.std(axis=0)
+        dut._log.info("level %d hits per width %s, Gaussian mean %s, sd %s", level,
+                      got.astype(int).tolist(), np.round(mean, 1).tolist(),
+                      np.round(spread, 1).tolist())
+        for index in range(len(WIDTHS)):
+            assert abs(got[index] - mean[index]) <= 5 * spread[index] + 3, \
+                f"level {level} width index {index}: {got[index]} hits against {mean[index]:.1f}"
+        totals = reference.sum(axis=1)
+        assert abs(got.sum() - totals.mean()) <= 5 * totals.std() + 3, \
+            f"level {level}: {got.sum()} hits against {totals.mean():.1f}"
+        assert got.sum() > 0
 
 
 @cocotb.test()
@@ -333,12 +512,11 @@ async def dropout_and_min_count(dut):
     prng = random.Random(2)
     threshold = 6 * 64
     min_count = 4
-    config = make_config(threshold, min_count)
-    await start(dut, config)
+    await start(dut, make_config(threshold, min_count))
     stream = Stream(0, 0, threshold, min_count)
     plan = []
     for grain in range(40):
-        counts = np.full(stream.rows, 8 * 8)
+        counts = np.full(stream.rows, FULL_COUNT)
         if grain == 10:
             counts[:] = 0
         if 20 <= grain < 24:
@@ -347,98 +525,248 @@ async def dropout_and_min_count(dut):
             counts[: stream.rows // 2] = 2
         values = noise(rng, stream.rows, stream.samples, counts)
         plan.append((stream, grain, values, counts))
-    collector, _ = await run_items(dut, prng, plan, threshold)
+    collector, _ = await run_items(dut, prng, plan)
     for stream_hits in collector.items:
         assert not stream_hits[1], f"noise hit in a dropout run: {stream_hits[1][:3]}"
-    dut.counter_read_i.value = REG.encode("counter_read_t", {"valid": 1, "beam": 0,
-                                                               "index": MIN_COUNT_INDEX})
-    await RisingEdge(dut.clk_i)
-    dut.counter_read_i.value = 0
-    await RisingEdge(dut.clk_i)
-    await ReadOnly()
-    got = int(dut.counter_data_o.value)
+    got = await read_counter(dut, 0, MIN_COUNT_INDEX)
     expected = stream.models[1].counters["CountMinCountMiss"]
     dut._log.info("min-count misses %d, model %d", got, expected)
     assert got == expected and expected > 0
 
 
 @cocotb.test()
-async def poisoned_record(dut):
-    """A poisoned state record restarts its three rows: no hits there, events for 32 items."""
+async def partial_dropouts(dut):
+    """15 of 16 channel groups lost in one grain, and an automatic mask set and released.
+
+    Row bands see different losses at once, with MIN_COUNT low enough that the
+    thinned windows are searched. No band may produce a noise hit, and the
+    CountMinCountMiss of every beam must match the model.
+    """
+    rng = np.random.default_rng(6)
+    prng = random.Random(6)
+    threshold = 5 * 64
+    min_count = 1
+    await start(dut, make_config(threshold, min_count))
+    streams = [Stream(1, level, threshold, min_count) for level in range(2)]
+    plan = []
+    for grain in range(48):
+        for stream in streams:
+            counts = np.full(stream.rows, FULL_COUNT)
+            band = stream.rows // 4
+            if grain == 20:
+                counts[:band] = FULL_COUNT // 16
+            if 25 <= grain < 31:
+                counts[band:2 * band] = FULL_COUNT * 3 // 4
+            if grain in (33, 34):
+                counts[2 * band:3 * band] = 0
+            values = noise(rng, stream.rows, stream.samples, counts)
+            plan.append((stream, grain, values, counts))
+    collector, _ = await run_items(dut, prng, plan)
+    hits = [hit for _, item_hits in collector.items for hit in item_hits]
+    assert not hits, f"noise hits in a dropout run: {hits[:3]}"
+    got = await read_counter(dut, 1, MIN_COUNT_INDEX)
+    expected = sum(stream.models[1].counters["CountMinCountMiss"] for stream in streams)
+    dut._log.info("min-count misses %d, model %d", got, expected)
+    assert got == expected and expected > 0
+
+
+@cocotb.test()
+async def mid_run_prime(dut):
+    """A beam primed mid-run at a large grain, primed again, then rejoined: eligibility restarts."""
+    rng = np.random.default_rng(7)
+    prng = random.Random(7)
+    threshold = 3 * 64
+    await start(dut, make_config(threshold))
+    stream = Stream(2, 0, threshold, prime=70001)
+    other = Stream(2, 1, threshold, prime=70001)
+    plan = []
+    for grain in range(70001, 70061):
+        for current in (stream, other):
+            counts = np.full(current.rows, FULL_COUNT)
+            values = noise(rng, current.rows, current.samples, counts)
+            if grain in (70020, 70044):
+                state = BEAM_PRIME if grain == 70020 else BEAM_REJOIN
+                plan.append((current, grain, values, counts, state))
+            else:
+                plan.append((current, grain, values, counts))
+    collector, _ = await run_items(dut, prng, plan)
+    total = sum(len(hits) for _, hits in collector.items)
+    assert total > 0, "no hits to check eligibility with"
+
+
+@cocotb.test()
+async def poisoned_beats(dut):
+    """Poisoned tail, ring and record beats: windows that read them are withheld, misses counted.
+
+    Poison follows "Errors on external data" and "Eligibility". The record of rows
+    3 to 5 restarts at grain 12 ("Lost prefix"), a tail beat of rows 0 to 2 is
+    poisoned for the item of grain 20, and the width-64 ring beat of rows 0 to 6
+    for the item of grain 26. Pulses of width 32 and 64 end at those items, so the
+    best window of each pulse is one that must be withheld.
+    """
     rng = np.random.default_rng(3)
     prng = random.Random(3)
-    threshold = 100 * 64
-    config = make_config(threshold)
-    await start(dut, config)
+    threshold = int(3.5 * 64)
+    noise_shift = 15
+    restart = 12
+    tail_grain = 20
+    ring_grain = 26
+    tail_slot = 1
+    await start(dut, make_config(threshold, noise_shift=noise_shift))
     memory = Memory(dut, prng)
-    stream = Stream(0, 0, threshold)
+    memory.poison_reads.add((0, RECORD_BASE + 1, restart))
+    memory.poison_reads.add((0, TAIL_BASE + tail_slot, tail_grain))
+    ring_slot = (ring_grain - 64 // 8) % RING_SLOTS
+    memory.poison_reads.add((0, RING_BASE + ring_slot * RING_BEATS, ring_grain))
+    tail_distance = (tail_grain - 1 - tail_slot) % TAIL_SLOTS + 1
+    stream = Stream(0, 0, threshold, noise_shift=noise_shift)
     plan = []
-    for grain in range(45):
-        counts = np.full(stream.rows, 64)
+    for grain in range(48):
+        counts = np.full(stream.rows, FULL_COUNT)
         plan.append((stream, grain, noise(rng, stream.rows, 8, counts), counts))
 
-    async def inject():
-        while memory.write_beats < 5 * 60:
-            await RisingEdge(dut.clk_i)
-        memory.poison.add((0, 1))
+    # Make a withheld width the best one: width 32 over the poisoned tail, width 64 at the ring
+    sigma = math.sqrt(UNIT_VARIANCE * FULL_COUNT / 8)
+    for grain in range(tail_grain - 3, tail_grain + 1):
+        plan[grain][2][0:3, :] += int(round(1.5 * sigma))
+    for grain in range(ring_grain - 7, ring_grain + 1):
+        plan[grain][2][4:7, :] += int(round(sigma))
 
-    cocotb.start_soon(inject())
-    collector, _ = await run_items(dut, prng, plan, threshold, memory=memory)
+    def withheld(_, grain):
+        def check(row, sample, width_index):
+            width = WIDTHS[width_index]
+            back, count_back = window_reach(width, sample, 8)
+            if row in (3, 4, 5) and grain >= restart and grain - back < restart:
+                return True
+            if row in (3, 4, 5) and grain == restart:
+                return True
+            if row in (0, 1, 2) and grain == tail_grain and width_index < NARROW:
+                return tail_distance <= max(back, count_back)
+            return row < 7 and grain == ring_grain and width == 64
+        return check
+
+    collector, _ = await run_items(dut, prng, plan, memory=memory, withheld=withheld)
+    assert memory.poisoned_beats == 3, f"{memory.poisoned_beats} poisoned beats were read"
     restarts = [event for event in collector.events if event["kind"] == ERR_PREFIX_RESTART]
     rows = sorted({event["detail"] for event in restarts})
     grains = sorted({event["grain"] for event in restarts})
     dut._log.info("restart events %d rows %s grains %s..%s", len(restarts), rows,
                   grains[0] if grains else None, grains[-1] if grains else None)
     assert rows == [3, 4, 5]
-    assert len(grains) == 32 and grains[-1] - grains[0] == 31
+    assert grains == list(range(restart, restart + 32))
     assert len(restarts) == 3 * 32
+
+    # Count the withheld widths of the three rows: back items beyond the items since restart
+    withheld_misses = 0
+    for grain in range(restart, restart + 32):
+        for width in WIDTHS:
+            back, _ = window_reach(width, 7, 8)
+            withheld_misses += 3 * int(back > grain - restart)
+    got = await read_counter(dut, 0, MIN_COUNT_INDEX)
+    expected = stream.models[1].counters["CountMinCountMiss"] + withheld_misses
+    dut._log.info("min-count misses %d, expected %d", got, expected)
+    assert got == expected
+
+
+@cocotb.test()
+async def long_latency(dut):
+    """Four beams at three levels against a memory of 300-cycle read latency.
+
+    Reports read beats, write beats and read requests per row-item at each level,
+    and the cycles per row-sample over the run.
+    """
+    rng = np.random.default_rng(8)
+    prng = random.Random(8)
+    threshold = int(3.5 * 64)
+    grains = 12
+    await start(dut, make_config(threshold))
+    memory = Memory(dut, prng, latency=(300, 300))
+    streams = {(beam, level): Stream(beam, level, threshold) for beam in range(4)
+               for level in range(3)}
+    plan = []
+    for grain in range(grains):
+        for beam in range(4):
+            for level in range(3):
+                stream = streams[(beam, level)]
+                counts = np.full(stream.rows, FULL_COUNT)
+                plan.append((stream, grain, noise(rng, stream.rows, stream.samples, counts),
+                             counts))
+    collector, memory = await run_items(dut, prng, plan, memory=memory, ready_rate=1.0)
+    for level in range(3):
+        tally = memory.by_level[level]
+        row_items = streams[(0, level)].rows * grains * 4
+        dut._log.info("level %d per row-item: %.3f read beats, %.3f write beats, "
+                      "%.3f read requests", level, tally["read_beats"] / row_items,
+                      tally["write_beats"] / row_items, tally["requests"] / row_items)
+    row_samples = sum(stream.rows * stream.samples for stream in streams.values()) * grains
+    dut._log.info("%.2f cycles per row-sample", collector.last_cycle / row_samples)
+    assert sum(len(hits) for _, hits in collector.items) > 0
 
 
 @cocotb.test()
 async def reset_in_traffic(dut):
-    """Reset in mid-traffic, then a beat in the first cycle after reset and a clean run."""
+    """Reset in mid-traffic, then a header in the first cycle after reset and a clean run."""
     rng = np.random.default_rng(4)
     prng = random.Random(4)
-    threshold = 8 * 64
-    config = make_config(threshold)
-    await start(dut, config)
+    threshold = 3 * 64
+    await start(dut, make_config(threshold))
     stream = Stream(0, 0, threshold)
     memory = Memory(dut, prng)
     cocotb.start_soon(memory.run())
     beats = []
     for grain in range(3):
-        counts = np.full(stream.rows, 64)
-        header = {"beam": 0, "grain": grain, "level": 0, "state": BEAM_PRIME}
-        beats.extend(row_beats(header, noise(rng, stream.rows, 8, counts), counts, 0))
+        counts = np.full(stream.rows, FULL_COUNT)
+        beats.extend(row_beats(stream.header(grain), noise(rng, stream.rows, 8, counts),
+                               counts, 0))
     dut.out_ready_i.value = 1
     driver = cocotb.start_soon(drive(dut, prng, beats))
     await ClockCycles(dut.clk_i, 700)
     driver.cancel()
     dut.rst_ni.value = 0
-    dut.in_valid_i.value = 0
-    await ClockCycles(dut.clk_i, 3)
-    dut.rst_ni.value = 1
-    dut._log.info("reset applied in traffic; restarting from grain 0")
+    dut._log.info("reset applied in traffic")
+
+    # Hold the first header at the input through reset; nothing may be taken
     stream = Stream(0, 0, threshold)
     plan = []
     for grain in range(6):
-        counts = np.full(stream.rows, 64)
+        counts = np.full(stream.rows, FULL_COUNT)
         plan.append((stream, grain, noise(rng, stream.rows, 8, counts), counts))
-    collector = Collector(dut, prng, 0.8)
-    cocotb.start_soon(collector.run())
     beats = []
     expected = []
     for s, grain, values, counts in plan:
-        header = {"beam": 0, "grain": grain, "level": 0, "state": BEAM_PRIME}
-        beats.extend(row_beats(header, values, counts, 0))
+        beats.extend(row_beats(s.header(grain), values, counts, 0))
         expected.append(s.step(grain, values, counts))
-    await drive(dut, prng, beats)
+    dut.in_valid_i.value = 1
+    dut.in_data_i.value = beats[0]
+    for _ in range(3):
+        await ReadOnly()
+        assert not int(dut.in_ready_o.value), "input ready in reset"
+        assert not int(dut.out_valid_o.value) and not int(dut.mem_req_valid_o.value)
+        await RisingEdge(dut.clk_i)
+    await Timer(1, unit="ps")
+    dut.rst_ni.value = 1
+    collector = Collector(dut, prng, 0.8)
+    cocotb.start_soon(collector.run())
+    waited = 0
+    while True:
+        await ReadOnly()
+        taken = int(dut.in_ready_o.value)
+        await RisingEdge(dut.clk_i)
+        if taken:
+            break
+        waited += 1
+        assert waited < 2, "header offered at reset release not taken in the second cycle"
+    dut._log.info("header offered in the first cycle after reset taken after %d wait cycles",
+                  waited)
+    await drive(dut, prng, beats[1:])
     for _ in range(50000):
         if len(collector.items) >= len(expected):
             break
         await RisingEdge(dut.clk_i)
     assert len(collector.items) == len(expected)
+    total = 0
     for grain, ((header, got), hits) in enumerate(zip(collector.items, expected)):
         assert header["grain"] == grain
-        compare(dut._log, grain, got, hits)
-    dut._log.info("after reset: %d items match", len(expected))
+        total += compare(grain, got, hits)
+    dut._log.info("after reset: %d items and %d hits match", len(expected), total)
+    assert total > 0

@@ -1,4 +1,4 @@
-"""Cluster test setup"""
+"""Boxcar test setup"""
 
 import pathlib
 import sys

@@ -7,7 +7,8 @@ import pytest
 from nsp_sim import ROOT, run
 
 HERE = pathlib.Path(__file__).resolve().parent
-TESTS = ["levels_and_widths", "dropout_and_min_count", "poisoned_record", "reset_in_traffic"]
+TESTS = ["levels_and_widths", "noise_hit_rate", "dropout_and_min_count", "partial_dropouts",
+         "mid_run_prime", "poisoned_beats", "long_latency", "reset_in_traffic"]
 
 
 def sources():
@@ -21,5 +22,4 @@ def sources():
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_boxcar(testcase):
-    run("boxcar_unit", "nsp_boxcar", sources(), "boxcar_tests", HERE, testcase=testcase,
-        parameters={"NoiseShift": 4})
+    run("boxcar_unit", "nsp_boxcar", sources(), "boxcar_tests", HERE, testcase=testcase)
