@@ -180,6 +180,25 @@ must stay within 1.25 times that. Per-row rounding breaks this bound at full
 size, as *Budgets* shows, so the near SRAM is sized on W_L itself and the
 plan software refuses a plan whose W_0 + W_1 + W_2 exceeds the beam's share.
 
+Row stream from the near engine
+-------------------------------
+
+nsp_fdmt_near passes its stage-6 rows to nsp_fdmt_far as ``row_beat_t``. Each
+item is one header beat, with the header exactly as received and the subband,
+row, sample and count fields zero, followed by the rows of every 64-channel
+subband b from 0 to C / 64 - 1 in turn. Within a subband the rows run upward
+from 0 at level 0, or from the entry's low row at levels 1 and 2, to the
+stage-6 entry's max row. A row beat carries ``subband`` = b, ``row`` = dt, the
+exact 16-bit two's-complement sums in slots 0 to (8 >> L) - 1 with zero above,
+and the row's 18-bit count. ``last`` is set on the final row of the last
+subband, and on the header of a header-only item, which has no other beats.
+
+The far engine counts every write response toward its read barrier, whatever
+its status, and raises no event of its own for a failed write, because
+nsp_mem has already reported it. Its stage-buffer error events carry the word
+address in detail bits 12:0 and the bank in bit 15 (0 for the high half, 1
+for the low half).
+
 Row stream to the boxcar
 ------------------------
 
