@@ -72,6 +72,10 @@ module nsp_ram_1rw #(
 
     assign rdata_o = rdata_q;
     assign row_last_o = AddrW'(Depth - 1);
+
+    // A flop array is written one word at a time, so broadcast has nothing to reach
+    logic unused_broadcast;
+    assign unused_broadcast = broadcast_i;
   end else begin : gen_macro
     localparam int unsigned Kind = pick_kind();
     localparam int unsigned MacroDepth = int'(KindDepth[Kind]);

@@ -189,6 +189,9 @@ def row_beats(header, values, counts, level):
     return beats
 
 
+STALL_LIMIT = 100000
+
+
 async def drive(dut, rng, beats, idle=0.1):
     for number, beat in enumerate(beats):
         while number and rng.random() < idle:
@@ -196,12 +199,16 @@ async def drive(dut, rng, beats, idle=0.1):
             await RisingEdge(dut.clk_i)
         dut.in_valid_i.value = 1
         dut.in_data_i.value = beat
-        while True:
+
+        # Fail on a unit that stops taking input, as the cycle watchdog
+        for _ in range(STALL_LIMIT):
             await ReadOnly()
             accepted = int(dut.in_ready_o.value)
             await RisingEdge(dut.clk_i)
             if accepted:
                 break
+        else:
+            assert False, f"beat {number} of {len(beats)} not taken in {STALL_LIMIT} cycles"
     dut.in_valid_i.value = 0
 
 

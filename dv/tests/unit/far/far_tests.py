@@ -620,3 +620,10 @@ async def write_error_isolated(dut):
     dut._log.info("%d failed write responses, %d reads of the failed beat",
                   bench.memory.failed_responses, bench.memory.failed_reads)
     assert bench.memory.failed_responses == 1, "the failing write was never answered"
+
+
+@cocotb.test()
+async def slow_memory_count_beats(dut):
+    """Levels 1 and 2 with a slow memory port, so history writes queue behind pending count beats."""
+    scenario = FarScenario(256, 256, beams=1, grains=14, levels=(1, 2), seed=31)
+    await run_scenario(dut, scenario, req_ready=0.06, idle_limit=40000)

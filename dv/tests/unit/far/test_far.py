@@ -18,6 +18,7 @@ TESTS = [
     "beat_after_reset",
     "stage_buffer_ecc",
     "write_error_isolated",
+    "slow_memory_count_beats",
 ]
 
 
