@@ -60,12 +60,54 @@ The table below says what each unit does today. A unit counts as tested when its
 compares it with the reference model or an independent Python model written from the
 specification.
 
-STATUS_TABLE
+| Unit | What it does today | Unit test |
+|---|---|---|
+| nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps and the flush timer, tiles in global order, per-beam counters | 16 cases against a Python model of the window |
+| nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters | Bit-exact against the reference model |
+| nsp_ladder | Levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model |
+| nsp_fdmt_near | Stages 1 to 6 at every level with the weight plane and SECDED history | Bit-exact against the reference model, but far too slow (see known issues) |
+| nsp_fdmt_far | Far stages with stage buffers, external history, the barrier, stale and poisoned reads | Bit-exact against the reference model, below its throughput target |
+| nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports | Against a Python AXI4 slave model |
+| nsp_boxcar | Nine widths, S/N with reciprocal square roots, noise estimate, eligibility, lost-prefix restart | Against the reference model |
+| nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against a sequential model written with the unit |
+| nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with hold-off | Against a Python model of the ring |
+| nsp_ctrl | Registers, shadow copies and epochs, plan banks, host mask, initialization, raw error queue, interrupts | Against an independent register table |
+
+Every unit is instantiated in `nsp_top`. The top-level tests cover register access, initialization,
+reset in mid-traffic and the first cycle after reset and after initialization. No test has yet run
+packets through `nsp_top` against the model, so the end-to-end path is not verified.
 
 ## Measured results
 
-RESULTS_TABLE
+Figures come from the logs of the named target on the reduced build. None comes from synthesis,
+timing or layout, which have not been run.
+
+| Figure | Result | Target | Make target |
+|---|---|---|---|
+| Cleaned samples against the model | 1,800 channel grains and four spans of 64 to 1,024 channels bit-exact | Bit-exact | `test` |
+| Ladder output at full rate | 1,353 beats in 1,366 cycles | One beat a cycle | `test` |
+| Near engine, 1,024 channels, D = 1,024, level 0 | 172,950 cycles per item | About 3,600 (16 row-samples a cycle) | `test` |
+| Far engine rows per cycle | 0.12 to 0.16 | 1 | `test` |
+| Boxcar cycles per row-sample at 300-cycle latency | 1.04 | 1 | `test` |
+| Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
+| Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
+| Model S/N against the floating-point reference | Within 5% at levels 0, 1 and 2 with MEAN_SHIFT and SPREAD_SHIFT of 8 | 5% | `test` |
+| Mutants | 25 killed, 3 proved equivalent, 2 waived with a reason, of 30 | Every survivor killed or proved | `mutants` |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a missed target, a failing or missing check, or a feature not yet built.
+
+1. nsp_fdmt_near processes one row at a time, about 24 cycles a row, where 16 row-samples a cycle are specified. It misses every mode's cycle budget and is the kind of one-request-at-a-time engine the style rules forbid where throughput is specified.
+2. nsp_fdmt_near allocates a power-of-two history share per beam and keeps count and position words beside the samples, about 800 Mbit in the full build against the specification's 331 Mbit, and per-row rounding alone already exceeds the 1.25 bound (Budgets section of the specification).
+3. nsp_fdmt_far computes 0.12 to 0.16 rows a cycle against 1, one subband and one item at a time, so the top-size mode cannot be sustained.
+4. nsp_boxcar has one reciprocal-square-root unit per width where the budget assumes two, keeps its tail and count banks in flops, starts an item's reads only at its header, and assumes the plan's low row D/2 at levels 1 and 2.
+5. The specification's own estimate puts the top-size memory traffic at 141% of the 50% port allowance and the read transactions at 62% of the tag pool. The top-size throughput run has not been built.
+6. The specification estimates the top-size trigger latency at 20.5 input intervals when a grain's packets arrive together at the end of the next period (target 16). Latency has not been measured.
+7. No top-level test sends packets through nsp_top against the model. A first end-to-end test is being written and is not part of this state.
+8. nsp_ctrl lacks the beam state machine (quarantine, rejoin, stall detection), the coalescing error log (LOG_WORD0..3 show raw events from a 16-entry queue) and the patrol scrub. Every SECDED RAM's scrub port is tied off.
+9. The cluster's unit test compares against a sequential model written with the unit, not by an independent verifier, and the reference model's cluster is not yet compared with the RTL.
+10. Mutants 6 and 24 are waived on written arguments. The equivalence proofs of mutants 10, 12 and 13 were run once by hand and are not repeated by `make mutants`.
+11. Timing at 600 MHz is judged from the code only. Synthesis (`make synth`), layout (`make pnr`), formal proofs and coverage are not built.
+12. The design review has no row for the change to beam-major work order made after the review.
+13. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
