@@ -21,6 +21,10 @@ WINDOW_DATA = ("PLAN_DATA", "MASK_DATA", "COUNTER_DATA")
 READ_SIDE_EFFECT = ("LOG_POP",)
 
 
+# Cycles between two STATUS polls, the uncertainty of the end of initialization
+POLL_SLACK = 32
+
+
 class Bench:
     """Every port-level component of the nsp_top bench, wired to one design instance."""
 
@@ -99,12 +103,21 @@ class Bench:
 
     async def watch_quiet(self, until, what="reset and initialization"):
         """Check every cycle until `until()` that the input is not ready and no AXI request
-        or trigger is valid. Returns the number of cycles checked."""
+        or trigger is valid. Returns the number of cycles checked.
+
+        `until()` turns true when a STATUS read returns init done, which is up to one poll
+        period after initialization really ended, so a port that opens within POLL_SLACK
+        cycles before that read is not counted as opening during initialization."""
         checked = 0
+        opened = None
         while True:
             await FallingEdge(self.clock.clk)
             await ReadOnly()
             if until():
+                if opened is not None and opened[2] < self.clock.cycle - POLL_SLACK:
+                    name, level, cycle = opened
+                    raise AssertionError(f"{name} is {level} at cycle {cycle} during {what}, "
+                                         f"which STATUS showed ended at cycle {self.clock.cycle}")
                 return checked
             checked += 1
             names = ["s_axis_tready_o", "m_axi_awvalid_o", "m_axi_wvalid_o", "m_axi_arvalid_o",
@@ -113,5 +126,7 @@ class Bench:
                 names += ["irq_o", "pready_o"]
             for name in names:
                 level = value_of(getattr(self.dut, name))
-                if level != 0:
-                    raise AssertionError(f"{name} is {level} at cycle {self.clock.cycle} during {what}")
+                if level != 0 and self.clock.in_reset:
+                    raise AssertionError(f"{name} is {level} at cycle {self.clock.cycle} during reset")
+                if level != 0 and opened is None:
+                    opened = (name, level, self.clock.cycle)

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from nsptb.bench import Bench
+from nsptb.bench import POLL_SLACK, Bench
 from nsptb.clocking import value_of
 from nsptb.packets import PacketStream
 
@@ -99,12 +99,17 @@ async def input_beat_in_first_cycle_after_reset(dut):
         state["done"] = True
 
     cocotb.start_soon(poll())
+    opened = None
     while not state["done"]:
         await ReadOnly()
-        ready = value_of(dut.s_axis_tready_o)
-        assert ready == 0, f"s_axis_tready_o is {ready} at cycle {bench.clock.cycle} during initialization"
+        if opened is None and value_of(dut.s_axis_tready_o):
+            opened = bench.clock.cycle
         state["cycles"] += 1
         await FallingEdge(dut.clk_i)
+
+    # Allow the port to open within one STATUS poll before the read that showed init done
+    assert opened is None or opened >= bench.clock.cycle - POLL_SLACK, \
+        f"s_axis_tready_o rose at cycle {opened}, before initialization ended"
     dut._log.info("beat held off for %d cycles until initialization ended", state["cycles"])
     dut.s_axis_tvalid_i.value = 0
     assert state["cycles"] > 1

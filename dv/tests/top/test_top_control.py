@@ -1,5 +1,7 @@
 """nsp_top register, reset and initialization tests"""
 
+import pytest
+
 from topbuild import run_top
 
 
@@ -21,3 +23,9 @@ def test_reset_mid_traffic():
 
 def test_commit_shadow():
     run_top("tb_commit_shadow")
+
+
+@pytest.mark.xfail(strict=True, reason="the block is run with its reset plan, and the boxcar's "
+                   "RowMatchesItem assertion stops the simulation on the first rows")
+def test_commit_frame():
+    run_top("tb_commit_frame")

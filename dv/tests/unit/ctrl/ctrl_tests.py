@@ -202,7 +202,11 @@ async def reset_values(dut):
     harness = Harness(dut)
     start_clock(dut)
     cocotb.start_soon(harness.counter_model())
+
+    # Hold the other units' init open so the first pass runs during init
+    dut.init_done_i.value = 0
     await harness.reset()
+    dut.init_done_i.value = 0
     apb = harness.apb
     assert value(dut.init_busy_o), "init not running after reset"
     for phase in ("during init", "after init"):
@@ -218,6 +222,7 @@ async def reset_values(dut):
         dut._log.info("reset values match %s", phase)
         if phase == "during init":
             assert value(dut.init_busy_o), "init finished before the first pass ended"
+            dut.init_done_i.value = 1
             await harness.wait_init()
 
 

@@ -104,7 +104,7 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 4. nsp_boxcar has one reciprocal-square-root unit per width where the budget assumes two, keeps its tail and count banks in flops, starts an item's reads only at its header, and assumes the plan's low row D/2 at levels 1 and 2.
 5. The specification's own estimate puts the top-size memory traffic at 141% of the 50% port allowance and the read transactions at 62% of the tag pool. The top-size throughput run has not been built.
 6. The specification estimates the top-size trigger latency at 20.5 input intervals when a grain's packets arrive together at the end of the next period (target 16). Latency has not been measured.
-7. No top-level test sends packets through nsp_top against the model. A first end-to-end test is being written and is not part of this state.
+7. No top-level test yet checks packets through nsp_top against the model. `test_commit_frame` sends packets with the block's reset plan and is an expected failure: the boxcar's RowMatchesItem assertion stops the simulation on the first rows.
 8. nsp_ctrl lacks the beam state machine (quarantine, rejoin, stall detection), the coalescing error log (LOG_WORD0..3 show raw events from a 16-entry queue) and the patrol scrub. Every SECDED RAM's scrub port is tied off.
 9. The cluster's unit test compares against a sequential model written with the unit, not by an independent verifier, and the reference model's cluster is not yet compared with the RTL.
 10. Mutants 6 and 24 are waived on written arguments. The equivalence proofs of mutants 10, 12 and 13 were run once by hand and are not repeated by `make mutants`.
