@@ -16,6 +16,8 @@ PAGE_BYTES = 4096
 BEAT_BYTES = 64
 DATA_BASE = 0x0100_0000
 PLAN_BANK = 0
+# Send four grains per beam rather than a full prime of D / 2 grains, so that a case stays
+# within a few minutes of simulation at about 1,300 cycles a second.
 GRAINS = 4
 DRAIN_CYCLES = 2000
 STATUS_POLL = 64
@@ -207,8 +209,8 @@ async def report_progress(bench, monitor, expected_beats):
 
 async def run_case(dut, channels, delay, seed):
     config = run_config(channels, delay, seed)
-    model_start = Model(config)
-    plan = model_start.plan
+    model = Model(config)
+    plan = model.plan
     bench = Bench(dut, seed=seed, cycle_limit=600_000)
     monitor = RowStreamMonitor(dut, bench.clock, bench.watchdog)
     bench.start()
@@ -225,7 +227,7 @@ async def run_case(dut, channels, delay, seed):
     for packet, model_packet in zip(packets, model_packets):
         assert [word for word, _ in packet.beats()] == model_packet.beats, \
             f"bench and model disagree on the beats of packet {packet.key()}"
-    results = model_start.run(model_packets)
+    results = model.run(model_packets)
     expected = expected_items(results.row_beats, epoch)
     expected_beats = len(results.row_beats)
     dut._log.info("%d packets, model expects %d items in %d row-stream beats", len(packets),

@@ -74,8 +74,9 @@ specification.
 | nsp_ctrl | Registers, shadow copies and epochs, plan banks, host mask, initialization, raw error queue, interrupts | Against an independent register table |
 
 Every unit is instantiated in `nsp_top`. The top-level tests cover register access, initialization,
-reset in mid-traffic and the first cycle after reset and after initialization. No test has yet run
-packets through `nsp_top` against the model, so the end-to-end path is not verified.
+reset in mid-traffic and the first cycle after reset and after initialization. The first end-to-end
+test, which compares the far-to-boxcar stream with the model, matches the first beam-grain at all
+three levels and then stalls, so the end-to-end path does not work yet (known issue 7).
 
 ## Measured results
 
@@ -104,10 +105,11 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 4. nsp_boxcar has one reciprocal-square-root unit per width where the budget assumes two, keeps its tail and count banks in flops, starts an item's reads only at its header, and assumes the plan's low row D/2 at levels 1 and 2.
 5. The specification's own estimate puts the top-size memory traffic at 141% of the 50% port allowance and the read transactions at 62% of the tag pool. The top-size throughput run has not been built.
 6. The specification estimates the top-size trigger latency at 20.5 input intervals when a grain's packets arrive together at the end of the next period (target 16). Latency has not been measured.
-7. No top-level test yet checks packets through nsp_top against the model. `test_commit_frame` sends packets with the block's reset plan and is an expected failure: the boxcar's RowMatchesItem assertion stops the simulation on the first rows.
-8. nsp_ctrl lacks the beam state machine (quarantine, rejoin, stall detection), the coalescing error log (LOG_WORD0..3 show raw events from a 16-entry queue) and the patrol scrub. Every SECDED RAM's scrub port is tied off.
-9. The cluster's unit test compares against a sequential model written with the unit, not by an independent verifier, and the reference model's cluster is not yet compared with the RTL.
-10. Mutants 6 and 24 are waived on written arguments. The equivalence proofs of mutants 10, 12 and 13 were run once by hand and are not repeated by `make mutants`.
-11. Timing at 600 MHz is judged from the code only. Synthesis (`make synth`), layout (`make pnr`), formal proofs and coverage are not built.
-12. The design review has no row for the change to beam-major work order made after the review.
-13. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
+7. End to end, `test_top_datapath` is a strict expected failure in both cases. With 64 channels and D = 64 the first three items (beam 0, grain 0, levels 0 to 2) match the model bit for bit on the far-to-boxcar stream, and then no further item arrives although every packet was taken. With 256 channels and D = 128 the near engine's InputBeatAfterHeader assertion stops the simulation after the first header.
+8. `test_commit_frame` sends packets with the block's reset plan and is a strict expected failure: the boxcar's RowMatchesItem assertion stops the simulation on the first rows.
+9. nsp_ctrl lacks the beam state machine (quarantine, rejoin, stall detection), the coalescing error log (LOG_WORD0..3 show raw events from a 16-entry queue) and the patrol scrub. Every SECDED RAM's scrub port is tied off.
+10. The cluster's unit test compares against a sequential model written with the unit, not by an independent verifier, and the reference model's cluster is not yet compared with the RTL.
+11. Mutants 6 and 24 are waived on written arguments. The equivalence proofs of mutants 10, 12 and 13 were run once by hand and are not repeated by `make mutants`.
+12. Timing at 600 MHz is judged from the code only. Synthesis (`make synth`), layout (`make pnr`), formal proofs and coverage are not built.
+13. The design review has no row for the change to beam-major work order made after the review.
+14. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
