@@ -222,6 +222,15 @@ Tests
        after reset, commit through the ports
      - Reset
      - present
+   * - ``test_commit_frame``
+     - A commit in mid-run applies at a frame boundary at every level
+     - Commit, epochs
+     - present, expected failure
+   * - ``test_datapath_64_channels``, ``test_datapath_256_channels``
+     - Every far-to-boxcar beat against the model for two beams at 64 and
+       256 channels, with the plan loaded and a commit through the ports
+     - Row invariant
+     - present, expected failure
    * - ``test_top_end_to_end``
      - Every far-to-boxcar beat against the model, candidates and triggers at
        the ports, three levels from the first grain, progress watchdog
