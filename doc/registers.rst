@@ -540,7 +540,8 @@ not cleared by reading. Counters marked global ignore the beam field.
      - cand
      - Triggers sent.
 
-In this revision no unit drives the counter port yet, so every index reads as zero.
+Ingest, nsp_rfi, nsp_fdmt_far, nsp_boxcar and nsp_cand answer their own indexes. An index whose
+unit keeps no such counter yet reads as zero.
 
 Interrupts
 ----------
@@ -675,7 +676,6 @@ The following parts of the register map are present but have no effect in this r
 
 - BEAM_COMMAND writes are accepted and ignored, and beams never enter QUARANTINE or REJOIN.
 - The QUARANTINE interrupt source is never raised.
-- STALL_GRAINS, QUAR_GRAINS, ERR_LIMIT, LOG_SPAN_MAX, FLUSH_TIMEOUT and SCRUB_INTERVAL are stored
-  and read back but are not used yet.
+- STALL_GRAINS, QUAR_GRAINS, ERR_LIMIT, LOG_SPAN_MAX and SCRUB_INTERVAL are stored and read back
+  but are not used yet. FLUSH_TIMEOUT drives the ingest flush timer.
 - The error log queues raw events without coalescing.
-- Every counter index reads as zero.
