@@ -56,10 +56,19 @@ module nsp_ctrl
     input  logic init_done_i,
     output logic init_busy_o,
 
-    // Error events
-    input  logic         error_valid_i,
-    output logic         error_ready_o,
-    input  error_event_t error_i,
+    // Error events, and the grains after the first that each also covers
+    input  logic                          error_valid_i,
+    output logic                          error_ready_o,
+    input  error_event_t                  error_i,
+    input  logic         [EventSpanW-1:0] error_span_i,
+
+    // Span arrival from ingest, and the grain of the items leaving nsp_cluster
+    input span_report_t              span_report_i,
+    input logic         [GrainW-1:0] retire_grain_i,
+
+    // Patrol scrub of the units' RAM groups
+    output logic          [NumScrubGroups-1:0] scrub_req_o,
+    input  scrub_answer_t [NumScrubGroups-1:0] scrub_answer_i,
 
     // Host ring
     output ring_config_t                  ring_config_o,
@@ -78,7 +87,6 @@ module nsp_ctrl
   localparam int unsigned NumPlanRams = 4;
   localparam int unsigned NumMaskRams = 3;
   localparam int unsigned NumRams = NumPlanRams + NumMaskRams;
-  localparam int unsigned LogLevelW = $clog2(LogDepth + 1);
 
   // APB request path
   logic request_valid;
@@ -130,6 +138,29 @@ module nsp_ctrl
   logic beam_done;
   beam_state_e beam_state;
   logic [GrainW-1:0] beam_prime_start;
+  beam_command_t beam_command;
+
+  // Beam states and fault reactions
+  logic [MaxBeams-1:0] beam_enabled;
+  logic [MaxBeams-1:0] beam_quarantined;
+  logic quarantine_valid;
+  logic [BeamW-1:0] quarantine_beam;
+  logic rejoin_valid;
+  logic [BeamW-1:0] rejoin_beam;
+  logic quarantine_entered;
+  logic jump_event;
+  logic jump_ready;
+  logic fault_ready;
+  logic fault_init_done;
+  logic stall_valid;
+  error_event_t stall_event;
+  logic [EventSpanW-1:0] stall_span;
+  fault_limits_t fault_limits;
+
+  // Patrol scrub
+  logic [NumScrubTargets-1:0] scrub_req;
+  scrub_answer_t [NumScrubTargets-1:0] scrub_answer;
+  logic [31:0] scrub_words;
 
   // Initialization
   logic plan_init_done;
@@ -141,9 +172,12 @@ module nsp_ctrl
   // Error log
   logic [NumRams-1:0] ram_error_valid;
   logic [NumRams-1:0] ram_error_uncorrectable;
+  logic [NumRams-1:0] ram_error_scrub;
   logic [NumRams-1:0][DetailW-1:0] ram_error_detail;
   logic log_valid;
-  error_event_t log_head;
+  log_entry_t log_head;
+  logic log_ready;
+  logic error_take;
   logic [LogLevelW-1:0] log_level;
   logic [31:0] log_overflow_count;
   logic log_pop;
@@ -218,6 +252,7 @@ module nsp_ctrl
       .beam_done_i(beam_done),
       .beam_state_i(beam_state),
       .beam_prime_start_i(beam_prime_start),
+      .beam_command_o(beam_command),
       .log_valid_i(log_valid),
       .log_head_i(log_head),
       .log_level_i(log_level),
@@ -228,7 +263,8 @@ module nsp_ctrl
       .ring_write_index_i(ring_write_index_i),
       .ring_fault_i(ring_fault_i),
       .ring_clear_o(ring_clear_o),
-      .fault_limits_o(fault_limits_o),
+      .fault_limits_o(fault_limits),
+      .scrub_words_i(scrub_words),
       .irq_raw_i(irq_raw),
       .irq_o(irq_o)
   );
@@ -271,6 +307,16 @@ module nsp_ctrl
       .grain_i(grain_i),
       .ready_o(beam_ready),
       .any_enabled_o(any_enabled),
+      .jump_valid_i(jump_event && error_take),
+      .jump_grain_i(error_i.grain),
+      .jump_ready_o(jump_ready),
+      .quarantine_valid_i(quarantine_valid),
+      .quarantine_beam_i(quarantine_beam),
+      .rejoin_valid_i(rejoin_valid),
+      .rejoin_beam_i(rejoin_beam),
+      .enabled_o(beam_enabled),
+      .quarantined_o(beam_quarantined),
+      .entered_o(quarantine_entered),
       .query_i(beam_query_i),
       .reply_o(beam_reply_o),
       .host_request_i(beam_request),
@@ -300,7 +346,10 @@ module nsp_ctrl
       .host_error_o(plan_error),
       .error_valid_o(ram_error_valid[NumPlanRams-1:0]),
       .error_uncorrectable_o(ram_error_uncorrectable[NumPlanRams-1:0]),
-      .error_detail_o(ram_error_detail[NumPlanRams-1:0])
+      .error_detail_o(ram_error_detail[NumPlanRams-1:0]),
+      .error_scrub_o(ram_error_scrub[NumPlanRams-1:0]),
+      .scrub_req_i(scrub_req[ScrubTargetPlan]),
+      .scrub_answer_o(scrub_answer[ScrubTargetPlan])
   );
 
   nsp_ctrl_mask u_mask (
@@ -326,16 +375,19 @@ module nsp_ctrl
       .host_error_o(mask_error),
       .error_valid_o(ram_error_valid[NumRams-1:NumPlanRams]),
       .error_uncorrectable_o(ram_error_uncorrectable[NumRams-1:NumPlanRams]),
-      .error_detail_o(ram_error_detail[NumRams-1:NumPlanRams])
+      .error_detail_o(ram_error_detail[NumRams-1:NumPlanRams]),
+      .error_scrub_o(ram_error_scrub[NumRams-1:NumPlanRams]),
+      .scrub_req_i(scrub_req[ScrubTargetMask]),
+      .scrub_answer_o(scrub_answer[ScrubTargetMask])
   );
 
   nsp_ctrl_init #(
-      .NumSources(3)
+      .NumSources(4)
   ) u_init (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .init_o(init),
-      .done_i({init_done_i, mask_init_done, plan_init_done}),
+      .done_i({init_done_i, fault_init_done, mask_init_done, plan_init_done}),
       .busy_o(init_busy),
       .finished_o(init_finished)
   );
@@ -343,18 +395,59 @@ module nsp_ctrl
   assign init_o = init;
   assign init_busy_o = init_busy;
 
+  // Take an event when the log, the fault pipeline and, for a confirmed jump, the prime walk
+  // can all take it
+  assign jump_event = error_i.kind == ErrSeqJump && error_i.detail[0];
+  assign error_ready_o = log_ready && fault_ready && (!jump_event || jump_ready);
+  assign error_take = error_valid_i && error_ready_o;
+
+  nsp_ctrl_fault u_fault (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init),
+      .init_done_o(fault_init_done),
+      .stall_grains_i(fault_limits.stall_grains),
+      .quar_grains_i(fault_limits.quar_grains),
+      .err_limit_i(fault_limits.err_limit),
+      .span_i(configs[epoch].span),
+      .frame_tick_i(frame_tick_i),
+      .report_i(span_report_i),
+      .command_i(beam_command),
+      .event_valid_i(error_valid_i && log_ready && (!jump_event || jump_ready)),
+      .event_ready_o(fault_ready),
+      .event_i(error_i),
+      .enabled_i(beam_enabled),
+      .quarantined_i(beam_quarantined),
+      .quarantine_valid_o(quarantine_valid),
+      .quarantine_beam_o(quarantine_beam),
+      .rejoin_valid_o(rejoin_valid),
+      .rejoin_beam_o(rejoin_beam),
+      .stall_valid_o(stall_valid),
+      .stall_event_o(stall_event),
+      .stall_span_o(stall_span)
+  );
+
+  assign fault_limits_o = fault_limits;
+
   nsp_ctrl_log #(
       .NumRams(NumRams)
   ) u_log (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .grain_i(grain_i),
-      .error_valid_i(error_valid_i),
-      .error_ready_o(error_ready_o),
+      .span_max_i(fault_limits.log_span_max),
+      .retire_grain_i(retire_grain_i),
+      .ready_o(log_ready),
+      .error_valid_i(error_take),
       .error_i(error_i),
+      .error_span_i(error_span_i),
       .ram_error_valid_i(ram_error_valid),
       .ram_error_uncorrectable_i(ram_error_uncorrectable),
+      .ram_error_scrub_i(ram_error_scrub),
       .ram_error_detail_i(ram_error_detail),
+      .stall_valid_i(stall_valid),
+      .stall_event_i(stall_event),
+      .stall_span_i(stall_span),
       .head_valid_o(log_valid),
       .head_o(log_head),
       .level_o(log_level),
@@ -364,13 +457,27 @@ module nsp_ctrl
       .overflow_o(log_overflow)
   );
 
-  // Collect interrupt sources; quarantine has no source until the beam state machine exists
+  // Scrub one word every SCRUB_INTERVAL cycles once initialization is done
+  nsp_ctrl_scrub u_scrub (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .enable_i(!init_busy),
+      .interval_i(fault_limits.scrub_interval),
+      .req_o(scrub_req),
+      .answer_i(scrub_answer),
+      .words_o(scrub_words)
+  );
+
+  assign scrub_req_o = scrub_req[NumScrubGroups-1:0];
+  assign scrub_answer[NumScrubGroups-1:0] = scrub_answer_i;
+
+  // Collect interrupt sources
   always_comb begin
     irq_raw = '0;
     irq_raw[IrqLogNotEmpty] = log_valid;
     irq_raw[IrqLogOverflow] = log_overflow;
     irq_raw[IrqRingFault] = ring_fault_i;
-    irq_raw[IrqQuarantine] = 1'b0;
+    irq_raw[IrqQuarantine] = quarantine_entered;
     irq_raw[IrqCandOverflow] = cand_overflow_i;
     irq_raw[IrqInitDone] = init_finished;
     irq_raw[IrqCommitDone] = apply;

@@ -1,4 +1,4 @@
-// Beam state lookup
+// Beam states and lookup
 
 `include "nsp_assert.svh"
 
@@ -19,6 +19,20 @@ module nsp_ctrl_beam
     output logic                ready_o,
     output logic                any_enabled_o,
 
+    // Confirmed sequence jump
+    input  logic              jump_valid_i,
+    input  logic [GrainW-1:0] jump_grain_i,
+    output logic              jump_ready_o,
+
+    // Fault actions
+    input  logic                quarantine_valid_i,
+    input  logic [   BeamW-1:0] quarantine_beam_i,
+    input  logic                rejoin_valid_i,
+    input  logic [   BeamW-1:0] rejoin_beam_i,
+    output logic [MaxBeams-1:0] enabled_o,
+    output logic [MaxBeams-1:0] quarantined_o,
+    output logic                entered_o,
+
     // Ingest lookup
     input  beam_query_t query_i,
     output beam_reply_t reply_o,
@@ -33,31 +47,54 @@ module nsp_ctrl_beam
 
   localparam int unsigned WalkW = $clog2(MaxBeams + 1);
 
+  // Per-beam flags
   logic [MaxBeams-1:0] enabled_q;
+  logic [MaxBeams-1:0] quarantined_q;
+  logic [MaxBeams-1:0] rejoin_q;
+  logic [MaxBeams-1:0] restart_q;
   logic [MaxBeams-1:0] stamp_pending_q;
+  logic [MaxBeams-1:0] enabled_d;
+  logic [MaxBeams-1:0] quarantined_d;
+  logic [MaxBeams-1:0] rejoin_d;
+  logic [MaxBeams-1:0] restart_d;
+  logic [MaxBeams-1:0] stamp_pending_d;
   logic [MaxBeams-1:0] enabled_next;
+  logic [MaxBeams-1:0] stamp_next;
+  logic [MaxBeams-1:0] searching;
+
+  // Prime start walk
   logic [GrainW-1:0] stamp_grain_q;
   logic walking_q;
   logic [WalkW-1:0] walk_index_q;
   logic [BeamW-1:0] walk_beam;
   logic walk_write;
+  logic walk_step;
+  logic jump_start;
 
+  // Lookup pipeline
   logic host_pending_q;
   logic lookup_valid;
   logic lookup_host;
   logic [BeamW-1:0] lookup_beam;
   logic [GrainW-1:0] lookup_grain;
   logic [GrainW-1:0] stored_prime;
+  logic restart_write;
 
   logic s1_valid_q;
   logic s1_host_q;
+  logic [BeamW-1:0] s1_beam_q;
   logic s1_pending_q;
+  logic s1_restart_q;
   logic s1_enabled_q;
+  logic s1_quarantined_q;
+  logic s1_rejoin_q;
   logic [GrainW-1:0] s1_grain_q;
   logic [GrainW-1:0] s1_stamp_q;
   logic s2_valid_q;
   logic s2_host_q;
   logic s2_enabled_q;
+  logic s2_quarantined_q;
+  logic s2_rejoin_q;
   logic [GrainW-1:0] s2_prime_q;
   logic [GrainW-1:0] s2_elapsed_q;
   logic s3_valid_q;
@@ -74,34 +111,90 @@ module nsp_ctrl_beam
     end
   end
 
-  // Stamp prime starts one beam a cycle after a commit applies
+  assign searching  = enabled_q & ~quarantined_q;
+  assign stamp_next = shape_change_i ? enabled_next : (enabled_next & ~enabled_q);
+  assign jump_ready_o = !walking_q && !apply_i;
+  assign jump_start = jump_valid_i && jump_ready_o;
+
+  // Apply fault actions, then the commit or a jump, to the flags
+  always_comb begin
+    enabled_d = enabled_q;
+    quarantined_d = quarantined_q;
+    rejoin_d = rejoin_q;
+    restart_d = restart_q;
+    stamp_pending_d = stamp_pending_q;
+
+    if (walk_write) begin
+      stamp_pending_d[walk_beam] = 1'b0;
+    end
+    if (restart_write) begin
+      restart_d[s1_beam_q] = 1'b0;
+    end
+
+    if (quarantine_valid_i && searching[quarantine_beam_i]) begin
+      quarantined_d[quarantine_beam_i] = 1'b1;
+      restart_d[quarantine_beam_i] = 1'b0;
+    end
+    if (rejoin_valid_i && quarantined_q[rejoin_beam_i]) begin
+      quarantined_d[rejoin_beam_i] = 1'b0;
+      rejoin_d[rejoin_beam_i] = 1'b1;
+      restart_d[rejoin_beam_i] = 1'b1;
+    end
+
+    if (apply_i) begin
+      enabled_d = enabled_next;
+      stamp_pending_d = stamp_next;
+      quarantined_d = quarantined_d & enabled_next & ~stamp_next;
+      rejoin_d = rejoin_d & enabled_next & ~stamp_next;
+      restart_d = restart_d & enabled_next & ~stamp_next;
+    end else if (jump_start) begin
+      stamp_pending_d = searching;
+      rejoin_d = rejoin_d & ~searching;
+      restart_d = restart_d & ~searching;
+    end
+  end
+
+  assign entered_o = quarantine_valid_i && searching[quarantine_beam_i];
+
+  // Stamp prime starts one beam a cycle after a commit or a jump. A lookup's restart stamp takes
+  // the write port first, and the walk waits for it.
   assign walk_beam  = walk_index_q[BeamW-1:0];
-  assign walk_write = walking_q && stamp_pending_q[walk_beam];
+  assign walk_write = walking_q && stamp_pending_q[walk_beam] && !restart_write;
+  assign walk_step  = walking_q && !(stamp_pending_q[walk_beam] && restart_write);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enabled_q <= '0;
+      quarantined_q <= '0;
+      rejoin_q <= '0;
+      restart_q <= '0;
       stamp_pending_q <= '0;
       stamp_grain_q <= '0;
       walking_q <= 1'b0;
       walk_index_q <= '0;
-    end else if (apply_i) begin
-      enabled_q <= enabled_next;
-      stamp_pending_q <= shape_change_i ? enabled_next : (enabled_next & ~enabled_q);
-      stamp_grain_q <= grain_i;
-      walking_q <= 1'b1;
-      walk_index_q <= '0;
-    end else if (walking_q) begin
-      stamp_pending_q[walk_beam] <= 1'b0;
-      walk_index_q <= walk_index_q + 1'b1;
-      if (walk_index_q == WalkW'(MaxBeams - 1)) begin
-        walking_q <= 1'b0;
+    end else begin
+      enabled_q <= enabled_d;
+      quarantined_q <= quarantined_d;
+      rejoin_q <= rejoin_d;
+      restart_q <= restart_d;
+      stamp_pending_q <= stamp_pending_d;
+      if (apply_i || jump_start) begin
+        stamp_grain_q <= apply_i ? grain_i : jump_grain_i;
+        walking_q <= 1'b1;
+        walk_index_q <= '0;
+      end else if (walk_step) begin
+        walk_index_q <= walk_index_q + 1'b1;
+        if (walk_index_q == WalkW'(MaxBeams - 1)) begin
+          walking_q <= 1'b0;
+        end
       end
     end
   end
 
   assign ready_o = !walking_q;
   assign any_enabled_o = |enabled_q;
+  assign enabled_o = enabled_q;
+  assign quarantined_o = quarantined_q;
 
   // Hold a host lookup until the ingest port leaves a slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,34 +212,46 @@ module nsp_ctrl_beam
   assign lookup_beam  = query_i.valid ? query_i.beam : host_beam_i;
   assign lookup_grain = query_i.valid ? query_i.grain : grain_i;
 
+  // The first ingest lookup after a rejoin stamps its own grain as the prime start, so the prime
+  // start is always the first grain that the beam searches again.
+  assign restart_write = s1_valid_q && !s1_host_q && s1_restart_q && !s1_pending_q;
+
   nsp_ram_1r1w #(
       .Width(GrainW),
       .Depth(MaxBeams)
   ) u_prime_ram (
       .clk_i(clk_i),
-      .write_i(walk_write),
-      .write_addr_i(walk_beam),
-      .write_data_i(stamp_grain_q),
+      .write_i(walk_write || restart_write),
+      .write_addr_i(restart_write ? s1_beam_q : walk_beam),
+      .write_data_i(restart_write ? s1_grain_q : stamp_grain_q),
       .read_i(lookup_valid),
       .read_addr_i(lookup_beam),
       .read_data_o(stored_prime)
   );
 
-  // Read the stored prime start
+  // Read the flags and the stored prime start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_host_q <= 1'b0;
+      s1_beam_q <= '0;
       s1_pending_q <= 1'b0;
+      s1_restart_q <= 1'b0;
       s1_enabled_q <= 1'b0;
+      s1_quarantined_q <= 1'b0;
+      s1_rejoin_q <= 1'b0;
       s1_grain_q <= '0;
       s1_stamp_q <= '0;
     end else begin
       s1_valid_q <= lookup_valid;
       if (lookup_valid) begin
         s1_host_q <= lookup_host;
+        s1_beam_q <= lookup_beam;
         s1_pending_q <= stamp_pending_q[lookup_beam];
+        s1_restart_q <= restart_q[lookup_beam] && !quarantined_q[lookup_beam];
         s1_enabled_q <= enabled_q[lookup_beam];
+        s1_quarantined_q <= quarantined_q[lookup_beam];
+        s1_rejoin_q <= rejoin_q[lookup_beam];
         s1_grain_q <= lookup_grain;
         s1_stamp_q <= stamp_grain_q;
       end
@@ -159,6 +264,8 @@ module nsp_ctrl_beam
       s2_valid_q <= 1'b0;
       s2_host_q <= 1'b0;
       s2_enabled_q <= 1'b0;
+      s2_quarantined_q <= 1'b0;
+      s2_rejoin_q <= 1'b0;
       s2_prime_q <= '0;
       s2_elapsed_q <= '0;
     end else begin
@@ -166,8 +273,18 @@ module nsp_ctrl_beam
       if (s1_valid_q) begin
         s2_host_q <= s1_host_q;
         s2_enabled_q <= s1_enabled_q;
-        s2_prime_q <= s1_pending_q ? s1_stamp_q : stored_prime;
-        s2_elapsed_q <= s1_grain_q - (s1_pending_q ? s1_stamp_q : stored_prime);
+        s2_quarantined_q <= s1_quarantined_q;
+        s2_rejoin_q <= s1_rejoin_q;
+        if (s1_pending_q) begin
+          s2_prime_q   <= s1_stamp_q;
+          s2_elapsed_q <= s1_grain_q - s1_stamp_q;
+        end else if (s1_restart_q) begin
+          s2_prime_q   <= s1_grain_q;
+          s2_elapsed_q <= '0;
+        end else begin
+          s2_prime_q   <= stored_prime;
+          s2_elapsed_q <= s1_grain_q - stored_prime;
+        end
       end
     end
   end
@@ -186,12 +303,15 @@ module nsp_ctrl_beam
       s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
         s3_host_q <= s2_host_q;
+        s3_prime_q <= s2_enabled_q ? s2_prime_q : '0;
         if (!s2_enabled_q) begin
           s3_state_q <= BeamOff;
-          s3_prime_q <= '0;
+        end else if (s2_quarantined_q) begin
+          s3_state_q <= BeamQuarantine;
+        end else if (primed) begin
+          s3_state_q <= BeamRun;
         end else begin
-          s3_state_q <= primed ? BeamRun : BeamPrime;
-          s3_prime_q <= s2_prime_q;
+          s3_state_q <= s2_rejoin_q ? BeamRejoin : BeamPrime;
         end
       end
     end
@@ -206,11 +326,14 @@ module nsp_ctrl_beam
   assign host_state_o = s3_state_q;
   assign host_prime_start_o = s3_prime_q;
 
-  // Walk and lookup invariants
+  // Walk, flag and lookup invariants
   `NSP_ASSERT(ApplyOnlyWhenIdle, apply_i |-> !walking_q)
   `NSP_ASSERT(WalkEndsClean,
-              walking_q && walk_index_q == WalkW'(MaxBeams - 1) |=> stamp_pending_q == '0)
-  `NSP_ASSERT(WalkBounded, walking_q |-> ##[1:MaxBeams] !walking_q)
+              walking_q && walk_step && walk_index_q == WalkW'(MaxBeams - 1) |=>
+              stamp_pending_q == '0)
+  `NSP_ASSERT(QuarantineOnlyEnabled, (quarantined_q & ~enabled_q) == '0)
+  `NSP_ASSERT(RejoinOnlyEnabled, (rejoin_q & ~enabled_q) == '0)
+  `NSP_ASSERT(OneStampWriter, !(walk_write && restart_write))
   `NSP_ASSERT(ReplyLatency, query_i.valid |-> ##BeamLookupLatency reply_o.valid)
   `NSP_ASSERT(DisabledReadsOff,
               reply_o.valid && reply_o.state == BeamOff |-> reply_o.prime_start == '0)

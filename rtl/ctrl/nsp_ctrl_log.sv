@@ -1,4 +1,4 @@
-// Raw error log queue
+// Coalescing error log
 
 `include "nsp_assert.svh"
 
@@ -6,84 +6,101 @@ module nsp_ctrl_log
   import nsp_pkg::*;
   import nsp_reg_pkg::*;
 #(
-    parameter int unsigned NumRams = 1,
-    localparam int unsigned QueueLevelW = $clog2(LogDepth + 1)
+    parameter int unsigned NumRams = 1
 ) (
     input logic              clk_i,
     input logic              rst_ni,
     input logic [GrainW-1:0] grain_i,
 
-    // Unit error events
-    input  logic         error_valid_i,
-    output logic         error_ready_o,
-    input  error_event_t error_i,
+    // Settings and progress
+    input logic [LimitW-1:0] span_max_i,
+    input logic [GrainW-1:0] retire_grain_i,
+
+    // Unit error events, taken in the cycle they are valid
+    output logic                  ready_o,
+    input  logic                  error_valid_i,
+    input  error_event_t          error_i,
+    input  logic [EventSpanW-1:0] error_span_i,
 
     // Errors of the control unit's own RAMs
     input logic [NumRams-1:0]              ram_error_valid_i,
     input logic [NumRams-1:0]              ram_error_uncorrectable_i,
+    input logic [NumRams-1:0]              ram_error_scrub_i,
     input logic [NumRams-1:0][DetailW-1:0] ram_error_detail_i,
+
+    // Stall events
+    input logic                  stall_valid_i,
+    input error_event_t          stall_event_i,
+    input logic [EventSpanW-1:0] stall_span_i,
 
     // Host side
     output logic                           head_valid_o,
-    output error_event_t                   head_o,
-    output logic         [QueueLevelW-1:0] level_o,
+    output log_entry_t                     head_o,
+    output logic       [    LogLevelW-1:0] level_o,
     input  logic                           pop_i,
-    output logic         [           31:0] overflow_count_o,
+    output logic       [             31:0] overflow_count_o,
     input  logic                           overflow_clear_i,
     output logic                           overflow_o
 );
 
-  localparam int unsigned DropW = $clog2(NumRams + 2);
+  localparam int unsigned NumHeld = NumRams + 1;
+  localparam int unsigned StallSource = NumRams;
 
-  logic [NumRams-1:0] held_q;
-  logic [NumRams-1:0] held_uncorrectable_q;
-  logic [NumRams-1:0][DetailW-1:0] held_detail_q;
-  logic [NumRams-1:0][GrainW-1:0] held_grain_q;
-  logic [NumRams-1:0] drain;
-  logic [NumRams-1:0] ram_drop;
+  typedef struct packed {
+    error_event_t          event_data;
+    logic [EventSpanW-1:0] span;
+  } held_t;
+
+  logic [NumHeld-1:0] held_q;
+  held_t held_data_q[NumHeld];
+  logic [NumHeld-1:0] arrive;
+  held_t arrive_data[NumHeld];
+  logic [NumHeld-1:0] drain;
+  logic [NumHeld-1:0] held_drop;
   logic any_held;
-  logic push_valid;
-  error_event_t push_event;
-  logic fifo_ready;
-  logic fifo_drop;
-  logic [DropW-1:0] drops;
-  logic [31:0] overflow_q;
+  logic event_valid;
+  held_t event_data;
 
-  // Pick the lowest held RAM event
+  // Form the internal events
+  always_comb begin
+    for (int i = 0; i < NumRams; i++) begin
+      arrive[i] = ram_error_valid_i[i];
+      arrive_data[i].event_data.kind = ram_error_scrub_i[i] ?
+          (ram_error_uncorrectable_i[i] ? ErrScrubUncorrectable : ErrScrubCorrectable) :
+          (ram_error_uncorrectable_i[i] ? ErrUncorrectable : ErrCorrectable);
+      arrive_data[i].event_data.unit = UnitCtrl;
+      arrive_data[i].event_data.beam = '0;
+      arrive_data[i].event_data.grain = grain_i;
+      arrive_data[i].event_data.detail = ram_error_detail_i[i];
+      arrive_data[i].span = '0;
+    end
+    arrive[StallSource] = stall_valid_i;
+    arrive_data[StallSource] = '{event_data: stall_event_i, span: stall_span_i};
+  end
+
+  // Pick the lowest held internal event, else the unit event
   assign any_held = |held_q;
 
   always_comb begin
     drain = '0;
-    push_event = error_i;
-    for (int i = NumRams - 1; i >= 0; i--) begin
+    event_data = '{event_data: error_i, span: error_span_i};
+    for (int i = NumHeld - 1; i >= 0; i--) begin
       if (held_q[i]) begin
         drain = '0;
         drain[i] = 1'b1;
-        push_event = '{
-            kind: held_uncorrectable_q[i] ? ErrUncorrectable : ErrCorrectable,
-            unit: UnitCtrl,
-            beam: '0,
-            grain: held_grain_q[i],
-            detail: held_detail_q[i]
-        };
+        event_data = held_data_q[i];
       end
     end
   end
 
-  // Hold one event per RAM until the queue takes it
+  // Hold one event per internal source until the store takes it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
-      held_uncorrectable_q <= '0;
-      held_detail_q <= '0;
-      held_grain_q <= '0;
     end else begin
-      for (int i = 0; i < NumRams; i++) begin
-        if (ram_error_valid_i[i] && (!held_q[i] || drain[i])) begin
+      for (int i = 0; i < NumHeld; i++) begin
+        if (arrive[i] && (!held_q[i] || drain[i])) begin
           held_q[i] <= 1'b1;
-          held_uncorrectable_q[i] <= ram_error_uncorrectable_i[i];
-          held_detail_q[i] <= ram_error_detail_i[i];
-          held_grain_q[i] <= grain_i;
         end else if (drain[i]) begin
           held_q[i] <= 1'b0;
         end
@@ -91,34 +108,65 @@ module nsp_ctrl_log
     end
   end
 
-  assign ram_drop = ram_error_valid_i & held_q & ~drain;
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumHeld; i++) begin
+      if (arrive[i] && (!held_q[i] || drain[i])) begin
+        held_data_q[i] <= arrive_data[i];
+      end
+    end
+  end
 
-  // Queue events, dropping and counting what a full queue cannot take
-  assign error_ready_o = !any_held;
-  assign push_valid = any_held || error_valid_i;
-  assign fifo_drop = push_valid && !fifo_ready;
+  assign held_drop = arrive & held_q & ~drain;
+  assign ready_o = !any_held;
+  assign event_valid = any_held || error_valid_i;
+
+  // Coalesce
+  logic push_valid;
+  logic push_ready;
+  log_entry_t push_entry;
+  logic lost_valid;
+  logic [15:0] lost_count;
+
+  nsp_ctrl_log_store u_store (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .span_max_i(span_max_i),
+      .retire_grain_i(retire_grain_i),
+      .event_valid_i(event_valid),
+      .event_i(event_data.event_data),
+      .event_span_i(event_data.span),
+      .push_valid_o(push_valid),
+      .push_ready_i(push_ready),
+      .push_entry_o(push_entry),
+      .lost_valid_o(lost_valid),
+      .lost_count_o(lost_count)
+  );
 
   nsp_fifo_sync #(
-      .Width($bits(error_event_t)),
+      .Width($bits(log_entry_t)),
       .Depth(LogDepth)
-  ) u_fifo (
+  ) u_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
       .in_valid_i(push_valid),
-      .in_ready_o(fifo_ready),
-      .in_data_i(push_event),
+      .in_ready_o(push_ready),
+      .in_data_i(push_entry),
       .out_valid_o(head_valid_o),
       .out_ready_i(pop_i),
       .out_data_o(head_o),
       .level_o(level_o)
   );
 
-  // Count lost events
+  // Count lost events, both entries that found the queue full and internal events lost in a
+  // held slot
+  logic [16:0] drops;
+  logic [31:0] overflow_q;
+
   always_comb begin
-    drops = DropW'(fifo_drop);
-    for (int i = 0; i < NumRams; i++) begin
-      drops = drops + DropW'(ram_drop[i]);
+    drops = lost_valid ? {1'b0, lost_count} : '0;
+    for (int i = 0; i < NumHeld; i++) begin
+      drops = drops + 17'(held_drop[i]);
     end
   end
 
@@ -137,9 +185,7 @@ module nsp_ctrl_log
 
   // Queue checks
   `NSP_ASSERT(PopOnlyWhenValid, pop_i |-> head_valid_o)
-  `NSP_ASSERT(HeldDrainsFirst, any_held |-> !error_ready_o)
   `NSP_ASSERT(OneDrainAtATime, $onehot0(drain))
-  `NSP_ASSERT(ErrorHeldUntilReady, error_valid_i && !error_ready_o |=> error_valid_i && $stable
-                                   (error_i))
+  `NSP_ASSERT(NoUnitEventWhileHeld, any_held |-> !error_valid_i)
 
 endmodule

@@ -36,7 +36,12 @@ module nsp_ctrl_mask
     // RAM errors: shadow, bank 0, bank 1
     output logic [2:0]              error_valid_o,
     output logic [2:0]              error_uncorrectable_o,
-    output logic [2:0][DetailW-1:0] error_detail_o
+    output logic [2:0][DetailW-1:0] error_detail_o,
+    output logic [2:0]              error_scrub_o,
+
+    // Patrol scrub
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o
 );
 
   localparam int unsigned NumRams = 3;
@@ -182,6 +187,24 @@ module nsp_ctrl_mask
     end
   end
 
+  // Walk the scrub over the shadow and both banks
+  logic [NumRams-1:0] scrub_ram_req;
+  logic [NumRams-1:0] scrub_ram_gnt;
+  logic [MaskWordW-1:0] scrub_addr;
+
+  nsp_ctrl_scrub_walk #(
+      .NumRams(NumRams),
+      .Depth(MaskWords)
+  ) u_scrub_walk (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(scrub_req_i),
+      .answer_o(scrub_answer_o),
+      .ram_req_o(scrub_ram_req),
+      .ram_addr_o(scrub_addr),
+      .ram_gnt_i(scrub_ram_gnt)
+  );
+
   for (genvar r = 0; r < NumRams; r++) begin : gen_ram
     nsp_ecc_ram #(
         .DataW(RamW),
@@ -199,10 +222,9 @@ module nsp_ctrl_mask
         .rvalid_o(ram_rvalid[r]),
         .rdata_o(ram_rdata[r]),
         .rpoison_o(ram_rpoison[r]),
-        // Patrol scrub is not built yet, so the scrub port stays idle
-        .scrub_req_i(1'b0),
-        .scrub_addr_i('0),
-        .scrub_gnt_o(),
+        .scrub_req_i(scrub_ram_req[r]),
+        .scrub_addr_i(scrub_addr),
+        .scrub_gnt_o(scrub_ram_gnt[r]),
         .error_valid_o(ram_error_valid[r]),
         .error_uncorrectable_o(ram_error_uncorrectable[r]),
         .error_addr_o(ram_error_addr[r])
@@ -250,11 +272,12 @@ module nsp_ctrl_mask
   assign host_rdata_o = host_rdata_q;
   assign host_error_o = host_error_q;
 
-  // Report RAM errors with table, RAM and word
+  // Report RAM errors with table, RAM and word. An error without read data was found by the scrub.
   always_comb begin
     for (int r = 0; r < NumRams; r++) begin
       error_valid_o[r] = ram_error_valid[r];
       error_uncorrectable_o[r] = ram_error_uncorrectable[r];
+      error_scrub_o[r] = !ram_rvalid[r];
       error_detail_o[r] = '0;
       error_detail_o[r][RamDetailTableLsb+:2] = RamTableMask;
       error_detail_o[r][RamIdLsb+:2] = 2'(r);

@@ -31,7 +31,12 @@ module nsp_ctrl_plan
     // RAM errors, one per bank and half
     output logic [3:0]              error_valid_o,
     output logic [3:0]              error_uncorrectable_o,
-    output logic [3:0][DetailW-1:0] error_detail_o
+    output logic [3:0][DetailW-1:0] error_detail_o,
+    output logic [3:0]              error_scrub_o,
+
+    // Patrol scrub
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o
 );
 
   localparam int unsigned NumBanks = 2;
@@ -128,6 +133,24 @@ module nsp_ctrl_plan
     end
   end
 
+  // Walk the scrub over both halves of both banks
+  logic [2*NumBanks-1:0] scrub_ram_req;
+  logic [2*NumBanks-1:0] scrub_ram_gnt;
+  logic [PlanIndexW-1:0] scrub_addr;
+
+  nsp_ctrl_scrub_walk #(
+      .NumRams(2 * NumBanks),
+      .Depth(PlanDepth)
+  ) u_scrub_walk (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(scrub_req_i),
+      .answer_o(scrub_answer_o),
+      .ram_req_o(scrub_ram_req),
+      .ram_addr_o(scrub_addr),
+      .ram_gnt_i(scrub_ram_gnt)
+  );
+
   for (genvar b = 0; b < NumBanks; b++) begin : gen_bank
     for (genvar h = 0; h < 2; h++) begin : gen_half
       nsp_ecc_ram #(
@@ -146,10 +169,9 @@ module nsp_ctrl_plan
           .rvalid_o(ram_rvalid[b][h]),
           .rdata_o(ram_rdata[b][h]),
           .rpoison_o(ram_rpoison[b][h]),
-          // Patrol scrub is not built yet, so the scrub port stays idle
-          .scrub_req_i(1'b0),
-          .scrub_addr_i('0),
-          .scrub_gnt_o(),
+          .scrub_req_i(scrub_ram_req[2*b+h]),
+          .scrub_addr_i(scrub_addr),
+          .scrub_gnt_o(scrub_ram_gnt[2*b+h]),
           .error_valid_o(ram_error_valid[b][h]),
           .error_uncorrectable_o(ram_error_uncorrectable[b][h]),
           .error_addr_o(ram_error_addr[b][h])
@@ -204,12 +226,13 @@ module nsp_ctrl_plan
   assign host_rdata_o = host_rdata_q;
   assign host_error_o = host_error_q;
 
-  // Report RAM errors with table and entry
+  // Report RAM errors with table and entry. An error without read data was found by the scrub.
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < 2; h++) begin
         error_valid_o[2*b+h] = ram_error_valid[b][h];
         error_uncorrectable_o[2*b+h] = ram_error_uncorrectable[b][h];
+        error_scrub_o[2*b+h] = !ram_rvalid[b][h];
         error_detail_o[2*b+h] = '0;
         error_detail_o[2*b+h][RamDetailTableLsb+:2] = b == 0 ? RamTablePlan0 : RamTablePlan1;
         error_detail_o[2*b+h][PlanIndexW-1:0] = ram_error_addr[b][h];

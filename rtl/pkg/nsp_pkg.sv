@@ -139,7 +139,9 @@ package nsp_pkg;
     ErrCandOverflow    = 5'd14,
     ErrTriggerOverflow = 5'd15,
     ErrLogOverflow     = 5'd16,
-    ErrPrefixRestart   = 5'd17
+    ErrPrefixRestart   = 5'd17,
+    ErrScrubCorrectable   = 5'd18,
+    ErrScrubUncorrectable = 5'd19
   } error_kind_e;
 
   // Memory clients
@@ -344,5 +346,34 @@ package nsp_pkg;
     logic              valid;
     logic [EpochW-1:0] epoch;
   } epoch_pulse_t;
+
+  // Grains after the first that one error event also covers
+  localparam int unsigned EventSpanW = 16;
+
+  // Arrival status of one beam span, reported by ingest after the span's last tile
+  typedef struct packed {
+    logic              valid;
+    logic [BeamW-1:0]  beam;
+    logic [GrainW-1:0] grain;
+    logic              missing;
+    logic              complete;
+  } span_report_t;
+
+  // Patrol scrub groups, one request and answer pair each
+  typedef enum logic [2:0] {
+    ScrubIngest  = 3'd0,
+    ScrubRfi     = 3'd1,
+    ScrubLadder  = 3'd2,
+    ScrubNear    = 3'd3,
+    ScrubFar     = 3'd4,
+    ScrubCluster = 3'd5
+  } scrub_group_e;
+  localparam int unsigned NumScrubGroups = 6;
+
+  // Answer of a scrub group to its request
+  typedef struct packed {
+    logic gnt;
+    logic wrapped;
+  } scrub_answer_t;
 
 endpackage

@@ -51,6 +51,7 @@ package nsp_reg_pkg;
   localparam logic [RegAddrW-1:0] RegLogSpanMax = 16'h009C;
   localparam logic [RegAddrW-1:0] RegFlushTimeout = 16'h00A0;
   localparam logic [RegAddrW-1:0] RegScrubInterval = 16'h00A4;
+  localparam logic [RegAddrW-1:0] RegScrubWords = 16'h00A8;
 
   // Host ring
   localparam logic [RegAddrW-1:0] RegRingBaseLow = 16'h00B0;
@@ -165,7 +166,12 @@ package nsp_reg_pkg;
   localparam int unsigned LogBeamLsb = 16;
   localparam int unsigned LogDetailLsb = 0;
   localparam int unsigned LogCountLsb = 16;
-  localparam int unsigned LogDepth = 16;
+  localparam int unsigned LogDepth = 64;
+  localparam int unsigned LogLevelW = $clog2(LogDepth + 1);
+
+  // Open entries of the coalescing error log
+  localparam int unsigned LogOpenEntries = 64;
+  localparam int unsigned LogCountMax = 65535;
 
   // Detail of errors found in the control unit's own RAMs
   localparam int unsigned RamDetailTableLsb = 14;
@@ -286,5 +292,28 @@ package nsp_reg_pkg;
     logic [31:0]       flush_timeout;
     logic [31:0]       scrub_interval;
   } fault_limits_t;
+
+  // Coalesced error log entry
+  typedef struct packed {
+    error_kind_e       kind;
+    unit_e             unit;
+    logic [BeamW-1:0]  beam;
+    logic [GrainW-1:0] first;
+    logic [GrainW-1:0] last;
+    logic [15:0]       count;
+    logic [DetailW-1:0] detail;
+  } log_entry_t;
+
+  // Host command to one beam, from BEAM_COMMAND
+  typedef struct packed {
+    logic             valid;
+    beam_command_e    command;
+    logic [BeamW-1:0] beam;
+  } beam_command_t;
+
+  // Patrol scrub targets: the unit groups, then the control unit's plan banks and host mask
+  localparam int unsigned ScrubTargetPlan = NumScrubGroups;
+  localparam int unsigned ScrubTargetMask = NumScrubGroups + 1;
+  localparam int unsigned NumScrubTargets = NumScrubGroups + 2;
 
 endpackage

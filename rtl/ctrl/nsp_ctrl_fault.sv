@@ -1,0 +1,377 @@
+// Beam fault reactions
+
+`include "nsp_assert.svh"
+
+module nsp_ctrl_fault
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Record initialization
+    input  logic init_i,
+    output logic init_done_o,
+
+    // Limits and frame
+    input logic  [LimitW-1:0] stall_grains_i,
+    input logic  [LimitW-1:0] quar_grains_i,
+    input logic  [LimitW-1:0] err_limit_i,
+    input span_e              span_i,
+    input logic               frame_tick_i,
+
+    // Span reports from ingest
+    input span_report_t report_i,
+
+    // Host commands
+    input beam_command_t command_i,
+
+    // Error events, of which the detail is not used here
+    input  logic         event_valid_i,
+    output logic         event_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  error_event_t event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Beam flags
+    input logic [MaxBeams-1:0] enabled_i,
+    input logic [MaxBeams-1:0] quarantined_i,
+
+    // Actions
+    output logic             quarantine_valid_o,
+    output logic [BeamW-1:0] quarantine_beam_o,
+    output logic             rejoin_valid_o,
+    output logic [BeamW-1:0] rejoin_beam_o,
+
+    // Stall events for the log
+    output logic                  stall_valid_o,
+    output error_event_t          stall_event_o,
+    output logic [EventSpanW-1:0] stall_span_o
+);
+
+  localparam int unsigned LimitMax = (1 << LimitW) - 1;
+  localparam int unsigned InitW = $clog2(MaxBeams + 1);
+
+  typedef enum logic [2:0] {
+    RequestNone,
+    RequestInit,
+    RequestSpan,
+    RequestCount,
+    RequestImmediate,
+    RequestQuarantine,
+    RequestRelease
+  } request_e;
+
+  typedef struct packed {
+    logic [LimitW-1:0] stall;
+    logic [LimitW-1:0] remain;
+    logic [LimitW-1:0] errors;
+    logic [31:0]       frame;
+  } record_t;
+
+  typedef struct packed {
+    request_e          kind;
+    logic [BeamW-1:0]  beam;
+    logic [GrainW-1:0] grain;
+    logic              missing;
+    logic              complete;
+  } request_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [BeamW-1:0] beam;
+    record_t          record;
+  } write_t;
+
+  // Record initialization walk
+  logic init_busy_q;
+  logic init_done_q;
+  logic [InitW-1:0] init_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q  <= 1'b0;
+      init_done_q  <= 1'b0;
+      init_index_q <= '0;
+    end else if (init_busy_q) begin
+      init_index_q <= init_index_q + 1'b1;
+      if (init_index_q == InitW'(MaxBeams - 1)) begin
+        init_busy_q <= 1'b0;
+        init_done_q <= 1'b1;
+      end
+    end else if (init_i) begin
+      init_busy_q  <= 1'b1;
+      init_done_q  <= 1'b0;
+      init_index_q <= '0;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // Hold a host command until the pipeline takes it
+  beam_command_t command_q;
+  logic command_take;
+  logic report_take;
+  logic event_take;
+  logic event_counted;
+  logic event_immediate;
+
+  assign report_take = report_i.valid && !init_busy_q;
+  assign command_take = command_q.valid && !init_busy_q && !report_i.valid;
+  assign event_ready_o = !init_busy_q && !report_i.valid && !command_q.valid;
+  assign event_take = event_valid_i && event_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      command_q <= '0;
+    end else if (command_i.valid) begin
+      command_q <= command_i;
+    end else if (command_take) begin
+      command_q.valid <= 1'b0;
+    end
+  end
+
+  // Only beam-tagged read errors count toward the limit. Errors of the control unit's own RAMs
+  // carry beam 0 and are not the beam's.
+  assign event_counted = event_i.unit != UnitCtrl
+      && (event_i.kind == ErrUncorrectable || event_i.kind == ErrReadResponse);
+  assign event_immediate = event_i.kind == ErrWriteResponse || event_i.kind == ErrRegion;
+
+  // Pick one request a cycle
+  request_t request;
+
+  always_comb begin
+    request = '0;
+    request.kind = RequestNone;
+    if (init_busy_q) begin
+      request.kind = RequestInit;
+      request.beam = init_index_q[BeamW-1:0];
+    end else if (report_take) begin
+      request.kind = RequestSpan;
+      request.beam = report_i.beam;
+      request.grain = report_i.grain;
+      request.missing = report_i.missing;
+      request.complete = report_i.complete;
+    end else if (command_take) begin
+      request.kind = (command_q.command == BeamCommandRelease) ? RequestRelease :
+          (command_q.command == BeamCommandQuarantine) ? RequestQuarantine : RequestNone;
+      request.beam = command_q.beam;
+    end else if (event_take && (event_counted || event_immediate)) begin
+      request.kind = event_counted ? RequestCount : RequestImmediate;
+      request.beam = event_i.beam;
+      request.grain = event_i.grain;
+    end
+  end
+
+  // Count frames, so a record's error count restarts in a new frame
+  logic [31:0] frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q <= '0;
+    end else if (frame_tick_i) begin
+      frame_q <= frame_q + 1'b1;
+    end
+  end
+
+  // Register the limits that the decision compares against
+  logic [LimitW-1:0] span_grains;
+  logic [LimitW-1:0] stall_threshold_q;
+  logic stall_enabled_q;
+  logic [LimitW-1:0] quar_grains_q;
+  logic [LimitW-1:0] err_limit_q;
+
+  always_comb begin
+    unique case (span_i)
+      Span16:  span_grains = LimitW'(2);
+      Span32:  span_grains = LimitW'(4);
+      default: span_grains = LimitW'(1);
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_threshold_q <= '0;
+      stall_enabled_q <= 1'b0;
+      quar_grains_q <= '0;
+      err_limit_q <= '0;
+    end else begin
+      stall_threshold_q <= (stall_grains_i > span_grains) ?
+          stall_grains_i - span_grains : '0;
+      stall_enabled_q <= stall_grains_i != '0;
+      quar_grains_q <= quar_grains_i;
+      err_limit_q <= err_limit_i;
+    end
+  end
+
+  // Read the record
+  request_t s1_q;
+  request_t s2_q;
+  record_t ram_record;
+  record_t s2_record_q;
+  write_t s3_q;
+  write_t s4_q;
+  write_t s5_q;
+
+  nsp_ram_1r1w #(
+      .Width($bits(record_t)),
+      .Depth(MaxBeams)
+  ) u_record_ram (
+      .clk_i(clk_i),
+      .write_i(s3_q.valid),
+      .write_addr_i(s3_q.beam),
+      .write_data_i(s3_q.record),
+      .read_i(request.kind != RequestNone),
+      .read_addr_i(request.beam),
+      .read_data_o(ram_record)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q <= '0;
+      s2_q <= '0;
+      s2_record_q <= '0;
+    end else begin
+      s1_q <= request;
+      s2_q <= s1_q;
+      if (s1_q.kind != RequestNone) begin
+        s2_record_q <= ram_record;
+      end
+    end
+  end
+
+  // Forward the records written by the three requests ahead, which the RAM read missed
+  record_t current;
+  logic quarantine_ahead;
+  logic rejoin_ahead;
+  logic is_searching;
+  logic is_quarantined;
+
+  always_comb begin
+    current = s2_record_q;
+    if (s5_q.valid && s5_q.beam == s2_q.beam) current = s5_q.record;
+    if (s4_q.valid && s4_q.beam == s2_q.beam) current = s4_q.record;
+    if (s3_q.valid && s3_q.beam == s2_q.beam) current = s3_q.record;
+  end
+
+  // The flags take the action of the request ahead only at the end of this cycle
+  assign quarantine_ahead = quarantine_valid_o && quarantine_beam_o == s2_q.beam;
+  assign rejoin_ahead = rejoin_valid_o && rejoin_beam_o == s2_q.beam;
+  assign is_quarantined = enabled_i[s2_q.beam]
+      && ((quarantined_i[s2_q.beam] && !rejoin_ahead) || quarantine_ahead);
+  assign is_searching = enabled_i[s2_q.beam] && !is_quarantined;
+
+  // Decide
+  record_t next;
+  logic do_quarantine;
+  logic do_rejoin;
+  logic do_stall;
+  logic [LimitW:0] remain_left;
+  logic [LimitW:0] stall_sum;
+  logic [LimitW-1:0] error_base;
+  logic [GrainW-1:0] stall_first;
+
+  assign remain_left = {1'b0, current.remain} - {1'b0, span_grains};
+  assign stall_sum = {1'b0, current.stall} + {1'b0, span_grains};
+  assign error_base = (current.frame == frame_q) ? current.errors : '0;
+  assign stall_first = s2_q.grain - GrainW'(current.stall);
+
+  always_comb begin
+    next = current;
+    do_quarantine = 1'b0;
+    do_rejoin = 1'b0;
+    do_stall = 1'b0;
+    unique case (s2_q.kind)
+      RequestInit: begin
+        next = '0;
+      end
+
+      RequestSpan: begin
+        if (is_quarantined) begin
+          next.stall = '0;
+          next.remain = remain_left[LimitW] ? '0 : remain_left[LimitW-1:0];
+          do_rejoin = (remain_left[LimitW] || remain_left == '0) && s2_q.complete;
+        end else if (is_searching && s2_q.missing) begin
+          next.stall = stall_sum[LimitW] ? LimitW'(LimitMax) : stall_sum[LimitW-1:0];
+          do_stall = stall_enabled_q && current.stall >= stall_threshold_q;
+        end else begin
+          next.stall = '0;
+        end
+      end
+
+      RequestCount: begin
+        if (is_searching) begin
+          next.frame  = frame_q;
+          next.errors = (error_base == LimitW'(LimitMax)) ? error_base : error_base + 1'b1;
+          do_quarantine = error_base >= err_limit_q;
+        end
+      end
+
+      RequestImmediate, RequestQuarantine: begin
+        do_quarantine = is_searching;
+      end
+
+      RequestRelease: begin
+        do_rejoin = is_quarantined;
+      end
+
+      default: ;
+    endcase
+
+    if (do_stall) begin
+      do_quarantine = 1'b1;
+    end
+    if (do_quarantine) begin
+      next.stall  = '0;
+      next.remain = quar_grains_q;
+      next.errors = '0;
+    end
+    if (do_rejoin) begin
+      next.remain = '0;
+    end
+  end
+
+  // Write the record and issue the actions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_q <= '0;
+      s4_q <= '0;
+      s5_q <= '0;
+      quarantine_valid_o <= 1'b0;
+      quarantine_beam_o <= '0;
+      rejoin_valid_o <= 1'b0;
+      rejoin_beam_o <= '0;
+      stall_valid_o <= 1'b0;
+      stall_event_o <= '0;
+      stall_span_o <= '0;
+    end else begin
+      s3_q <= '{valid: s2_q.kind != RequestNone, beam: s2_q.beam, record: next};
+      s4_q <= s3_q;
+      s5_q <= s4_q;
+      quarantine_valid_o <= do_quarantine;
+      quarantine_beam_o <= s2_q.beam;
+      rejoin_valid_o <= do_rejoin;
+      rejoin_beam_o <= s2_q.beam;
+      stall_valid_o <= do_stall;
+      if (do_stall) begin
+        stall_event_o <= '{
+            kind: ErrStall,
+            unit: UnitCtrl,
+            beam: s2_q.beam,
+            grain: stall_first,
+            detail: DetailW'(stall_sum[LimitW-1:0])
+        };
+        stall_span_o <= EventSpanW'(stall_sum[LimitW-1:0] - 1'b1);
+      end
+    end
+  end
+
+  // Pipeline invariants
+  `NSP_ASSERT(OneActionPerBeam, !(quarantine_valid_o && rejoin_valid_o))
+  `NSP_ASSERT(StallQuarantines, stall_valid_o |-> quarantine_valid_o)
+  `NSP_ASSERT(NoEventDuringSpan, report_i.valid |-> !event_ready_o)
+  `NSP_ASSERT(CommandHeld, command_q.valid && !command_take && !command_i.valid |=> command_q.valid)
+  `NSP_ASSERT_KNOWN(QuarantineKnown, quarantine_valid_o)
+  `NSP_ASSERT_KNOWN(RejoinKnown, rejoin_valid_o)
+
+endmodule

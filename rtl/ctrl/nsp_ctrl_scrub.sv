@@ -1,0 +1,74 @@
+// Patrol scrub scheduler
+
+`include "nsp_assert.svh"
+
+module nsp_ctrl_scrub
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Settings
+    input logic        enable_i,
+    input logic [31:0] interval_i,
+
+    // One request and answer per target
+    output logic          [NumScrubTargets-1:0] req_o,
+    input  scrub_answer_t [NumScrubTargets-1:0] answer_i,
+
+    // Words scrubbed
+    output logic [31:0] words_o
+);
+
+  localparam int unsigned TargetW = $clog2(NumScrubTargets);
+
+  logic [31:0] timer_q;
+  logic [TargetW-1:0] target_q;
+  logic [NumScrubTargets-1:0] pending_q;
+  logic [NumScrubTargets-1:0] granted;
+  logic [31:0] words_q;
+  logic step;
+
+  // Request one word every SCRUB_INTERVAL cycles, from the targets in turn
+  assign step = enable_i && (interval_i != '0) && (timer_q == '0);
+
+  always_comb begin
+    for (int t = 0; t < NumScrubTargets; t++) begin
+      granted[t] = pending_q[t] && answer_i[t].gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+      target_q <= '0;
+      pending_q <= '0;
+      words_q <= '0;
+    end else begin
+      pending_q <= pending_q & ~granted;
+      if (step) begin
+        timer_q <= interval_i - 1'b1;
+      end else if (timer_q != '0) begin
+        timer_q <= timer_q - 1'b1;
+      end
+      if (step) begin
+        pending_q[target_q] <= 1'b1;
+        target_q <= (target_q == TargetW'(NumScrubTargets - 1)) ? '0 : target_q + 1'b1;
+      end
+      if (granted != '0) begin
+        words_q <= words_q + 32'($countones(granted));
+      end
+    end
+  end
+
+  assign req_o   = pending_q;
+  assign words_o = words_q;
+
+  // A target answers only a request
+  for (genvar t = 0; t < NumScrubTargets; t++) begin : gen_check
+    `NSP_ASSERT(GrantNeedsRequest, answer_i[t].gnt |-> req_o[t])
+  end
+  `NSP_ASSERT_KNOWN(RequestKnown, req_o)
+
+endmodule
