@@ -112,6 +112,7 @@ module nsp_top
   logic ring_fault;
   logic cand_overflow;
   fault_limits_t fault_limits;
+  span_report_t span_report;
 
   // Streams between the units
   logic tile_valid;
@@ -222,6 +223,11 @@ module nsp_top
     .error_valid_i     (error_valid),
     .error_ready_o     (error_ready),
     .error_i           (error_event),
+    .error_span_i      ('0),
+    .span_report_i     (span_report),
+    .retire_grain_i    (grain),
+    .scrub_req_o       (),
+    .scrub_answer_i    ('0),
     .ring_config_o     (ring_config),
     .ring_write_index_i(ring_write_index),
     .ring_fault_i      (ring_fault),
@@ -262,11 +268,11 @@ module nsp_top
     .issue_o        (),
     .grain_o        (grain),
     .frame_tick_o   (frame_tick),
-    .span_valid_o   (),
-    .span_beam_o    (),
-    .span_grain_o   (),
-    .span_missing_o (),
-    .span_complete_o()
+    .span_valid_o   (span_report.valid),
+    .span_beam_o    (span_report.beam),
+    .span_grain_o   (span_report.grain),
+    .span_missing_o (span_report.missing),
+    .span_complete_o(span_report.complete)
   );
 
   // No port accepts a transfer while the logic behind it initializes.
