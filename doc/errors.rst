@@ -6,7 +6,12 @@ Error events
 
 Each unit reports what it detects on its event port to nsp_ctrl as an
 ``error_event_t``, which holds the kind (``error_kind_e``), the unit
-(``unit_e``), the beam, the grain and a 16-bit detail. One event stands for one detection.
+(``unit_e``), the beam, the grain and a 16-bit detail. One event stands for one
+detection. Beside the event, the unit gives the number of further grains that
+the detection covers (``error_span``, 16 bits, zero for one grain), so an
+error that touches grains g to g + n is reported once with grain g and span n.
+An error that belongs to no beam, such as one found by the patrol scrub, is
+reported with beam 0.
 
 .. list-table:: Errors
    :header-rows: 1
@@ -20,7 +25,8 @@ Each unit reports what it detects on its event port to nsp_ctrl as an
      - Packet dropped. Its tile becomes flagged samples.
    * - ``ErrSeqJump``
      - ingest
-     - Packet dropped, or the jump confirmed (see *Packet input*).
+     - Packet dropped, or the jump confirmed (see *Packet input*). A confirmed
+       jump puts every searching beam in PRIME.
    * - ``ErrDuplicate``, ``ErrLate``
      - ingest
      - Packet dropped.
@@ -31,11 +37,11 @@ Each unit reports what it detects on its event port to nsp_ctrl as an
      - ctrl
      - Beam quarantined.
    * - ``ErrCorrectable``
-     - SRAM wrappers, nsp_mem, scrub
+     - SRAM wrappers, nsp_mem
      - Data corrected. On-chip words are written back, external words are
        not.
    * - ``ErrUncorrectable``
-     - SRAM wrappers, nsp_mem, scrub
+     - SRAM wrappers, nsp_mem
      - Every window that reads the word gets value 0 and count 0. Counts
        toward ``ERR_LIMIT``.
    * - ``ErrReadResponse``
@@ -57,6 +63,18 @@ Each unit reports what it detects on its event port to nsp_ctrl as an
    * - ``ErrLogOverflow``
      - ctrl
      - Counted in ``LOG_OVERFLOW`` with an interrupt. Never queued.
+   * - ``ErrScrubCorrectable``
+     - scrub
+     - Word corrected and written back. Logged with beam 0 and the RAM and
+       word in the detail.
+   * - ``ErrScrubUncorrectable``
+     - scrub
+     - Word stays poisoned until it is next written. Logged with beam 0. It
+       counts toward no beam, because the scrub does not know whose data
+       the word holds.
+
+Errors of the control unit's own RAMs are logged with unit ``UnitCtrl`` and
+never count toward a beam's ``ERR_LIMIT``.
 
 Error log
 ---------
@@ -66,7 +84,9 @@ beam of its events, the first and last grain it covers, the number of events
 (saturating at 65,535) and the detail of its first event.
 
 An entry stays open for one (kind, unit, beam) while events of that key keep
-arriving for the same or the next grain. It is pushed to the log queue when:
+arriving for grains up to one past its last grain. Such an event raises the
+last grain to the end of its own span. An entry is pushed to the log queue
+when:
 
 * an event of the key arrives for a grain more than one past the entry's
   last grain (that event opens a new entry),
@@ -78,16 +98,34 @@ arriving for the same or the next grain. It is pushed to the log queue when:
 Each detected error therefore lies in exactly one entry, and the entries of
 one key appear in grain order. The order between keys depends on timing.
 
+The open entries sit in a store of 64 entries held in flops. An event is
+compared with every open entry in one pipeline stage, and the entry it
+matches is updated in the next, so the store takes one event every cycle. A
+scan visits one entry a cycle and pushes the entries that the second and
+third rules close, so such an entry reaches the queue within 64 cycles of
+its closing condition. An entry opened by one event whose span already
+reaches ``LOG_SPAN_MAX`` is also pushed by the scan, and an event of the same
+key that arrives before the scan joins it.
+
+An event of a key that has no open entry takes a free entry. When all 64 are
+open, the entry at the scan position is pushed at once to make room, so the
+error it holds is reported early and its key may later be reported again in a
+second entry. No event is lost.
+
 The queue holds 64 entries and is read through the log registers. An entry
-that finds the queue full is lost, counted in ``LOG_OVERFLOW`` and raises the
-log-overflow interrupt. The log-not-empty interrupt is raised while the queue
+that the first rule, the second rule or a full store pushes while the queue
+is full is lost, its event count is added to ``LOG_OVERFLOW`` and the
+log-overflow interrupt is raised. The scan instead keeps an entry open until
+the queue has room. The log-not-empty interrupt is raised while the queue
 holds an entry.
 
 Beam states
 -----------
 
-Every beam has a state in nsp_ctrl. A state change takes effect at the start
-of the beam's next packet span, which is every grain with P = 8.
+Every beam has a state in nsp_ctrl. Ingest looks the state up at the first
+tile of each of the beam's packet spans, so a state change takes effect at
+the start of the beam's next packet span, which is every grain with P = 8.
+The state travels to every unit on the work-item header.
 
 .. list-table:: Beam states
    :header-rows: 1
@@ -120,10 +158,10 @@ of the beam's next packet span, which is every grain with P = 8.
        beam has arrived without a gap, or the host's release command
      - Prime start = this grain. The boxcar noise estimate is kept.
 
-A stall is ``STALL_GRAINS`` consecutive grains in which every tile of a
-searching beam was missing (a gap or a rejected packet). The shape or scale of
-stored history changes when a commit changes the mode (beams, channels, D or
-packet span), the plan bank or a far shift bit.
+The shape or scale of stored history changes when a commit changes the mode
+(beams, channels, D or packet span), the plan bank or a far shift bit. A
+stall is ``STALL_GRAINS`` consecutive grains in which every tile of a
+searching beam was missing (a gap or a rejected packet).
 
 A beam that leaves the search (to OFF or QUARANTINE) sends its header-only
 flush item, so its open clusters close as flushed candidates. History older
@@ -133,6 +171,56 @@ pulse that straddles a quarantine therefore yields no candidate, and after a
 rejoin a pulse of width up to 16 at the largest sweep triggers within one
 largest sweep plus 64 input samples. No other beam is touched, so the other
 beams' outputs stay identical to an error-free run.
+
+Fault reactions
+---------------
+
+Ingest reports every span of every configured beam after the span's last
+tile, with two flags: every tile of the span was missing (a gap or a
+rejected packet), and every tile arrived without a gap. nsp_ctrl keeps a
+record for every beam with a stall count, the quarantine grains still to
+serve and the read errors of the current frame. The records sit in a RAM
+that a four-stage pipeline reads, updates and writes back, one request a
+cycle. A request that follows a request for the same beam within three
+cycles takes the newer record from the pipeline, so back-to-back events of
+one beam are all counted.
+
+.. list-table:: Reactions
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Reaction
+   * - Span of a searching beam with every tile missing
+     - The stall count grows by the span's grains. When it reaches
+       ``STALL_GRAINS`` the beam is quarantined and ``ErrStall`` is logged
+       with the first missing grain, a span covering every missing grain and
+       the number of grains in the detail. ``STALL_GRAINS`` of zero turns
+       stall detection off.
+   * - Any other span of a searching beam
+     - The stall count returns to zero.
+   * - Span of a quarantined beam
+     - The grains still to serve drop by the span's grains. Once none are
+       left, the first span that arrived whole rejoins the beam.
+   * - ``ErrUncorrectable`` or ``ErrReadResponse`` of a searching beam
+     - Counted for the beam in the current frame, which starts at every
+       frame boundary. The event that finds ``ERR_LIMIT`` events already
+       counted quarantines the beam.
+   * - ``ErrWriteResponse`` or ``ErrRegion`` of a searching beam
+     - Quarantine.
+   * - Confirmed ``ErrSeqJump`` (detail bit 0 set)
+     - Every searching beam enters PRIME with the event's grain as its prime
+       start.
+   * - Host quarantine command
+     - Quarantine, if the beam is searching.
+   * - Host release command
+     - REJOIN, if the beam is quarantined.
+
+Entering quarantine loads ``QUAR_GRAINS`` as the grains to serve and raises
+the QUARANTINE interrupt. A beam that rejoins takes as its prime start the
+grain of the first span that ingest looks up after the rejoin, so its history
+starts exactly where its items start again. An event of a beam that is OFF or
+already quarantined changes nothing.
 
 Configuration and epochs
 ------------------------
@@ -164,10 +252,45 @@ writes have priority on the port, and a queued write-back is cancelled when a
 functional write reaches its word first, so a write-back never restores old
 data.
 
-A patrol scrub in nsp_ctrl reads every SECDED SRAM word in turn, one word
-every ``SCRUB_INTERVAL`` cycles, with the same correction and write-back
-rules. An uncorrectable word is reported once per read that finds it and
-stays poisoned until it is next written.
+A patrol scrub in nsp_ctrl reads every SECDED SRAM word in turn with the
+same correction and write-back rules. Every ``SCRUB_INTERVAL`` cycles it
+requests one word from the next target in a fixed rotation over the RAM
+groups of ingest, nsp_rfi, nsp_ladder, nsp_fdmt_near, nsp_fdmt_far and
+nsp_cluster, then the plan banks and the host mask. A ``SCRUB_INTERVAL`` of
+zero stops the scrub. ``SCRUB_WORDS`` counts the words read.
+
+.. list-table:: Scrub bus, one pair per group
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``scrub_req``
+     - to group
+     - High from the step until the grant. The group reads one word.
+   * - ``scrub_answer.gnt``
+     - to nsp_ctrl
+     - High for one cycle while ``scrub_req`` is high, when a wrapper of the
+       group has taken the scrub read.
+   * - ``scrub_answer.wrapped``
+     - to nsp_ctrl
+     - With ``gnt``, the word was the group's last, so the next grant starts
+       a new pass.
+
+The group keeps its own position, the RAM and the word, and steps over every
+word of every SECDED RAM it owns, one word per grant. A request left waiting
+does not hold back the other targets. Each target has at most one step
+outstanding, and its next step comes one rotation later.
+
+A scrub read never delays a functional access. The wrapper gives its port to
+a functional request first, then to a queued write-back, and only then to the
+scrub, so a scrub read takes only a cycle that no functional access wanted. A
+RAM whose port is busy in every cycle is therefore not scrubbed while it is
+busy. The group reports an error that a scrub read finds (the wrapper reports
+it without read data) as ``ErrScrubCorrectable`` or
+``ErrScrubUncorrectable`` with beam 0. An uncorrectable word is reported
+once per read that finds it and stays poisoned until it is next written.
 
 After reset, the initialization sequencer writes a valid codeword to every
 SRAM word, because power-up contents would read as errors.

@@ -350,6 +350,26 @@ Requests that meet
        seen at the next issue. The block never writes the read index.
    * - Two packets for one window slot
      - The first good one is kept and the second is a duplicate.
+   * - A patrol scrub read and a functional access to one SRAM
+     - The functional access takes the port. The scrub read waits for a
+       cycle without one, so it never delays the access.
+   * - Two error events of one beam in consecutive cycles
+     - Both count toward the beam's ``ERR_LIMIT``, in the order they were
+       taken.
+   * - A commit that primes or turns off a beam, and a quarantine or release
+       of that beam in the same cycle
+     - The commit wins. The beam is in PRIME or OFF afterwards.
+   * - A host quarantine or release command and a fault reaction of one beam
+     - They apply in the order nsp_ctrl takes them. A span report goes
+       first, then the command, then error events.
+   * - An error event for a key with no open log entry while all 64 open
+       entries are in use
+     - The entry at the scan position is pushed early and the event takes
+       its place. No event is lost.
+   * - A log entry closed while the log queue is full
+     - An entry pushed by a new event is lost and its events are added to
+       ``LOG_OVERFLOW``. An entry closed by the scan stays open until there
+       is room.
 
 Reset and initialization
 ************************

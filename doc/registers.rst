@@ -210,12 +210,14 @@ ignore writes.
      - BEAM_STATE
      - RO
      - 0
-     - 2:0 state of the selected beam at the current grain (0 OFF, 1 PRIME, 2 RUN).
+     - 2:0 state of the selected beam at the current grain (0 OFF, 1 PRIME, 2 RUN,
+       3 QUARANTINE, 4 REJOIN).
    * - 0x088
      - BEAM_COMMAND
      - WO
      - 0
-     - 1:0 command (1 quarantine, 2 release). See `Not yet built`_.
+     - 1:0 command to the selected beam (1 quarantine, 2 release). Other values are
+       ignored. See `Beam states`_.
    * - 0x08C
      - BEAM_PRIME_START
      - RO
@@ -225,7 +227,7 @@ ignore writes.
      - STALL_GRAINS
      - RW
      - 8
-     - 15:0 missing grains that count as a stall.
+     - 15:0 missing grains that count as a stall. Zero turns stall detection off.
    * - 0x094
      - QUAR_GRAINS
      - RW
@@ -250,7 +252,12 @@ ignore writes.
      - SCRUB_INTERVAL
      - RW
      - 0x00001000
-     - 31:0 cycles between patrol scrub steps.
+     - 31:0 cycles between patrol scrub steps. Zero stops the scrub.
+   * - 0x0A8
+     - SCRUB_WORDS
+     - RO
+     - 0
+     - 31:0 words read by the patrol scrub, wrapping at 2^32.
    * - 0x0B0
      - RING_BASE_LOW
      - RW
@@ -306,7 +313,7 @@ ignore writes.
      - LOG_LEVEL
      - RO
      - 0
-     - 4:0 entries in the error log queue.
+     - 6:0 entries in the error log queue.
    * - 0x0E4
      - LOG_WORD0
      - RO
@@ -413,6 +420,14 @@ leaves the beam states alone.
 The prime start is the grain of that frame boundary. A beam stays in PRIME for one largest sweep,
 4 x D input samples or D / 2 grains with D = 2^DELAY_LOG2, and reads as RUN from grain
 prime start + D / 2 onward. A lookup for a grain before the prime start reads as PRIME.
+
+A commit that primes a beam also ends its quarantine, and a commit that turns a beam off clears
+it. A searching beam enters QUARANTINE through the reactions in *Errors, beam states and
+configuration*, or when you write 1 to BEAM_COMMAND with the beam in BEAM_SELECT. Writing 2
+releases a quarantined beam to REJOIN, which reads like PRIME but with state 4 and the noise
+estimate kept. BEAM_PRIME_START of a beam in REJOIN shows the current grain until ingest looks
+the beam up, and from then on the grain of that lookup. A command applies at the beam's next
+packet span, and a command to a beam in another state has no effect.
 
 Plan banks
 ----------
@@ -581,15 +596,13 @@ sources set their status bit again after a clear if they are still high.
 Error log
 ---------
 
-Each error event that a unit reports is queued as one entry of four words, and LOG_WORD0 to
-LOG_WORD3 show the oldest entry. The queue holds 16 entries. An event that arrives while the queue
-is full is dropped and counted in LOG_OVERFLOW. Errors found in the control unit's own RAMs are
+The error log queue holds 64 coalesced entries, built as *Errors, beam states and configuration*
+describes. LOG_WORD0 to LOG_WORD3 show the oldest entry, and LOG_POP removes it. LOG_OVERFLOW
+counts the events of entries lost to a full queue. Errors found in the control unit's own RAMs are
 logged with unit 9 (ctrl), beam 0 and the grain at which they were found. Their detail holds the
 table in bits 15:14 (0 plan bank 0, 1 plan bank 1, 2 host mask) and the word address in the low
-bits. For the host mask, bits 13:12 name the RAM (0 shadow, 1 bank 0, 2 bank 1).
-
-In this revision the queue holds raw events, so every entry has an event count of one and equal
-first and last grains.
+bits. For the host mask, bits 13:12 name the RAM (0 shadow, 1 bank 0, 2 bank 1). Such an error
+found by the patrol scrub has kind 18 or 19 instead of 8 or 9.
 
 Unit ports of the control unit
 ------------------------------
@@ -642,11 +655,25 @@ valid to the cycle in which the answer is valid.
      - out, in, out
      - init_o is a one-cycle request to every unit, and init_done_i is the AND of the units' done
        flags. init_busy_o stays high until the units and the control unit's own RAMs are done.
-   * - error_valid_i, error_ready_o, error_i
-     - in, out
-     - Error events (error_event_t). The port is ready unless an error of the control unit's own
-       RAMs is waiting to be queued, and a full queue drops and counts events rather than
-       stalling the units.
+   * - error_valid_i, error_ready_o, error_i, error_span_i
+     - in, out, in, in
+     - Error events (error_event_t) with the further grains each covers. The port takes one event a
+       cycle. It is not ready while the control unit initializes, while an event of its own (a RAM
+       error or a stall) waits to be logged, in a cycle with a span report or a pending beam
+       command, and for a confirmed sequence jump while a prime walk runs. A full queue drops and
+       counts entries rather than stalling the units.
+   * - span_report_i
+     - in
+     - span_report_t from ingest, one cycle per finished span of a configured beam, with the beam,
+       the span's first grain and the all-missing and complete flags.
+   * - retire_grain_i
+     - in
+     - Grain of the items leaving nsp_cluster, never decreasing. The log closes an entry when this
+       grain passes the entry's last grain by two.
+   * - scrub_req_o, scrub_answer_i
+     - out, in
+     - Patrol scrub bus, one request and scrub_answer_t per scrub_group_e, as described in *Errors,
+       beam states and configuration*.
    * - ring_config_o, ring_write_index_i, ring_fault_i, ring_clear_o, cand_overflow_i
      - out, in, in, out, in
      - Host-ring settings (ring_config_t) to the candidate writer, its write index and fault
@@ -668,14 +695,3 @@ A reset in the middle of an APB transfer abandons it. A write that had not compl
 and PREADY stays low while the control unit is in reset. Every register returns to its reset
 value, the error log is emptied, the epoch counts return to zero and the plan banks and host mask
 are initialized again.
-
-Not yet built
--------------
-
-The following parts of the register map are present but have no effect in this revision:
-
-- BEAM_COMMAND writes are accepted and ignored, and beams never enter QUARANTINE or REJOIN.
-- The QUARANTINE interrupt source is never raised.
-- STALL_GRAINS, QUAR_GRAINS, ERR_LIMIT, LOG_SPAN_MAX and SCRUB_INTERVAL are stored and read back
-  but are not used yet. FLUSH_TIMEOUT drives the ingest flush timer.
-- The error log queues raw events without coalescing.

@@ -50,6 +50,7 @@
 #define NSP_REG_LOG_SPAN_MAX       0x009Cu
 #define NSP_REG_FLUSH_TIMEOUT      0x00A0u
 #define NSP_REG_SCRUB_INTERVAL     0x00A4u
+#define NSP_REG_SCRUB_WORDS        0x00A8u
 
 /* Host ring */
 #define NSP_REG_RING_BASE_LOW      0x00B0u
@@ -175,7 +176,8 @@
 #define NSP_LOG_DETAIL_MASK        0xFFFFu
 #define NSP_LOG_COUNT_LSB          16u
 #define NSP_LOG_COUNT_MASK         0xFFFFu
-#define NSP_LOG_DEPTH              16u
+#define NSP_LOG_DEPTH              64u
+#define NSP_LOG_OPEN_ENTRIES       64u
 
 /* Detail of errors in the control unit's own RAMs */
 #define NSP_RAM_DETAIL_TABLE_LSB   14u
@@ -215,6 +217,8 @@
 #define NSP_ERR_TRIGGER_OVERFLOW   15u
 #define NSP_ERR_LOG_OVERFLOW       16u
 #define NSP_ERR_PREFIX_RESTART     17u
+#define NSP_ERR_SCRUB_CORRECTABLE  18u
+#define NSP_ERR_SCRUB_UNCORRECTABLE 19u
 
 /* Counter window indexes */
 #define NSP_COUNT_RECEIVED          0u

@@ -395,10 +395,10 @@ module nsp_ctrl
   assign init_o = init;
   assign init_busy_o = init_busy;
 
-  // Take an event when the log, the fault pipeline and, for a confirmed jump, the prime walk
-  // can all take it
+  // Take an event after initialization when the log, the fault pipeline and, for a confirmed
+  // jump, the prime walk can all take it
   assign jump_event = error_i.kind == ErrSeqJump && error_i.detail[0];
-  assign error_ready_o = log_ready && fault_ready && (!jump_event || jump_ready);
+  assign error_ready_o = !init_busy && log_ready && fault_ready && (!jump_event || jump_ready);
   assign error_take = error_valid_i && error_ready_o;
 
   nsp_ctrl_fault u_fault (
@@ -413,7 +413,7 @@ module nsp_ctrl
       .frame_tick_i(frame_tick_i),
       .report_i(span_report_i),
       .command_i(beam_command),
-      .event_valid_i(error_valid_i && log_ready && (!jump_event || jump_ready)),
+      .event_valid_i(error_valid_i && !init_busy && log_ready && (!jump_event || jump_ready)),
       .event_ready_o(fault_ready),
       .event_i(error_i),
       .enabled_i(beam_enabled),

@@ -24,14 +24,17 @@ module nsp_ctrl_scrub
   localparam int unsigned TargetW = $clog2(NumScrubTargets);
 
   logic [31:0] timer_q;
+  logic [31:0] interval_last_q;
+  logic interval_on_q;
   logic [TargetW-1:0] target_q;
   logic [NumScrubTargets-1:0] pending_q;
   logic [NumScrubTargets-1:0] granted;
   logic [31:0] words_q;
   logic step;
 
-  // Request one word every SCRUB_INTERVAL cycles, from the targets in turn
-  assign step = enable_i && (interval_i != '0) && (timer_q == '0);
+  // Request one word every SCRUB_INTERVAL cycles, from the targets in turn. The timer counts up,
+  // so a smaller interval takes effect at once.
+  assign step = enable_i && interval_on_q && (timer_q >= interval_last_q);
 
   always_comb begin
     for (int t = 0; t < NumScrubTargets; t++) begin
@@ -42,15 +45,19 @@ module nsp_ctrl_scrub
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timer_q <= '0;
+      interval_last_q <= '0;
+      interval_on_q <= 1'b0;
       target_q <= '0;
       pending_q <= '0;
       words_q <= '0;
     end else begin
       pending_q <= pending_q & ~granted;
-      if (step) begin
-        timer_q <= interval_i - 1'b1;
-      end else if (timer_q != '0) begin
-        timer_q <= timer_q - 1'b1;
+      interval_last_q <= interval_i - 1'b1;
+      interval_on_q <= interval_i != '0;
+      if (step || !interval_on_q) begin
+        timer_q <= '0;
+      end else begin
+        timer_q <= timer_q + 1'b1;
       end
       if (step) begin
         pending_q[target_q] <= 1'b1;

@@ -7,8 +7,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from ctrl_bench import (
     Apb, BEAM_OFF, BEAM_PRIME, BEAM_RUN, CONFIG_FIELDS, COUNTER_INDEXES,
-    COUNTER_LATENCY, IRQ_COMMIT_DONE, IRQ_INIT_DONE, IRQ_LOG_NOT_EMPTY, IRQ_LOG_OVERFLOW,
-    IRQ_RING_FAULT, IRQ_CAND_OVERFLOW, LOG_DEPTH, LOOKUP_LATENCY, MASK_WORDS, MAX_BEAMS,
+    COUNTER_LATENCY, IRQ_COMMIT_DONE, IRQ_INIT_DONE,
+    IRQ_RING_FAULT, IRQ_CAND_OVERFLOW, LOOKUP_LATENCY, MASK_WORDS, MAX_BEAMS,
     MAX_PLAN_ENTRIES, NUM_EPOCHS, REGISTERS, SHADOWED, TABLE_LATENCY, UNMAPPED,
     config_from_registers, reset_registers, start_clock, unpack, value,
 )
@@ -47,6 +47,10 @@ class Harness:
         dut.init_done_i.value = 1
         dut.error_valid_i.value = 0
         dut.error_i.value = 0
+        dut.error_span_i.value = 0
+        dut.span_report_i.value = 0
+        dut.retire_grain_i.value = 0
+        dut.scrub_answer_i.value = 0
         dut.ring_write_index_i.value = 0
         dut.ring_fault_i.value = 0
         dut.cand_overflow_i.value = 0
@@ -218,6 +222,9 @@ async def reset_values(dut):
                 reset = STATUS_INIT_DONE if phase == "after init" else 0
             if name == "IRQ_STATUS":
                 reset = (1 << IRQ_INIT_DONE) if phase == "after init" else 0
+            if name == "SCRUB_WORDS":
+                # The patrol scrub starts once init is done
+                reset = 0 if phase == "during init" else data
             assert data == reset, f"{name} {phase}: {data:#x}, expected {reset:#x}"
         dut._log.info("reset values match %s", phase)
         if phase == "during init":
@@ -245,7 +252,8 @@ async def access_types(dut):
                 want = 0xFF << (8 * lane) & writable
                 assert data == want, f"{name}: strobe {lane} read {data:#x}, expected {want:#x}"
             await apb.write(addr, reset)
-        elif access in ("RO", "WO") and name not in ("STATUS", "BEAM_STATE", "BEAM_PRIME_START"):
+        elif access in ("RO", "WO") and name not in ("STATUS", "BEAM_STATE", "BEAM_PRIME_START",
+                                                     "SCRUB_WORDS"):
             before = await apb.read(addr)
             await apb.write(addr, 0xFFFF_FFFF)
             after = await apb.read(addr)
@@ -686,46 +694,6 @@ async def counters(dut):
         await apb.reg_read("COUNTER_DATA", expect_error=True)
     assert harness.counter_reads == reads, "refused index reached the units"
     dut._log.info("counter window checked for %d indexes", len(COUNTER_INDEXES))
-
-
-@cocotb.test()
-async def error_log(dut):
-    """Raw events queue in order, overflow is counted and raises its interrupt."""
-    harness = await setup(dut)
-    apb = harness.apb
-    await apb.reg_write("IRQ_STATUS", 0x7F)
-    events = []
-    for n in range(LOG_DEPTH + 3):
-        kind, unit, beam = random.randrange(18), random.randrange(10), random.randrange(4)
-        grain, detail = random.getrandbits(32), random.getrandbits(16)
-        events.append((kind, unit, beam, grain, detail))
-        await FallingEdge(dut.clk_i)
-        dut.error_i.value = (kind << 54) | (unit << 50) | (beam << 48) | (grain << 16) | detail
-        dut.error_valid_i.value = 1
-        await ReadOnly()
-        assert value(dut.error_ready_o), "error port not ready"
-        await FallingEdge(dut.clk_i)
-        dut.error_valid_i.value = 0
-    assert await apb.reg_read("LOG_LEVEL") == LOG_DEPTH
-    assert await apb.reg_read("LOG_OVERFLOW") == 3
-    status = await apb.reg_read("IRQ_STATUS")
-    assert status & (1 << IRQ_LOG_OVERFLOW) and status & (1 << IRQ_LOG_NOT_EMPTY), \
-        f"IRQ_STATUS {status:#x}"
-    for kind, unit, beam, grain, detail in events[:LOG_DEPTH]:
-        word0 = await apb.reg_read("LOG_WORD0")
-        assert word0 == kind | (unit << 8) | (beam << 16), f"LOG_WORD0 {word0:#x}"
-        assert await apb.reg_read("LOG_WORD1") == grain
-        assert await apb.reg_read("LOG_WORD2") == grain
-        assert await apb.reg_read("LOG_WORD3") == detail | (1 << 16)
-        await apb.reg_write("LOG_POP", 0)
-    assert await apb.reg_read("LOG_LEVEL") == 0
-    assert await apb.reg_read("LOG_WORD0") == 0
-    await apb.reg_write("LOG_POP", 0)
-    await apb.reg_write("LOG_OVERFLOW", 0)
-    assert await apb.reg_read("LOG_OVERFLOW") == 0
-    raw = await apb.reg_read("IRQ_RAW")
-    assert not raw & (1 << IRQ_LOG_NOT_EMPTY), f"IRQ_RAW {raw:#x}"
-    dut._log.info("error log order and overflow count match")
 
 
 @cocotb.test()

@@ -20,10 +20,21 @@ CTRL_TESTS = [
     "plan_banks",
     "host_mask",
     "counters",
-    "error_log",
     "init_sequence",
     "reset_mid_transfer",
     "wait_states",
+]
+
+FAULT_TESTS = [
+    "beam_states_random",
+    "error_limit_burst",
+    "stall_and_rejoin",
+    "log_coalescing_random",
+    "log_queue_overflow",
+    "log_store_full",
+    "scrub_pacing",
+    "scrub_repairs_mask_word",
+    "reset_mid_events",
 ]
 
 TOP_TESTS = [
@@ -37,6 +48,13 @@ def test_ctrl(testcase):
     print(f"running nsp_ctrl test {testcase}")
     nsp_sim.run("ctrl_unit", "nsp_ctrl", sources("common.f", "common_sim.f", "ctrl.f"),
                 "ctrl_tests", HERE, testcase=testcase)
+
+
+@pytest.mark.parametrize("testcase", FAULT_TESTS)
+def test_fault(testcase):
+    print(f"running nsp_ctrl fault test {testcase}")
+    nsp_sim.run("ctrl_fault", "nsp_ctrl", sources("common.f", "common_sim.f", "ctrl.f"),
+                "fault_tests", HERE, testcase=testcase, public=True)
 
 
 @pytest.mark.parametrize("testcase", TOP_TESTS)

@@ -1,0 +1,576 @@
+"""Beam states, fault reactions, the coalescing error log and the patrol scrub of nsp_ctrl."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from ctrl_bench import (
+    BEAM_W, IRQ_LOG_NOT_EMPTY, IRQ_LOG_OVERFLOW, IRQ_QUARANTINE, LOG_DEPTH, LOG_OPEN_ENTRIES,
+    MAX_BEAMS, value,
+)
+from ctrl_tests import Harness
+from fault_model import (
+    COMMAND_QUARANTINE, COMMAND_RELEASE, ERR_CORRECTABLE, ERR_READ_RESPONSE, ERR_REGION,
+    ERR_SCRUB_CORRECTABLE, ERR_SEQ_JUMP, ERR_STALL, ERR_UNCORRECTABLE, ERR_WRITE_RESPONSE,
+    MASK32, OFF, PRIME, QUARANTINE, REJOIN, RUN, UNIT_CTRL, BeamModel, LogModel,
+)
+
+NUM_SCRUB_GROUPS = 6
+NUM_SCRUB_TARGETS = NUM_SCRUB_GROUPS + 2
+UNIT_INGEST, UNIT_FAR, UNIT_MEM, UNIT_BOXCAR = 0, 4, 5, 6
+STATE_NAMES = {OFF: "OFF", PRIME: "PRIME", RUN: "RUN", QUARANTINE: "QUARANTINE",
+               REJOIN: "REJOIN"}
+
+
+def pack_event(kind, unit, beam, grain, detail):
+    detail_w, grain_w = 16, 32
+    return ((((kind << 4 | unit) << BEAM_W | beam) << grain_w | (grain & MASK32)) << detail_w
+            | detail)
+
+
+def pack_span(beam, grain, missing, complete):
+    return (1 << (BEAM_W + 34)) | (beam << 34) | ((grain & MASK32) << 2) | (missing << 1) \
+        | complete
+
+
+class FaultHarness(Harness):
+    """Harness with event, span and command drivers and a log reader."""
+
+    async def events(self, events):
+        """Offer events back to back, one a cycle while the port is ready.
+
+        Each event is (kind, unit, beam, grain, detail) with an optional span.
+        """
+        dut = self.dut
+        for event in events:
+            kind, unit, beam, grain, detail = event[:5]
+            span = event[5] if len(event) > 5 else 0
+            await FallingEdge(dut.clk_i)
+            dut.error_i.value = pack_event(kind, unit, beam, grain, detail)
+            dut.error_span_i.value = span
+            dut.error_valid_i.value = 1
+            for _ in range(1000):
+                await ReadOnly()
+                if value(dut.error_ready_o):
+                    break
+                await FallingEdge(dut.clk_i)
+            else:
+                raise AssertionError("error port never ready")
+        await FallingEdge(dut.clk_i)
+        dut.error_valid_i.value = 0
+
+    async def span(self, beam, grain, missing, complete):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.span_report_i.value = pack_span(beam, grain, int(missing), int(complete))
+        await FallingEdge(dut.clk_i)
+        dut.span_report_i.value = 0
+
+    async def command(self, command, beam):
+        await self.apb.reg_write("BEAM_SELECT", beam)
+        await self.apb.reg_write("BEAM_COMMAND", command)
+
+    async def set_grain(self, grain):
+        await FallingEdge(self.dut.clk_i)
+        self.grain = grain
+        self.dut.grain_i.value = grain
+
+    async def retire_grain(self, grain, settle=2 * LOG_OPEN_ENTRIES + 8):
+        """Move the grain of the items leaving the cluster and let the scan visit every entry."""
+        await FallingEdge(self.dut.clk_i)
+        self.dut.retire_grain_i.value = grain & MASK32
+        await ClockCycles(self.dut.clk_i, settle)
+
+    async def read_log(self, limit=10_000):
+        """Pop every queued entry; return them as dictionaries in queue order."""
+        apb = self.apb
+        entries = []
+        for _ in range(limit):
+            if not await apb.reg_read("LOG_LEVEL"):
+                return entries
+            word0 = await apb.reg_read("LOG_WORD0")
+            first = await apb.reg_read("LOG_WORD1")
+            last = await apb.reg_read("LOG_WORD2")
+            word3 = await apb.reg_read("LOG_WORD3")
+            await apb.reg_write("LOG_POP", 0)
+            entries.append({"key": (word0 & 0x1F, (word0 >> 8) & 0xF, word0 >> 16),
+                            "first": first, "last": last, "count": word3 >> 16,
+                            "detail": word3 & 0xFFFF})
+        raise AssertionError("log never emptied")
+
+
+def group(entries):
+    groups = {}
+    for entry in entries:
+        groups.setdefault(entry["key"], []).append(entry)
+    return groups
+
+
+def compare_logs(dut, got, model):
+    """Every key's entries must match the model in order. The order between keys is free."""
+    want = model.by_key()
+    got_groups = group(got)
+    assert set(got_groups) == set(want), \
+        f"keys {sorted(got_groups)} differ from the model's {sorted(want)}"
+    for key, entries in want.items():
+        assert got_groups[key] == entries, \
+            f"key {key}: log {got_groups[key]}, model {entries}"
+    dut._log.info("log matches the model: %d entries over %d keys", len(got), len(want))
+
+
+async def setup(dut):
+    harness = FaultHarness(dut)
+    await harness.start()
+    await harness.apb.reg_write("IRQ_STATUS", 0x7F)
+    return harness
+
+
+async def configure(harness, model, enable, grain, delay_log2=6):
+    """Enable beams with four beams configured and D = 2^delay_log2, applied at `grain`."""
+    apb = harness.apb
+    await apb.reg_write("MODE", 2 | (6 << 4) | (delay_log2 << 8))
+    await apb.reg_write("BEAM_ENABLE0", enable)
+    await apb.reg_write("STALL_GRAINS", model.stall_grains)
+    await apb.reg_write("QUAR_GRAINS", model.quar_grains)
+    await apb.reg_write("ERR_LIMIT", model.err_limit)
+    shape = model.delay_log2 != delay_log2 or not any(model.enabled)
+    model.delay_log2 = delay_log2
+    await harness.commit(grain)
+    model.frame_tick()
+    model.commit(enable, 2, shape, grain)
+    await harness.set_grain(grain)
+
+
+async def check_beams(harness, model, grain, host_beam=None):
+    """Look every beam up through the ingest port and one through the host registers."""
+    for beam in range(MAX_BEAMS):
+        want = model.lookup(beam, grain)
+        got = await harness.query(beam, grain)
+        assert got == want, (f"beam {beam} grain {grain}: {STATE_NAMES.get(got[0])} {got[1]}, "
+                             f"model {STATE_NAMES[want[0]]} {want[1]}")
+    if host_beam is not None:
+        await harness.set_grain(grain)
+        await harness.apb.reg_write("BEAM_SELECT", host_beam)
+        want = model.lookup(host_beam, grain, ingest=False)
+        state = await harness.apb.reg_read("BEAM_STATE")
+        start = await harness.apb.reg_read("BEAM_PRIME_START")
+        assert (state, start) == want, \
+            f"host beam {host_beam}: {state} {start}, model {want}"
+
+
+async def check_quarantine_irq(harness, model, seen):
+    """The QUARANTINE status bit is set exactly when a beam entered quarantine."""
+    apb = harness.apb
+    status = await apb.reg_read("IRQ_STATUS")
+    entered = model.entered > seen
+    assert bool(status >> IRQ_QUARANTINE & 1) == entered, \
+        f"QUARANTINE status {status >> IRQ_QUARANTINE & 1}, model entries {seen} -> {model.entered}"
+    if entered:
+        await apb.reg_write("IRQ_STATUS", 1 << IRQ_QUARANTINE)
+    return model.entered
+
+
+@cocotb.test()
+async def beam_states_random(dut):
+    """Random spans, errors, commands, commits and jumps against the beam state model."""
+    harness = await setup(dut)
+    model = BeamModel(MAX_BEAMS)
+    model.stall_grains, model.quar_grains, model.err_limit = 3, 5, 2
+    grain = 100
+    await configure(harness, model, 0b1111, grain)
+    seen = 0
+    log = LogModel(span_max=0xFFFF)
+    await harness.apb.reg_write("LOG_SPAN_MAX", 0xFFFF)
+    counted_kinds = [ERR_UNCORRECTABLE, ERR_READ_RESPONSE, ERR_CORRECTABLE]
+    stalls = []
+
+    for round_index in range(120):
+        # One round of spans in beam order, each looked up first and reported after
+        for beam in range(MAX_BEAMS):
+            want = model.lookup(beam, grain)
+            got = await harness.query(beam, grain)
+            assert got == want, (f"round {round_index} beam {beam} grain {grain}: "
+                                 f"{STATE_NAMES.get(got[0])} {got[1]}, model "
+                                 f"{STATE_NAMES[want[0]]} {want[1]}")
+            roll = random.random()
+            missing = roll < 0.35
+            complete = roll > 0.5
+            await harness.span(beam, grain, missing, complete)
+            model.span(beam, grain, missing, complete)
+
+        # A burst of events back to back, often on one beam
+        if random.random() < 0.5:
+            beams = random.sample(range(MAX_BEAMS), 2)
+            burst = []
+            for _ in range(random.randint(1, 6)):
+                kind = random.choice(counted_kinds * 3 + [ERR_WRITE_RESPONSE, ERR_REGION])
+                unit = random.choice([UNIT_MEM, UNIT_CTRL])
+                burst.append((kind, unit, random.choice(beams), grain, random.getrandbits(15) << 1))
+            await harness.events(burst)
+            for kind, unit, beam, *_ in burst:
+                model.event(kind, unit, beam)
+
+        # Host commands, frame ticks, commits and jumps now and then
+        roll = random.random()
+        if roll < 0.15:
+            command = random.choice([COMMAND_QUARANTINE, COMMAND_RELEASE])
+            beam = random.randrange(MAX_BEAMS)
+            await harness.command(command, beam)
+            model.command(command, beam)
+        elif roll < 0.22:
+            await harness.frame_tick(grain)
+            model.frame_tick()
+        elif roll < 0.27:
+            enable = random.getrandbits(MAX_BEAMS) | 1
+            delay_log2 = random.choice([6, 6, 7])
+            await harness.retire_all()
+            await configure(harness, model, enable, grain, delay_log2)
+        elif roll < 0.30:
+            await harness.events([(ERR_SEQ_JUMP, UNIT_INGEST, 0, grain + 1, 1)])
+            model.jump(grain + 1)
+        await ClockCycles(dut.clk_i, 8)
+        seen = await check_quarantine_irq(harness, model, seen)
+        if round_index % 10 == 0:
+            await check_beams(harness, model, grain + 1, host_beam=random.randrange(MAX_BEAMS))
+            stalls += [entry for entry in await harness.read_log()
+                       if entry["key"][0] == ERR_STALL]
+        grain += 1
+        await harness.set_grain(grain)
+
+    dut._log.info("%d rounds match the model, %d quarantines, %d stalls", 120, model.entered,
+                  len(model.stalls))
+    assert model.entered >= 3, "the random run quarantined too few beams to mean anything"
+
+    # Every stall is logged once with its grains
+    await harness.retire_grain(grain + 10)
+    stalls += [entry for entry in await harness.read_log() if entry["key"][0] == ERR_STALL]
+    for beam, first, total in model.stalls:
+        log.event(ERR_STALL, UNIT_CTRL, beam, first, total, total - 1)
+    log.retire(grain + 10)
+    compare_logs(dut, stalls, log)
+
+
+@cocotb.test()
+async def error_limit_burst(dut):
+    """Back-to-back read errors count exactly against ERR_LIMIT per frame, and write errors
+    quarantine at once."""
+    harness = await setup(dut)
+    model = BeamModel(MAX_BEAMS)
+    model.err_limit = 3
+    grain = 40
+    await configure(harness, model, 0b1111, grain)
+
+    # ERR_LIMIT errors in one frame leave the beam searching, one more quarantines it
+    burst = [(ERR_UNCORRECTABLE, UNIT_FAR, 1, grain, 0)] * 3
+    await harness.events(burst)
+    await ClockCycles(dut.clk_i, 8)
+    state, _ = await harness.query(1, grain)
+    assert state == PRIME, f"beam 1 state {state} after ERR_LIMIT errors"
+    await harness.events([(ERR_READ_RESPONSE, UNIT_MEM, 1, grain, 0)])
+    await ClockCycles(dut.clk_i, 8)
+    state, _ = await harness.query(1, grain)
+    assert state == QUARANTINE, f"beam 1 state {state} after ERR_LIMIT + 1 errors"
+    dut._log.info("beam 1 quarantined by the error after ERR_LIMIT")
+
+    # Interleaved beams, and a new frame that restarts the count
+    burst = [(ERR_UNCORRECTABLE, UNIT_BOXCAR, beam, grain, 0) for beam in (2, 3, 2, 3, 2, 3)]
+    await harness.events(burst)
+    await harness.frame_tick(grain)
+    await harness.events(burst)
+    await ClockCycles(dut.clk_i, 8)
+    for beam in (2, 3):
+        state, _ = await harness.query(beam, grain)
+        assert state == PRIME, f"beam {beam} state {state}, the frame should restart its count"
+    await harness.events([(ERR_UNCORRECTABLE, UNIT_BOXCAR, 2, grain, 0)] * 2)
+    await ClockCycles(dut.clk_i, 8)
+    assert (await harness.query(2, grain))[0] == QUARANTINE, "beam 2 not quarantined"
+    assert (await harness.query(3, grain))[0] == PRIME, "beam 3 touched by beam 2's errors"
+
+    # Errors of the control unit's own RAMs and correctable errors never count
+    await harness.events([(ERR_UNCORRECTABLE, UNIT_CTRL, 0, grain, 0)] * 8
+                         + [(ERR_CORRECTABLE, UNIT_FAR, 0, grain, 0)] * 8)
+    await ClockCycles(dut.clk_i, 8)
+    assert (await harness.query(0, grain))[0] == PRIME, "beam 0 quarantined by uncounted errors"
+
+    # A write response error or a region violation quarantines at once
+    await harness.events([(ERR_WRITE_RESPONSE, UNIT_MEM, 3, grain, 0)])
+    await ClockCycles(dut.clk_i, 8)
+    assert (await harness.query(3, grain))[0] == QUARANTINE, "write error did not quarantine"
+    await harness.events([(ERR_REGION, UNIT_MEM, 0, grain, 0)])
+    await ClockCycles(dut.clk_i, 8)
+    assert (await harness.query(0, grain))[0] == QUARANTINE, "region error did not quarantine"
+    status = await harness.apb.reg_read("IRQ_STATUS")
+    assert status >> IRQ_QUARANTINE & 1, f"IRQ_STATUS {status:#x} lacks QUARANTINE"
+    dut._log.info("read errors count per frame, write and region errors quarantine at once")
+
+
+@cocotb.test()
+async def stall_and_rejoin(dut):
+    """A stall quarantines and is logged, and the beam rejoins after QUAR_GRAINS with a whole
+    span."""
+    harness = await setup(dut)
+    model = BeamModel(MAX_BEAMS)
+    model.stall_grains, model.quar_grains = 4, 3
+    apb = harness.apb
+    await configure(harness, model, 0b0011, 2)
+
+    # Four missing spans of beam 0 from grain 10 quarantine it at the fourth
+    for grain in range(10, 14):
+        await harness.query(0, grain)
+        await harness.span(0, grain, missing=True, complete=False)
+        await harness.span(1, grain, missing=False, complete=True)
+    await ClockCycles(dut.clk_i, 8)
+    assert await harness.query(0, 14) == (QUARANTINE, 2)
+    assert (await harness.query(1, 14))[0] == PRIME, "beam 1 touched by beam 0's stall"
+
+    # Three grains served, the third with a gap, then a whole span
+    await harness.span(0, 14, missing=False, complete=True)
+    await harness.span(0, 15, missing=False, complete=False)
+    await harness.span(0, 16, missing=True, complete=False)
+    await ClockCycles(dut.clk_i, 8)
+    assert (await harness.query(0, 17))[0] == QUARANTINE, "rejoined without a whole span"
+    await harness.span(0, 17, missing=False, complete=True)
+    await ClockCycles(dut.clk_i, 8)
+
+    # The next ingest lookup takes its grain as the prime start
+    await apb.reg_write("BEAM_SELECT", 0)
+    assert await apb.reg_read("BEAM_STATE") == REJOIN
+    assert await harness.query(0, 18) == (REJOIN, 18)
+    assert await harness.query(0, 18 + 31) == (REJOIN, 18)
+    assert await harness.query(0, 18 + 32) == (RUN, 18)
+    assert await apb.reg_read("BEAM_PRIME_START") == 18
+    dut._log.info("stall at grain 13, rejoin with prime start 18, run from grain 50")
+
+    # The stall entry covers grains 10 to 13
+    await harness.retire_grain(30)
+    stalls = [entry for entry in await harness.read_log() if entry["key"][0] == ERR_STALL]
+    assert stalls == [{"key": (ERR_STALL, UNIT_CTRL, 0), "first": 10, "last": 13, "count": 1,
+                       "detail": 4}], f"stall entries {stalls}"
+
+    # The host quarantines and releases beam 1
+    await harness.command(COMMAND_QUARANTINE, 1)
+    await ClockCycles(dut.clk_i, 8)
+    assert (await harness.query(1, 60))[0] == QUARANTINE
+    await harness.command(COMMAND_RELEASE, 1)
+    await ClockCycles(dut.clk_i, 8)
+    assert await harness.query(1, 61) == (REJOIN, 61)
+    await harness.command(COMMAND_RELEASE, 2)
+    await ClockCycles(dut.clk_i, 8)
+    assert (await harness.query(2, 61))[0] == OFF, "release woke a beam that is off"
+    dut._log.info("host quarantine and release apply at the next lookup")
+
+
+@cocotb.test()
+async def log_coalescing_random(dut):
+    """Random event streams over 24 keys against the log model."""
+    harness = await setup(dut)
+    apb = harness.apb
+    span_max = 6
+    await apb.reg_write("LOG_SPAN_MAX", span_max)
+    model = LogModel(span_max)
+    keys = [(kind, unit, beam) for kind in (ERR_CORRECTABLE, ERR_UNCORRECTABLE, 13)
+            for unit in (UNIT_FAR, UNIT_BOXCAR) for beam in range(MAX_BEAMS)]
+    grain = {key: 1000 + random.randrange(4) for key in keys}
+    got = []
+    for step in range(40):
+        burst = []
+        for _ in range(random.randint(1, 12)):
+            key = random.choice(keys)
+            grain[key] += random.choice([0, 0, 1, 1, 2, 3])
+            burst.append(key + (grain[key], random.getrandbits(16), random.choice([0, 0, 1])))
+        await harness.events(burst)
+        for kind, unit, beam, event_grain, detail, span in burst:
+            model.event(kind, unit, beam, event_grain, detail, span)
+        if step % 5 == 4:
+            retire = min(grain.values()) - 1
+            await harness.retire_grain(retire)
+            model.retire(retire)
+        got += await harness.read_log()
+    await harness.retire_grain(max(grain.values()) + 8)
+    model.retire(max(grain.values()) + 8)
+    got += await harness.read_log()
+    assert not model.open
+    compare_logs(dut, got, model)
+    assert await apb.reg_read("LOG_OVERFLOW") == 0
+
+
+@cocotb.test()
+async def log_queue_overflow(dut):
+    """Entries that find the queue full are lost and their events counted."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 1000)
+    model = LogModel(1000)
+    events = [(ERR_UNCORRECTABLE, UNIT_FAR, 2, 500 + 2 * n, n) for n in range(LOG_DEPTH + 7)]
+    await harness.events(events)
+    for event in events:
+        model.event(*event)
+    await ClockCycles(dut.clk_i, 4)
+    lost = len(model.closed) - LOG_DEPTH
+    assert await apb.reg_read("LOG_LEVEL") == LOG_DEPTH
+    assert await apb.reg_read("LOG_OVERFLOW") == lost, "LOG_OVERFLOW does not count the loss"
+    status = await apb.reg_read("IRQ_STATUS")
+    assert status >> IRQ_LOG_OVERFLOW & 1 and status >> IRQ_LOG_NOT_EMPTY & 1, \
+        f"IRQ_STATUS {status:#x}"
+    got = await harness.read_log()
+    assert got == model.closed[:LOG_DEPTH], "queued entries differ from the first entries"
+    raw = await apb.reg_read("IRQ_RAW")
+    assert not raw >> IRQ_LOG_NOT_EMPTY & 1, f"IRQ_RAW {raw:#x} with an empty queue"
+    await harness.retire_grain(10_000)
+    model.retire(10_000)
+    assert await harness.read_log() == model.closed[-1:], "last open entry not closed"
+    await apb.reg_write("LOG_OVERFLOW", 0)
+    assert await apb.reg_read("LOG_OVERFLOW") == 0
+    dut._log.info("%d entries queued, %d lost and counted", LOG_DEPTH, lost)
+
+
+@cocotb.test()
+async def log_store_full(dut):
+    """More keys than open entries: early pushes keep every event in exactly one entry."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 100)
+    keys = [(kind, unit, beam) for kind in range(18) for unit in (UNIT_FAR, UNIT_MEM)
+            for beam in range(MAX_BEAMS)]
+    random.shuffle(keys)
+    keys = keys[:LOG_OPEN_ENTRIES + 40]
+    sent = {}
+    got = []
+    for grain in (200, 200, 201):
+        burst = [key + (grain, 0) for key in keys]
+        for start in range(0, len(burst), 32):
+            await harness.events(burst[start:start + 32])
+            got += await harness.read_log()
+        for key in keys:
+            sent.setdefault(key, []).append(grain)
+    await harness.retire_grain(300)
+    got += await harness.read_log()
+    assert await apb.reg_read("LOG_OVERFLOW") == 0, "entries lost although the host kept up"
+    groups = group(got)
+    assert set(groups) == set(keys)
+    for key, entries in groups.items():
+        assert sum(entry["count"] for entry in entries) == len(sent[key]), \
+            f"key {key}: counts {entries} for {len(sent[key])} events"
+        for before, after in zip(entries, entries[1:]):
+            assert before["last"] <= after["first"], f"key {key} out of grain order: {entries}"
+        assert entries[0]["first"] == 200 and entries[-1]["last"] == 201
+    dut._log.info("%d keys through %d open entries in %d entries", len(keys), LOG_OPEN_ENTRIES,
+                  len(got))
+
+
+@cocotb.test()
+async def scrub_pacing(dut):
+    """One scrub step every SCRUB_INTERVAL cycles, to the targets in turn, held until granted."""
+    harness = await setup(dut)
+    apb = harness.apb
+    interval = 7
+    await apb.reg_write("SCRUB_INTERVAL", 0)
+    await ClockCycles(dut.clk_i, 4)
+    before = await apb.reg_read("SCRUB_WORDS")
+    await apb.reg_write("SCRUB_INTERVAL", interval)
+
+    # Groups answer after their own delay, and group 2 never does
+    delays = [0, 3, None, 1, 12, 5]
+    rises = []
+    grants = [0] * NUM_SCRUB_GROUPS
+    wait = [0] * NUM_SCRUB_GROUPS
+
+    # A request left from before the interval changed is granted but not counted as a rise
+    await FallingEdge(dut.clk_i)
+    previous = value(dut.scrub_req_o)
+    for cycle in range(interval * NUM_SCRUB_TARGETS * 12):
+        await FallingEdge(dut.clk_i)
+        req = value(dut.scrub_req_o)
+        answer = 0
+        for g in range(NUM_SCRUB_GROUPS):
+            if req >> g & 1:
+                if delays[g] is not None and wait[g] >= delays[g]:
+                    answer |= 2 << (2 * g)
+                    grants[g] += 1
+                    wait[g] = 0
+                else:
+                    wait[g] += 1
+            if req >> g & 1 and not previous >> g & 1:
+                rises.append((cycle, g))
+        dut.scrub_answer_i.value = answer
+        previous = req
+    dut.scrub_answer_i.value = 0
+    await apb.reg_write("SCRUB_INTERVAL", 0)
+    await ClockCycles(dut.clk_i, 4)
+    words = (await apb.reg_read("SCRUB_WORDS") - before) & MASK32
+
+    # Rises of one group are NUM_SCRUB_TARGETS intervals apart, and group 2 rose once
+    for g in range(NUM_SCRUB_GROUPS):
+        cycles = [cycle for cycle, target in rises if target == g]
+        if delays[g] is None:
+            assert len(cycles) == 1, f"group 2 rose {len(cycles)} times"
+            continue
+        gaps = {b - a for a, b in zip(cycles, cycles[1:])}
+        assert gaps == {interval * NUM_SCRUB_TARGETS}, f"group {g} request gaps {gaps}"
+    group_words = sum(grants)
+    internal = words - group_words
+    assert 2 * 11 <= internal <= 2 * 13, f"{internal} internal words in 12 rounds"
+    dut._log.info("scrub steps every %d cycles in turn, %d group and %d internal words", interval,
+                  group_words, internal)
+
+
+@cocotb.test()
+async def scrub_repairs_mask_word(dut):
+    """The scrub finds a flipped bit in a host-mask RAM, logs it and writes the word back."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await harness.retire_grain(0, settle=1)
+    await apb.reg_write("SCRUB_INTERVAL", 2)
+    ram, word, bit = 1, 5, 9
+    memory = dut.u_mask.gen_ram[ram].u_ram.u_ram.gen_flops.mem_q
+    await FallingEdge(dut.clk_i)
+    memory[word].value = value(memory[word]) ^ (1 << bit)
+    dut._log.info("flipped bit %d of mask RAM %d word %d", bit, ram, word)
+
+    # One pass over the three mask RAMs takes 3 x 32 steps of the mask target
+    await ClockCycles(dut.clk_i, 2 * NUM_SCRUB_TARGETS * 3 * 32 + 200)
+    await harness.retire_grain(10)
+    entries = await harness.read_log()
+    detail = (2 << 14) | (ram << 12) | word
+    assert entries == [{"key": (ERR_SCRUB_CORRECTABLE, UNIT_CTRL, 0), "first": 0, "last": 0,
+                        "count": 1, "detail": detail}], f"log {entries}"
+
+    # The next pass finds the word clean
+    await harness.retire_grain(0, settle=1)
+    await ClockCycles(dut.clk_i, 2 * NUM_SCRUB_TARGETS * 3 * 32 + 200)
+    await harness.retire_grain(10)
+    assert await harness.read_log() == [], "the scrub found the word again after write-back"
+    dut._log.info("scrub corrected the word once and logged it once")
+
+
+@cocotb.test()
+async def reset_mid_events(dut):
+    """A reset in the middle of an event burst empties the log and turns every beam off."""
+    harness = await setup(dut)
+    model = BeamModel(MAX_BEAMS)
+    await configure(harness, model, 0b1111, 8)
+    burst = [(ERR_UNCORRECTABLE, UNIT_FAR, n % MAX_BEAMS, 8 + 2 * n, n) for n in range(40)]
+    task = cocotb.start_soon(harness.events(burst))
+    await ClockCycles(dut.clk_i, 15)
+    task.cancel()
+    await harness.reset()
+
+    # No event is taken while the control unit initializes
+    dut.error_valid_i.value = 1
+    dut.error_i.value = pack_event(ERR_UNCORRECTABLE, UNIT_FAR, 1, 3, 0)
+    while True:
+        await ReadOnly()
+        if value(dut.error_ready_o):
+            assert not value(dut.init_busy_o), "event taken during initialization"
+            break
+        await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.error_valid_i.value = 0
+    await harness.retire_grain(100)
+    entries = await harness.read_log()
+    assert [entry["key"] for entry in entries] == [(ERR_UNCORRECTABLE, UNIT_FAR, 1)], \
+        f"log after reset {entries}"
+    for beam in range(MAX_BEAMS):
+        assert await harness.query(beam, 9) == (OFF, 0), f"beam {beam} not off after reset"
+    dut._log.info("reset emptied the log, and the first event after init was logged alone")
