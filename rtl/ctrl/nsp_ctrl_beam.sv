@@ -111,7 +111,7 @@ module nsp_ctrl_beam
     end
   end
 
-  assign searching  = enabled_q & ~quarantined_q;
+  assign searching = enabled_q & ~quarantined_q;
   assign stamp_next = shape_change_i ? enabled_next : (enabled_next & ~enabled_q);
   assign jump_ready_o = !walking_q && !apply_i;
   assign jump_start = jump_valid_i && jump_ready_o;
@@ -154,7 +154,7 @@ module nsp_ctrl_beam
     end
   end
 
-  assign entered_o = quarantine_valid_i && searching[quarantine_beam_i];
+  assign entered_o  = quarantine_valid_i && searching[quarantine_beam_i];
 
   // Stamp prime starts one beam a cycle after a commit or a jump. A lookup's restart stamp takes
   // the write port first, and the walk waits for it.
@@ -207,10 +207,10 @@ module nsp_ctrl_beam
     end
   end
 
-  assign lookup_valid = query_i.valid || host_pending_q;
-  assign lookup_host  = !query_i.valid;
-  assign lookup_beam  = query_i.valid ? query_i.beam : host_beam_i;
-  assign lookup_grain = query_i.valid ? query_i.grain : grain_i;
+  assign lookup_valid  = query_i.valid || host_pending_q;
+  assign lookup_host   = !query_i.valid;
+  assign lookup_beam   = query_i.valid ? query_i.beam : host_beam_i;
+  assign lookup_grain  = query_i.valid ? query_i.grain : grain_i;
 
   // The first ingest lookup after a rejoin stamps its own grain as the prime start, so the prime
   // start is always the first grain that the beam searches again.
@@ -302,7 +302,7 @@ module nsp_ctrl_beam
     end else begin
       s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
-        s3_host_q <= s2_host_q;
+        s3_host_q  <= s2_host_q;
         s3_prime_q <= s2_enabled_q ? s2_prime_q : '0;
         if (!s2_enabled_q) begin
           s3_state_q <= BeamOff;
@@ -328,9 +328,9 @@ module nsp_ctrl_beam
 
   // Walk, flag and lookup invariants
   `NSP_ASSERT(ApplyOnlyWhenIdle, apply_i |-> !walking_q)
-  `NSP_ASSERT(WalkEndsClean,
-              walking_q && walk_step && walk_index_q == WalkW'(MaxBeams - 1) |=>
-              stamp_pending_q == '0)
+  `NSP_ASSERT(
+      WalkEndsClean,
+      walking_q && walk_step && walk_index_q == WalkW'(MaxBeams - 1) |=> stamp_pending_q == '0)
   `NSP_ASSERT(QuarantineOnlyEnabled, (quarantined_q & ~enabled_q) == '0)
   `NSP_ASSERT(RejoinOnlyEnabled, (rejoin_q & ~enabled_q) == '0)
   `NSP_ASSERT(OneStampWriter, !(walk_write && restart_write))

@@ -44,9 +44,9 @@ module nsp_ctrl_fault
     output logic [BeamW-1:0] rejoin_beam_o,
 
     // Stall events for the log
-    output logic                  stall_valid_o,
-    output error_event_t          stall_event_o,
-    output logic [EventSpanW-1:0] stall_span_o
+    output logic                          stall_valid_o,
+    output error_event_t                  stall_event_o,
+    output logic         [EventSpanW-1:0] stall_span_o
 );
 
   localparam int unsigned LimitMax = (1 << LimitW) - 1;
@@ -157,8 +157,8 @@ module nsp_ctrl_fault
           (command_q.command == BeamCommandQuarantine) ? RequestQuarantine : RequestNone;
       request.beam = command_q.beam;
     end else if (event_take && (event_counted || event_immediate)) begin
-      request.kind = event_counted ? RequestCount : RequestImmediate;
-      request.beam = event_i.beam;
+      request.kind  = event_counted ? RequestCount : RequestImmediate;
+      request.beam  = event_i.beam;
       request.grain = event_i.grain;
     end
   end
@@ -196,8 +196,7 @@ module nsp_ctrl_fault
       quar_grains_q <= '0;
       err_limit_q <= '0;
     end else begin
-      stall_threshold_q <= (stall_grains_i > span_grains) ?
-          stall_grains_i - span_grains : '0;
+      stall_threshold_q <= (stall_grains_i > span_grains) ? stall_grains_i - span_grains : '0;
       stall_enabled_q <= stall_grains_i != '0;
       quar_grains_q <= quar_grains_i;
       err_limit_q <= err_limit_i;
@@ -207,11 +206,11 @@ module nsp_ctrl_fault
   // Read the record
   request_t s1_q;
   request_t s2_q;
-  record_t ram_record;
-  record_t s2_record_q;
-  write_t s3_q;
-  write_t s4_q;
-  write_t s5_q;
+  record_t  ram_record;
+  record_t  s2_record_q;
+  write_t   s3_q;
+  write_t   s4_q;
+  write_t   s5_q;
 
   nsp_ram_1r1w #(
       .Width($bits(record_t)),
@@ -272,8 +271,8 @@ module nsp_ctrl_fault
   logic [GrainW-1:0] stall_first;
 
   assign remain_left = {1'b0, current.remain} - {1'b0, span_grains};
-  assign stall_sum = {1'b0, current.stall} + {1'b0, span_grains};
-  assign error_base = (current.frame == frame_q) ? current.errors : '0;
+  assign stall_sum   = {1'b0, current.stall} + {1'b0, span_grains};
+  assign error_base  = (current.frame == frame_q) ? current.errors : '0;
   assign stall_first = s2_q.grain - GrainW'(current.stall);
 
   always_comb begin
@@ -288,12 +287,12 @@ module nsp_ctrl_fault
 
       RequestSpan: begin
         if (is_quarantined) begin
-          next.stall = '0;
+          next.stall  = '0;
           next.remain = remain_left[LimitW] ? '0 : remain_left[LimitW-1:0];
-          do_rejoin = (remain_left[LimitW] || remain_left == '0) && s2_q.complete;
+          do_rejoin   = (remain_left[LimitW] || remain_left == '0) && s2_q.complete;
         end else if (is_searching && s2_q.missing) begin
           next.stall = stall_sum[LimitW] ? LimitW'(LimitMax) : stall_sum[LimitW-1:0];
-          do_stall = stall_enabled_q && current.stall >= stall_threshold_q;
+          do_stall   = stall_enabled_q && current.stall >= stall_threshold_q;
         end else begin
           next.stall = '0;
         end
@@ -301,7 +300,7 @@ module nsp_ctrl_fault
 
       RequestCount: begin
         if (is_searching) begin
-          next.frame  = frame_q;
+          next.frame = frame_q;
           next.errors = (error_base == LimitW'(LimitMax)) ? error_base : error_base + 1'b1;
           do_quarantine = error_base >= err_limit_q;
         end

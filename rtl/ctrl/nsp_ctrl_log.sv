@@ -17,10 +17,10 @@ module nsp_ctrl_log
     input logic [GrainW-1:0] retire_grain_i,
 
     // Unit error events, taken in the cycle they are valid
-    output logic                  ready_o,
-    input  logic                  error_valid_i,
-    input  error_event_t          error_i,
-    input  logic [EventSpanW-1:0] error_span_i,
+    output logic                          ready_o,
+    input  logic                          error_valid_i,
+    input  error_event_t                  error_i,
+    input  logic         [EventSpanW-1:0] error_span_i,
 
     // Errors of the control unit's own RAMs
     input logic [NumRams-1:0]              ram_error_valid_i,
@@ -29,18 +29,18 @@ module nsp_ctrl_log
     input logic [NumRams-1:0][DetailW-1:0] ram_error_detail_i,
 
     // Stall events
-    input logic                  stall_valid_i,
-    input error_event_t          stall_event_i,
-    input logic [EventSpanW-1:0] stall_span_i,
+    input logic                          stall_valid_i,
+    input error_event_t                  stall_event_i,
+    input logic         [EventSpanW-1:0] stall_span_i,
 
     // Host side
-    output logic                           head_valid_o,
-    output log_entry_t                     head_o,
-    output logic       [    LogLevelW-1:0] level_o,
-    input  logic                           pop_i,
-    output logic       [             31:0] overflow_count_o,
-    input  logic                           overflow_clear_i,
-    output logic                           overflow_o
+    output logic                       head_valid_o,
+    output log_entry_t                 head_o,
+    output logic       [LogLevelW-1:0] level_o,
+    input  logic                       pop_i,
+    output logic       [         31:0] overflow_count_o,
+    input  logic                       overflow_clear_i,
+    output logic                       overflow_o
 );
 
   localparam int unsigned NumHeld = NumRams + 1;

@@ -14,9 +14,9 @@ module nsp_ctrl_log_store
     input logic [GrainW-1:0] retire_grain_i,
 
     // One event a cycle
-    input logic                  event_valid_i,
-    input error_event_t          event_i,
-    input logic [EventSpanW-1:0] event_span_i,
+    input logic                          event_valid_i,
+    input error_event_t                  event_i,
+    input logic         [EventSpanW-1:0] event_span_i,
 
     // Closed entries to the queue
     output logic       push_valid_o,
@@ -32,8 +32,8 @@ module nsp_ctrl_log_store
   localparam int unsigned IndexW = $clog2(Entries);
 
   typedef struct packed {
-    error_kind_e kind;
-    unit_e       unit;
+    error_kind_e      kind;
+    unit_e            unit;
     logic [BeamW-1:0] beam;
   } key_t;
 
@@ -121,7 +121,7 @@ module nsp_ctrl_log_store
   entry_t found;
 
   always_comb begin
-    hit_index = '0;
+    hit_index  = '0;
     free_index = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
       if (match_q[i]) hit_index = IndexW'(i);
@@ -182,15 +182,15 @@ module nsp_ctrl_log_store
   // The span limit stays behind in the store
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic log_entry_t closed(entry_t entry);
-    return '{
-        kind: entry.key.kind,
-        unit: entry.key.unit,
-        beam: entry.key.beam,
-        first: entry.first,
-        last: entry.last,
-        count: entry.count,
-        detail: entry.detail
-    };
+    log_entry_t out;
+    out.kind   = entry.key.kind;
+    out.unit   = entry.key.unit;
+    out.beam   = entry.key.beam;
+    out.first  = entry.first;
+    out.last   = entry.last;
+    out.count  = entry.count;
+    out.detail = entry.detail;
+    return out;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -188,13 +188,13 @@ module nsp_ctrl_mask
   end
 
   // Walk the scrub over the shadow and both banks
-  logic [NumRams-1:0] scrub_ram_req;
-  logic [NumRams-1:0] scrub_ram_gnt;
+  logic [  NumRams-1:0] scrub_ram_req;
+  logic [  NumRams-1:0] scrub_ram_gnt;
   logic [MaskWordW-1:0] scrub_addr;
 
   nsp_ctrl_scrub_walk #(
       .NumRams(NumRams),
-      .Depth(MaskWords)
+      .Depth  (MaskWords)
   ) u_scrub_walk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

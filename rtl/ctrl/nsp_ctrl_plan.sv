@@ -140,7 +140,7 @@ module nsp_ctrl_plan
 
   nsp_ctrl_scrub_walk #(
       .NumRams(2 * NumBanks),
-      .Depth(PlanDepth)
+      .Depth  (PlanDepth)
   ) u_scrub_walk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

@@ -234,7 +234,7 @@ module nsp_ctrl_regs
 
   // Read identification, status and the window registers
   always_comb begin
-    local_image = '0;
+    local_image  = '0;
     local_mapped = 1'b1;
     unique case (request_addr_i)
       RegId: local_image = IdValue;

@@ -5,9 +5,9 @@
 module nsp_ctrl_scrub_walk
   import nsp_pkg::*;
 #(
-    parameter int unsigned NumRams = 1,
-    parameter int unsigned Depth = 2,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned NumRams = 1,
+    parameter  int unsigned Depth   = 2,
+    localparam int unsigned AddrW   = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -53,7 +53,7 @@ module nsp_ctrl_scrub_walk
   end
 
   assign ram_addr_o = addr_q;
-  assign answer_o = '{gnt: req_i && gnt, wrapped: req_i && gnt && last_word && last_ram};
+  assign answer_o   = '{gnt: req_i && gnt, wrapped: req_i && gnt && last_word && last_ram};
 
   `NSP_ASSERT(RamInRange, 32'(ram_q) < NumRams)
   `NSP_ASSERT(GrantOnlyRequested, (ram_gnt_i & ~ram_req_o) == '0)

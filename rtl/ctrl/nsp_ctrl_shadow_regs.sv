@@ -176,8 +176,7 @@ module nsp_ctrl_shadow_regs
           shadow_d.dump_pre  = merged[15:0];
           shadow_d.dump_post = merged[HighHalfLsb+:16];
         end
-        RegDataBaseLow:
-        shadow_d.data_base[31:0] = {merged[31:AddrLowZeroW], AddrLowZeroW'(0)};
+        RegDataBaseLow: shadow_d.data_base[31:0] = {merged[31:AddrLowZeroW], AddrLowZeroW'(0)};
         RegDataBaseHigh: shadow_d.data_base[AxiAddrW-1:32] = merged[AddrHighW-1:0];
         RegBeamStrideLow: begin
           shadow_d.beam_stride[31:0] = {merged[31:AddrLowZeroW], AddrLowZeroW'(0)};
