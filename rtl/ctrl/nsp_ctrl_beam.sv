@@ -154,13 +154,15 @@ module nsp_ctrl_beam
     end
   end
 
-  assign entered_o  = quarantine_valid_i && searching[quarantine_beam_i];
+  // A commit that primes or stops the beam in the same cycle overrides the quarantine
+  assign entered_o = quarantine_valid_i && searching[quarantine_beam_i]
+      && !(apply_i && (stamp_next[quarantine_beam_i] || !enabled_next[quarantine_beam_i]));
 
   // Stamp prime starts one beam a cycle after a commit or a jump. A lookup's restart stamp takes
   // the write port first, and the walk waits for it.
-  assign walk_beam  = walk_index_q[BeamW-1:0];
+  assign walk_beam = walk_index_q[BeamW-1:0];
   assign walk_write = walking_q && stamp_pending_q[walk_beam] && !restart_write;
-  assign walk_step  = walking_q && !(stamp_pending_q[walk_beam] && restart_write);
+  assign walk_step = walking_q && !(stamp_pending_q[walk_beam] && restart_write);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
