@@ -107,6 +107,11 @@ its closing condition. An entry opened by one event whose span already
 reaches ``LOG_SPAN_MAX`` is also pushed by the scan, and an event of the same
 key that arrives before the scan joins it.
 
+About 26 pairs of kind and unit can report against a beam, so in the full
+build with 256 beams the store cannot hold every key that might be open at
+once. Its 64 entries hold every key of two beams together, or one kind of
+error on 64 beams, for as long as an entry stays open.
+
 An event of a key that has no open entry takes a free entry. When all 64 are
 open, the entry at the scan position is pushed at once to make room, so the
 error it holds is reported early and its key may later be reported again in a

@@ -693,5 +693,7 @@ accept an access from the next cycle.
 
 A reset in the middle of an APB transfer abandons it. A write that had not completed has no effect,
 and PREADY stays low while the control unit is in reset. Every register returns to its reset
-value, the error log is emptied, the epoch counts return to zero and the plan banks and host mask
-are initialized again.
+value, the error log and its open entries are emptied, every beam returns to OFF and its fault
+record is cleared, the patrol scrub starts again from the first word of every target, the epoch
+counts return to zero and the plan banks and host mask are initialized again. The error event port
+takes no event until initialization is done.
