@@ -115,7 +115,7 @@ error on 64 beams, for as long as an entry stays open.
 An event of a key that has no open entry takes a free entry. When all 64 are
 open, the entry at the scan position is pushed at once to make room, so the
 error it holds is reported early and its key may later be reported again in a
-second entry. No event is lost.
+second entry. A full store loses no event.
 
 The queue holds 64 entries and is read through the log registers. An entry
 that the first rule, the second rule or a full store pushes while the queue
