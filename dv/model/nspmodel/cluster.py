@@ -107,12 +107,18 @@ class BeamClusters:
     slots: list = field(default_factory=lambda: [None] * SLOTS)
     progress: list = field(default_factory=lambda: [None] * NUM_LEVELS)
 
+    def horizon(self):
+        """Smallest progress over the levels that have had an item, or None before any."""
+        reached = [progress for progress in self.progress if progress is not None]
+        return min(reached) if reached else None
+
 
 class Clusterer:
     """nsp_cluster over every beam, fed item by item in work order.
 
     Follows "Clustering" in the Search section of the Novara-SPS
-    specification. item() returns the candidates and trigger events that
+    specification. item() takes the configuration of the item's epoch, or
+    the one given here, and returns the candidates and trigger events that
     the item produced, in the order they are made.
     """
 
@@ -120,18 +126,23 @@ class Clusterer:
         self.config = config
         self.beams = {}
         self.opened = 0
+        self.epoch = None
 
-    def item(self, header, hits):
-        config = self.config
-        beam = self.beams.setdefault(header.beam, BeamClusters())
+    def item(self, header, hits, config=None):
+        config = config or self.config
         candidates, triggers = [], []
+
+        # Close the clusters of beams that a new epoch no longer configures
+        if self.epoch is not None and header.epoch != self.epoch:
+            for number in sorted(self.beams):
+                if number >= config.beams:
+                    candidates += self._close_all(number, header, self.beams[number])
+        self.epoch = header.epoch
+        beam = self.beams.setdefault(header.beam, BeamClusters())
 
         # Close everything on a flush item before its hits
         if header.flush:
-            for index, cluster in enumerate(beam.slots):
-                if cluster is not None:
-                    candidates.append(self._candidate(cluster, header, flushed=True))
-                    beam.slots[index] = None
+            candidates += self._close_all(header.beam, header, beam)
 
         for hit in hits:
             matching = [index for index, cluster in enumerate(beam.slots)
@@ -141,7 +152,6 @@ class Clusterer:
             if matching:
                 target = beam.slots[matching[0]]
                 target.absorb(single)
-                single.order = target.order
                 for index in matching[1:]:
                     target.absorb(beam.slots[index])
                     beam.slots[index] = None
@@ -161,18 +171,27 @@ class Clusterer:
                 cluster.triggered = True
                 triggers.append(cluster.peak)
 
-        # Close clusters that no later hit can reach
+        # Close clusters that no later hit can reach, counting unseen levels as reached
         beam.progress[header.level] = GRAIN_SAMPLES * header.grain + GRAIN_SAMPLES - 1
-        if all(progress is not None for progress in beam.progress):
-            horizon = min(beam.progress) - config.link_time
-            for index, cluster in enumerate(beam.slots):
-                if cluster is not None and cluster.time_high < horizon:
-                    candidates.append(self._candidate(cluster, header))
-                    beam.slots[index] = None
+        horizon = beam.horizon()
+        for index, cluster in enumerate(beam.slots):
+            if cluster is not None and cluster.time_high + config.link_time < horizon:
+                candidates.append(self._candidate(cluster, header))
+                beam.slots[index] = None
         return candidates, triggers
 
-    def _candidate(self, cluster, header, forced=False, flushed=False):
+    def _close_all(self, number, header, beam):
+        """Close every open cluster of one beam as flushed, in slot order."""
+        closed = []
+        for index, cluster in enumerate(beam.slots):
+            if cluster is not None:
+                closed.append(self._candidate(cluster, header, flushed=True, beam=number))
+                beam.slots[index] = None
+        return closed
+
+    def _candidate(self, cluster, header, forced=False, flushed=False, beam=None):
         peak = cluster.peak
-        return Candidate(header.beam, peak.level, header.epoch, peak.sweep, peak.time, peak.width,
-                         peak.snr, cluster.sweep_low, cluster.sweep_high, cluster.time_low,
-                         cluster.time_high, cluster.hits, forced, flushed)
+        return Candidate(header.beam if beam is None else beam, peak.level, header.epoch,
+                         peak.sweep, peak.time, peak.width, peak.snr, cluster.sweep_low,
+                         cluster.sweep_high, cluster.time_low, cluster.time_high, cluster.hits,
+                         forced, flushed)

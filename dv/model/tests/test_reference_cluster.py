@@ -79,3 +79,47 @@ def test_descriptor_and_trigger_fields():
     assert record.dump_length == 60 + 10 + 20 + 1
     assert writer.trigger(peaks[0]) is None
     assert writer.beam_counters[0]["CountTriggerHoldoff"] == 1
+
+
+def test_unseen_levels_do_not_hold_back():
+    clusterer = Clusterer(cluster_config(link_time=8))
+    made, _ = clusterer.item(ItemHeader(0, 0, 0), [ClusterHit(0, 0, 9, 0, 1, 0, 300)])
+    assert made == []
+    made, _ = clusterer.item(ItemHeader(0, 1, 0), [])
+    assert [(candidate.sweep, candidate.sample_time) for candidate in made] == [(9, 1)]
+
+
+def test_slowest_level_sets_the_horizon():
+    clusterer = Clusterer(cluster_config(link_time=8))
+    clusterer.item(ItemHeader(0, 0, 1), [])
+    clusterer.item(ItemHeader(0, 0, 0), [ClusterHit(0, 0, 9, 0, 1, 0, 300)])
+    made, _ = clusterer.item(ItemHeader(0, 1, 0), [])
+    assert made == []
+    made, _ = clusterer.item(ItemHeader(0, 1, 1), [])
+    assert len(made) == 1 and not made[0].forced and not made[0].flushed
+
+
+def test_epoch_switch_drops_unconfigured_beams_first():
+    four = cluster_config(beams=4)
+    two = cluster_config(beams=2, link_time=1000)
+    clusterer = Clusterer(four)
+    for beam in (3, 2, 1):
+        clusterer.item(ItemHeader(beam, 0, 0, epoch=0),
+                       [ClusterHit(beam, 0, 10 * beam, 0, 0, 0, 200),
+                        ClusterHit(beam, 0, 100 + beam, 0, 0, 0, 210)])
+    made, _ = clusterer.item(ItemHeader(1, 1, 0, epoch=1, flush=True), [], two)
+    assert [(candidate.beam, candidate.sweep, candidate.flushed, candidate.epoch)
+            for candidate in made] == [(2, 20, True, 1), (2, 102, True, 1),
+                                       (3, 30, True, 1), (3, 103, True, 1),
+                                       (1, 10, True, 1), (1, 101, True, 1)]
+
+
+def test_item_epoch_sets_links_and_threshold():
+    clusterer = Clusterer(cluster_config())
+    strict = cluster_config(link_sweep=0, trigger_threshold=100)
+    _, fired = clusterer.item(ItemHeader(0, 0, 0, epoch=1),
+                              [ClusterHit(0, 0, 10, 0, 0, 0, 150),
+                               ClusterHit(0, 0, 12, 0, 0, 0, 160)], strict)
+    assert len(fired) == 2
+    made, _ = clusterer.item(ItemHeader(0, 5, 0, epoch=1, flush=True), [], strict)
+    assert [candidate.hits for candidate in made] == [1, 1]

@@ -5,7 +5,11 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from cluster_model import ClusterModel, SLOTS
+from dataclasses import asdict
+
+from nspmodel.cluster import ClusterHit, Clusterer
+from nspmodel.config import Config
+from nspmodel.streams import STATE_CODES, ItemHeader
 from nsptb.clocking import ClockReset, Watchdog, value_of
 from nsptb.svpackage import nsp_pkg
 
@@ -18,6 +22,51 @@ UNIT_CLUSTER = PKG.constants["UnitCluster"]
 
 BASE_CONFIG = {"link_sweep": 4, "link_time": 4, "link_width": 1,
                "trigger_threshold": 3000, "beams_log2": 2}
+STATE_NAMES = {code: name for name, code in STATE_CODES.items()}
+PEAK_FIELDS = ("beam", "level", "sweep", "sample_time", "width", "snr")
+
+
+class ReferenceClusters:
+    """The reference model's clusterer fed with the unit's beats, its output as port fields.
+
+    A trigger event is compared on its peak fields only, because those are all that the
+    specification defines for it.
+    """
+
+    def __init__(self):
+        self.clusterer = None
+        self.candidates = []
+        self.triggers = []
+        self.retired = 0
+
+    def item(self, header, hits, config):
+        """Run one item: header fields, a list of (row, sample, width, snr), the epoch's config."""
+        settings = Config(beams=1 << config["beams_log2"], link_sweep=config["link_sweep"],
+                          link_time=config["link_time"], link_width=config["link_width"],
+                          trigger_threshold=config["trigger_threshold"])
+        if self.clusterer is None:
+            self.clusterer = Clusterer(settings)
+        beam, level, grain = header["beam"], header["level"], header["grain"]
+        model_header = ItemHeader(beam, grain, level, header["epoch"],
+                                  STATE_NAMES[header["state"]], header["prime_start"],
+                                  bool(header["flush"]))
+        model_hits = [ClusterHit(beam, level, row, grain, sample, width, snr)
+                      for row, sample, width, snr in hits]
+        made, fired = self.clusterer.item(model_header, model_hits, settings)
+        for candidate in made:
+            fields = asdict(candidate)
+            fields["forced"] = int(fields["forced"])
+            fields["flushed"] = int(fields["flushed"])
+            self.candidates.append(fields)
+        for peak in fired:
+            self.triggers.append({"beam": peak.beam, "level": peak.level, "sweep": peak.sweep,
+                                  "sample_time": peak.time, "width": peak.width,
+                                  "snr": peak.snr})
+        self.retired += 1
+
+    def lose(self, beam, slot):
+        """Forget a slot whose stored words were made uncorrectable."""
+        self.clusterer.beams[beam].slots[slot] = None
 
 
 def item(beam, level, grain, hits, epoch=0, flush=0, config=None):
@@ -57,7 +106,7 @@ class Bench:
         self.retired = 0
         self.accepted = []
         self.stalls = 0
-        self.model = ClusterModel()
+        self.model = ReferenceClusters()
 
     async def start(self):
         dut = self.dut
@@ -159,7 +208,8 @@ class Bench:
     def check(self, errors=()):
         log = self.dut._log
         compare("candidate", self.candidates, self.model.candidates, log)
-        compare("trigger", self.triggers, self.model.triggers, log)
+        compare("trigger", [{name: trigger[name] for name in PEAK_FIELDS}
+                            for trigger in self.triggers], self.model.triggers, log)
         assert self.retired == self.model.retired, \
             f"{self.retired} items retired, model {self.model.retired}"
         assert self.errors == list(errors), f"error events {self.errors}, expected {list(errors)}"
@@ -370,11 +420,12 @@ async def reset_in_traffic(dut):
     assert value_of(dut.cand_valid_o) == 0 and value_of(dut.trigger_valid_o) == 0
 
     # Everything seen before the reset must follow the model of the traffic sent
-    before = ClusterModel()
+    before = ReferenceClusters()
     for header, hits, config in items:
         before.item(header, hits, config)
     compare_prefix("candidate", bench.candidates, before.candidates)
-    compare_prefix("trigger", bench.triggers, before.triggers)
+    compare_prefix("trigger", [{name: trigger[name] for name in PEAK_FIELDS}
+                               for trigger in bench.triggers], before.triggers)
     dut._log.info("%d candidates and %d triggers before reset follow the model",
                   len(bench.candidates), len(bench.triggers))
 
@@ -382,7 +433,7 @@ async def reset_in_traffic(dut):
     bench.candidates.clear()
     bench.triggers.clear()
     bench.retired = 0
-    bench.model = ClusterModel()
+    bench.model = ReferenceClusters()
     after = [item(2, 0, 100, [(3, 4, 2, 3100), (4, 5, 2, 200)])]
     after += random_traffic(rng, grains=4, beams=4, first_grain=101, hits_max=6, rows=10)
     await bench.clock.release_reset()
@@ -449,3 +500,103 @@ async def table_errors(dut):
     ]
     bench.check(errors=expected)
     assert all(not (c["beam"] == 0 and c["sweep"] == 8 * lost) for c in bench.candidates)
+
+
+def stress_settings(rng, beams_log2):
+    """Random settings of one epoch, now and then with wide links or the widest width link."""
+    return {"link_sweep": rng.choice([0, 2, 8, 40, 4000]),
+            "link_time": rng.choice([0, 3, 12, 30, 200]),
+            "link_width": rng.choice([0, 1, 2, 15]),
+            "trigger_threshold": rng.choice([1500, 2500, 3200]),
+            "beams_log2": beams_log2}
+
+
+def stress_traffic(rng, grains, rows=1024):
+    """Items of several epochs in work order with events, noise, flushes and returns.
+
+    Events are clumps of hits that drift over a few items, so hits join and merge clusters,
+    and noise hits fill the tables until they force closes. A beam that leaves the search sends
+    a header-only flush item at level 0 and comes back a few grains later. S/N values of
+    different levels never tie, because two levels can give the same coordinates.
+    """
+    items = []
+    epoch = 0
+    beams_log2 = 2
+    config = stress_settings(rng, beams_log2)
+    grain = rng.randrange(1 << 20)
+    away = {}
+    events = {beam: [] for beam in range(4)}
+    for _ in range(grains):
+        # Switch the epoch now and then, sometimes to fewer beams
+        if rng.random() < 0.08:
+            epoch = (epoch + 1) % 4
+            beams_log2 = rng.choice([2, 2, 1, 0])
+            config = stress_settings(rng, beams_log2)
+        for beam in range(1 << beams_log2):
+            if away.get(beam, 0) > grain:
+                continue
+            if rng.random() < 0.03:
+                away[beam] = grain + rng.randrange(1, 4)
+                items.append(item(beam, 0, grain, [], epoch=epoch, flush=1, config=config))
+                continue
+            clumps = events[beam]
+            if rng.random() < 0.3:
+                clumps.append([rng.randrange(rows), rng.randrange(3), rng.randrange(4, 20)])
+            for level in range(3):
+                hits = []
+                for clump in clumps:
+                    centre, width, _ = clump
+                    for _ in range(rng.randrange(4)):
+                        row = min(rows - 1, max(0, (centre >> level) + rng.randrange(-3, 4)))
+                        hits.append((row, rng.randrange(8 >> level),
+                                     min(8, max(0, width - level + rng.randrange(-1, 2))),
+                                     3 * rng.randrange(200, 1200) + level))
+                for _ in range(rng.randrange(6)):
+                    hits.append((rng.randrange(rows >> level), rng.randrange(8 >> level),
+                                 rng.randrange(9), 3 * rng.randrange(30, 1000) + level))
+                rng.shuffle(hits)
+                items.append(item(beam, level, grain, hits, epoch=epoch, config=config))
+            for clump in clumps:
+                clump[0] = min(rows - 1, max(0, clump[0] + rng.randrange(-6, 7)))
+                clump[2] -= 1
+            events[beam] = [clump for clump in clumps if clump[2] > 0]
+        grain += 1
+    return items
+
+
+@cocotb.test()
+async def random_stress(dut):
+    """Random events, noise, forced closes, flushes and epoch switches, one hit a cycle offered,
+    random back-pressure on every output, on the run's seed."""
+    seed = cocotb.RANDOM_SEED
+    rng = random.Random(seed)
+    items = stress_traffic(rng, grains=60)
+    hits = sum(len(hits) for _, hits, _ in items)
+    epochs = len({header["epoch"] for header, _, _ in items})
+    flushes = sum(header["flush"] for header, _, _ in items)
+    dut._log.info("seed %d: %d items, %d hits, %d flush items, %d epoch values", seed,
+                  len(items), hits, flushes, epochs)
+    bench = Bench(dut, seed=seed, cand_ready=rng.choice([0.3, 0.6, 0.9]),
+                  trigger_ready=rng.choice([0.2, 0.5, 1.0]), error_ready=0.5)
+    await bench.start()
+    start = bench.clock.cycle
+    await bench.drive(items)
+    dut._log.info("%d beats taken in %d cycles", len(bench.accepted), bench.clock.cycle - start)
+    await bench.settle(len(items))
+    bench.check()
+    candidates = bench.candidates
+    assert any(c["forced"] for c in candidates), "the traffic forced a close"
+    assert any(c["flushed"] for c in candidates), "the traffic flushed a cluster"
+    assert any(c["hits"] > 3 for c in candidates), "the traffic formed multi-hit clusters"
+
+
+@cocotb.test()
+async def unseen_levels(dut):
+    """Levels without an item yet do not hold back the closes of a beam's first items."""
+    config = dict(BASE_CONFIG, link_time=2)
+    items = [item(0, 0, grain, [(5, 0, 0, 400 + grain), (30, 7, 0, 500)], config=config)
+             for grain in range(4)]
+    items += [item(0, level, 4, [], config=config) for level in range(3)]
+    bench = await run_items(dut, items)
+    assert sum(c["sample_time"] < 24 for c in bench.candidates) >= 3, \
+        "clusters closed before levels 1 and 2 had an item"

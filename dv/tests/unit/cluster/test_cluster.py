@@ -9,7 +9,7 @@ from nsp_sim import ROOT, run
 HERE = pathlib.Path(__file__).resolve().parent
 TESTS = ["single_hits", "across_items_and_levels", "merges", "three_way_merge", "table_overflow",
          "flush", "epoch_fewer_beams", "trigger_once", "hit_storm", "back_pressure",
-         "reset_in_traffic", "table_errors"]
+         "reset_in_traffic", "table_errors", "unseen_levels"]
 
 
 def sources():
@@ -30,3 +30,9 @@ def test_cluster(testcase):
 def test_cluster_random_state(seed):
     run("cluster_unit", "nsp_cluster", sources(), "cluster_tests", HERE, seed=seed,
         testcase="random_initial_state")
+
+
+@pytest.mark.parametrize("seed", [11, 12, 13, 14, 15])
+def test_cluster_random_stress(seed):
+    run("cluster_unit", "nsp_cluster", sources(), "cluster_tests", HERE, seed=seed,
+        testcase="random_stress")
