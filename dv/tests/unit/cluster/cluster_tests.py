@@ -600,3 +600,36 @@ async def unseen_levels(dut):
     bench = await run_items(dut, items)
     assert sum(c["sample_time"] < 24 for c in bench.candidates) >= 3, \
         "clusters closed before levels 1 and 2 had an item"
+
+
+@cocotb.test()
+async def returning_beam(dut):
+    """A beam that comes back after an epoch drop or a flush keeps its level progress.
+
+    Beam 2 is dropped by an epoch with two beams and beam 3 flushed. Both come back at grain 4
+    with a level-0 hit and a level-1 hit one sample later on the same sweep and width. The
+    levels 1 and 2 progress from grain 0 holds the level-0 cluster open, so the hits form one
+    cluster of two.
+    """
+    config = dict(BASE_CONFIG, link_sweep=0, link_time=1, link_width=0)
+    fewer = dict(config, beams_log2=1)
+    items = [item(beam, level, 0, [(3, 0, 0, 500)] if level == 0 else [], config=config)
+             for beam in range(4) for level in range(3)]
+    items += [item(beam, level, 1, [], epoch=1, config=fewer)
+              for beam in range(2) for level in range(3)]
+    items += [item(beam, level, grain, [], epoch=2, config=config)
+              for grain in (2, 3) for beam in range(2) for level in range(3)]
+    items.insert(len(items) - 6, item(3, 0, 2, [], epoch=2, flush=1, config=config))
+    for beam in range(4):
+        for level in range(3):
+            hits = []
+            if beam >= 2 and level == 0:
+                hits = [(20, 0, 1, 600)]
+            if beam >= 2 and level == 1:
+                hits = [(10, 0, 0, 700)]
+            items.append(item(beam, level, 4, hits, epoch=2, config=config))
+    items += [item(beam, level, grain, [], epoch=2, config=config)
+              for grain in (5, 6) for beam in range(4) for level in range(3)]
+    bench = await run_items(dut, items)
+    joined = [c for c in bench.candidates if c["beam"] >= 2 and c["sweep"] == 20]
+    assert [c["hits"] for c in joined] == [2, 2], f"returning beams' clusters {joined}"

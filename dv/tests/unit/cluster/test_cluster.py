@@ -9,7 +9,7 @@ from nsp_sim import ROOT, run
 HERE = pathlib.Path(__file__).resolve().parent
 TESTS = ["single_hits", "across_items_and_levels", "merges", "three_way_merge", "table_overflow",
          "flush", "epoch_fewer_beams", "trigger_once", "hit_storm", "back_pressure",
-         "reset_in_traffic", "table_errors", "unseen_levels"]
+         "reset_in_traffic", "table_errors", "unseen_levels", "returning_beam"]
 
 
 def sources():
