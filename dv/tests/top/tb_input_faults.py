@@ -1,0 +1,492 @@
+"""Input faults at the top level"""
+
+from collections import Counter
+
+import cocotb
+
+from nspmodel import Model
+from nspmodel.config import GROUP_CHANNELS
+from nsptb.bench import Bench
+from nsptb.monitors import RowStreamMonitor
+from nsptb.packets import PacketStream
+from nsptb.svpackage import nsp_pkg
+from tb_datapath import ItemChecker, configure, expected_items, run_config
+
+CHANNELS = 64
+DELAY = 64
+ROUNDS = 7
+FLUSH_TIMEOUT = 3000
+COMMIT_POLL = 32
+STARTUP = 3
+SETTLE_POLL = 2000
+SETTLE_LIMIT = 60_000
+PROLOGUE = 2
+CYCLE_LIMIT = 400_000
+INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountFlaggedReject", "CountFlaggedShort",
+                   "CountFlaggedOff", "CountFlaggedQuar", "CountDuplicate", "CountLate",
+                   "CountCrcFail", "CountHeaderFail", "CountDroppedOff")
+FLAGGED = ("CountFlaggedShort", "CountFlaggedOff", "CountFlaggedQuar")
+INGEST_UNIT = "UnitIngest"
+QUARANTINE_STATE = 3
+STALL_GRAINS = 4
+
+
+def find(packets, beam, group, sequence):
+    """Position of the packet with this beam, channel group and sequence number."""
+    for position, packet in enumerate(packets):
+        if (packet.beam, packet.first_channel // GROUP_CHANNELS, packet.sequence) == \
+                (beam, group, sequence) and not packet.faults:
+            return position
+    raise KeyError((beam, group, sequence))
+
+
+def move(packets, position, distance):
+    """Move one packet `distance` places later in the arrival order."""
+    packet = packets.pop(position)
+    packets.insert(min(len(packets), position + distance), packet)
+
+
+# Faults, each applied to the clean packets of beam 1 in global order
+def lose_packets(stream, packets):
+    """Lose one packet of the top channel group and one of the other group."""
+    lost = {find(packets, 1, 0, 2), find(packets, 1, 1, 4)}
+    return stream.lose(packets, indices=lost)
+
+
+def duplicate_packets(stream, packets):
+    """Send one copy while the original waits in the window and one after it left."""
+    held = find(packets, 1, 0, 2)
+    move(packets, held, 2)
+    early = find(packets, 1, 1, 2)
+    packets.insert(early + 1, stream._copy(packets[early], "duplicate"))
+    released = find(packets, 1, 1, 4)
+    packets.insert(released + 9, stream._copy(packets[released], "duplicate"))
+    return packets
+
+
+def delay_packets(stream, packets):
+    """Send one packet of each group after the window has passed its slot."""
+    return stream.delay(packets, [find(packets, 1, 0, 1), find(packets, 1, 1, 2)], distance=17)
+
+
+def corrupt_packets(stream, packets):
+    """Flip a CRC bit in two packets."""
+    stream.corrupt_crc(packets[find(packets, 1, 1, 2)], bit=5)
+    stream.corrupt_crc(packets[find(packets, 1, 0, 4)], bit=30)
+    return packets
+
+
+def break_headers(stream, packets):
+    """Send a wrong format code, a beam out of range and a sample count one below the payload,
+    each with a good CRC."""
+    stream.bad_header(packets[find(packets, 1, 0, 2)], "format")
+    stream.bad_header(packets[find(packets, 1, 1, 3)], "beam")
+    packet = packets[find(packets, 1, 0, 4)]
+    packet.count -= 1
+    packet.faults.append("length")
+    return packets
+
+
+def stall_beam(first, last):
+    """Send nothing of beam 1 for sequences first to last."""
+    def apply(stream, packets):
+        silent = {position for position, packet in enumerate(packets)
+                  if packet.beam == 1 and first <= packet.sequence <= last}
+        return stream.lose(packets, indices=silent)
+    return apply
+
+
+def no_fault(stream, packets):
+    """Send the clean packets as they are."""
+    return packets
+
+
+FAULTS = {
+    "clean": no_fault,
+    "packet_loss": lose_packets,
+    "duplicates": duplicate_packets,
+    "late_packets": delay_packets,
+    "crc_errors": corrupt_packets,
+    "bad_headers": break_headers,
+    "stalled_beam": stall_beam(2, 3),
+    "stall_quarantine": stall_beam(1, 5),
+}
+
+# Beams whose counters a fault changes; a header with a beam out of range is counted on beam 0
+COUNTED_ON = {"bad_headers": {0, 1}}
+
+
+class Run:
+    """One faulted run: its packets, the model of the faulted and of the clean run."""
+
+    def __init__(self, name, seed):
+        self.name = name
+        self.config = run_config(CHANNELS, DELAY, seed)
+        stream = PacketStream(beams=self.config.beams, channels=CHANNELS, span=self.config.span,
+                              seed=seed)
+        clean = stream.ordered(ROUNDS)
+        self.clean_packets = len(clean)
+        self.clean_results = Model(self.config).run([words(packet) for packet in clean])
+
+        # Apply the fault, which changes some packets in place, and model the result
+        self.stream = stream
+        self.packets = FAULTS[name](stream, list(clean))
+        self.faults = Counter(fault for packet in clean for fault in packet.faults)
+        self.faults.update(fault for packet in self.packets for fault in packet.faults
+                           if fault == "duplicate")
+        self.faulted_model = Model(self.config)
+        self.faulted = self.faulted_model.run([words(packet) for packet in self.packets])
+        self.touched = {1}
+        self.counted = self.touched | COUNTED_ON.get(name, set())
+
+        # Model the start-up packets alone, which are released as soon as they arrive
+        for packet in self.packets[:STARTUP]:
+            assert not packet.faults, "a fault falls among the start-up packets"
+        self.startup = Model(self.config).run([words(packet) for packet in
+                                               self.packets[:STARTUP]], input_stopped=False)
+
+    def expected(self, beam):
+        """Ingest counters of one beam that the packets after the start-up add."""
+        return {name: self.faulted.counters[beam][name] - self.startup.counters[beam][name]
+                for name in INGEST_COUNTERS}
+
+    def tiles(self, beam):
+        """Tiles of one beam released after the start-up, once the flush timer has run."""
+        startup = sum(1 for tile in self.startup.tiles if tile.beam == beam)
+        return ROUNDS * self.config.groups - startup
+
+    def delivered(self):
+        """Channel-samples of good packets per beam after the start-up, from the
+        testbench's own bookkeeping."""
+        samples = Counter()
+        for beam, _, _ in self.stream.delivered(self.packets[STARTUP:]):
+            samples[beam] += 1
+        return samples
+
+
+def words(packet):
+    return [word for word, _ in packet.beats()]
+
+
+def released_tiles(run, counters):
+    tile = GROUP_CHANNELS * run.config.span
+    return [values["CountReceived"] + (values["CountFlaggedGap"]
+                                       + values["CountFlaggedReject"]) // tile
+            for values in counters.values()]
+
+
+def difference(counters, baseline):
+    return {beam: {name: values[name] - baseline[beam][name] for name in values}
+            for beam, values in counters.items()}
+
+
+async def settled_counters(bench, run, baseline, tiles):
+    """Read the counters until each beam has released `tiles[beam]` tiles since the baseline
+    and nothing changes between two reads, or until the wait limit, and return the
+    difference to the baseline."""
+    previous = None
+    start = bench.clock.cycle
+    while True:
+        counters = difference(await read_counters(bench, run.config.beams), baseline)
+        released = released_tiles(run, counters)
+        if counters == previous and all(done >= want for done, want in zip(released, tiles)):
+            break
+        if bench.clock.cycle - start > SETTLE_LIMIT:
+            bench.log.info("counters still short of %s tiles or changing after %d cycles: %s "
+                           "tiles", tiles, SETTLE_LIMIT, released)
+            break
+        previous = counters
+        bench.watchdog.progress("counter poll")
+        await bench.clock.cycles(SETTLE_POLL)
+    bench.log.info("counters read at cycle %d, released tiles per beam %s", bench.clock.cycle,
+                   released)
+    return counters
+
+
+async def read_counters(bench, beams):
+    registers = bench.registers
+    result = {}
+    for beam in range(beams):
+        values = {}
+        for name in INGEST_COUNTERS:
+            select = beam << registers.const("CounterBeamLsb") \
+                | registers.const(name) << registers.const("CounterIndexLsb")
+            await registers.write("COUNTER_SELECT", select)
+            values[name] = await registers.read("COUNTER_DATA")
+        result[beam] = values
+    return result
+
+
+async def read_log(bench):
+    """Pop every entry of the error log as (kind, unit, beam, detail, first grain)."""
+    registers = bench.registers
+    entries = []
+    while await registers.read("LOG_LEVEL"):
+        first = await registers.read("LOG_WORD0")
+        grain = await registers.read("LOG_WORD1")
+        last = await registers.read("LOG_WORD3")
+        entries.append((first & 0x1F, first >> 8 & 0xF, first >> 16, last & 0xFFFF, grain))
+        await registers.write("LOG_POP", 0)
+    return entries, await registers.read("LOG_OVERFLOW")
+
+
+def check_accounting(run, counters, log):
+    """Every channel-sample of a released tile is passed on or flagged with one cause."""
+    problems = []
+    tile = GROUP_CHANNELS * run.config.span
+    delivered = run.delivered()
+    for beam, values in counters.items():
+        log.info("beam %d counters %s", beam, {name[5:]: value for name, value in values.items()
+                                                if value})
+        received = values["CountReceived"]
+        released = tile * received + values["CountFlaggedGap"] + values["CountFlaggedReject"]
+        if released != tile * run.tiles(beam):
+            problems.append(f"beam {beam}: {released} channel-samples received or flagged, "
+                            f"{tile * run.tiles(beam)} released in {run.tiles(beam)} tiles")
+        passed = tile * received - sum(values[name] for name in FLAGGED)
+        if passed != delivered[beam]:
+            problems.append(f"beam {beam}: {passed} channel-samples passed on by the counters, "
+                            f"{delivered[beam]} sent in good packets")
+        log.info("beam %d: %d tiles, %d received, %d gap, %d reject, %d passed on", beam,
+                 run.tiles(beam), received, values["CountFlaggedGap"], values["CountFlaggedReject"],
+                 passed)
+    return problems
+
+
+def check_counters(run, counters, log):
+    """Counters equal the model of the faulted run, and untouched beams those of a clean run."""
+    problems = []
+    for beam, values in counters.items():
+        faulted = run.expected(beam)
+        clean = {name: run.clean_results.counters[beam][name] - run.startup.counters[beam][name]
+                 for name in INGEST_COUNTERS}
+        differences = {name[5:]: (values[name], faulted[name]) for name in INGEST_COUNTERS
+                       if values[name] != faulted[name]}
+        if differences:
+            problems.append(f"beam {beam} counters (design, model): {differences}")
+        elif beam not in run.counted and values != clean:
+            problems.append(f"untouched beam {beam} counters differ from a clean run")
+        else:
+            log.info("beam %d counters match the model%s", beam,
+                     "" if beam in run.counted else " and a clean run")
+    return problems
+
+
+def check_untouched_rows(run):
+    """In the model, beams the fault does not touch keep the items of a clean run."""
+    faulted = [item for item in expected_items(run.faulted.row_beats, 0)
+               if item["header"]["beam"] not in run.touched]
+    clean = [item for item in expected_items(run.clean_results.row_beats, 0)
+             if item["header"]["beam"] not in run.touched]
+    assert faulted == clean, "the model changes the items of an untouched beam"
+    return len(clean)
+
+
+def check_log(run, entries, overflow, log):
+    """The ingest entries of the log name the same kinds and beams as the model's events."""
+    package = nsp_pkg()
+    names = {value: name for name, value in package.enums["error_kind_e"].items()}
+    unit = package.constants[INGEST_UNIT]
+    seen = {(names.get(kind, kind), beam) for kind, source, beam, _, _ in entries
+            if source == unit}
+    expected = {(event.kind, event.beam) for event in
+                run.faulted.events[len(run.startup.events):]}
+    log.info("log: %d entries, overflow %d, ingest keys %s", len(entries), overflow, sorted(seen))
+    for kind, source, beam, detail, grain in entries:
+        log.info("log entry: kind %s unit %d beam %d grain %d detail 0x%x", names.get(kind, kind),
+                 source, beam, grain, detail)
+    if seen != expected and (overflow == 0 or not seen <= expected):
+        return [f"ingest log keys {sorted(seen)}, model {sorted(expected)}"]
+    return []
+
+
+async def start(dut, run, seed):
+    bench = Bench(dut, seed=seed, cycle_limit=CYCLE_LIMIT)
+    monitor = RowStreamMonitor(dut, bench.clock, bench.watchdog)
+    bench.start()
+    monitor.start()
+    await bench.reset()
+    await bench.wait_init()
+    epoch = await configure(bench, run.config, run.faulted_model.plan)
+    await bench.registers.write("FLUSH_TIMEOUT", FLUSH_TIMEOUT)
+    return bench, monitor, epoch
+
+
+async def send_startup(bench, run):
+    """Send the start-up packets and return the counters and log entries they leave.
+
+    Beam 0's first packets go alone, because the first release raises the frame boundary
+    that applies the commit and every later packet is checked against the configuration in
+    force. Then one packet of beam 1 goes, so that the window has taken its first packet
+    under the new MODE before the baseline is read.
+    """
+    dut = bench.dut
+    dut._log.info("%s: sending %d packets (%d in the clean run), faults %s", run.name,
+                  len(run.packets), run.clean_packets, dict(run.faults))
+    for packet in run.packets[:PROLOGUE]:
+        assert (packet.beam, packet.sequence) == (0, 0)
+    assert await bench.axis.send(run.packets[:PROLOGUE], run.stream), "reset cut a packet short"
+    pending_bit = bench.registers.const("StatusCommitPendingBit")
+    while await bench.registers.read("STATUS") >> pending_bit & 1:
+        await bench.clock.cycles(COMMIT_POLL)
+    dut._log.info("commit applied after %d packets, seen at cycle %d", PROLOGUE,
+                  bench.clock.cycle)
+    assert await bench.axis.send(run.packets[PROLOGUE:STARTUP], run.stream), \
+        "reset cut a packet short"
+    zero = {beam: dict.fromkeys(INGEST_COUNTERS, 0) for beam in range(run.config.beams)}
+    startup = [sum(1 for tile in run.startup.tiles if tile.beam == beam)
+               for beam in range(run.config.beams)]
+    baseline = await settled_counters(bench, run, zero, startup)
+    entries, overflow = await read_log(bench)
+    for beam, values in baseline.items():
+        dut._log.info("start-up counters of beam %d: %s", beam,
+                      {name[5:]: value for name, value in values.items() if value})
+    dut._log.info("start-up log: %s, overflow %d", entries, overflow)
+    return baseline, entries
+
+
+async def send(bench, run):
+    assert await bench.axis.send(run.packets[STARTUP:], run.stream), \
+        "reset cut the packet input short"
+    bench.log.info("all packets sent at cycle %d", bench.clock.cycle)
+
+
+async def counters_case(dut, name, seed=21):
+    """Send a faulted stream and check the ingest counters, the accounting and the log."""
+    run = Run(name, seed)
+    bench, _, _ = await start(dut, run, seed)
+    baseline, _ = await send_startup(bench, run)
+    await send(bench, run)
+    tiles = [run.tiles(beam) for beam in range(run.config.beams)]
+    counters = await settled_counters(bench, run, baseline, tiles)
+    problems = check_accounting(run, counters, dut._log)
+    problems += check_counters(run, counters, dut._log)
+    entries, overflow = await read_log(bench)
+    problems += check_log(run, entries, overflow, dut._log)
+    for problem in problems:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+async def rows_case(dut, name, seed=21):
+    """Send a faulted stream and compare every far-to-boxcar item with the model."""
+    run = Run(name, seed)
+    untouched = check_untouched_rows(run)
+    bench, monitor, epoch = await start(dut, run, seed)
+    expected = expected_items(run.faulted.row_beats, epoch)
+    dut._log.info("model: %d items, %d of them of untouched beams as in a clean run",
+                  len(expected), untouched)
+    await send_startup(bench, run)
+    await send(bench, run)
+    checker = ItemChecker(expected, monitor, dut._log)
+    await bench.watchdog.wait_for(checker.update, "every expected item or a mismatch")
+    assert not checker.mismatches, f"first mismatch: {checker.mismatches[0]}"
+    dut._log.info("%d items match the model", checker.items)
+
+
+@cocotb.test()
+async def startup(dut):
+    """The start-up packets of a clean run are counted and logged as the model says."""
+    run = Run("clean", 21)
+    bench, _, _ = await start(dut, run, 21)
+    counters, entries = await send_startup(bench, run)
+    expected = {beam: {name: run.startup.counters[beam][name] for name in INGEST_COUNTERS}
+                for beam in range(run.config.beams)}
+    assert counters == expected, f"start-up counters {counters}, model {expected}"
+    assert not entries, f"start-up log entries {entries}, model none"
+
+
+@cocotb.test()
+async def clean(dut):
+    await counters_case(dut, "clean")
+
+
+@cocotb.test()
+async def packet_loss(dut):
+    await counters_case(dut, "packet_loss")
+
+
+@cocotb.test()
+async def duplicates(dut):
+    await counters_case(dut, "duplicates")
+
+
+@cocotb.test()
+async def late_packets(dut):
+    await counters_case(dut, "late_packets")
+
+
+@cocotb.test()
+async def crc_errors(dut):
+    await counters_case(dut, "crc_errors")
+
+
+@cocotb.test()
+async def bad_headers(dut):
+    await counters_case(dut, "bad_headers")
+
+
+@cocotb.test()
+async def stalled_beam(dut):
+    await counters_case(dut, "stalled_beam")
+
+
+@cocotb.test()
+async def stall_quarantine(dut):
+    """A stall of STALL_GRAINS grains quarantines the beam and is logged once, and the
+    released tiles are still all counted."""
+    seed = 21
+    run = Run("stall_quarantine", seed)
+    bench, _, _ = await start(dut, run, seed)
+    await bench.registers.write("STALL_GRAINS", STALL_GRAINS)
+    baseline, _ = await send_startup(bench, run)
+    await send(bench, run)
+    tiles = [run.tiles(beam) for beam in range(run.config.beams)]
+    counters = await settled_counters(bench, run, baseline, tiles)
+    tile = GROUP_CHANNELS * run.config.span
+    for beam, values in counters.items():
+        released = tile * values["CountReceived"] + values["CountFlaggedGap"] \
+            + values["CountFlaggedReject"]
+        assert released == tile * tiles[beam], f"beam {beam}: {released} channel-samples " \
+            f"received or flagged, {tile * tiles[beam]} released"
+    assert counters[0] == run.expected(0), "beam 0 counters differ from a clean run"
+
+    # Check the quarantine and its log entry
+    await bench.registers.write("BEAM_SELECT", 1)
+    state = await bench.registers.read("BEAM_STATE")
+    entries, _ = await read_log(bench)
+    stalls = [entry for entry in entries if entry[0] == nsp_pkg().constants["ErrStall"]]
+    dut._log.info("beam 1 state %d after a stall of 5 grains against STALL_GRAINS %d, "
+                  "%d stall entries", state, STALL_GRAINS, len(stalls))
+    assert state == QUARANTINE_STATE, f"beam 1 state {state}, expected QUARANTINE"
+    assert [entry[2] for entry in stalls] == [1], f"stall entries {stalls}, expected one of beam 1"
+
+
+@cocotb.test()
+async def packet_loss_rows(dut):
+    await rows_case(dut, "packet_loss")
+
+
+@cocotb.test()
+async def duplicates_rows(dut):
+    await rows_case(dut, "duplicates")
+
+
+@cocotb.test()
+async def late_packets_rows(dut):
+    await rows_case(dut, "late_packets")
+
+
+@cocotb.test()
+async def crc_errors_rows(dut):
+    await rows_case(dut, "crc_errors")
+
+
+@cocotb.test()
+async def bad_headers_rows(dut):
+    await rows_case(dut, "bad_headers")
+
+
+@cocotb.test()
+async def stalled_beam_rows(dut):
+    await rows_case(dut, "stalled_beam")
