@@ -266,6 +266,30 @@ module nsp_boxcar
       .out_row_o(gather_row)
   );
 
+  // Window gains on two shared roots
+  logic gain_valid;
+  logic gain_ready;
+  logic gain_marker;
+  item_t gain_item;
+  row_context_t gain_row;
+  row_gains_t gain_gains;
+
+  nsp_boxcar_gain u_gain (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(gather_valid),
+      .in_ready_o(gather_ready),
+      .in_marker_i(gather_marker),
+      .in_item_i(gather_item),
+      .in_row_i(gather_row),
+      .out_valid_o(gain_valid),
+      .out_ready_i(gain_ready),
+      .out_marker_o(gain_marker),
+      .out_item_o(gain_item),
+      .out_row_o(gain_row),
+      .out_gains_o(gain_gains)
+  );
+
   // Search pipeline
   logic allow;
   logic [5:0] samples_in_flight;
@@ -291,11 +315,12 @@ module nsp_boxcar
   nsp_boxcar_core u_core (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(gather_valid),
-      .in_ready_o(gather_ready),
-      .in_marker_i(gather_marker),
-      .in_item_i(gather_item),
-      .in_row_i(gather_row),
+      .in_valid_i(gain_valid),
+      .in_ready_o(gain_ready),
+      .in_marker_i(gain_marker),
+      .in_item_i(gain_item),
+      .in_row_i(gain_row),
+      .in_gains_i(gain_gains),
       .allow_i(allow),
       .samples_in_flight_o(samples_in_flight),
       .rows_in_flight_o(rows_in_flight),

@@ -15,6 +15,7 @@ module nsp_boxcar_core
     input  logic         in_marker_i,
     input  item_t        in_item_i,
     input  row_context_t in_row_i,
+    input  row_gains_t   in_gains_i,
     input  logic         allow_i,
 
     // Samples and rows inside the pipeline, for credit checks
@@ -40,12 +41,12 @@ module nsp_boxcar_core
     output logic              result_restart_o
 );
 
-  localparam int unsigned LaneLatency = 19;
+  localparam int unsigned LaneLatency = 7;
   localparam int unsigned LaneStage = 8;
   localparam int unsigned CodeStage = LaneStage + LaneLatency;
   localparam int unsigned EventStage = CodeStage + 2;
   localparam int unsigned ResultStage = 21;
-  localparam int unsigned VarianceExpW = $clog2(VarianceW) - 1;
+  localparam int unsigned LastStage = (EventStage > ResultStage) ? EventStage : ResultStage;
   localparam int unsigned ElapsedItemsW = 14;
   localparam logic [NumWidths-1:0][15:0] Heights = {
     16'd2048, 16'd2896, 16'd4096, 16'd5793, 16'd8192, 16'd11585, 16'd16384, 16'd23170, 16'd32768
@@ -86,6 +87,7 @@ module nsp_boxcar_core
   item_t issue_item_q;
   /* verilator lint_on UNUSEDSIGNAL */
   row_context_t issue_row_q;
+  row_gains_t issue_gains_q;
   logic [LevelSampleW-1:0] issue_sample_q;
   logic issue_fire;
   logic issue_last_sample;
@@ -117,25 +119,27 @@ module nsp_boxcar_core
       issue_marker_q <= in_marker_i;
       issue_item_q <= in_item_i;
       issue_row_q <= in_row_i;
+      issue_gains_q <= in_gains_i;
     end
   end
 
   // Stage 1: select the 32 samples ending at this sample
-  info_t info_q[1:EventStage];
-  logic [EventStage:1] valid_q;
+  info_t info_q[1:LastStage];
+  logic [LastStage:1] valid_q;
   row_info_t row_q[1:ResultStage];
   logic [TailSamples-1:0][RowSampleW-1:0] window_1_q;
-  logic [CountItems-1:0][CountW-1:0] counts_1_q;
+  gain_t [NumWidths-1:0] gain_q[1:LaneStage];
+  logic [NumWidths-1:0] passed_q[1:LaneStage-1];
   logic [MaxSlots:1] poisoned_1_q;
   logic [WideWidths-1:0][RingEntryW-1:0] ring_q[1:6];
   logic [WideWidths-1:0] ring_poisoned_q[1:LaneStage-1];
   logic [LevelW-1:0] level_q[1:LaneStage-1];
   logic [ElapsedW-1:0] elapsed_1_q;
-  logic [CountW-1:0] min_count_q[1:LaneStage-1];
 
   always_ff @(posedge clk_i) begin
     logic [GrainW-1:0] elapsed_items;
     logic [ElapsedItemsW-1:0] items;
+    int unsigned group;
     info_q[1].marker <= issue_marker_q;
     info_q[1].header_only <= issue_item_q.header_only;
     info_q[1].slot <= issue_item_q.slot;
@@ -148,12 +152,24 @@ module nsp_boxcar_core
     for (int unsigned back = 0; back < TailSamples; back++) begin
       window_1_q[back] <= issue_row_q.samples[TailSamples+32'(issue_sample_q)-back];
     end
-    counts_1_q <= issue_row_q.counts;
+
+    // Pick each width's gain, the aligned one at the item's last sample
+    for (int unsigned index = 0; index < NumWidths; index++) begin
+      group = (index + 32'(issue_item_q.header.level) <= 3) ? 0 :
+          index + 32'(issue_item_q.header.level) - 3;
+      if (index >= NarrowWidths) begin
+        gain_q[1][index] <= issue_gains_q.gain[WideGainBase+index-NarrowWidths];
+      end else if (issue_last_sample) begin
+        gain_q[1][index] <= issue_gains_q.gain[2*group];
+      end else begin
+        gain_q[1][index] <= issue_gains_q.gain[2*group+1];
+      end
+    end
+    passed_q[1] <= issue_gains_q.passed;
     poisoned_1_q <= issue_row_q.poisoned;
     ring_q[1] <= issue_row_q.ring;
     ring_poisoned_q[1] <= issue_row_q.ring_poisoned;
     level_q[1] <= issue_item_q.header.level;
-    min_count_q[1] <= issue_item_q.min_count;
 
     // Count level samples since the prime start through this sample
     elapsed_items = issue_item_q.elapsed;
@@ -212,70 +228,18 @@ module nsp_boxcar_core
     narrow_q[7] <= narrow_q[6];
   end
 
-  // Stages 2 to 5: sum the counts over item windows, aligned (from the item) and shifted by one
-  logic [7:0][WindowCountW-1:0] count_pairs_2_q;
-  logic [7:0][WindowCountW-1:0] count_pairs_late_2_q;
-  logic [3:0][WindowCountW-1:0] count_quads_3_q;
-  logic [3:0][WindowCountW-1:0] count_quads_late_3_q;
-  logic [1:0][WindowCountW-1:0] count_octets_4_q;
-  logic [1:0][WindowCountW-1:0] count_octets_late_4_q;
-  logic [4:0][WindowCountW-1:0] aligned_q[2:7];
-  logic [4:0][WindowCountW-1:0] late_q[2:7];
+  // Stage 2: mark, for each distance back, whether any item up to it is poisoned
   logic [MaxSlots:0] poison_reach_q[2:7];
   logic [ElapsedW-1:0] elapsed_q[2:7];
 
   always_ff @(posedge clk_i) begin
     logic [MaxSlots:0] reach;
-    for (int unsigned index = 0; index < 8; index++) begin
-      count_pairs_2_q[index] <= WindowCountW'(counts_1_q[2*index]) +
-          WindowCountW'(counts_1_q[2*index+1]);
-      count_pairs_late_2_q[index] <= WindowCountW'(counts_1_q[2*index+1]) +
-          WindowCountW'(counts_1_q[2*index+2]);
-    end
-    aligned_q[2] <= '0;
-    late_q[2] <= '0;
-    aligned_q[2][0] <= WindowCountW'(counts_1_q[0]);
-    late_q[2][0] <= WindowCountW'(counts_1_q[1]);
-
-    // Mark, for each distance back, whether any item up to it is poisoned
     reach[0] = 1'b0;
     for (int unsigned back = 1; back <= MaxSlots; back++) begin
       reach[back] = reach[back-1] || poisoned_1_q[back];
     end
     poison_reach_q[2] <= reach;
     elapsed_q[2] <= elapsed_1_q;
-
-    for (int unsigned index = 0; index < 4; index++) begin
-      count_quads_3_q[index] <= count_pairs_2_q[2*index] + count_pairs_2_q[2*index+1];
-      count_quads_late_3_q[index] <= count_pairs_late_2_q[2*index] +
-          count_pairs_late_2_q[2*index+1];
-    end
-    aligned_q[3] <= aligned_q[2];
-    late_q[3] <= late_q[2];
-    aligned_q[3][1] <= count_pairs_2_q[0];
-    late_q[3][1] <= count_pairs_late_2_q[0];
-
-    for (int unsigned index = 0; index < 2; index++) begin
-      count_octets_4_q[index] <= count_quads_3_q[2*index] + count_quads_3_q[2*index+1];
-      count_octets_late_4_q[index] <= count_quads_late_3_q[2*index] +
-          count_quads_late_3_q[2*index+1];
-    end
-    aligned_q[4] <= aligned_q[3];
-    late_q[4] <= late_q[3];
-    aligned_q[4][2] <= count_quads_3_q[0];
-    late_q[4][2] <= count_quads_late_3_q[0];
-
-    aligned_q[5] <= aligned_q[4];
-    late_q[5] <= late_q[4];
-    aligned_q[5][3] <= count_octets_4_q[0];
-    late_q[5][3] <= count_octets_late_4_q[0];
-    aligned_q[5][4] <= count_octets_4_q[0] + count_octets_4_q[1];
-    late_q[5][4] <= count_octets_late_4_q[0] + count_octets_late_4_q[1];
-
-    aligned_q[6] <= aligned_q[5];
-    late_q[6] <= late_q[5];
-    aligned_q[7] <= aligned_q[6];
-    late_q[7] <= late_q[6];
     for (int unsigned stage = 3; stage <= 7; stage++) begin
       poison_reach_q[stage] <= poison_reach_q[stage-1];
       elapsed_q[stage] <= elapsed_q[stage-1];
@@ -286,7 +250,6 @@ module nsp_boxcar_core
   logic [PrefixW-1:0] prefix_sum_6_q;
   logic [PrefixW-1:0] prefix_count_6_q;
   logic [WideWidths-1:0][BoxW-1:0] wide_7_q;
-  logic [WideWidths-1:0][WindowCountW-1:0] wide_count_7_q;
   logic [BoxW-1:0] item_sum_6_q;
   logic [BoxW-1:0] item_sum;
 
@@ -298,7 +261,7 @@ module nsp_boxcar_core
     endcase
   end
 
-  // Differences keep only the bits of a window sum or count
+  // Differences keep only the bits of a window sum
   /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge clk_i) begin
     logic [PrefixW-1:0] difference;
@@ -308,8 +271,6 @@ module nsp_boxcar_core
     for (int unsigned lane = 0; lane < WideWidths; lane++) begin
       difference = prefix_sum_6_q - ring_q[6][lane][PrefixW-1:0];
       wide_7_q[lane] <= difference[BoxW-1:0];
-      difference = prefix_count_6_q - ring_q[6][lane][RingEntryW-1:PrefixW];
-      wide_count_7_q[lane] <= difference[WindowCountW-1:0];
     end
     for (int unsigned stage = 2; stage <= 6; stage++) begin
       ring_q[stage] <= ring_q[stage-1];
@@ -317,11 +278,10 @@ module nsp_boxcar_core
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Stage 8: numerators, counts and the search decision of every width
+  // Stage 8: numerators, gains and the search decision of every width
   // The decision reads only the mean and restart fields of the record
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [NumWidths-1:0][NumeratorW-1:0] numerator_8_q;
-  logic [NumWidths-1:0][WindowCountW-1:0] count_8_q;
   logic [NumWidths-1:0] searched_8_q;
   logic [3:0] misses_8_q;
   logic [3:0] misses_q[9:ResultStage];
@@ -335,9 +295,6 @@ module nsp_boxcar_core
     int unsigned back;
     int unsigned count_reach;
     logic [BoxW-1:0] box;
-    logic [WindowCountW-1:0] aligned;
-    logic [WindowCountW-1:0] late;
-    logic [WindowCountW-1:0] count;
     logic passed;
     logic withheld;
     logic eligible;
@@ -362,31 +319,23 @@ module nsp_boxcar_core
       if (index < NarrowWidths) begin
         box = narrow_q[7][index];
         if (width < samples) begin
-          aligned = aligned_q[7][0] << (5 + level);
-          late = late_q[7][0] << (5 + level);
           count_reach = (sample == samples - 1) ? 0 : 1;
         end else begin
           items = width >> (3 - level);
-          aligned = aligned_q[7][index-(3-level)] << (8 - index);
-          late = late_q[7][index-(3-level)] << (8 - index);
           count_reach = (sample == samples - 1) ? items - 1 : items;
         end
-        count = (sample == samples - 1 || late < aligned) ? aligned : late;
         back  = (width - 1 > sample) ? (width - 1 - sample + samples - 1) >> (3 - level) : 0;
         clean = !poison_reach_q[7][(back>count_reach)?back : count_reach];
       end else begin
-        box = wide_7_q[index-NarrowWidths];
-        aligned = wide_count_7_q[index-NarrowWidths] << (8 - index);
-        count = aligned;
-        back = (width >> (3 - level)) - 1;
+        box   = wide_7_q[index-NarrowWidths];
+        back  = (width >> (3 - level)) - 1;
         clean = !ring_poisoned_q[7][index-NarrowWidths] && (sample == samples - 1);
       end
-      passed   = aligned >= (WindowCountW'(min_count_q[7]) << 8);
+      passed   = passed_q[7][index];
       withheld = 9'(back) > limit;
       eligible = elapsed_q[7] >= ElapsedW'(info_q[7].row) + ElapsedW'(width);
       numerator_8_q[index] <= (NumeratorW'(signed'(box)) <<< 8) -
           (NumeratorW'(signed'(record.mean)) <<< index);
-      count_8_q[index] <= count;
       searched_8_q[index] <= passed && !withheld && eligible && clean && !row_q[7].restart;
       if (!passed || withheld) begin
         misses = misses + 4'd1;
@@ -397,29 +346,9 @@ module nsp_boxcar_core
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage 9 to the code stage: one S/N lane per width, all fed every sample
-  logic [15:0] variance_mant;
-  logic [VarianceExpW-1:0] variance_exp;
-  logic variance_zero;
   logic [NumWidths-1:0][SnrW-1:0] code;
   logic [NumWidths-1:0] code_zero;
   logic [NumWidths-1:0] searched_q[9:CodeStage];
-
-  nsp_rsqrt #(
-      .InW (VarianceW),
-      .OutW(16),
-      .TagW(1)
-  ) u_variance_root (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .in_valid_i(valid_q[8]),
-      .in_tag_i(1'b0),
-      .in_data_i(row_q[8].record.variance),
-      .out_valid_o(),
-      .out_tag_o(),
-      .out_mant_o(variance_mant),
-      .out_exp_o(variance_exp),
-      .out_zero_o(variance_zero)
-  );
 
   for (genvar index = 0; index < NumWidths; index++) begin : gen_lane
     nsp_boxcar_snr #(
@@ -427,12 +356,9 @@ module nsp_boxcar_core
     ) u_lane (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .valid_i(valid_q[8]),
+        .valid_i(valid_q[8] && !info_q[8].marker),
         .numerator_i(numerator_8_q[index]),
-        .count_i(count_8_q[index]),
-        .variance_mant_i(variance_mant),
-        .variance_exp_i(variance_exp),
-        .variance_zero_i(variance_zero),
+        .gain_i(gain_q[LaneStage][index]),
         .code_o(code[index]),
         .zero_o(code_zero[index])
     );
@@ -512,14 +438,14 @@ module nsp_boxcar_core
       valid_q <= '0;
     end else begin
       valid_q[1] <= issue_fire;
-      for (int unsigned stage = 2; stage <= EventStage; stage++) begin
+      for (int unsigned stage = 2; stage <= LastStage; stage++) begin
         valid_q[stage] <= valid_q[stage-1];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned stage = 2; stage <= EventStage; stage++) begin
+    for (int unsigned stage = 2; stage <= LastStage; stage++) begin
       info_q[stage] <= info_q[stage-1];
     end
     for (int unsigned stage = 2; stage <= ResultStage; stage++) begin
@@ -528,7 +454,10 @@ module nsp_boxcar_core
     for (int unsigned stage = 2; stage <= LaneStage - 1; stage++) begin
       ring_poisoned_q[stage] <= ring_poisoned_q[stage-1];
       level_q[stage] <= level_q[stage-1];
-      min_count_q[stage] <= min_count_q[stage-1];
+      passed_q[stage] <= passed_q[stage-1];
+    end
+    for (int unsigned stage = 2; stage <= LaneStage; stage++) begin
+      gain_q[stage] <= gain_q[stage-1];
     end
     misses_q[9] <= misses_8_q;
     for (int unsigned stage = 10; stage <= ResultStage; stage++) begin

@@ -102,6 +102,27 @@ package nsp_boxcar_pkg;
     block_t                   block;
   } item_t;
 
+  // Window gains of one row
+  localparam int unsigned NarrowGroups = 5;
+  localparam int unsigned GainEntries = 2 * NarrowGroups + WideWidths;
+  localparam int unsigned WideGainBase = 2 * NarrowGroups;
+  localparam int unsigned GainIndexW = $clog2(GainEntries);
+  localparam int unsigned GainShiftW = 6;
+  localparam int unsigned RootOpsMax = 1 + GainEntries;
+
+  // Gain of one count, 1/sqrt(v n) = mant 2^-15 2^-(shift - 20)
+  typedef struct packed {
+    logic                  zero;
+    logic [GainShiftW-1:0] shift;
+    logic [15:0]           mant;
+  } gain_t;
+
+  // Gains of one row: aligned and unaligned count of each narrow group, then the wide widths
+  typedef struct packed {
+    logic [NumWidths-1:0]    passed;
+    gain_t [GainEntries-1:0] gain;
+  } row_gains_t;
+
   // Row context handed from the gather stage to the search pipeline
   typedef struct packed {
     logic [RowSamples-1:0][RowSampleW-1:0] samples;
@@ -160,6 +181,11 @@ package nsp_boxcar_pkg;
   // Rows per sample beat at a level
   function automatic logic [3:0] level_rows(logic [LevelW-1:0] level);
     return 4'(3 << level);
+  endfunction
+
+  // Root pairs per row at a level: the variance, two per narrow group and the wide widths
+  function automatic logic [3:0] level_root_pairs(logic [LevelW-1:0] level);
+    return 4'(5 + level);
   endfunction
 
   // Ceiling quotient of constants, for layout tables only

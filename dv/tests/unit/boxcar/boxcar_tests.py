@@ -25,6 +25,7 @@ ERR_PREFIX_RESTART = PKG.enums["error_kind_e"]["ErrPrefixRestart"]
 MIN_COUNT_INDEX = REG.enums["counter_e"]["CountMinCountMiss"]
 SNR_BAND = 0.002
 NARROW = 6
+ROOT_PAIRS_BASE = 5
 
 # Boxcar block of level 0 at D = 64, from the boxcar area layout
 RECORD_BASE = 0
@@ -701,12 +702,21 @@ async def long_latency(dut):
     collector, memory = await run_items(dut, prng, plan, memory=memory, ready_rate=1.0)
     for level in range(3):
         tally = memory.by_level[level]
-        row_items = streams[(0, level)].rows * grains * 4
+        items = grains * 4
+        row_items = streams[(0, level)].rows * items
+        dut._log.info("level %d per item: %.1f read beats, %.1f write beats, %.1f read requests",
+                      level, tally["read_beats"] / items, tally["write_beats"] / items,
+                      tally["requests"] / items)
         dut._log.info("level %d per row-item: %.3f read beats, %.3f write beats, "
                       "%.3f read requests", level, tally["read_beats"] / row_items,
                       tally["write_beats"] / row_items, tally["requests"] / row_items)
+
+    # Compare with the rate of the two shared root units, max(n_s, 5 + L) cycles a row
     row_samples = sum(stream.rows * stream.samples for stream in streams.values()) * grains
-    dut._log.info("%.2f cycles per row-sample", collector.last_cycle / row_samples)
+    bound = sum(stream.rows * max(stream.samples, ROOT_PAIRS_BASE + stream.level)
+                for stream in streams.values()) * grains
+    dut._log.info("%.3f cycles per row-sample, %.3f at the rate of the root units",
+                  collector.last_cycle / row_samples, bound / row_samples)
     assert sum(len(hits) for _, hits in collector.items) > 0
 
 
