@@ -398,7 +398,10 @@ FRAME_GRAINS is illegal for the build:
 - BEAMS_LOG2 above the log2 of the build's beam limit,
 - BEAMS_LOG2 plus CHANNELS_LOG2 above the log2 of the build's beam-channel limit,
 - SPAN equal to 3,
-- FRAME_GRAINS equal to zero.
+- FRAME_GRAINS equal to zero,
+- a beam below 2^BEAMS_LOG2 enabled in BEAM_ENABLE while entry 2^CHANNELS_LOG2 - 2 of the plan bank
+  that MODE.PLAN_BANK selects does not hold max_row = 2^DELAY_LOG2 - 1 and low_row_level1 =
+  low_row_level2 = 2^(DELAY_LOG2 - 1).
 
 Beam states
 -----------

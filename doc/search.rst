@@ -10,6 +10,15 @@ at the level, n_s = 8 >> L the samples per item, and c_g the row's count for
 item g. Samples of items before the prime start are 0, and so are their
 counts.
 
+Level 0 searches rows 0 to D - 1, and levels 1 and 2 search rows D/2 to
+D - 1. The boxcar area and the boxcar's reads are laid out for these rows
+before an item's rows arrive, so the final entry of the plan must hold
+``max_row`` = D - 1 and ``low_row_level1`` = ``low_row_level2`` = D/2. A
+commit that would run an enabled beam on a plan bank whose final entry holds
+other values is refused (see *Commit and epochs* in *Registers*). This
+includes the all-zero plan that the banks hold after reset, so you must load
+a plan before you enable a beam.
+
 .. list-table:: Widths
    :header-rows: 1
 
@@ -125,11 +134,48 @@ reported as ``SnrW`` = 16 bits unsigned with ``SnrFracW`` = 6 fraction bits
 (Q10.6), rounded to nearest, with negative values reported as 0 and values
 above 1,023.984 saturated to 65,535. A window with v n_w = 0 is not searched.
 
-The RTL evaluates g_w with the shared reciprocal square root unit and h_w
-from a constant table of round(2^15 / sqrt(w)). The contract is that the
+The RTL takes h_w from a constant table of round(2^15 / sqrt(w)) and forms
+g_w as the product of 1/sqrt(v) and 1/sqrt(n_w). The contract is that the
 reported S/N lies within 0.2% plus one LSB of the formula above evaluated in
 floating point on the same integer inputs. A hit whose S/N lies within that
 band of a threshold may be reported or not, and the testbench allows for it.
+
+Gain schedule
+-------------
+
+The reciprocal square roots are computed once per row and item, ahead of the
+row's samples, on two pipelined units that every width shares. Narrow widths
+that read the same items share a count. Every width up to n_s reads the
+current item alone, so a level has 3 + L groups of narrow widths, and each
+group needs the root of its aligned count and of the larger of its two
+neighboring counts. With 1/sqrt(v) and the aligned counts of the three wide
+widths, a row needs 10 + 2L roots, which the two units deliver in 5 + L
+cycles.
+
+.. list-table:: Boxcar rate per row
+   :header-rows: 1
+
+   * - Level
+     - Roots per row
+     - Cycles of root issue
+     - Cycles per row
+   * - 0
+     - 10
+     - 5
+     - 8
+   * - 1
+     - 12
+     - 6
+     - 6
+   * - 2
+     - 14
+     - 7
+     - 7
+
+A row therefore takes max(n_s, 5 + L) cycles, one row-sample a cycle at
+level 0 and 1.5 and 3.5 cycles per row-sample at levels 1 and 2. At the top
+size this is 47,104 root cycles and 59,392 boxcar cycles per beam and grain
+period.
 
 For injected pulses at S/N 10 and above, the reported S/N must be within 5%
 of the floating-point reference. The reference subtracts the zero-DM mean of

@@ -32,10 +32,10 @@ Level 0 computes rows 0 to max_row of every subband. Levels 1 and 2 compute
 rows low_row to max_row of the level, and skip the rest because no searched
 row reaches them. The final subband has max_row = D - 1. Level 0 searches
 final rows 0 to D - 1, and levels 1 and 2 search final rows low_row to D - 1.
-With low_row = D/2, as the plan software sets it, the sweeps in input samples
-are 0 to D - 1 at level 0, D to 2D - 2 in steps of 2 at level 1 and 2D to
-4D - 4 in steps of 4 at level 2. Row dt of level L has a sweep of dt 2^L input
-samples.
+The final merge must have low_row = D/2 at levels 1 and 2, which a commit
+checks (see *Search*). The sweeps in input samples are then 0 to D - 1 at
+level 0, D to 2D - 2 in steps of 2 at level 1 and 2D to 4D - 4 in steps of 4
+at level 2. Row dt of level L has a sweep of dt 2^L input samples.
 
 A loaded plan must ask each half only for rows it computes, which the plan
 software guarantees because dt_h and dt_l never decrease as dt grows. What
