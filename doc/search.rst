@@ -145,9 +145,9 @@ Gain schedule
 
 The reciprocal square roots are computed once per row and item, ahead of the
 row's samples, on two pipelined units that every width shares. Narrow widths
-that read the same items share a count. Every width up to n_s reads the
-current item alone, so a level has 3 + L groups of narrow widths, and each
-group needs the root of its aligned count and of the larger of its two
+whose counts cover the same items share a root. Every width up to n_s takes
+the count of a single item, so a level has 3 + L groups of narrow widths, and
+each group needs the root of its aligned count and of the larger of its two
 neighboring counts. With 1/sqrt(v) and the aligned counts of the three wide
 widths, a row needs 10 + 2L roots, which the two units deliver in 5 + L
 cycles.

@@ -233,6 +233,7 @@ class Collector:
         self.rng = rng
         self.ready_rate = ready_rate
         self.items = []
+        self.item_cycles = []
         self.events = []
         self.last_cycle = 0
         self.cycle = 0
@@ -258,6 +259,7 @@ class Collector:
                     current[1].append((beat["row"], beat["sample"], beat["width"], beat["snr"]))
                 if beat["last"]:
                     self.items.append(current)
+                    self.item_cycles.append(self.cycle)
                     self.last_cycle = self.cycle
                     current = None
 
@@ -718,6 +720,35 @@ async def long_latency(dut):
     dut._log.info("%.3f cycles per row-sample, %.3f at the rate of the root units",
                   collector.last_cycle / row_samples, bound / row_samples)
     assert sum(len(hits) for _, hits in collector.items) > 0
+
+
+@cocotb.test()
+async def sustained_level0(dut):
+    """Level-0 items of four beams at 300-cycle read latency: one row-sample a cycle.
+
+    The rate is taken from the end of the first item to the end of the last, so
+    the first item's read latency is left out. Every item also spends one cycle
+    on its header in the search pipeline.
+    """
+    rng = np.random.default_rng(9)
+    prng = random.Random(9)
+    threshold = int(3.5 * 64)
+    grains = 16
+    await start(dut, make_config(threshold))
+    memory = Memory(dut, prng, latency=(300, 300))
+    streams = [Stream(beam, 0, threshold) for beam in range(4)]
+    plan = []
+    for grain in range(grains):
+        for stream in streams:
+            counts = np.full(stream.rows, FULL_COUNT)
+            plan.append((stream, grain, noise(rng, stream.rows, 8, counts), counts))
+    collector, memory = await run_items(dut, prng, plan, memory=memory, ready_rate=1.0)
+    row_samples = (len(plan) - 1) * DELAY * 8
+    cycles = collector.item_cycles[-1] - collector.item_cycles[0]
+    rate = cycles / row_samples
+    dut._log.info("%.4f cycles per row-sample sustained over %d items, %.1f read beats per item",
+                  rate, len(plan) - 1, memory.read_beats / len(plan))
+    assert rate <= 1.0 + 1.0 / (DELAY * 8) + 0.001, f"{rate:.4f} cycles per row-sample"
 
 
 @cocotb.test()
