@@ -140,6 +140,14 @@ reported S/N lies within 0.2% plus one LSB of the formula above evaluated in
 floating point on the same integer inputs. A hit whose S/N lies within that
 band of a threshold may be reported or not, and the testbench allows for it.
 
+For injected pulses at S/N 10 and above, the reported S/N must be within 5%
+of the floating-point reference. The reference subtracts the zero-DM mean of
+every time sample from the normalized data, as nsp_rfi does, dedisperses by
+brute force along the ideal sweeps and searches the same boxcar grid. The
+target assumes ``MEAN_SHIFT`` and ``SPREAD_SHIFT`` of 8. With both at 4 the
+reference model's S/N came out 4 to 6.5% low. The model's accuracy check also uses a
+``NOISE_SHIFT`` of 10.
+
 Gain schedule
 -------------
 
@@ -177,13 +185,12 @@ level 0 and 1.5 and 3.5 cycles per row-sample at levels 1 and 2. At the top
 size this is 47,104 root cycles and 59,392 boxcar cycles per beam and grain
 period.
 
-For injected pulses at S/N 10 and above, the reported S/N must be within 5%
-of the floating-point reference. The reference subtracts the zero-DM mean of
-every time sample from the normalized data, as nsp_rfi does, dedisperses by
-brute force along the ideal sweeps and searches the same boxcar grid. The
-target assumes ``MEAN_SHIFT`` and ``SPREAD_SHIFT`` of 8. With both at 4 the
-reference model's S/N came out 4 to 6.5% low. The model's accuracy check also uses a
-``NOISE_SHIFT`` of 10.
+An item's history reads start when its header enters the boxcar, and the
+boxcar takes headers up to 256 row beats ahead of the search, so the read
+latency is hidden whenever the boxcar is the slowest unit. With 300-cycle
+reads, ``test_boxcar[sustained_level0]`` (``make test``) measures 1.0020
+cycles per row-sample at level 0, of which 0.0020 is the one cycle that each
+item spends on its header.
 
 Eligibility
 -----------
