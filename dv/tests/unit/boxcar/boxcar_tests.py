@@ -26,6 +26,7 @@ MIN_COUNT_INDEX = REG.enums["counter_e"]["CountMinCountMiss"]
 SNR_BAND = 0.002
 NARROW = 6
 ROOT_PAIRS_BASE = 5
+STARTUP_CYCLES = 500
 
 # Boxcar block of level 0 at D = 64, from the boxcar area layout
 RECORD_BASE = 0
@@ -720,6 +721,10 @@ async def long_latency(dut):
     dut._log.info("%.3f cycles per row-sample, %.3f at the rate of the root units",
                   collector.last_cycle / row_samples, bound / row_samples)
     assert sum(len(hits) for _, hits in collector.items) > 0
+
+    # Allow one read round trip and the pipeline before the first row, nothing after
+    assert collector.last_cycle <= bound + STARTUP_CYCLES, \
+        f"{collector.last_cycle} cycles against {bound} at the rate of the root units"
 
 
 @cocotb.test()
