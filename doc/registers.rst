@@ -391,7 +391,7 @@ nothing. This keeps the pending commit exactly what you gave it. Setting COMMIT 
 commit is pending has no effect.
 
 A commit is refused with PSLVERR, and nothing becomes pending, when the shadow MODE or
-FRAME_GRAINS is illegal for the build:
+FRAME_GRAINS is illegal for the build or the plan does not suit the boxcar:
 
 - CHANNELS_LOG2 below 6 or above the log2 of the build's channel limit,
 - DELAY_LOG2 below 6 or above the log2 of the build's delay limit,
