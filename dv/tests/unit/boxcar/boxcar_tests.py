@@ -25,6 +25,8 @@ ERR_PREFIX_RESTART = PKG.enums["error_kind_e"]["ErrPrefixRestart"]
 MIN_COUNT_INDEX = REG.enums["counter_e"]["CountMinCountMiss"]
 SNR_BAND = 0.002
 NARROW = 6
+ROOT_PAIRS_BASE = 5
+STARTUP_CYCLES = 500
 
 # Boxcar block of level 0 at D = 64, from the boxcar area layout
 RECORD_BASE = 0
@@ -232,6 +234,7 @@ class Collector:
         self.rng = rng
         self.ready_rate = ready_rate
         self.items = []
+        self.item_cycles = []
         self.events = []
         self.last_cycle = 0
         self.cycle = 0
@@ -257,6 +260,7 @@ class Collector:
                     current[1].append((beat["row"], beat["sample"], beat["width"], beat["snr"]))
                 if beat["last"]:
                     self.items.append(current)
+                    self.item_cycles.append(self.cycle)
                     self.last_cycle = self.cycle
                     current = None
 
@@ -701,13 +705,55 @@ async def long_latency(dut):
     collector, memory = await run_items(dut, prng, plan, memory=memory, ready_rate=1.0)
     for level in range(3):
         tally = memory.by_level[level]
-        row_items = streams[(0, level)].rows * grains * 4
+        items = grains * 4
+        row_items = streams[(0, level)].rows * items
+        dut._log.info("level %d per item: %.1f read beats, %.1f write beats, %.1f read requests",
+                      level, tally["read_beats"] / items, tally["write_beats"] / items,
+                      tally["requests"] / items)
         dut._log.info("level %d per row-item: %.3f read beats, %.3f write beats, "
                       "%.3f read requests", level, tally["read_beats"] / row_items,
                       tally["write_beats"] / row_items, tally["requests"] / row_items)
+
+    # Compare with the rate of the two shared root units, max(n_s, 5 + L) cycles a row
     row_samples = sum(stream.rows * stream.samples for stream in streams.values()) * grains
-    dut._log.info("%.2f cycles per row-sample", collector.last_cycle / row_samples)
+    bound = sum(stream.rows * max(stream.samples, ROOT_PAIRS_BASE + stream.level)
+                for stream in streams.values()) * grains
+    dut._log.info("%.3f cycles per row-sample, %.3f at the rate of the root units",
+                  collector.last_cycle / row_samples, bound / row_samples)
     assert sum(len(hits) for _, hits in collector.items) > 0
+
+    # Allow one read round trip and the pipeline before the first row, nothing after
+    assert collector.last_cycle <= bound + STARTUP_CYCLES, \
+        f"{collector.last_cycle} cycles against {bound} at the rate of the root units"
+
+
+@cocotb.test()
+async def sustained_level0(dut):
+    """Level-0 items of four beams at 300-cycle read latency: one row-sample a cycle.
+
+    The rate is taken from the end of the first item to the end of the last, so
+    the first item's read latency is left out. Every item also spends one cycle
+    on its header in the search pipeline.
+    """
+    rng = np.random.default_rng(9)
+    prng = random.Random(9)
+    threshold = int(3.5 * 64)
+    grains = 16
+    await start(dut, make_config(threshold))
+    memory = Memory(dut, prng, latency=(300, 300))
+    streams = [Stream(beam, 0, threshold) for beam in range(4)]
+    plan = []
+    for grain in range(grains):
+        for stream in streams:
+            counts = np.full(stream.rows, FULL_COUNT)
+            plan.append((stream, grain, noise(rng, stream.rows, 8, counts), counts))
+    collector, memory = await run_items(dut, prng, plan, memory=memory, ready_rate=1.0)
+    row_samples = (len(plan) - 1) * DELAY * 8
+    cycles = collector.item_cycles[-1] - collector.item_cycles[0]
+    rate = cycles / row_samples
+    dut._log.info("%.4f cycles per row-sample sustained over %d items, %.1f read beats per item",
+                  rate, len(plan) - 1, memory.read_beats / len(plan))
+    assert rate <= 1.0 + 1.0 / (DELAY * 8) + 0.001, f"{rate:.4f} cycles per row-sample"
 
 
 @cocotb.test()
