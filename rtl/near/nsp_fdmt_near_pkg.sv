@@ -14,6 +14,19 @@ package nsp_fdmt_near_pkg;
   localparam int unsigned CacheIndexW = $clog2(NearChannels);
   localparam int unsigned BufferDepth = MaxDelay + NearChannels;
   localparam int unsigned BufferAddrW = $clog2(BufferDepth);
+  localparam int unsigned BlockW = ChannelW - $clog2(NearChannels) + 1;
+
+  // History geometry
+  localparam int unsigned Banks = 4;
+  localparam int unsigned BankSelectW = $clog2(Banks);
+  localparam int unsigned WordSamples = 4;
+  localparam int unsigned WindowWords = 3;
+  localparam int unsigned TailCountW = 9;
+  localparam int unsigned AuxW = 2 * TailCountW;
+  localparam int unsigned TailWordsW = PlanRowW - 1;
+  localparam int unsigned PositionW = PlanRowW;
+  localparam int unsigned AgeW = 14;
+  localparam int unsigned SampleWordW = WordSamples * ValueW;
 
   // One row of one stage for the current item
   typedef struct packed {
@@ -29,6 +42,73 @@ package nsp_fdmt_near_pkg;
     logic [PlanBaseW-1:0]   base;
     logic [BufferAddrW-1:0] offset;
   } cache_entry_t;
+
+  // Write pointer and tail length of one high-half row
+  typedef struct packed {
+    logic [TailWordsW-1:0] words;
+    logic [PositionW-1:0]  position;
+  } position_word_t;
+
+  // Row token from the row generator
+  typedef struct packed {
+    logic                   is_header;
+    logic                   header_only;
+    item_header_t           header;
+    logic [AgeW-1:0]        age;
+    logic [3:0]             beams_log2;
+    logic [StageW-1:0]      stage;
+    logic [BlockW-1:0]      block;
+    logic                   item_last;
+    logic                   channel_release;
+    logic [PlanRowW-1:0]    dt;
+    logic [PlanRowW-1:0]    dt_low;
+    logic                   visit_first;
+    logic                   visit_last;
+    logic [PlanBaseW-1:0]   base;
+    logic [TailWordsW-1:0]  words_new;
+    logic [PlanBaseW-1:0]   slot;
+    logic                   channel_half;
+    logic [BufferAddrW-1:0] high_addr;
+    logic [BufferAddrW-1:0] low_addr;
+    logic [BufferAddrW-1:0] write_addr;
+  } row_token_t;
+
+  // One history word access
+  typedef struct packed {
+    logic                   valid;
+    logic [BankSelectW-1:0] bank;
+    logic [PlanBaseW-1:0]   addr;
+  } word_request_t;
+
+  // Row token with its history accesses resolved
+  typedef struct packed {
+    row_token_t                      row;
+    logic                            position_poison;
+    logic                            region_error;
+    logic                            history_absent;
+    logic [1:0]                      window_offset;
+    logic [WindowWords-1:0][1:0]     window_source;
+    logic [1:0]                      modify_source;
+    word_request_t [WindowWords-1:0] read;
+    logic                            write_single;
+    logic [1:0]                      write_offset;
+    word_request_t [1:0]             write;
+  } access_token_t;
+
+  // Pending history word write
+  typedef struct packed {
+    logic [BankSelectW-1:0] bank;
+    logic [PlanBaseW-1:0]   addr;
+    logic [SampleWordW-1:0] sample;
+    logic [AuxW-1:0]        aux;
+  } word_write_t;
+
+  // Pending write-pointer write
+  typedef struct packed {
+    logic                 bank;
+    logic [PlanBaseW-1:0] addr;
+    position_word_t       data;
+  } position_write_t;
 
   // Cache index of merge sub of a stage within the block
   function automatic logic [CacheIndexW-1:0] cache_index(logic [StageW-1:0] stage,

@@ -29,5 +29,5 @@ CASES = ["level0_small", "levels_two_beams", "deep_lags", "wide_band", "header_o
 def test_near(case):
     public = case == "uncorrectable_history"
     nsp_sim.run("near_public" if public else "near_reduced", "nsp_fdmt_near", sources(),
-                "near_tests", HERE, parameters={"LevelWordsLog2": 13}, reduced=True,
+                "near_tests", HERE, parameters={"LevelWordsLog2": 13, "LevelSlotsLog2": 12}, reduced=True,
                 testcase=case, public=public)

@@ -1,0 +1,399 @@
+// Near history banks
+
+`include "nsp_assert.svh"
+
+// Assertions sample rst_ni in disable iff beside its use as the asynchronous reset
+/* verilator lint_off SYNCASYNCNET */
+module nsp_fdmt_near_history
+  import nsp_pkg::*;
+  import nsp_fdmt_near_pkg::*;
+#(
+    parameter int unsigned LevelWordsLog2 = 13
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic init_i,
+    output logic init_done_o,
+
+    input  logic          in_valid_i,
+    output logic          in_ready_o,
+    input  access_token_t in_token_i,
+    input  logic          issue_allowed_i,
+
+    output logic          issue_o,
+    output logic          window_valid_o,
+    output access_token_t window_token_o,
+    output logic [WindowWords-1:0][SampleWordW-1:0] window_sample_o,
+    output logic [WindowWords-1:0][AuxW-1:0] window_aux_o,
+    output logic [WindowWords-1:0] window_poison_o,
+
+    input logic             write_valid_i,
+    input word_write_t [1:0] write_i,
+    input logic [1:0]       write_mask_i
+);
+
+  localparam int unsigned BankDepth = NumLevels << (LevelWordsLog2 - BankSelectW);
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueIndexW = $clog2(QueueDepth);
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned WriteStages = 4;
+
+  // Write queue of single words
+  word_write_t queue_q[QueueDepth];
+  logic [QueueIndexW-1:0] queue_head_q;
+  logic [QueueIndexW-1:0] queue_tail_q;
+  logic [QueueCountW-1:0] queue_count_q;
+
+  word_write_t head_write[2];
+  logic [1:0] head_present;
+  logic [1:0] write_issue;
+  logic [QueueCountW-1:0] write_pops;
+  logic [QueueCountW-1:0] write_pushes;
+
+  assign head_write[0] = queue_q[queue_head_q];
+  assign head_write[1] = queue_q[queue_head_q+1'b1];
+  assign head_present[0] = queue_count_q != '0;
+  assign head_present[1] = queue_count_q > QueueCountW'(1);
+
+  // Issue state of the head token
+  logic partial_q;
+  logic [WindowWords-1:0] issued_q;
+  logic [WindowWords-1:0][1:0] age_q;
+
+  // Decide which banks the writes and the head's reads take
+  logic [Banks-1:0] write_banks;
+  logic [Banks-1:0] read_banks;
+  logic [WindowWords-1:0] read_now;
+  logic head_done;
+  logic head_start_ok;
+  logic [QueueCountW:0] pending_writes;
+
+  always_comb begin
+    write_banks = '0;
+    write_issue = '0;
+    if (!partial_q) begin
+      if (head_present[0]) begin
+        write_issue[0] = 1'b1;
+        write_banks[head_write[0].bank] = 1'b1;
+        if (head_present[1] && head_write[1].bank != head_write[0].bank) begin
+          write_issue[1] = 1'b1;
+          write_banks[head_write[1].bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Issue the head's reads in order while their banks are free
+  always_comb begin
+    logic blocked;
+    read_banks = '0;
+    read_now = '0;
+    blocked = !in_valid_i || (!partial_q && !head_start_ok);
+    for (int unsigned word = 0; word < WindowWords; word++) begin
+      if (in_token_i.read[word].valid && !issued_q[word]) begin
+        if (blocked || write_banks[in_token_i.read[word].bank]
+            || read_banks[in_token_i.read[word].bank]) begin
+          blocked = 1'b1;
+        end else begin
+          read_now[word] = 1'b1;
+          read_banks[in_token_i.read[word].bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reserve queue room for every word write that tokens in flight will push
+  logic [WriteStages:1][1:0] flight_writes_q;
+  logic [1:0] head_writes;
+
+  assign head_writes = {in_token_i.write[1].valid, in_token_i.write[0].valid};
+
+  always_comb begin
+    pending_writes = (QueueCountW + 1)'(queue_count_q);
+    for (int unsigned stage = 1; stage <= WriteStages; stage++) begin
+      pending_writes = pending_writes + (QueueCountW + 1)'(flight_writes_q[stage][0])
+          + (QueueCountW + 1)'(flight_writes_q[stage][1]);
+    end
+  end
+
+  assign head_start_ok = issue_allowed_i && init_done_o
+      && pending_writes + (QueueCountW + 1)'(head_writes[0]) + (QueueCountW + 1)'(head_writes[1])
+         <= (QueueCountW + 1)'(QueueDepth);
+  assign head_done = in_valid_i && (partial_q || head_start_ok)
+      && ((read_now | issued_q) == {in_token_i.read[2].valid, in_token_i.read[1].valid,
+                                    in_token_i.read[0].valid});
+  assign in_ready_o = head_done;
+  assign issue_o = head_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      partial_q <= 1'b0;
+      issued_q <= '0;
+      age_q <= '0;
+    end else if (head_done) begin
+      partial_q <= 1'b0;
+      issued_q <= '0;
+      age_q <= '0;
+    end else if (|read_now) begin
+      partial_q <= 1'b1;
+      issued_q <= issued_q | read_now;
+      for (int unsigned word = 0; word < WindowWords; word++) begin
+        if (issued_q[word]) begin
+          age_q[word] <= age_q[word] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Sample and count banks
+  logic [Banks-1:0] bank_req;
+  logic [Banks-1:0] bank_write;
+  logic [Banks-1:0][BankAddrW-1:0] bank_addr;
+  logic [Banks-1:0][SampleWordW-1:0] bank_wsample;
+  logic [Banks-1:0][AuxW-1:0] bank_waux;
+  logic [Banks-1:0][SampleWordW-1:0] bank_rsample;
+  logic [Banks-1:0][AuxW-1:0] bank_raux;
+  logic [Banks-1:0] bank_rpoison;
+  logic [Banks-1:0] bank_rvalid;
+  logic [2*Banks-1:0] bank_init_done;
+
+  always_comb begin
+    bank_req = '0;
+    bank_write = '0;
+    bank_addr = '0;
+    bank_wsample = '0;
+    bank_waux = '0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (write_issue[slot]) begin
+        bank_req[head_write[slot].bank] = 1'b1;
+        bank_write[head_write[slot].bank] = 1'b1;
+        bank_addr[head_write[slot].bank] = BankAddrW'(head_write[slot].addr);
+        bank_wsample[head_write[slot].bank] = head_write[slot].sample;
+        bank_waux[head_write[slot].bank] = head_write[slot].aux;
+      end
+    end
+    for (int unsigned word = 0; word < WindowWords; word++) begin
+      if (read_now[word]) begin
+        bank_req[in_token_i.read[word].bank]  = 1'b1;
+        bank_addr[in_token_i.read[word].bank] = BankAddrW'(in_token_i.read[word].addr);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
+    logic sample_poison;
+    logic aux_poison;
+    logic aux_rvalid;
+    // The RAMs answer every request once initialized, so the grants and error reports are unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [1:0] gnt;
+    logic [1:0] scrub_gnt;
+    logic [1:0] error_valid;
+    logic [1:0] error_uncorrectable;
+    logic [BankAddrW-1:0] sample_error_addr;
+    logic [BankAddrW-1:0] aux_error_addr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    nsp_ecc_ram #(
+        .DataW(SampleWordW),
+        .Depth(BankDepth)
+    ) u_sample_ram (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .init_i(init_i),
+        .init_done_o(bank_init_done[2*bank]),
+        .req_i(bank_req[bank]),
+        .write_i(bank_write[bank]),
+        .addr_i(bank_addr[bank]),
+        .wdata_i(bank_wsample[bank]),
+        .gnt_o(gnt[0]),
+        .rvalid_o(bank_rvalid[bank]),
+        .rdata_o(bank_rsample[bank]),
+        .rpoison_o(sample_poison),
+        .scrub_req_i(1'b0),
+        .scrub_addr_i('0),
+        .scrub_gnt_o(scrub_gnt[0]),
+        .error_valid_o(error_valid[0]),
+        .error_uncorrectable_o(error_uncorrectable[0]),
+        .error_addr_o(sample_error_addr)
+    );
+
+    nsp_ecc_ram #(
+        .DataW(AuxW),
+        .Depth(BankDepth)
+    ) u_count_ram (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .init_i(init_i),
+        .init_done_o(bank_init_done[2*bank+1]),
+        .req_i(bank_req[bank]),
+        .write_i(bank_write[bank]),
+        .addr_i(bank_addr[bank]),
+        .wdata_i(bank_waux[bank]),
+        .gnt_o(gnt[1]),
+        .rvalid_o(aux_rvalid),
+        .rdata_o(bank_raux[bank]),
+        .rpoison_o(aux_poison),
+        .scrub_req_i(1'b0),
+        .scrub_addr_i('0),
+        .scrub_gnt_o(scrub_gnt[1]),
+        .error_valid_o(error_valid[1]),
+        .error_uncorrectable_o(error_uncorrectable[1]),
+        .error_addr_o(aux_error_addr)
+    );
+
+`ifndef SYNTHESIS
+    // Poison one sample word on its next read. The testbench arms this through the simulator's
+    // public access, because an uncorrectable word cannot be written through the RAM port.
+    logic inject_armed;
+    logic [BankAddrW-1:0] inject_addr;
+    logic [2:0] inject_pending;
+    initial begin
+      inject_armed = 1'b0;
+      inject_addr  = '0;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inject_pending <= '0;
+      end else begin
+        inject_pending <= {
+          inject_pending[1:0],
+          inject_armed && bank_req[bank] && !bank_write[bank] && bank_addr[bank] == inject_addr
+        };
+      end
+    end
+
+    assign bank_rpoison[bank] = sample_poison || aux_poison || inject_pending[2];
+`else
+    assign bank_rpoison[bank] = sample_poison || aux_poison;
+`endif
+
+    `NSP_ASSERT(BankGranted, bank_req[bank] |-> &gnt)
+    `NSP_ASSERT(CountAnswersWithSample, aux_rvalid == bank_rvalid[bank])
+  end
+
+  assign init_done_o = &bank_init_done;
+
+  // Capture every word when its bank answers: a word issued d cycles before the token left the
+  // issue stage answers d cycles early.
+  logic [3:1] capture_valid_q;
+  access_token_t capture_token_q[1:3];
+  logic [WindowWords-1:0][1:0] capture_age_q[1:3];
+  logic [WindowWords-1:0][SampleWordW-1:0] capture_sample_q[1:3];
+  logic [WindowWords-1:0][AuxW-1:0] capture_aux_q[1:3];
+  logic [WindowWords-1:0] capture_poison_q[1:3];
+  logic [WindowWords-1:0][1:0] final_age;
+
+  always_comb begin
+    for (int unsigned word = 0; word < WindowWords; word++) begin
+      final_age[word] = issued_q[word] ? age_q[word] + 1'b1 : 2'd0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_valid_q <= '0;
+    end else begin
+      capture_valid_q <= {capture_valid_q[2:1], head_done};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    capture_token_q[1] <= in_token_i;
+    capture_age_q[1] <= final_age;
+    capture_sample_q[1] <= '0;
+    capture_aux_q[1] <= '0;
+    capture_poison_q[1] <= '0;
+    for (int unsigned stage = 2; stage <= 3; stage++) begin
+      capture_token_q[stage] <= capture_token_q[stage-1];
+      capture_age_q[stage] <= capture_age_q[stage-1];
+      capture_sample_q[stage] <= capture_sample_q[stage-1];
+      capture_aux_q[stage] <= capture_aux_q[stage-1];
+      capture_poison_q[stage] <= capture_poison_q[stage-1];
+    end
+
+    // Words issued two cycles early answer while their token is in stage 1
+    for (int unsigned word = 0; word < WindowWords; word++) begin
+      if (capture_age_q[1][word] == 2'd2) begin
+        capture_sample_q[2][word] <= bank_rsample[capture_token_q[1].read[word].bank];
+        capture_aux_q[2][word] <= bank_raux[capture_token_q[1].read[word].bank];
+        capture_poison_q[2][word] <= bank_rpoison[capture_token_q[1].read[word].bank];
+      end
+      if (capture_age_q[2][word] == 2'd1) begin
+        capture_sample_q[3][word] <= bank_rsample[capture_token_q[2].read[word].bank];
+        capture_aux_q[3][word] <= bank_raux[capture_token_q[2].read[word].bank];
+        capture_poison_q[3][word] <= bank_rpoison[capture_token_q[2].read[word].bank];
+      end
+    end
+  end
+
+  // Words issued with the token answer in stage 3
+  assign window_valid_o = capture_valid_q[3];
+  assign window_token_o = capture_token_q[3];
+
+  always_comb begin
+    for (int unsigned word = 0; word < WindowWords; word++) begin
+      if (capture_age_q[3][word] == 2'd0) begin
+        window_sample_o[word] = bank_rsample[capture_token_q[3].read[word].bank];
+        window_aux_o[word] = bank_raux[capture_token_q[3].read[word].bank];
+        window_poison_o[word] = capture_token_q[3].read[word].valid
+            && bank_rpoison[capture_token_q[3].read[word].bank];
+      end else begin
+        window_sample_o[word] = capture_sample_q[3][word];
+        window_aux_o[word] = capture_aux_q[3][word];
+        window_poison_o[word] = capture_poison_q[3][word];
+      end
+    end
+  end
+
+  // Track the word writes of tokens in flight until they reach the queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_writes_q <= '0;
+    end else begin
+      flight_writes_q[1] <= head_done ? head_writes : 2'b00;
+      for (int unsigned stage = 2; stage <= WriteStages; stage++) begin
+        flight_writes_q[stage] <= flight_writes_q[stage-1];
+      end
+    end
+  end
+
+  // Push and pop the write queue
+  assign write_pops = QueueCountW'(write_issue[0]) + QueueCountW'(write_issue[1]);
+  assign write_pushes = write_valid_i
+      ? QueueCountW'(write_mask_i[0]) + QueueCountW'(write_mask_i[1]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      queue_head_q  <= queue_head_q + QueueIndexW'(write_pops);
+      queue_tail_q  <= queue_tail_q + QueueIndexW'(write_pushes);
+      queue_count_q <= queue_count_q + write_pushes - write_pops;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid_i) begin
+      if (write_mask_i[0]) begin
+        queue_q[queue_tail_q] <= write_i[0];
+      end
+      if (write_mask_i[1]) begin
+        queue_q[queue_tail_q+QueueIndexW'(write_mask_i[0])] <= write_i[1];
+      end
+    end
+  end
+
+  `NSP_ASSERT(QueueNeverOverflows, 32'(queue_count_q) + 32'(write_pushes) - 32'(write_pops)
+              <= QueueDepth)
+  `NSP_ASSERT(WriteMatchesFlight, write_valid_i |-> write_mask_i == flight_writes_q[WriteStages])
+  `NSP_ASSERT(PartialFinishes, partial_q |-> ##[0:2] head_done)
+  `NSP_ASSERT(WordAnswered, capture_valid_q[3] && capture_token_q[3].read[0].valid
+              && capture_age_q[3][0] == 2'd0 |-> bank_rvalid[capture_token_q[3].read[0].bank])
+  `NSP_ASSERT_KNOWN(IssueKnown, issue_o)
+
+endmodule
