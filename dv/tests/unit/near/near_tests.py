@@ -165,10 +165,15 @@ async def uncorrectable_history(dut):
     samples = 4 * (-(-lag // 4))
     position = (6 * 8) % samples
     word = ((position - lag) % samples) // 4
-    address = int(plan.base[0][NEAR_STAGES][0]) + offset + word
-    dut._log.info(f"poisoning row {deepest} (lag {lag}) word {word} at address {address}")
-    dut.u_store.inject_addr.value = address
-    dut.u_store.inject_armed.value = 1
+    offset_in_level = int(plan.base[0][NEAR_STAGES][0]) + offset + word
+    bank = offset_in_level % 4
+    beams_log2 = 2
+    address = ((offset_in_level >> 2) << beams_log2) | 0
+    dut._log.info(f"poisoning row {deepest} (lag {lag}) word {word} at offset {offset_in_level}, "
+                  f"bank {bank} address {address}")
+    target = dut.u_history.gen_bank[bank]
+    target.inject_addr.value = address
+    target.inject_armed.value = 1
 
     # Expect the model's rows, or rows without their high half where the word was read
     reference = references[(0, 0, 0)]
@@ -195,7 +200,7 @@ async def uncorrectable_history(dut):
         cycles += 1
         assert cycles < 2_000_000
     await ClockCycles(dut.clk_i, 20)
-    dut.u_store.inject_armed.value = 0
+    target.inject_armed.value = 0
 
     zeroed = []
 
