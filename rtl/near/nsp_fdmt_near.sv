@@ -283,70 +283,101 @@ module nsp_fdmt_near
   assign half_release[0] = issue && !head.is_header && head.channel_release && !head.channel_half;
   assign half_release[1] = issue && !head.is_header && head.channel_release && head.channel_half;
 
-  // Stage buffers, two copies of each so the high and low halves read in one cycle
-  logic [1:0] buffer_write;
-  logic [BufferAddrW-1:0] buffer_write_addr;
-  row_entry_t buffer_write_data;
+  // Stage buffers. Rows alternate between two banks by address, so a pair of adjacent rows reads
+  // and writes in one cycle, and the high half reads its own copy.
+  localparam int unsigned BankRows = (BufferDepth + 1) / 2;
+  localparam int unsigned BankRowW = $clog2(BankRows);
+
+  logic [1:0][1:0] buffer_write;
+  logic [1:0][BankRowW-1:0] buffer_write_row;
+  row_entry_t [1:0] buffer_write_data;
   logic buffer_read;
-  row_entry_t high_read_data[2];
-  row_entry_t low_read_data[2];
+  logic [1:0][BankRowW-1:0] high_read_row;
+  logic [1:0][BankRowW-1:0] low_read_row;
+  row_entry_t high_read_data[2][2];
+  row_entry_t low_read_data[2][2];
 
   assign buffer_read = issue && !head.is_header && head.stage != 3'd1;
 
-  for (genvar parity = 0; parity < 2; parity++) begin : gen_buffer
-    nsp_ram_1r1w #(
-        .Width($bits(row_entry_t)),
-        .Depth(BufferDepth)
-    ) u_high_ram (
-        .clk_i(clk_i),
-        .write_i(buffer_write[parity]),
-        .write_addr_i(buffer_write_addr),
-        .write_data_i(buffer_write_data),
-        .read_i(buffer_read),
-        .read_addr_i(head.high_addr),
-        .read_data_o(high_read_data[parity])
-    );
+  always_comb begin
+    logic [BufferAddrW:0] next_low;
+    next_low = (BufferAddrW + 1)'(head.low_addr) + 1'b1;
+    high_read_row[0] = BankRowW'(head.high_addr >> 1);
+    high_read_row[1] = BankRowW'(head.high_addr >> 1);
+    low_read_row[0] = head.low_addr[0] ? BankRowW'(next_low >> 1) : BankRowW'(head.low_addr >> 1);
+    low_read_row[1] = BankRowW'(head.low_addr >> 1);
+  end
 
-    nsp_ram_1r1w #(
-        .Width($bits(row_entry_t)),
-        .Depth(BufferDepth)
-    ) u_low_ram (
-        .clk_i(clk_i),
-        .write_i(buffer_write[parity]),
-        .write_addr_i(buffer_write_addr),
-        .write_data_i(buffer_write_data),
-        .read_i(buffer_read),
-        .read_addr_i(head.low_addr),
-        .read_data_o(low_read_data[parity])
-    );
+  for (genvar parity = 0; parity < 2; parity++) begin : gen_buffer
+    for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
+      nsp_ram_1r1w #(
+          .Width($bits(row_entry_t)),
+          .Depth(BankRows)
+      ) u_high_ram (
+          .clk_i(clk_i),
+          .write_i(buffer_write[parity][bank]),
+          .write_addr_i(buffer_write_row[bank]),
+          .write_data_i(buffer_write_data[bank]),
+          .read_i(buffer_read),
+          .read_addr_i(high_read_row[bank]),
+          .read_data_o(high_read_data[parity][bank])
+      );
+
+      nsp_ram_1r1w #(
+          .Width($bits(row_entry_t)),
+          .Depth(BankRows)
+      ) u_low_ram (
+          .clk_i(clk_i),
+          .write_i(buffer_write[parity][bank]),
+          .write_addr_i(buffer_write_row[bank]),
+          .write_data_i(buffer_write_data[bank]),
+          .read_i(buffer_read),
+          .read_addr_i(low_read_row[bank]),
+          .read_data_o(low_read_data[parity][bank])
+      );
+    end
   end
 
   // Read the channels of stage 1
   logic first_stage_q;
   logic source_parity_q;
+  logic high_bank_q;
+  logic low_bank_q;
   row_entry_t high_channel_q;
   row_entry_t low_channel_q;
   row_entry_t high_row;
-  row_entry_t low_row;
+  row_entry_t [PairRows-1:0] low_row;
 
   always_ff @(posedge clk_i) begin
     first_stage_q <= head.stage == 3'd1;
     source_parity_q <= !head.stage[0];
+    high_bank_q <= head.high_addr[0];
+    low_bank_q <= head.low_addr[0];
     high_channel_q.value <= channel_value_q[head.channel_half][head.high_addr[5:0]];
     high_channel_q.count <= channel_count_q[head.channel_half][head.high_addr[5:0]];
     low_channel_q.value <= channel_value_q[head.channel_half][head.low_addr[5:0]];
     low_channel_q.count <= channel_count_q[head.channel_half][head.low_addr[5:0]];
   end
 
-  assign high_row = first_stage_q ? high_channel_q : high_read_data[source_parity_q];
-  assign low_row  = first_stage_q ? low_channel_q : low_read_data[source_parity_q];
+  // Stage 1 reads one channel for both rows of a pair
+  always_comb begin
+    if (first_stage_q) begin
+      high_row = high_channel_q;
+      low_row[0] = low_channel_q;
+      low_row[1] = low_channel_q;
+    end else begin
+      high_row = high_read_data[source_parity_q][high_bank_q];
+      low_row[0] = low_read_data[source_parity_q][low_bank_q];
+      low_row[1] = low_read_data[source_parity_q][!low_bank_q];
+    end
+  end
 
   // Merge datapath
   logic result_valid;
   row_token_t result_token;
-  row_entry_t result_row;
-  logic result_error;
-  error_kind_e result_kind;
+  row_entry_t [PairRows-1:0] result_row;
+  logic [PairRows-1:0] result_error;
+  error_kind_e [PairRows-1:0] result_kind;
 
   nsp_fdmt_near_merge u_merge (
       .clk_i(clk_i),
@@ -369,39 +400,67 @@ module nsp_fdmt_near
   );
 
   // Write stage results back for the next stage
-  logic result_row_beat;
+  logic result_rows;
   logic result_output;
+  logic result_write;
+  logic [BufferAddrW:0] next_write;
 
-  assign result_row_beat = result_valid && !result_token.is_header;
+  assign result_rows = result_valid && !result_token.is_header;
   assign result_output = result_valid
       && (result_token.is_header || result_token.stage == 3'(NearStages));
-  assign buffer_write[0] = result_row_beat && result_token.stage != 3'(NearStages)
-      && !result_token.stage[0];
-  assign buffer_write[1] = result_row_beat && result_token.stage[0];
-  assign buffer_write_addr = result_token.write_addr;
-  assign buffer_write_data = result_row;
-
-  // Output beats
-  row_beat_t output_beat;
-  logic output_room;
+  assign result_write = result_rows && result_token.stage != 3'(NearStages);
+  assign next_write = (BufferAddrW + 1)'(result_token.write_addr) + 1'b1;
 
   always_comb begin
-    output_beat = '0;
+    logic odd;
+    odd = result_token.write_addr[0];
+    buffer_write = '0;
+    buffer_write[result_token.stage[0]][odd] = result_write;
+    buffer_write[result_token.stage[0]][!odd] = result_write && result_token.pair;
+    buffer_write_row[0] = odd ? BankRowW'(next_write >> 1) : BankRowW'(result_token.write_addr >> 1);
+    buffer_write_row[1] = BankRowW'(result_token.write_addr >> 1);
+    buffer_write_data[0] = odd ? result_row[1] : result_row[0];
+    buffer_write_data[1] = odd ? result_row[0] : result_row[1];
+  end
+
+  // Output beats, two rows a token, one beat a cycle
+  typedef struct packed {
+    logic [PairRows-1:0]           mask;
+    row_beat_t [PairRows-1:0]      beat;
+  } output_pair_t;
+
+  output_pair_t output_pair;
+  output_pair_t output_head;
+  logic output_room;
+  logic output_head_valid;
+  logic output_pop;
+  logic output_second_q;
+
+  always_comb begin
+    output_pair = '0;
     if (result_token.is_header) begin
-      output_beat.is_header = 1'b1;
-      output_beat.header = result_token.header;
-      output_beat.last = result_token.header_only;
+      output_pair.mask = 2'b01;
+      output_pair.beat[0].is_header = 1'b1;
+      output_pair.beat[0].header = result_token.header;
+      output_pair.beat[0].last = result_token.header_only;
     end else begin
-      output_beat.subband = PlanIndexW'(result_token.block);
-      output_beat.row = RowW'(result_token.dt);
-      output_beat.sample = result_row.value;
-      output_beat.count = result_row.count;
-      output_beat.last = result_token.item_last;
+      output_pair.mask = {result_token.pair, 1'b1};
+      for (int unsigned row = 0; row < PairRows; row++) begin
+        output_pair.beat[row].subband = PlanIndexW'(result_token.block);
+        output_pair.beat[row].row = RowW'(result_token.dt + PlanRowW'(row));
+        output_pair.beat[row].sample = result_row[row].value;
+        output_pair.beat[row].count = result_row[row].count;
+      end
+      if (result_token.pair) begin
+        output_pair.beat[1].last = result_token.item_last;
+      end else begin
+        output_pair.beat[0].last = result_token.item_last;
+      end
     end
   end
 
   nsp_fifo_sync #(
-      .Width($bits(row_beat_t)),
+      .Width($bits(output_pair_t)),
       .Depth(OutputDepth)
   ) u_output_fifo (
       .clk_i(clk_i),
@@ -409,45 +468,92 @@ module nsp_fdmt_near
       .flush_i(1'b0),
       .in_valid_i(result_output),
       .in_ready_o(output_room),
-      .in_data_i(output_beat),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o(out_data_o),
+      .in_data_i(output_pair),
+      .out_valid_o(output_head_valid),
+      .out_ready_i(output_pop),
+      .out_data_o(output_head),
       .level_o(output_level)
   );
 
-  // Error events
-  error_event_t error_event;
-  logic error_room;
+  assign out_valid_o = output_head_valid;
+  assign out_data_o = output_head.beat[output_second_q];
+  assign output_pop = out_ready_i && (output_second_q || !output_head.mask[1]);
 
-  assign error_event = '{
-          kind: result_kind,
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      output_second_q <= 1'b0;
+    end else if (output_head_valid && out_ready_i) begin
+      output_second_q <= !output_second_q && output_head.mask[1];
+    end
+  end
+
+  // Error events, one for each zeroed window
+  typedef struct packed {
+    logic [PairRows-1:0]         mask;
+    error_event_t [PairRows-1:0] event_data;
+  } error_pair_t;
+
+  error_pair_t error_pair;
+  error_pair_t error_head;
+  logic error_room;
+  logic error_head_valid;
+  logic error_pop;
+  logic error_second_q;
+  logic [PairRows-1:0] error_mask;
+
+  assign error_mask = result_error & {result_token.pair, 1'b1};
+
+  always_comb begin
+    error_pair = '0;
+    for (int unsigned row = 0; row < PairRows; row++) begin
+      error_pair.event_data[row] = '{
+          kind: result_kind[row],
           unit: UnitNear,
           beam: result_token.header.beam,
           grain: result_token.header.grain,
           detail: '0
       };
+    end
+
+    // Pack the events to the low slot first
+    error_pair.mask = (error_mask == 2'b10) ? 2'b01 : error_mask;
+    if (error_mask == 2'b10) begin
+      error_pair.event_data[0] = error_pair.event_data[1];
+    end
+  end
 
   nsp_fifo_sync #(
-      .Width($bits(error_event_t)),
+      .Width($bits(error_pair_t)),
       .Depth(ErrorDepth)
   ) u_error_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
-      .in_valid_i(result_row_beat && result_error),
+      .in_valid_i(result_rows && error_mask != '0),
       .in_ready_o(error_room),
-      .in_data_i(error_event),
-      .out_valid_o(error_valid_o),
-      .out_ready_i(error_ready_i),
-      .out_data_o(error_o),
+      .in_data_i(error_pair),
+      .out_valid_o(error_head_valid),
+      .out_ready_i(error_pop),
+      .out_data_o(error_head),
       .level_o(error_level)
   );
+
+  assign error_valid_o = error_head_valid;
+  assign error_o = error_head.event_data[error_second_q];
+  assign error_pop = error_ready_i && (error_second_q || !error_head.mask[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_second_q <= 1'b0;
+    end else if (error_head_valid && error_ready_i) begin
+      error_second_q <= !error_second_q && error_head.mask[1];
+    end
+  end
 
   `NSP_ASSERT(InputBeatAfterHeader, beat_accept |-> !in_data_i.is_header)
   `NSP_ASSERT(InputHeaderFirst, header_accept |-> in_data_i.is_header)
   `NSP_ASSERT(OutputHasRoom, result_output |-> output_room)
-  `NSP_ASSERT(ErrorHasRoom, result_row_beat && result_error |-> error_room)
+  `NSP_ASSERT(ErrorHasRoom, result_rows && error_mask != '0 |-> error_room)
   `NSP_ASSERT(ResultFollowsIssue, result_valid |-> $past(issue, Flight))
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `NSP_ASSERT(OutputKnown, out_valid_o |-> !$isunknown(out_data_o))

@@ -164,32 +164,34 @@ module nsp_fdmt_near_locate
   end
 
   // Find the window start in the tail
-  logic [1:0] samples_log2;
   logic [FullPositionW-1:0] tail_samples;
   logic [FullPositionW-1:0] start_raw;
   logic [PositionW-1:0] stored_position;
   logic [TailWordsW-1:0] stored_words;
   logic [PositionW-1:0] write_base;
+  logic [PlanRowW-1:0] deepest_lag;
 
   position_word_t context4_q;
   logic poison4_q;
   logic [FullPositionW-1:0] start4_q;
   logic absent4_q;
+  logic [PlanRowW-1:0] lag4_q;
   logic [PositionW-1:0] write_base4_q;
 
-  assign samples_log2 = 2'(3 - token3.header.level);
   assign stored_words = visit_context.words;
   assign tail_samples = FullPositionW'({stored_words, 2'b00});
   assign stored_position = (FullPositionW'(visit_context.position) < tail_samples)
       ? visit_context.position : '0;
-  assign start_raw = FullPositionW'(stored_position) - FullPositionW'(token3.dt_low);
+  assign deepest_lag = token3.dt_low + PlanRowW'(token3.pair);
+  assign start_raw = FullPositionW'(stored_position) - FullPositionW'(deepest_lag);
   assign write_base = (stored_words == token3.words_new && !visit_poison) ? stored_position : '0;
 
   always_ff @(posedge clk_i) begin
     context4_q <= visit_context;
     poison4_q <= visit_poison;
     start4_q <= start_raw[FullPositionW-1] ? start_raw + tail_samples : start_raw;
-    absent4_q <= stored_words == '0 || FullPositionW'(token3.dt_low) > tail_samples;
+    absent4_q <= stored_words == '0 || FullPositionW'(deepest_lag) > tail_samples;
+    lag4_q <= deepest_lag;
     write_base4_q <= write_base;
   end
 
@@ -199,7 +201,8 @@ module nsp_fdmt_near_locate
   logic [TailWordsW-1:0] window_first;
   logic [TailWordsW-1:0] window_second;
   logic [TailWordsW-1:0] window_third;
-  logic [2:0] history_last;
+  logic [PlanRowW-1:0] window_samples;
+  logic [3:0] history_last;
   logic [3:0] window_end;
   logic [TailWordsW-1:0] write_first;
   logic [TailWordsW-1:0] write_second;
@@ -211,9 +214,9 @@ module nsp_fdmt_near_locate
   assign window_first = TailWordsW'(start4_q >> 2);
   assign window_second = (window_first + 1'b1 == words4) ? '0 : window_first + 1'b1;
   assign window_third = (window_second + 1'b1 == words4) ? '0 : window_second + 1'b1;
-  assign history_last = (token4.dt_low < PlanRowW'(GrainSamples >> token4.header.level))
-      ? 3'(token4.dt_low - 1'b1) : 3'((GrainSamples >> token4.header.level) - 1);
-  assign window_end = 4'(start4_q[1:0]) + 4'(history_last);
+  assign window_samples = PlanRowW'(GrainSamples >> token4.header.level) + PlanRowW'(token4.pair);
+  assign history_last = (lag4_q < window_samples) ? 4'(lag4_q - 1'b1) : 4'(window_samples - 1'b1);
+  assign window_end = 4'(start4_q[1:0]) + history_last;
   assign write_first = TailWordsW'(write_base4_q >> 2);
   assign write_second = (write_first + 1'b1 == token4.words_new) ? '0 : write_first + 1'b1;
   assign new_samples = FullPositionW'({token4.words_new, 2'b00});
@@ -253,7 +256,7 @@ module nsp_fdmt_near_locate
   always_ff @(posedge clk_i) begin
     logic needs_window;
     logic level2_modify;
-    needs_window = !absent4_q && token4.dt_low != '0 && !token4.is_header;
+    needs_window = !absent4_q && lag4_q != '0 && !token4.is_header;
     level2_modify = token4.visit_last && token4.header.level == 2'd2 && token4.words_new != '0;
     read_word5_q <= {window_third, window_second, window_first};
     read_valid5_q[0] <= needs_window;

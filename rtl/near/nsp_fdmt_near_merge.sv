@@ -9,8 +9,8 @@ module nsp_fdmt_near_merge
     input logic clk_i,
     input logic rst_ni,
 
-    input row_entry_t high_row_i,
-    input row_entry_t low_row_i,
+    input row_entry_t                high_row_i,
+    input row_entry_t [PairRows-1:0] low_row_i,
 
     input logic                                    window_valid_i,
     input access_token_t                           window_token_i,
@@ -22,20 +22,20 @@ module nsp_fdmt_near_merge
     output word_write_t [1:0] write_o,
     output logic        [1:0] write_mask_o,
 
-    output logic          result_valid_o,
-    output row_token_t    result_token_o,
-    output row_entry_t    result_row_o,
-    output logic          result_error_o,
-    output error_kind_e   result_kind_o
+    output logic                            result_valid_o,
+    output row_token_t                      result_token_o,
+    output row_entry_t  [PairRows-1:0]      result_row_o,
+    output logic        [PairRows-1:0]      result_error_o,
+    output error_kind_e [PairRows-1:0]      result_kind_o
 );
 
   localparam int unsigned WindowSpan = WindowWords * WordSamples;
 
   // Align the current rows with the window
   row_entry_t high2_q;
-  row_entry_t low2_q;
+  row_entry_t [PairRows-1:0] low2_q;
   row_entry_t high3_q;
-  row_entry_t low3_q;
+  row_entry_t [PairRows-1:0] low3_q;
 
   always_ff @(posedge clk_i) begin
     high2_q <= high_row_i;
@@ -48,7 +48,7 @@ module nsp_fdmt_near_merge
   logic valid4_q;
   access_token_t token4_q;
   row_entry_t high4_q;
-  row_entry_t low4_q;
+  row_entry_t [PairRows-1:0] low4_q;
   logic [WindowWords-1:0][SampleWordW-1:0] sample4_q;
   logic [WindowWords-1:0][AuxW-1:0] aux4_q;
   logic [WindowWords-1:0] poison4_q;
@@ -70,25 +70,21 @@ module nsp_fdmt_near_merge
     poison4_q <= window_poison_i;
   end
 
-  // Gather the high half along the row's lag
+  // Gather the high half along each row's lag
   row_token_t row4;
   logic [1:0] samples_log2;
   logic [3:0] samples;
   logic [WindowSpan-1:0][ValueW-1:0] slot_value;
   logic [WindowSpan-1:0] slot_poison;
   logic [WindowSpan-1:0][TailCountW-1:0] slot_count;
-  logic [GrainSamples-1:0][ValueW-1:0] high_value;
-  logic [CountW-1:0] high_count;
-  logic window_poisoned;
-  logic window_zero;
-  logic [PlanRowW-1:0] item_lag;
-  logic [PlanRowW-1:0] item_lag_ceiling;
+  logic [PairRows-1:0][GrainSamples-1:0][ValueW-1:0] high_value;
+  logic [PairRows-1:0][CountW-1:0] high_count;
+  logic [PairRows-1:0] window_poisoned;
+  logic [PairRows-1:0] window_zero;
 
   assign row4 = token4_q.row;
   assign samples_log2 = 2'(3 - row4.header.level);
   assign samples = 4'(GrainSamples >> row4.header.level);
-  assign item_lag = ((row4.dt_low << 1) + PlanRowW'(samples)) >> (3'(samples_log2) + 3'd1);
-  assign item_lag_ceiling = (row4.dt_low + PlanRowW'(samples) - 1'b1) >> samples_log2;
 
   always_comb begin
     for (int unsigned slot = 0; slot < WindowSpan; slot++) begin
@@ -101,45 +97,54 @@ module nsp_fdmt_near_merge
     end
   end
 
+  // The window starts at the deeper row's lag, so the first row of a pair starts one slot later
   always_comb begin
-    logic [PlanRowW-1:0] distance;
-    logic [PlanRowW-1:0] items_back;
-    logic [3:0] window_slot;
-    logic [3:0] count_slot;
-    window_poisoned = token4_q.position_poison && row4.dt_low != '0;
-    for (int unsigned k = 0; k < GrainSamples; k++) begin
-      distance = row4.dt_low - PlanRowW'(k);
-      items_back = (distance + PlanRowW'(samples) - 1'b1) >> samples_log2;
-      window_slot = 4'(token4_q.window_offset) + 4'(k);
-      high_value[k] = '0;
-      if (PlanRowW'(k) < row4.dt_low) begin
-        if ((AgeW + 1)'(items_back) <= (AgeW + 1)'(row4.age) && !token4_q.history_absent) begin
-          high_value[k] = slot_value[window_slot];
-          if (k < 32'(samples) && slot_poison[window_slot]) begin
-            window_poisoned = 1'b1;
+    for (int unsigned row = 0; row < PairRows; row++) begin
+      logic [PlanRowW-1:0] lag;
+      logic [PlanRowW-1:0] distance;
+      logic [PlanRowW-1:0] items_back;
+      logic [PlanRowW-1:0] item_lag;
+      logic [PlanRowW-1:0] item_lag_ceiling;
+      logic [3:0] start;
+      logic [3:0] window_slot;
+      logic [3:0] count_slot;
+      lag = row4.dt_low + PlanRowW'(row);
+      start = 4'(token4_q.window_offset) + ((row == 0 && row4.pair) ? 4'd1 : 4'd0);
+      item_lag = ((lag << 1) + PlanRowW'(samples)) >> (3'(samples_log2) + 3'd1);
+      item_lag_ceiling = (lag + PlanRowW'(samples) - 1'b1) >> samples_log2;
+      window_poisoned[row] = token4_q.position_poison && lag != '0;
+      for (int unsigned k = 0; k < GrainSamples; k++) begin
+        distance = lag - PlanRowW'(k);
+        items_back = (distance + PlanRowW'(samples) - 1'b1) >> samples_log2;
+        window_slot = start + 4'(k);
+        high_value[row][k] = '0;
+        if (PlanRowW'(k) < lag) begin
+          if ((AgeW + 1)'(items_back) <= (AgeW + 1)'(row4.age) && !token4_q.history_absent) begin
+            high_value[row][k] = slot_value[window_slot];
+            if (k < 32'(samples) && slot_poison[window_slot]) begin
+              window_poisoned[row] = 1'b1;
+            end
           end
+        end else begin
+          high_value[row][k] = high4_q.value[3'(PlanRowW'(k)-lag)];
         end
-      end else begin
-        high_value[k] = high4_q.value[3'(PlanRowW'(k)-row4.dt_low)];
       end
-    end
 
-    // Take the count of the item nearest the lag
-    count_slot = 4'(token4_q.window_offset)
-        + ((item_lag == item_lag_ceiling) ? 4'd0 : samples - 4'd1);
-    if (item_lag == '0) begin
-      high_count = high4_q.count;
-    end else if ((AgeW + 1)'(item_lag) > (AgeW + 1)'(row4.age) || token4_q.history_absent) begin
-      high_count = '0;
-    end else begin
-      high_count = CountW'(slot_count[count_slot]);
-      if (slot_poison[count_slot]) begin
-        window_poisoned = 1'b1;
+      // Take the count of the item nearest the lag
+      count_slot = start + ((item_lag == item_lag_ceiling) ? 4'd0 : samples - 4'd1);
+      if (item_lag == '0) begin
+        high_count[row] = high4_q.count;
+      end else if ((AgeW + 1)'(item_lag) > (AgeW + 1)'(row4.age) || token4_q.history_absent) begin
+        high_count[row] = '0;
+      end else begin
+        high_count[row] = CountW'(slot_count[count_slot]);
+        if (slot_poison[count_slot]) begin
+          window_poisoned[row] = 1'b1;
+        end
       end
+      window_zero[row] = window_poisoned[row] || (token4_q.region_error && lag != '0);
     end
   end
-
-  assign window_zero = window_poisoned || (token4_q.region_error && row4.dt_low != '0);
 
   // Append the current item to the tail
   logic [SampleWordW-1:0] modify_sample;
@@ -184,9 +189,9 @@ module nsp_fdmt_near_merge
   // Add the halves
   logic valid5_q;
   row_token_t token5_q;
-  row_entry_t sum5_q;
-  logic error5_q;
-  error_kind_e kind5_q;
+  row_entry_t [PairRows-1:0] sum5_q;
+  logic [PairRows-1:0] error5_q;
+  error_kind_e [PairRows-1:0] kind5_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,16 +203,19 @@ module nsp_fdmt_near_merge
 
   always_ff @(posedge clk_i) begin
     token5_q <= row4;
-    for (int unsigned k = 0; k < GrainSamples; k++) begin
-      if (k < 32'(samples)) begin
-        sum5_q.value[k] <= low4_q.value[k] + (window_zero ? '0 : high_value[k]);
-      end else begin
-        sum5_q.value[k] <= '0;
+    for (int unsigned row = 0; row < PairRows; row++) begin
+      for (int unsigned k = 0; k < GrainSamples; k++) begin
+        if (k < 32'(samples)) begin
+          sum5_q[row].value[k] <= low4_q[row].value[k]
+              + (window_zero[row] ? '0 : high_value[row][k]);
+        end else begin
+          sum5_q[row].value[k] <= '0;
+        end
       end
+      sum5_q[row].count <= low4_q[row].count + (window_zero[row] ? '0 : high_count[row]);
+      error5_q[row] <= window_zero[row] && !row4.is_header && (row == 0 || row4.pair);
+      kind5_q[row] <= window_poisoned[row] ? ErrUncorrectable : ErrRegion;
     end
-    sum5_q.count <= low4_q.count + (window_zero ? '0 : high_count);
-    error5_q <= window_zero && !row4.is_header;
-    kind5_q <= window_poisoned ? ErrUncorrectable : ErrRegion;
   end
 
   assign result_valid_o = valid5_q;

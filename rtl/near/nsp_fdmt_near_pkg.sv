@@ -27,6 +27,7 @@ package nsp_fdmt_near_pkg;
   localparam int unsigned PositionW = PlanRowW;
   localparam int unsigned AgeW = 14;
   localparam int unsigned SampleWordW = WordSamples * ValueW;
+  localparam int unsigned PairRows = 2;
 
   // One row of one stage for the current item
   typedef struct packed {
@@ -62,6 +63,7 @@ package nsp_fdmt_near_pkg;
     logic                   channel_release;
     logic [PlanRowW-1:0]    dt;
     logic [PlanRowW-1:0]    dt_low;
+    logic                   pair;
     logic                   visit_first;
     logic                   visit_last;
     logic [PlanBaseW-1:0]   base;

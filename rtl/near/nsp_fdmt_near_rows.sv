@@ -46,7 +46,6 @@ module nsp_fdmt_near_rows
     logic [PlanRowW-1:0] dt;
     logic                merge_first;
     logic                merge_last;
-    logic                block_last;
     logic                item_last;
     logic                channel_release;
     logic [BlockW-1:0]   block;
@@ -60,7 +59,11 @@ module nsp_fdmt_near_rows
     seq_row_t            seq;
     logic [PlanRowW-1:0] dt_high;
     logic [PlanRowW-1:0] dt_low;
+    logic [PlanRowW-1:0] high_index;
   } split_row_t;
+
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
 
   // Item state
   gen_state_e state_q;
@@ -83,15 +86,17 @@ module nsp_fdmt_near_rows
   cache_entry_t high_q;
   cache_entry_t low_q;
 
-  // Pipeline registers
-  logic product_valid_q;
-  seq_row_t product_row_q;
-  logic [ProductW-1:0] product_q;
-  logic split_valid_q;
-  split_row_t split_q;
-  logic held_valid_q;
-  split_row_t held_q;
-  logic [PlanRowW-1:0] held_high_index_q;
+  // Pipeline registers, two rows a cycle
+  logic [PairRows-1:0] product_valid_q;
+  seq_row_t [PairRows-1:0] product_row_q;
+  logic [PairRows-1:0][ProductW-1:0] product_q;
+  logic [PairRows-1:0] split_valid_q;
+  split_row_t [PairRows-1:0] split_q;
+
+  // Row queue ahead of the token former
+  split_row_t queue_q[QueueDepth];
+  logic [QueueCountW-1:0] queue_count_q;
+
   logic out_valid_q;
   row_token_t out_q;
 
@@ -100,9 +105,8 @@ module nsp_fdmt_near_rows
   logic [PlanBaseW-1:0] base_q;
   logic [PlanBaseW-1:0] slot_q;
 
-  // Advance the whole generator when the output register can move
-  logic step;
-  assign step = !out_valid_q || out_ready_i;
+  logic out_free;
+  assign out_free = !out_valid_q || out_ready_i;
   assign out_valid_o = out_valid_q;
   assign out_token_o = out_q;
 
@@ -141,16 +145,32 @@ module nsp_fdmt_near_rows
       .low_o(low_entry)
   );
 
-  // Choose the merge that follows the current row
-  logic row_last_of_merge;
+  // Reserve queue room for the rows in the split pipeline
+  logic [QueueCountW:0] queue_pending;
+  logic step;
+
+  always_comb begin
+    queue_pending = (QueueCountW + 1)'(queue_count_q);
+    for (int unsigned row = 0; row < PairRows; row++) begin
+      queue_pending = queue_pending + (QueueCountW + 1)'(product_valid_q[row])
+          + (QueueCountW + 1)'(split_valid_q[row]);
+    end
+  end
+
+  assign step = queue_pending + (QueueCountW + 1)'(PairRows) <= (QueueCountW + 1)'(QueueDepth);
+
+  // Choose the merge that follows the current rows
+  logic second_row;
+  logic merge_ends;
   logic merge_last_of_stage;
   logic seq_valid;
   logic seq_block_last;
 
-  assign row_last_of_merge = dt_q == merge_q.max_row;
+  assign second_row = dt_q != merge_q.max_row;
+  assign merge_ends = !second_row || dt_q + 1'b1 == merge_q.max_row;
   assign merge_last_of_stage = sub_q == stage_merges(stage_q) - 1'b1;
   assign seq_valid = state_q == GenRows && merge_started_q;
-  assign seq_block_last = seq_valid && row_last_of_merge && merge_last_of_stage
+  assign seq_block_last = seq_valid && merge_ends && merge_last_of_stage
       && stage_q == 3'(NearStages);
 
   always_comb begin
@@ -169,10 +189,14 @@ module nsp_fdmt_near_rows
   // Item, block and merge sequencing
   logic block_ready;
   logic [GrainW-1:0] item_age;
+  logic pipeline_empty;
+  logic header_step;
 
+  assign pipeline_empty = product_valid_q == '0 && split_valid_q == '0 && queue_count_q == '0;
   assign block_ready = plan_done && half_full_i[half_q];
-  assign item_ready_o = state_q == GenIdle && !product_valid_q && !split_valid_q && !held_valid_q;
-  assign plan_start = (state_q == GenHeader && step && !header_only_q)
+  assign item_ready_o = state_q == GenIdle && pipeline_empty && !out_valid_q;
+  assign header_step = state_q == GenHeader && out_free;
+  assign plan_start = (header_step && !header_only_q)
       || (seq_block_last && step && block_q + 1'b1 != blocks_q);
   assign item_age = item_header_i.grain - item_header_i.prime_start;
 
@@ -211,7 +235,7 @@ module nsp_fdmt_near_rows
           end
         end
         GenHeader: begin
-          if (step) begin
+          if (out_free) begin
             state_q <= header_only_q ? GenIdle : GenFetch;
           end
         end
@@ -223,7 +247,7 @@ module nsp_fdmt_near_rows
         end
         GenRows: begin
           if (step) begin
-            if (!merge_started_q || row_last_of_merge) begin
+            if (!merge_started_q || merge_ends) begin
               merge_started_q <= 1'b1;
               stage_q <= next_stage;
               sub_q <= next_sub;
@@ -232,7 +256,7 @@ module nsp_fdmt_near_rows
               low_q <= low_entry;
               dt_q <= merge_entry.low_row;
             end else begin
-              dt_q <= dt_q + 1'b1;
+              dt_q <= dt_q + 2'd2;
             end
             if (seq_block_last) begin
               merge_started_q <= 1'b0;
@@ -251,86 +275,134 @@ module nsp_fdmt_near_rows
     end
   end
 
-  // Multiply the row by the merge ratio
+  // Multiply both rows by the merge ratio
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      product_valid_q <= 1'b0;
-      split_valid_q <= 1'b0;
-    end else if (step) begin
-      product_valid_q <= seq_valid;
+      product_valid_q <= '0;
+      split_valid_q <= '0;
+    end else begin
+      product_valid_q[0] <= seq_valid && step;
+      product_valid_q[1] <= seq_valid && step && second_row;
       split_valid_q <= product_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (step) begin
-      product_q <= ProductW'(dt_q) * ProductW'(merge_q.ratio);
-      product_row_q.stage <= stage_q;
-      product_row_q.sub <= sub_q;
-      product_row_q.dt <= dt_q;
-      product_row_q.merge_first <= dt_q == merge_q.low_row;
-      product_row_q.merge_last <= row_last_of_merge;
-      product_row_q.block_last <= seq_block_last;
-      product_row_q.item_last <= seq_block_last && block_q + 1'b1 == blocks_q;
-      product_row_q.channel_release <= stage_q == 3'd1 && row_last_of_merge && merge_last_of_stage;
-      product_row_q.block <= block_q;
-      product_row_q.half <= half_q;
-      product_row_q.merge <= merge_q;
-      product_row_q.high <= high_q;
-      product_row_q.low <= low_q;
+    for (int unsigned row = 0; row < PairRows; row++) begin
+      logic [PlanRowW-1:0] dt;
+      logic last;
+      dt = dt_q + PlanRowW'(row);
+      last = (row == 0) ? !second_row : 1'b1;
+      product_q[row] <= ProductW'(dt) * ProductW'(merge_q.ratio);
+      product_row_q[row].stage <= stage_q;
+      product_row_q[row].sub <= sub_q;
+      product_row_q[row].dt <= dt;
+      product_row_q[row].merge_first <= row == 0 && dt_q == merge_q.low_row;
+      product_row_q[row].merge_last <= dt == merge_q.max_row;
+      product_row_q[row].item_last <= seq_block_last && block_q + 1'b1 == blocks_q && last;
+      product_row_q[row].channel_release <= stage_q == 3'd1 && merge_ends && merge_last_of_stage
+          && last;
+      product_row_q[row].block <= block_q;
+      product_row_q[row].half <= half_q;
+      product_row_q[row].merge <= merge_q;
+      product_row_q[row].high <= high_q;
+      product_row_q[row].low <= low_q;
     end
   end
 
-  // Round the product into the two halves' rows
-  logic [ProductW-1:0] product_rounded;
-  logic [PlanRowW-1:0] split_high;
-
-  assign product_rounded = product_q + ProductW'(1 << (RatioW - 1));
-  assign split_high = PlanRowW'(product_rounded >> RatioW);
-
+  // Round each product into the two halves' rows. Stage 1 reads one channel for every row of a
+  // merge, so the whole merge is one visit there.
   always_ff @(posedge clk_i) begin
-    if (step) begin
-      split_q.seq <= product_row_q;
-      split_q.dt_high <= split_high;
-      split_q.dt_low <= product_row_q.dt - split_high;
+    for (int unsigned row = 0; row < PairRows; row++) begin
+      logic [ProductW-1:0] rounded;
+      logic [PlanRowW-1:0] dt_high;
+      rounded = product_q[row] + ProductW'(1 << (RatioW - 1));
+      dt_high = PlanRowW'(rounded >> RatioW);
+      split_q[row].seq <= product_row_q[row];
+      split_q[row].dt_high <= dt_high;
+      split_q[row].dt_low <= product_row_q[row].dt - dt_high;
+      split_q[row].high_index <= (product_row_q[row].stage == 3'd1) ? '0 : dt_high;
     end
   end
 
-  // Hold each row until the next one shows whether its visit ends. Stage 1 reads one channel for
-  // every row of a merge, so the whole merge is one visit there.
-  logic [PlanRowW-1:0] split_high_index;
-  logic release_held;
-  logic held_visit_last;
+  // Pair two rows of one visit that read the same high-half row into a token. At stage 1 a visit
+  // spans rows that read different rows of the channel's one tail, which never pair. A row whose
+  // visit may continue waits for the row behind it, which always follows within the merge.
+  split_row_t head;
+  split_row_t second;
+  split_row_t third;
+  logic form_single;
+  logic form_pair;
+  logic token_visit_last;
+  logic [1:0] pops;
 
-  assign split_high_index = (split_q.seq.stage == 3'd1) ? '0 : split_q.dt_high;
-  assign held_visit_last = held_q.seq.merge_last
-      || (split_valid_q && split_high_index != held_high_index_q);
-  assign release_held = held_valid_q && (held_q.seq.merge_last || split_valid_q);
+  assign head = queue_q[0];
+  assign second = queue_q[1];
+  assign third = queue_q[2];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_valid_q <= 1'b0;
-      held_q <= '0;
-      held_high_index_q <= '0;
-    end else if (step) begin
-      if (split_valid_q) begin
-        held_valid_q <= 1'b1;
-        held_q <= split_q;
-        held_high_index_q <= split_high_index;
-      end else if (release_held) begin
-        held_valid_q <= 1'b0;
+  always_comb begin
+    form_single = 1'b0;
+    form_pair = 1'b0;
+    token_visit_last = 1'b0;
+    if (queue_count_q != '0 && out_free && state_q != GenHeader) begin
+      if (head.seq.merge_last) begin
+        form_single = 1'b1;
+        token_visit_last = 1'b1;
+      end else if (queue_count_q >= 2 && second.high_index != head.high_index) begin
+        form_single = 1'b1;
+        token_visit_last = 1'b1;
+      end else if (queue_count_q >= 2 && second.dt_high != head.dt_high) begin
+        form_single = 1'b1;
+      end else if (queue_count_q >= 2 && second.seq.merge_last) begin
+        form_pair = 1'b1;
+        token_visit_last = 1'b1;
+      end else if (queue_count_q >= 3) begin
+        form_pair = 1'b1;
+        token_visit_last = third.high_index != head.high_index;
       end
     end
   end
 
-  // Form the token of a released row
-  logic held_visit_first;
-  logic [TailWordsW-1:0] held_words;
-  logic [PlanBaseW-1:0] held_base;
+  assign pops = form_pair ? 2'd2 : (form_single ? 2'd1 : 2'd0);
 
-  assign held_visit_first = held_q.seq.merge_first || held_high_index_q != last_high_index_q;
-  assign held_words = TailWordsW'((held_q.dt_low + PlanRowW'(3)) >> 2);
-  assign held_base = held_q.seq.merge_first ? held_q.seq.merge.base : base_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_count_q <= '0;
+    end else begin
+      queue_count_q <= queue_count_q - QueueCountW'(pops)
+          + QueueCountW'(split_valid_q[0]) + QueueCountW'(split_valid_q[1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      logic [QueueCountW:0] source;
+      logic [QueueCountW:0] fill;
+      source = (QueueCountW + 1)'(entry) + (QueueCountW + 1)'(pops);
+      fill = (QueueCountW + 1)'(entry) + (QueueCountW + 1)'(pops)
+          - (QueueCountW + 1)'(queue_count_q);
+      if (source < (QueueCountW + 1)'(queue_count_q)) begin
+        queue_q[entry] <= queue_q[source[QueueCountW-1:0]];
+      end else if (fill == '0 && split_valid_q[0]) begin
+        queue_q[entry] <= split_q[0];
+      end else if (fill == 1 && split_valid_q[1]) begin
+        queue_q[entry] <= split_q[1];
+      end
+    end
+  end
+
+  // Form the token
+  logic token_visit_first;
+  logic [PlanRowW-1:0] token_last_low;
+  logic [TailWordsW-1:0] token_words;
+  logic [PlanBaseW-1:0] token_base;
+  split_row_t token_end;
+
+  assign token_end = form_pair ? second : head;
+  assign token_visit_first = head.seq.merge_first || head.high_index != last_high_index_q;
+  assign token_last_low = token_end.dt_low;
+  assign token_words = TailWordsW'((token_last_low + PlanRowW'(3)) >> 2);
+  assign token_base = head.seq.merge_first ? head.seq.merge.base : base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,7 +411,7 @@ module nsp_fdmt_near_rows
       last_high_index_q <= '0;
       base_q <= '0;
       slot_q <= '0;
-    end else if (step) begin
+    end else if (out_free) begin
       out_valid_q <= 1'b0;
       if (state_q == GenHeader) begin
         out_valid_q <= 1'b1;
@@ -350,48 +422,50 @@ module nsp_fdmt_near_rows
         out_q.age <= age_q;
         out_q.beams_log2 <= beams_log2_q;
         slot_q <= '0;
-      end else if (release_held) begin
+      end else if (form_single || form_pair) begin
         out_valid_q <= 1'b1;
         out_q.is_header <= 1'b0;
         out_q.header_only <= 1'b0;
         out_q.header <= header_q;
         out_q.age <= age_q;
         out_q.beams_log2 <= beams_log2_q;
-        out_q.stage <= held_q.seq.stage;
-        out_q.block <= held_q.seq.block;
-        out_q.item_last <= held_q.seq.item_last;
-        out_q.channel_release <= held_q.seq.channel_release;
-        out_q.dt <= held_q.seq.dt;
-        out_q.dt_low <= held_q.dt_low;
-        out_q.visit_first <= held_visit_first;
-        out_q.visit_last <= held_visit_last;
-        out_q.base <= held_base;
-        out_q.words_new <= held_words;
+        out_q.stage <= head.seq.stage;
+        out_q.block <= head.seq.block;
+        out_q.item_last <= token_end.seq.item_last;
+        out_q.channel_release <= token_end.seq.channel_release;
+        out_q.dt <= head.seq.dt;
+        out_q.dt_low <= head.dt_low;
+        out_q.pair <= form_pair;
+        out_q.visit_first <= token_visit_first;
+        out_q.visit_last <= token_visit_last;
+        out_q.base <= token_base;
+        out_q.words_new <= token_words;
         out_q.slot <= slot_q;
-        out_q.channel_half <= held_q.seq.half;
-        if (held_q.seq.stage == 3'd1) begin
-          out_q.high_addr <= BufferAddrW'({held_q.seq.sub, 1'b0});
-          out_q.low_addr  <= BufferAddrW'({held_q.seq.sub, 1'b1});
+        out_q.channel_half <= head.seq.half;
+        if (head.seq.stage == 3'd1) begin
+          out_q.high_addr <= BufferAddrW'({head.seq.sub, 1'b0});
+          out_q.low_addr  <= BufferAddrW'({head.seq.sub, 1'b1});
         end else begin
-          out_q.high_addr <= held_q.seq.high.offset
-              + BufferAddrW'(held_q.dt_high - held_q.seq.high.low_row);
-          out_q.low_addr <= held_q.seq.low.offset
-              + BufferAddrW'(held_q.dt_low - held_q.seq.low.low_row);
+          out_q.high_addr <= head.seq.high.offset
+              + BufferAddrW'(head.dt_high - head.seq.high.low_row);
+          out_q.low_addr <= head.seq.low.offset
+              + BufferAddrW'(head.dt_low - head.seq.low.low_row);
         end
-        out_q.write_addr <= held_q.seq.merge.offset
-            + BufferAddrW'(held_q.seq.dt - held_q.seq.merge.low_row);
-        last_high_index_q <= held_high_index_q;
-        base_q <= held_base;
-        if (held_visit_last) begin
-          base_q <= held_base + PlanBaseW'(held_words);
+        out_q.write_addr <= head.seq.merge.offset
+            + BufferAddrW'(head.seq.dt - head.seq.merge.low_row);
+        last_high_index_q <= head.high_index;
+        base_q <= token_base;
+        if (token_visit_last) begin
+          base_q <= token_base + PlanBaseW'(token_words);
           slot_q <= slot_q + 1'b1;
         end
       end
     end
   end
 
-  `NSP_ASSERT(HeldRowFollowed, held_valid_q && !held_q.seq.merge_last |-> split_valid_q
-              || product_valid_q || seq_valid)
+  `NSP_ASSERT(QueueNeverOverflows, 32'(queue_count_q) <= QueueDepth)
+  `NSP_ASSERT(PairInOneVisit, form_pair |-> second.dt_high == head.dt_high
+              && second.dt_low == head.dt_low + 1'b1)
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_token_o))
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
 
