@@ -48,9 +48,11 @@ module nsp_fdmt_near
   localparam int unsigned BeatCountW = 5;
 
   typedef struct packed {
-    logic              row;
-    logic              output_beat;
-    logic [StageW-1:0] stage;
+    logic                   row;
+    logic                   output_beat;
+    logic [StageW-1:0]      stage;
+    logic                   pair;
+    logic [BufferAddrW-1:0] write_addr;
   } flight_t;
 
   logic init_done;
@@ -218,6 +220,8 @@ module nsp_fdmt_near
     logic [OutputLevelW:0] output_pending;
     logic [ErrorLevelW:0] error_pending;
     logic stage_busy;
+
+    // A row still in flight blocks only a head token that reads it
     output_pending = (OutputLevelW + 1)'(output_level);
     error_pending = (ErrorLevelW + 1)'(error_level);
     stage_busy = 1'b0;
@@ -225,7 +229,15 @@ module nsp_fdmt_near
       output_pending = output_pending + (OutputLevelW + 1)'(flight_q[stage].output_beat);
       error_pending = error_pending + (ErrorLevelW + 1)'(flight_q[stage].row);
       if (flight_q[stage].row && flight_q[stage].stage + 1'b1 == head.stage) begin
-        stage_busy = 1'b1;
+        for (int unsigned written = 0; written < PairRows; written++) begin
+          logic [BufferAddrW-1:0] written_addr;
+          written_addr = flight_q[stage].write_addr + BufferAddrW'(written);
+          if ((written == 0 || flight_q[stage].pair)
+              && (written_addr == head.high_addr || written_addr == head.low_addr
+                  || (head.pair && written_addr == head.low_addr + 1'b1))) begin
+            stage_busy = 1'b1;
+          end
+        end
       end
     end
     issue_allowed = output_pending < (OutputLevelW + 1)'(OutputDepth)
@@ -273,6 +285,8 @@ module nsp_fdmt_near
       flight_q[1].row <= issue && !head.is_header;
       flight_q[1].output_beat <= issue && (head.is_header || head.stage == 3'(NearStages));
       flight_q[1].stage <= head.stage;
+      flight_q[1].pair <= head.pair;
+      flight_q[1].write_addr <= head.write_addr;
       for (int unsigned stage = 2; stage <= Flight; stage++) begin
         flight_q[stage] <= flight_q[stage-1];
       end

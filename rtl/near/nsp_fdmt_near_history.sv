@@ -34,7 +34,7 @@ module nsp_fdmt_near_history
 
   localparam int unsigned BankDepth = NumLevels << (LevelWordsLog2 - BankSelectW);
   localparam int unsigned BankAddrW = $clog2(BankDepth);
-  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueIndexW = $clog2(QueueDepth);
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned WriteStages = 4;

@@ -29,7 +29,7 @@ module nsp_fdmt_near_locate
   localparam int unsigned PositionDepth = NumLevels << BankSlotsLog2;
   localparam int unsigned PositionAddrW = $clog2(PositionDepth);
   localparam int unsigned Delay = 6;
-  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned QueueDepth = 10;
   localparam int unsigned QueueLevelW = $clog2(QueueDepth + 1);
   localparam int unsigned FullPositionW = PositionW + 1;
 
@@ -71,13 +71,48 @@ module nsp_fdmt_near_locate
     return {token.header.level, spread[BankSlotsLog2-1:0]};
   endfunction
 
+  // Hold pointer writes until their bank is free of reads. Consecutive visits read alternate
+  // banks, so a held write waits at most one cycle.
+  localparam int unsigned WriteDepth = 8;
+  localparam int unsigned WriteIndexW = $clog2(WriteDepth);
+  localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
+
+  position_write_t write_queue_q[WriteDepth];
+  logic [WriteIndexW-1:0] write_head_q;
+  logic [WriteIndexW-1:0] write_tail_q;
+  logic [WriteCountW-1:0] write_count_q;
+  logic write_push;
+  position_write_t write_entry;
+
   assign position_read = in_token_i.visit_first && !in_token_i.is_header;
   assign position_read_addr = slot_address(in_token_i);
-  assign bank_blocked = position_read && position_write
-      && position_write_bank == in_token_i.slot[0];
+  assign bank_blocked = write_count_q > WriteCountW'(2);
   assign in_ready_o = init_done_o && !bank_blocked
       && ((QueueLevelW + 1)'(queue_level) + in_flight < (QueueLevelW + 1)'(QueueDepth));
   assign pop = in_valid_i && in_ready_o;
+  assign position_write_bank = write_queue_q[write_head_q].bank;
+  assign position_write_addr = PositionAddrW'(write_queue_q[write_head_q].addr);
+  assign position_write_data = write_queue_q[write_head_q].data;
+  assign position_write = write_count_q != '0
+      && !(pop && position_read && in_token_i.slot[0] == position_write_bank);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_head_q  <= '0;
+      write_tail_q  <= '0;
+      write_count_q <= '0;
+    end else begin
+      write_head_q  <= write_head_q + WriteIndexW'(position_write);
+      write_tail_q  <= write_tail_q + WriteIndexW'(write_push);
+      write_count_q <= write_count_q + WriteCountW'(write_push) - WriteCountW'(position_write);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_push) begin
+      write_queue_q[write_tail_q] <= write_entry;
+    end
+  end
 
   for (genvar bank = 0; bank < 2; bank++) begin : gen_position_bank
     logic request;
@@ -93,6 +128,8 @@ module nsp_fdmt_near_locate
 
     assign write = position_write && position_write_bank == 1'(bank);
     assign request = write || (pop && position_read && in_token_i.slot[0] == 1'(bank));
+
+    `NSP_ASSERT(OneUserPerBank, !(write && pop && position_read && in_token_i.slot[0] == 1'(bank)))
 
     nsp_ecc_ram #(
         .DataW($bits(position_word_t)),
@@ -338,11 +375,11 @@ module nsp_fdmt_near_locate
     access6_q <= access;
   end
 
-  // Write the advanced pointer at the last row of every visit
-  assign position_write = valid_q[5] && token5.visit_last && !token5.is_header && region_ok5_q;
-  assign position_write_bank = token5.slot[0];
-  assign position_write_addr = slot_address(token5);
-  assign position_write_data = position_next5_q;
+  // Queue the advanced pointer at the last row of every visit
+  assign write_push = valid_q[5] && token5.visit_last && !token5.is_header && region_ok5_q;
+  assign write_entry.bank = token5.slot[0];
+  assign write_entry.addr = PlanBaseW'(slot_address(token5));
+  assign write_entry.data = position_next5_q;
 
   // Queue the resolved tokens
   nsp_fifo_sync #(
@@ -362,6 +399,7 @@ module nsp_fdmt_near_locate
   );
 
   `NSP_ASSERT(QueueHasRoom, valid_q[6] |-> queue_ready)
+  `NSP_ASSERT(WriteQueueHasRoom, write_push |-> 32'(write_count_q) < WriteDepth)
   `NSP_ASSERT(PositionAnswered, valid_q[3] && token_q[3].visit_first && !token_q[3].is_header
               |-> position_rvalid[token_q[3].slot[0]])
   `NSP_ASSERT_KNOWN(InputReadyKnown, in_ready_o)

@@ -17,7 +17,7 @@ package nsp_fdmt_near_pkg;
   localparam int unsigned BlockW = ChannelW - $clog2(NearChannels) + 1;
 
   // History geometry
-  localparam int unsigned Banks = 4;
+  localparam int unsigned Banks = 8;
   localparam int unsigned BankSelectW = $clog2(Banks);
   localparam int unsigned WordSamples = 4;
   localparam int unsigned WindowWords = 3;

@@ -10,11 +10,13 @@ module nsp_fdmt_near_plan
     input  logic                clk_i,
     input  logic                rst_ni,
     input  logic                start_i,
+    input  logic                fill_i,
     input  logic [         3:0] channels_log2_i,
     input  logic [ChannelW-6:0] block_i,
     input  logic [  LevelW-1:0] level_i,
     input  logic                bank_i,
-    output logic                done_o,
+    output logic [         1:0] filled_o,
+    input  logic                read_half_i,
 
     output plan_read_t  plan_read_o,
     input  logic        plan_ready_i,
@@ -34,7 +36,13 @@ module nsp_fdmt_near_plan
 
   localparam logic [CacheIndexW:0] LastEntry = (CacheIndexW + 1)'(CacheEntries);
 
-  cache_entry_t cache_q[CacheEntries];
+  cache_entry_t cache_q[2][CacheEntries];
+  logic [1:0] filled_q;
+  logic fill_q;
+  logic [3:0] channels_log2_q;
+  logic [ChannelW-6:0] block_q;
+  logic [LevelW-1:0] level_q;
+  logic bank_q;
   logic fetch_q;
   logic [CacheIndexW:0] issue_count_q;
   logic [StageW-1:0] issue_stage_q;
@@ -53,22 +61,22 @@ module nsp_fdmt_near_plan
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PlanIndexW:0] channels;
 
-  assign channels = (PlanIndexW + 1)'(1) << channels_log2_i;
+  assign channels = (PlanIndexW + 1)'(1) << channels_log2_q;
   assign plan_index = channels - (channels >> (issue_stage_q - 3'd1))
-      + ((PlanIndexW + 1)'(block_i) << (3'(NearStages) - issue_stage_q))
+      + ((PlanIndexW + 1)'(block_q) << (3'(NearStages) - issue_stage_q))
       + (PlanIndexW + 1)'(issue_sub_q);
   assign plan_read_o.valid = fetch_q && issue_count_q != LastEntry;
-  assign plan_read_o.bank = bank_i;
+  assign plan_read_o.bank = bank_q;
   assign plan_read_o.index = plan_index[PlanIndexW-1:0];
   assign plan_issue = plan_read_o.valid && plan_ready_i;
   assign receive = plan_valid_i && fetch_q;
-  assign done_o = !start_i && receive_count_q == LastEntry;
+  assign filled_o = filled_q;
 
   // Reduce the answer to the item's level
   cache_entry_t receive_entry;
 
   always_comb begin
-    unique case (level_i)
+    unique case (level_q)
       2'd1: begin
         receive_entry.low_row = plan_data_i.low_row_level1;
         receive_entry.base = plan_data_i.base_level1;
@@ -91,6 +99,12 @@ module nsp_fdmt_near_plan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_q <= 1'b0;
+      filled_q <= '0;
+      fill_q <= 1'b0;
+      channels_log2_q <= '0;
+      block_q <= '0;
+      level_q <= '0;
+      bank_q <= 1'b0;
       issue_count_q <= '0;
       issue_stage_q <= 3'd1;
       issue_sub_q <= '0;
@@ -100,6 +114,12 @@ module nsp_fdmt_near_plan
       receive_end_q <= '0;
     end else if (start_i) begin
       fetch_q <= 1'b1;
+      filled_q[fill_i] <= 1'b0;
+      fill_q <= fill_i;
+      channels_log2_q <= channels_log2_i;
+      block_q <= block_i;
+      level_q <= level_i;
+      bank_q <= bank_i;
       issue_count_q <= '0;
       issue_stage_q <= 3'd1;
       issue_sub_q <= '0;
@@ -128,6 +148,7 @@ module nsp_fdmt_near_plan
         end
         if (receive_count_q + 1'b1 == LastEntry) begin
           fetch_q <= 1'b0;
+          filled_q[fill_q] <= 1'b1;
         end
       end
     end
@@ -136,15 +157,16 @@ module nsp_fdmt_near_plan
   // Store entries in table order
   always_ff @(posedge clk_i) begin
     if (receive) begin
-      cache_q[receive_count_q[CacheIndexW-1:0]] <= receive_entry;
+      cache_q[fill_q][receive_count_q[CacheIndexW-1:0]] <= receive_entry;
     end
   end
 
-  assign merge_o = cache_q[merge_index_i];
-  assign high_o  = cache_q[high_index_i];
-  assign low_o   = cache_q[low_index_i];
+  assign merge_o = cache_q[read_half_i][merge_index_i];
+  assign high_o  = cache_q[read_half_i][high_index_i];
+  assign low_o   = cache_q[read_half_i][low_index_i];
 
   `NSP_ASSERT(PlanAnswerExpected, plan_valid_i |-> fetch_q)
+  `NSP_ASSERT(StartWhenIdle, start_i |-> !fetch_q)
   `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> plan_read_o.valid && $stable
                         (plan_read_o.index))
   `NSP_ASSERT(AnswersFollowReads, receive |-> receive_count_q < issue_count_q)

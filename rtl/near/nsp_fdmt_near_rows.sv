@@ -62,7 +62,7 @@ module nsp_fdmt_near_rows
     logic [PlanRowW-1:0] high_index;
   } split_row_t;
 
-  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueDepth = 12;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
 
   // Item state
@@ -112,7 +112,8 @@ module nsp_fdmt_near_rows
 
   // Plan cache of the block
   logic plan_start;
-  logic plan_done;
+  logic [1:0] plan_filled;
+  logic [BlockW-1:0] fetch_block;
   logic [StageW-1:0] next_stage;
   logic [SubbandW-1:0] next_sub;
   logic [CacheIndexW-1:0] high_index;
@@ -128,11 +129,13 @@ module nsp_fdmt_near_rows
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .start_i(plan_start),
+      .fill_i(fetch_block[0]),
       .channels_log2_i(channels_log2_q),
-      .block_i(block_q[ChannelW-6:0]),
+      .block_i(fetch_block[ChannelW-6:0]),
       .level_i(header_q.level),
       .bank_i(plan_bank_q),
-      .done_o(plan_done),
+      .filled_o(plan_filled),
+      .read_half_i(block_q[0]),
       .plan_read_o(plan_read_o),
       .plan_ready_i(plan_ready_i),
       .plan_valid_i(plan_valid_i),
@@ -193,11 +196,13 @@ module nsp_fdmt_near_rows
   logic header_step;
 
   assign pipeline_empty = product_valid_q == '0 && split_valid_q == '0 && queue_count_q == '0;
-  assign block_ready = plan_done && half_full_i[half_q];
+  assign block_ready = plan_filled[block_q[0]] && half_full_i[half_q];
   assign item_ready_o = state_q == GenIdle && pipeline_empty && !out_valid_q;
   assign header_step = state_q == GenHeader && out_free;
+  // Fetch block 0 with the header and every later block while the one before it runs
+  assign fetch_block = (state_q == GenHeader) ? '0 : block_q + 1'b1;
   assign plan_start = (header_step && !header_only_q)
-      || (seq_block_last && step && block_q + 1'b1 != blocks_q);
+      || (state_q == GenFetch && block_ready && block_q + 1'b1 != blocks_q);
   assign item_age = item_header_i.grain - item_header_i.prime_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -21,6 +21,7 @@ PLAN_INDEX_W = PACKAGE.constants["PlanIndexW"]
 NUM_EPOCHS = PACKAGE.constants["NumEpochs"]
 CONFIG_W = PACKAGE.widths["config_t"]
 NEAR_STAGES = 6
+BANKS = 8
 TOP_FREQUENCY = 1500.0
 BOTTOM_FREQUENCY = 1200.0
 

@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from nspmodel.plan import high_half_lags
-from near_bench import (ERR_UNCORRECTABLE, UNIT_NEAR, NEAR_STAGES, NearBench, NearReference,
+from near_bench import (BANKS, ERR_UNCORRECTABLE, UNIT_NEAR, NEAR_STAGES, NearBench, NearReference,
                         unpack_array)
 
 
@@ -166,9 +166,9 @@ async def uncorrectable_history(dut):
     position = (6 * 8) % samples
     word = ((position - lag) % samples) // 4
     offset_in_level = int(plan.base[0][NEAR_STAGES][0]) + offset + word
-    bank = offset_in_level % 4
+    bank = offset_in_level % BANKS
     beams_log2 = 2
-    address = ((offset_in_level >> 2) << beams_log2) | 0
+    address = ((offset_in_level // BANKS) << beams_log2) | 0
     dut._log.info(f"poisoning row {deepest} (lag {lag}) word {word} at offset {offset_in_level}, "
                   f"bank {bank} address {address}")
     target = dut.u_history.gen_bank[bank]
