@@ -100,6 +100,11 @@ module nsp_fdmt_near_rows
   logic out_valid_q;
   row_token_t out_q;
 
+  // Item fields of the tokens being formed
+  item_header_t token_header_q;
+  logic [AgeW-1:0] token_age_q;
+  logic [3:0] token_beams_log2_q;
+
   // Running visit state
   logic [PlanRowW-1:0] last_high_index_q;
   logic [PlanBaseW-1:0] base_q;
@@ -130,10 +135,10 @@ module nsp_fdmt_near_rows
       .rst_ni(rst_ni),
       .start_i(plan_start),
       .fill_i(fetch_block[0]),
-      .channels_log2_i(channels_log2_q),
+      .channels_log2_i(item_accept ? item_channels_log2_i : channels_log2_q),
       .block_i(fetch_block[ChannelW-6:0]),
-      .level_i(header_q.level),
-      .bank_i(plan_bank_q),
+      .level_i(item_accept ? item_header_i.level : header_q.level),
+      .bank_i(item_accept ? item_plan_bank_i : plan_bank_q),
       .filled_o(plan_filled),
       .read_half_i(block_q[0]),
       .plan_read_o(plan_read_o),
@@ -189,19 +194,21 @@ module nsp_fdmt_near_rows
     end
   end
 
-  // Item, block and merge sequencing
+  // Item, block and merge sequencing. The next item's first plan fetch starts while the rows of
+  // the item before it drain, and its header waits until they have left.
   logic block_ready;
   logic [GrainW-1:0] item_age;
   logic pipeline_empty;
   logic header_step;
+  logic item_accept;
 
   assign pipeline_empty = product_valid_q == '0 && split_valid_q == '0 && queue_count_q == '0;
   assign block_ready = plan_filled[block_q[0]] && half_full_i[half_q];
-  assign item_ready_o = state_q == GenIdle && pipeline_empty && !out_valid_q;
-  assign header_step = state_q == GenHeader && out_free;
-  // Fetch block 0 with the header and every later block while the one before it runs
-  assign fetch_block = (state_q == GenHeader) ? '0 : block_q + 1'b1;
-  assign plan_start = (header_step && !header_only_q)
+  assign item_ready_o = state_q == GenIdle;
+  assign item_accept = item_valid_i && item_ready_o;
+  assign header_step = state_q == GenHeader && out_free && pipeline_empty;
+  assign fetch_block = (state_q == GenIdle) ? '0 : block_q + 1'b1;
+  assign plan_start = (item_accept && !item_header_only_i)
       || (state_q == GenFetch && block_ready && block_q + 1'b1 != blocks_q);
   assign item_age = item_header_i.grain - item_header_i.prime_start;
 
@@ -227,7 +234,7 @@ module nsp_fdmt_near_rows
     end else begin
       unique case (state_q)
         GenIdle: begin
-          if (item_valid_i && item_ready_o) begin
+          if (item_accept) begin
             header_q <= item_header_i;
             header_only_q <= item_header_only_i;
             age_q <= (item_age >= GrainW'((1 << AgeW) - 1)) ? '1 : AgeW'(item_age);
@@ -240,7 +247,7 @@ module nsp_fdmt_near_rows
           end
         end
         GenHeader: begin
-          if (out_free) begin
+          if (header_step) begin
             state_q <= header_only_q ? GenIdle : GenFetch;
           end
         end
@@ -349,7 +356,7 @@ module nsp_fdmt_near_rows
     form_single = 1'b0;
     form_pair = 1'b0;
     token_visit_last = 1'b0;
-    if (queue_count_q != '0 && out_free && state_q != GenHeader) begin
+    if (queue_count_q != '0 && out_free) begin
       if (head.seq.merge_last) begin
         form_single = 1'b1;
         token_visit_last = 1'b1;
@@ -413,13 +420,19 @@ module nsp_fdmt_near_rows
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_q <= '0;
+      token_header_q <= '0;
+      token_age_q <= '0;
+      token_beams_log2_q <= '0;
       last_high_index_q <= '0;
       base_q <= '0;
       slot_q <= '0;
     end else if (out_free) begin
       out_valid_q <= 1'b0;
-      if (state_q == GenHeader) begin
+      if (header_step) begin
         out_valid_q <= 1'b1;
+        token_header_q <= header_q;
+        token_age_q <= age_q;
+        token_beams_log2_q <= beams_log2_q;
         out_q <= '0;
         out_q.is_header <= 1'b1;
         out_q.header_only <= header_only_q;
@@ -431,9 +444,9 @@ module nsp_fdmt_near_rows
         out_valid_q <= 1'b1;
         out_q.is_header <= 1'b0;
         out_q.header_only <= 1'b0;
-        out_q.header <= header_q;
-        out_q.age <= age_q;
-        out_q.beams_log2 <= beams_log2_q;
+        out_q.header <= token_header_q;
+        out_q.age <= token_age_q;
+        out_q.beams_log2 <= token_beams_log2_q;
         out_q.stage <= head.seq.stage;
         out_q.block <= head.seq.block;
         out_q.item_last <= token_end.seq.item_last;
@@ -468,6 +481,7 @@ module nsp_fdmt_near_rows
     end
   end
 
+  `NSP_ASSERT(HeaderAfterRows, header_step |-> !form_single && !form_pair)
   `NSP_ASSERT(QueueNeverOverflows, 32'(queue_count_q) <= QueueDepth)
   `NSP_ASSERT(PairInOneVisit, form_pair |-> second.dt_high == head.dt_high
               && second.dt_low == head.dt_low + 1'b1)

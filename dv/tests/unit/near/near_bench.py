@@ -110,6 +110,16 @@ class NearReference:
         return rows
 
 
+def computed_row_samples(plan, level):
+    """Rows that stages 1 to 6 compute for one item, times the item's samples."""
+    rows = 0
+    for stage in range(1, min(NEAR_STAGES, plan.stages) + 1):
+        for subband in range(plan.channels >> stage):
+            low = int(plan.low_row[level][stage][subband]) if level else 0
+            rows += int(plan.max_row[stage][subband]) - low + 1
+    return rows, rows * (8 >> level)
+
+
 class NearBench:
     """Drives the near engine and checks its rows against the reference."""
 
@@ -121,6 +131,7 @@ class NearBench:
         self.configs = [0] * NUM_EPOCHS
         self.plan_ready_rate = 1.0
         self.out_ready_rate = 1.0
+        self.in_valid_rate = 1.0
         self.rows_checked = 0
         self.errors = []
         self.expected = []
@@ -257,6 +268,9 @@ class NearBench:
                         "value": pack_array(level_values[lanes, sample], 10),
                         "last": int(group == groups - 1 and sample == samples - 1)}))
         for beat in beats:
+            while self.rng.random() >= self.in_valid_rate:
+                dut.in_valid_i.value = 0
+                await RisingEdge(dut.clk_i)
             dut.in_valid_i.value = 1
             dut.in_data_i.value = beat
             while True:
@@ -290,6 +304,10 @@ class NearBench:
         assert len(self.received) == len(self.expected), \
             f"{len(self.received)} beats received, {len(self.expected)} expected"
         self.compare()
+
+    def item_finish_times(self):
+        """Return the arrival time in ns of every item's last beat."""
+        return [time for time, beat in self.received if beat["last"]]
 
     def compare(self, allow=None):
         """Compare received beats with the expected ones, field by field."""

@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from nspmodel.plan import high_half_lags
-from near_bench import (BANKS, ERR_UNCORRECTABLE, UNIT_NEAR, NEAR_STAGES, NearBench, NearReference,
+from near_bench import (BANKS, computed_row_samples, ERR_UNCORRECTABLE, UNIT_NEAR, NEAR_STAGES, NearBench, NearReference,
                         unpack_array)
 
 
@@ -59,28 +59,80 @@ async def deep_lags(dut):
     bench.configure(0, 0, 64, 256, beams_log2=0)
     bench.out_ready_rate = 0.6
     bench.plan_ready_rate = 0.5
+    bench.in_valid_rate = 0.6
     await bench.start()
     await run_schedule(bench, [(0, grain, 0, 0, [0, 1, 2]) for grain in range(0, 12)])
     await bench.wait_done()
 
 
+# Throughput target in row-samples a cycle, and the cycles an item may add for pipeline fill:
+# the plan fetch of its first block and the depth of the row pipeline
+TARGET_ROW_SAMPLES = 16
+FILL_CYCLES = 160
+TOP_SIZE_LEVEL0_ROWS = 28602
+TOP_SIZE_SHARE = 75000
+CLOCK_NS = 2
+
+
+async def measure_items(bench, channels, delay, level, items=3, epoch=0):
+    """Send back-to-back items of one level and return (cycles per item, row-samples per item)."""
+    plan = bench.plans[epoch]
+    rows, row_samples = computed_row_samples(plan, level)
+    first = len(bench.item_finish_times())
+    references = {}
+    await run_schedule(bench, [(0, 5 + item, epoch, 5, [level]) for item in range(items)],
+                       references)
+    await bench.wait_done()
+    finish = bench.item_finish_times()[first:]
+    cycles = [int((later - earlier) // CLOCK_NS) for earlier, later in zip(finish, finish[1:])]
+    steady = min(cycles)
+    bench.dut._log.info(f"{channels} channels, D {delay}, level {level}: {rows} rows, "
+                        f"{row_samples} row-samples, {steady} cycles per item, "
+                        f"{row_samples / steady:.2f} row-samples a cycle")
+    return steady, row_samples, rows
+
+
 @cocotb.test()
 async def wide_band(dut):
-    """1,024 channels, D 1,024: cycles per item at level 0, then levels 1 and 2."""
+    """1,024 channels, D 1,024: cycles per item at every level, projected to the top size."""
     bench = NearBench(dut, 4)
     bench.configure(0, 0, 1024, 1024, beams_log2=0)
     await bench.start()
-    references = await run_schedule(bench, [(0, 5, 0, 5, [0])])
-    await bench.wait_done()
-    await run_schedule(bench, [(0, 6, 0, 5, [0, 1, 2])], references)
-    await bench.wait_done()
-    headers = [time for time, beat in bench.received if beat["is_header"]]
-    finish = bench.received[-1][0]
-    spans = [headers[-2] - headers[-3], headers[-1] - headers[-2], finish - headers[-1]]
-    cycles = [int(span // 2) for span in spans]
-    dut._log.info(f"cycles per item, 1,024 channels, D 1,024: level 0 {cycles[0]}, "
-                  f"level 1 {cycles[1]}, level 2 {cycles[2]}")
-    assert all(cycle > 0 for cycle in cycles)
+    steady, row_samples, rows = await measure_items(bench, 1024, 1024, 0)
+    for level in (1, 2):
+        await measure_items(bench, 1024, 1024, level, items=2)
+    projected = TOP_SIZE_LEVEL0_ROWS * steady / rows
+    dut._log.info(f"top-size level-0 item projected at {projected:.0f} cycles "
+                  f"against its {TOP_SIZE_SHARE} share")
+    assert projected < TOP_SIZE_SHARE / 2, "a top-size level-0 item takes over half its share"
+
+
+@cocotb.test()
+async def reduced_sizes(dut):
+    """Cycles per level-0 item at 64 and 256 channels, then again with stalls on both streams."""
+    bench = NearBench(dut, 20)
+    bench.configure(0, 0, 64, 64, beams_log2=0)
+    bench.configure(1, 1, 256, 256, beams_log2=0)
+    await bench.start()
+    await measure_items(bench, 64, 64, 0)
+    await measure_items(bench, 256, 256, 0, epoch=1)
+    bench.in_valid_rate = 0.7
+    bench.out_ready_rate = 0.7
+    dut._log.info("input and output stalled at random, 30% of cycles each")
+    await measure_items(bench, 64, 64, 1)
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """1,024 channels, D 1,024, level 0: 16 row-samples a cycle in steady state."""
+    bench = NearBench(dut, 8)
+    bench.configure(0, 0, 1024, 1024, beams_log2=0)
+    await bench.start()
+    steady, row_samples, _ = await measure_items(bench, 1024, 1024, 0)
+    limit = row_samples / TARGET_ROW_SAMPLES + FILL_CYCLES
+    dut._log.info(f"{steady} cycles per item against {limit:.0f} "
+                  f"({TARGET_ROW_SAMPLES} row-samples a cycle and {FILL_CYCLES} for fill)")
+    assert steady <= limit, f"{row_samples / steady:.2f} row-samples a cycle"
 
 
 @cocotb.test()

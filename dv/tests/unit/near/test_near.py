@@ -21,13 +21,21 @@ def sources():
     return files
 
 
-CASES = ["level0_small", "levels_two_beams", "deep_lags", "wide_band", "header_only",
-         "reset_mid_item", "uncorrectable_history"]
+CASES = ["level0_small", "levels_two_beams", "deep_lags", "wide_band", "reduced_sizes",
+         "header_only", "reset_mid_item", "uncorrectable_history",
+         pytest.param("full_rate", marks=pytest.mark.xfail(
+             strict=True, reason="pairs form only within one visit, so about 1.85 rows leave "
+             "per token and the steady state reaches about 13.7 row-samples a cycle"))]
+
+
+def run_case(case):
+    public = case == "uncorrectable_history"
+    print(f"running near_tests.{case}", flush=True)
+    nsp_sim.run("near_public" if public else "near_reduced", "nsp_fdmt_near", sources(),
+                "near_tests", HERE, parameters={"LevelWordsLog2": 13, "LevelSlotsLog2": 12},
+                reduced=True, testcase=case, public=public)
 
 
 @pytest.mark.parametrize("case", CASES)
 def test_near(case):
-    public = case == "uncorrectable_history"
-    nsp_sim.run("near_public" if public else "near_reduced", "nsp_fdmt_near", sources(),
-                "near_tests", HERE, parameters={"LevelWordsLog2": 13, "LevelSlotsLog2": 12}, reduced=True,
-                testcase=case, public=public)
+    run_case(case)
