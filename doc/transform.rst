@@ -164,21 +164,196 @@ A near merge at level L reads high-half row h at lags up to
 
 (0 when no computed row uses h). At stage 1 the high half is a single
 channel, so it has one row whose lag is the largest dt_l of the merge. Each
-high-half row keeps a tail of its
-lag(h) samples before the current item, in a circular buffer of
-ceil(lag(h) / 4) words of four samples (72 bits with SECDED), with its write
-position kept beside it. Samples of the current item come from the stage
-buffer. The tails of one merge lie in ascending row order from the entry's
-base, so the near history of a beam and level takes
+high-half row keeps its newest 4 ceil(lag(h) / 4) samples in a circular
+buffer of ceil(lag(h) / 4) tail words, four 16-bit samples to a word, with
+SECDED. Samples of the current item come from the stage buffer. The tails of
+one merge lie in ascending row order from the entry's base, so the tail words
+of a beam and level number
 
 .. math::
 
    W_L = \textstyle\sum_{\text{near merges}} \sum_h \lceil \mathrm{lag}(h) / 4 \rceil
 
-words. The exact tails need (sum of lag(h)) / 4 words, and the near history
-must stay within 1.25 times that. Per-row rounding breaks this bound at full
-size, as *Budgets* shows, so the near SRAM is sized on W_L itself and the
-plan software refuses a plan whose W_0 + W_1 + W_2 exceeds the beam's share.
+Beside every tail word sits a count word with the count of the item whose
+samples the word holds. At level 2 a tail word holds two items and its count
+word holds both counts. The window of a row that takes its high count from
+item g - k always covers at least one sample of that item, so the count
+arrives with the samples and costs no extra read.
+
+Every high-half row also has a pointer word, with the next write position in
+the tail and the tail length in words. The engine numbers the rows of a beam
+and level in the order it visits them (V_L in all) and keeps their pointer
+words in a RAM of their own. A visit reads the pointer before its first
+window, and its last row writes the advanced pointer and the item's samples
+and count. When the stored tail length differs from the one the plan gives,
+as after initialization, the tail restarts at position 0.
+
+.. list-table:: Near history words
+   :header-rows: 1
+   :widths: 18 14 14 54
+
+   * - Word
+     - Data bits
+     - Stored bits
+     - Address
+   * - Tail word
+     - 64
+     - 72
+     - Offset o = base + word within the tail. Bank o mod 8, and within the
+       bank word (L, (o / 8) x beams + beam).
+   * - Count word
+     - 18
+     - 26
+     - The address of its tail word.
+   * - Pointer word
+     - 25
+     - 33
+     - Visit number v. Bank v mod 2, and within the bank word
+       (L, (v / 2) x beams + beam).
+
+Each level has 2^``LevelWordsLog2`` tail words and 2^``LevelSlotsLog2``
+pointer words, shared evenly by the configured beams. A tail or pointer
+that falls outside its beam's share is neither read nor written. Its rows
+then contribute value 0 and count 0 from the high half and each raises a
+region error.
+
+The history of a beam and level takes 98 W_L + 33 V_L bits. The table gives
+the figures for the band of *Budgets*. They were computed from the reference
+model's plan, and the exact tails are the sum of lag(h) samples at 18 bits a
+sample.
+
+.. list-table:: Near history per beam and level
+   :header-rows: 1
+
+   * - Mode
+     - Level
+     - W_L
+     - V_L
+     - Bits
+     - Times the exact tails
+   * - 64 x 4,096
+     - 0
+     - 26,956
+     - 13,743
+     - 3,095,207
+     - 2.11
+   * - 64 x 4,096
+     - 1 and 2
+     - 20,073
+     - 9,047
+     - 2,265,705
+     - 1.98
+   * - 256 x 1,024
+     - 0
+     - 6,730
+     - 3,436
+     - 772,928
+     - 2.11
+   * - 256 x 1,024
+     - 1 and 2
+     - 5,011
+     - 2,261
+     - 565,691
+     - 1.98
+
+**The near history exceeds the 1.25 bound of the specification.** Per-row
+rounding to whole words alone gives 1.32 and 1.26, and the count and pointer
+words add the rest.
+
+Prime start and errors in the near engine
+-----------------------------------------
+
+A history sample of item g - k, or a count taken from it, reads as 0 when
+k exceeds the item's grain minus the beam's prime start. The pointer word is
+read and written as usual, so the tail fills again from the prime start.
+
+A row whose window uses a sample or count from an uncorrectable tail or
+count word, or whose visit read an uncorrectable pointer word, contributes
+value 0 and count 0 from its whole high half, the current item included. The
+row's low half passes unchanged. Each such row raises one event with kind
+uncorrectable, unit near, the item's beam and grain, and detail 0. A region
+error raises the same event with kind region. At level 2 the last row of a
+visit also reads the tail word that the new item half fills. If that word is
+uncorrectable, its other half is written as zeros.
+
+Near engine
+-----------
+
+nsp_fdmt_near handles one work item at a time in 64-channel blocks, stages 1
+to 6 of a block before the next block, and merges and rows in plan order.
+
+.. list-table:: Pipeline
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Work
+   * - Load
+     - Takes the item header and the level samples of two 32-channel groups
+       into one of two channel buffers, so the next block loads while the
+       current one runs.
+   * - Plan
+     - Reads the 63 plan entries of a block into one of two caches while the
+       block before it runs.
+   * - Rows
+     - Splits two rows a cycle into dt_h and dt_l and forms tokens. A token
+       carries two adjacent rows that read the same high-half row, or one
+       row.
+   * - Locate
+     - Reads the visit's pointer word and resolves the tail words of the
+       token's window, at most three, and the words its visit writes.
+   * - Banks
+     - Issues the window reads to the eight tail banks. Queued writes go
+       first. A token whose words share a bank issues over up to three
+       cycles.
+   * - Merge
+     - Gathers both rows' high halves, adds them to the low halves in 16
+       lanes and writes the rows to the stage buffer, or at stage 6 to the
+       row stream.
+
+The stage buffers hold the rows of the current item, in two banks by row
+address so that a pair reads and writes in one cycle. A token of stage s
+waits only while a row of stage s - 1 that it reads is still in the
+pipeline.
+
+.. list-table:: Measured cycles per item (``make test``, unit test of the near engine, items back to back)
+   :header-rows: 1
+
+   * - Channels, D
+     - Level
+     - Rows of stages 1 to 6
+     - Cycles per item
+     - Row-samples a cycle
+   * - 1,024, 1,024
+     - 0
+     - 7,146
+     - 4,615
+     - 12.4
+   * - 1,024, 1,024
+     - 1
+     - 4,074
+     - 2,986
+     - 5.5
+   * - 1,024, 1,024
+     - 2
+     - 4,074
+     - 2,985
+     - 2.7
+   * - 256, 256
+     - 0
+     - 1,782
+     - 1,189
+     - 12.0
+   * - 64, 64
+     - 0
+     - 441
+     - 333
+     - 10.6
+
+Scaled by its 28,602 rows, a top-size level-0 item takes about 18,500
+cycles of its 75,000. **The engine misses the target of 16 row-samples a
+cycle.** Pairs form only within one visit, about 1.85 rows a token at level
+0, and at levels 1 and 2 a token's two rows use 8 and 4 of the 16 lanes.
 
 Row stream from the near engine
 -------------------------------

@@ -59,7 +59,7 @@ module nsp_fdmt_near
   logic locate_init_done;
   logic history_init_done;
 
-  assign init_done = locate_init_done && history_init_done;
+  assign init_done   = locate_init_done && history_init_done;
   assign init_done_o = init_done;
 
   // Input loader
@@ -82,7 +82,10 @@ module nsp_fdmt_near
   logic header_accept;
   logic beat_accept;
   logic [BeatCountW-1:0] block_beats;
+  // Only the beam count, channel count and plan bank of the epoch are read
+  /* verilator lint_off UNUSEDSIGNAL */
   config_t item_config;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign item_config = config_i[in_data_i.header.epoch];
   assign block_beats = BeatCountW'(2 * GrainSamples) >> load_level_q;
@@ -212,7 +215,10 @@ module nsp_fdmt_near
   logic [ErrorLevelW-1:0] error_level;
   logic issue_allowed;
   logic issue;
+  // The issue stage reads the head's stage, addresses and flags only
+  /* verilator lint_off UNUSEDSIGNAL */
   row_token_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign head = access_token.row;
 
@@ -220,17 +226,18 @@ module nsp_fdmt_near
     logic [OutputLevelW:0] output_pending;
     logic [ErrorLevelW:0] error_pending;
     logic stage_busy;
+    logic [BufferAddrW-1:0] written_addr;
 
     // A row still in flight blocks only a head token that reads it
     output_pending = (OutputLevelW + 1)'(output_level);
     error_pending = (ErrorLevelW + 1)'(error_level);
     stage_busy = 1'b0;
+    written_addr = '0;
     for (int unsigned stage = 1; stage <= Flight; stage++) begin
       output_pending = output_pending + (OutputLevelW + 1)'(flight_q[stage].output_beat);
-      error_pending = error_pending + (ErrorLevelW + 1)'(flight_q[stage].row);
+      error_pending  = error_pending + (ErrorLevelW + 1)'(flight_q[stage].row);
       if (flight_q[stage].row && flight_q[stage].stage + 1'b1 == head.stage) begin
         for (int unsigned written = 0; written < PairRows; written++) begin
-          logic [BufferAddrW-1:0] written_addr;
           written_addr = flight_q[stage].write_addr + BufferAddrW'(written);
           if ((written == 0 || flight_q[stage].pair)
               && (written_addr == head.high_addr || written_addr == head.low_addr
@@ -376,11 +383,11 @@ module nsp_fdmt_near
   // Stage 1 reads one channel for both rows of a pair
   always_comb begin
     if (first_stage_q) begin
-      high_row = high_channel_q;
+      high_row   = high_channel_q;
       low_row[0] = low_channel_q;
       low_row[1] = low_channel_q;
     end else begin
-      high_row = high_read_data[source_parity_q][high_bank_q];
+      high_row   = high_read_data[source_parity_q][high_bank_q];
       low_row[0] = low_read_data[source_parity_q][low_bank_q];
       low_row[1] = low_read_data[source_parity_q][!low_bank_q];
     end
@@ -388,7 +395,10 @@ module nsp_fdmt_near
 
   // Merge datapath
   logic result_valid;
+  // The result stage reads the item fields, row, stage and write address only
+  /* verilator lint_off UNUSEDSIGNAL */
   row_token_t result_token;
+  /* verilator lint_on UNUSEDSIGNAL */
   row_entry_t [PairRows-1:0] result_row;
   logic [PairRows-1:0] result_error;
   error_kind_e [PairRows-1:0] result_kind;
@@ -439,8 +449,8 @@ module nsp_fdmt_near
 
   // Output beats, two rows a token, one beat a cycle
   typedef struct packed {
-    logic [PairRows-1:0]           mask;
-    row_beat_t [PairRows-1:0]      beat;
+    logic [PairRows-1:0]      mask;
+    row_beat_t [PairRows-1:0] beat;
   } output_pair_t;
 
   output_pair_t output_pair;
@@ -490,8 +500,8 @@ module nsp_fdmt_near
   );
 
   assign out_valid_o = output_head_valid;
-  assign out_data_o = output_head.beat[output_second_q];
-  assign output_pop = out_ready_i && (output_second_q || !output_head.mask[1]);
+  assign out_data_o  = output_head.beat[output_second_q];
+  assign output_pop  = out_ready_i && (output_second_q || !output_head.mask[1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -20,16 +20,16 @@ module nsp_fdmt_near_history
     input  access_token_t in_token_i,
     input  logic          issue_allowed_i,
 
-    output logic          issue_o,
-    output logic          window_valid_o,
-    output access_token_t window_token_o,
-    output logic [WindowWords-1:0][SampleWordW-1:0] window_sample_o,
-    output logic [WindowWords-1:0][AuxW-1:0] window_aux_o,
-    output logic [WindowWords-1:0] window_poison_o,
+    output logic                                             issue_o,
+    output logic                                             window_valid_o,
+    output access_token_t                                    window_token_o,
+    output logic          [WindowWords-1:0][SampleWordW-1:0] window_sample_o,
+    output logic          [WindowWords-1:0][       AuxW-1:0] window_aux_o,
+    output logic          [WindowWords-1:0]                  window_poison_o,
 
-    input logic             write_valid_i,
+    input logic              write_valid_i,
     input word_write_t [1:0] write_i,
-    input logic [1:0]       write_mask_i
+    input logic        [1:0] write_mask_i
 );
 
   localparam int unsigned BankDepth = NumLevels << (LevelWordsLog2 - BankSelectW);
@@ -51,8 +51,8 @@ module nsp_fdmt_near_history
   logic [QueueCountW-1:0] write_pops;
   logic [QueueCountW-1:0] write_pushes;
 
-  assign head_write[0] = queue_q[queue_head_q];
-  assign head_write[1] = queue_q[queue_head_q+1'b1];
+  assign head_write[0]   = queue_q[queue_head_q];
+  assign head_write[1]   = queue_q[queue_head_q+1'b1];
   assign head_present[0] = queue_count_q != '0;
   assign head_present[1] = queue_count_q > QueueCountW'(1);
 
@@ -137,7 +137,7 @@ module nsp_fdmt_near_history
       age_q <= '0;
     end else if (|read_now) begin
       partial_q <= 1'b1;
-      issued_q <= issued_q | read_now;
+      issued_q  <= issued_q | read_now;
       for (int unsigned word = 0; word < WindowWords; word++) begin
         if (issued_q[word]) begin
           age_q[word] <= age_q[word] + 1'b1;
@@ -388,12 +388,13 @@ module nsp_fdmt_near_history
     end
   end
 
-  `NSP_ASSERT(QueueNeverOverflows, 32'(queue_count_q) + 32'(write_pushes) - 32'(write_pops)
-              <= QueueDepth)
+  `NSP_ASSERT(QueueNeverOverflows,
+              32'(queue_count_q) + 32'(write_pushes) - 32'(write_pops) <= QueueDepth)
   `NSP_ASSERT(WriteMatchesFlight, write_valid_i |-> write_mask_i == flight_writes_q[WriteStages])
   `NSP_ASSERT(PartialFinishes, partial_q |-> ##[0:2] head_done)
-  `NSP_ASSERT(WordAnswered, capture_valid_q[3] && capture_token_q[3].read[0].valid
-              && capture_age_q[3][0] == 2'd0 |-> bank_rvalid[capture_token_q[3].read[0].bank])
+  `NSP_ASSERT(
+      WordAnswered,
+      capture_valid_q[3] && capture_token_q[3].read[0].valid && capture_age_q[3][0] == 2'd0 |-> bank_rvalid[capture_token_q[3].read[0].bank])
   `NSP_ASSERT_KNOWN(IssueKnown, issue_o)
 
 endmodule

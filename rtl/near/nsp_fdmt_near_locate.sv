@@ -65,11 +65,14 @@ module nsp_fdmt_near_locate
   position_word_t position_rdata[2];
   logic [1:0] position_rpoison;
 
+  // The address uses the token's level, beam, slot and beam count only
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PositionAddrW-1:0] slot_address(row_token_t token);
     logic [PlanBaseW-1:0] spread;
     spread = ((token.slot >> 1) << token.beams_log2) | PlanBaseW'(token.header.beam);
     return {token.header.level, spread[BankSlotsLog2-1:0]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold pointer writes until their bank is free of reads. Consecutive visits read alternate
   // banks, so a held write waits at most one cycle.
@@ -126,7 +129,7 @@ module nsp_fdmt_near_locate
     logic [PositionAddrW-1:0] error_addr;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign write = position_write && position_write_bank == 1'(bank);
+    assign write   = position_write && position_write_bank == 1'(bank);
     assign request = write || (pop && position_read && in_token_i.slot[0] == 1'(bank));
 
     `NSP_ASSERT(OneUserPerBank, !(write && pop && position_read && in_token_i.slot[0] == 1'(bank)))
@@ -178,7 +181,10 @@ module nsp_fdmt_near_locate
   end
 
   // Take the visit's pointer from the RAM answer
+  // Each stage reads only the fields its step needs
+  /* verilator lint_off UNUSEDSIGNAL */
   row_token_t token3;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic answer_bank;
   position_word_t visit_context;
   logic visit_poison;
@@ -208,7 +214,10 @@ module nsp_fdmt_near_locate
   logic [PositionW-1:0] write_base;
   logic [PlanRowW-1:0] deepest_lag;
 
+  // Only the stored tail length is read after the window start is found
+  /* verilator lint_off UNUSEDSIGNAL */
   position_word_t context4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic poison4_q;
   logic [FullPositionW-1:0] start4_q;
   logic absent4_q;
@@ -233,7 +242,9 @@ module nsp_fdmt_near_locate
   end
 
   // Choose the tail words of the window and of the new item
+  /* verilator lint_off UNUSEDSIGNAL */
   row_token_t token4;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TailWordsW-1:0] words4;
   logic [TailWordsW-1:0] window_first;
   logic [TailWordsW-1:0] window_second;
@@ -288,12 +299,12 @@ module nsp_fdmt_near_locate
   logic [TailWordsW-1:0] span_words;
 
   assign span_words = (words4 > token4.words_new) ? words4 : token4.words_new;
-  assign span_end = (PlanBaseW + 1)'(token4.base) + (PlanBaseW + 1)'(span_words);
+  assign span_end   = (PlanBaseW + 1)'(token4.base) + (PlanBaseW + 1)'(span_words);
 
   always_ff @(posedge clk_i) begin
     logic needs_window;
     logic level2_modify;
-    needs_window = !absent4_q && lag4_q != '0 && !token4.is_header;
+    needs_window  = !absent4_q && lag4_q != '0 && !token4.is_header;
     level2_modify = token4.visit_last && token4.header.level == 2'd2 && token4.words_new != '0;
     read_word5_q <= {window_third, window_second, window_first};
     read_valid5_q[0] <= needs_window;
@@ -323,8 +334,8 @@ module nsp_fdmt_near_locate
     window_offset5_q <= start4_q[1:0];
     absent5_q <= absent4_q;
     poison5_q <= poison4_q;
-    region_ok5_q <= span_end <= (PlanBaseW + 1)'(1) << (LevelWordsLog2 - token4.beams_log2)
-        && token4.slot < PlanBaseW'(1) << (LevelSlotsLog2 - token4.beams_log2);
+    region_ok5_q <= span_end <= (PlanBaseW + 1)'(1) << (LevelWordsLog2 - 32'(token4.beams_log2))
+        && token4.slot < PlanBaseW'(1) << (LevelSlotsLog2 - 32'(token4.beams_log2));
     position_next5_q.words <= token4.words_new;
     position_next5_q.position <= PositionW'(next_position);
   end
@@ -335,6 +346,8 @@ module nsp_fdmt_near_locate
 
   assign token5 = token_q[5];
 
+  // The address uses the token's level, beam, base and beam count only
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic word_request_t word_address(row_token_t token, logic [TailWordsW-1:0] word,
                                                  logic valid);
     logic [PlanBaseW-1:0] offset;
@@ -347,6 +360,7 @@ module nsp_fdmt_near_locate
     request.addr = PlanBaseW'({token.header.level, spread[LevelWordsLog2-BankSelectW-1:0]});
     return request;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   access_token_t access6_q;
 
@@ -360,12 +374,12 @@ module nsp_fdmt_near_locate
     access.window_source = window_source5_q;
     access.modify_source = modify_source5_q;
     for (int unsigned word = 0; word < WindowWords; word++) begin
-      access.read[word] = word_address(token5, read_word5_q[word],
-                                       read_valid5_q[word] && region_ok5_q);
+      access.read[word] =
+          word_address(token5, read_word5_q[word], read_valid5_q[word] && region_ok5_q);
     end
     for (int unsigned word = 0; word < 2; word++) begin
-      access.write[word] = word_address(token5, write_word5_q[word],
-                                        write_valid5_q[word] && region_ok5_q);
+      access.write[word] =
+          word_address(token5, write_word5_q[word], write_valid5_q[word] && region_ok5_q);
     end
     access.write_single = write_single5_q;
     access.write_offset = write_offset5_q;
@@ -400,8 +414,9 @@ module nsp_fdmt_near_locate
 
   `NSP_ASSERT(QueueHasRoom, valid_q[6] |-> queue_ready)
   `NSP_ASSERT(WriteQueueHasRoom, write_push |-> 32'(write_count_q) < WriteDepth)
-  `NSP_ASSERT(PositionAnswered, valid_q[3] && token_q[3].visit_first && !token_q[3].is_header
-              |-> position_rvalid[token_q[3].slot[0]])
+  `NSP_ASSERT(
+      PositionAnswered,
+      valid_q[3] && token_q[3].visit_first && !token_q[3].is_header |-> position_rvalid[token_q[3].slot[0]])
   `NSP_ASSERT_KNOWN(InputReadyKnown, in_ready_o)
 
 endmodule

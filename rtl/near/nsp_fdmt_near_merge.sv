@@ -12,21 +12,21 @@ module nsp_fdmt_near_merge
     input row_entry_t                high_row_i,
     input row_entry_t [PairRows-1:0] low_row_i,
 
-    input logic                                    window_valid_i,
-    input access_token_t                           window_token_i,
-    input logic [WindowWords-1:0][SampleWordW-1:0] window_sample_i,
-    input logic [WindowWords-1:0][       AuxW-1:0] window_aux_i,
-    input logic [WindowWords-1:0]                  window_poison_i,
+    input logic                                             window_valid_i,
+    input access_token_t                                    window_token_i,
+    input logic          [WindowWords-1:0][SampleWordW-1:0] window_sample_i,
+    input logic          [WindowWords-1:0][       AuxW-1:0] window_aux_i,
+    input logic          [WindowWords-1:0]                  window_poison_i,
 
     output logic              write_valid_o,
     output word_write_t [1:0] write_o,
     output logic        [1:0] write_mask_o,
 
-    output logic                            result_valid_o,
-    output row_token_t                      result_token_o,
-    output row_entry_t  [PairRows-1:0]      result_row_o,
-    output logic        [PairRows-1:0]      result_error_o,
-    output error_kind_e [PairRows-1:0]      result_kind_o
+    output logic                       result_valid_o,
+    output row_token_t                 result_token_o,
+    output row_entry_t  [PairRows-1:0] result_row_o,
+    output logic        [PairRows-1:0] result_error_o,
+    output error_kind_e [PairRows-1:0] result_kind_o
 );
 
   localparam int unsigned WindowSpan = WindowWords * WordSamples;
@@ -46,7 +46,10 @@ module nsp_fdmt_near_merge
 
   // Register the window
   logic valid4_q;
+  // The write requests are read here, the read requests were used at issue
+  /* verilator lint_off UNUSEDSIGNAL */
   access_token_t token4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   row_entry_t high4_q;
   row_entry_t [PairRows-1:0] low4_q;
   logic [WindowWords-1:0][SampleWordW-1:0] sample4_q;
@@ -151,8 +154,7 @@ module nsp_fdmt_near_merge
   logic [AuxW-1:0] modify_aux;
   logic [TailCountW-1:0] stored_count;
 
-  assign modify_sample = poison4_q[token4_q.modify_source] ? '0
-      : sample4_q[token4_q.modify_source];
+  assign modify_sample = poison4_q[token4_q.modify_source] ? '0 : sample4_q[token4_q.modify_source];
   assign modify_aux = poison4_q[token4_q.modify_source] ? '0 : aux4_q[token4_q.modify_source];
   assign stored_count = TailCountW'(high4_q.count);
 
@@ -173,11 +175,11 @@ module nsp_fdmt_near_merge
         write_o[0].sample = modify_sample;
         write_o[0].aux = modify_aux;
         if (token4_q.write_offset[1]) begin
-          write_o[0].sample[2*ValueW+:2*ValueW] = high4_q.value[1:0];
+          write_o[0].sample[2*ValueW+:2*ValueW]  = high4_q.value[1:0];
           write_o[0].aux[TailCountW+:TailCountW] = stored_count;
         end else begin
           write_o[0].sample[0+:2*ValueW] = high4_q.value[1:0];
-          write_o[0].aux[0+:TailCountW] = stored_count;
+          write_o[0].aux[0+:TailCountW]  = stored_count;
         end
       end
     endcase

@@ -99,10 +99,10 @@ package nsp_fdmt_near_pkg;
 
   // Pending history word write
   typedef struct packed {
-    logic [BankSelectW-1:0] bank;
-    logic [PlanBaseW-1:0]   addr;
+    logic [BankSelectW-1:0]         bank;
+    logic [PlanBaseW-1:0]           addr;
     logic [SampleWordW-1:0] sample;
-    logic [AuxW-1:0]        aux;
+    logic [AuxW-1:0]                aux;
   } word_write_t;
 
   // Pending write-pointer write

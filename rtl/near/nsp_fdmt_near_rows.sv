@@ -10,13 +10,13 @@ module nsp_fdmt_near_rows
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic         item_valid_i,
-    output logic         item_ready_o,
-    input  item_header_t item_header_i,
-    input  logic         item_header_only_i,
-    input  logic [  3:0] item_channels_log2_i,
-    input  logic         item_plan_bank_i,
-    input  logic [  3:0] item_beams_log2_i,
+    input  logic               item_valid_i,
+    output logic               item_ready_o,
+    input  item_header_t       item_header_i,
+    input  logic               item_header_only_i,
+    input  logic         [3:0] item_channels_log2_i,
+    input  logic               item_plan_bank_i,
+    input  logic         [3:0] item_beams_log2_i,
 
     input logic [1:0] half_full_i,
 
@@ -117,6 +117,7 @@ module nsp_fdmt_near_rows
 
   // Plan cache of the block
   logic plan_start;
+  logic item_accept;
   logic [1:0] plan_filled;
   logic [BlockW-1:0] fetch_block;
   logic [StageW-1:0] next_stage;
@@ -127,8 +128,12 @@ module nsp_fdmt_near_rows
   cache_entry_t high_entry;
   cache_entry_t low_entry;
 
-  assign high_index = (next_stage == 3'd1) ? '0 : cache_index(next_stage - 3'd1, {next_sub[4:0], 1'b0});
-  assign low_index = (next_stage == 3'd1) ? '0 : cache_index(next_stage - 3'd1, {next_sub[4:0], 1'b1});
+  assign high_index = (next_stage == 3'd1) ? '0 : cache_index(
+      next_stage - 3'd1, {next_sub[4:0], 1'b0}
+  );
+  assign low_index = (next_stage == 3'd1) ? '0 : cache_index(
+      next_stage - 3'd1, {next_sub[4:0], 1'b1}
+  );
 
   nsp_fdmt_near_plan u_plan (
       .clk_i(clk_i),
@@ -183,11 +188,11 @@ module nsp_fdmt_near_rows
 
   always_comb begin
     next_stage = 3'd1;
-    next_sub = '0;
+    next_sub   = '0;
     if (merge_started_q) begin
       if (!merge_last_of_stage) begin
         next_stage = stage_q;
-        next_sub = sub_q + 1'b1;
+        next_sub   = sub_q + 1'b1;
       end else if (stage_q != 3'(NearStages)) begin
         next_stage = stage_q + 1'b1;
       end
@@ -200,7 +205,6 @@ module nsp_fdmt_near_rows
   logic [GrainW-1:0] item_age;
   logic pipeline_empty;
   logic header_step;
-  logic item_accept;
 
   assign pipeline_empty = product_valid_q == '0 && split_valid_q == '0 && queue_count_q == '0;
   assign block_ready = plan_filled[block_q[0]] && half_full_i[half_q];
@@ -268,7 +272,7 @@ module nsp_fdmt_near_rows
               low_q <= low_entry;
               dt_q <= merge_entry.low_row;
             end else begin
-              dt_q <= dt_q + 2'd2;
+              dt_q <= dt_q + PlanRowW'(PairRows);
             end
             if (seq_block_last) begin
               merge_started_q <= 1'b0;
@@ -291,7 +295,7 @@ module nsp_fdmt_near_rows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_valid_q <= '0;
-      split_valid_q <= '0;
+      split_valid_q   <= '0;
     end else begin
       product_valid_q[0] <= seq_valid && step;
       product_valid_q[1] <= seq_valid && step && second_row;
@@ -303,7 +307,7 @@ module nsp_fdmt_near_rows
     for (int unsigned row = 0; row < PairRows; row++) begin
       logic [PlanRowW-1:0] dt;
       logic last;
-      dt = dt_q + PlanRowW'(row);
+      dt   = dt_q + PlanRowW'(row);
       last = (row == 0) ? !second_row : 1'b1;
       product_q[row] <= ProductW'(dt) * ProductW'(merge_q.ratio);
       product_row_q[row].stage <= stage_q;
@@ -342,15 +346,18 @@ module nsp_fdmt_near_rows
   // visit may continue waits for the row behind it, which always follows within the merge.
   split_row_t head;
   split_row_t second;
+  // Only the third row's high-half index is read
+  /* verilator lint_off UNUSEDSIGNAL */
   split_row_t third;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic form_single;
   logic form_pair;
   logic token_visit_last;
   logic [1:0] pops;
 
-  assign head = queue_q[0];
+  assign head   = queue_q[0];
   assign second = queue_q[1];
-  assign third = queue_q[2];
+  assign third  = queue_q[2];
 
   always_comb begin
     form_single = 1'b0;
@@ -408,7 +415,10 @@ module nsp_fdmt_near_rows
   logic [PlanRowW-1:0] token_last_low;
   logic [TailWordsW-1:0] token_words;
   logic [PlanBaseW-1:0] token_base;
+  // Only the last row's lag and item flags are read
+  /* verilator lint_off UNUSEDSIGNAL */
   split_row_t token_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign token_end = form_pair ? second : head;
   assign token_visit_first = head.seq.merge_first || head.high_index != last_high_index_q;
@@ -466,8 +476,7 @@ module nsp_fdmt_near_rows
         end else begin
           out_q.high_addr <= head.seq.high.offset
               + BufferAddrW'(head.dt_high - head.seq.high.low_row);
-          out_q.low_addr <= head.seq.low.offset
-              + BufferAddrW'(head.dt_low - head.seq.low.low_row);
+          out_q.low_addr <= head.seq.low.offset + BufferAddrW'(head.dt_low - head.seq.low.low_row);
         end
         out_q.write_addr <= head.seq.merge.offset
             + BufferAddrW'(head.seq.dt - head.seq.merge.low_row);
@@ -483,8 +492,8 @@ module nsp_fdmt_near_rows
 
   `NSP_ASSERT(HeaderAfterRows, header_step |-> !form_single && !form_pair)
   `NSP_ASSERT(QueueNeverOverflows, 32'(queue_count_q) <= QueueDepth)
-  `NSP_ASSERT(PairInOneVisit, form_pair |-> second.dt_high == head.dt_high
-              && second.dt_low == head.dt_low + 1'b1)
+  `NSP_ASSERT(PairInOneVisit,
+              form_pair |-> second.dt_high == head.dt_high && second.dt_low == head.dt_low + 1'b1)
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_token_o))
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
 
