@@ -34,7 +34,7 @@ module nsp_fdmt_near_history
 
   localparam int unsigned BankDepth = NumLevels << (LevelWordsLog2 - BankSelectW);
   localparam int unsigned BankAddrW = $clog2(BankDepth);
-  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned QueueDepth = 32;
   localparam int unsigned QueueIndexW = $clog2(QueueDepth);
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned WriteStages = 4;
@@ -61,28 +61,13 @@ module nsp_fdmt_near_history
   logic [WindowWords-1:0] issued_q;
   logic [WindowWords-1:0][1:0] age_q;
 
-  // Decide which banks the writes and the head's reads take
+  // Bank use of the cycle
   logic [Banks-1:0] write_banks;
   logic [Banks-1:0] read_banks;
   logic [WindowWords-1:0] read_now;
   logic head_done;
   logic head_start_ok;
   logic [QueueCountW:0] pending_writes;
-
-  always_comb begin
-    write_banks = '0;
-    write_issue = '0;
-    if (!partial_q) begin
-      if (head_present[0]) begin
-        write_issue[0] = 1'b1;
-        write_banks[head_write[0].bank] = 1'b1;
-        if (head_present[1] && head_write[1].bank != head_write[0].bank) begin
-          write_issue[1] = 1'b1;
-          write_banks[head_write[1].bank] = 1'b1;
-        end
-      end
-    end
-  end
 
   // Issue the head's reads in order while their banks are free
   always_comb begin
@@ -92,13 +77,28 @@ module nsp_fdmt_near_history
     blocked = !in_valid_i || (!partial_q && !head_start_ok);
     for (int unsigned word = 0; word < WindowWords; word++) begin
       if (in_token_i.read[word].valid && !issued_q[word]) begin
-        if (blocked || write_banks[in_token_i.read[word].bank]
-            || read_banks[in_token_i.read[word].bank]) begin
+        if (blocked || read_banks[in_token_i.read[word].bank]) begin
           blocked = 1'b1;
         end else begin
           read_now[word] = 1'b1;
           read_banks[in_token_i.read[word].bank] = 1'b1;
         end
+      end
+    end
+  end
+
+  // Write queued words in order to the banks that the reads leave free. A full queue stops new
+  // tokens, so the writes then take every bank.
+  always_comb begin
+    write_banks = '0;
+    write_issue = '0;
+    if (head_present[0] && !read_banks[head_write[0].bank]) begin
+      write_issue[0] = 1'b1;
+      write_banks[head_write[0].bank] = 1'b1;
+      if (head_present[1] && head_write[1].bank != head_write[0].bank
+          && !read_banks[head_write[1].bank]) begin
+        write_issue[1] = 1'b1;
+        write_banks[head_write[1].bank] = 1'b1;
       end
     end
   end
@@ -392,6 +392,7 @@ module nsp_fdmt_near_history
               32'(queue_count_q) + 32'(write_pushes) - 32'(write_pops) <= QueueDepth)
   `NSP_ASSERT(WriteMatchesFlight, write_valid_i |-> write_mask_i == flight_writes_q[WriteStages])
   `NSP_ASSERT(PartialFinishes, partial_q |-> ##[0:2] head_done)
+  `NSP_ASSERT(OneUserPerBank, (read_banks & write_banks) == '0)
   `NSP_ASSERT(
       WordAnswered,
       capture_valid_q[3] && capture_token_q[3].read[0].valid && capture_age_q[3][0] == 2'd0 |-> bank_rvalid[capture_token_q[3].read[0].bank])
