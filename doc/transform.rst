@@ -303,9 +303,10 @@ to 6 of a block before the next block, and merges and rows in plan order.
      - Reads the visit's pointer word and resolves the tail words of the
        token's window, at most three, and the words its visit writes.
    * - Banks
-     - Issues the window reads to the eight tail banks. Queued writes go
-       first. A token whose words share a bank issues over up to three
-       cycles.
+     - Issues the window reads to the eight tail banks. Queued writes take
+       the banks that the reads leave free, and a full write queue holds
+       new tokens back. A token whose words share a bank issues over up to
+       three cycles.
    * - Merge
      - Gathers both rows' high halves, adds them to the low halves in 16
        lanes and writes the rows to the stage buffer, or at stage 6 to the
@@ -327,30 +328,30 @@ pipeline.
    * - 1,024, 1,024
      - 0
      - 7,146
-     - 4,615
-     - 12.4
+     - 4,091
+     - 14.0
    * - 1,024, 1,024
      - 1
      - 4,074
-     - 2,986
-     - 5.5
+     - 2,774
+     - 5.9
    * - 1,024, 1,024
      - 2
      - 4,074
-     - 2,985
-     - 2.7
+     - 2,774
+     - 2.9
    * - 256, 256
      - 0
      - 1,782
-     - 1,189
-     - 12.0
+     - 1,079
+     - 13.2
    * - 64, 64
      - 0
      - 441
-     - 333
-     - 10.6
+     - 327
+     - 10.8
 
-Scaled by its 28,602 rows, a top-size level-0 item takes about 18,500
+Scaled by its 28,602 rows, a top-size level-0 item takes about 16,400
 cycles of its 75,000. **The engine misses the target of 16 row-samples a
 cycle.** Pairs form only within one visit, about 1.85 rows a token at level
 0, and at levels 1 and 2 a token's two rows use 8 and 4 of the 16 lanes.

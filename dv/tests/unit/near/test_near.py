@@ -25,7 +25,7 @@ CASES = ["level0_small", "levels_two_beams", "deep_lags", "wide_band", "reduced_
          "header_only", "reset_mid_item", "uncorrectable_history",
          pytest.param("full_rate", marks=pytest.mark.xfail(
              strict=True, reason="pairs form only within one visit, so about 1.85 rows leave "
-             "per token and the steady state reaches about 13.7 row-samples a cycle"))]
+             "per token and the steady state reaches about 14 row-samples a cycle"))]
 
 
 def run_case(case):
