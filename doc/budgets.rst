@@ -210,8 +210,8 @@ Storage
      - Size
    * - Near history
      - ((26,956 + 20,073 + 20,073) tail and count words x 98 bits
-       + (13,743 + 9,047 + 9,047) pointer words x 33 bits) x 64 beams
-     - 488 Mbit
+       + (13,743 + 9,047 + 9,047) pointer words x 47 bits) x 64 beams
+     - 517 Mbit
    * - Near history with exact tails x 1.25
      - (81,434 + 63,664 + 63,664) / 4 x 1.25 words x 72 bits x 64 beams
      - 301 Mbit
@@ -225,11 +225,11 @@ Storage
      - far history 80 MB, boxcar area 5.5 MB
      - 86 MB
 
-The near history is 2.03 times the exact tails, so **it exceeds the 1.25
+The near history is 2.15 times the exact tails, so **it exceeds the 1.25
 bound**. Per-row rounding of the tails to whole words gives 1.32, 1.26 and
 1.26 at levels 0, 1 and 2, and the count and pointer words add the rest (see
 *Near history* in *Transform*). The full build's near RAMs hold
-3 x 2^21 tail and count words and 3 x 2^20 pointer words, 720 Mbit.
+3 x 2^21 tail and count words and 3 x 2^20 pointer words, 764 Mbit.
 
 A beam's external data do not fit a 64 MB region. ``BEAM_STRIDE`` must be
 128 MB, and the data window for 64 beams 8 GB, against about 3 GB in the

@@ -181,12 +181,14 @@ item g - k always covers at least one sample of that item, so the count
 arrives with the samples and costs no extra read.
 
 Every high-half row also has a pointer word, with the next write position in
-the tail and the tail length in words. The engine numbers the rows of a beam
+the tail, the tail length in words and the number of items written since the
+tail last restarted (saturating at 16,383). The engine numbers the rows of a beam
 and level in the order it visits them (V_L in all) and keeps their pointer
 words in a RAM of their own. A visit reads the pointer before its first
 window, and its last row writes the advanced pointer and the item's samples
 and count. When the stored tail length differs from the one the plan gives,
-as after initialization, the tail restarts at position 0.
+as after initialization, or the pointer word is uncorrectable, the tail
+restarts at position 0 with one item written.
 
 .. list-table:: Near history words
    :header-rows: 1
@@ -206,8 +208,8 @@ as after initialization, the tail restarts at position 0.
      - 26
      - The address of its tail word.
    * - Pointer word
-     - 25
-     - 33
+     - 39
+     - 47
      - Visit number v. Bank v mod 2, and within the bank word
        (L, (v / 2) x beams + beam).
 
@@ -217,7 +219,7 @@ that falls outside its beam's share is neither read nor written. Its rows
 then contribute value 0 and count 0 from the high half and each raises a
 region error.
 
-The history of a beam and level takes 98 W_L + 33 V_L bits. The table gives
+The history of a beam and level takes 98 W_L + 47 V_L bits. The table gives
 the figures for the band of *Budgets*. They were computed from the reference
 model's plan, and the exact tails are the sum of lag(h) samples at 18 bits a
 sample.
@@ -235,26 +237,26 @@ sample.
      - 0
      - 26,956
      - 13,743
-     - 3,095,207
-     - 2.11
+     - 3,287,609
+     - 2.24
    * - 64 x 4,096
      - 1 and 2
      - 20,073
      - 9,047
-     - 2,265,705
-     - 1.98
+     - 2,392,363
+     - 2.09
    * - 256 x 1,024
      - 0
      - 6,730
      - 3,436
-     - 772,928
-     - 2.11
+     - 821,032
+     - 2.24
    * - 256 x 1,024
      - 1 and 2
      - 5,011
      - 2,261
-     - 565,691
-     - 1.98
+     - 597,345
+     - 2.09
 
 **The near history exceeds the 1.25 bound of the specification.** Per-row
 rounding to whole words alone gives 1.32 and 1.26, and the count and pointer
@@ -264,8 +266,9 @@ Prime start and errors in the near engine
 -----------------------------------------
 
 A history sample of item g - k, or a count taken from it, reads as 0 when
-k exceeds the item's grain minus the beam's prime start. The pointer word is
-read and written as usual, so the tail fills again from the prime start.
+k exceeds the item's grain minus the beam's prime start, or the number of
+items the row's tail holds since it last restarted. The pointer word is read
+and written as usual, so the tail fills again from the prime start.
 
 A row whose window uses a sample or count from an uncorrectable tail or
 count word, or whose visit read an uncorrectable pointer word, contributes

@@ -212,6 +212,7 @@ module nsp_fdmt_near_locate
   logic [PositionW-1:0] stored_position;
   logic [TailWordsW-1:0] stored_words;
   logic [PositionW-1:0] write_base;
+  logic restart;
   logic [PlanRowW-1:0] deepest_lag;
 
   // Only the stored tail length is read after the window start is found
@@ -223,6 +224,8 @@ module nsp_fdmt_near_locate
   logic absent4_q;
   logic [PlanRowW-1:0] lag4_q;
   logic [PositionW-1:0] write_base4_q;
+  logic [AgeW-1:0] history_age4_q;
+  logic [AgeW-1:0] fill_next4_q;
 
   assign stored_words = visit_context.words;
   assign tail_samples = FullPositionW'({stored_words, 2'b00});
@@ -230,7 +233,8 @@ module nsp_fdmt_near_locate
       ? visit_context.position : '0;
   assign deepest_lag = token3.dt_low + PlanRowW'(token3.pair);
   assign start_raw = FullPositionW'(stored_position) - FullPositionW'(deepest_lag);
-  assign write_base = (stored_words == token3.words_new && !visit_poison) ? stored_position : '0;
+  assign restart = stored_words != token3.words_new || visit_poison;
+  assign write_base = restart ? '0 : stored_position;
 
   always_ff @(posedge clk_i) begin
     context4_q <= visit_context;
@@ -239,6 +243,9 @@ module nsp_fdmt_near_locate
     absent4_q <= stored_words == '0 || FullPositionW'(deepest_lag) > tail_samples;
     lag4_q <= deepest_lag;
     write_base4_q <= write_base;
+    history_age4_q <= (visit_context.fill < token3.age) ? visit_context.fill : token3.age;
+    fill_next4_q <= restart ? AgeW'(1)
+        : ((visit_context.fill == '1) ? visit_context.fill : visit_context.fill + 1'b1);
   end
 
   // Choose the tail words of the window and of the new item
@@ -292,6 +299,7 @@ module nsp_fdmt_near_locate
   logic [1:0] write_offset5_q;
   logic [1:0] window_offset5_q;
   logic absent5_q;
+  logic [AgeW-1:0] history_age5_q;
   logic poison5_q;
   logic region_ok5_q;
   position_word_t position_next5_q;
@@ -333,6 +341,8 @@ module nsp_fdmt_near_locate
     write_offset5_q <= write_base4_q[1:0];
     window_offset5_q <= start4_q[1:0];
     absent5_q <= absent4_q;
+    history_age5_q <= history_age4_q;
+    position_next5_q.fill <= fill_next4_q;
     poison5_q <= poison4_q;
     region_ok5_q <= span_end <= (PlanBaseW + 1)'(1) << (LevelWordsLog2 - 32'(token4.beams_log2))
         && token4.slot < PlanBaseW'(1) << (LevelSlotsLog2 - 32'(token4.beams_log2));
@@ -370,6 +380,7 @@ module nsp_fdmt_near_locate
     access.position_poison = poison5_q && !token5.is_header;
     access.region_error = !region_ok5_q && !token5.is_header;
     access.history_absent = absent5_q || !region_ok5_q;
+    access.history_age = history_age5_q;
     access.window_offset = window_offset5_q;
     access.window_source = window_source5_q;
     access.modify_source = modify_source5_q;

@@ -122,7 +122,8 @@ module nsp_fdmt_near_merge
         window_slot = start + 4'(k);
         high_value[row][k] = '0;
         if (PlanRowW'(k) < lag) begin
-          if ((AgeW + 1)'(items_back) <= (AgeW + 1)'(row4.age) && !token4_q.history_absent) begin
+          if ((AgeW + 1)'(items_back) <= (AgeW + 1)'(token4_q.history_age)
+              && !token4_q.history_absent) begin
             high_value[row][k] = slot_value[window_slot];
             if (k < 32'(samples) && slot_poison[window_slot]) begin
               window_poisoned[row] = 1'b1;
@@ -137,7 +138,8 @@ module nsp_fdmt_near_merge
       count_slot = start + ((item_lag == item_lag_ceiling) ? 4'd0 : samples - 4'd1);
       if (item_lag == '0) begin
         high_count[row] = high4_q.count;
-      end else if ((AgeW + 1)'(item_lag) > (AgeW + 1)'(row4.age) || token4_q.history_absent) begin
+      end else if ((AgeW + 1)'(item_lag) > (AgeW + 1)'(token4_q.history_age)
+          || token4_q.history_absent) begin
         high_count[row] = '0;
       end else begin
         high_count[row] = CountW'(slot_count[count_slot]);

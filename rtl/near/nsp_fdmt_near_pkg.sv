@@ -44,8 +44,9 @@ package nsp_fdmt_near_pkg;
     logic [BufferAddrW-1:0] offset;
   } cache_entry_t;
 
-  // Write pointer and tail length of one high-half row
+  // Write pointer, tail length and items held of one high-half row
   typedef struct packed {
+    logic [AgeW-1:0]       fill;
     logic [TailWordsW-1:0] words;
     logic [PositionW-1:0]  position;
   } position_word_t;
@@ -88,6 +89,7 @@ package nsp_fdmt_near_pkg;
     logic                            position_poison;
     logic                            region_error;
     logic                            history_absent;
+    logic [AgeW-1:0]                 history_age;
     logic [1:0]                      window_offset;
     logic [WindowWords-1:0][1:0]     window_source;
     logic [1:0]                      modify_source;
