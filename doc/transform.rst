@@ -359,6 +359,17 @@ cycles of its 75,000. **The engine misses the target of 16 row-samples a
 cycle.** Pairs form only within one visit, about 1.85 rows a token at level
 0, and at levels 1 and 2 a token's two rows use 8 and 4 of the 16 lanes.
 
+Row stream into the near engine
+-------------------------------
+
+nsp_ladder passes each item to nsp_fdmt_near as ``ladder_beat_t``. An item is
+one header beat, with ``last`` set when the item is header-only, followed by
+the level samples of every 64-channel block in block order. A block is the
+beats of its two 32-channel groups 2b and 2b + 1, each group's samples running
+from 0 to (8 >> L) - 1, and no beat of the next block comes before the last
+beat of the block. The engine takes a beat only while one of its two channel
+buffers is free, so your source can stall at any beat.
+
 Row stream from the near engine
 -------------------------------
 
