@@ -276,7 +276,7 @@ module nsp_fdmt_near_history
 
   assign init_done_o = &bank_init_done;
 
-  // Capture every word when its bank answers: a word issued d cycles before the token left the
+  // Capture every word when its bank answers. A word issued d cycles before its token left the
   // issue stage answers d cycles early.
   logic [3:1] capture_valid_q;
   access_token_t capture_token_q[1:3];
