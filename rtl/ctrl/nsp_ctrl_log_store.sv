@@ -131,7 +131,15 @@ module nsp_ctrl_log_store
 
   assign hit = match_q != '0;
   assign any_free = open_q != '1;
-  assign found = entry_q[hit_index];
+
+  // Select the matched entry with the one-hot match, which is shorter than a decoded index
+  always_comb begin
+    found = '0;
+    for (int i = 0; i < Entries; i++) begin
+      found = found | (match_q[i] ? entry_q[i] : '0);
+    end
+  end
+
   assign target = hit ? hit_index : (any_free ? free_index : scan_q);
 
   always_comb begin
