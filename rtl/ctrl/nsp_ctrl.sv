@@ -487,6 +487,8 @@ module nsp_ctrl
   `NSP_ASSERT(NoIssueDuringInit, init_busy |-> !issue_i.valid)
   `NSP_ASSERT(NoEngineReadDuringInit, init_busy |-> !plan_read_i.valid && !mask_read_i.valid)
   `NSP_ASSERT(ApplyOnlyWhenPending, apply |-> commit_pending)
+  `NSP_ASSERT(ErrorHeldUntilReady, error_valid_i && !error_ready_o |=> error_valid_i && $stable
+                                   (error_i))
   `NSP_ASSERT_KNOWN(IrqKnown, irq_o)
   `NSP_ASSERT_KNOWN(InitBusyKnown, init_busy_o)
 
