@@ -67,6 +67,11 @@ test-unit: venv
 test-top: venv
 	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -q dv/tests/top
 
+# Memory and cycle estimate of the top-size mode, the tables of the Budgets section
+.PHONY: budget
+budget: venv
+	PYTHONPATH=dv/model $(PYTHON) -m nspmodel.budget
+
 # One-line RTL faults, each run on a copy of the tree against its unit test
 mutants: venv
 	$(PYTHON) dv/mutants/mutate.py run

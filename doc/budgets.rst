@@ -4,17 +4,18 @@ Budgets
 The figures below are for the top-size mode (64 beams, 4,096 channels,
 D = 4,096) with items of 8, 4 and 2 samples at levels 0, 1 and 2 in every
 grain period. They are per beam and grain period, for which the cycle budget
-is 75,000 cycles and the port peak is 75,000 beats (one 64-byte beat a
-cycle), so 50% of peak allows 37,500 beats.
+is 75,000 cycles. The port peak is one 64-byte beat a cycle, and the memory
+allowance is half of it, one beat every two cycles with reads and writes
+counted together, because the device behind the port is one DRAM channel.
 
-Row counts depend on the transform plan. They were computed with the
-reference model's plan code for a band from 1,500 MHz at the top edge to
-1,200 MHz at the bottom edge, the default of the model's configuration, with
-levels 1 and 2 from row D/2. Memory beats follow the layouts in
-*External memory*, counting for each group of high-half rows every stored item
-that its windows touch, with the current item taken from the stage buffer.
-These are estimates from the transform plan and the layouts. No RTL has been measured
-against them yet.
+Every table in this section is printed by ``make budget``, which runs the
+estimator of the reference model (``nspmodel.budget``) on the plan that the
+model's plan code computes for a band from 1,500 MHz at the top edge to
+1,200 MHz at the bottom edge, with levels 1 and 2 from row D/2. The estimator
+walks every far merge and every boxcar part through the layouts of
+*External memory* and counts beats and read requests per client, level and
+item. The tables are copied here from its output. They are estimates, and no
+RTL has been measured against them yet.
 
 Work per beam and grain period
 ------------------------------
@@ -43,43 +44,41 @@ Work per beam and grain period
      - 2,048
      - 4,096
 
-.. list-table:: Cycles (budget 75,000)
+.. list-table:: Cycles per beam and grain period (budget 75,000)
    :header-rows: 1
-   :widths: 40 35 12 13
+   :widths: 60 20 20
 
    * - Work
-     - Arithmetic
      - Cycles
      - Share
    * - Near adds on 16 lanes
-     - (28,602 x 8 + 16,314 x 4 + 16,314 x 2) / 16
      - 20,419
      - 27%
    * - Far rows, one row beat a cycle
-     - 24,633 + 12,345 + 12,345
      - 49,323
      - 66%
    * - Boxcar row-samples, one a cycle
-     - 32,768 + 8,192 + 4,096
      - 45,056
      - 60%
-   * - Cluster hits, worst case of one per row-sample
-     - as the boxcar
-     - 45,056
-     - 60%
-   * - Boxcar reciprocal square roots
-     - 11, 13 and 15 per row and item at levels 0, 1 and 2
-     - 102,400
-     - 137%
+   * - Boxcar reciprocal square roots on two units
+     - 51,200
+     - 68%
+   * - Memory beats at one every two cycles
+     - 72,712
+     - 97%
 
 The boxcar needs a distinct g_w for the aligned and the unaligned count of
-each narrow width and one for each wide width, 102,400 per beam and grain
-period. One reciprocal square root unit delivers one a cycle, so the boxcar
-needs two of them. The far engine's 66% has no share in the architecture plan.
+each narrow width and one for each wide width, 11, 13 and 15 per row and
+item at levels 0, 1 and 2, so it shares two reciprocal square root units.
+The memory port is the busiest resource, and it sets the pace of a beam's
+three items.
+
+Memory beats
+------------
 
 .. list-table:: Memory beats (allowance 37,500)
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 32 17 17 17 17
 
    * - Client
      - Level 0
@@ -88,115 +87,198 @@ needs two of them. The far engine's 66% has no share in the architecture plan.
      - Total
    * - Far reads
      - 8,759
-     - 5,272
-     - 7,530
-     - 21,561
+     - 3,712
+     - 4,385
+     - 16,856
    * - Far writes
      - 3,914
-     - 1,280
-     - 793
-     - 5,987
-   * - Boxcar reads
-     - 8,588
-     - 4,986
-     - 5,674
-     - 19,248
-   * - Boxcar writes
-     - 3,318
-     - 1,404
-     - 1,233
-     - 5,955
+     - 1,198
+     - 760
+     - 5,872
+   * - Boxcar tail reads
+     - 4,098
+     - 1,230
+     - 1,024
+     - 6,352
+   * - Boxcar tail writes
+     - 1,366
+     - 410
+     - 256
+     - 2,032
+   * - Boxcar ring reads
+     - 1,824
+     - 1,140
+     - 1,368
+     - 4,332
+   * - Boxcar ring writes
+     - 456
+     - 228
+     - 228
+     - 912
    * - All
-     - 24,579
-     - 12,942
-     - 15,230
-     - 52,751
+     - 20,417
+     - 7,918
+     - 8,021
+     - 36,356
 
-The recomputed traffic is 52,751 beats, 141% of the 50% allowance and 70% of
-port peak, against about 29,500 (79%) in the architecture plan (Novara-SPS
-architecture, section Budgets for the top-size mode). **The top-size mode cannot
-be sustained with the memory throttled to 50% of port peak.** The cause is
-that levels 1 and 2 now run every grain period with short items. Their
-per-item costs (state records, ring entries, count beats at lags that differ
-row by row) no longer spread over 16 or 32 samples, and at level 2 the count
-beats alone cost about one beat per high-half row.
+The estimate is 97% of the allowance, within it but above the aim of about
+34,000 beats that leaves room for the engines' own bubbles. **The margin for
+bubbles is about 1,100 beats, not the 3,500 aimed for.**
 
-.. list-table:: Read transactions
+The estimate comes from four changes to the layouts, each kept because the
+count shows that it pays:
+
+#. The boxcar reads only the tail items that the narrow widths reach, at the
+   lags given in *External memory*, instead of the whole tail.
+#. The boxcar's state records move on chip. Read and written once per row
+   and item, they cost 5,464 beats in external memory, the largest single
+   saving for the storage it takes.
+#. At levels 1 and 2 the on-chip record also keeps the row's previous item,
+   which removes the tail read at lag 1. In external memory the wider record
+   cost more than the read it saves, so this pays only on chip.
+#. Far history at levels 1 and 2 uses beats of 5 and 8 rows that carry their
+   counts, instead of 6 and 12 rows with count beats of their own. A count
+   beat of 24 rows spans so many lags that it is read almost once per row.
+
+Prefix sums and counts are stored modulo 2^24 and 2^25, which keeps every
+window sum exact and fits 9 ring entries to a beat instead of 7.
+
+Beats that hold two items of a level-2 row (the pair written once from a
+buffer on chip) save a further 913 beats but need an 18.8 Mbit pair buffer,
+because with beam-major order the previous item of every beam must be kept.
+The table below compares the shapes. Beats written in part with ``wstrb``
+were not used, because a beat whose other item is not yet written would
+read back as uncorrectable.
+
+.. list-table:: Far beat shapes per item
    :header-rows: 1
-   :widths: 40 40 20
+
+   * - Level
+     - Beat
+     - Reads
+     - Writes
+     - Read requests
+     - Pair buffer
+     - Chosen
+   * - 0
+     - 3 rows by 8 samples, counts inside
+     - 8,759
+     - 3,914
+     - 4,052
+     - none
+     - yes
+   * - 1
+     - 6 rows by 4 samples, count beats of 24 rows
+     - 5,272
+     - 1,280
+     - 1,362
+     - none
+     - no
+   * - 1
+     - 5 rows by 4 samples, counts inside
+     - 3,712
+     - 1,198
+     - 1,250
+     - none
+     - yes
+   * - 2
+     - 12 rows by 2 samples, count beats of 24 rows
+     - 7,530
+     - 793
+     - 931
+     - none
+     - no
+   * - 2
+     - 6 rows by 4 samples (2 items), count beats of 24 rows
+     - 6,392
+     - 778
+     - 1,399
+     - 18.8 Mbit
+     - no
+   * - 2
+     - 8 rows by 2 samples, counts inside
+     - 4,385
+     - 760
+     - 820
+     - none
+     - yes
+   * - 2
+     - 4 rows by 4 samples (2 items), counts inside
+     - 3,487
+     - 745
+     - 1,531
+     - 18.8 Mbit
+     - no
+
+.. list-table:: Read requests per beam and grain period
+   :header-rows: 1
+   :widths: 70 30
 
    * - Item
-     - Arithmetic
      - Figure
-   * - Far read bursts
-     - one per row group and item run: 3,914 + 1,280 + 793
-     - 5,987
-   * - Boxcar read bursts
-     - tails per row group, ring and state in bursts of 16: 1,563 + 528 + 357
-     - 2,448
-   * - All read bursts
-     -
-     - 8,435
+   * - Far read requests
+     - 6,121
+   * - Boxcar read requests
+     - 691
+   * - All read requests
+     - 6,813
    * - Average read burst
-     - 40,809 / 8,435
-     - 4.8 beats
-   * - Sustainable
-     - 64 tags at about 350 cycles: 75,000 x 64 / 350
+     - 4.0 beats
+   * - Sustainable with 64 tags at about 350 cycles
      - 13,714
    * - Share of the tag pool
-     - 8,435 / 13,714
-     - 62%
-
-The read transactions take 62% of the tag pool, above the architecture plan's 50% share.
+     - 50%
 
 Trigger latency
 ---------------
 
-The upstream sends a grain's packets within the next grain period. In the
-worst case every beam's packets of a grain arrive together at the end of that
-period. The engines then handle the beams in work order, and a beam's three
-items of the grain leave together, so the last beam's level-0 item is
-preceded by the three items of each of the 63 earlier beams.
+Every packet of a grain arrives within one input interval after the grain's
+last sample (see *Packet input*). A level-0 sample then waits at most 7
+intervals for its grain to complete and 1 for delivery. The engines handle
+the beams in work order, so the last beam's items wait for the three items
+of each of the 63 earlier beams. A beam's three items take 72,712 cycles at
+the memory port under the 50% allowance, which is the slowest resource in the
+cycle table, and 63 beams take 7.63 intervals. The beam's own items follow at
+the pace of their slowest unit, and one item crosses the pipeline in about
+0.1 ms. Until a performance run exists, these figures come from the
+estimator, not from a measurement.
 
-A beam's three items take 51,200 cycles at the slowest stage, the boxcar's
-reciprocal square roots on the two units that the cycle table calls for, with
-the far engine close behind. The 63 earlier beams therefore take
-63 x 51,200 = 3,225,600 cycles, 5.38 ms or 5.38 input sample intervals. The
-beam's own items take 32,768 cycles at level 0 (boxcar row-samples), 13,312 at
-level 1 and 15,360 at level 2 (reciprocal square roots on two units), and one
-item crosses the pipeline in about 0.1 ms.
-
-.. list-table:: Worst-case trigger latency in input sample intervals (target 16)
+.. list-table:: Worst-case trigger latency in input intervals (target 16)
    :header-rows: 1
-   :widths: 10 50 20 20
 
    * - Level
-     - Composition
-     - Latency
-     - Margin
+     - Grain
+     - Delivery
+     - 63 earlier beams
+     - Own items
+     - Pipeline
+     - Total
    * - 0
-     - 7 for the grain to complete, 8 for its packets, 5.38 earlier beams,
-       0.05 own level-0 item, 0.1 pipeline
-     - 20.5
-     - -4.5
+     - 7
+     - 1
+     - 7.63
+     - 0.07
+     - 0.1
+     - 15.8
    * - 1
-     - 6 for the grain, 8 for its packets, 5.38, 0.05 own level-0 item,
-       0.02 own level-1 item, 0.1
-     - 19.6
-     - -3.6
+     - 6
+     - 1
+     - 7.63
+     - 0.09
+     - 0.1
+     - 14.8
    * - 2
-     - 4 for the grain, 8 for its packets, 5.38, 0.05, 0.02, 0.03 own
-       level-2 item, 0.1
-     - 17.6
-     - -1.6
+     - 4
+     - 1
+     - 7.63
+     - 0.12
+     - 0.1
+     - 12.9
 
-**The trigger latency target is not met at the top size when the packets of
-a grain arrive in one burst.** When the upstream spreads a grain's packets
-evenly over the period in beam order, the engines keep pace with them at 68%
-of the period, and the last beam waits only for its own items. This case is
-an estimate of about 15.2 intervals at level 0, and it has not been run.
-These figures also hold only while the memory keeps up. Under the 50%
-throttle the memory traffic of a grain period takes longer than the period.
+A level-1 sample is complete after 2 input samples and a level-2 sample
+after 4, so they wait 6 and 4 intervals for the grain. The level-0 figure
+leaves 0.2 intervals of margin, so the target holds only while the memory
+port keeps the pace of the estimate.
 
 Storage
 -------
@@ -220,9 +302,6 @@ Storage
    * - RFI channel state
      - 262,144 x 72 bits
      - 19 Mbit
-   * - External, per beam
-     - far history 80 MB, boxcar area 5.5 MB
-     - 86 MB
 
 Per-row rounding of the near tails to whole words gives 1.32, 1.26 and 1.26
 times the exact tails at levels 0, 1 and 2, so **the near history exceeds the
@@ -230,7 +309,19 @@ times the exact tails at levels 0, 1 and 2, so **the near history exceeds the
 history* in *Transform*, where the stage-1 high half is one channel with a
 single tail.
 
-A beam's external data do not fit a 64 MB region. ``BEAM_STRIDE`` must be
-128 MB, and the data window for 64 beams 8 GB, against about 3 GB in the
-architecture plan. Far buffers are rounded up to a power of two in items,
-which accounts for much of the excess.
+.. list-table:: Storage of the layouts at full size
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Store
+     - Size
+   * - Boxcar state records, on chip
+     - 76.5 Mbit before check bits
+   * - Far history, external, per beam
+     - 79.0 MB
+   * - Boxcar tails and ring, external, per beam
+     - 8.7 MB
+
+The far history takes most of a beam's external data, because every far
+buffer is a power of two in items. ``BEAM_STRIDE`` must be 128 MB, and the
+data window for 64 beams 8 GB.

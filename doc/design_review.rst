@@ -4,7 +4,9 @@ Design review
 Before design work began, the architecture plan (Novara-SPS architecture)
 was reviewed against the requirements by
 working concrete cases through it. Rows 1 to 12 come from the first review
-and rows a to e from a second review of the revised work order. The covering
+and rows a to e from a second review of the revised work order. Rows f to j
+record the failing cases behind the move to beam-major order and the memory
+layout rework, and they have not yet had an independent review. The covering
 tests are listed in the *Test plan*, where their status is kept.
 
 .. list-table::
@@ -24,8 +26,8 @@ tests are listed in the *Test plan*, where their status is kept.
      - High
      - Work in grains of 8 samples with P = 8, items of every level in every
        grain period in beam-major order, latency counted from the completing
-       sample. The recount for beam-major order misses the target when a
-       grain's packets arrive in one burst (see *Budgets*).
+       sample. With the input timing of *Packet input* the estimate is
+       15.8 intervals at level 0 (see *Budgets*).
      - ``test_top_latency`` (planned)
    * - 2
      - Rounding the ladder sums as (a + b + 1) >> 1 biases levels 1 and 2 by
@@ -101,14 +103,14 @@ tests are listed in the *Test plan*, where their status is kept.
      - High
      - Self-checking 64-byte beats, burst reads of adjacent rows, levels 1
        and 2 pruned to their rows. The recount for the revised work order
-       exceeds the allowance (see *Budgets*).
+       is in row g.
      - ``test_top_throughput`` (planned)
    * - 11
      - Separate data and check reads need 67,000 to 92,000 reads per 300,000
        cycles, and 64 tags at 300 cycles sustain about 64,000.
      - High
-     - No check reads, and reads of several beats. The recount gives 62% of
-       the tag pool (see *Budgets*).
+     - No check reads, and reads of several beats. The recount after the
+       layout rework gives 50% of the tag pool (see *Budgets*).
      - ``test_top_throughput`` (planned), ``test_mem`` (present)
    * - 12
      - Comparing a hit with 16 clusters and merging in one loop takes about
@@ -160,3 +162,47 @@ tests are listed in the *Test plan*, where their status is kept.
      - A budget of 16 input intervals at every level, with items of every
        level in every grain period.
      - ``test_top_latency`` (planned)
+   * - f
+     - With level-major order, a grain period that carries levels 1 and 2
+       delays the next period's level-0 work, and the ladder must hold a
+       decimated copy of every beam until its level's turn.
+     - High
+     - Beam-major order, with one item per level for every beam in every
+       grain period. The last beam's level-0 item then waits for the three
+       items of each earlier beam, so the latency estimate depends on the
+       input timing and the memory pace (rows h and i).
+     - ``test_top_latency`` (planned)
+   * - g
+     - With items of 8, 4 and 2 samples, every per-item access at levels 1
+       and 2 costs as much as for items four times larger. The recount is
+       52,751 beats per beam and grain period against 37,500.
+     - High
+     - Boxcar tails read only at the lags the narrow widths reach, state
+       records on chip with the previous item at levels 1 and 2, far beats of
+       5 and 8 rows with their counts, narrower prefix entries. Estimate
+       36,356 beats (see *Budgets*).
+     - ``make budget``, ``test_top_throughput`` (planned)
+   * - h
+     - When a grain's packets arrive together at the end of the next grain
+       period, the last beam's level-0 trigger leaves after about 20.5
+       intervals against 16.
+     - High
+     - The sender delivers every packet of a grain within one interval of
+       its last sample (*Packet input*).
+     - ``test_top_latency`` (planned)
+   * - i
+     - Under the 50% memory allowance the port, not the engines, sets the
+       pace of a beam. At 72,712 cycles per beam the 63 earlier beams take
+       7.6 intervals, leaving 0.2 intervals of latency margin at level 0.
+     - Medium
+     - None yet. The estimate meets the target, and the margin must be
+       confirmed by a performance run.
+     - ``test_top_latency``, ``test_top_throughput`` (planned)
+   * - j
+     - A far beat holding two items of a row and written in part with
+       ``wstrb`` is read back, at the next item, with the half that is not
+       yet written. The stale granules fail their check, and the beat comes
+       back poisoned.
+     - Medium
+     - Every far beat holds one item and is written whole.
+     - ``test_far`` (present)

@@ -60,6 +60,16 @@ within 16 places of its position in this order. Packets of beams that are
 configured but not enabled keep their places in the order, and the sender
 may omit them.
 
+Input timing
+------------
+
+Every packet of a grain must arrive within one input interval after the
+grain's last sample. With a packet span of 16 or 32 the grain is the last
+one that the packet carries. The trigger latency target holds only for a
+sender that meets this rule with a packet span of 8 (see *Budgets*). A later
+packet is still taken while its window place is open, but the latency of its
+beam's triggers is then not bounded.
+
 Checks
 ------
 

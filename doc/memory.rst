@@ -18,26 +18,40 @@ bits 56 to 63 take 8'h1F rotated left by 0 to 7. Check bit j is the XOR of
 the data bits whose column has bit j set. The same code protects every
 on-chip SRAM word.
 
-.. list-table:: Sample beats
+Far history beats
+-----------------
+
+A far history beat holds p rows of one item of one high half, where p
+depends on the level. Row r (0 to p - 1) of the beat is stored row q p + r
+of its group q. Its sample k (0 to n_s - 1, with n_s = 8 >> L) lies at bits
+16 (n_s r + k) upward and its 18-bit count at bit 16 n_s p + 18 r. The bits
+above the last count, up to bit 447, are zero, and so is every field of a
+row above the high half's max_row.
+
+.. list-table:: Far history beats
    :header-rows: 1
-   :widths: 15 20 65
+   :widths: 20 20 20 40
 
    * - Level
-     - Rows per beat
-     - Layout
+     - Rows p
+     - Samples per row
+     - Counts from bit
    * - 0
      - 3
-     - Row r (0 to 2) sample k at bits 16 (8r + k), its 18-bit count at bit
-       384 + 18r, the rest of bits 384 to 447 zero.
+     - 8
+     - 384
    * - 1
-     - 6
-     - Row r (0 to 5) sample k at bits 16 (4r + k), bits 384 to 447 zero.
+     - 5
+     - 4
+     - 320
    * - 2
-     - 12
-     - Row r (0 to 11) sample k at bits 16 (2r + k), bits 384 to 447 zero.
+     - 8
+     - 2
+     - 256
 
-At levels 1 and 2 the counts travel in count beats, each holding the 18-bit
-counts of 24 adjacent rows of one item, row r at bit 18r, with the rest zero.
+Every beat holds one item, so a beat is always written whole. Counts travel in the same beat as their samples,
+because the count that the weight plane reads for an output row belongs to
+one of the items that the row's sample window touches.
 
 Descriptors for the host ring are written raw: 512 bits of data and no check
 bytes.
@@ -55,64 +69,119 @@ Boxcar area
 -----------
 
 The boxcar area starts at offset 0 and holds three blocks, one per level, in
-level order. Let R_L be the rows the level searches (D at level 0, D -
-low_row at levels 1 and 2), p_L the rows per sample beat, and n_s = 8 >> L.
-Each block holds, in this order:
+level order. Let R_L be the rows that level L searches (D at level 0, D -
+low_row at levels 1 and 2). Each block holds the tails and then the prefix
+ring. Both are laid out slot by slot, and the beats of one slot are
+consecutive over the row groups, so a read of one slot for every row is a
+single run of beats.
 
 .. list-table:: Boxcar block of one level
    :header-rows: 1
-   :widths: 18 22 60
+   :widths: 14 16 18 52
 
    * - Part
-     - Beats
+     - Entries per beat
+     - Slots
      - Layout
-   * - State records
-     - ceil(R_L / 3)
-     - Record of searched row r (counted from the level's first row) in beat
-       r div 3, bits 128 (r mod 3) upward.
    * - Tails
-     - (ceil(R_L / p_L) + ceil(R_L / 24) for L > 0) x 2^(L+2)
-     - The row's last 2^(L+2) items in sample beats (and count beats), item
-       g in slot g mod 2^(L+2). Beats of one row group are consecutive over
-       the slots, sample groups first, then count groups.
+     - 3, 5 and 8 at levels 0, 1 and 2
+     - 8, 16 and 32
+     - Item g of searched row r (counted from the level's first row) in slot
+       g mod slots, beat r div e of the slot for e entries per beat, entry
+       r mod e. The entry holds the n_s samples, sample k at bit 16k, and
+       the row's 18-bit count for the item at bit 16 n_s. Entry i of a beat
+       starts at bit i (16 n_s + 18).
    * - Prefix ring
-     - ceil(R_L / 7) x 2^(L+5)
-     - Prefix sum and count at the end of item g in slot g mod 2^(L+5). The
-       beats of one slot are consecutive over row groups, row r in beat
-       r div 7, bits 64 (r mod 7) upward.
+     - 9
+     - 64, 128 and 256
+     - Prefix sum and count at the end of item g in slot g mod slots, beat r
+       div 9 of the slot, entry r mod 9 at bit 49 (r mod 9).
 
-.. list-table:: State record (128 bits)
+A block therefore takes ceil(R_L / e) times the tail slots plus ceil(R_L /
+9) times the ring slots, in beats. Unused entries and bits of a beat are
+zero.
+
+.. list-table:: Prefix ring entry (49 bits)
    :header-rows: 1
    :widths: 15 85
 
    * - Bits
      - Field
-   * - 31:0
-     - Prefix sum of the row's samples modulo 2^32, to the end of the last
-       item
-   * - 63:32
-     - Prefix count modulo 2^32
-   * - 95:64
-     - Variance v, unsigned Q16.16
-   * - 119:96
-     - Mean mu, signed Q16.8
-   * - 127:120
+   * - 23:0
+     - Prefix sum of the row's samples modulo 2^24, to the end of the item
+   * - 48:24
+     - Prefix count of the row modulo 2^25, to the end of the item
+
+The moduli keep every difference exact. A window sum fits 24 signed bits
+(see *Search*), and the count of a width-256 window at level 2 is at most
+128 items of 131,072 valid samples, 2^24.
+
+Boxcar reads per item
+---------------------
+
+For item g the boxcar reads, for every searched row, the tail entries and
+ring entries at the lags below. A narrow width w of at least one item
+(m = w / n_s items) updates its sum with x(t - w), which lies in item g - m,
+and its window sum at the end of the previous item is the prefix at the end
+of item g - 1 less the prefix at the end of item g - m. Up to m = 2 the items
+between are already at hand, so only lags of 4 items or more read the ring.
+Widths below one item read x(t - w) from item g - 1.
+
+.. list-table:: Lags read per item
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Level
+     - Tail entries at item lags
+     - Prefix ring entries at item lags
+   * - 0
+     - 1, 2, 4
+     - 4, 8, 16, 32
+   * - 1
+     - 2, 4, 8
+     - 4, 8, 16, 32, 64
+   * - 2
+     - 2, 4, 8, 16
+     - 4, 8, 16, 32, 64, 128
+
+Each lag is read as one run of the slot's beats, in bursts of up to 16 beats
+that never cross a 4 KB page. The boxcar writes item g's tail entries and
+ring entries once per item, in the same runs. Tail slots are twice the
+largest tail lag, so an item's writes never reach a slot that the same item
+still reads.
+
+The state record of every row is kept on chip in an SRAM with SECDED, one
+per searched row of every beam and level, and causes no memory traffic. At
+levels 1 and 2 the record also holds the row's previous item, its n_s
+samples and its count, which replaces the tail read at lag 1.
+
+.. list-table:: State record
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Field
+     - Bits
+     - Content
+   * - Prefix sum
+     - 24
+     - Modulo 2^24, to the end of the last item
+   * - Prefix count
+     - 25
+     - Modulo 2^25, to the end of the last item
+   * - Variance v
+     - 32
+     - Unsigned Q16.16
+   * - Mean mu
+     - 24
+     - Signed Q16.8
+   * - Restart
+     - 8
      - Items since the restart grain, held at 255 when no restart applies
+   * - Previous item
+     - 82 or 50
+     - Levels 1 and 2 only, in the layout of a tail entry
 
-.. list-table:: Prefix ring entry (64 bits)
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Bits
-     - Field
-   * - 31:0
-     - Prefix sum
-   * - 63:32
-     - Prefix count
-
-The tails serve widths up to 32, which reach back 31 level samples, four
-items at level 0. The ring serves widths 64 to 256, which read it at lags of
-w / n_s items, up to 32, 64 and 128 items at levels 0, 1 and 2.
+The record is 113 bits at level 0, 195 at level 1 and 163 at level 2.
 
 Far history
 -----------
@@ -120,14 +189,22 @@ Far history
 Each far merge at level L keeps its high half in a circular buffer at the
 entry's base, 2^(depth_log2 + L) items deep, with item g in slot g mod depth.
 The stored rows run from the high half's low row at the level to its max_row,
-in sample groups of p_L rows and, at levels 1 and 2, count groups of 24 rows.
-Group q occupies the beats base + q x depth to base + q x depth + depth - 1,
-one per slot, sample groups first and count groups after them. A read of one
-group across consecutive items is therefore one burst.
+in groups of p rows. Group q occupies the beats base + q x depth to base +
+q x depth + depth - 1, one per slot. A read of one group across consecutive
+items is therefore one run of beats, cut only where the buffer wraps, at a
+4 KB page or at 16 beats.
+
+For item g, a group reads every stored item that the windows and counts of
+its output rows touch. Output row dt reads samples n_s g - dt_l to
+n_s g + n_s - 1 - dt_l of high row dt_h, which lie in items g - ceil(dt_l /
+n_s) to g - floor(dt_l / n_s), and the count of item g - round(dt_l / n_s).
+The current item comes from the stage buffer and is never read.
 
 The depth must exceed the largest lag in items plus one, so that the items a
 merge reads are still present and the item being written never overwrites
-one still to be read. The plan software lays the far buffers out above the
+one still to be read. A buffer's base is a multiple of its depth, or of 64
+beats when it is deeper, so a group never crosses a page except at a
+multiple of 64 slots. The plan software lays the far buffers out above the
 boxcar area and checks that everything fits the beam stride.
 
 Requests
@@ -177,7 +254,9 @@ Order and barriers
 Because nsp_mem keeps no order between reads and writes, each client orders
 its own accesses to one location. The far engine and the boxcar start
 reading history for an item only after every write of the same beam and
-level's previous item has its response. Every location is written by one
+level's previous item has its response. With 64 beams in rotation the
+previous item of a beam and level finished a whole grain period earlier, so
+the barrier costs nothing at the top size. Every location is written by one
 client only.
 
 Reads of history older than the beam's prime start are still issued, so

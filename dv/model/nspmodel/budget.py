@@ -1,0 +1,476 @@
+"""Memory and cycle budget estimate"""
+
+from dataclasses import dataclass
+from functools import lru_cache
+
+import numpy as np
+
+from .config import GRAIN_SAMPLES, NEAR_STAGES, WIDTHS
+from .fdmt import item_lag
+from .plan import compute_plan, round_ratio
+
+BEAT_DATA_BITS = 448
+PAGE_BEATS = 64
+BURST_BEATS = 16
+SAMPLE_BITS = 16
+COUNT_BITS = 18
+LEVELS = 3
+NARROW_LIMIT = 32
+CYCLES_PER_GRAIN = 75_000
+CYCLES_PER_INTERVAL = 600_000
+ALLOWANCE_BEATS = CYCLES_PER_GRAIN // 2
+TAGS = 64
+READ_LATENCY = 350
+NEAR_LANES = 16
+RSQRT_UNITS = 2
+RSQRT_PER_ROW = (11, 13, 15)
+PIPELINE_INTERVALS = 0.1
+
+# Entry sizes of the boxcar, "Boxcar area" in the External memory section
+PREFIX_SUM_BITS = 24
+PREFIX_COUNT_BITS = 25
+RECORD_BITS = PREFIX_SUM_BITS + PREFIX_COUNT_BITS + 32 + 24 + 8
+RING_ENTRY_BITS = PREFIX_SUM_BITS + PREFIX_COUNT_BITS
+
+
+@dataclass(frozen=True)
+class FarShape:
+    """One far history beat: rows by whole items, counts inside or in count beats of their own."""
+
+    rows: int
+    items: int = 1
+    count_rows: int = 0
+
+    @property
+    def counts_inside(self):
+        return self.count_rows == 0
+
+    def fits(self, level):
+        samples = (GRAIN_SAMPLES >> level) * self.items * self.rows * SAMPLE_BITS
+        counts = self.rows * self.items * COUNT_BITS if self.counts_inside else 0
+        return (samples + counts <= BEAT_DATA_BITS
+                and self.count_rows * COUNT_BITS <= BEAT_DATA_BITS)
+
+    def describe(self, level):
+        samples = (GRAIN_SAMPLES >> level) * self.items
+        text = f"{self.rows} rows by {samples} samples"
+        if self.items > 1:
+            text += f" ({self.items} items)"
+        if self.counts_inside:
+            return text + ", counts inside"
+        return text + f", count beats of {self.count_rows} rows"
+
+
+# Far beat of the specification, one item per beat with its counts
+FAR_SHAPES = (FarShape(3), FarShape(5), FarShape(8))
+
+
+def item_samples(level):
+    return GRAIN_SAMPLES >> level
+
+
+def tail_lags(level):
+    """Tail items read per item: x(t - w) of the narrow widths, lag 1 from the record above level 0."""
+    samples = item_samples(level)
+    lags = {max(1, width // samples) for width in WIDTHS if width <= NARROW_LIMIT}
+    return sorted(lag for lag in lags if level == 0 or lag > 1)
+
+
+def ring_lags(level):
+    """Prefix entries read per item: narrow lags of 4 items or more and the wide widths."""
+    samples = item_samples(level)
+    narrow = {width // samples for width in WIDTHS if samples <= width <= NARROW_LIMIT}
+    wide = {width // samples for width in WIDTHS if width > NARROW_LIMIT}
+    return sorted({lag for lag in narrow if lag >= 4} | wide)
+
+
+def tail_entry_bits(level):
+    return item_samples(level) * SAMPLE_BITS + COUNT_BITS
+
+
+def record_bits(level):
+    """On-chip state record, with the previous item above level 0."""
+    return RECORD_BITS + (tail_entry_bits(level) if level else 0)
+
+
+def per_beat(bits):
+    return BEAT_DATA_BITS // bits
+
+
+def ceil_div(value, divisor):
+    return -(-value // divisor)
+
+
+def power_above(value):
+    """Smallest power of two strictly above value."""
+    result = 1
+    while result <= value:
+        result *= 2
+    return result
+
+
+@lru_cache(maxsize=None)
+def run_requests(length, block):
+    """Mean read requests for a run of beats over every start within an aligned block.
+
+    A request stays inside its 4 KB page and its buffer's wrap, so a run is cut
+    at multiples of the block and each piece into bursts of 16 beats.
+    """
+    if length == 0:
+        return 0.0
+    total = 0
+    for start in range(block):
+        position = start
+        end = start + length
+        while position < end:
+            piece_end = min(end, (position // block + 1) * block)
+            total += ceil_div(piece_end - position, BURST_BEATS)
+            position = piece_end
+    return total / block
+
+
+def searched_rows(plan, level):
+    return plan.delay - (plan.level_low_row(level) if level else 0)
+
+
+def computed_rows(plan, level, stage, subband):
+    low = int(plan.low_row[level][stage][subband]) if level else 0
+    return np.arange(low, int(plan.max_row[stage][subband]) + 1, dtype=np.int64)
+
+
+def far_depth(largest_lag, items):
+    """Slots in beats of a far buffer: a power of two above the beats a read spans plus one."""
+    return power_above(ceil_div(largest_lag, items) + 1)
+
+
+def _beats_touched(low_lag, high_lag, phase, items):
+    """Stored beats of items g - high_lag to g - low_lag, g at a phase within its beat.
+
+    The beat holding the current item is never read: its earlier items come
+    from the pair buffer and the current item from the stage buffer.
+    """
+    beats = {(phase - lag) // items for lag in range(max(low_lag, 1), high_lag + 1)}
+    beats.discard(0)
+    return len(beats)
+
+
+def far_traffic(plan, level, shape):
+    """Far history traffic of one item at one level.
+
+    Every group of stored high-half rows reads, as one run of consecutive
+    slots, every stored item that its output rows' windows and counts touch.
+    Returns beats read and written, read requests, rows computed, rows stored,
+    external beats and the pair buffer bits of one beam.
+    """
+    samples = item_samples(level)
+    traffic = dict(read=0.0, write=0.0, requests=0.0, rows=0, stored=0, external=0,
+                   pair_bits=0)
+    for stage in range(NEAR_STAGES + 1, plan.stages + 1):
+        for subband in range(plan.channels >> stage):
+            rows = computed_rows(plan, level, stage, subband)
+            high = round_ratio(rows, int(plan.ratio[stage][subband]))
+            lag = rows - high
+            high_low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
+            stored = int(plan.max_row[stage - 1][2 * subband]) - high_low + 1
+            first = lag // samples
+            last = -(-lag // samples)
+            count_lag = item_lag(lag, samples)
+            traffic["rows"] += len(rows)
+            traffic["stored"] += stored
+            traffic["pair_bits"] += stored * (shape.items - 1) * tail_entry_bits(level)
+
+            # Sample beats, counts inside when they fit
+            groups = ceil_div(stored, shape.rows)
+            depth = far_depth(int(last.max()), shape.items)
+            _add_reads(traffic, (high - high_low) // shape.rows, first, last, groups, depth,
+                       shape.items)
+            traffic["write"] += groups / shape.items
+            traffic["external"] += groups * depth
+
+            # Count beats of their own
+            if not shape.counts_inside:
+                count_groups = ceil_div(stored, shape.count_rows)
+                count_depth = far_depth(int(count_lag.max()), 1)
+                _add_reads(traffic, (high - high_low) // shape.count_rows, count_lag, count_lag,
+                           count_groups, count_depth, 1)
+                traffic["write"] += count_groups
+                traffic["external"] += count_groups * count_depth
+    return traffic
+
+
+def _add_reads(traffic, group, first, last, groups, depth, items):
+    """Add the reads of every group of one merge, averaged over the item's phase in its beat."""
+    block = min(depth, PAGE_BEATS)
+    for index in range(groups):
+        members = group == index
+        if not members.any():
+            continue
+        low_lag = int(first[members].min())
+        high_lag = int(last[members].max())
+        for phase in range(items):
+            beats = _beats_touched(low_lag, high_lag, phase, items)
+            traffic["read"] += beats / items
+            traffic["requests"] += run_requests(beats, block) / items
+
+
+def boxcar_traffic(plan, level):
+    """Boxcar traffic of one item at one level, per part of the boxcar area."""
+    rows = searched_rows(plan, level)
+    tail_beats = ceil_div(rows, per_beat(tail_entry_bits(level)))
+    ring_beats = ceil_div(rows, per_beat(RING_ENTRY_BITS))
+    parts = {}
+    for name, beats, lags in (("tails", tail_beats, tail_lags(level)),
+                              ("ring", ring_beats, ring_lags(level))):
+        parts[name] = dict(read=beats * len(lags), write=beats,
+                           requests=len(lags) * run_requests(beats, PAGE_BEATS),
+                           slot_beats=beats)
+    return parts
+
+
+def boxcar_depths(level):
+    """Slots of the tails and the ring: twice the largest tail lag, a power above the ring's."""
+    return 2 * max(tail_lags(level)), power_above(max(ring_lags(level)))
+
+
+def near_rows(plan, level):
+    total = 0
+    for stage in range(1, min(plan.stages, NEAR_STAGES) + 1):
+        for subband in range(plan.channels >> stage):
+            total += len(computed_rows(plan, level, stage, subband))
+    return total
+
+
+@dataclass
+class Estimate:
+    """Every figure of the Budgets section for one plan."""
+
+    plan: object
+    far: list
+    boxcar: list
+    near: list
+    searched: list
+
+    @property
+    def level_beats(self):
+        return [self.far[level]["read"] + self.far[level]["write"]
+                + sum(part["read"] + part["write"] for part in self.boxcar[level].values())
+                for level in range(LEVELS)]
+
+    @property
+    def total_beats(self):
+        return sum(self.level_beats)
+
+    @property
+    def read_requests(self):
+        return sum(self.far[level]["requests"]
+                   + sum(part["requests"] for part in self.boxcar[level].values())
+                   for level in range(LEVELS))
+
+    @property
+    def read_beats(self):
+        return sum(self.far[level]["read"]
+                   + sum(part["read"] for part in self.boxcar[level].values())
+                   for level in range(LEVELS))
+
+    def unit_cycles(self):
+        """Cycles per beam and grain period of each unit at its specified rate."""
+        near = sum(self.near[level] * item_samples(level) for level in range(LEVELS))
+        return {
+            "near": near / NEAR_LANES,
+            "far": sum(self.far[level]["rows"] for level in range(LEVELS)),
+            "boxcar": sum(self.searched[level] * item_samples(level) for level in range(LEVELS)),
+            "rsqrt": sum(self.searched[level] * RSQRT_PER_ROW[level]
+                         for level in range(LEVELS)) / RSQRT_UNITS,
+            "memory": 2 * self.total_beats,
+        }
+
+    def item_cycles(self, level):
+        """Cycles of one item at the slowest of its units."""
+        far = self.far[level]
+        boxcar = sum(part["read"] + part["write"] for part in self.boxcar[level].values())
+        rows = self.searched[level]
+        return max(far["rows"], rows * item_samples(level),
+                   rows * RSQRT_PER_ROW[level] / RSQRT_UNITS,
+                   2 * (far["read"] + far["write"] + boxcar))
+
+    def latency(self, beams):
+        """Worst trigger latency per level in input intervals, as rows of parts."""
+        per_beam = max(self.unit_cycles().values())
+        earlier = (beams - 1) * per_beam / CYCLES_PER_INTERVAL
+        rows = []
+        own = 0.0
+        for level in range(LEVELS):
+            wait = GRAIN_SAMPLES - (1 << level)
+            own += self.item_cycles(level) / CYCLES_PER_INTERVAL
+            total = wait + 1 + earlier + own + PIPELINE_INTERVALS
+            rows.append(dict(level=level, grain=wait, delivery=1, earlier=earlier, own=own,
+                             pipeline=PIPELINE_INTERVALS, total=total))
+        return per_beam, rows
+
+    def pair_buffer_bits(self, beams):
+        return beams * sum(self.far[level]["pair_bits"] for level in range(LEVELS))
+
+    def record_bits(self, beams):
+        return beams * sum(self.searched[level] * record_bits(level) for level in range(LEVELS))
+
+
+def estimate(plan, shapes=FAR_SHAPES):
+    """Count every memory beat, read request and unit cycle of one beam and grain period."""
+    return Estimate(
+        plan=plan,
+        far=[far_traffic(plan, level, shapes[level]) for level in range(LEVELS)],
+        boxcar=[boxcar_traffic(plan, level) for level in range(LEVELS)],
+        near=[near_rows(plan, level) for level in range(LEVELS)],
+        searched=[searched_rows(plan, level) for level in range(LEVELS)],
+    )
+
+
+def top_plan():
+    """The top-size plan for the default band of the model's configuration."""
+    return compute_plan(4096, 4096, 1500.0, 1200.0)
+
+
+def list_table(title, header, rows, widths=None):
+    """Format one reStructuredText list table."""
+    lines = [f".. list-table:: {title}", "   :header-rows: 1"]
+    if widths:
+        lines.append("   :widths: " + " ".join(str(width) for width in widths))
+    lines.append("")
+    for row in [header] + rows:
+        for index, cell in enumerate(row):
+            lines.append(("   * - " if index == 0 else "     - ") + str(cell))
+    return "\n".join(lines) + "\n"
+
+
+def number(value):
+    return f"{round(value):,}"
+
+
+def share(value, whole):
+    return f"{100 * value / whole:.0f}%"
+
+
+def report(result, beams=64, alternatives=None):
+    """Return the tables of the Budgets section as reStructuredText."""
+    plan = result.plan
+    tables = []
+
+    # Work per level
+    rows = []
+    for level in range(LEVELS):
+        rows.append([level, number(result.near[level]), number(result.far[level]["rows"]),
+                     number(result.searched[level]),
+                     number(result.searched[level] * item_samples(level))])
+    tables.append(list_table("Rows and samples", ["Level", "Near rows (stages 1 to 6)",
+                             f"Far rows (stages 7 to {plan.stages})", "Searched rows",
+                             "Row-samples searched"], rows))
+
+    # Cycles per unit
+    cycles = result.unit_cycles()
+    names = (("near", "Near adds on 16 lanes"), ("far", "Far rows, one row beat a cycle"),
+             ("boxcar", "Boxcar row-samples, one a cycle"),
+             ("rsqrt", "Boxcar reciprocal square roots on two units"),
+             ("memory", "Memory beats at one every two cycles"))
+    rows = [[label, number(cycles[key]), share(cycles[key], CYCLES_PER_GRAIN)]
+            for key, label in names]
+    tables.append(list_table(f"Cycles per beam and grain period (budget {CYCLES_PER_GRAIN:,})",
+                             ["Work", "Cycles", "Share"], rows, (60, 20, 20)))
+
+    # Memory beats per client and level
+    clients = (
+        ("Far reads", lambda level: result.far[level]["read"]),
+        ("Far writes", lambda level: result.far[level]["write"]),
+        ("Boxcar tail reads", lambda level: result.boxcar[level]["tails"]["read"]),
+        ("Boxcar tail writes", lambda level: result.boxcar[level]["tails"]["write"]),
+        ("Boxcar ring reads", lambda level: result.boxcar[level]["ring"]["read"]),
+        ("Boxcar ring writes", lambda level: result.boxcar[level]["ring"]["write"]),
+    )
+    rows = []
+    for label, value in clients:
+        per_level = [value(level) for level in range(LEVELS)]
+        rows.append([label] + [number(item) for item in per_level] + [number(sum(per_level))])
+    rows.append(["All"] + [number(item) for item in result.level_beats]
+                + [number(result.total_beats)])
+    tables.append(list_table(f"Memory beats (allowance {ALLOWANCE_BEATS:,})",
+                             ["Client", "Level 0", "Level 1", "Level 2", "Total"], rows,
+                             (32, 17, 17, 17, 17)))
+
+    # Far beat shapes
+    if alternatives:
+        rows = []
+        for level, shape, traffic, pair_bits in alternatives:
+            chosen = "yes" if shape == FAR_SHAPES[level] else "no"
+            pair = f"{pair_bits * beams / 1e6:.1f} Mbit" if pair_bits else "none"
+            rows.append([level, shape.describe(level), number(traffic["read"]),
+                         number(traffic["write"]), number(traffic["requests"]), pair, chosen])
+        tables.append(list_table("Far beat shapes per item", ["Level", "Beat", "Reads",
+                                 "Writes", "Read requests", "Pair buffer", "Chosen"], rows))
+
+    # Read requests
+    sustainable = CYCLES_PER_GRAIN * TAGS / READ_LATENCY
+    far_requests = sum(result.far[level]["requests"] for level in range(LEVELS))
+    boxcar_requests = result.read_requests - far_requests
+    rows = [["Far read requests", number(far_requests)],
+            ["Boxcar read requests", number(boxcar_requests)],
+            ["All read requests", number(result.read_requests)],
+            ["Average read burst", f"{result.read_beats / result.read_requests:.1f} beats"],
+            [f"Sustainable with {TAGS} tags at about {READ_LATENCY} cycles",
+             number(sustainable)],
+            ["Share of the tag pool", share(result.read_requests, sustainable)]]
+    tables.append(list_table("Read requests per beam and grain period", ["Item", "Figure"],
+                             rows, (70, 30)))
+
+    # Trigger latency
+    per_beam, parts = result.latency(beams)
+    rows = []
+    for part in parts:
+        rows.append([part["level"], part["grain"], part["delivery"], f"{part['earlier']:.2f}",
+                     f"{part['own']:.2f}", f"{part['pipeline']:.1f}", f"{part['total']:.1f}"])
+    tables.append(list_table("Worst-case trigger latency in input intervals (target 16)",
+                             ["Level", "Grain", "Delivery", f"{beams - 1} earlier beams",
+                              "Own items", "Pipeline", "Total"], rows))
+
+    # Storage the layouts add
+    far_external = sum(result.far[level]["external"] for level in range(LEVELS))
+    boxcar_external = 0
+    for level in range(LEVELS):
+        tail_depth, ring_depth = boxcar_depths(level)
+        parts_of = result.boxcar[level]
+        boxcar_external += (parts_of["tails"]["slot_beats"] * tail_depth
+                            + parts_of["ring"]["slot_beats"] * ring_depth)
+    rows = [["Boxcar state records, on chip",
+             f"{result.record_bits(beams) / 1e6:.1f} Mbit before check bits"],
+            ["Far history, external, per beam", f"{far_external * 64 / 2**20:.1f} MB"],
+            ["Boxcar tails and ring, external, per beam",
+             f"{boxcar_external * 64 / 2**20:.1f} MB"]]
+    tables.append(list_table("Storage of the layouts at full size", ["Store", "Size"], rows,
+                             (70, 30)))
+    return tables
+
+
+def main():
+    import sys
+
+    def progress(text):
+        print(f"budget: {text}", file=sys.stderr, flush=True)
+
+    progress("computing the top-size plan (4,096 channels, D = 4,096)")
+    plan = top_plan()
+    progress("counting beats and requests of every far merge and boxcar part")
+    result = estimate(plan)
+    progress("comparing far beat shapes at levels 1 and 2")
+    alternatives = []
+    for level, shape in ((0, FAR_SHAPES[0]), (1, FarShape(6, 1, 24)), (1, FAR_SHAPES[1]),
+                         (2, FarShape(12, 1, 24)), (2, FarShape(6, 2, 24)),
+                         (2, FAR_SHAPES[2]), (2, FarShape(4, 2))):
+        traffic = far_traffic(plan, level, shape)
+        alternatives.append((level, shape, traffic, traffic["pair_bits"]))
+    for table in report(result, alternatives=alternatives):
+        print(table)
+    verdict = "within" if result.total_beats <= ALLOWANCE_BEATS else "above"
+    progress(f"{result.total_beats:,.0f} beats per beam and grain period, {verdict} the "
+             f"allowance of {ALLOWANCE_BEATS:,}")
+
+
+if __name__ == "__main__":
+    main()

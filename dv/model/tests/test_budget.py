@@ -1,0 +1,124 @@
+"""Budget estimator self-checks"""
+
+import pytest
+
+from nspmodel.budget import (ALLOWANCE_BEATS, BEAT_DATA_BITS, BURST_BEATS, CYCLES_PER_GRAIN,
+                             FAR_SHAPES, RING_ENTRY_BITS, READ_LATENCY, TAGS,
+                             FarShape, estimate, far_traffic, per_beat, record_bits, ring_lags,
+                             run_requests, tail_entry_bits, tail_lags, top_plan)
+from nspmodel.config import GRAIN_SAMPLES, NEAR_STAGES, WIDTHS
+from nspmodel.plan import compute_plan, round_ratio
+
+BAND = (1500.0, 1200.0)
+
+
+def touched_by_brute_force(plan, level, rows_per_beat, grain):
+    """Stored (merge, group, item) beats that item `grain` reads, one sample at a time."""
+    samples = GRAIN_SAMPLES >> level
+    touched = set()
+    for stage in range(NEAR_STAGES + 1, plan.stages + 1):
+        for subband in range(plan.channels >> stage):
+            low = int(plan.low_row[level][stage][subband]) if level else 0
+            high_low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
+            for row in range(low, int(plan.max_row[stage][subband]) + 1):
+                high = int(round_ratio(row, int(plan.ratio[stage][subband])))
+                lag = row - high
+                group = (high - high_low) // rows_per_beat
+                items = {(samples * grain + k - lag) // samples for k in range(samples)}
+                items.add(grain - (2 * lag + samples) // (2 * samples))
+                for item in items:
+                    if item < grain:
+                        touched.add((stage, subband, group, item))
+    return len(touched)
+
+
+@pytest.mark.parametrize("level", [0, 1, 2])
+@pytest.mark.parametrize("channels,delay", [(256, 256), (512, 256)])
+def test_far_reads_match_brute_force(channels, delay, level):
+    plan = compute_plan(channels, delay, *BAND)
+    shape = FAR_SHAPES[level]
+    counted = far_traffic(plan, level, shape)["read"]
+    brute = touched_by_brute_force(plan, level, shape.rows, grain=1000)
+    print(f"{channels} channels, D {delay}, level {level}: {counted:.0f} beats counted, "
+          f"{brute} by brute force")
+    assert counted == brute
+
+
+def test_far_writes_are_one_beat_per_group():
+    plan = compute_plan(512, 256, *BAND)
+    for level in range(3):
+        shape = FAR_SHAPES[level]
+        groups = 0
+        for stage in range(NEAR_STAGES + 1, plan.stages + 1):
+            for subband in range(plan.channels >> stage):
+                high_low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
+                rows = int(plan.max_row[stage - 1][2 * subband]) - high_low + 1
+                groups += -(-rows // shape.rows)
+        print(f"level {level}: {groups} groups written per item")
+        assert far_traffic(plan, level, shape)["write"] == groups
+
+
+@pytest.mark.parametrize("length", [1, 5, 16, 17, 40, 64, 100])
+@pytest.mark.parametrize("block", [8, 64])
+def test_run_requests_match_address_walk(length, block):
+    total = 0
+    for start in range(block):
+        addresses = [start + offset for offset in range(length)]
+        bursts = 0
+        size = 0
+        for index, address in enumerate(addresses):
+            if index == 0 or address % block == 0 or size == BURST_BEATS:
+                bursts += 1
+                size = 0
+            size += 1
+        total += bursts
+    assert run_requests(length, block) == pytest.approx(total / block)
+
+
+@pytest.mark.parametrize("level", [0, 1, 2])
+def test_narrow_widths_find_their_lags(level):
+    """Every x(t - w) and window prefix that a narrow width needs is read or at hand."""
+    samples = GRAIN_SAMPLES >> level
+    at_hand = {0} | ({1} if level else set())
+    tails = set(tail_lags(level)) | at_hand
+    ring = set(ring_lags(level))
+    for width in WIDTHS:
+        if width > 32:
+            assert width // samples in ring, f"wide width {width} has no ring lag"
+            continue
+        for k in range(samples):
+            item = (k - width) // samples
+            assert -item in tails, f"width {width} sample {k} needs item lag {-item}"
+        if width >= samples:
+            lag = width // samples
+            between = set(range(1, lag))
+            assert between <= tails or lag in ring, f"width {width} has no window prefix"
+    print(f"level {level}: tails at {sorted(tails - {0})}, ring at {sorted(ring)}")
+
+
+def test_entries_fit_a_beat():
+    for level in range(3):
+        assert FAR_SHAPES[level].fits(level)
+        assert per_beat(tail_entry_bits(level)) * tail_entry_bits(level) <= BEAT_DATA_BITS
+        print(f"level {level}: far {FAR_SHAPES[level].describe(level)}, "
+              f"{per_beat(tail_entry_bits(level))} tail entries, record {record_bits(level)} bits")
+    assert per_beat(RING_ENTRY_BITS) == 9
+    assert not FarShape(6, 1).fits(1)
+
+
+def test_prefix_moduli_hold_every_window():
+    largest_sum = 256 * (1 << 15)
+    largest_count = 128 * 16384 * GRAIN_SAMPLES
+    assert largest_sum <= 1 << 23
+    assert largest_count < 1 << 25
+
+
+def test_top_size_estimate_within_allowance():
+    result = estimate(top_plan())
+    sustainable = CYCLES_PER_GRAIN * TAGS / READ_LATENCY
+    print(f"top size: {result.total_beats:,.0f} beats against {ALLOWANCE_BEATS:,}, "
+          f"{result.read_requests:,.0f} read requests against {sustainable / 2:,.0f}")
+    assert result.total_beats <= ALLOWANCE_BEATS
+    assert result.read_requests <= sustainable / 2
+    _, latency = result.latency(64)
+    assert all(row["total"] <= 16 for row in latency)
