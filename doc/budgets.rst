@@ -123,7 +123,10 @@ Memory beats
 
 The estimate is 97% of the allowance, within it but above the aim of about
 34,000 beats that leaves room for the engines' own bubbles. **The margin for
-bubbles is about 1,100 beats, not the 3,500 aimed for.**
+bubbles is about 1,100 beats, not the 3,500 aimed for.** Two further changes
+would reach about 34,100 beats, each at a cost in SRAM that was not taken:
+the pair buffer below, and the previous item of every level-0 row on chip,
+which saves 1,366 beats for 38 Mbit.
 
 The estimate comes from four changes to the layouts, each kept because the
 count shows that it pays:
@@ -171,21 +174,21 @@ read back as uncorrectable.
      - 6 rows by 4 samples, count beats of 24 rows
      - 5,272
      - 1,280
-     - 1,362
+     - 1,359
      - none
      - no
    * - 1
      - 5 rows by 4 samples, counts inside
      - 3,712
      - 1,198
-     - 1,250
+     - 1,246
      - none
      - yes
    * - 2
      - 12 rows by 2 samples, count beats of 24 rows
      - 7,530
      - 793
-     - 931
+     - 928
      - none
      - no
    * - 2
@@ -199,7 +202,7 @@ read back as uncorrectable.
      - 8 rows by 2 samples, counts inside
      - 4,385
      - 760
-     - 820
+     - 817
      - none
      - yes
    * - 2
@@ -217,11 +220,11 @@ read back as uncorrectable.
    * - Item
      - Figure
    * - Far read requests
-     - 6,121
+     - 6,115
    * - Boxcar read requests
      - 691
    * - All read requests
-     - 6,813
+     - 6,806
    * - Average read burst
      - 4.0 beats
    * - Sustainable with 64 tags at about 350 cycles
@@ -236,10 +239,10 @@ Every packet of a grain arrives within one input interval after the grain's
 last sample (see *Packet input*). A level-0 sample then waits at most 7
 intervals for its grain to complete and 1 for delivery. The engines handle
 the beams in work order, so the last beam's items wait for the three items
-of each of the 63 earlier beams. A beam's three items take 72,712 cycles at
-the memory port under the 50% allowance, which is the slowest resource in the
-cycle table, and 63 beams take 7.63 intervals. The beam's own items follow at
-the pace of their slowest unit, and one item crosses the pipeline in about
+of each of the 63 earlier beams. A beam's three items take as long as their
+memory beats need at one beat every two cycles, because the memory port is
+the slowest resource in the cycle table. The beam's own items follow at the
+pace of their slowest unit, and one item crosses the pipeline in about
 0.1 ms. Until a performance run exists, these figures come from the
 estimator, not from a measurement.
 
@@ -318,7 +321,7 @@ single tail.
    * - Boxcar state records, on chip
      - 76.5 Mbit before check bits
    * - Far history, external, per beam
-     - 79.0 MB
+     - 79.5 MB
    * - Boxcar tails and ring, external, per beam
      - 8.7 MB
 

@@ -24,6 +24,7 @@ package nsp_far_pkg;
   localparam int unsigned SaturationW = 4;
   localparam int unsigned SaturationCountW = 32;
   localparam int unsigned DepthShiftW = 5;
+  localparam int unsigned MaxRowsPerBeat = 8;
 
   typedef logic [GrainSamples-1:0][RowSampleW-1:0] samples_t;
   typedef logic [BeatDataW-1:0] beat_t;
@@ -36,20 +37,19 @@ package nsp_far_pkg;
 
   // One merge of one subband, from the sequencer to the merge unit
   typedef struct packed {
-    logic [LevelW-1:0]        level;
-    logic [GrainW-1:0]        grain;
-    logic [GrainW-1:0]        prime_start;
-    logic [RatioW-1:0]        ratio;
-    logic [RowW-1:0]          low_row;
-    logic [RowW-1:0]          max_row;
-    logic [RowW-1:0]          high_low_row;
-    logic [RowW-1:0]          low_low_row;
-    logic [BufferAddrW-1:0]   high_base;
-    logic [BufferAddrW-1:0]   low_base;
-    logic [BeatAddrW-1:0]     history_base;
-    logic [DepthShiftW-1:0]   depth_shift;
-    logic [HistoryGroupW-1:0] count_group_base;
-    logic                     shift;
+    logic [LevelW-1:0]      level;
+    logic [GrainW-1:0]      grain;
+    logic [GrainW-1:0]      prime_start;
+    logic [RatioW-1:0]      ratio;
+    logic [RowW-1:0]        low_row;
+    logic [RowW-1:0]        max_row;
+    logic [RowW-1:0]        high_low_row;
+    logic [RowW-1:0]        low_low_row;
+    logic [BufferAddrW-1:0] high_base;
+    logic [BufferAddrW-1:0] low_base;
+    logic [BeatAddrW-1:0]   history_base;
+    logic [DepthShiftW-1:0] depth_shift;
+    logic                   shift;
   } merge_t;
 
   // One row walked by the generator, in output order
@@ -59,7 +59,6 @@ package nsp_far_pkg;
     logic [BufferAddrW-1:0] low_addr;
     logic [RowW-1:0]        lag;
     logic [3:0]             position;
-    logic [4:0]             count_position;
     logic                   segment_start;
     logic                   last;
   } row_step_t;
@@ -67,19 +66,14 @@ package nsp_far_pkg;
   // One segment of rows that share one history read
   typedef struct packed {
     logic [HistoryGroupW-1:0] group;
-    logic [HistoryGroupW-1:0] count_group;
     logic [BackW-1:0] oldest;
     logic [RunW-1:0] beats;
-    logic [BackW-1:0] count_oldest;
-    logic [RunW-1:0] count_beats;
   } segment_t;
 
   // The part of a segment that its load needs
   typedef struct packed {
     logic [BackW-1:0] oldest;
     logic [RunW-1:0]  beats;
-    logic [BackW-1:0] count_oldest;
-    logic [RunW-1:0]  count_beats;
   } load_t;
 
   // One merged output row
@@ -99,12 +93,11 @@ package nsp_far_pkg;
 
   // History write target of one subband
   typedef struct packed {
-    logic                     enable;
-    logic [LevelW-1:0]        level;
-    logic [GrainW-1:0]        grain;
-    logic [BeatAddrW-1:0]     base;
-    logic [DepthShiftW-1:0]   depth_shift;
-    logic [HistoryGroupW-1:0] count_group_base;
+    logic                   enable;
+    logic [LevelW-1:0]      level;
+    logic [GrainW-1:0]      grain;
+    logic [BeatAddrW-1:0]   base;
+    logic [DepthShiftW-1:0] depth_shift;
   } history_target_t;
 
 endpackage

@@ -85,7 +85,6 @@ module nsp_fdmt_far
   logic [PlanIndexW-1:0] block_q;
   logic first_row_q;
 
-  // ---------------------------------------------------------------------------------------------
   // Output queue
 
   logic out_push;
@@ -108,7 +107,6 @@ module nsp_fdmt_far
       .level_o    ()
   );
 
-  // ---------------------------------------------------------------------------------------------
   // Stage buffers
 
   logic [Buffers-1:0][Banks-1:0] ram_init_done;
@@ -147,7 +145,6 @@ module nsp_fdmt_far
 
   assign init_done_o = &ram_init_done;
 
-  // ---------------------------------------------------------------------------------------------
   // Plan entries and their derived rows
 
   logic derive_done;
@@ -161,7 +158,6 @@ module nsp_fdmt_far
   logic [RowW-1:0] derive_max;
   logic [RowW-1:0] high_low;
   logic [RowW-1:0] high_max;
-  logic [HistoryGroupW-1:0] high_groups;
 
   assign channels = (ChannelW + 1)'(1) << channels_log2_q;
   assign entry_stage = derive_for_q == ForInput ? StageW'(NearStages + 1)
@@ -188,11 +184,9 @@ module nsp_fdmt_far
       .low_row_o    (derive_low),
       .max_row_o    (derive_max),
       .high_low_o   (high_low),
-      .high_max_o   (high_max),
-      .high_groups_o(high_groups)
+      .high_max_o   (high_max)
   );
 
-  // ---------------------------------------------------------------------------------------------
   // History writes
 
   history_target_t target_q;
@@ -261,7 +255,6 @@ module nsp_fdmt_far
       .level_o    ()
   );
 
-  // ---------------------------------------------------------------------------------------------
   // Barrier per beam and level
 
   logic [MarkW-1:0] written_q;
@@ -297,7 +290,6 @@ module nsp_fdmt_far
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Merge unit
 
   merge_t merge;
@@ -336,7 +328,6 @@ module nsp_fdmt_far
     merge.low_base = low_base_q;
     merge.history_base = entry_base;
     merge.depth_shift = entry_depth_shift;
-    merge.count_group_base = high_groups;
     merge.shift = far_shift_q[5'(header_q.level)*8+5'(stage_q-StageW'(NearStages+1))];
   end
 
@@ -369,7 +360,6 @@ module nsp_fdmt_far
       .out_o        (merge_out)
   );
 
-  // ---------------------------------------------------------------------------------------------
   // Request port
 
   logic prefer_write_q;
@@ -403,7 +393,6 @@ module nsp_fdmt_far
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Sequencer
 
   logic in_take;
@@ -491,7 +480,6 @@ module nsp_fdmt_far
                 target_q.grain <= header_q.grain;
                 target_q.base <= region_q + entry_base;
                 target_q.depth_shift <= entry_depth_shift;
-                target_q.count_group_base <= high_groups;
                 state_q <= StateInput;
               end
               ForTarget: begin
@@ -500,7 +488,6 @@ module nsp_fdmt_far
                 target_q.grain <= header_q.grain;
                 target_q.base <= region_q + entry_base;
                 target_q.depth_shift <= entry_depth_shift;
-                target_q.count_group_base <= high_groups;
                 state_q <= StateRun;
               end
               default: begin
@@ -546,7 +533,6 @@ module nsp_fdmt_far
   logic [RowW-1:0] saved_low_q;
   logic [RowW-1:0] saved_max_q;
   logic [RowW-1:0] saved_high_low;
-  logic [HistoryGroupW-1:0] saved_high_groups;
   logic [BeatAddrW-1:0] saved_base_q;
   logic [DepthShiftW-1:0] saved_depth_shift_q;
   logic [RatioW-1:0] saved_ratio_q;
@@ -572,7 +558,6 @@ module nsp_fdmt_far
       saved_low_q <= derive_low;
       saved_max_q <= derive_max;
       saved_high_low <= high_low;
-      saved_high_groups <= high_groups;
       saved_base_q <= entry_base;
       saved_depth_shift_q <= entry_depth_shift;
       saved_ratio_q <= entry_ratio;
@@ -591,7 +576,6 @@ module nsp_fdmt_far
     merge_start_fields.low_low_row = saved_low_q - saved_high_low;
     merge_start_fields.history_base = saved_base_q;
     merge_start_fields.depth_shift = saved_depth_shift_q;
-    merge_start_fields.count_group_base = saved_high_groups;
   end
 
   assign merge_start = state_q == StateRun;
@@ -698,7 +682,6 @@ module nsp_fdmt_far
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Saturation counters
 
   logic [MaxBeams-1:0][SaturationCountW-1:0] saturated_q;
@@ -722,7 +705,6 @@ module nsp_fdmt_far
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Stage buffer error events
 
   nsp_fdmt_far_errors u_errors (

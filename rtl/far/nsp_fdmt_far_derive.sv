@@ -7,39 +7,34 @@ module nsp_fdmt_far_derive
   import nsp_reg_pkg::*;
   import nsp_far_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            run_i,
-    input  logic        [       LevelW-1:0] level_i,
-    input  logic        [       ChannelW:0] channels_i,
-    input  logic        [       StageW-1:0] stage_i,
-    input  logic        [     SubbandW-1:0] subband_i,
-    input  logic                            plan_bank_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          run_i,
+    input  logic        [     LevelW-1:0] level_i,
+    input  logic        [     ChannelW:0] channels_i,
+    input  logic        [     StageW-1:0] stage_i,
+    input  logic        [   SubbandW-1:0] subband_i,
+    input  logic                          plan_bank_i,
     // Plan entries
-    output plan_read_t                      plan_read_o,
-    input  logic                            plan_ready_i,
-    input  plan_entry_t                     plan_data_i,
+    output plan_read_t                    plan_read_o,
+    input  logic                          plan_ready_i,
+    input  plan_entry_t                   plan_data_i,
     // Entry fields and derived rows
-    output logic                            done_o,
-    output logic        [       RatioW-1:0] ratio_o,
-    output logic        [    BeatAddrW-1:0] base_o,
-    output logic        [  DepthShiftW-1:0] depth_shift_o,
-    output logic        [         RowW-1:0] low_row_o,
-    output logic        [         RowW-1:0] max_row_o,
-    output logic        [         RowW-1:0] high_low_o,
-    output logic        [         RowW-1:0] high_max_o,
-    output logic        [HistoryGroupW-1:0] high_groups_o
+    output logic                          done_o,
+    output logic        [     RatioW-1:0] ratio_o,
+    output logic        [  BeatAddrW-1:0] base_o,
+    output logic        [DepthShiftW-1:0] depth_shift_o,
+    output logic        [       RowW-1:0] low_row_o,
+    output logic        [       RowW-1:0] max_row_o,
+    output logic        [       RowW-1:0] high_low_o,
+    output logic        [       RowW-1:0] high_max_o
 );
-
-  localparam int unsigned DivideThree = 43691;
-  localparam int unsigned DivideShift = 17;
 
   typedef enum logic [2:0] {
     DeriveRead,
     DeriveWait,
     DeriveMultiply,
     DeriveRound,
-    DeriveGroups,
     DeriveDone
   } derive_e;
 
@@ -56,11 +51,8 @@ module nsp_fdmt_far_derive
   logic [ProductW-1:0] max_product_q;
   logic [RowW-1:0] high_low_q;
   logic [RowW-1:0] high_max_q;
-  logic [RowW:0] high_rows_q;
-  logic [HistoryGroupW-1:0] high_groups_q;
   logic [BeatAddrW-1:0] entry_base;
   logic [DepthShiftW-1:0] entry_depth_shift;
-  logic [RowW+1:0] high_rows_scaled;
 
   assign entry_index = PlanIndexW'(channels_i - (channels_i >> (stage_i - 1'b1))
       + (ChannelW + 1)'(subband_i));
@@ -81,21 +73,6 @@ module nsp_fdmt_far_derive
   end
   assign entry_depth_shift = entry_depth_q + DepthShiftW'(level_i);
 
-  // Round up the row counts to whole beats with a constant multiply
-  always_comb begin
-    unique case (level_i)
-      2'd1: begin
-        high_rows_scaled = ((RowW + 2)'(high_rows_q) + (RowW + 2)'(5)) >> 1;
-      end
-      2'd2: begin
-        high_rows_scaled = ((RowW + 2)'(high_rows_q) + (RowW + 2)'(11)) >> 2;
-      end
-      default: begin
-        high_rows_scaled = (RowW + 2)'(high_rows_q) + (RowW + 2)'(2);
-      end
-    endcase
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       derive_q <= DeriveRead;
@@ -115,8 +92,7 @@ module nsp_fdmt_far_derive
           end
         end
         DeriveMultiply: derive_q <= DeriveRound;
-        DeriveRound: derive_q <= DeriveGroups;
-        DeriveGroups: derive_q <= DeriveDone;
+        DeriveRound: derive_q <= DeriveDone;
         default: derive_q <= DeriveRead;
       endcase
     end
@@ -144,11 +120,6 @@ module nsp_fdmt_far_derive
       if (derive_q == DeriveRound) begin
         high_low_q <= RowW'(low_product_q >> RatioW);
         high_max_q <= RowW'(max_product_q >> RatioW);
-        high_rows_q <= (RowW + 1)'(max_product_q >> RatioW) - (RowW + 1)'(low_product_q >> RatioW)
-            + 1'b1;
-      end
-      if (derive_q == DeriveGroups) begin
-        high_groups_q <= HistoryGroupW'((32'(high_rows_scaled) * DivideThree) >> DivideShift);
       end
     end
   end
@@ -161,7 +132,6 @@ module nsp_fdmt_far_derive
   assign max_row_o = derive_max_q;
   assign high_low_o = high_low_q;
   assign high_max_o = high_max_q;
-  assign high_groups_o = high_groups_q;
 
   `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> plan_read_o.valid)
   `NSP_ASSERT(DeriveOnlyWhenRun, derive_q != DeriveRead |-> run_i)

@@ -8,42 +8,39 @@ module nsp_fdmt_far_fetch
 #(
     parameter int unsigned ReadDepth = 32
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic         [       LevelW-1:0] level_i,
-    input  logic         [       GrainW-1:0] grain_i,
-    input  logic         [       GrainW-1:0] prime_start_i,
-    input  logic         [    BeatAddrW-1:0] history_base_i,
-    input  logic         [  DepthShiftW-1:0] depth_shift_i,
-    input  logic         [HistoryGroupW-1:0] count_group_base_i,
-    input  logic         [        BeamW-1:0] beam_i,
-    input  logic         [    BeatAddrW-1:0] region_i,
-    input  logic                             barrier_ok_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic         [     LevelW-1:0] level_i,
+    input  logic         [     GrainW-1:0] grain_i,
+    input  logic         [     GrainW-1:0] prime_start_i,
+    input  logic         [  BeatAddrW-1:0] history_base_i,
+    input  logic         [DepthShiftW-1:0] depth_shift_i,
+    input  logic         [      BeamW-1:0] beam_i,
+    input  logic         [  BeatAddrW-1:0] region_i,
+    input  logic                           barrier_ok_i,
     // Segments to fetch
-    input  logic                             fetch_valid_i,
-    output logic                             fetch_ready_o,
-    input  segment_t                         fetch_i,
+    input  logic                           fetch_valid_i,
+    output logic                           fetch_ready_o,
+    input  segment_t                       fetch_i,
     // Segments to load, in the same order
-    input  logic                             use_valid_i,
-    output logic                             use_ready_o,
-    input  load_t                            use_i,
+    input  logic                           use_valid_i,
+    output logic                           use_ready_o,
+    input  load_t                          use_i,
     // Row side
-    input  logic                             row_start_i,
-    input  logic                             row_start_pop_i,
-    output logic                             loading_o,
-    output logic                             loaded_o,
-    output logic         [        BackW-1:0] oldest_o,
-    output logic         [        BackW-1:0] count_oldest_o,
-    output beat_t        [     RunBeats-1:0] sample_beats_o,
-    output beat_t        [     RunBeats-1:0] count_beats_o,
-    output logic                             idle_o,
+    input  logic                           row_start_i,
+    input  logic                           row_start_pop_i,
+    output logic                           loading_o,
+    output logic                           loaded_o,
+    output logic         [      BackW-1:0] oldest_o,
+    output beat_t        [   RunBeats-1:0] sample_beats_o,
+    output logic                           idle_o,
     // History reads
-    output logic                             req_valid_o,
-    input  logic                             req_ready_i,
-    output mem_request_t                     req_o,
-    input  logic                             read_valid_i,
-    output logic                             read_ready_o,
-    input  mem_read_t                        read_i
+    output logic                           req_valid_o,
+    input  logic                           req_ready_i,
+    output mem_request_t                   req_o,
+    input  logic                           read_valid_i,
+    output logic                           read_ready_o,
+    input  mem_read_t                      read_i
 );
 
   localparam int unsigned ReadLevelW = $clog2(ReadDepth + 1);
@@ -54,7 +51,6 @@ module nsp_fdmt_far_fetch
     mem_status_e status;
   } read_word_t;
 
-  // ---------------------------------------------------------------------------------------------
   // History read requests
 
   typedef enum logic [2:0] {
@@ -67,7 +63,6 @@ module nsp_fdmt_far_fetch
 
   fetch_state_e fetch_state_q;
   segment_t fetch_segment_q;
-  logic fetch_count_q;
   logic [ExtendW-1:0] fetch_item_q;
   logic [RunW-1:0] fetch_left_q;
   logic [BeatAddrW-1:0] fetch_group_base_q;
@@ -112,22 +107,16 @@ module nsp_fdmt_far_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_state_q <= FetchIdle;
-      fetch_count_q <= 1'b0;
     end else begin
       unique case (fetch_state_q)
         FetchIdle: begin
           if (fetch_ready_o) begin
             fetch_state_q <= FetchRun;
-            fetch_count_q <= 1'b0;
           end
         end
         FetchRun: begin
-          if (!fetch_count_q && fetch_segment_q.beats == '0) begin
-            if (fetch_segment_q.count_beats != '0) begin
-              fetch_count_q <= 1'b1;
-            end else begin
-              fetch_state_q <= FetchIdle;
-            end
+          if (fetch_segment_q.beats == '0) begin
+            fetch_state_q <= FetchIdle;
           end else begin
             fetch_state_q <= FetchAddress;
           end
@@ -137,12 +126,7 @@ module nsp_fdmt_far_fetch
         FetchIssue: begin
           if (issue) begin
             if (fetch_left_q == fetch_piece_q) begin
-              if (!fetch_count_q && fetch_segment_q.count_beats != '0) begin
-                fetch_count_q <= 1'b1;
-                fetch_state_q <= FetchRun;
-              end else begin
-                fetch_state_q <= FetchIdle;
-              end
+              fetch_state_q <= FetchIdle;
             end else begin
               fetch_state_q <= FetchAddress;
             end
@@ -159,18 +143,10 @@ module nsp_fdmt_far_fetch
       fetch_segment_q <= fetch_i;
     end
     if (fetch_state_q == FetchRun) begin
-      if (!fetch_count_q && fetch_segment_q.beats != '0) begin
-        fetch_item_q <= ExtendW'(grain_i) - ExtendW'(fetch_segment_q.oldest);
-        fetch_left_q <= fetch_segment_q.beats;
-        fetch_group_base_q <= region_i + history_base_i
-            + (BeatAddrW'(fetch_segment_q.group) << depth_shift_i);
-      end else begin
-        fetch_item_q <= ExtendW'(grain_i) - ExtendW'(fetch_segment_q.count_oldest);
-        fetch_left_q <= fetch_segment_q.count_beats;
-        fetch_group_base_q <= region_i + history_base_i
-            + (BeatAddrW'(count_group_base_i + fetch_segment_q.count_group)
-               << depth_shift_i);
-      end
+      fetch_item_q <= ExtendW'(grain_i) - ExtendW'(fetch_segment_q.oldest);
+      fetch_left_q <= fetch_segment_q.beats;
+      fetch_group_base_q <= region_i + history_base_i
+          + (BeatAddrW'(fetch_segment_q.group) << depth_shift_i);
     end
     if (fetch_state_q == FetchAddress) begin
       fetch_slot_q <= slot;
@@ -237,43 +213,33 @@ module nsp_fdmt_far_fetch
       .level_o    ()
   );
 
-  // ---------------------------------------------------------------------------------------------
   // Segment load
 
   beat_t [RunBeats-1:0] sample_beats_q;
-  beat_t [RunBeats-1:0] count_beats_q;
   load_t segment_q;
   logic loading_q;
   logic loaded_q;
-  logic load_count_q;
   logic [RunW-1:0] load_index_q;
   logic [ExtendW-1:0] load_item_q;
-  logic [ExtendW-1:0] count_item_q;
   logic load_done;
   logic load_zero;
 
   assign use_ready_o = !loading_q && !loaded_q && row_start_i && use_valid_i;
-  assign read_pop = loading_q && read_word_valid
-      && (load_count_q ? load_index_q < segment_q.count_beats : load_index_q < segment_q.beats);
+  assign read_pop = loading_q && read_word_valid && load_index_q < segment_q.beats;
   assign load_zero = read_word.status == MemPoison || $signed(load_item_q - prime_extended) < 0;
-  assign load_done = loading_q && load_count_q && load_index_q == segment_q.count_beats;
+  assign load_done = loading_q && load_index_q == segment_q.beats;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loading_q <= 1'b0;
       loaded_q <= 1'b0;
-      load_count_q <= 1'b0;
       load_index_q <= '0;
     end else begin
       if (use_ready_o) begin
         loading_q <= 1'b1;
-        load_count_q <= 1'b0;
         load_index_q <= '0;
       end else if (loading_q) begin
-        if (!load_count_q && load_index_q == segment_q.beats) begin
-          load_count_q <= 1'b1;
-          load_index_q <= '0;
-        end else if (load_done) begin
+        if (load_done) begin
           loading_q <= 1'b0;
           loaded_q  <= 1'b1;
         end else if (read_pop) begin
@@ -289,33 +255,23 @@ module nsp_fdmt_far_fetch
   // Zero stale and poisoned beats as they land
   always_ff @(posedge clk_i) begin
     if (use_ready_o) begin
-      segment_q <= use_i;
+      segment_q   <= use_i;
       load_item_q <= ExtendW'(grain_i) - ExtendW'(use_i.oldest);
-      count_item_q <= ExtendW'(grain_i) - ExtendW'(use_i.count_oldest);
-    end else if (loading_q && !load_count_q && load_index_q == segment_q.beats) begin
-      load_item_q <= count_item_q;
     end else if (read_pop) begin
       load_item_q <= load_item_q + 1'b1;
-      if (load_count_q) begin
-        count_beats_q[load_index_q[RunIndexW-1:0]] <= load_zero ? '0 : read_word.data;
-      end else begin
-        sample_beats_q[load_index_q[RunIndexW-1:0]] <= load_zero ? '0 : read_word.data;
-      end
+      sample_beats_q[load_index_q[RunIndexW-1:0]] <= load_zero ? '0 : read_word.data;
     end
   end
 
   assign loading_o = loading_q;
   assign loaded_o = loaded_q;
   assign oldest_o = segment_q.oldest;
-  assign count_oldest_o = segment_q.count_oldest;
   assign sample_beats_o = sample_beats_q;
-  assign count_beats_o = count_beats_q;
   assign idle_o = fetch_state_q == FetchIdle && !loading_q;
 
   `NSP_ASSERT(ReadsNeverOverflow, read_valid_i |-> read_ready_o)
   `NSP_ASSERT(RequestHeld, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(RunFitsBuffer, use_ready_o |-> use_i.beats <= RunW'(RunBeats))
-  `NSP_ASSERT(CountRunFitsBuffer, use_ready_o |-> use_i.count_beats <= RunW'(RunBeats))
   `NSP_ASSERT(CreditsNeverExceeded, credit_q <= ReadLevelW'(ReadDepth))
 
 endmodule

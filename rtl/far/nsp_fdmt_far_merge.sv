@@ -53,6 +53,7 @@ module nsp_fdmt_far_merge
   logic [2:0] item_shift;
   logic [3:0] item_samples;
   logic [3:0] rows_per_beat;
+  logic [8:0] count_base;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -62,9 +63,9 @@ module nsp_fdmt_far_merge
 
   assign item_shift = 3'd3 - 3'(merge_q.level);
   assign item_samples = 4'd8 >> merge_q.level;
-  assign rows_per_beat = merge_q.level == 2'd2 ? 4'd12 : merge_q.level == 2'd1 ? 4'd6 : 4'd3;
+  assign rows_per_beat = merge_q.level == 2'd2 ? 4'd8 : merge_q.level == 2'd1 ? 4'd5 : 4'd3;
+  assign count_base = merge_q.level == 2'd2 ? 9'd256 : merge_q.level == 2'd1 ? 9'd320 : 9'd384;
 
-  // ---------------------------------------------------------------------------------------------
   // Row walk
 
   logic walk_q;
@@ -139,27 +140,18 @@ module nsp_fdmt_far_merge
   // Group rows into segments
   logic [BackW-1:0] lag_floor;
   logic [BackW-1:0] lag_ceil;
-  logic [BackW-1:0] lag_round;
   logic [RowW-1:0] previous_high_q;
   logic [3:0] position_q;
   logic [3:0] position_d;
-  logic [4:0] count_position_q;
-  logic [4:0] count_position_d;
   logic [HistoryGroupW-1:0] group_q;
   logic [HistoryGroupW-1:0] group_d;
-  logic [HistoryGroupW-1:0] count_group_q;
-  logic [HistoryGroupW-1:0] count_group_d;
   logic high_step;
   logic group_change;
   logic new_segment;
   logic [BackW-1:0] segment_oldest_q;
   logic [BackW-1:0] segment_newest_q;
-  logic [BackW-1:0] segment_count_oldest_q;
-  logic [BackW-1:0] segment_count_newest_q;
   logic [HistoryGroupW-1:0] segment_group_q;
-  logic [HistoryGroupW-1:0] segment_count_group_q;
   logic [BackW-1:0] first_newest;
-  logic [BackW-1:0] first_count_newest;
   logic segment_push;
   segment_t segment;
   logic row_push;
@@ -169,22 +161,16 @@ module nsp_fdmt_far_merge
   assign walk_token = walk_valid_q[1];
   assign lag_floor = BackW'(lag_q) >> item_shift;
   assign lag_ceil = (BackW'(lag_q) + BackW'(item_samples) - 1'b1) >> item_shift;
-  assign lag_round = ((BackW'(lag_q) << 1) + BackW'(item_samples)) >> (item_shift + 1'b1);
   assign first_newest = lag_floor == '0 ? BackW'(1) : lag_floor;
-  assign first_count_newest = lag_round == '0 ? BackW'(1) : lag_round;
 
   assign high_step = !walk_firsts_q[1] && high_row_q != previous_high_q;
 
   always_comb begin
     position_d = position_q;
     group_d = group_q;
-    count_position_d = count_position_q;
-    count_group_d = count_group_q;
     if (walk_firsts_q[1]) begin
       position_d = '0;
       group_d = '0;
-      count_position_d = '0;
-      count_group_d = '0;
     end else if (high_step) begin
       if (position_q == rows_per_beat - 1'b1) begin
         position_d = '0;
@@ -192,20 +178,12 @@ module nsp_fdmt_far_merge
       end else begin
         position_d = position_q + 1'b1;
       end
-      if (count_position_q == 5'd23) begin
-        count_position_d = '0;
-        count_group_d = count_group_q + 1'b1;
-      end else begin
-        count_position_d = count_position_q + 1'b1;
-      end
     end
   end
 
   assign group_change = high_step && position_q == rows_per_beat - 1'b1;
   assign new_segment = walk_firsts_q[1] || group_change
-      || (lag_ceil != '0 && lag_ceil + 1'b1 - segment_newest_q > BackW'(RunBeats))
-      || (merge_q.level != '0 && lag_round != '0
-          && lag_round + 1'b1 - segment_count_newest_q > BackW'(RunBeats));
+      || (lag_ceil != '0 && lag_ceil + 1'b1 - segment_newest_q > BackW'(RunBeats));
 
   // Close a segment before a new one opens and at the flush token
   assign segment_push = walk_token && (walk_flushes_q[1] || (new_segment && !walk_firsts_q[1]));
@@ -213,12 +191,8 @@ module nsp_fdmt_far_merge
 
   always_comb begin
     segment.group = segment_group_q;
-    segment.count_group = segment_count_group_q;
     segment.oldest = segment_oldest_q;
     segment.beats = segment_oldest_q == '0 ? '0 : RunW'(segment_oldest_q - segment_newest_q + 1'b1);
-    segment.count_oldest = segment_count_oldest_q;
-    segment.count_beats = (merge_q.level == '0 || segment_count_oldest_q == '0) ? '0
-        : RunW'(segment_count_oldest_q - segment_count_newest_q + 1'b1);
   end
 
   always_ff @(posedge clk_i) begin
@@ -226,16 +200,11 @@ module nsp_fdmt_far_merge
       previous_high_q <= high_row_q;
       position_q <= position_d;
       group_q <= group_d;
-      count_position_q <= count_position_d;
-      count_group_q <= count_group_d;
       if (new_segment) begin
-        segment_group_q <= group_d;
-        segment_count_group_q <= count_group_d;
+        segment_group_q  <= group_d;
         segment_newest_q <= first_newest;
-        segment_count_newest_q <= first_count_newest;
       end
       segment_oldest_q <= lag_ceil;
-      segment_count_oldest_q <= lag_round;
     end
   end
 
@@ -244,7 +213,6 @@ module nsp_fdmt_far_merge
   assign step.low_addr = merge_q.low_base + BufferAddrW'(lag_q - merge_q.low_low_row);
   assign step.lag = lag_q;
   assign step.position = position_d;
-  assign step.count_position = count_position_d;
   assign step.segment_start = new_segment;
   assign step.last = walk_lasts_q[1];
 
@@ -296,9 +264,7 @@ module nsp_fdmt_far_merge
   load_t use_head;
 
   assign segment_load.oldest = segment.oldest;
-  assign segment_load.beats = segment.beats;
-  assign segment_load.count_oldest = segment.count_oldest;
-  assign segment_load.count_beats = segment.count_beats;
+  assign segment_load.beats  = segment.beats;
 
   nsp_fifo_sync #(
       .Width($bits(load_t)),
@@ -316,55 +282,48 @@ module nsp_fdmt_far_merge
       .level_o    (use_level)
   );
 
-  // ---------------------------------------------------------------------------------------------
   // History reads and segment loads
 
   logic loading;
   logic loaded;
   logic fetch_idle;
   logic [BackW-1:0] load_oldest;
-  logic [BackW-1:0] load_count_oldest;
   beat_t [RunBeats-1:0] sample_beats;
-  beat_t [RunBeats-1:0] count_beats;
 
   nsp_fdmt_far_fetch #(
       .ReadDepth(ReadDepth)
   ) u_history_reads (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .level_i           (merge_q.level),
-      .grain_i           (merge_q.grain),
-      .prime_start_i     (merge_q.prime_start),
-      .history_base_i    (merge_q.history_base),
-      .depth_shift_i     (merge_q.depth_shift),
-      .count_group_base_i(merge_q.count_group_base),
-      .beam_i            (beam_i),
-      .region_i          (region_i),
-      .barrier_ok_i      (barrier_ok_i),
-      .fetch_valid_i     (fetch_valid),
-      .fetch_ready_o     (fetch_pop),
-      .fetch_i           (fetch_head),
-      .use_valid_i       (use_valid),
-      .use_ready_o       (use_pop),
-      .use_i             (use_head),
-      .row_start_i       (row_start),
-      .row_start_pop_i   (row_start_pop),
-      .loading_o         (loading),
-      .loaded_o          (loaded),
-      .oldest_o          (load_oldest),
-      .count_oldest_o    (load_count_oldest),
-      .sample_beats_o    (sample_beats),
-      .count_beats_o     (count_beats),
-      .idle_o            (fetch_idle),
-      .req_valid_o       (req_valid_o),
-      .req_ready_i       (req_ready_i),
-      .req_o             (req_o),
-      .read_valid_i      (read_valid_i),
-      .read_ready_o      (read_ready_o),
-      .read_i            (read_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .level_i        (merge_q.level),
+      .grain_i        (merge_q.grain),
+      .prime_start_i  (merge_q.prime_start),
+      .history_base_i (merge_q.history_base),
+      .depth_shift_i  (merge_q.depth_shift),
+      .beam_i         (beam_i),
+      .region_i       (region_i),
+      .barrier_ok_i   (barrier_ok_i),
+      .fetch_valid_i  (fetch_valid),
+      .fetch_ready_o  (fetch_pop),
+      .fetch_i        (fetch_head),
+      .use_valid_i    (use_valid),
+      .use_ready_o    (use_pop),
+      .use_i          (use_head),
+      .row_start_i    (row_start),
+      .row_start_pop_i(row_start_pop),
+      .loading_o      (loading),
+      .loaded_o       (loaded),
+      .oldest_o       (load_oldest),
+      .sample_beats_o (sample_beats),
+      .idle_o         (fetch_idle),
+      .req_valid_o    (req_valid_o),
+      .req_ready_i    (req_ready_i),
+      .req_o          (req_o),
+      .read_valid_i   (read_valid_i),
+      .read_ready_o   (read_ready_o),
+      .read_i         (read_i)
   );
 
-  // ---------------------------------------------------------------------------------------------
   // Row issue
 
   logic [OutLevelW-1:0] out_level;
@@ -392,18 +351,17 @@ module nsp_fdmt_far_merge
   assign count_back = ((BackW'(row_head.lag) << 1) + BackW'(item_samples)) >> (item_shift + 1'b1);
   assign older_index = RunIndexW'(load_oldest - floor_back - 1'b1);
   assign newer_index = RunIndexW'(load_oldest - floor_back);
-  assign count_index = merge_q.level == '0 ? RunIndexW'(load_oldest - count_back)
-      : RunIndexW'(load_count_oldest - count_back);
+  assign count_index = RunIndexW'(load_oldest - count_back);
 
   // Pick the row's words out of its beats
   always_comb begin
     older_beat = sample_beats[older_index];
     newer_beat = sample_beats[newer_index];
-    count_beat = merge_q.level == '0 ? sample_beats[count_index] : count_beats[count_index];
+    count_beat = sample_beats[count_index];
     older_samples = '0;
     newer_samples = '0;
     for (int unsigned k = 0; k < GrainSamples; k++) begin
-      for (int unsigned row = 0; row < 12; row++) begin
+      for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
         if (32'(row_head.position) == row && k < 32'(item_samples)
             && row * 32'(item_samples) + k < BeatWords) begin
           older_samples[k] = older_beat[RowSampleW*(row*32'(item_samples)+k)+:RowSampleW];
@@ -412,17 +370,9 @@ module nsp_fdmt_far_merge
       end
     end
     history_count = '0;
-    if (merge_q.level == '0) begin
-      for (int unsigned row = 0; row < 3; row++) begin
-        if (32'(row_head.position) == row) begin
-          history_count = count_beat[nsp_beat_pkg::TailBase+CountW*row+:CountW];
-        end
-      end
-    end else begin
-      for (int unsigned row = 0; row < 24; row++) begin
-        if (32'(row_head.count_position) == row) begin
-          history_count = count_beat[CountW*row+:CountW];
-        end
+    for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
+      if (32'(row_head.position) == row) begin
+        history_count = count_beat[32'(count_base)+CountW*row+:CountW];
       end
     end
   end
@@ -467,7 +417,6 @@ module nsp_fdmt_far_merge
   assign high_addr_o = row_head.high_addr;
   assign low_addr_o  = row_head.low_addr;
 
-  // ---------------------------------------------------------------------------------------------
   // Add, shift and saturate
 
   samples_t high_current;

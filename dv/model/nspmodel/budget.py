@@ -182,6 +182,8 @@ def far_traffic(plan, level, shape):
             # Sample beats, counts inside when they fit
             groups = ceil_div(stored, shape.rows)
             depth = far_depth(int(last.max()), shape.items)
+            if shape.items == 1 and plan.depth_log2 is not None:
+                depth = 1 << (int(plan.depth_log2[stage][subband]) + level)
             _add_reads(traffic, (high - high_low) // shape.rows, first, last, groups, depth,
                        shape.items)
             traffic["write"] += groups / shape.items

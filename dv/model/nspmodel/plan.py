@@ -122,10 +122,12 @@ def compute_plan(channels, delay, top_frequency, bottom_frequency):
     return plan
 
 
-SAMPLE_ROWS_PER_BEAT = (3, 6, 12)
-COUNT_ROWS_PER_BEAT = 24
-RECORDS_PER_BEAT = 3
-RING_ENTRIES_PER_BEAT = 7
+SAMPLE_ROWS_PER_BEAT = (3, 5, 8)
+TAIL_ENTRIES_PER_BEAT = (3, 5, 8)
+TAIL_SLOTS = (8, 16, 32)
+RING_ENTRIES_PER_BEAT = 9
+RING_SLOTS = (64, 128, 256)
+PAGE_BEATS = 64
 NEAR_WORD_SAMPLES = 4
 NEAR_STAGE_COUNT = 6
 
@@ -155,18 +157,15 @@ def high_half_lags(plan, level, stage, subband):
 
 
 def boxcar_level_beats(plan, level):
-    """Beats of one level's boxcar block: state records, tails and prefix ring.
+    """Beats of one level's boxcar block: tails and prefix ring.
 
     Follows "Boxcar area" in the External memory section of the Novara-SPS
     specification.
     """
     rows = plan.delay if level == 0 else plan.delay - plan.level_low_row(level)
-    sample_groups = -(-rows // SAMPLE_ROWS_PER_BEAT[level])
-    count_groups = -(-rows // COUNT_ROWS_PER_BEAT) if level else 0
-    records = -(-rows // RECORDS_PER_BEAT)
-    tails = (sample_groups + count_groups) << (level + 2)
-    ring = -(-rows // RING_ENTRIES_PER_BEAT) << (level + 5)
-    return records + tails + ring
+    tails = -(-rows // TAIL_ENTRIES_PER_BEAT[level]) * TAIL_SLOTS[level]
+    ring = -(-rows // RING_ENTRIES_PER_BEAT) * RING_SLOTS[level]
+    return tails + ring
 
 
 def lay_out(plan):
@@ -178,7 +177,8 @@ def lay_out(plan):
     in its own near history. Far buffers follow the boxcar area in entry
     order, levels 0, 1 and 2 of an entry together. A far buffer is
     2^(depth_log2 + L) items deep, the smallest power that exceeds the
-    merge's largest item lag plus one at every level.
+    merge's largest item lag plus one at every level, and starts at a
+    multiple of its depth or of 64 beats, whichever is smaller.
     """
     stages = plan.stages
     plan.base = [[np.zeros(plan.channels >> stage, dtype=np.int64) if stage else None
@@ -214,10 +214,11 @@ def lay_out(plan):
                 high_low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
                 rows = high_max - high_low + 1
                 groups = -(-rows // SAMPLE_ROWS_PER_BEAT[level])
-                if level:
-                    groups += -(-rows // COUNT_ROWS_PER_BEAT)
+                depth = 1 << (depth_log2 + level)
+                alignment = min(depth, PAGE_BEATS)
+                offset = -(-offset // alignment) * alignment
                 plan.base[level][stage][subband] = offset
-                offset += groups << (depth_log2 + level)
+                offset += groups * depth
     plan.region_beats = offset
 
 

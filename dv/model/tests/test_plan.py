@@ -157,13 +157,15 @@ def test_history_layout(channels, delay):
                 needed.append((1 << (depth_log2 - 1 + level)) > lag_items + 1)
                 high_rows = (plan.max_row[stage - 1][2 * subband]
                              - (plan.low_row[level][stage - 1][2 * subband] if level else 0) + 1)
-                groups = -(-high_rows // (3, 6, 12)[level]) + (-(-high_rows // 24) if level else 0)
-                spans.append((int(plan.base[level][stage][subband]),
-                              groups << (depth_log2 + level)))
+                groups = -(-high_rows // (3, 5, 8)[level])
+                depth = 1 << (depth_log2 + level)
+                base = int(plan.base[level][stage][subband])
+                assert base % min(depth, 64) == 0, "far buffer base not aligned to its depth"
+                spans.append((base, groups * depth, min(depth, 64)))
             assert depth_log2 == 0 or not all(needed)
     spans.sort()
-    assert not spans or spans[0][0] == sum(plan.boxcar_beats)
-    for (start, size), (next_start, _) in zip(spans, spans[1:]):
-        assert start + size == next_start
+    assert not spans or sum(plan.boxcar_beats) <= spans[0][0] < sum(plan.boxcar_beats) + spans[0][2]
+    for (start, size, _), (next_start, _, alignment) in zip(spans, spans[1:]):
+        assert start + size <= next_start < start + size + alignment
     fields = [unpack_entry(entry) for entry in plan_entries(plan)]
     assert all(field["depth_log2"] < 32 for field in fields)

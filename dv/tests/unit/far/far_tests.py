@@ -3,12 +3,11 @@
 import random
 
 import cocotb
-import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from far_model import NEAR_STAGES, FarScenario
-from nspmodel.fdmt import item_lag
-from nspmodel.plan import COUNT_ROWS_PER_BEAT, SAMPLE_ROWS_PER_BEAT, plan_entries, round_ratio
+from nspmodel.budget import FAR_SHAPES, far_traffic
+from nspmodel.plan import plan_entries
 from nsptb.clocking import ClockReset, Watchdog, value_of
 from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
 
@@ -426,50 +425,6 @@ def stored_word(ecc_ram, address):
     raise AssertionError("no RAM model found under the ECC RAM")
 
 
-def stored_beats(plan, level):
-    """Write beats of one item, one per group of stored high-half rows ("Far history")."""
-    total = 0
-    for stage in range(NEAR_STAGES + 1, plan.stages + 1):
-        for subband in range(plan.channels >> stage):
-            low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
-            rows = int(plan.max_row[stage - 1][2 * subband]) - low + 1
-            total += -(-rows // SAMPLE_ROWS_PER_BEAT[level])
-            if level:
-                total += -(-rows // COUNT_ROWS_PER_BEAT)
-    return total
-
-
-def touched_beats(plan, level):
-    """Read beats and rows of one item when each group reads just the stored items it touches.
-
-    This is the counting rule of the memory-beat table in the Budgets section. The current item
-    comes from the stage buffer and is not counted.
-    """
-    samples = 8 >> level
-    beats = 0
-    rows_total = 0
-    for stage in range(NEAR_STAGES + 1, plan.stages + 1):
-        for subband in range(plan.channels >> stage):
-            low = int(plan.low_row[level][stage][subband]) if level else 0
-            rows = np.arange(low, int(plan.max_row[stage][subband]) + 1)
-            rows_total += len(rows)
-            high = round_ratio(rows, int(plan.ratio[stage][subband]))
-            lag = rows - high
-            high_low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
-            sample_items = {}
-            count_items = {}
-            for row_high, row_lag in zip(high.tolist(), lag.tolist()):
-                backs = set(range(row_lag // samples, -(-row_lag // samples) + 1))
-                group = (row_high - high_low) // SAMPLE_ROWS_PER_BEAT[level]
-                sample_items.setdefault(group, set()).update(backs)
-                if level:
-                    count_group = (row_high - high_low) // COUNT_ROWS_PER_BEAT
-                    count_items.setdefault(count_group, set()).add(item_lag(row_lag, samples))
-            for items in list(sample_items.values()) + list(count_items.values()):
-                beats += len(items - {0})
-    return beats, rows_total
-
-
 @cocotb.test()
 async def three_stages_backpressure(dut):
     """512 channels, three far stages at three levels, a prime start and every port throttled."""
@@ -480,15 +435,14 @@ async def three_stages_backpressure(dut):
 
 @cocotb.test()
 async def traffic_per_item(dut):
-    """Beats, read transactions and cycles per item at three levels, against the budget method."""
+    """Beats, read requests and rows per cycle at three levels, against the budget estimator."""
     scenario = FarScenario(256, 256, beams=1, grains=12, seed=5)
     bench = await run_scenario(dut, scenario, req_ready=1.0)
     plan = scenario.plan
     headers = bench.header_cycles
     cycles = [later - earlier for earlier, later in zip(headers, headers[1:])]
     for level in range(3):
-        writes = stored_beats(plan, level)
-        touched, rows = touched_beats(plan, level)
+        estimate = far_traffic(plan, level, FAR_SHAPES[level])
         keys = [key for key in bench.memory.stats if key[1] == level and key[2] >= 1]
         stats = [bench.memory.stats[key] for key in keys]
         read_beats = sum(entry["read_beats"] for entry in stats) / len(stats)
@@ -496,14 +450,16 @@ async def traffic_per_item(dut):
         level_cycles = [cycles[index] for index, item in enumerate(scenario.items[:-1])
                         if item["level"] == level and item["grain"] >= 1]
         mean_cycles = sum(level_cycles) / len(level_cycles)
-        dut._log.info("level %d per item: %d write beats (layout %d), %.1f read beats "
-                      "(touched items %d, %.2f times), %.1f read transactions of %.1f beats, "
-                      "%d far rows in %.0f cycles (%.2f rows a cycle)", level,
-                      stats[0]["write_beats"], writes, read_beats, touched, read_beats / touched,
-                      reads, read_beats / reads, rows, mean_cycles, rows / mean_cycles)
+        rows = estimate["rows"]
+        dut._log.info("level %d per item: %d write beats (estimate %.0f), %.1f read beats "
+                      "(estimate %.1f), %.1f read requests (estimate %.1f), %d far rows in "
+                      "%.0f cycles (%.2f rows a cycle)", level, stats[0]["write_beats"],
+                      estimate["write"], read_beats, estimate["read"], reads,
+                      estimate["requests"], rows, mean_cycles, rows / mean_cycles)
         for entry in stats:
-            assert entry["write_beats"] == writes, f"level {level}: write beats off the layout"
-            assert entry["read_beats"] >= touched, f"level {level}: fewer reads than touched items"
+            assert entry["write_beats"] == estimate["write"], f"level {level}: writes off"
+        assert abs(read_beats - estimate["read"]) <= 0.05 * estimate["read"], \
+            f"level {level}: read beats {read_beats:.1f} differ from the estimate by over 5%"
 
 
 @cocotb.test()
@@ -624,6 +580,6 @@ async def write_error_isolated(dut):
 
 @cocotb.test()
 async def slow_memory_count_beats(dut):
-    """Levels 1 and 2 with a slow memory port, so history writes queue behind pending count beats."""
+    """Levels 1 and 2 with a slow memory port, so history writes wait on the port."""
     scenario = FarScenario(256, 256, beams=1, grains=14, levels=(1, 2), seed=31)
     await run_scenario(dut, scenario, req_ready=0.06, idle_limit=40000)
