@@ -320,6 +320,8 @@ single tail.
      - Size
    * - Boxcar state records, on chip
      - 76.5 Mbit before check bits
+   * - Far read-ahead queues and load buffers, on chip
+     - 0.17 Mbit
    * - Far history, external, per beam
      - 79.5 MB
    * - Boxcar tails and ring, external, per beam

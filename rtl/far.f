@@ -5,4 +5,6 @@ rtl/far/nsp_fdmt_far_derive.sv
 rtl/far/nsp_fdmt_far_errors.sv
 rtl/far/nsp_fdmt_far_fetch.sv
 rtl/far/nsp_fdmt_far_merge.sv
+rtl/far/nsp_fdmt_far_port.sv
+rtl/far/nsp_fdmt_far_buffers.sv
 rtl/far/nsp_fdmt_far.sv

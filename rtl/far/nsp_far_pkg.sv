@@ -25,6 +25,7 @@ package nsp_far_pkg;
   localparam int unsigned SaturationCountW = 32;
   localparam int unsigned DepthShiftW = 5;
   localparam int unsigned MaxRowsPerBeat = 8;
+  localparam int unsigned LoadBuffers = 2;
 
   typedef logic [GrainSamples-1:0][RowSampleW-1:0] samples_t;
   typedef logic [BeatDataW-1:0] beat_t;
@@ -50,6 +51,8 @@ package nsp_far_pkg;
     logic [BeatAddrW-1:0]   history_base;
     logic [DepthShiftW-1:0] depth_shift;
     logic                   shift;
+    logic                   source;
+    logic                   stage_first;
   } merge_t;
 
   // One row walked by the generator, in output order
@@ -60,14 +63,19 @@ package nsp_far_pkg;
     logic [RowW-1:0]        lag;
     logic [3:0]             position;
     logic                   segment_start;
+    logic                   stage_first;
+    logic                   source;
+    logic                   shift;
     logic                   last;
   } row_step_t;
 
   // One segment of rows that share one history read
   typedef struct packed {
     logic [HistoryGroupW-1:0] group;
-    logic [BackW-1:0] oldest;
-    logic [RunW-1:0] beats;
+    logic [BeatAddrW-1:0]     history_base;
+    logic [DepthShiftW-1:0]   depth_shift;
+    logic [BackW-1:0]         oldest;
+    logic [RunW-1:0]          beats;
   } segment_t;
 
   // The part of a segment that its load needs
@@ -99,5 +107,14 @@ package nsp_far_pkg;
     logic [BeatAddrW-1:0]   base;
     logic [DepthShiftW-1:0] depth_shift;
   } history_target_t;
+
+  // Where the rows of one merge go, in merge order
+  typedef struct packed {
+    history_target_t target;
+    logic            source;
+    logic            bank;
+    logic            final_stage;
+    logic            last_subband;
+  } route_t;
 
 endpackage

@@ -45,10 +45,9 @@ module nsp_fdmt_far
     output error_event_t                        error_o
 );
 
-  localparam int unsigned MarkW = 16;
   localparam int unsigned OutDepth = 4;
-  localparam int unsigned WriteDepth = 4;
   localparam int unsigned RegionStepW = BeamW > 1 ? $clog2(BeamW) : 1;
+  localparam int unsigned RouteDepth = 16;
 
   typedef enum logic [3:0] {
     StateIdle,
@@ -58,7 +57,7 @@ module nsp_fdmt_far
     StateInput,
     StateDerive,
     StateNext,
-    StateRun,
+    StatePush,
     StateDrain,
     StateFinish
   } state_e;
@@ -109,7 +108,6 @@ module nsp_fdmt_far
 
   // Stage buffers
 
-  logic [Buffers-1:0][Banks-1:0] ram_init_done;
   logic [Buffers-1:0][Banks-1:0] ram_req;
   logic [Buffers-1:0][Banks-1:0] ram_write;
   logic [Buffers-1:0][Banks-1:0][BufferAddrW-1:0] ram_addr;
@@ -117,33 +115,27 @@ module nsp_fdmt_far
   logic [Buffers-1:0][Banks-1:0] ram_rvalid;
   row_word_t [Buffers-1:0][Banks-1:0] ram_rdata;
   logic [Buffers-1:0][Banks-1:0] ram_rpoison;
-  logic [Buffers-1:0][Banks-1:0] ram_error;
-  logic [Buffers-1:0][Banks-1:0] ram_uncorrectable;
-  logic [Buffers-1:0][Banks-1:0][BufferAddrW-1:0] ram_error_addr;
   logic error_hold;
 
-  for (genvar buffer = 0; buffer < Buffers; buffer++) begin : gen_buffer
-    for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
-      nsp_fdmt_far_row_ram u_ram (
-          .clk_i                (clk_i),
-          .rst_ni               (rst_ni),
-          .init_i               (init_i),
-          .init_done_o          (ram_init_done[buffer][bank]),
-          .req_i                (ram_req[buffer][bank]),
-          .write_i              (ram_write[buffer][bank]),
-          .addr_i               (ram_addr[buffer][bank]),
-          .wdata_i              (ram_wdata[buffer][bank]),
-          .rvalid_o             (ram_rvalid[buffer][bank]),
-          .rdata_o              (ram_rdata[buffer][bank]),
-          .rpoison_o            (ram_rpoison[buffer][bank]),
-          .error_valid_o        (ram_error[buffer][bank]),
-          .error_uncorrectable_o(ram_uncorrectable[buffer][bank]),
-          .error_addr_o         (ram_error_addr[buffer][bank])
-      );
-    end
-  end
-
-  assign init_done_o = &ram_init_done;
+  nsp_fdmt_far_buffers u_buffers (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_i       (init_i),
+      .init_done_o  (init_done_o),
+      .req_i        (ram_req),
+      .write_i      (ram_write),
+      .addr_i       (ram_addr),
+      .wdata_i      (ram_wdata),
+      .rvalid_o     (ram_rvalid),
+      .rdata_o      (ram_rdata),
+      .rpoison_o    (ram_rpoison),
+      .beam_i       (header_q.beam),
+      .grain_i      (header_q.grain),
+      .hold_o       (error_hold),
+      .error_valid_o(error_valid_o),
+      .error_ready_i(error_ready_i),
+      .error_o      (error_o)
+  );
 
   // Plan entries and their derived rows
 
@@ -187,121 +179,57 @@ module nsp_fdmt_far
       .high_max_o   (high_max)
   );
 
-  // History writes
+  // History writes, barrier and request port
 
   history_target_t target_q;
+  history_target_t history_target;
   logic history_valid;
   logic history_ready;
   row_word_t history_row;
   logic history_last;
   logic history_idle;
-  logic history_write_valid;
-  logic history_write_ready;
-  history_write_t history_write;
+  logic barrier_ok;
+  logic merge_req_valid;
+  logic merge_req_ready;
+  mem_request_t merge_req;
 
-  nsp_fdmt_far_history u_history (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .target_i     (target_q),
-      .row_valid_i  (history_valid),
-      .row_ready_o  (history_ready),
-      .row_i        (history_row),
-      .row_last_i   (history_last),
-      .write_valid_o(history_write_valid),
-      .write_ready_i(history_write_ready),
-      .write_o      (history_write),
-      .idle_o       (history_idle)
+  nsp_fdmt_far_port u_port (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .header_i        (header_q),
+      .finish_i        (state_q == StateFinish),
+      .target_i        (history_target),
+      .row_valid_i     (history_valid),
+      .row_ready_o     (history_ready),
+      .row_i           (history_row),
+      .row_last_i      (history_last),
+      .idle_o          (history_idle),
+      .barrier_ok_o    (barrier_ok),
+      .read_valid_i    (merge_req_valid),
+      .read_ready_o    (merge_req_ready),
+      .read_i          (merge_req),
+      .req_valid_o     (req_valid_o),
+      .req_ready_i     (req_ready_i),
+      .req_o           (req_o),
+      .write_valid_o   (write_valid_o),
+      .write_ready_i   (write_ready_i),
+      .write_o         (write_o),
+      .response_valid_i(response_valid_i),
+      .response_i      (response_i)
   );
-
-  logic write_queue_valid;
-  logic write_queue_pop;
-  history_write_t write_queue_head;
-  logic data_room;
-
-  nsp_fifo_sync #(
-      .Width($bits(history_write_t)),
-      .Depth(WriteDepth)
-  ) u_write_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (history_write_valid),
-      .in_ready_o (history_write_ready),
-      .in_data_i  (history_write),
-      .out_valid_o(write_queue_valid),
-      .out_ready_i(write_queue_pop),
-      .out_data_o (write_queue_head),
-      .level_o    ()
-  );
-
-  mem_write_t write_beat;
-
-  assign write_beat.data = AxiDataW'(write_queue_head.data);
-  assign write_beat.last = 1'b1;
-
-  nsp_fifo_sync #(
-      .Width($bits(mem_write_t)),
-      .Depth(WriteDepth)
-  ) u_write_data (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (write_queue_pop),
-      .in_ready_o (data_room),
-      .in_data_i  (write_beat),
-      .out_valid_o(write_valid_o),
-      .out_ready_i(write_ready_i),
-      .out_data_o (write_o),
-      .level_o    ()
-  );
-
-  // Barrier per beam and level
-
-  logic [MarkW-1:0] written_q;
-  logic [MarkW-1:0] answered_q;
-  logic [MaxBeams-1:0][NumLevels-1:0][MarkW-1:0] mark_q;
-  logic barrier_ok_q;
-  logic [MarkW-1:0] item_mark;
-
-  logic unused_response_okay;
-
-  assign item_mark = mark_q[header_q.beam][header_q.level];
-
-  // Count every write response toward the barrier, failed or not. nsp_mem reports a failed write
-  // and nsp_ctrl quarantines its beam, so the status needs no action here, and a second event
-  // would log the error twice.
-  assign unused_response_okay = response_i.okay;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q  <= '0;
-      answered_q <= '0;
-      for (int unsigned beam = 0; beam < MaxBeams; beam++) begin
-        mark_q[beam] <= '0;
-      end
-      barrier_ok_q <= 1'b0;
-    end else begin
-      written_q <= written_q + MarkW'(history_write_valid && history_write_ready);
-      answered_q <= answered_q + MarkW'(response_valid_i);
-      barrier_ok_q <= written_q - item_mark >= written_q - answered_q;
-      if (state_q == StateFinish) begin
-        mark_q[header_q.beam][header_q.level] <= written_q;
-      end
-    end
-  end
 
   // Merge unit
 
   merge_t merge;
   merge_t merge_start_fields;
-  logic merge_start;
+  logic merge_valid;
+  logic merge_ready;
   logic merge_idle;
+  logic merge_ram_source;
+  logic merge_arrive_source;
   logic merge_ram_req;
   logic [BufferAddrW-1:0] merge_high_addr;
   logic [BufferAddrW-1:0] merge_low_addr;
-  logic merge_req_valid;
-  logic merge_req_ready;
-  mem_request_t merge_req;
   logic merge_out_valid;
   logic merge_out_ready;
   row_result_t merge_out;
@@ -328,70 +256,42 @@ module nsp_fdmt_far
     merge.low_base = low_base_q;
     merge.history_base = entry_base;
     merge.depth_shift = entry_depth_shift;
+    merge.source = source_q;
+    merge.stage_first = subband_q == '0;
     merge.shift = far_shift_q[5'(header_q.level)*8+5'(stage_q-StageW'(NearStages+1))];
   end
 
   nsp_fdmt_far_merge u_merge (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (merge_start),
-      .merge_i      (merge_start_fields),
-      .beam_i       (header_q.beam),
-      .region_i     (region_q),
-      .barrier_ok_i (barrier_ok_q),
-      .hold_i       (error_hold),
-      .idle_o       (merge_idle),
-      .ram_req_o    (merge_ram_req),
-      .high_addr_o  (merge_high_addr),
-      .low_addr_o   (merge_low_addr),
-      .ram_valid_i  (ram_rvalid[source_q][0]),
-      .high_data_i  (ram_rdata[source_q][0]),
-      .high_poison_i(ram_rpoison[source_q][0]),
-      .low_data_i   (ram_rdata[source_q][1]),
-      .low_poison_i (ram_rpoison[source_q][1]),
-      .req_valid_o  (merge_req_valid),
-      .req_ready_i  (merge_req_ready),
-      .req_o        (merge_req),
-      .read_valid_i (read_valid_i),
-      .read_ready_o (read_ready_o),
-      .read_i       (read_i),
-      .out_valid_o  (merge_out_valid),
-      .out_ready_i  (merge_out_ready),
-      .out_o        (merge_out)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .merge_valid_i  (merge_valid),
+      .merge_ready_o  (merge_ready),
+      .merge_i        (merge_start_fields),
+      .beam_i         (header_q.beam),
+      .region_i       (region_q),
+      .barrier_ok_i   (barrier_ok),
+      .hold_i         (error_hold),
+      .idle_o         (merge_idle),
+      .ram_req_o      (merge_ram_req),
+      .high_addr_o    (merge_high_addr),
+      .low_addr_o     (merge_low_addr),
+      .ram_source_o   (merge_ram_source),
+      .arrive_source_o(merge_arrive_source),
+      .ram_valid_i    (ram_rvalid[merge_arrive_source][0]),
+      .high_data_i    (ram_rdata[merge_arrive_source][0]),
+      .high_poison_i  (ram_rpoison[merge_arrive_source][0]),
+      .low_data_i     (ram_rdata[merge_arrive_source][1]),
+      .low_poison_i   (ram_rpoison[merge_arrive_source][1]),
+      .req_valid_o    (merge_req_valid),
+      .req_ready_i    (merge_req_ready),
+      .req_o          (merge_req),
+      .read_valid_i   (read_valid_i),
+      .read_ready_o   (read_ready_o),
+      .read_i         (read_i),
+      .out_valid_o    (merge_out_valid),
+      .out_ready_i    (merge_out_ready),
+      .out_o          (merge_out)
   );
-
-  // Request port
-
-  logic prefer_write_q;
-  logic write_request;
-
-  assign write_request = write_queue_valid && data_room && (prefer_write_q || !merge_req_valid);
-  assign req_valid_o = write_request || merge_req_valid;
-  assign write_queue_pop = write_request && req_ready_i;
-  assign merge_req_ready = !write_request && req_ready_i;
-
-  always_comb begin
-    req_o = merge_req;
-    if (write_request) begin
-      req_o = '0;
-      req_o.client = ClientFar;
-      req_o.write = 1'b1;
-      req_o.search = 1'b1;
-      req_o.beat_addr = write_queue_head.beat_addr;
-      req_o.beats = BurstW'(1);
-      req_o.beam = header_q.beam;
-      req_o.level = header_q.level;
-      req_o.grain = header_q.grain;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_write_q <= 1'b0;
-    end else if (req_valid_o && req_ready_i) begin
-      prefer_write_q <= !write_request;
-    end
-  end
 
   // Sequencer
 
@@ -405,6 +305,40 @@ module nsp_fdmt_far
   assign even_block = !in_data_i.subband[0];
   assign merge_take = merge_out_valid && merge_out_ready;
   assign last_subband = subband_q == SubbandW'((channels >> stage_q) - 1'b1);
+
+  // Routes of the merges in flight, one per merge in merge order
+  route_t route;
+  route_t route_head;
+  logic   route_room;
+  logic   route_valid;
+  logic   route_pop;
+  logic   merge_push;
+
+  assign route.target = target_q;
+  assign route.source = source_q;
+  assign route.bank = subband_q[0];
+  assign route.final_stage = final_stage;
+  assign route.last_subband = last_subband;
+
+  nsp_fifo_sync #(
+      .Width($bits(route_t)),
+      .Depth(RouteDepth)
+  ) u_routes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (merge_push),
+      .in_ready_o (route_room),
+      .in_data_i  (route),
+      .out_valid_o(route_valid),
+      .out_ready_i(route_pop),
+      .out_data_o (route_head),
+      .level_o    ()
+  );
+
+  assign merge_valid = state_q == StatePush && route_room;
+  assign merge_push  = merge_valid && merge_ready;
+  assign route_pop   = merge_take && merge_out.last;
 
   always_comb begin
     in_ready_o = 1'b0;
@@ -488,7 +422,7 @@ module nsp_fdmt_far
                 target_q.grain <= header_q.grain;
                 target_q.base <= region_q + entry_base;
                 target_q.depth_shift <= entry_depth_shift;
-                state_q <= StateRun;
+                state_q <= StatePush;
               end
               default: begin
                 target_q.enable <= 1'b0;
@@ -502,12 +436,11 @@ module nsp_fdmt_far
             derive_for_q <= ForTarget;
             state_q <= StateDerive;
           end else begin
-            state_q <= StateRun;
+            state_q <= StatePush;
           end
         end
-        StateRun: state_q <= StateDrain;
-        StateDrain: begin
-          if (merge_idle && history_idle && !history_write_valid) begin
+        StatePush: begin
+          if (merge_push) begin
             if (!last_subband) begin
               subband_q <= subband_q + 1'b1;
               derive_for_q <= ForMerge;
@@ -519,8 +452,13 @@ module nsp_fdmt_far
               derive_for_q <= ForMerge;
               state_q <= StateDerive;
             end else begin
-              state_q <= StateFinish;
+              state_q <= StateDrain;
             end
+          end
+        end
+        StateDrain: begin
+          if (merge_idle && !route_valid && history_idle) begin
+            state_q <= StateFinish;
           end
         end
         StateFinish: state_q <= StateIdle;
@@ -578,8 +516,6 @@ module nsp_fdmt_far
     merge_start_fields.depth_shift = saved_depth_shift_q;
   end
 
-  assign merge_start = state_q == StateRun;
-
   // Advance the buffer pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -587,21 +523,20 @@ module nsp_fdmt_far
       low_base_q <= '0;
       write_pointer_q <= '0;
     end else begin
-      if (state_q == StateRegion || (state_q == StateDrain && merge_idle && history_idle
-          && !history_write_valid && last_subband)) begin
+      if (state_q == StateRegion || (merge_push && last_subband)) begin
         high_base_q <= '0;
-        low_base_q <= '0;
-        write_pointer_q <= '0;
-      end else if (state_q == StateDrain && merge_idle && history_idle && !history_write_valid)
-      begin
+        low_base_q  <= '0;
+      end else if (merge_push) begin
         high_base_q <= high_base_q + BufferAddrW'(merge_high_rows_q);
         low_base_q  <= low_base_q + BufferAddrW'(merge_low_rows_q);
       end
+      if (state_q == StateRegion || (route_pop && route_head.last_subband)) begin
+        write_pointer_q <= '0;
+      end else if (merge_take && !route_head.final_stage) begin
+        write_pointer_q[route_head.bank] <= write_pointer_q[route_head.bank] + 1'b1;
+      end
       if (state_q == StateInput && in_take) begin
         write_pointer_q[in_data_i.subband[0]] <= write_pointer_q[in_data_i.subband[0]] + 1'b1;
-      end
-      if (merge_take && !final_stage) begin
-        write_pointer_q[subband_q[0]] <= write_pointer_q[subband_q[0]] + 1'b1;
       end
 
       // Start the first far stage's output at the bottom of its buffer
@@ -612,7 +547,9 @@ module nsp_fdmt_far
   end
 
   // Route merged rows
-  assign merge_out_ready = final_stage ? out_room : (!target_q.enable || history_ready);
+  assign merge_out_ready = route_valid
+      && (route_head.final_stage ? out_room : (!route_head.target.enable || history_ready));
+  assign history_target = state_q == StateInput ? target_q : route_head.target;
 
   always_comb begin
     history_valid = 1'b0;
@@ -622,7 +559,8 @@ module nsp_fdmt_far
     if (state_q == StateInput) begin
       history_valid = in_valid_i && !new_block && target_q.enable;
     end else begin
-      history_valid = merge_out_valid && target_q.enable && !final_stage;
+      history_valid = merge_out_valid && route_valid && route_head.target.enable
+          && !route_head.final_stage;
       history_row.sample = merge_out.sample;
       history_row.count = merge_out.count;
       history_last = merge_out.last;
@@ -642,15 +580,15 @@ module nsp_fdmt_far
       ram_wdata[0][in_data_i.subband[0]].sample = in_data_i.sample;
       ram_wdata[0][in_data_i.subband[0]].count = in_data_i.count;
     end else begin
-      ram_req[source_q][0] = merge_ram_req;
-      ram_req[source_q][1] = merge_ram_req;
-      ram_addr[source_q][0] = merge_high_addr;
-      ram_addr[source_q][1] = merge_low_addr;
-      ram_req[!source_q][subband_q[0]] = merge_take && !final_stage;
-      ram_write[!source_q][subband_q[0]] = 1'b1;
-      ram_addr[!source_q][subband_q[0]] = write_pointer_q[subband_q[0]];
-      ram_wdata[!source_q][subband_q[0]].sample = merge_out.sample;
-      ram_wdata[!source_q][subband_q[0]].count = merge_out.count;
+      ram_req[merge_ram_source][0] = merge_ram_req;
+      ram_req[merge_ram_source][1] = merge_ram_req;
+      ram_addr[merge_ram_source][0] = merge_high_addr;
+      ram_addr[merge_ram_source][1] = merge_low_addr;
+      ram_req[!route_head.source][route_head.bank] = merge_take && !route_head.final_stage;
+      ram_write[!route_head.source][route_head.bank] = 1'b1;
+      ram_addr[!route_head.source][route_head.bank] = write_pointer_q[route_head.bank];
+      ram_wdata[!route_head.source][route_head.bank].sample = merge_out.sample;
+      ram_wdata[!route_head.source][route_head.bank].count = merge_out.count;
     end
   end
 
@@ -673,12 +611,12 @@ module nsp_fdmt_far
           out_beat.sample[k] = in_data_i.sample[k];
         end
       end
-    end else if (final_stage) begin
+    end else if (route_head.final_stage) begin
       out_push = merge_take;
       out_beat.row = merge_out.row;
       out_beat.sample = merge_out.sample;
       out_beat.count = merge_out.count;
-      out_beat.last = merge_out.last && last_subband;
+      out_beat.last = merge_out.last && route_head.last_subband;
     end
   end
 
@@ -705,28 +643,14 @@ module nsp_fdmt_far
     end
   end
 
-  // Stage buffer error events
-
-  nsp_fdmt_far_errors u_errors (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .beam_i             (header_q.beam),
-      .grain_i            (header_q.grain),
-      .ram_error_i        (ram_error),
-      .ram_uncorrectable_i(ram_uncorrectable),
-      .ram_error_addr_i   (ram_error_addr),
-      .hold_o             (error_hold),
-      .error_valid_o      (error_valid_o),
-      .error_ready_i      (error_ready_i),
-      .error_o            (error_o)
-  );
-
   `NSP_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i)
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
   `NSP_ASSERT(NoInputBeforeInit, in_ready_o |-> init_done_o)
-  `NSP_ASSERT(ResponsesExpected, response_valid_i |-> written_q != answered_q)
-  `NSP_ASSERT(MergeStartsIdle, merge_start |-> merge_idle)
+  `NSP_ASSERT(RouteForEveryRow, merge_out_valid |-> route_valid)
+  `NSP_ASSERT(
+      NoReadWriteClash,
+      merge_ram_req && merge_take && !route_head.final_stage |-> merge_ram_source == route_head.source)
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
 

@@ -6,41 +6,38 @@ module nsp_fdmt_far_fetch
   import nsp_pkg::*;
   import nsp_far_pkg::*;
 #(
-    parameter int unsigned ReadDepth = 32
+    parameter int unsigned ReadDepth = 256
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic         [     LevelW-1:0] level_i,
-    input  logic         [     GrainW-1:0] grain_i,
-    input  logic         [     GrainW-1:0] prime_start_i,
-    input  logic         [  BeatAddrW-1:0] history_base_i,
-    input  logic         [DepthShiftW-1:0] depth_shift_i,
-    input  logic         [      BeamW-1:0] beam_i,
-    input  logic         [  BeatAddrW-1:0] region_i,
-    input  logic                           barrier_ok_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [LevelW-1:0] level_i,
+    input logic [GrainW-1:0] grain_i,
+    input logic [GrainW-1:0] prime_start_i,
+    input logic [BeamW-1:0] beam_i,
+    input logic [BeatAddrW-1:0] region_i,
+    input logic barrier_ok_i,
     // Segments to fetch
-    input  logic                           fetch_valid_i,
-    output logic                           fetch_ready_o,
-    input  segment_t                       fetch_i,
+    input logic fetch_valid_i,
+    output logic fetch_ready_o,
+    input segment_t fetch_i,
     // Segments to load, in the same order
-    input  logic                           use_valid_i,
-    output logic                           use_ready_o,
-    input  load_t                          use_i,
-    // Row side
-    input  logic                           row_start_i,
-    input  logic                           row_start_pop_i,
-    output logic                           loading_o,
-    output logic                           loaded_o,
-    output logic         [      BackW-1:0] oldest_o,
-    output beat_t        [   RunBeats-1:0] sample_beats_o,
-    output logic                           idle_o,
+    input logic use_valid_i,
+    output logic use_ready_o,
+    input load_t use_i,
+    // Row side, with the segment being read and the one loaded behind it
+    input logic row_start_pop_i,
+    output logic next_loaded_o,
+    output logic current_o,
+    output logic [LoadBuffers-1:0][BackW-1:0] oldest_o,
+    output beat_t [LoadBuffers-1:0][RunBeats-1:0] sample_beats_o,
+    output logic idle_o,
     // History reads
-    output logic                           req_valid_o,
-    input  logic                           req_ready_i,
-    output mem_request_t                   req_o,
-    input  logic                           read_valid_i,
-    output logic                           read_ready_o,
-    input  mem_read_t                      read_i
+    output logic req_valid_o,
+    input logic req_ready_i,
+    output mem_request_t req_o,
+    input logic read_valid_i,
+    output logic read_ready_o,
+    input mem_read_t read_i
 );
 
   localparam int unsigned ReadLevelW = $clog2(ReadDepth + 1);
@@ -81,7 +78,7 @@ module nsp_fdmt_far_fetch
   logic issue;
   logic read_pop;
 
-  assign depth_beats = BeatAddrW'(1) << depth_shift_i;
+  assign depth_beats = BeatAddrW'(1) << fetch_segment_q.depth_shift;
   assign prime_extended = ExtendW'(prime_start_i);
   assign fetch_ready_o = fetch_state_q == FetchIdle && fetch_valid_i && barrier_ok_i;
   assign slot = BeatAddrW'(fetch_item_q) & (depth_beats - 1'b1);
@@ -145,8 +142,8 @@ module nsp_fdmt_far_fetch
     if (fetch_state_q == FetchRun) begin
       fetch_item_q <= ExtendW'(grain_i) - ExtendW'(fetch_segment_q.oldest);
       fetch_left_q <= fetch_segment_q.beats;
-      fetch_group_base_q <= region_i + history_base_i
-          + (BeatAddrW'(fetch_segment_q.group) << depth_shift_i);
+      fetch_group_base_q <= region_i + fetch_segment_q.history_base
+          + (BeatAddrW'(fetch_segment_q.group) << fetch_segment_q.depth_shift);
     end
     if (fetch_state_q == FetchAddress) begin
       fetch_slot_q <= slot;
@@ -213,41 +210,53 @@ module nsp_fdmt_far_fetch
       .level_o    ()
   );
 
-  // Segment load
-
-  beat_t [RunBeats-1:0] sample_beats_q;
-  load_t segment_q;
+  // Load segments into two buffers, so that one segment loads while the rows of the segment
+  // before it issue
+  beat_t [LoadBuffers-1:0][RunBeats-1:0] sample_beats_q;
+  logic [LoadBuffers-1:0][BackW-1:0] oldest_q;
+  logic [LoadBuffers-1:0] full_q;
+  logic fill_q;
+  logic current_q;
+  logic [RunW-1:0] load_beats_q;
   logic loading_q;
-  logic loaded_q;
   logic [RunW-1:0] load_index_q;
   logic [ExtendW-1:0] load_item_q;
   logic load_done;
   logic load_zero;
 
-  assign use_ready_o = !loading_q && !loaded_q && row_start_i && use_valid_i;
-  assign read_pop = loading_q && read_word_valid && load_index_q < segment_q.beats;
+  assign use_ready_o = !loading_q && !full_q[fill_q] && use_valid_i;
+  assign read_pop = loading_q && read_word_valid && load_index_q < load_beats_q;
   assign load_zero = read_word.status == MemPoison || $signed(load_item_q - prime_extended) < 0;
-  assign load_done = loading_q && load_index_q == segment_q.beats;
+  assign load_done = loading_q && load_index_q == load_beats_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loading_q <= 1'b0;
-      loaded_q <= 1'b0;
       load_index_q <= '0;
+      full_q <= '0;
+      fill_q <= 1'b0;
+      current_q <= 1'b1;
     end else begin
       if (use_ready_o) begin
         loading_q <= 1'b1;
         load_index_q <= '0;
-      end else if (loading_q) begin
-        if (load_done) begin
-          loading_q <= 1'b0;
-          loaded_q  <= 1'b1;
-        end else if (read_pop) begin
-          load_index_q <= load_index_q + 1'b1;
-        end
+      end else if (load_done) begin
+        loading_q <= 1'b0;
+        fill_q <= !fill_q;
+      end else if (read_pop) begin
+        load_index_q <= load_index_q + 1'b1;
       end
+
+      // Release the finished segment's buffer when the next segment starts
       if (row_start_pop_i) begin
-        loaded_q <= 1'b0;
+        current_q <= !current_q;
+      end
+      for (int unsigned buffer = 0; buffer < LoadBuffers; buffer++) begin
+        if (load_done && fill_q == 1'(buffer)) begin
+          full_q[buffer] <= 1'b1;
+        end else if (row_start_pop_i && current_q == 1'(buffer)) begin
+          full_q[buffer] <= 1'b0;
+        end
       end
     end
   end
@@ -255,17 +264,18 @@ module nsp_fdmt_far_fetch
   // Zero stale and poisoned beats as they land
   always_ff @(posedge clk_i) begin
     if (use_ready_o) begin
-      segment_q   <= use_i;
+      load_beats_q <= use_i.beats;
+      oldest_q[fill_q] <= use_i.oldest;
       load_item_q <= ExtendW'(grain_i) - ExtendW'(use_i.oldest);
     end else if (read_pop) begin
       load_item_q <= load_item_q + 1'b1;
-      sample_beats_q[load_index_q[RunIndexW-1:0]] <= load_zero ? '0 : read_word.data;
+      sample_beats_q[fill_q][load_index_q[RunIndexW-1:0]] <= load_zero ? '0 : read_word.data;
     end
   end
 
-  assign loading_o = loading_q;
-  assign loaded_o = loaded_q;
-  assign oldest_o = segment_q.oldest;
+  assign next_loaded_o = full_q[!current_q];
+  assign current_o = current_q;
+  assign oldest_o = oldest_q;
   assign sample_beats_o = sample_beats_q;
   assign idle_o = fetch_state_q == FetchIdle && !loading_q;
 

@@ -1,4 +1,4 @@
-// Far merge of one subband
+// Far merge pipeline
 
 `include "nsp_assert.svh"
 
@@ -6,12 +6,13 @@ module nsp_fdmt_far_merge
   import nsp_pkg::*;
   import nsp_far_pkg::*;
 #(
-    parameter int unsigned RowDepth  = 64,
-    parameter int unsigned ReadDepth = 32
+    parameter int unsigned RowDepth  = 512,
+    parameter int unsigned ReadDepth = 256
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
-    input  logic                           start_i,
+    input  logic                           merge_valid_i,
+    output logic                           merge_ready_o,
     input  merge_t                         merge_i,
     input  logic         [      BeamW-1:0] beam_i,
     input  logic         [  BeatAddrW-1:0] region_i,
@@ -20,6 +21,8 @@ module nsp_fdmt_far_merge
     output logic                           idle_o,
     // Stage buffer reads
     output logic                           ram_req_o,
+    output logic                           ram_source_o,
+    output logic                           arrive_source_o,
     output logic         [BufferAddrW-1:0] high_addr_o,
     output logic         [BufferAddrW-1:0] low_addr_o,
     input  logic                           ram_valid_i,
@@ -41,7 +44,7 @@ module nsp_fdmt_far_merge
 );
 
   localparam int unsigned OutDepth = 16;
-  localparam int unsigned SegmentDepth = 16;
+  localparam int unsigned SegmentDepth = 128;
   localparam int unsigned RowLevelW = $clog2(RowDepth + 1);
   localparam int unsigned SegmentLevelW = $clog2(SegmentDepth + 1);
   localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
@@ -50,13 +53,14 @@ module nsp_fdmt_far_merge
 
 
   merge_t merge_q;
+  logic merge_take;
   logic [2:0] item_shift;
   logic [3:0] item_samples;
   logic [3:0] rows_per_beat;
   logic [8:0] count_base;
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (merge_take) begin
       merge_q <= merge_i;
     end
   end
@@ -90,6 +94,10 @@ module nsp_fdmt_far_merge
       && 32'(fetch_level) + 4 < SegmentDepth
       && 32'(use_level) + 4 < SegmentDepth;
 
+  // Take the next merge once the walk pipeline is empty
+  assign merge_ready_o = !walk_q && walk_valid_q == '0;
+  assign merge_take = merge_valid_i && merge_ready_o;
+
   // Walk rows low to max, then one flush token
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,7 +105,7 @@ module nsp_fdmt_far_merge
       walk_row_q <= '0;
       walk_flush_q <= 1'b0;
       walk_first_q <= 1'b0;
-    end else if (start_i) begin
+    end else if (merge_take) begin
       walk_q <= 1'b1;
       walk_row_q <= merge_i.low_row;
       walk_flush_q <= 1'b0;
@@ -191,6 +199,8 @@ module nsp_fdmt_far_merge
 
   always_comb begin
     segment.group = segment_group_q;
+    segment.history_base = merge_q.history_base;
+    segment.depth_shift = merge_q.depth_shift;
     segment.oldest = segment_oldest_q;
     segment.beats = segment_oldest_q == '0 ? '0 : RunW'(segment_oldest_q - segment_newest_q + 1'b1);
   end
@@ -214,11 +224,13 @@ module nsp_fdmt_far_merge
   assign step.lag = lag_q;
   assign step.position = position_d;
   assign step.segment_start = new_segment;
+  assign step.stage_first = merge_q.stage_first && walk_firsts_q[1];
+  assign step.source = merge_q.source;
+  assign step.shift = merge_q.shift;
   assign step.last = walk_lasts_q[1];
 
   logic row_valid;
   logic row_pop;
-  logic row_start;
   logic row_start_pop;
   row_step_t row_head;
 
@@ -284,11 +296,11 @@ module nsp_fdmt_far_merge
 
   // History reads and segment loads
 
-  logic loading;
-  logic loaded;
+  logic next_loaded;
+  logic current_buffer;
   logic fetch_idle;
-  logic [BackW-1:0] load_oldest;
-  beat_t [RunBeats-1:0] sample_beats;
+  logic [LoadBuffers-1:0][BackW-1:0] buffer_oldest;
+  beat_t [LoadBuffers-1:0][RunBeats-1:0] buffer_beats;
 
   nsp_fdmt_far_fetch #(
       .ReadDepth(ReadDepth)
@@ -298,8 +310,6 @@ module nsp_fdmt_far_merge
       .level_i        (merge_q.level),
       .grain_i        (merge_q.grain),
       .prime_start_i  (merge_q.prime_start),
-      .history_base_i (merge_q.history_base),
-      .depth_shift_i  (merge_q.depth_shift),
       .beam_i         (beam_i),
       .region_i       (region_i),
       .barrier_ok_i   (barrier_ok_i),
@@ -309,12 +319,11 @@ module nsp_fdmt_far_merge
       .use_valid_i    (use_valid),
       .use_ready_o    (use_pop),
       .use_i          (use_head),
-      .row_start_i    (row_start),
       .row_start_pop_i(row_start_pop),
-      .loading_o      (loading),
-      .loaded_o       (loaded),
-      .oldest_o       (load_oldest),
-      .sample_beats_o (sample_beats),
+      .next_loaded_o  (next_loaded),
+      .current_o      (current_buffer),
+      .oldest_o       (buffer_oldest),
+      .sample_beats_o (buffer_beats),
       .idle_o         (fetch_idle),
       .req_valid_o    (req_valid_o),
       .req_ready_i    (req_ready_i),
@@ -340,11 +349,29 @@ module nsp_fdmt_far_merge
   samples_t older_samples;
   samples_t newer_samples;
   logic [CountW-1:0] history_count;
+  logic row_buffer;
+  logic [BackW-1:0] load_oldest;
+  beat_t [RunBeats-1:0] sample_beats;
+  logic drained_q;
 
-  assign row_start = row_valid && row_head.segment_start;
+  // Hold the first row of a stage until every row of the stage before it is in the stage buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= 1'b0;
+    end else begin
+      drained_q <= pending_q == '0 && !out_valid_o && !row_pop;
+    end
+  end
+
   assign row_start_pop = row_pop && row_head.segment_start;
-  assign row_pop = row_valid && !hold_i && !loading && (!row_head.segment_start || loaded)
+  assign row_pop = row_valid && !hold_i && (!row_head.segment_start || next_loaded)
+      && (!row_head.stage_first || drained_q)
       && 32'(out_level) + 32'(pending_q) + 1 < OutDepth;
+
+  // Read the segment's buffer, which is the next one on a segment's first row
+  assign row_buffer = row_head.segment_start ? !current_buffer : current_buffer;
+  assign load_oldest = buffer_oldest[row_buffer];
+  assign sample_beats = buffer_beats[row_buffer];
 
   assign floor_back = BackW'(row_head.lag) >> item_shift;
   assign offset = 3'(row_head.lag) & 3'(item_samples - 1'b1);
@@ -386,6 +413,8 @@ module nsp_fdmt_far_merge
     logic [2:0]        offset;
     logic [CountW-1:0] count;
     logic              count_current;
+    logic              shift;
+    logic              source;
   } issue_t;
 
   issue_t [RamLatency:1] issue_q;
@@ -408,14 +437,17 @@ module nsp_fdmt_far_merge
     issue_q[1].offset <= offset;
     issue_q[1].count <= history_count;
     issue_q[1].count_current <= count_back == '0;
+    issue_q[1].shift <= row_head.shift;
+    issue_q[1].source <= row_head.source;
     for (int unsigned stage = 2; stage <= RamLatency; stage++) begin
       issue_q[stage] <= issue_q[stage-1];
     end
   end
 
-  assign ram_req_o   = row_pop;
+  assign ram_req_o = row_pop;
+  assign ram_source_o = row_head.source;
   assign high_addr_o = row_head.high_addr;
-  assign low_addr_o  = row_head.low_addr;
+  assign low_addr_o = row_head.low_addr;
 
   // Add, shift and saturate
 
@@ -429,10 +461,12 @@ module nsp_fdmt_far_merge
   logic [CountW-1:0] count_q;
   logic [RowW-1:0] sum_row_q;
   logic sum_last_q;
+  logic sum_shift_q;
   logic sum_valid_q;
   issue_t arrived;
 
   assign arrived = issue_q[RamLatency];
+  assign arrive_source_o = arrived.source;
   assign high_current = high_poison_i ? '0 : high_data_i.sample;
   assign high_count = high_poison_i ? '0 : high_data_i.count;
   assign low_current = low_poison_i ? '0 : low_data_i.sample;
@@ -471,6 +505,7 @@ module nsp_fdmt_far_merge
     count_q <= low_count + (arrived.count_current ? high_count : arrived.count);
     sum_row_q <= arrived.row;
     sum_last_q <= arrived.last;
+    sum_shift_q <= arrived.shift;
   end
 
   localparam logic signed [SumW-1:0] SampleMax = SumW'(32767);
@@ -487,7 +522,7 @@ module nsp_fdmt_far_merge
     result.saturated = '0;
     for (int unsigned t = 0; t < GrainSamples; t++) begin
       shifted = $signed(sum_q[t]);
-      if (merge_q.shift) begin
+      if (sum_shift_q) begin
         shifted = $signed(sum_q[t]) >>> 1;
         shifted = shifted + $signed({{(SumW - 1) {1'b0}}, sum_q[t][0] & sum_q[t][1]});
       end
@@ -534,7 +569,7 @@ module nsp_fdmt_far_merge
   `NSP_ASSERT(SegmentsNeverOverflow, segment_push |-> 32'(fetch_level) < SegmentDepth)
   `NSP_ASSERT(OutNeverOverflow, sum_valid_q |-> 32'(out_level) < OutDepth)
   `NSP_ASSERT(WalkWithinRows, walk_issue && !walk_flush_q |-> walk_row_q >= merge_q.low_row)
-  `NSP_ASSERT(SegmentBeforeRow, row_pop |-> !loading)
+  `NSP_ASSERT(SegmentLoadedBeforeRow, row_pop && row_head.segment_start |-> next_loaded)
   `NSP_ASSERT(RamInStep, ram_valid_i == issue_valid_q[RamLatency])
 
 endmodule

@@ -26,6 +26,14 @@ RSQRT_UNITS = 2
 RSQRT_PER_ROW = (11, 13, 15)
 PIPELINE_INTERVALS = 0.1
 
+# Read-ahead queues of the far engine at full size: rows, segments, read beats, load buffers
+FAR_ROW_QUEUE_BITS = 512 * 59
+FAR_SEGMENT_QUEUE_BITS = 128 * (70 + 18)
+FAR_READ_QUEUE_BITS = 256 * 450
+FAR_LOAD_BUFFER_BITS = 2 * 16 * 448
+FAR_QUEUE_BITS = (FAR_ROW_QUEUE_BITS + FAR_SEGMENT_QUEUE_BITS + FAR_READ_QUEUE_BITS
+                  + FAR_LOAD_BUFFER_BITS)
+
 # Entry sizes of the boxcar, "Boxcar area" in the External memory section
 PREFIX_SUM_BITS = 24
 PREFIX_COUNT_BITS = 25
@@ -442,6 +450,8 @@ def report(result, beams=64, alternatives=None):
                             + parts_of["ring"]["slot_beats"] * ring_depth)
     rows = [["Boxcar state records, on chip",
              f"{result.record_bits(beams) / 1e6:.1f} Mbit before check bits"],
+            ["Far read-ahead queues and load buffers, on chip",
+             f"{FAR_QUEUE_BITS / 1e6:.2f} Mbit"],
             ["Far history, external, per beam", f"{far_external * 64 / 2**20:.1f} MB"],
             ["Boxcar tails and ring, external, per beam",
              f"{boxcar_external * 64 / 2**20:.1f} MB"]]

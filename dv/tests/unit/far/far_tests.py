@@ -24,9 +24,10 @@ DATA_MASK = (1 << 448) - 1
 class MemoryClient:
     """The far client side of nsp_mem: sparse beats, in-order reads and write responses."""
 
-    def __init__(self, bench, seed, poison_writes=(), fail_writes=()):
+    def __init__(self, bench, seed, poison_writes=(), fail_writes=(), read_latency=None):
         self.bench = bench
         self.rng = random.Random(seed)
+        self.read_latency = read_latency
         self.store = {}
         self.poisoned = set()
         self.poison_writes = set(poison_writes)
@@ -57,7 +58,7 @@ class MemoryClient:
                 address = request["beat_addr"] + beat
                 if self.unanswered.get(address, 0) and not request["stale"]:
                     self.barrier_faults += 1
-            delay = self.rng.randrange(50, 301)
+            delay = self.read_latency or self.rng.randrange(50, 301)
             ready_at = max(cycle + delay, self.reads[-1][0] if self.reads else 0)
             beats = []
             for beat in range(request["beats"]):
@@ -98,15 +99,18 @@ class MemoryClient:
 
 class Bench:
     def __init__(self, dut, scenario, seed=1, out_ready=1.0, req_ready=0.8, poison_writes=(),
-                 fail_writes=(), error_ready=1.0, idle_limit=4000):
+                 fail_writes=(), error_ready=1.0, idle_limit=4000, read_latency=None,
+                 throttle=1.0):
         self.dut = dut
         self.scenario = scenario
         self.rng = random.Random(seed)
         self.clock = ClockReset(dut)
         self.watchdog = Watchdog(self.clock, idle_limit=idle_limit, cycle_limit=3_000_000)
-        self.memory = MemoryClient(self, seed, poison_writes, fail_writes)
+        self.memory = MemoryClient(self, seed, poison_writes, fail_writes, read_latency)
+        self.throttle = throttle
         self.error_ready = error_ready
         self.header_cycles = []
+        self.row_spans = []
         self.out_ready = out_ready
         self.req_ready = req_ready
         self.received = []
@@ -210,8 +214,15 @@ class Bench:
                     memory.poisoned.discard(address)
                 dut.response_valid_i.value = 1
                 dut.response_i.value = okay
+            # Let a throttled port move one beat with probability throttle, a read before a write
+            throttled = self.throttle < 1.0
+            port_free = not throttled or self.rng.random() < self.throttle
+            if not port_free:
+                dut.write_ready_i.value = 0
             offer = None
-            if memory.reads and memory.reads[0][0] <= cycle:
+            if port_free and memory.reads and memory.reads[0][0] <= cycle:
+                if throttled:
+                    dut.write_ready_i.value = 0
                 offer = memory.reads[0][1][0]
                 data, status, last = offer
                 dut.read_valid_i.value = 1
@@ -243,6 +254,10 @@ class Bench:
                 beat = PKG.decode("row_beat_t", int(dut.out_data_o.value))
                 if beat["is_header"]:
                     self.header_cycles.append(self.clock.cycle)
+                elif self.received and self.received[-1]["is_header"]:
+                    self.row_spans.append([self.clock.cycle, self.clock.cycle])
+                elif self.row_spans:
+                    self.row_spans[-1][1] = self.clock.cycle
                 self.received.append(beat)
                 self.watchdog.progress("output")
 
@@ -433,33 +448,75 @@ async def three_stages_backpressure(dut):
                        error_ready=0.5, idle_limit=20000)
 
 
+def report_traffic(dut, bench, scenario, grains):
+    """Log beats, requests and rows per cycle per level and check the beats against the estimator.
+
+    Write beats must equal the estimate and read beats lie within 5% of it.
+    """
+    plan = scenario.plan
+    headers = bench.header_cycles
+    cycles = [later - earlier for earlier, later in zip(headers, headers[1:])]
+    for level in sorted({item["level"] for item in scenario.items}):
+        estimate = far_traffic(plan, level, FAR_SHAPES[level])
+        keys = [key for key in bench.memory.stats if key[1] == level and key[2] in grains]
+        stats = [bench.memory.stats[key] for key in keys]
+        read_beats = sum(entry["read_beats"] for entry in stats) / len(stats)
+        writes = sum(entry["write_beats"] for entry in stats) / len(stats)
+        reads = sum(entry["reads"] for entry in stats) / len(stats)
+        level_cycles = [cycles[index] for index, item in enumerate(scenario.items[:-1])
+                        if item["level"] == level and item["grain"] in grains]
+        mean_cycles = sum(level_cycles) / len(level_cycles)
+        rows = estimate["rows"]
+        dut._log.info("level %d per item: %.1f write beats (estimate %.0f), %.1f read beats "
+                      "(estimate %.1f), %.1f read requests (estimate %.1f), %d far rows in "
+                      "%.0f cycles (%.2f rows a cycle)", level, writes, estimate["write"],
+                      read_beats, estimate["read"], reads, estimate["requests"], rows,
+                      mean_cycles, rows / mean_cycles)
+        spans = [last - first + 1 for (first, last), item in zip(bench.row_spans, scenario.items)
+                 if item["level"] == level and item["grain"] in grains]
+        final_rows = plan.delay - (plan.level_low_row(level) if level else 0)
+        final_cycles = sum(spans) / len(spans)
+        dut._log.info("level %d final stage: %d rows in %.0f cycles (%.2f rows a cycle)", level,
+                      final_rows, final_cycles, final_rows / final_cycles)
+        assert writes == estimate["write"], f"level {level}: write beats differ from the layout"
+        assert abs(read_beats - estimate["read"]) <= 0.05 * estimate["read"], \
+            f"level {level}: read beats {read_beats:.1f} differ from the estimate by over 5%"
+
+
 @cocotb.test()
 async def traffic_per_item(dut):
     """Beats, read requests and rows per cycle at three levels, against the budget estimator."""
     scenario = FarScenario(256, 256, beams=1, grains=12, seed=5)
     bench = await run_scenario(dut, scenario, req_ready=1.0)
+    report_traffic(dut, bench, scenario, grains=range(1, 12))
+
+
+@cocotb.test()
+async def throttled_memory(dut):
+    """512 channels at three levels behind a 300-cycle, 50% memory port with stalls and faults.
+
+    The run has a prime start, a poisoned history beat, a failed history write and random
+    back-pressure on the output. It prints rows per cycle and beats per item against the budget
+    estimator.
+    """
+    scenario = FarScenario(512, 512, beams=2, grains=10, far_shift=0x050302, seed=41,
+                           prime={1: 5}, poison={(0, 0, 4): (7, 0, 1)})
     plan = scenario.plan
-    headers = bench.header_cycles
-    cycles = [later - earlier for earlier, later in zip(headers, headers[1:])]
-    for level in range(3):
-        estimate = far_traffic(plan, level, FAR_SHAPES[level])
-        keys = [key for key in bench.memory.stats if key[1] == level and key[2] >= 1]
-        stats = [bench.memory.stats[key] for key in keys]
-        read_beats = sum(entry["read_beats"] for entry in stats) / len(stats)
-        reads = sum(entry["reads"] for entry in stats) / len(stats)
-        level_cycles = [cycles[index] for index, item in enumerate(scenario.items[:-1])
-                        if item["level"] == level and item["grain"] >= 1]
-        mean_cycles = sum(level_cycles) / len(level_cycles)
-        rows = estimate["rows"]
-        dut._log.info("level %d per item: %d write beats (estimate %.0f), %.1f read beats "
-                      "(estimate %.1f), %.1f read requests (estimate %.1f), %d far rows in "
-                      "%.0f cycles (%.2f rows a cycle)", level, stats[0]["write_beats"],
-                      estimate["write"], read_beats, estimate["read"], reads,
-                      estimate["requests"], rows, mean_cycles, rows / mean_cycles)
-        for entry in stats:
-            assert entry["write_beats"] == estimate["write"], f"level {level}: writes off"
-        assert abs(read_beats - estimate["read"]) <= 0.05 * estimate["read"], \
-            f"level {level}: read beats {read_beats:.1f} differ from the estimate by over 5%"
+    base = int(plan.base[0][7][0])
+    depth = 1 << int(plan.depth_log2[7][0])
+    poisoned = base + 1 * depth + (4 % depth)
+    stride = ((plan.region_beats * 64 + 4095) // 4096) * 4096 // 64
+    failed = stride + base + 2 % depth
+    bench = await run_scenario(dut, scenario, far_shift=0x050302, out_ready=0.8, req_ready=0.9,
+                               read_latency=300, throttle=0.5, idle_limit=40000,
+                               poison_writes={(0, 0, 4, poisoned)},
+                               fail_writes={(1, 0, 2, failed)},
+                               exact=lambda item: item["beam"] == 0 or item["grain"] <= 2)
+    dut._log.info("%d poisoned beats read, %d failed write responses",
+                  bench.total("poisoned_beats"), bench.memory.failed_responses)
+    assert bench.total("poisoned_beats") > 0, "the poisoned beat was never read"
+    assert bench.memory.failed_responses == 1, "the failing write was never answered"
+    report_traffic(dut, bench, scenario, grains=range(2, 10))
 
 
 @cocotb.test()
@@ -536,7 +593,7 @@ async def stage_buffer_ecc(dut):
                     and int(dut.derive_for_q.value) == DERIVE_FOR_MERGE \
                     and int(dut.stage_q.value) == NEAR_STAGES + 1:
                 break
-        word = stored_word(dut.gen_buffer[0].gen_bank[0].u_ram.u_low, row)
+        word = stored_word(dut.u_buffers.gen_buffer[0].gen_bank[0].u_ram.u_low, row)
         word.value = int(word.value) ^ mask
         dut._log.info("flipped stored bits %#x of beam %d grain %d at cycle %d", mask, beam,
                       grain, bench.clock.cycle)

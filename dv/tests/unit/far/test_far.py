@@ -14,6 +14,7 @@ TESTS = [
     "all_levels_prime_poison",
     "three_stages_backpressure",
     "traffic_per_item",
+    "throttled_memory",
     "reset_mid_item",
     "beat_after_reset",
     "stage_buffer_ecc",
