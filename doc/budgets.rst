@@ -57,6 +57,9 @@ Work per beam and grain period
    * - Far rows, one row beat a cycle
      - 49,323
      - 66%
+   * - Far engine items, with input rows, first read and stage drains
+     - 58,820
+     - 78%
    * - Boxcar row-samples, one a cycle
      - 45,056
      - 60%
@@ -71,7 +74,9 @@ The boxcar needs a distinct g_w for the aligned and the unaligned count of
 each narrow width and one for each wide width, 11, 13 and 15 per row and
 item at levels 0, 1 and 2, so it shares two reciprocal square root units.
 The memory port is the busiest resource, and it sets the pace of a beam's
-three items.
+three items. The far engine's figure assumes that its merges run at one row
+a cycle once their reads are ahead, which the far unit test measures at 0.96
+to 1.00 rows a cycle over the final stage of an item (``make test``).
 
 Memory beats
 ------------

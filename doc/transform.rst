@@ -199,6 +199,19 @@ nsp_mem has already reported it. Its stage-buffer error events carry the word
 address in detail bits 12:0 and the bank in bit 15 (0 for the high half, 1
 for the low half).
 
+Far engine
+----------
+
+nsp_fdmt_far handles one item at a time. It takes the item's stage-6 rows
+into one stage buffer and writes the high halves that stage 7 reads in later
+items to external memory. It then runs the merges of stages 7 to N in plan
+order, one output row a cycle, each stage into the other stage buffer. The
+history reads of a merge are issued as its rows are walked, up to 512 rows
+ahead of the arithmetic, so a merge never waits for the memory latency of
+the one after it. The first row of a stage waits until every row of the stage
+before it is in the stage buffer. The engine takes the next item's header
+only after the last merge of the current item has finished.
+
 Row stream to the boxcar
 ------------------------
 

@@ -25,6 +25,8 @@ NEAR_LANES = 16
 RSQRT_UNITS = 2
 RSQRT_PER_ROW = (11, 13, 15)
 PIPELINE_INTERVALS = 0.1
+FAR_FIRST_READ = 300
+FAR_STAGE_DRAIN = 12
 
 # Read-ahead queues of the far engine at full size: rows, segments, read beats, load buffers
 FAR_ROW_QUEUE_BITS = 512 * 59
@@ -242,6 +244,11 @@ def boxcar_depths(level):
     return 2 * max(tail_lags(level)), power_above(max(ring_lags(level)))
 
 
+def stage_rows(plan, level, stage):
+    return sum(len(computed_rows(plan, level, stage, subband))
+               for subband in range(plan.channels >> stage))
+
+
 def near_rows(plan, level):
     total = 0
     for stage in range(1, min(plan.stages, NEAR_STAGES) + 1):
@@ -259,6 +266,7 @@ class Estimate:
     boxcar: list
     near: list
     searched: list
+    far_input: list
 
     @property
     def level_beats(self):
@@ -288,18 +296,29 @@ class Estimate:
         return {
             "near": near / NEAR_LANES,
             "far": sum(self.far[level]["rows"] for level in range(LEVELS)),
+            "far_items": sum(self.far_item_cycles(level) for level in range(LEVELS)),
             "boxcar": sum(self.searched[level] * item_samples(level) for level in range(LEVELS)),
             "rsqrt": sum(self.searched[level] * RSQRT_PER_ROW[level]
                          for level in range(LEVELS)) / RSQRT_UNITS,
             "memory": 2 * self.total_beats,
         }
 
+    def far_item_cycles(self, level):
+        """Far engine cycles of one item: its input rows, then its merges one row a cycle.
+
+        The first history read of an item waits for the memory latency, and each stage drains
+        its pipeline before the next stage reads the stage buffer.
+        """
+        stages = self.plan.stages - NEAR_STAGES
+        return (self.far_input[level] + self.far[level]["rows"] + FAR_FIRST_READ
+                + stages * FAR_STAGE_DRAIN)
+
     def item_cycles(self, level):
         """Cycles of one item at the slowest of its units."""
         far = self.far[level]
         boxcar = sum(part["read"] + part["write"] for part in self.boxcar[level].values())
         rows = self.searched[level]
-        return max(far["rows"], rows * item_samples(level),
+        return max(self.far_item_cycles(level), rows * item_samples(level),
                    rows * RSQRT_PER_ROW[level] / RSQRT_UNITS,
                    2 * (far["read"] + far["write"] + boxcar))
 
@@ -332,6 +351,7 @@ def estimate(plan, shapes=FAR_SHAPES):
         boxcar=[boxcar_traffic(plan, level) for level in range(LEVELS)],
         near=[near_rows(plan, level) for level in range(LEVELS)],
         searched=[searched_rows(plan, level) for level in range(LEVELS)],
+        far_input=[stage_rows(plan, level, NEAR_STAGES) for level in range(LEVELS)],
     )
 
 
@@ -378,6 +398,7 @@ def report(result, beams=64, alternatives=None):
     # Cycles per unit
     cycles = result.unit_cycles()
     names = (("near", "Near adds on 16 lanes"), ("far", "Far rows, one row beat a cycle"),
+             ("far_items", "Far engine items, with input rows, first read and stage drains"),
              ("boxcar", "Boxcar row-samples, one a cycle"),
              ("rsqrt", "Boxcar reciprocal square roots on two units"),
              ("memory", "Memory beats at one every two cycles"))
