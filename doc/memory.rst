@@ -97,8 +97,11 @@ single run of beats.
      - Prefix sum and count at the end of item g in slot g mod slots, beat r
        div 9 of the slot, entry r mod 9 at bit 49 (r mod 9).
 
-A block therefore takes ceil(R_L / e) times the tail slots plus ceil(R_L /
-9) times the ring slots, in beats. Unused entries and bits of a beat are
+With T_L tail slots, N_L ring slots, a_L = ceil(R_L / e) tail beats per slot
+and b_L = ceil(R_L / 9) ring beats per slot, a block takes a_L T_L + b_L N_L
+beats. Relative to the block's first beat, item g of row r has its tail
+entry in beat a_L (g mod T_L) + (r div e) and its ring entry in beat
+a_L T_L + b_L (g mod N_L) + (r div 9). Unused entries and bits of a beat are
 zero.
 
 .. list-table:: Prefix ring entry (49 bits)
