@@ -14,8 +14,10 @@ model's plan code computes for a band from 1,500 MHz at the top edge to
 1,200 MHz at the bottom edge, with levels 1 and 2 from row D/2. The estimator
 walks every far merge and every boxcar part through the layouts of
 *External memory* and counts beats and read requests per client, level and
-item. The tables are copied here from its output. They are estimates, and no
-RTL has been measured against them yet.
+item. The tables are copied here from its output. They are estimates. The
+far unit test checks the far engine's beats per item against the same
+estimator on a reduced plan (``make test``), and the boxcar and the top-size
+mode have not been measured against them.
 
 Work per beam and grain period
 ------------------------------
