@@ -45,7 +45,6 @@ module nsp_fdmt_far
     output error_event_t                        error_o
 );
 
-  localparam int unsigned OutDepth = 4;
   localparam int unsigned RegionStepW = BeamW > 1 ? $clog2(BeamW) : 1;
   localparam int unsigned RouteDepth = 16;
 
@@ -83,28 +82,7 @@ module nsp_fdmt_far
   logic [BeatAddrW-1:0] stride_q;
   logic [PlanIndexW-1:0] block_q;
   logic first_row_q;
-
-  // Output queue
-
-  logic out_push;
   logic out_room;
-  row_beat_t out_beat;
-
-  nsp_fifo_sync #(
-      .Width($bits(row_beat_t)),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (out_push),
-      .in_ready_o (out_room),
-      .in_data_i  (out_beat),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_data_o),
-      .level_o    ()
-  );
 
   // Stage buffers
 
@@ -592,56 +570,26 @@ module nsp_fdmt_far
     end
   end
 
-  // Form the output beats
-  always_comb begin
-    out_push = 1'b0;
-    out_beat = '0;
-    if (state_q == StateIdle) begin
-      out_push = in_take && in_data_i.is_header;
-      out_beat.is_header = 1'b1;
-      out_beat.header = in_data_i.header;
-      out_beat.last = in_data_i.last;
-    end else if (state_q == StatePass) begin
-      out_push = in_take;
-      out_beat.row = in_data_i.row;
-      out_beat.count = in_data_i.count;
-      out_beat.last = in_data_i.last;
-      for (int unsigned k = 0; k < GrainSamples; k++) begin
-        if (k < (GrainSamples >> header_q.level)) begin
-          out_beat.sample[k] = in_data_i.sample[k];
-        end
-      end
-    end else if (route_head.final_stage) begin
-      out_push = merge_take;
-      out_beat.row = merge_out.row;
-      out_beat.sample = merge_out.sample;
-      out_beat.count = merge_out.count;
-      out_beat.last = merge_out.last && route_head.last_subband;
-    end
-  end
+  // Output queue and saturation counters
 
-  // Saturation counters
-
-  logic [MaxBeams-1:0][SaturationCountW-1:0] saturated_q;
-  logic counter_hit_q;
-  logic [BeamW-1:0] counter_beam_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      saturated_q <= '0;
-      counter_hit_q <= 1'b0;
-      counter_beam_q <= '0;
-      counter_data_o <= '0;
-    end else begin
-      if (merge_take) begin
-        saturated_q[header_q.beam] <= saturated_q[header_q.beam]
-            + SaturationCountW'(merge_out.saturated);
-      end
-      counter_hit_q  <= counter_read_i.valid && counter_read_i.index == CountSaturated;
-      counter_beam_q <= counter_read_i.beam;
-      counter_data_o <= counter_hit_q ? saturated_q[counter_beam_q] : '0;
-    end
-  end
+  nsp_fdmt_far_output u_output (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .header_i      (header_q),
+      .header_take_i (state_q == StateIdle && in_take && in_data_i.is_header),
+      .pass_take_i   (state_q == StatePass && in_take),
+      .in_data_i     (in_data_i),
+      .merge_take_i  (merge_take),
+      .merge_out_i   (merge_out),
+      .final_stage_i (route_head.final_stage),
+      .last_subband_i(route_head.last_subband),
+      .out_room_o    (out_room),
+      .out_valid_o   (out_valid_o),
+      .out_ready_i   (out_ready_i),
+      .out_data_o    (out_data_o),
+      .counter_read_i(counter_read_i),
+      .counter_data_o(counter_data_o)
+  );
 
   `NSP_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i)
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))

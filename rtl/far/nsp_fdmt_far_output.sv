@@ -1,0 +1,112 @@
+// Far output queue and saturation counters
+
+`include "nsp_assert.svh"
+
+module nsp_fdmt_far_output
+  import nsp_pkg::*;
+  import nsp_reg_pkg::*;
+  import nsp_far_pkg::*;
+(
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  item_header_t         header_i,
+    // Beats that leave as they arrive
+    input  logic                 header_take_i,
+    input  logic                 pass_take_i,
+    input  row_beat_t            in_data_i,
+    // Merged rows
+    input  logic                 merge_take_i,
+    input  row_result_t          merge_out_i,
+    input  logic                 final_stage_i,
+    input  logic                 last_subband_i,
+    // Rows to the boxcar
+    output logic                 out_room_o,
+    output logic                 out_valid_o,
+    input  logic                 out_ready_i,
+    output row_beat_t            out_data_o,
+    // Counters
+    input  counter_read_t        counter_read_i,
+    output logic          [31:0] counter_data_o
+);
+
+  localparam int unsigned OutDepth = 4;
+
+  logic out_push;
+  row_beat_t out_beat;
+  logic unused_in_fields;
+
+  // Drop the subband and the header flag, because the take signals tell headers from rows
+  assign unused_in_fields = ^{in_data_i.is_header, in_data_i.subband};
+
+  // Form the output beats
+  always_comb begin
+    out_push = 1'b0;
+    out_beat = '0;
+    if (header_take_i) begin
+      out_push = 1'b1;
+      out_beat.is_header = 1'b1;
+      out_beat.header = in_data_i.header;
+      out_beat.last = in_data_i.last;
+    end else if (pass_take_i) begin
+      out_push = 1'b1;
+      out_beat.row = in_data_i.row;
+      out_beat.count = in_data_i.count;
+      out_beat.last = in_data_i.last;
+      for (int unsigned k = 0; k < GrainSamples; k++) begin
+        if (k < (GrainSamples >> header_i.level)) begin
+          out_beat.sample[k] = in_data_i.sample[k];
+        end
+      end
+    end else if (final_stage_i) begin
+      out_push = merge_take_i;
+      out_beat.row = merge_out_i.row;
+      out_beat.sample = merge_out_i.sample;
+      out_beat.count = merge_out_i.count;
+      out_beat.last = merge_out_i.last && last_subband_i;
+    end
+  end
+
+  nsp_fifo_sync #(
+      .Width($bits(row_beat_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (out_room_o),
+      .in_data_i  (out_beat),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_data_o),
+      .level_o    ()
+  );
+
+  // Count saturated samples per beam
+
+  logic [MaxBeams-1:0][SaturationCountW-1:0] saturated_q;
+  logic counter_hit_q;
+  logic [BeamW-1:0] counter_beam_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturated_q <= '0;
+      counter_hit_q <= 1'b0;
+      counter_beam_q <= '0;
+      counter_data_o <= '0;
+    end else begin
+      if (merge_take_i) begin
+        saturated_q[header_i.beam] <= saturated_q[header_i.beam]
+            + SaturationCountW'(merge_out_i.saturated);
+      end
+      counter_hit_q  <= counter_read_i.valid && counter_read_i.index == CountSaturated;
+      counter_beam_q <= counter_read_i.beam;
+      counter_data_o <= counter_hit_q ? saturated_q[counter_beam_q] : '0;
+    end
+  end
+
+  `NSP_ASSERT(PushWithRoom, out_push |-> out_room_o)
+  `NSP_ASSERT(OneSourceAtATime, $onehot0({header_take_i, pass_take_i, merge_take_i && final_stage_i
+                                           }))
+
+endmodule
