@@ -6,8 +6,10 @@ was reviewed against the requirements by
 working concrete cases through it. Rows 1 to 12 come from the first review
 and rows a to e from a second review of the revised work order. Rows f to j
 record the failing cases behind the move to beam-major order and the memory
-layout rework, and they have not yet had an independent review. The covering
-tests are listed in the *Test plan*, where their status is kept.
+layout rework. Rows k to p come from an independent review of that rework,
+which recomputed the budgets and worked errors and restarts through the new
+layouts. The covering tests are listed in the *Test plan*, where their status
+is kept.
 
 .. list-table::
    :header-rows: 1
@@ -206,3 +208,50 @@ tests are listed in the *Test plan*, where their status is kept.
      - Medium
      - Every far beat holds one item and is written whole.
      - ``test_far`` (present)
+   * - k
+     - The memory budget leaves out the candidate ring's descriptor writes.
+       While a burst keeps the candidate queue full, a request weight of 1
+       gives the ring about 3,000 one-beat writes per beam and grain period,
+       and the port needs 39,356 beats against 37,500.
+     - Medium
+     - Not yet fixed. Count ring writes in *Budgets* and give nsp_cand the
+       port only when no search client is waiting, or meter it by a rate
+       register.
+     - ``test_top_throughput`` with a hit storm (planned)
+   * - l
+     - A whole lost grain raises the level-0 S/N at low sweeps. On row 12,
+       at the last sample of the item after the lost grain, 2,049 channels
+       are valid while the item count covers 1,024, so noise S/N is scaled
+       by 1.415 although a dropout must never raise an S/N.
+     - Medium
+     - Not yet fixed. At each merge take the high half's count as the larger
+       of the counts of the two items that the window touches. The far
+       beats already carry both counts.
+     - Lost-grain test on rows 0 to 64 at level 0 (planned)
+   * - m
+     - With the state record on chip, nothing restarted the prefix at a
+       prime start. On rejoin the first width-64 window summed the old
+       prefix and the true sum.
+     - Medium
+     - The item at the prime start takes the prefix sum, prefix count and
+       previous item as 0 (*Search*, noise estimate).
+     - Rejoin after a long run, widths 64 to 256 against the model (planned)
+   * - n
+     - The weight plane rounds the item lag half up, so at level 2 most
+       row-channels take their count from an item older than any of their
+       samples. The effect on S/N is at most 0.1%.
+     - Low
+     - The fix of row l removes the rounded lag.
+     - The row l test at levels 1 and 2 (planned)
+   * - o
+     - *Search* formed wide widths from prefixes modulo 2^32 while *External
+       memory* stores them modulo 2^24 and 2^25.
+     - Low
+     - One modulus, given in *External memory* and referred to from *Search*.
+     - Boxcar test whose prefix wraps 2^24 (planned)
+   * - p
+     - *Boxcar reads per item* gave the window sum at the end of the previous
+       item as a prefix difference that covers only m - 1 items.
+     - Low
+     - The sum adds item g - m from the tail entry at lag m.
+     - ``test_boxcar[levels_and_widths]`` (present, on the old layout)

@@ -126,7 +126,8 @@ For item g the boxcar reads, for every searched row, the tail entries and
 ring entries at the lags below. A narrow width w of at least one item
 (m = w / n_s items) updates its sum with x(t - w), which lies in item g - m,
 and its window sum at the end of the previous item is the prefix at the end
-of item g - 1 less the prefix at the end of item g - m. Up to m = 2 the items
+of item g - 1 less the prefix at the end of item g - m, plus the sum of item
+g - m from the tail entry at lag m. Up to m = 2 the items
 between are already at hand, so only lags of 4 items or more read the ring.
 Widths below one item read x(t - w) from item g - 1.
 

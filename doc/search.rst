@@ -61,7 +61,9 @@ The window of width w ending at level sample t has the exact sum
 
 which fits 24 signed bits. The hardware forms the narrow widths from the
 row's tail of recent samples and the wide widths as differences of prefix
-sums modulo 2^32, which give the same exact value.
+sums. Prefix sums are kept modulo 2^24 and prefix counts modulo 2^25 (see
+*External memory*), and a difference read as a 24-bit signed value gives the
+same exact sum.
 
 Window counts
 -------------
@@ -117,7 +119,10 @@ before the update.
 When an item's grain equals the prime start and the beam is in PRIME, mu and
 v are seeded from ``NOISE_MEAN_SEED`` (signed Q8.8, sign-extended) and
 ``NOISE_VAR_SEED`` (unsigned Q16.16). In REJOIN they keep their stored
-values.
+values. In PRIME and in REJOIN the item whose grain equals the prime start
+takes the row's prefix sum, prefix count and previous item as 0 and clears
+the row's restart grain, because the stored record belongs to the history
+before the prime start.
 
 S/N
 ---
