@@ -443,13 +443,16 @@ async def stall_quarantine(dut):
     await send(bench, run)
     tiles = [run.tiles(beam) for beam in range(run.config.beams)]
     counters = await settled_counters(bench, run, baseline, tiles)
+    problems = []
     tile = GROUP_CHANNELS * run.config.span
     for beam, values in counters.items():
         released = tile * values["CountReceived"] + values["CountFlaggedGap"] \
             + values["CountFlaggedReject"]
-        assert released == tile * tiles[beam], f"beam {beam}: {released} channel-samples " \
-            f"received or flagged, {tile * tiles[beam]} released"
-    assert counters[0] == run.expected(0), "beam 0 counters differ from a clean run"
+        if released != tile * tiles[beam]:
+            problems.append(f"beam {beam}: {released} channel-samples received or flagged, "
+                            f"{tile * tiles[beam]} released")
+    if counters[0] != run.expected(0):
+        problems.append(f"beam 0 counters {counters[0]} differ from a clean run")
 
     # Check the quarantine and its log entry
     await bench.registers.write("BEAM_SELECT", 1)
@@ -458,8 +461,13 @@ async def stall_quarantine(dut):
     stalls = [entry for entry in entries if entry[0] == nsp_pkg().constants["ErrStall"]]
     dut._log.info("beam 1 state %d after a stall of 5 grains against STALL_GRAINS %d, "
                   "%d stall entries", state, STALL_GRAINS, len(stalls))
-    assert state == QUARANTINE_STATE, f"beam 1 state {state}, expected QUARANTINE"
-    assert [entry[2] for entry in stalls] == [1], f"stall entries {stalls}, expected one of beam 1"
+    if state != QUARANTINE_STATE:
+        problems.append(f"beam 1 state {state}, expected QUARANTINE")
+    if [entry[2] for entry in stalls] != [1]:
+        problems.append(f"stall entries {stalls}, expected one of beam 1")
+    for problem in problems:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
 @cocotb.test()
