@@ -1,11 +1,10 @@
 """nsp_cluster unit tests"""
 
 import random
+from dataclasses import asdict
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
-
-from dataclasses import asdict
 
 from nspmodel.cluster import ClusterHit, Clusterer
 from nspmodel.config import Config
