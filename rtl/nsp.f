@@ -13,6 +13,5 @@ rtl/pkg/nsp_reg_pkg.sv
 -f rtl/cluster.f
 -f rtl/cand.f
 rtl/top/nsp_plan_arbiter.sv
-rtl/top/nsp_item_tally.sv
 rtl/top/nsp_error_merge.sv
 rtl/top/nsp_top.sv

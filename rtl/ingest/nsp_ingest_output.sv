@@ -55,7 +55,10 @@ module nsp_ingest_output
   logic out_ready;
   logic out_valid;
   tile_beat_t entry;
-  logic handshake;
+  logic issue_load;
+  logic [ItemCountW-1:0] issue_pending;
+  logic [ItemCountW-1:0] issue_pending_q;
+  logic [EpochW-1:0] issue_epoch_q;
 
   // Queue descriptors while their payload is read
   nsp_fifo_sync #(
@@ -110,7 +113,6 @@ module nsp_ingest_output
   );
 
   assign tile_valid_o = out_valid;
-  assign handshake = tile_valid_o && tile_ready_i;
 
   // Free buffers and count and report poisoned samples
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -145,19 +147,30 @@ module nsp_ingest_output
     end
   end
 
-  // Pulse issue for every header sent
+  // Issue one pulse per work item, the items of each header one a cycle
+  assign issue_load = head_pop && head.is_header;
+  assign issue_pending = issue_pending_q - ItemCountW'(issue_pending_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_o <= '0;
+      issue_pending_q <= '0;
+      issue_epoch_q   <= '0;
+    end else if (issue_load) begin
+      issue_pending_q <= head.items;
+      issue_epoch_q   <= head.header.epoch;
     end else begin
-      issue_o.valid <= handshake && tile_o.is_header;
-      issue_o.epoch <= tile_o.header.epoch;
+      issue_pending_q <= issue_pending;
     end
   end
+
+  assign issue_o.valid = issue_pending_q != '0;
+  assign issue_o.epoch = issue_epoch_q;
 
   `NSP_ASSERT(TileHeldUntilReady, tile_valid_o && !tile_ready_i |=> tile_valid_o && $stable(tile_o))
   `NSP_ASSERT(DataOnlyForDescriptor, data_ready_o |-> data_valid_i)
   `NSP_ASSERT(HeaderNeedsNoData, head_valid && head.is_header |-> !head.needs_data)
+  `NSP_ASSERT(HeaderCarriesItems, issue_load |-> head.items != '0)
+  `NSP_ASSERT(IssueDoneBeforeNextHeader, issue_load |-> issue_pending == '0)
   `NSP_ASSERT_KNOWN(TileValidKnown, tile_valid_o)
   `NSP_ASSERT_KNOWN(IssueKnown, issue_o.valid)
 

@@ -15,6 +15,7 @@ package nsp_ingest_pkg;
   localparam int unsigned PayloadAddrW = $clog2(PayloadDepth);
   localparam int unsigned WordW = 64;
   localparam int unsigned HalfWords = AxisDataW / WordW;
+  localparam int unsigned ItemCountW = $clog2(NumLevels * MaxSpan / GrainSamples + 1);
 
   // Header fields as they sit on the wire
   localparam int unsigned FieldFormatW = 8;
@@ -61,6 +62,38 @@ package nsp_ingest_pkg;
     span_e      span;
   } geometry_t;
 
+  // Reason a parsed packet is rejected
+  typedef enum logic [1:0] {
+    CauseNone,
+    CauseCrc,
+    CauseHeader,
+    CauseLength
+  } cause_e;
+
+  // Window order of the applied geometry
+  typedef struct packed {
+    geometry_t         geometry;
+    logic [ShiftW-1:0] shift;
+    logic [IndexW-1:0] round_mask;
+    logic [IndexW:0]   jump_mask;
+    logic [BeamW-1:0]  beams_last;
+    logic [GroupW-1:0] groups_last;
+  } window_shape_t;
+
+  // Checked packet taken by the window
+  typedef struct packed {
+    logic [BufferW-1:0]      buffer;
+    logic [SeqW-1:0]         seq;
+    logic [BeamW-1:0]        beam;
+    logic [GroupW-1:0]       group;
+    logic [SampleCountW-1:0] samples;
+    cause_e                  cause;
+    logic                    fields_ok;
+    logic                    foreign;
+    logic [DetailW-1:0]      detail;
+    logic [IndexW-1:0]       index;
+  } checked_t;
+
   // Retired window position, in global order
   typedef struct packed {
     logic [SeqW-1:0]         seq;
@@ -78,6 +111,7 @@ package nsp_ingest_pkg;
   typedef struct packed {
     logic                          is_header;
     item_header_t                  header;
+    logic [ItemCountW-1:0]         items;
     logic [GroupW-1:0]             group;
     logic [SpanIndexW-1:0] sample;
     logic                          needs_data;
@@ -108,6 +142,15 @@ package nsp_ingest_pkg;
       Span16:  return SampleCountW'(16);
       Span32:  return SampleCountW'(32);
       default: return SampleCountW'(8);
+    endcase
+  endfunction
+
+  // Work items of one beam span, one per level and grain
+  function automatic logic [ItemCountW-1:0] span_items(span_e span);
+    unique case (span)
+      Span16:  return ItemCountW'(NumLevels * 2);
+      Span32:  return ItemCountW'(NumLevels * 4);
+      default: return ItemCountW'(NumLevels);
     endcase
   endfunction
 

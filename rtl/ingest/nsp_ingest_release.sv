@@ -271,6 +271,7 @@ module nsp_ingest_release
       desc_o <= '0;
       desc_o.is_header <= 1'b1;
       desc_o.header <= header_d;
+      desc_o.items <= searching_now ? span_items(tile_q.span) : ItemCountW'(1);
       desc_o.last_group <= !searching_now;
       desc_o.last <= !searching_now;
     end

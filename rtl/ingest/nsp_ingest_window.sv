@@ -44,7 +44,6 @@ module nsp_ingest_window
   localparam int unsigned HighW = IndexW - LowW;
   localparam int unsigned DistanceW = IndexW + 1;
   localparam int unsigned OffsetW = RingW + 1;
-  localparam int unsigned JumpMinLog2 = 5;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -63,58 +62,16 @@ module nsp_ingest_window
     AfterGeometry
   } after_e;
 
-  typedef enum logic [1:0] {
-    CauseNone,
-    CauseCrc,
-    CauseHeader,
-    CauseLength
-  } cause_e;
-
   state_e state_q;
   after_e after_q;
 
-  // Geometry and its derived values
-  geometry_t geometry_q;
-  geometry_t geometry_new;
+  // Applied geometry and the checked packet
   logic geometry_change;
-  logic [3:0] groups_log2_new;
-  logic [3:0] groups_log2_q;
-  logic [ShiftW-1:0] shift_q;
-  logic [IndexW-1:0] round_mask_q;
-  logic [DistanceW-1:0] jump_mask_q;
-  logic [BeamW-1:0] beams_last_q;
-  logic [GroupW-1:0] groups_last_q;
-  logic [FieldBeamW-1:0] beam_limit_mask_q;
-  logic [FieldChannelW-1:0] channel_limit_mask_q;
-  logic [SampleCountW-1:0] span_samples_q;
-
-  // Record at the FIFO head and its checks
+  logic geometry_take;
+  window_shape_t shape;
   logic record_out_valid;
-  packet_record_t record_out;
-  logic record_in_ready;
   logic pop;
-  logic [BeamW-1:0] rec_beam;
-  logic [GroupW-1:0] rec_group;
-  logic [IndexW-1:0] index_d;
-  logic format_ok;
-  logic beam_ok;
-  logic channel_ok;
-  logic samples_ok;
-  logic length_ok;
-  cause_e cause_d;
-  logic [DetailW-1:0] detail_d;
-
-  // Popped record
-  logic [BufferW-1:0] rec_buffer_q;
-  logic [SeqW-1:0] rec_seq_q;
-  logic [BeamW-1:0] rec_beam_q;
-  logic [GroupW-1:0] rec_group_q;
-  logic [SampleCountW-1:0] rec_samples_q;
-  cause_e cause_q;
-  logic fields_ok_q;
-  logic foreign_q;
-  logic [DetailW-1:0] detail_q;
-  logic [IndexW-1:0] index_q;
+  checked_t checked;
 
   // Window position
   logic head_valid_q;
@@ -214,75 +171,29 @@ module nsp_ingest_window
     end
   end
 
-  assign record_high   = record_distance_q & jump_mask_q;
-  assign record_stale  = record_fresh_q[1] && ((record_high == '0) || (record_high == jump_mask_q));
-  assign record_live   = jump_valid_q && !record_stale;
+  assign record_high = record_distance_q & shape.jump_mask;
+  assign record_stale  = record_fresh_q[1] && ((record_high == '0) || (record_high == shape.jump_mask));
+  assign record_live = jump_valid_q && !record_stale;
   assign record_change = act && act_done && count_free && act_jump_record;
 
-  // Keep parsed packets until the window takes them
-  nsp_fifo_sync #(
-      .Width($bits(packet_record_t)),
-      .Depth(RecordDepth)
-  ) u_records (
+  // Check packets against the applied geometry
+  nsp_ingest_check #(
+      .RecordDepth(RecordDepth)
+  ) u_check (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(record_valid_i),
-      .in_ready_o(record_in_ready),
-      .in_data_i(record_i),
-      .out_valid_o(record_out_valid),
-      .out_ready_i(pop),
-      .out_data_o(record_out),
-      .level_o()
+      .config_i(config_i),
+      .geometry_change_o(geometry_change),
+      .geometry_take_i(geometry_take),
+      .shape_o(shape),
+      .record_valid_i(record_valid_i),
+      .record_i(record_i),
+      .checked_valid_o(record_out_valid),
+      .pop_i(pop),
+      .checked_o(checked)
   );
 
   assign record_pop_o = pop;
-
-  // Watch for a new geometry
-  assign geometry_new.beams_log2 = config_i.beams_log2;
-  assign geometry_new.channels_log2 = config_i.channels_log2;
-  assign geometry_new.span = config_i.span;
-  assign geometry_change = geometry_new != geometry_q;
-  assign groups_log2_new = (geometry_new.channels_log2 > 4'd5)
-      ? geometry_new.channels_log2 - 4'd5 : 4'd0;
-
-  // Check the record at the FIFO head
-  assign rec_beam = BeamW'(record_out.beam);
-  assign rec_group = GroupW'(record_out.channel >> $clog2(GroupChannels));
-  assign format_ok = record_out.format == PacketFormat;
-  assign beam_ok = (record_out.beam & ~beam_limit_mask_q) == '0;
-  assign channel_ok = ((record_out.channel & ~channel_limit_mask_q) == '0)
-      && (record_out.channel[$clog2(
-      GroupChannels
-  )-1:0] == '0);
-  assign samples_ok = (record_out.samples != '0)
-      && (record_out.samples <= FieldSamplesW'(span_samples_q));
-  assign length_ok = record_out.beats == BeatCountW'({record_out.samples, 1'b0}) + BeatCountW'(2);
-
-  always_comb begin
-    detail_d = '0;
-    if (!record_out.crc_ok) begin
-      cause_d = CauseCrc;
-    end else if (!format_ok || !beam_ok || !channel_ok || !samples_ok) begin
-      cause_d = CauseHeader;
-      detail_d[DetailFormatBit] = !format_ok;
-      detail_d[DetailCountBit] = !samples_ok;
-      detail_d[DetailBeamBit] = !beam_ok;
-      detail_d[DetailChannelBit] = !channel_ok;
-    end else if (!length_ok) begin
-      cause_d  = CauseLength;
-      detail_d = DetailW'(record_out.beats);
-    end else begin
-      cause_d = CauseNone;
-    end
-    if (!beam_ok) begin
-      detail_d[DetailForeignBit] = 1'b1;
-    end
-  end
-
-  assign index_d = (IndexW'(record_out.seq) << shift_q)
-      | (IndexW'(rec_beam) << groups_log2_q)
-      | IndexW'(rec_group);
 
   // Derive window occupancy
   assign used = OffsetW'(head_q[OffsetW-1:0] - release_q[OffsetW-1:0]);
@@ -291,13 +202,15 @@ module nsp_ingest_window
   assign step = (advance_q < RoundW'(room)) ? advance_q : RoundW'(room);
   assign drained = head_q[OffsetW-1:0] == release_q[OffsetW-1:0];
   assign release_slot = release_q[RingW-1:0];
-  assign fill_slot = index_q[RingW-1:0];
-  assign round_base = index_q & round_mask_q;
-  assign resync_base = resync_index_q & round_mask_q;
-  assign head_seq = SeqW'(head_q >> shift_q);
+  assign fill_slot = checked.index[RingW-1:0];
+  assign round_base = checked.index & shape.round_mask;
+  assign resync_base = resync_index_q & shape.round_mask;
+  assign head_seq = SeqW'(head_q >> shape.shift);
   assign head_full = head_valid_q && ring_filled_q[head_q[RingW-1:0]];
   assign flush_due = (flush_cycles_i != '0) && (idle_count_q >= flush_cycles_i) && (top_q != '0)
       && !record_out_valid && !record_valid_i && !head_full;
+  assign geometry_take = (state_q == StDrain) && drained && !tile_valid_o
+      && (after_q == AfterGeometry);
 
   // Clear the slots that enter the window as the head moves
   always_comb begin
@@ -314,11 +227,11 @@ module nsp_ingest_window
   assign enter_mask = (move_ones << enter_slot) | (move_ones >> (RingW'(RingSlots - 1) - enter_slot + 1'b1));
 
   // Classify the distance from the head
-  assign distance_high = distance_q & jump_mask_q;
+  assign distance_high = distance_q & shape.jump_mask;
   assign ahead = !distance_q[DistanceW-1];
   assign in_window = ahead && (distance_q < DistanceW'(WindowSlots));
   assign just_behind = !ahead && (&distance_q[DistanceW-1:$clog2(WindowSlots)]);
-  assign in_round = (distance_high == '0) || (distance_high == jump_mask_q);
+  assign in_round = (distance_high == '0) || (distance_high == shape.jump_mask);
 
   assign count_free = !count_valid_o || count_ready_i;
   assign act = state_q == StAct;
@@ -332,21 +245,21 @@ module nsp_ingest_window
     act_count_index = CountHeaderFail;
     act_event = 1'b0;
     act_event_kind = ErrHeader;
-    act_detail = DetailW'(rec_group_q);
+    act_detail = DetailW'(checked.group);
     act_head_grain = 1'b0;
     act_jump_record = 1'b0;
     if (act) begin
-      if (cause_q != CauseNone) begin
+      if (checked.cause != CauseNone) begin
         act_done = 1'b1;
         act_drop = 1'b1;
-        act_reject_mark = head_valid_q && fields_ok_q && in_window && !ring_filled_q[fill_slot];
+        act_reject_mark = head_valid_q && checked.fields_ok && in_window && !ring_filled_q[fill_slot];
         act_count = 1'b1;
-        act_count_index = (cause_q == CauseCrc) ? CountCrcFail : CountHeaderFail;
+        act_count_index = (checked.cause == CauseCrc) ? CountCrcFail : CountHeaderFail;
         act_event = 1'b1;
-        act_event_kind = (cause_q == CauseCrc) ? ErrCrc
-            : ((cause_q == CauseLength) ? ErrLength : ErrHeader);
-        act_detail = detail_q;
-        act_head_grain = !fields_ok_q;
+        act_event_kind = (checked.cause == CauseCrc) ? ErrCrc
+            : ((checked.cause == CauseLength) ? ErrLength : ErrHeader);
+        act_detail = checked.detail;
+        act_head_grain = !checked.fields_ok;
       end else if (!head_valid_q) begin
         act_done = 1'b0;
       end else if (in_window || just_behind) begin
@@ -377,7 +290,7 @@ module nsp_ingest_window
         act_event_kind = ErrLate;
       end else if (in_round) begin
         act_done = 1'b0;
-      end else if (geometry_q.beams_log2 == '0 || (record_live && jump_beam_q != rec_beam_q)) begin
+      end else if (shape.geometry.beams_log2 == '0 || (record_live && jump_beam_q != checked.beam)) begin
         act_done = 1'b0;
       end else begin
         act_done = 1'b1;
@@ -414,16 +327,6 @@ module nsp_ingest_window
       jump_beam_q <= '0;
       jump_index_q <= '0;
       resync_index_q <= '0;
-      geometry_q <= '0;
-      groups_log2_q <= '0;
-      shift_q <= '0;
-      round_mask_q <= '1;
-      jump_mask_q <= '1;
-      beams_last_q <= '0;
-      groups_last_q <= '0;
-      beam_limit_mask_q <= '0;
-      channel_limit_mask_q <= '0;
-      span_samples_q <= SampleCountW'(8);
       ring_filled_q <= '0;
       ring_rejected_q <= '0;
       count_valid_o <= 1'b0;
@@ -476,13 +379,13 @@ module nsp_ingest_window
         end
 
         StDiffLow: begin
-          distance_low_q <= {1'b0, index_q[LowW-1:0]} - {1'b0, head_q[LowW-1:0]};
+          distance_low_q <= {1'b0, checked.index[LowW-1:0]} - {1'b0, head_q[LowW-1:0]};
           state_q <= StDiffHigh;
         end
 
         StDiffHigh: begin
           distance_q <= {
-            ({1'b0, index_q[IndexW-1:LowW]} - {1'b0, head_q[IndexW-1:LowW]}
+            ({1'b0, checked.index[IndexW-1:LowW]} - {1'b0, head_q[IndexW-1:LowW]}
                           - (HighW + 1)'(distance_low_q[LowW])),
             distance_low_q[LowW-1:0]
           };
@@ -493,25 +396,25 @@ module nsp_ingest_window
           if (act_done) begin
             if (count_free) begin
               count_valid_o <= act_count;
-              count_o.beam <= foreign_q ? '0 : rec_beam_q;
+              count_o.beam <= checked.foreign ? '0 : checked.beam;
               count_o.index <= act_count_index;
               count_o.amount <= AmountW'(1);
               free_valid_o <= act_drop;
-              free_buffer_o <= rec_buffer_q;
+              free_buffer_o <= checked.buffer;
               event_valid_o <= act_event;
               event_o.kind <= act_event_kind;
               event_o.unit <= UnitIngest;
-              event_o.beam <= foreign_q ? '0 : rec_beam_q;
+              event_o.beam <= checked.foreign ? '0 : checked.beam;
               event_o.grain <= act_head_grain ? span_grain(
-                  head_seq, geometry_q.span
+                  head_seq, shape.geometry.span
               ) : span_grain(
-                  rec_seq_q, geometry_q.span
+                  checked.seq, shape.geometry.span
               );
               event_o.detail <= act_detail;
               if (act_jump_record) begin
                 jump_valid_q <= 1'b1;
-                jump_beam_q  <= rec_beam_q;
-                jump_index_q <= index_q;
+                jump_beam_q  <= checked.beam;
+                jump_index_q <= checked.index;
               end
               if (act_reject_mark) begin
                 ring_rejected_q[fill_slot] <= 1'b1;
@@ -541,10 +444,10 @@ module nsp_ingest_window
             event_valid_o <= 1'b1;
             event_o.kind <= ErrSeqJump;
             event_o.unit <= UnitIngest;
-            event_o.beam <= rec_beam_q;
-            event_o.grain <= span_grain(rec_seq_q, geometry_q.span);
+            event_o.beam <= checked.beam;
+            event_o.grain <= span_grain(checked.seq, shape.geometry.span);
             event_o.detail <= DetailW'(1);
-            resync_index_q <= (record_live && jump_index_q < index_q) ? jump_index_q : index_q;
+            resync_index_q <= (record_live && jump_index_q < checked.index) ? jump_index_q : checked.index;
             jump_valid_q <= 1'b0;
             advance_q <= RoundW'(WindowSlots);
             after_q <= AfterResync;
@@ -576,17 +479,6 @@ module nsp_ingest_window
         StDrain: begin
           if (drained && !tile_valid_o) begin
             if (after_q == AfterGeometry) begin
-              geometry_q <= geometry_new;
-              groups_log2_q <= groups_log2_new;
-              shift_q <= ShiftW'(geometry_new.beams_log2) + ShiftW'(groups_log2_new);
-              round_mask_q <= '1 << (geometry_new.beams_log2 + groups_log2_new);
-              jump_mask_q <= '1 << ((geometry_new.beams_log2 + groups_log2_new > 4'(JumpMinLog2))
-                  ? geometry_new.beams_log2 + groups_log2_new : 4'(JumpMinLog2));
-              beams_last_q <= BeamW'((32'd1 << geometry_new.beams_log2) - 1);
-              groups_last_q <= GroupW'((32'd1 << groups_log2_new) - 1);
-              beam_limit_mask_q <= FieldBeamW'((32'd1 << geometry_new.beams_log2) - 1);
-              channel_limit_mask_q <= FieldChannelW'((32'd1 << geometry_new.channels_log2) - 1);
-              span_samples_q <= span_samples(geometry_new.span);
               head_valid_q <= 1'b0;
               jump_valid_q <= 1'b0;
               state_q <= StIdle;
@@ -605,27 +497,11 @@ module nsp_ingest_window
     end
   end
 
-  // Latch the popped record and its checks
-  always_ff @(posedge clk_i) begin
-    if (pop) begin
-      rec_buffer_q <= record_out.buffer;
-      rec_seq_q <= record_out.seq;
-      rec_beam_q <= rec_beam;
-      rec_group_q <= rec_group;
-      rec_samples_q <= SampleCountW'(record_out.samples);
-      cause_q <= cause_d;
-      fields_ok_q <= beam_ok && channel_ok;
-      foreign_q <= !beam_ok;
-      detail_q <= detail_d;
-      index_q <= index_d;
-    end
-  end
-
   // Store the payload buffer of a filled slot
   always_ff @(posedge clk_i) begin
     if (act && act_done && count_free && act_fill) begin
-      ring_buffer_q[fill_slot]  <= rec_buffer_q;
-      ring_samples_q[fill_slot] <= rec_samples_q;
+      ring_buffer_q[fill_slot]  <= checked.buffer;
+      ring_samples_q[fill_slot] <= checked.samples;
     end
   end
 
@@ -645,20 +521,20 @@ module nsp_ingest_window
       end
       if (act && !act_done && !head_valid_q) begin
         release_q <= round_base;
-        release_seq_q <= rec_seq_q;
+        release_seq_q <= checked.seq;
         release_beam_q <= '0;
         release_group_q <= '0;
       end else if (state_q == StDrain && drained && !tile_valid_o && after_q == AfterResync) begin
         release_q <= resync_base;
-        release_seq_q <= SeqW'(resync_index_q >> shift_q);
+        release_seq_q <= SeqW'(resync_index_q >> shape.shift);
         release_beam_q <= '0;
         release_group_q <= '0;
       end else if (release_take) begin
         tile_valid_o <= 1'b1;
         release_q <= release_q + 1'b1;
-        if (release_group_q == groups_last_q) begin
+        if (release_group_q == shape.groups_last) begin
           release_group_q <= '0;
-          if (release_beam_q == beams_last_q) begin
+          if (release_beam_q == shape.beams_last) begin
             release_beam_q <= '0;
             release_seq_q  <= release_seq_q + 1'b1;
           end else begin
@@ -676,33 +552,30 @@ module nsp_ingest_window
       tile_o.seq <= release_seq_q;
       tile_o.beam <= release_beam_q;
       tile_o.group <= release_group_q;
-      tile_o.last_group <= release_group_q == groups_last_q;
+      tile_o.last_group <= release_group_q == shape.groups_last;
       tile_o.filled <= ring_filled_q[release_slot];
       tile_o.rejected <= ring_rejected_q[release_slot];
       tile_o.buffer <= ring_buffer_q[release_slot];
       tile_o.samples <= ring_samples_q[release_slot];
-      tile_o.span <= geometry_q.span;
+      tile_o.span <= shape.geometry.span;
     end
   end
 
   // Window outcomes, flush expiry and reject causes
   `NSP_COVER(CoverStore, act && act_done && count_free && act_fill)
   `NSP_COVER(CoverDuplicateInWindow,
-             act && act_done && in_window && ring_filled_q[fill_slot] && cause_q == CauseNone)
-  `NSP_COVER(CoverDuplicateBehind,
-             act && act_done && just_behind && ring_filled_q[fill_slot] && cause_q == CauseNone)
+             act && act_done && in_window && ring_filled_q[fill_slot] && checked.cause == CauseNone)
+  `NSP_COVER(
+      CoverDuplicateBehind,
+      act && act_done && just_behind && ring_filled_q[fill_slot] && checked.cause == CauseNone)
   `NSP_COVER(CoverLate, act && act_done && count_free && act_count_index == CountLate)
   `NSP_COVER(CoverAdvance, act && !act_done && head_valid_q && in_round)
   `NSP_COVER(CoverJumpRejected, act && act_done && count_free && act_jump_record)
   `NSP_COVER(CoverJumpConfirmed, act && !act_done && head_valid_q && !in_round && count_free)
   `NSP_COVER(CoverFlush, state_q == StIdle && flush_due && !geometry_change)
   `NSP_COVER(CoverRejectMark, act && act_done && count_free && act_reject_mark)
-  `NSP_COVER(CoverCrc, act && cause_q == CauseCrc)
-  `NSP_COVER(CoverHeader, act && cause_q == CauseHeader)
-  `NSP_COVER(CoverLength, act && cause_q == CauseLength)
 
   `NSP_ASSERT(NoMoveWhileChasing, state_q == StIdle && chase |=> state_q != StAdvance)
-  `NSP_ASSERT(RecordNeverRefused, record_valid_i |-> record_in_ready)
   `NSP_ASSERT(ReleaseBehindHead, used <= OffsetW'(WindowSlots))
   `NSP_ASSERT(TopWithinWindow, top_q <= OffsetW'(WindowSlots))
   `NSP_ASSERT(FillOnlyEmptySlot,

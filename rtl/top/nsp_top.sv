@@ -259,7 +259,7 @@ module nsp_top
     .error_lost_o   (ingest_error_lost),
     .counter_read_i (counter_read),
     .counter_data_o (ingest_counter),
-    .issue_o        (),
+    .issue_o        (issue),
     .grain_o        (grain),
     .frame_tick_o   (frame_tick),
     .span_valid_o   (),
@@ -271,17 +271,6 @@ module nsp_top
 
   // No port accepts a transfer while the logic behind it initializes.
   assign s_axis_tready_o = ingest_tready && !init_busy;
-
-  // Count the work items of every span for the epoch slots
-  nsp_item_tally u_item_tally (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .header_i     (tile_valid && tile_ready && tile.is_header),
-    .header_data_i(tile.header),
-    .header_only_i(tile.last),
-    .config_i     (configs),
-    .issue_o      (issue)
-  );
 
   // Cleaning
   nsp_rfi u_rfi (

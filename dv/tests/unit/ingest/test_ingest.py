@@ -30,6 +30,8 @@ CONFIG_CHANNELS_FROM_TOP = 8
 CONFIG_SPAN_FROM_TOP = 14
 SPAN_CODES = {8: 0, 16: 1, 32: 2}
 EPOCH = 2
+LEVELS = 3
+GRAIN_SAMPLES = 8
 COUNTER_READ_LATENCY = 2
 BEAM_LOOKUP_LATENCY = 3
 QUERY_FIELDS = [("valid", 1), ("beam", BEAM_W), ("grain", 32)]
@@ -62,6 +64,19 @@ def decode_beat(word):
     if not beat["present"]:
         beat["power"] = 0
     return beat
+
+
+def issued_items(beats):
+    """Work items behind the headers: one per level and grain of a span, one per flush item."""
+    items = 0
+    span = 0
+    for beat in beats:
+        if beat["is_header"]:
+            items += LEVELS * span // GRAIN_SAMPLES + beat["last"]
+            span = 0
+        else:
+            span = max(span, beat["sample"] + 1)
+    return items + LEVELS * span // GRAIN_SAMPLES
 
 
 def describe(beat):
@@ -312,8 +327,9 @@ class Bench:
             assert lost == 0
         assert self.spans == self.model.spans, (
             f"span status differs\n got  {self.spans}\n want {self.model.spans}")
-        headers = sum(1 for beat in self.beats if beat["is_header"])
-        assert self.issues == headers, (self.issues, headers)
+        items = issued_items(self.beats)
+        log.info("comparing %d issue pulses", items)
+        assert self.issues == items, (self.issues, items)
         log.info("comparing %d frame ticks", len(self.model.ticks))
         assert self.ticks == self.model.ticks, (self.ticks, self.model.ticks)
         self.model.check_accounting()
