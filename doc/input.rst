@@ -167,6 +167,40 @@ so an old record cannot confirm a later jump of another beam. This rule keeps
 one beam whose packetizer skips a sequence number from pushing the shared
 window ahead of every other beam.
 
+Geometry changes
+----------------
+
+The beam count B, the channel count and the packet span P set the global
+order, so ingest checks every packet against the values applied when it takes
+the packet. When an applied commit changes one of them, the window waits
+until its head slot is empty, releases every slot up to the newest full one
+in the old order and then starts again, empty, in the new order. The first
+packet that it stores afterwards sets the head to the first index of that
+packet's round.
+
+Packets taken before the change were checked against the old values, so a
+packet of a beam at or above the old B is rejected with ``ErrHeader``.
+Positions of the old order past the newest full slot produce no tile and are
+not counted as gaps.
+
+Ingest raises a frame boundary only when it releases a round, so a commit is
+applied only while packets arrive. To bring the block up in a geometry other
+than the reset one, you:
+
+#. write ``MODE`` and the other shadow registers with every beam disabled
+   and set ``COMMIT``,
+#. send one packet in the reset geometry (beam 0, first channel 0,
+   sequence 0), whose release makes the frame boundary,
+#. wait until ``STATUS.COMMIT_PENDING`` is clear,
+#. write ``BEAM_ENABLE``, set ``COMMIT`` and send the packets of the new
+   geometry from a round whose first grain starts a frame.
+
+The beams then prime at the first grain of the new packets. A later change
+of geometry follows the same steps, with the beams disabled by a commit
+before the geometry changes. A geometry change while beams are enabled is
+not supported in this revision, because the round at the frame boundary was
+stored in the old order and would be released under the new epoch.
+
 Flagged samples and accounting
 ------------------------------
 

@@ -375,7 +375,10 @@ Commit and epochs
 You change the run-time configuration by writing the SH registers and then setting
 CONTROL.COMMIT. The units keep working with the applied values until the next frame boundary, the
 cycle in which ingest reports that its grain counter reached a multiple of FRAME_GRAINS. At that
-boundary every shadow value is applied at once, and STATUS.COMMIT_PENDING falls.
+boundary every shadow value is applied at once, and STATUS.COMMIT_PENDING falls. Ingest counts
+grains as it releases packets, so a commit made while no packets arrive stays pending. How you
+apply a new beam count, channel count or packet span is described under Geometry changes in
+*Packet input*.
 
 Each applied commit writes the next of four epoch slots and makes it the current epoch
 (STATUS.EPOCH). Ingest tags every work item with the current epoch, so an item already in flight
@@ -615,8 +618,10 @@ valid to the cycle in which the answer is valid.
      - The four epoch slots of config_t, the current epoch and the applied FRAME_GRAINS.
    * - issue_i, retire_i
      - in
-     - epoch_pulse_t pulses, one per work item, from ingest when it emits the item header and
-       from the last unit when it retires the item. Both may come in the same cycle.
+     - epoch_pulse_t pulses, one per work item. Ingest sends the items of a beam span one a cycle
+       after it emits the span's header, three for every grain of the span or one for a
+       header-only item, and the last unit sends one when it retires an item. Both may come in
+       the same cycle.
    * - beam_query_i, beam_reply_o
      - in, out
      - Ingest asks for a beam and grain (beam_query_t) and gets the state and prime start

@@ -225,17 +225,21 @@ Tests
    * - ``test_commit_frame``
      - A commit in mid-run applies at a frame boundary at every level
      - Commit, epochs
-     - present, expected failure
+     - present
    * - ``test_datapath_64_channels``, ``test_datapath_256_channels``
      - Every far-to-boxcar beat against the model for two beams at 64 and
-       256 channels, with the plan loaded and a commit through the ports
+       256 channels, with the plan loaded, the geometry applied and the beams
+       enabled through the ports
      - Row invariant
-     - present, expected failure
-   * - ``test_top_end_to_end``
-     - Every far-to-boxcar beat against the model, candidates and triggers at
-       the ports, three levels from the first grain, progress watchdog
+     - present
+   * - ``test_pulses_64_channels``, ``test_pulses_256_channels``,
+       ``test_pulses_1024_channels``
+     - Noise with one dispersed pulse in each level's sweep range, two beams
+       at D = 64. Every far-to-boxcar beat, every host-ring descriptor and
+       every trigger record against the model, three levels from the first
+       grain, progress watchdog
      - Review 4, row invariant
-     - planned
+     - present
    * - ``test_top_latency``
      - P = 8, pulses completing at every position of a grain and in the last
        beam, latency in input intervals at every level

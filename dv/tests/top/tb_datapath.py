@@ -1,46 +1,86 @@
-"""End-to-end row stream checks"""
+"""End-to-end checks of the main path"""
 
 import cocotb
+import numpy as np
 
 from nspmodel import Config, Model
-from nspmodel.config import plan_writes, register_values
+from nspmodel.dedisperse import Pulse, inject
 from nspmodel.packets import build_packet
-from nspmodel.plan import plan_entries
 from nspmodel.streams import STATE_CODES
 from nsptb.bench import Bench
+from nsptb.bringup import bring_up, wait_applied
 from nsptb.clocking import value_of
-from nsptb.monitors import RowStreamMonitor
+from nsptb.monitors import HostRingReader, RowStreamMonitor
 from nsptb.packets import PacketStream
 
-PAGE_BYTES = 4096
-BEAT_BYTES = 64
-DATA_BASE = 0x0100_0000
 PLAN_BANK = 0
-# Send four grains per beam rather than a full prime of D / 2 grains, so that a case stays
-# within a few minutes of simulation at about 1,300 cycles a second.
-GRAINS = 4
+BAND = (1450.0, 1150.0)
+NOISE_MEAN = 2000.0
+NOISE_SIGMA = 50.0
+GRAIN_SAMPLES = 8
+LEVELS = 3
 DRAIN_CYCLES = 2000
-STATUS_POLL = 64
-PROGRESS_CYCLES = 2000
+PROGRESS_CYCLES = 5000
 HEADER_FIELDS = ("beam", "grain", "level", "epoch", "state", "prime_start", "flush")
+TRIGGER_FIELDS = ("beam", "level", "sweep", "sample_time", "width", "snr", "dump_start",
+                  "dump_length")
+RING_BASE = 0x0080_0000
+RING_SLOTS = 256
+DESCRIPTOR_BYTES = 64
+CLOSE_GRAINS = 2
+PULSE_SNR = 20.0
 
 
-def run_config(channels, delay, seed):
-    return Config(beams=2, channels=channels, delay=delay, span=8, plan_bank=PLAN_BANK,
-                  top_frequency=1450.0, bottom_frequency=1150.0, clip_threshold=120,
-                  mean_shift=3, spread_shift=3, spread_low=0, spread_high=65535,
-                  excision_limit=8, mask_hold=2, cand_threshold=0xFFFF,
-                  trigger_threshold=0xFFFF, noise_var_seed=256 << 16, noise_mean_seed=seed)
+def run_config(beams, channels, delay, seed, search=False):
+    """Cleaning settings shared by every case, with the search thresholds of a pulse run or
+    thresholds that no S/N reaches."""
+    settings = dict(beams=beams, channels=channels, delay=delay, span=8, plan_bank=PLAN_BANK,
+                    top_frequency=BAND[0], bottom_frequency=BAND[1], clip_threshold=120,
+                    mean_shift=3, spread_shift=3, spread_low=0, spread_high=65535,
+                    excision_limit=8, mask_hold=2, cand_threshold=0xFFFF,
+                    trigger_threshold=0xFFFF, noise_var_seed=256 << 16, noise_mean_seed=seed)
+    if search:
+        settings.update(cand_threshold=7 * 64, trigger_threshold=9 * 64, min_count=channels // 2,
+                        link_sweep=16, link_time=8, link_width=3, noise_mean_seed=0,
+                        noise_shift=6, dump_pre=16, dump_post=16)
+    return Config(**settings)
 
 
-def beam_stride(plan):
-    """Smallest 4 KB multiple that holds one beam's region."""
-    region = plan.region_beats * BEAT_BYTES
-    return max(PAGE_BYTES, -(-region // PAGE_BYTES) * PAGE_BYTES)
+def level_pulses(config, rng):
+    """One pulse per level near the low end of its level's sweep range, spread over the beams.
+
+    Each pulse ends once every sample of its sweep follows the prime start, and low sweeps keep
+    the run short, because the near engine takes thousands of cycles per item."""
+    delay = config.delay
+    pulses = []
+    for level in range(LEVELS):
+        low = 0 if level == 0 else (delay << (level - 1)) + (1 << level)
+        high = delay << level
+        sweep = float(low + (high - low) // 16 + rng.integers(0, 4 << level))
+        width = 2 << level
+        end_time = int(sweep) + width + int(rng.integers(GRAIN_SAMPLES, 3 * GRAIN_SAMPLES))
+        pulses.append((level % config.beams, Pulse(sweep, width, end_time, PULSE_SNR)))
+    return pulses
+
+
+def pulse_grains(config, pulses):
+    """Grains that take every pulse past the time linking length, so its cluster closes."""
+    last = max(pulse.end_time for _, pulse in pulses) + config.link_time
+    return -(-last // GRAIN_SAMPLES) + CLOSE_GRAINS
+
+
+def pulse_power(config, pulses, rng, samples):
+    """Noise in every beam and channel with the pulses added, as 16-bit powers."""
+    sigma_units = rng.normal(0.0, 1.0, size=(config.beams, config.channels, samples))
+    for beam, pulse in pulses:
+        _, profile = inject(rng, config.channels, samples, pulse, *BAND)
+        sigma_units[beam] += profile
+    power = np.round(NOISE_MEAN + NOISE_SIGMA * sigma_units)
+    return np.clip(power, 0, 65535).astype(np.uint16)
 
 
 def expected_items(beats, epoch):
-    """Group the model's row beats into items, with the epoch the first commit opens."""
+    """Group the model's row beats into items, with the epoch that enables the beams."""
     items = []
     for beat in beats:
         if beat.is_header:
@@ -148,55 +188,6 @@ def flatten(fields):
     return [value for value in fields.values()] if isinstance(fields, dict) else [fields]
 
 
-async def configure(bench, config, plan):
-    """Load the plan bank, write the shadow registers and set COMMIT."""
-    registers = bench.registers
-    log = bench.log
-
-    # Load the plan bank
-    entries = plan_entries(plan)
-    for address, data in plan_writes(entries, config.plan_bank):
-        await bench.apb.write(address, data)
-    log.info("plan bank %d loaded with %d entries", config.plan_bank, len(entries))
-
-    # Write the run-time registers and the beam regions
-    stride = beam_stride(plan)
-    for name, value in register_values(config).items():
-        if name.startswith("BEAM_ENABLE"):
-            await bench.apb.write(registers.address("BEAM_ENABLE") + 4 * int(name[11:]), value)
-        else:
-            await registers.write(name, value)
-    await registers.write("DATA_BASE_LOW", DATA_BASE & 0xFFFF_FFFF)
-    await registers.write("DATA_BASE_HIGH", DATA_BASE >> 32)
-    await registers.write("BEAM_STRIDE_LOW", stride & 0xFFFF_FFFF)
-    await registers.write("BEAM_STRIDE_HIGH", stride >> 32)
-    for beam in range(config.beams):
-        low = DATA_BASE + beam * stride
-        bench.memory.add_client(f"beam {beam}", low, low + stride)
-    log.info("data base 0x%x, beam stride 0x%x (%d beats of %d used)", DATA_BASE, stride,
-             stride // BEAT_BYTES, plan.region_beats)
-
-    # Check the reset epoch, then commit
-    status = await registers.read("STATUS")
-    epoch = status >> registers.const("StatusEpochLsb") & 0x3
-    assert epoch == 0, f"STATUS.EPOCH is {epoch} before the first commit, reset value is 0"
-    await registers.write("CONTROL", 1 << registers.const("ControlCommitBit"))
-    return (epoch + 1) % 4
-
-
-async def wait_commit(bench, sender):
-    """Poll STATUS while packets flow until the commit is applied."""
-    registers = bench.registers
-    pending_bit = registers.const("StatusCommitPendingBit")
-    while True:
-        status = await registers.read("STATUS")
-        if not status >> pending_bit & 1:
-            bench.log.info("commit applied, seen at cycle %d", bench.clock.cycle)
-            return status
-        assert not sender.done(), "every packet was sent and the commit is still pending"
-        await bench.clock.cycles(STATUS_POLL)
-
-
 async def report_progress(bench, monitor, expected_beats):
     while True:
         await bench.clock.cycles(PROGRESS_CYCLES)
@@ -207,21 +198,32 @@ async def report_progress(bench, monitor, expected_beats):
                        value_of(monitor.valid), value_of(monitor.ready))
 
 
-async def run_case(dut, channels, delay, seed):
-    config = run_config(channels, delay, seed)
+async def run_case(dut, config, grains, seed, pulses=()):
+    """Send `grains` grains of every beam with the given pulses in noise, compare the row stream
+    with the model, and compare the candidate descriptors and trigger records with it."""
+    rng = np.random.default_rng(seed)
+    for beam, pulse in pulses:
+        dut._log.info("beam %d: pulse at sweep %.1f, width %d, ending at sample %d, S/N %.0f",
+                      beam, pulse.sweep, pulse.width, pulse.end_time, pulse.snr)
+    power = pulse_power(config, pulses, rng, grains * GRAIN_SAMPLES) if pulses else None
     model = Model(config)
     plan = model.plan
-    bench = Bench(dut, seed=seed, cycle_limit=600_000)
+    bench = Bench(dut, seed=seed, cycle_limit=4_000_000)
     monitor = RowStreamMonitor(dut, bench.clock, bench.watchdog)
+    ring = HostRingReader(bench.registers, bench.memory, bench.clock, RING_BASE, RING_SLOTS,
+                          watchdog=bench.watchdog)
     bench.start()
     monitor.start()
     await bench.reset()
     await bench.wait_init()
-    epoch = await configure(bench, config, plan)
+    await ring.configure()
+    bench.memory.add_client("ring", RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES)
+    epoch = await bring_up(bench, config, plan)
 
-    # Build noise packets in global order and the model's view of them
-    stream = PacketStream(beams=config.beams, channels=channels, span=config.span, seed=seed)
-    packets = stream.ordered(GRAINS // config.grains_per_span)
+    # Build the packets in global order and the model's view of them
+    stream = PacketStream(beams=config.beams, channels=config.channels, span=config.span,
+                          seed=seed, power=power)
+    packets = stream.ordered(grains // config.grains_per_span)
     model_packets = [build_packet(packet.beam, packet.first_channel, packet.sequence, packet.power)
                      for packet in packets]
     for packet, model_packet in zip(packets, model_packets):
@@ -230,13 +232,15 @@ async def run_case(dut, channels, delay, seed):
     results = model.run(model_packets)
     expected = expected_items(results.row_beats, epoch)
     expected_beats = len(results.row_beats)
-    dut._log.info("%d packets, model expects %d items in %d row-stream beats", len(packets),
-                  len(expected), expected_beats)
+    dut._log.info("%d packets, model expects %d items in %d row-stream beats, %d descriptors "
+                  "and %d triggers", len(packets), len(expected), expected_beats,
+                  len(results.descriptors), len(results.triggers))
 
     # Send the packets and wait for the commit to apply
     cocotb.start_soon(report_progress(bench, monitor, expected_beats))
+    ring.start()
     sender = cocotb.start_soon(bench.axis.send(packets, stream))
-    status = await wait_commit(bench, sender)
+    status = await wait_applied(bench, sender)
     epoch_seen = status >> bench.registers.const("StatusEpochLsb") & 0x3
     prime_starts = []
     for beam in range(config.beams):
@@ -266,19 +270,72 @@ async def run_case(dut, channels, delay, seed):
     dut._log.info("%d items, %d beats match the model", checker.items, len(monitor.beats))
 
     # Check the commit state the stream assumed
-    assert epoch_seen == epoch, f"STATUS.EPOCH {epoch_seen} after the first commit, expected {epoch}"
+    assert epoch_seen == epoch, f"STATUS.EPOCH {epoch_seen} after the enabling commit, expected {epoch}"
     assert prime_starts == [0] * config.beams, \
         f"BEAM_PRIME_START {prime_starts}, expected grain 0, the first frame boundary"
+
+    # Compare the host ring and the trigger port with the model
+    ring.running = False
+    await ring.drain()
+    check_descriptors(dut._log, results.descriptors, ring.descriptors)
+    check_triggers(dut._log, results.triggers, bench.triggers.records)
+    if pulses:
+        assert results.triggers, "the model raised no trigger, so the pulses test nothing"
+
+
+def check_descriptors(log, expected, seen):
+    """Compare the ring's descriptors with the model's, byte for byte."""
+    log.info("host ring: %d descriptors, model %d", len(seen), len(expected))
+    for index, (want, got) in enumerate(zip(expected, seen)):
+        got_bytes = got["raw"].to_bytes(DESCRIPTOR_BYTES, "little")
+        assert got_bytes == want, (f"descriptor {index} differs\n model {want.hex()}\n"
+                                   f" ring  {got_bytes.hex()}")
+    assert len(seen) == len(expected), f"{len(seen)} descriptors, model {len(expected)}"
+
+
+def check_triggers(log, expected, seen):
+    """Compare the trigger port's records with the model's, field by field."""
+    log.info("trigger port: %d records, model %d", len(seen), len(expected))
+    for index, (want, got) in enumerate(zip(expected, seen)):
+        for field in TRIGGER_FIELDS:
+            assert got[field] == getattr(want, field), \
+                (f"trigger {index} {field}: model {getattr(want, field)}, port {got[field]}")
+    assert len(seen) == len(expected), f"{len(seen)} trigger records, model {len(expected)}"
 
 
 @cocotb.test()
 async def channels_64_delay_64(dut):
     """Two beams, 64 channels and D = 64: ingest, cleaning, the ladder, the near engine and
     the pass-through of the far engine, with no far stage."""
-    await run_case(dut, channels=64, delay=64, seed=11)
+    await run_case(dut, run_config(2, 64, 64, seed=11), grains=4, seed=11)
 
 
 @cocotb.test()
 async def channels_256_delay_128(dut):
     """Two beams, 256 channels and D = 128: two far stages with their history in memory."""
-    await run_case(dut, channels=256, delay=128, seed=12)
+    await run_case(dut, run_config(2, 256, 128, seed=12), grains=4, seed=12)
+
+
+async def pulse_case(dut, beams, channels, delay, seed):
+    """Noise with one dispersed pulse per level."""
+    config = run_config(beams, channels, delay, seed, search=True)
+    pulses = level_pulses(config, np.random.default_rng(seed + 1000))
+    await run_case(dut, config, pulse_grains(config, pulses), seed, pulses)
+
+
+@cocotb.test()
+async def pulses_64_channels(dut):
+    """Two beams of 64 channels, D = 64, pulses at every level."""
+    await pulse_case(dut, 2, 64, 64, seed=21)
+
+
+@cocotb.test()
+async def pulses_256_channels(dut):
+    """Two beams of 256 channels, D = 64, pulses at every level."""
+    await pulse_case(dut, 2, 256, 64, seed=22)
+
+
+@cocotb.test()
+async def pulses_1024_channels(dut):
+    """Two beams of 1,024 channels, D = 64, pulses at every level."""
+    await pulse_case(dut, 2, 1024, 64, seed=23)

@@ -1,7 +1,5 @@
 """nsp_top register, reset and initialization tests"""
 
-import pytest
-
 from topbuild import run_top
 
 
@@ -25,7 +23,5 @@ def test_commit_shadow():
     run_top("tb_commit_shadow")
 
 
-@pytest.mark.xfail(strict=True, reason="the block is run with its reset plan, and the boxcar's "
-                   "RowMatchesItem assertion stops the simulation on the first rows")
 def test_commit_frame():
     run_top("tb_commit_frame")

@@ -1,6 +1,4 @@
-"""nsp_top row stream against the model"""
-
-import pytest
+"""nsp_top main path against the model"""
 
 import nsp_sim
 from topbuild import HERE, file_list
@@ -14,14 +12,21 @@ def run_datapath(testcase):
     nsp_sim.run(BUILD, "nsp_top", sources, "tb_datapath", HERE, testcase=testcase, public=True)
 
 
-@pytest.mark.xfail(strict=True, reason="the row stream stops after item 2 (beam 0 grain 0 level 2): "
-                   "item 3 (beam 1 grain 0 level 0) never arrives once the input has ended, "
-                   "and the watchdog fires")
 def test_datapath_64_channels():
     run_datapath("channels_64_delay_64")
 
 
-@pytest.mark.xfail(strict=True, reason="the assertion InputBeatAfterHeader of the near engine fails "
-                   "after the header beat of item 0 (beam 0 grain 0 level 0), before any row arrives")
 def test_datapath_256_channels():
     run_datapath("channels_256_delay_128")
+
+
+def test_pulses_64_channels():
+    run_datapath("pulses_64_channels")
+
+
+def test_pulses_256_channels():
+    run_datapath("pulses_256_channels")
+
+
+def test_pulses_1024_channels():
+    run_datapath("pulses_1024_channels")
