@@ -232,14 +232,18 @@ Tests
        enabled through the ports
      - Row invariant
      - present
-   * - ``test_pulses_64_channels``, ``test_pulses_256_channels``,
-       ``test_pulses_1024_channels``
+   * - ``test_pulses_64_channels``
      - Noise with one dispersed pulse in each level's sweep range, two beams
-       at D = 64. Every far-to-boxcar beat, every host-ring descriptor and
-       every trigger record against the model, three levels from the first
-       grain, progress watchdog
+       of 64 channels at D = 64. Every far-to-boxcar beat, every host-ring
+       descriptor and every trigger record against the model, three levels
+       from the first grain, progress watchdog
      - Review 4, row invariant
      - present
+   * - Pulse cases at 256 and 1,024 channels
+     - As ``test_pulses_64_channels``. A case of 26 grains needs hours of
+       simulation with the present near engine.
+     - Review 4, row invariant
+     - planned
    * - ``test_top_latency``
      - P = 8, pulses completing at every position of a grain and in the last
        beam, latency in input intervals at every level

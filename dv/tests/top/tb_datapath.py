@@ -238,7 +238,6 @@ async def run_case(dut, config, grains, seed, pulses=()):
 
     # Send the packets and wait for the commit to apply
     cocotb.start_soon(report_progress(bench, monitor, expected_beats))
-    ring.start()
     sender = cocotb.start_soon(bench.axis.send(packets, stream))
     status = await wait_applied(bench, sender)
     epoch_seen = status >> bench.registers.const("StatusEpochLsb") & 0x3
@@ -274,8 +273,8 @@ async def run_case(dut, config, grains, seed, pulses=()):
     assert prime_starts == [0] * config.beams, \
         f"BEAM_PRIME_START {prime_starts}, expected grain 0, the first frame boundary"
 
-    # Compare the host ring and the trigger port with the model
-    ring.running = False
+    # Compare the host ring and the trigger port with the model. The ring is read only here,
+    # because its register polls would count as progress for the watchdog.
     await ring.drain()
     check_descriptors(dut._log, results.descriptors, ring.descriptors)
     check_triggers(dut._log, results.triggers, bench.triggers.records)
@@ -328,14 +327,3 @@ async def pulses_64_channels(dut):
     """Two beams of 64 channels, D = 64, pulses at every level."""
     await pulse_case(dut, 2, 64, 64, seed=21)
 
-
-@cocotb.test()
-async def pulses_256_channels(dut):
-    """Two beams of 256 channels, D = 64, pulses at every level."""
-    await pulse_case(dut, 2, 256, 64, seed=22)
-
-
-@cocotb.test()
-async def pulses_1024_channels(dut):
-    """Two beams of 1,024 channels, D = 64, pulses at every level."""
-    await pulse_case(dut, 2, 1024, 64, seed=23)

@@ -23,10 +23,3 @@ def test_datapath_256_channels():
 def test_pulses_64_channels():
     run_datapath("pulses_64_channels")
 
-
-def test_pulses_256_channels():
-    run_datapath("pulses_256_channels")
-
-
-def test_pulses_1024_channels():
-    run_datapath("pulses_1024_channels")
