@@ -48,11 +48,13 @@ class Model:
     effect at that grain, which must start a packet span. PRIME and REJOIN
     become RUN once they have lasted 4D input samples, and a confirmed
     sequence jump re-primes every searching beam at the new head. The model
-    runs one epoch and takes every memory read as good.
+    runs one epoch, the slot given as epoch, and takes every memory read as good.
     """
 
-    def __init__(self, config, plan=None, host_mask=None, prime_start=0, state_changes=None):
+    def __init__(self, config, plan=None, host_mask=None, prime_start=0, state_changes=None,
+                 epoch=0):
         self.config = config
+        self.epoch = epoch
         self.plan = plan or compute_plan(config.channels, config.delay, config.top_frequency,
                                          config.bottom_frequency)
         self.host_mask = (np.zeros(config.channels, dtype=bool) if host_mask is None
@@ -217,7 +219,7 @@ class Model:
 
     def _flush_item(self, beam, grain):
         """Send the header-only item of a beam that leaves the search."""
-        header = ItemHeader(beam, grain, 0, 0, self.beam_state(beam, grain),
+        header = ItemHeader(beam, grain, 0, self.epoch, self.beam_state(beam, grain),
                             self.prime_start(beam, grain - 1), True)
         self.results.row_beats.append(RowBeat(True, header, last=True))
         self.results.hits.append((header, []))
@@ -228,8 +230,8 @@ class Model:
         beam, level, grain = item.beam, item.level, item.grain
         self.results.ladder.append(item)
         prime_start = self.prime_start(beam, grain)
-        header = ItemHeader(beam, grain, level, 0, self.beam_state(beam, first_grain), prime_start,
-                            level == 0 and grain == prime_start)
+        header = ItemHeader(beam, grain, level, self.epoch, self.beam_state(beam, first_grain),
+                            prime_start, level == 0 and grain == prime_start)
         rows, counts = self.transforms[(beam, level)].step(item.values, item.counts)
         first_row = self.plan.level_low_row(level) if level else 0
         self.results.row_beats.extend(row_beats(header, rows, counts, first_row))

@@ -6,6 +6,7 @@ import numpy as np
 from nspmodel import Config, Model
 from nspmodel.dedisperse import Pulse, inject
 from nspmodel.packets import build_packet
+from nspmodel.plan import compute_plan
 from nspmodel.streams import STATE_CODES
 from nsptb.bench import Bench
 from nsptb.bringup import bring_up, wait_applied
@@ -79,15 +80,14 @@ def pulse_power(config, pulses, rng, samples):
     return np.clip(power, 0, 65535).astype(np.uint16)
 
 
-def expected_items(beats, epoch):
-    """Group the model's row beats into items, with the epoch that enables the beams."""
+def expected_items(beats):
+    """Group the model's row beats into items."""
     items = []
     for beat in beats:
         if beat.is_header:
             header = {name: getattr(beat.header, name) for name in HEADER_FIELDS}
             header["state"] = STATE_CODES[header["state"]]
             header["flush"] = int(header["flush"])
-            header["epoch"] = epoch
             items.append({"header": header, "last": int(beat.last), "rows": []})
         else:
             items[-1]["rows"].append({"subband": beat.subband, "row": beat.row,
@@ -206,8 +206,8 @@ async def run_case(dut, config, grains, seed, pulses=()):
         dut._log.info("beam %d: pulse at sweep %.1f, width %d, ending at sample %d, S/N %.0f",
                       beam, pulse.sweep, pulse.width, pulse.end_time, pulse.snr)
     power = pulse_power(config, pulses, rng, grains * GRAIN_SAMPLES) if pulses else None
-    model = Model(config)
-    plan = model.plan
+    plan = compute_plan(config.channels, config.delay, config.top_frequency,
+                        config.bottom_frequency)
     bench = Bench(dut, seed=seed, cycle_limit=4_000_000)
     monitor = RowStreamMonitor(dut, bench.clock, bench.watchdog)
     ring = HostRingReader(bench.registers, bench.memory, bench.clock, RING_BASE, RING_SLOTS,
@@ -219,6 +219,7 @@ async def run_case(dut, config, grains, seed, pulses=()):
     await ring.configure()
     bench.memory.add_client("ring", RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES)
     epoch = await bring_up(bench, config, plan)
+    model = Model(config, plan=plan, epoch=epoch)
 
     # Build the packets in global order and the model's view of them
     stream = PacketStream(beams=config.beams, channels=config.channels, span=config.span,
@@ -230,7 +231,7 @@ async def run_case(dut, config, grains, seed, pulses=()):
         assert [word for word, _ in packet.beats()] == model_packet.beats, \
             f"bench and model disagree on the beats of packet {packet.key()}"
     results = model.run(model_packets)
-    expected = expected_items(results.row_beats, epoch)
+    expected = expected_items(results.row_beats)
     expected_beats = len(results.row_beats)
     dut._log.info("%d packets, model expects %d items in %d row-stream beats, %d descriptors "
                   "and %d triggers", len(packets), len(expected), expected_beats,
