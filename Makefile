@@ -7,11 +7,30 @@ PIP_PACKAGES := cocotb==2.0.1 pytest==8.3.4 pytest-xdist==3.6.1 numpy==2.2.1
 JOBS ?= $(shell nproc)
 LINT_TOP := nsp_top
 TOPS := $(LINT_TOP)
+BUILDS := full reduced
+FILE_LIST_full := rtl/nsp.f
+FILE_LIST_reduced := rtl/nsp_reduced.f
 SIM_MODELS := -f rtl/common_sim.f
 
-export TMPDIR := /tmp
+# Independent targets run in parallel, and each line of output is printed whole as it ends
+MAKEFLAGS += --jobs=$(JOBS) --output-sync=line
 
-.PHONY: all lint lint-verilator lint-slang elab test test-model test-unit test-top mutants venv clean
+# Keep NumPy to one thread in every test process. Its idle threads otherwise spin and take CPU
+# from the other pytest workers.
+export TMPDIR := /tmp
+export OPENBLAS_NUM_THREADS := 1
+export OMP_NUM_THREADS := 1
+
+# Record the wall and CPU seconds of a command in build/timing, where .ci/run reads them
+TIME := $(wildcard /usr/bin/time)
+timed = mkdir -p build/timing && $(if $(TIME),$(TIME) -q -a -o build/timing/$(1).txt -f "%e %U %S")
+
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+ELAB := $(addprefix elab-,$(BUILDS))
+
+.PHONY: all lint lint-verilator lint-slang $(LINT_VERILATOR) $(LINT_SLANG) elab $(ELAB) test \
+	test-model test-unit test-top mutants venv clean
 
 all: lint elab test
 
@@ -26,50 +45,52 @@ venv: $(VENV)/.done
 # Lint both builds
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@set -e; for top in $(TOPS); do \
-	  for build in nsp nsp_reduced; do \
-	    echo "lint: verilator $$top ($$build)"; \
-	    verilator --lint-only -Wall --top-module $$top syn/lint_waivers.vlt -f rtl/$$build.f $(SIM_MODELS); \
-	  done; \
+lint-verilator: $(LINT_VERILATOR)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@for top in $(TOPS); do \
+	  echo "lint: verilator $$top ($*)"; \
+	  $(call timed,$@) verilator --lint-only -Wall --top-module $$top syn/lint_waivers.vlt \
+	    -f $(FILE_LIST_$*) $(SIM_MODELS) || exit 1; \
 	done
 
 # Casts that one build needs are useless in the other, and a default arm stays in every unique case
 # on purpose so that unused state encodings recover.
 SLANG_FLAGS := -Wextra -Werror -Wno-useless-cast -Wno-case-redundant-default --error-limit=0
 
-lint-slang:
-	@echo "lint: slang full build"
-	slang $(addprefix --top ,$(TOPS)) $(SLANG_FLAGS) -f rtl/nsp.f $(SIM_MODELS)
-	@echo "lint: slang reduced build"
-	slang $(addprefix --top ,$(TOPS)) $(SLANG_FLAGS) -f rtl/nsp_reduced.f $(SIM_MODELS)
+lint-slang: $(LINT_SLANG)
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "lint: slang $* build"
+	@$(call timed,$@) slang $(addprefix --top ,$(TOPS)) $(SLANG_FLAGS) -f $(FILE_LIST_$*) $(SIM_MODELS)
 
 # Structural checks in Yosys
-elab:
-	@mkdir -p build
-	@set -e; for top in $(TOPS); do \
-	  for build in full reduced; do \
-	    echo "elab: $$top ($$build)"; \
-	    NSP_TOP=$$top NSP_BUILD=$$build yosys -q -l build/elab_$${top}_$$build.log -c syn/elab.tcl; \
-	  done; \
+elab: $(ELAB)
+
+$(ELAB): elab-%:
+	@for top in $(TOPS); do \
+	  echo "elab: $$top ($*)"; \
+	  $(call timed,$@) env NSP_TOP=$$top NSP_BUILD=$* \
+	    yosys -q -l build/elab_$${top}_$*.log -c syn/elab.tcl || exit 1; \
 	done
 
-# Simulation
+# Simulation, each model built once and shared by the tests that use it
 test: venv
-	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -q dv/model/tests dv/tests
+	@$(call timed,$@) $(PYTHON) -m pytest -n $(JOBS) --dist load -q dv/model/tests dv/tests
 
 test-model: venv
 	$(PYTHON) -m pytest -q dv/model/tests
 
 test-unit: venv
-	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -q dv/tests/unit
+	$(PYTHON) -m pytest -n $(JOBS) --dist load -q dv/tests/unit
 
 test-top: venv
-	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile -q dv/tests/top
+	$(PYTHON) -m pytest -n $(JOBS) --dist load -q dv/tests/top
 
-# One-line RTL faults, each run on a copy of the tree against its unit test
-mutants: venv
-	$(PYTHON) dv/mutants/mutate.py run
+# One-line RTL faults, each run on a copy of the tree against its unit test. When the same call
+# also runs the tests, the mutants follow them and reuse their models and compiled objects.
+mutants: venv $(filter test,$(MAKECMDGOALS))
+	@$(call timed,$@) $(PYTHON) dv/mutants/mutate.py run
 
 clean:
 	rm -rf build

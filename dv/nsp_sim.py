@@ -1,14 +1,38 @@
 """Build and run one cocotb bench on Verilator."""
 
+import fcntl
+import hashlib
+import json
 import os
 import pathlib
+import shutil
+import subprocess
+import time
 
+import cocotb_tools.config
 from cocotb_tools.runner import get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
-BUILD = ROOT / "build" / "sim"
+BUILD = pathlib.Path(os.environ.get("NSP_SIM_MODELS", ROOT / "build" / "sim"))
+SHARED = [pathlib.Path(path) for path in os.environ.get("NSP_SIM_SHARED", "").split(os.pathsep)
+          if path]
 PACKAGES = [ROOT / "rtl" / "pkg" / "nsp_pkg.sv", ROOT / "rtl" / "pkg" / "nsp_reg_pkg.sv"]
 INCLUDES = [ROOT / "rtl" / "common"]
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-O2",
+]
+
+# Compile the evaluation code at -O1 and the one-time set-up code without optimization. Against
+# the default -Os this cuts the C++ compile of nsp_top several times over, at little simulation
+# speed.
+MAKE_ARGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "VM_TRACE=0"]
+STAMP = "model.json"
 
 
 def rtl(*paths):
@@ -30,42 +54,170 @@ def file_list(name):
     return sources
 
 
+def relative(path):
+    """Return a path relative to the root where it lies below it, else the absolute path."""
+    path = pathlib.Path(path).resolve()
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def digest_files(paths):
+    """Return one digest over the names and contents of files given relative to the root."""
+    digest = hashlib.sha256()
+    for path in paths:
+        digest.update(path.encode() + b"\0")
+        digest.update((ROOT / path).read_bytes())
+    return digest.hexdigest()
+
+
+def headers():
+    """Return the include files that the sources may read, relative to the root."""
+    found = []
+    for folder in INCLUDES:
+        found += sorted(relative(path) for path in folder.iterdir()
+                        if path.suffix in (".svh", ".vh"))
+    return found
+
+
+def verilator_command(model_dir, toplevel, sources, parameters, defines):
+    """Return the Verilator command that cocotb's runner would give, with sources relative.
+
+    The sources are named relative to the root so that the generated C++ is the same in every
+    copy of the tree, which lets ccache reuse objects between the product and mutant copies.
+    """
+    libs = cocotb_tools.config.libs_dir
+    main = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
+    command = [
+        "verilator", "-cc", "--exe",
+        "-Mdir", str(model_dir),
+        "--top-module", toplevel,
+        "--vpi",
+        "--public-flat-rw",
+        "--prefix", "Vtop",
+        "-o", toplevel,
+        "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+    ]
+    command += VERILATOR_ARGS
+    command += [f"-D{name}={value}" for name, value in sorted(defines.items())]
+    command += [f"-I{relative(path)}" for path in INCLUDES]
+    command += [f"-G{name}={value}" for name, value in sorted(parameters.items())]
+    command += [str(main)] + sources
+    return command
+
+
+def make_command(model_dir):
+    """Return the make command that compiles a Verilated model, through ccache where present."""
+    jobs = os.environ.get("NSP_SIM_BUILD_JOBS", str(os.cpu_count() or 1))
+    command = ["make", "-j", jobs, "-C", str(model_dir), "-f", "Vtop.mk"] + MAKE_ARGS
+    if shutil.which("ccache"):
+        command.append("OBJCACHE=ccache")
+    return command
+
+
+def build_environment():
+    """Return the environment for a build, with the object cache inside the tree.
+
+    CI starts with an empty home folder, so the cache lives under build/ unless the caller
+    names another. Verilator's precompiled headers need the sloppiness below to be cached.
+    """
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    environment.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,"
+                                                "include_file_ctime")
+    return environment
+
+
+def up_to_date(model_dir, toplevel, key):
+    """Return True when a folder holds a finished model whose inputs are unchanged."""
+    stamp = model_dir / STAMP
+    if not stamp.is_file() or not (model_dir / toplevel).is_file():
+        return False
+    recorded = json.loads(stamp.read_text())
+    try:
+        return recorded["key"] == key and recorded["inputs"] == digest_files(recorded["files"])
+    except OSError:
+        return False
+
+
+def read_inputs(model_dir):
+    """Return the source files that Verilator read for a model, relative to the root."""
+    text = (model_dir / "Vtop__ver.d").read_text().replace("\\\n", " ")
+    files = []
+    for word in text.split(":", 1)[1].split():
+        path = pathlib.Path(word) if pathlib.Path(word).is_absolute() else ROOT / word
+        if path.suffix in (".sv", ".svh", ".v", ".vh", ".vlt"):
+            files.append(relative(path))
+    return sorted(set(files))
+
+
+def build(toplevel, sources, parameters=None, reduced=True):
+    """Build the model of one configuration once and return its folder.
+
+    The folder is named by a digest of the configuration and of every source and include file,
+    so every test that asks for the same model shares one build, in this tree or in a shared
+    model folder. A file lock makes concurrent requests from pytest-xdist workers wait for the
+    first one instead of building the same model twice.
+    """
+    parameters = {name: str(value) for name, value in (parameters or {}).items()}
+    defines = {"NSP_REDUCED": "1"} if reduced else {}
+    names = list(dict.fromkeys(relative(path) for path in PACKAGES + list(sources)))
+    config = {"toplevel": toplevel, "sources": names, "headers": headers(),
+              "parameters": parameters, "defines": defines,
+              "verilator": VERILATOR_ARGS, "make": MAKE_ARGS}
+    key = hashlib.sha256(json.dumps(config, sort_keys=True).encode())
+    key.update(digest_files(names + config["headers"]).encode())
+    key = key.hexdigest()
+    folder_name = f"{toplevel}_{key[:16]}"
+
+    # Reuse a model from a shared folder
+    for shared in SHARED:
+        if up_to_date(shared / folder_name, toplevel, key):
+            return shared / folder_name
+
+    model_dir = BUILD / folder_name
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / f"{folder_name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if up_to_date(model_dir, toplevel, key):
+            return model_dir
+
+        # Build from scratch, so that a half-built folder is never taken for a model
+        print(f"building {toplevel} in {model_dir.relative_to(BUILD.parent)}", flush=True)
+        started = time.monotonic()
+        shutil.rmtree(model_dir, ignore_errors=True)
+        model_dir.mkdir(parents=True)
+        (model_dir / "config.json").write_text(json.dumps(config, indent=1) + "\n")
+        for command in (verilator_command(model_dir, toplevel, names, parameters, defines),
+                        make_command(model_dir)):
+            if subprocess.run(command, cwd=ROOT, env=build_environment(),
+                              stdout=subprocess.DEVNULL).returncode:
+                raise RuntimeError(f"model build failed: {' '.join(command[:2])} for {toplevel}")
+        files = read_inputs(model_dir)
+        stamp = {"key": key, "files": files, "inputs": digest_files(files)}
+        (model_dir / STAMP).write_text(json.dumps(stamp, indent=1) + "\n")
+        print(f"built {toplevel} in {time.monotonic() - started:.0f} s", flush=True)
+    return model_dir
+
+
 def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         reduced=True, seed=1, testcase=None, public=False):
     """Build `toplevel` from the packages and `sources`, then run `test_module` on it.
 
     Every run starts from random initial register and RAM state with assertions on.
     A failing cocotb test makes the runner raise, which fails the calling pytest case.
+    Every model has every signal visible, as cocotb's own Verilator build gives, so `name` and
+    `public` no longer select a build and are kept for the existing callers.
     """
-    build_dir = BUILD / name
-    defines = {"NSP_REDUCED": 1} if reduced else {}
-    build_args = [
-        "--assert",
-        "--x-assign", "unique",
-        "--x-initial", "unique",
-        "-Wno-fatal",
-        "-Wno-lint",
-        "-Wno-style",
-        "-O2",
-    ]
-    if public:
-        build_args.append("--public-flat-rw")
+    model_dir = build(toplevel, sources, parameters, reduced)
     runner = get_runner("verilator")
-    runner.build(
-        sources=[str(path) for path in PACKAGES + list(sources)],
-        hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        parameters=parameters or {},
-        defines=defines,
-        includes=[str(path) for path in INCLUDES],
-        build_args=build_args,
-        always=False,
-    )
     runner.test(
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         test_module=test_module,
         test_dir=str(test_dir),
-        build_dir=str(build_dir),
+        build_dir=str(model_dir),
         seed=seed,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],

@@ -6,6 +6,8 @@ These are deliberate test bugs. Each is applied to a copy of the tree, never to 
   mutate.py run [ID ...]      apply each row to a copy and run its test; fail on a survivor
 
 A mutant counts as killed only where its test fails on the mutant and passes on an unmutated copy.
+A row with a proof method must also be proved equal to the product, and fails if the proof does
+not close.
 """
 
 import concurrent.futures
@@ -18,14 +20,19 @@ import subprocess
 import sys
 import time
 
+import prove
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "proof"]
 SHUF_SEED = "novara-sps mutant draw"
 TEST_SECONDS = 900
 COPIED_FOLDERS = ["rtl", "dv", "doc", "sw"]
-BUILD_ERROR = re.compile(r"%Error(-[A-Z0-9]+)?: \S+\.s?vh?:\d+:\d+:|%Error: Exiting due to")
+BUILD_ERROR = re.compile(r"%Error(-[A-Z0-9]+)?: \S+\.s?vh?:\d+:\d+:|%Error: Exiting due to"
+                         r"|model build failed")
+MODELS = ROOT / "build" / "sim"
+OBJECT_CACHE = ROOT / "build" / "ccache"
 
 # Fixed operator list, tried in order on the drawn line
 OPERATORS = [
@@ -158,7 +165,19 @@ def make_copy(name):
     return copy
 
 
-def run_test(copy, test, first_failure):
+def test_environment(baseline):
+    """Return the environment of a test run in a copy.
+
+    Every copy compiles through the product's object cache. A baseline copy has the product's
+    sources, so it builds into and reuses the product's model folder. A mutant copy only reads
+    the product's models and builds the mutated ones in its own folder, removed after the run.
+    """
+    environment = dict(os.environ, CCACHE_DIR=str(OBJECT_CACHE), NSP_SIM_BUILD_JOBS="2")
+    environment["NSP_SIM_MODELS" if baseline else "NSP_SIM_SHARED"] = str(MODELS)
+    return environment
+
+
+def run_test(copy, test, first_failure, baseline):
     """Run one test in a copy and keep its log. Return (verdict, failed test cases).
 
     The verdict is "passed", "failed" or the reason that the run counts as neither.
@@ -170,7 +189,7 @@ def run_test(copy, test, first_failure):
 
     # Run the test in its own session so that a time-out also stops the simulator
     process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               text=True, start_new_session=True)
+                               text=True, start_new_session=True, env=test_environment(baseline))
     try:
         log, _ = process.communicate(timeout=TEST_SECONDS)
     except subprocess.TimeoutExpired:
@@ -191,78 +210,165 @@ def run_test(copy, test, first_failure):
     return "failed", failed
 
 
+def locate(root, row):
+    """Return the file and line index of a row's old text in a tree, or None.
+
+    The line is looked for nearest its recorded place first, then in the other files of the
+    same unit, so that a line moved by an edit or by a file split is still found. Two equally
+    near copies of the line leave the place ambiguous, and then None is returned.
+    """
+    target = root / row["file"]
+    recorded = int(row["line"]) - 1
+    places = []
+    if target.exists():
+        places = [(abs(number - recorded), target, number)
+                  for number, text in enumerate(target.read_text().splitlines())
+                  if text.strip() == row["old"]]
+    if not places:
+        for path in sorted(target.parent.glob("*.sv")):
+            if path != target:
+                places += [(0, path, number)
+                           for number, text in enumerate(path.read_text().splitlines())
+                           if text.strip() == row["old"]]
+    places.sort()
+    if not places or (len(places) > 1 and places[0][0] == places[1][0]):
+        return None
+    return places[0][1], places[0][2]
+
+
+def mutated_text(root, row):
+    """Return the file that holds a row's line in a tree and the file's mutated text, or None."""
+    place = locate(root, row)
+    if place is None:
+        return None
+    path, index = place
+    lines = path.read_text().splitlines()
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    if path != root / row["file"]:
+        print(f"mutant {row['id']}: line found in {path.relative_to(root)}:{index + 1}", flush=True)
+    return path, "\n".join(lines) + "\n"
+
+
 def run_baseline(test, number):
     """Run a mutant test to the end on an unmutated copy. Return (test, verdict, failed cases)."""
-    return test, *run_test(make_copy(f"base{number}"), test, first_failure=False)
+    return test, *run_test(make_copy(f"base{number}"), test, first_failure=False, baseline=True)
 
 
 def run_one(row):
     """Apply one mutant to a copy and run its test. Return (id, verdict, failed cases)."""
     copy = make_copy(f"m{row['id']}")
-    target = copy / row["file"]
-    lines = target.read_text().splitlines()
-    index = int(row["line"]) - 1
+    mutated = mutated_text(copy, row)
+    if mutated is None:
+        return row["id"], "line gone", set()
+    path, text = mutated
+    path.write_text(text)
+    verdict, failed = run_test(copy, row["test"], first_failure=True, baseline=False)
 
-    # Follow the line if edits elsewhere in the file moved it
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = sorted((abs(number - index), number) for number, text in enumerate(lines)
-                         if text.strip() == row["old"])
-
-        # Take the nearest copy of the line, and none where two are equally near
-        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
-            return row["id"], "line gone", set()
-        index = matches[0][1]
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    target.write_text("\n".join(lines) + "\n")
-    verdict, failed = run_test(copy, row["test"], first_failure=True)
+    # Drop the mutated models, which no other run can use
+    shutil.rmtree(copy / "build", ignore_errors=True)
     return row["id"], {"passed": "survived", "failed": "killed"}.get(verdict, verdict), failed
 
 
+def run_proof(row):
+    """Prove one mutant equal to the product. Return (id, closed, detail)."""
+    work = WORK / f"proof{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    mutated = mutated_text(ROOT, row)
+    if mutated is None:
+        return row["id"], False, "line gone"
+    path, text = mutated
+    module = re.search(r"^module\s+(\w+)", text, re.MULTILINE)
+    if row["proof"] != "sby" or not module:
+        return row["id"], False, f"no proof for method {row['proof']} in {path.name}"
+    mutant_file = work / path.name
+    mutant_file.write_text(text)
+    return row["id"], *prove.prove(module.group(1), path, mutant_file, work)
+
+
+def verdict_of(row, result, baseline, proof):
+    """Return the final verdict of one row and whether it passes."""
+    verdict, failed = result
+    baseline_verdict, baseline_failed = baseline
+    if verdict == "killed" and not failed:
+        verdict = "no kill, the log names no failing test case"
+    elif verdict == "killed" and baseline_verdict not in ("passed", "failed"):
+        verdict = f"no kill, the baseline run ended with {baseline_verdict}"
+    elif verdict == "killed" and failed <= baseline_failed:
+        verdict = f"no kill, {', '.join(sorted(failed))} also fails on the product"
+    if row.get("proof"):
+        closed, detail = proof
+        if verdict == "survived" and closed:
+            return f"survived, proved equivalent: {detail}", True
+        if verdict == "killed" and closed:
+            return f"killed, yet {detail}", False
+        return f"{verdict}, proof failed: {detail}", False
+    if verdict == "survived" and row["waiver"]:
+        return f"survived, waived: {row['waiver']}", True
+    return verdict, verdict == "killed"
+
+
 def run(ids):
-    """Run the selected mutants in parallel and fail on any unwaived survivor.
+    """Run the selected mutants and proofs in parallel and fail on any unwaived survivor.
 
     Each test also runs once on an unmutated copy, and a mutant counts as killed only where
-    a test case fails that passes there.
+    a test case fails that passes there. A test's mutants start when its baseline has ended,
+    so they find the unmutated models built and their objects in the cache.
     """
     rows = [row for row in read_table() if not ids or row["id"] in ids]
     if not rows:
         print("mutants: the table has no rows to run")
         return 1
     tests = sorted({row["test"] for row in rows})
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    proofs = [row for row in rows if row.get("proof")]
+    workers = os.cpu_count() or 2
     started = time.monotonic()
-    print(f"mutants: {len(rows)} mutants and {len(tests)} baseline runs on {workers} workers")
+    print(f"mutants: {len(rows)} mutants, {len(tests)} baseline runs and {len(proofs)} proofs "
+          f"on {workers} workers", flush=True)
     baselines = {}
     verdicts = {}
+    proved = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        jobs = {pool.submit(run_baseline, test, number): "base"
+        jobs = {pool.submit(run_baseline, test, number): "baseline"
                 for number, test in enumerate(tests)}
-        jobs.update({pool.submit(run_one, row): "mutant" for row in rows})
-        for job in concurrent.futures.as_completed(jobs):
-            name, verdict, failed = job.result()
-            minutes = (time.monotonic() - started) / 60
-            if jobs[job] == "base":
-                baselines[name] = failed
-                detail = f", failing {', '.join(sorted(failed))}" if failed else ""
-                print(f"[{minutes:5.1f} min] baseline {name}: {verdict}{detail}", flush=True)
-            else:
-                verdicts[name] = (verdict, failed)
-                print(f"[{minutes:5.1f} min] mutant {name}: {verdict}", flush=True)
+        jobs.update({pool.submit(run_proof, row): "proof" for row in proofs})
+        pending = set(jobs)
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                minutes = (time.monotonic() - started) / 60
+                if jobs[job] == "baseline":
+                    test, verdict, failed = job.result()
+                    baselines[test] = (verdict, failed)
+                    detail = f", failing {', '.join(sorted(failed))}" if failed else ""
+                    print(f"[{minutes:5.1f} min] baseline {test}: {verdict}{detail}", flush=True)
+
+                    # Start the test's mutants
+                    for row in rows:
+                        if row["test"] == test:
+                            mutant = pool.submit(run_one, row)
+                            jobs[mutant] = "mutant"
+                            pending.add(mutant)
+                elif jobs[job] == "mutant":
+                    name, verdict, failed = job.result()
+                    verdicts[name] = (verdict, failed)
+                    print(f"[{minutes:5.1f} min] mutant {name}: {verdict}", flush=True)
+                else:
+                    name, closed, detail = job.result()
+                    proved[name] = (closed, detail)
+                    print(f"[{minutes:5.1f} min] proof of mutant {name}: "
+                          f"{'closed' if closed else 'open'}, {detail}", flush=True)
 
     # Report in table order
     failures = 0
     print("mutants: results")
     for row in rows:
-        verdict, failed = verdicts[row["id"]]
-        if verdict == "killed" and not failed:
-            verdict = "no kill, the log names no failing test case"
-        elif verdict == "killed" and failed <= baselines[row["test"]]:
-            verdict = f"no kill, {', '.join(sorted(failed))} also fails on the product"
-        waived = verdict == "survived" and row["waiver"]
-        print(f"mutant {row['id']} ({row['file']}:{row['line']}): {verdict}"
-              + (f", waived: {row['waiver']}" if waived else ""))
-        if verdict != "killed" and not waived:
+        verdict, passed = verdict_of(row, verdicts[row["id"]], baselines[row["test"]],
+                                     proved.get(row["id"]))
+        print(f"mutant {row['id']} ({row['file']}:{row['line']}): {verdict}")
+        if not passed:
             failures += 1
     minutes = (time.monotonic() - started) / 60
     print(f"mutants: {len(rows) - failures} passed, {failures} failed in {minutes:.1f} minutes")
