@@ -19,7 +19,6 @@ MAKEFLAGS += --jobs=$(JOBS) --output-sync=line
 # from the other pytest workers.
 export TMPDIR := /tmp
 export OPENBLAS_NUM_THREADS := 1
-export OMP_NUM_THREADS := 1
 
 # Record the wall and CPU seconds of a command in build/timing, where .ci/run reads them
 TIME := $(wildcard /usr/bin/time)
@@ -76,7 +75,7 @@ $(ELAB): elab-%:
 
 # Simulation, each model built once and shared by the tests that use it
 test: venv
-	@$(call timed,$@) $(PYTHON) -m pytest -n $(JOBS) --dist load -q dv/model/tests dv/tests
+	@$(call timed,$@) $(PYTHON) -m pytest -n $(JOBS) --dist load -q --durations=15 dv/model/tests dv/tests
 
 test-model: venv
 	$(PYTHON) -m pytest -q dv/model/tests

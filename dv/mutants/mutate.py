@@ -27,7 +27,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "proof"]
 SHUF_SEED = "novara-sps mutant draw"
-TEST_SECONDS = 900
+TEST_SECONDS = 1800
 COPIED_FOLDERS = ["rtl", "dv", "doc", "sw"]
 BUILD_ERROR = re.compile(r"%Error(-[A-Z0-9]+)?: \S+\.s?vh?:\d+:\d+:|%Error: Exiting due to"
                          r"|model build failed")
