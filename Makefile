@@ -12,8 +12,8 @@ FILE_LIST_full := rtl/nsp.f
 FILE_LIST_reduced := rtl/nsp_reduced.f
 SIM_MODELS := -f rtl/common_sim.f
 
-# Independent targets run in parallel, and each line of output is printed whole as it ends
-MAKEFLAGS += --jobs=$(JOBS) --output-sync=line
+# Run independent targets in parallel
+MAKEFLAGS += --jobs=$(JOBS)
 
 # Keep NumPy to one thread in every test process. Its idle threads otherwise spin and take CPU
 # from the other pytest workers.

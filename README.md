@@ -38,21 +38,41 @@ gives every port and register, and `doc/design_review.rst` the review of the pla
 
 ## Build and test
 
-CI runs `bash .ci/run`, which installs the Python packages and calls the test command:
+CI runs `bash .ci/run`, which installs the missing system packages (among them ccache and GNU
+time), checks the tools and calls the test command:
 
 ```
 make lint elab test mutants
 ```
+
+Make runs independent targets in parallel, one job per core, and starts the mutants once the tests
+have passed. When the run ends, `.ci/run` prints the wall and CPU time of every target.
 
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` and slang `-Wextra` on the full and the reduced build, waivers in `syn/lint_waivers.vlt` and the Makefile with their reasons |
 | `elab` | Yosys with `read_slang` on both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `test` | The model's self-checks, every unit test and the top-level tests, on the reduced build from random initial state with assertions on |
-| `mutants` | The committed one-line RTL faults, each against its unit test |
+| `mutants` | The committed one-line RTL faults, each against its unit test, and an equivalence proof for every row that the table marks as proved |
 
-The tools are those of the machine (Verilator 5.052, slang 11, Yosys 0.69). Python packages are
-pinned in the Makefile and installed into `build/venv`.
+Each Verilator model is built once per configuration and shared by every test that uses it. A
+model's folder in `build/sim` is named by a digest of its top level, parameters, defines and
+source files, and a file lock keeps parallel pytest workers from building the same model twice.
+The C++ is compiled at `-O1`, and the one-time set-up code at `-O0`, through ccache with its cache
+in `build/ccache`.
+
+The mutant runner applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs the
+row's test on it with pytest's `-x`. The same test also runs to the end on an unmutated copy, and
+a mutant counts as killed only where a test case fails on the mutant and passes on that copy. A
+build error or a wall-clock time-out is never a kill. A copy reads the models that the tests
+built, so a mutant recompiles only the C++ that its fault changes. A row whose `proof` column
+names `sby` must also be proved equal to the product. SymbiYosys then checks a miter of the
+mutated module against the product's on the full and the reduced build, both copies starting
+from the same register state, and the row fails if the proof does not close. A line that has
+moved is followed within its file and then within the other files of its unit.
+
+The tools are those of the machine (Verilator 5.052, slang 11, Yosys 0.69, SymbiYosys). Python
+packages are pinned in the Makefile and installed into `build/venv`.
 
 ## Status
 
