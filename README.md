@@ -129,7 +129,7 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 8. `test_commit_frame` sends packets with the block's reset plan and is a strict expected failure: the boxcar's RowMatchesItem assertion stops the simulation on the first rows.
 9. nsp_ctrl lacks the beam state machine (quarantine, rejoin, stall detection), the coalescing error log (LOG_WORD0..3 show raw events from a 16-entry queue) and the patrol scrub. Every SECDED RAM's scrub port is tied off.
 10. The cluster's unit test compares against a sequential model written with the unit, not by an independent verifier, and the reference model's cluster is not yet compared with the RTL.
-11. Mutants 6 and 24 are waived on written arguments. The equivalence proofs of mutants 10, 12 and 13 were run once by hand and are not repeated by `make mutants`.
+11. Mutants 6 and 24 are waived on written arguments, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
 12. Timing at 600 MHz is judged from the code only. Synthesis (`make synth`), layout (`make pnr`), formal proofs and coverage are not built.
 13. The design review has no row for the change to beam-major work order made after the review.
 14. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
