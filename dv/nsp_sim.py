@@ -29,8 +29,8 @@ VERILATOR_ARGS = [
 ]
 
 # Compile the evaluation code at -O1 and the one-time set-up code without optimization. Against
-# the default -Os this cuts the C++ compile of nsp_top several times over, at little simulation
-# speed.
+# the default -Os this more than halves the C++ compile of nsp_top, for a simulation about a sixth
+# slower.
 MAKE_ARGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "VM_TRACE=0"]
 STAMP = "model.json"
 
