@@ -133,4 +133,4 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 12. Timing at 600 MHz is judged from the code only. Synthesis (`make synth`), layout (`make pnr`), formal proofs and coverage are not built.
 13. The design review has no row for the change to beam-major work order made after the review.
 14. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
-15. A full `.ci/run` on a fresh clone took 40 minutes on this 8-core machine (`lint` 4, `elab` 6, `test` 12, `mutants` 17), against the aim of ten. The top-level simulation ran at about 1,300 cycles a second in `test_top_datapath` (`test`).
+15. CI is still far above its aim of ten minutes. One `.ci/run` on a shared 8-core machine under a load average of 15 to 48 took over an hour, so its wall times say little. Its targets used 3 CPU-minutes in `lint`, 20 in `elab` and 52 in `test`. `make mutants` reruns every mutant's unit test to the end on an unmutated copy, which repeats simulations that `test` has already run. The top-level simulation ran at about 1,300 cycles a second in `test_top_datapath` (`test`).
