@@ -6,6 +6,7 @@ rtl/common/nsp_secded_72_64_enc.sv
 rtl/common/nsp_secded_72_64_dec.sv
 rtl/common/nsp_beat_encode.sv
 rtl/common/nsp_beat_decode.sv
+rtl/common/nsp_ram_pkg.sv
 rtl/common/nsp_ram_1rw.sv
 rtl/common/nsp_ram_1r1w.sv
 rtl/common/nsp_ecc_ram.sv

@@ -5,7 +5,9 @@
 // Read data appear on read_data_o one cycle after read_i and hold until the next read. A read of
 // the word written in the same cycle returns the old data. Arrays up to 4,096 bits are flops.
 // Larger arrays are tiled onto the ASAP7 fakeregfile macro whose tiling takes the least area.
-module nsp_ram_1r1w #(
+module nsp_ram_1r1w
+  import nsp_ram_pkg::*;
+#(
     parameter  int unsigned Width = 32,
     parameter  int unsigned Depth = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
@@ -18,39 +20,6 @@ module nsp_ram_1r1w #(
     input  logic [AddrW-1:0] read_addr_i,
     output logic [Width-1:0] read_data_o
 );
-
-  localparam int unsigned FlopLimit = 4096;
-
-  typedef longint unsigned cost_t;
-  localparam int unsigned NumKinds = 3;
-
-  // Macro table: fakeregfile_128x64, 64x64, 32x46
-  localparam cost_t KindDepth[NumKinds] = '{128, 64, 32};
-  localparam cost_t KindWidth[NumKinds] = '{64, 64, 46};
-  localparam cost_t KindSizeX[NumKinds] = '{836, 836, 608};
-  localparam cost_t KindSizeY[NumKinds] = '{3360, 2800, 1680};
-
-  localparam cost_t Halo = 400;
-
-  // Pick the macro whose tiling covers the array in the least area, counting a 2 um halo.
-  // Sizes are in units of 10 nm.
-  function automatic int unsigned pick_kind();
-    cost_t best_cost;
-    cost_t cost;
-    int unsigned best;
-    best = 0;
-    best_cost = '1;
-    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-      cost = ((cost_t'(Width) + KindWidth[kind] - 1) / KindWidth[kind])
-          * ((cost_t'(Depth) + KindDepth[kind] - 1) / KindDepth[kind])
-          * (KindSizeX[kind] + Halo) * (KindSizeY[kind] + Halo);
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
 
   localparam bit UseMacro = (Width * Depth) > FlopLimit;
 
@@ -74,9 +43,9 @@ module nsp_ram_1r1w #(
 
     assign read_data_o = read_data_q;
   end else begin : gen_macro
-    localparam int unsigned Kind = pick_kind();
-    localparam int unsigned MacroDepth = int'(KindDepth[Kind]);
-    localparam int unsigned MacroWidth = int'(KindWidth[Kind]);
+    localparam macro_e Kind = pick_macro(Width, Depth, 1'b1);
+    localparam int unsigned MacroDepth = int'(Macros[Kind].depth);
+    localparam int unsigned MacroWidth = int'(Macros[Kind].width);
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
@@ -137,7 +106,7 @@ module nsp_ram_1r1w #(
       for (genvar column = 0; column < Columns; column++) begin : gen_column
         logic [MacroWidth-1:0] macro_rdata;
 
-        if (Kind == 0) begin : gen_128x64
+        if (Kind == MacroRegfile128x64) begin : gen_128x64
           fakeregfile_128x64 u_macro (
               .rdata_out(macro_rdata),
               .rclk(clk_i),
@@ -149,7 +118,7 @@ module nsp_ram_1r1w #(
               .wdata_in(write_data_padded[column*MacroWidth+:MacroWidth]),
               .wmask_in('1)
           );
-        end else if (Kind == 1) begin : gen_64x64
+        end else if (Kind == MacroRegfile64x64) begin : gen_64x64
           fakeregfile_64x64 u_macro (
               .rdata_out(macro_rdata),
               .rclk(clk_i),

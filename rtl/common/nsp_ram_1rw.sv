@@ -6,7 +6,9 @@
 // undefined after a write. Arrays up to 4,096 bits are flops. Larger arrays are tiled onto the
 // ASAP7 fakeram7 macro whose tiling takes the least area. A write with broadcast_i set reaches the
 // same word of every macro row, so a walk of addresses 0 to row_last_o fills the whole array.
-module nsp_ram_1rw #(
+module nsp_ram_1rw
+  import nsp_ram_pkg::*;
+#(
     parameter  int unsigned Width = 32,
     parameter  int unsigned Depth = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
@@ -20,39 +22,6 @@ module nsp_ram_1rw #(
     output logic [AddrW-1:0] row_last_o,
     output logic [Width-1:0] rdata_o
 );
-
-  localparam int unsigned FlopLimit = 4096;
-
-  typedef longint unsigned cost_t;
-  localparam int unsigned NumKinds = 5;
-
-  // Macro table: fakeram7_2048x39, 256x256, 64x256, 256x32, 128x64
-  localparam cost_t KindDepth[NumKinds] = '{2048, 256, 64, 256, 128};
-  localparam cost_t KindWidth[NumKinds] = '{39, 256, 256, 32, 64};
-  localparam cost_t KindSizeX[NumKinds] = '{2033, 3325, 3325, 836, 1672};
-  localparam cost_t KindSizeY[NumKinds] = '{16660, 8400, 4680, 4200, 2160};
-
-  localparam cost_t Halo = 400;
-
-  // Pick the macro whose tiling covers the array in the least area, counting a 2 um halo.
-  // Sizes are in units of 10 nm.
-  function automatic int unsigned pick_kind();
-    cost_t best_cost;
-    cost_t cost;
-    int unsigned best;
-    best = 0;
-    best_cost = '1;
-    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-      cost = ((cost_t'(Width) + KindWidth[kind] - 1) / KindWidth[kind])
-          * ((cost_t'(Depth) + KindDepth[kind] - 1) / KindDepth[kind])
-          * (KindSizeX[kind] + Halo) * (KindSizeY[kind] + Halo);
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
 
   localparam bit UseMacro = (Width * Depth) > FlopLimit;
 
@@ -77,9 +46,9 @@ module nsp_ram_1rw #(
     logic unused_broadcast;
     assign unused_broadcast = broadcast_i;
   end else begin : gen_macro
-    localparam int unsigned Kind = pick_kind();
-    localparam int unsigned MacroDepth = int'(KindDepth[Kind]);
-    localparam int unsigned MacroWidth = int'(KindWidth[Kind]);
+    localparam macro_e Kind = pick_macro(Width, Depth, 1'b0);
+    localparam int unsigned MacroDepth = int'(Macros[Kind].depth);
+    localparam int unsigned MacroWidth = int'(Macros[Kind].width);
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
@@ -133,7 +102,7 @@ module nsp_ram_1rw #(
       for (genvar column = 0; column < Columns; column++) begin : gen_column
         logic [MacroWidth-1:0] macro_rdata;
 
-        if (Kind == 0) begin : gen_2048x39
+        if (Kind == MacroRam2048x39) begin : gen_2048x39
           fakeram7_2048x39 u_macro (
               .rd_out(macro_rdata),
               .addr_in(macro_addr),
@@ -142,7 +111,7 @@ module nsp_ram_1rw #(
               .clk(clk_i),
               .ce_in(enable)
           );
-        end else if (Kind == 1) begin : gen_256x256
+        end else if (Kind == MacroRam256x256) begin : gen_256x256
           fakeram7_256x256 u_macro (
               .rd_out(macro_rdata),
               .addr_in(macro_addr),
@@ -151,7 +120,7 @@ module nsp_ram_1rw #(
               .clk(clk_i),
               .ce_in(enable)
           );
-        end else if (Kind == 2) begin : gen_64x256
+        end else if (Kind == MacroRam64x256) begin : gen_64x256
           fakeram7_64x256 u_macro (
               .rd_out(macro_rdata),
               .addr_in(macro_addr),
@@ -160,7 +129,7 @@ module nsp_ram_1rw #(
               .clk(clk_i),
               .ce_in(enable)
           );
-        end else if (Kind == 3) begin : gen_256x32
+        end else if (Kind == MacroRam256x32) begin : gen_256x32
           fakeram7_256x32 u_macro (
               .rd_out(macro_rdata),
               .addr_in(macro_addr),
