@@ -71,5 +71,21 @@ test-top: venv
 mutants: venv
 	$(PYTHON) dv/mutants/mutate.py run
 
+# Synthesis to ASAP7 cells and slow-corner timing. SYNTH_BUILD=full takes the full build and
+# SYNTH_TOP=<module> one unit alone.
+SYNTH_BUILD ?= reduced
+SYNTH_TOP ?= nsp_top
+SYNTH_OUT := build/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
+SYNTH_ENV := NSP_BUILD=$(SYNTH_BUILD) NSP_TOP=$(SYNTH_TOP) NSP_OUT=$(SYNTH_OUT)
+
+.PHONY: synth
+synth:
+	@mkdir -p $(SYNTH_OUT)
+	@echo "synth: yosys on $(SYNTH_TOP) of the $(SYNTH_BUILD) build, log in $(SYNTH_OUT)/synth.log"
+	TERM=xterm $(SYNTH_ENV) yosys -q -l $(SYNTH_OUT)/synth.log -c syn/synth.tcl
+	@echo "synth: OpenSTA at the slow corner, log in $(SYNTH_OUT)/timing.log"
+	set -o pipefail; $(SYNTH_ENV) sta -no_splash -exit syn/timing.tcl | tee $(SYNTH_OUT)/timing.log
+	@cat $(SYNTH_OUT)/summary.txt
+
 clean:
 	rm -rf build

@@ -1,0 +1,86 @@
+# Timing at the slow corner
+
+set top $::env(NSP_TOP)
+set out $::env(NSP_OUT)
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Read the slow-corner cells and the macros, without the platform's known Liberty warning
+suppress_msg 1212
+foreach lib [list \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  fakeram7_2048x39.lib fakeram7_256x256.lib fakeram7_64x256.lib fakeram7_256x32.lib \
+  fakeram7_128x64.lib fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib] {
+  read_liberty $lib_dir/$lib
+}
+
+# Link the netlist and apply the constraints
+puts "timing: linking $out/$top.v"
+read_verilog $out/$top.v
+link_design $top
+read_sdc syn/constraints.sdc
+
+# Skip recovery and removal checks. The reset net has no buffer tree before placement, so its
+# fanout would swamp every report.
+set sta_recovery_removal_checks_enabled 0
+
+# Report the whole block
+puts "timing: worst paths of $top"
+report_checks -path_delay max -group_path_count 50 -endpoint_path_count 1 -fields {fanout cap slew} \
+  -digits 1 > $out/timing_worst.rpt
+report_tns -digits 1 > $out/timing_summary.rpt
+report_wns -digits 1 >> $out/timing_summary.rpt
+
+# Sort the flops and macros by unit, the top level's own under its name
+set endpoints [dict create]
+foreach cell [get_cells -hierarchical *] {
+  if {![regexp {^(DFF|ASYNC_DFF|fakeram|fakeregfile)} [get_property $cell ref_name]]} {
+    continue
+  }
+  set unit $top
+  regexp {^(u_[a-z_]+)/} [get_full_name $cell] -> unit
+  dict lappend endpoints $unit $cell
+}
+
+# Take each unit's cell area from the synthesis report
+set areas [dict create]
+set area_file [open $out/area.rpt r]
+foreach line [split [read $area_file] "\n"] {
+  if {[regexp {Chip area for module '\\?(\S+)': ([0-9.]+)} $line -> module area]} {
+    set unit $module
+    regexp {\$nsp_top\.(u_[a-z_]+)$} $module -> unit
+    dict set areas $unit [format "%.0f" $area]
+  }
+}
+close $area_file
+
+# Report the worst paths into each unit and count its failing endpoints
+set summary [open $out/summary.txt w]
+puts $summary [format "%-16s %12s %10s %10s" unit area_um2 slack_ps failing]
+foreach unit [lsort [dict keys $endpoints]] {
+  puts "timing: worst paths into $unit"
+  set cells [dict get $endpoints $unit]
+  report_checks -path_delay max -to $cells -group_path_count 10 -endpoint_path_count 1 \
+    -digits 1 > $out/timing_$unit.rpt
+  set slack [get_property [lindex [find_timing_paths -path_delay max -to $cells] 0] slack]
+  set failing [llength [find_timing_paths -path_delay max -to $cells -group_path_count 100000 \
+    -endpoint_path_count 1 -slack_max 0]]
+  set area "-"
+  if {[dict exists $areas $unit]} {
+    set area [dict get $areas $unit]
+  }
+  puts $summary [format "%-16s %12s %10.1f %10d" $unit $area $slack $failing]
+}
+
+# Report the output ports
+puts "timing: worst paths to the outputs"
+report_checks -path_delay max -to [all_outputs] -group_path_count 10 -endpoint_path_count 1 \
+  -digits 1 > $out/timing_outputs.rpt
+set slack [get_property [lindex [find_timing_paths -path_delay max -to [all_outputs]] 0] slack]
+set failing [llength [find_timing_paths -path_delay max -to [all_outputs] -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max 0]]
+puts $summary [format "%-16s %12s %10.1f %10d" outputs - $slack $failing]
+close $summary
