@@ -100,7 +100,7 @@ dfflibmap -liberty $seq_lib {*}$dont_use_args
 opt
 
 # Name every flop after the register it holds
-rename -wire t:*DFF*
+yosys rename -wire t:*DFF*
 setundef -zero
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
