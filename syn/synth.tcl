@@ -92,15 +92,15 @@ opt_clean
 # chains
 puts "synth: fine synthesis"
 synth -top $top -run fine:check -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
+
+# Name every flop after the register it holds, before unused names are purged
+yosys rename -wire t:*DFF*
 opt -purge
 
 # Map flops, then logic against the clock period
 puts "synth: mapping to cells"
 dfflibmap -liberty $seq_lib {*}$dont_use_args
 opt
-
-# Name every flop after the register it holds
-yosys rename -wire t:*DFF*
 setundef -zero
 set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
