@@ -83,6 +83,8 @@ synth:
 	@mkdir -p $(SYNTH_OUT)
 	@echo "synth: yosys on $(SYNTH_TOP) of the $(SYNTH_BUILD) build, log in $(SYNTH_OUT)/synth.log"
 	TERM=xterm $(SYNTH_ENV) yosys -q -l $(SYNTH_OUT)/synth.log -c syn/synth.tcl
+	@echo "synth: OpenROAD fanout buffering, log in $(SYNTH_OUT)/buffer.log"
+	set -o pipefail; $(SYNTH_ENV) openroad -no_splash -exit syn/buffer.tcl | tee $(SYNTH_OUT)/buffer.log
 	@echo "synth: OpenSTA at the slow corner, log in $(SYNTH_OUT)/timing.log"
 	set -o pipefail; $(SYNTH_ENV) sta -no_splash -exit syn/timing.tcl | tee $(SYNTH_OUT)/timing.log
 	@cat $(SYNTH_OUT)/summary.txt

@@ -2,29 +2,16 @@
 
 set top $::env(NSP_TOP)
 set out $::env(NSP_OUT)
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-
-# Read the slow-corner cells and the macros, without the platform's known Liberty warning
-suppress_msg 1212
-foreach lib [list \
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-  fakeram7_2048x39.lib fakeram7_256x256.lib fakeram7_64x256.lib fakeram7_256x32.lib \
-  fakeram7_128x64.lib fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib] {
-  read_liberty $lib_dir/$lib
-}
+source syn/libraries.tcl
 
 # Link the netlist and apply the constraints
-puts "timing: linking $out/$top.v"
-read_verilog $out/$top.v
+puts "timing: linking $out/${top}_buffered.v"
+read_verilog $out/${top}_buffered.v
 link_design $top
 read_sdc syn/constraints.sdc
 
-# Skip recovery and removal checks. The reset net has no buffer tree before placement, so its
-# fanout would swamp every report.
+# Time data pins only. The reset tree is built in layout, so recovery and removal checks mean
+# nothing yet.
 set sta_recovery_removal_checks_enabled 0
 
 # Report the whole block

@@ -39,6 +39,8 @@ module nsp_cand_counters
   logic [CounterW-1:0] holdoff_data;
   logic [CounterW-1:0] cand_overflow_q;
   logic [CounterW-1:0] trigger_overflow_q;
+  logic [1:0] cand_overflow_step_q;
+  logic trigger_overflow_step_q;
   logic read_valid_q;
   logic [CounterIndexW-1:0] read_index_q;
   logic [CounterW-1:0] selected;
@@ -88,13 +90,19 @@ module nsp_cand_counters
   );
 
   // Count global losses
+  // Register each increment before its add, because the trigger hold-off logic in front of it
+  // leaves too little of the cycle for a 32-bit add.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cand_overflow_step_q <= '0;
+      trigger_overflow_step_q <= 1'b0;
       cand_overflow_q <= '0;
       trigger_overflow_q <= '0;
     end else begin
-      cand_overflow_q <= cand_overflow_q + CounterW'(cand_overflow_i);
-      trigger_overflow_q <= trigger_overflow_q + CounterW'(trigger_overflow_i);
+      cand_overflow_step_q <= cand_overflow_i;
+      trigger_overflow_step_q <= trigger_overflow_i;
+      cand_overflow_q <= cand_overflow_q + CounterW'(cand_overflow_step_q);
+      trigger_overflow_q <= trigger_overflow_q + CounterW'(trigger_overflow_step_q);
     end
   end
 
