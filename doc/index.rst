@@ -20,5 +20,6 @@ baseband buffer as soon as an event crosses the trigger threshold.
    errors
    budgets
    interface
+   implementation
    design_review
    test_plan

@@ -106,7 +106,9 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 3.898"
 close $constr
-abc {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D $period
+# Aim ABC at 70% of the period. It sees neither the flops' clock-to-output and setup times nor the
+# port delays, and with the whole period as its target it rebuilds increments as ripple chains.
+abc {*}$lib_args {*}$dont_use_args -constr $out/abc.constr -D [expr {int(0.7 * $period)}]
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
