@@ -121,6 +121,13 @@ module nsp_mem
   logic write_event_ready;
   error_event_t write_event;
 
+  logic read_address_fire_bus;
+  mem_client_e read_address_client_bus;
+  logic [AxiLenW-1:0] read_address_len_bus;
+  logic write_address_fire_bus;
+  mem_client_e write_address_client_bus;
+  logic write_beat_fire_bus;
+  mem_client_e write_beat_client_bus;
   logic read_address_fire;
   mem_client_e read_address_client;
   logic [AxiLenW-1:0] read_address_len;
@@ -187,9 +194,9 @@ module nsp_mem
       .order_o(read_order),
       .release_valid_i(release_valid),
       .release_tag_i(release_tag),
-      .address_fire_o(read_address_fire),
-      .address_client_o(read_address_client),
-      .address_len_o(read_address_len),
+      .address_fire_o(read_address_fire_bus),
+      .address_client_o(read_address_client_bus),
+      .address_len_o(read_address_len_bus),
       .m_axi_arvalid_o(m_axi_arvalid_o),
       .m_axi_arready_i(m_axi_arready_i),
       .m_axi_arid_o(m_axi_arid_o),
@@ -234,10 +241,10 @@ module nsp_mem
       .write_valid_i(write_valid_i),
       .write_ready_o(write_ready_o),
       .write_i(write_i),
-      .address_fire_o(write_address_fire),
-      .address_client_o(write_address_client),
-      .beat_fire_o(write_beat_fire),
-      .beat_client_o(write_beat_client),
+      .address_fire_o(write_address_fire_bus),
+      .address_client_o(write_address_client_bus),
+      .beat_fire_o(write_beat_fire_bus),
+      .beat_client_o(write_beat_client_bus),
       .m_axi_awvalid_o(m_axi_awvalid_o),
       .m_axi_awready_i(m_axi_awready_i),
       .m_axi_awid_o(m_axi_awid_o),
@@ -286,6 +293,28 @@ module nsp_mem
       .error_ready_i(error_ready_i),
       .error_o(error_o)
   );
+
+  // Register the bus handshakes before counting
+  // The counters take the handshakes a cycle late, because an AXI ready at the port leaves too
+  // little of the cycle for the client decode and a wide add.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_address_fire <= 1'b0;
+      write_address_fire <= 1'b0;
+      write_beat_fire <= 1'b0;
+    end else begin
+      read_address_fire <= read_address_fire_bus;
+      write_address_fire <= write_address_fire_bus;
+      write_beat_fire <= write_beat_fire_bus;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_address_client <= read_address_client_bus;
+    read_address_len <= read_address_len_bus;
+    write_address_client <= write_address_client_bus;
+    write_beat_client <= write_beat_client_bus;
+  end
 
   // Count transactions and beats on the bus
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -54,8 +54,11 @@ module nsp_mem_request
 
   logic [IssueStages:1] valid_q;
   mem_held_t [IssueStages:1] held_q;
-  wide_t address_q[IssueStages:1];
-  wide_t end_address_q[IssueStages:2];
+  wide_t address_q[IssueStages:2];
+  wide_t end_address_q[IssueStages:3];
+  wide_t offset_q;
+  wide_t base_q[2:1];
+  wide_t end_offset_q;
   logic [IssueStages:1] bad_shape_q;
   wide_t pair_q[Partials/2];
   wide_t quad_q[Partials/4];
@@ -179,26 +182,26 @@ module nsp_mem_request
     end
   end
 
-  // Stage 1: byte address and pairs of partial products
+  // Stage 1: byte offset, base and pairs of partial products
+  // Add the base a stage later, because the arbiter and the request select leave no room for a
+  // wide add behind them.
   always_ff @(posedge clk_i) begin
     held_q[1] <= granted;
     bad_shape_q[1] <= !burst_legal;
-    if (granted.request.search) begin
-      address_q[1] <= wide_t'(data_base_q) + (wide_t'(granted.request.beat_addr) << ByteShift);
-    end else begin
-      address_q[1] <= wide_t'(granted.request.beat_addr) << ByteShift;
-    end
+    offset_q <= wide_t'(granted.request.beat_addr) << ByteShift;
+    base_q[1] <= granted.request.search ? wide_t'(data_base_q) : '0;
     for (int unsigned index = 0; index < Partials / 2; index++) begin
       pair_q[index] <= partial[2*index] + partial[2*index+1];
     end
   end
 
-  // Stage 2: burst end and quads
+  // Stage 2: byte address, burst end offset and quads
   always_ff @(posedge clk_i) begin
     held_q[2] <= held_q[1];
     bad_shape_q[2] <= bad_shape_q[1];
-    address_q[2] <= address_q[1];
-    end_address_q[2] <= address_q[1] + (wide_t'(held_q[1].request.beats) << ByteShift);
+    base_q[2] <= base_q[1];
+    address_q[2] <= offset_q + base_q[1];
+    end_offset_q <= offset_q + (wide_t'(held_q[1].request.beats) << ByteShift);
     for (int unsigned index = 0; index < Partials / 4; index++) begin
       quad_q[index] <= pair_q[2*index] + pair_q[2*index+1];
     end
@@ -209,7 +212,7 @@ module nsp_mem_request
     held_q[3] <= held_q[2];
     bad_shape_q[3] <= bad_shape_q[2];
     address_q[3] <= address_q[2];
-    end_address_q[3] <= end_address_q[2];
+    end_address_q[3] <= end_offset_q + base_q[2];
     product_q <= quad_q[0] + quad_q[1];
   end
 
