@@ -174,13 +174,13 @@ port budget stands in for the driving unit.
      - Logic between
    * - ``nsp_cand`` port ``mem_write_ready_i``
      - ``u_ring.seq_q[30]``
-     - -165
+     - -164.6
      - Ring issue handshake, then the 32-bit increment of the descriptor
        sequence number, which ABC builds as a carry chain that starts at the
        late enable
    * - ``nsp_mem`` port ``init_busy_i``
      - ``u_request.pair_q[0][37]``
-     - -209
+     - -208.8
      - Weighted round-robin grant, request select, beam-times-stride partial
        products and their pairwise add
 
