@@ -132,9 +132,9 @@ negative slack.
      - 249.7
      - 0
    * - nsp_fdmt_near
-     - Not finished
-     -
-     -
+     - 834,199
+     - -139.6
+     - 567
    * - nsp_fdmt_far
      - Not finished
      -
@@ -183,6 +183,20 @@ port budget stands in for the driving unit.
      - -208.8
      - Weighted round-robin grant, request select, beam-times-stride partial
        products and their pairwise add
+
+.. list-table:: Worst failing path of the other units (``make synth SYNTH_TOP=<module>``)
+   :header-rows: 1
+   :widths: 20 25 15 40
+
+   * - Start point
+     - End point
+     - Slack (ps)
+     - Logic between
+   * - ``nsp_fdmt_near`` ``start_q[4]``
+     - ``u_store.u_sample_ram.writeback_q[148]``
+     - -139.6
+     - History address arithmetic from the item start, then the SECDED RAM's
+       match of the read address against its queued write-backs
 
 Full build
 ----------
