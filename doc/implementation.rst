@@ -196,7 +196,8 @@ port budget stands in for the driving unit.
      - ``u_store.u_sample_ram.writeback_q[148]``
      - -139.6
      - History address arithmetic from the item start, then the SECDED RAM's
-       match of the read address against its queued write-backs
+       write-back queue, which compares the write address with every queued
+       entry to cancel it
 
 Full build
 ----------
