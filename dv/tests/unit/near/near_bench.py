@@ -292,14 +292,24 @@ class NearBench:
                               "count": count, "last": int(position == len(rows) - 1)})
         self.expected.extend(beats)
 
-    async def wait_done(self, limit=5_000_000):
-        """Wait until every expected beat has arrived, then compare."""
+    async def wait_done(self, limit=5_000_000, quiet_limit=50_000):
+        """Wait until every expected beat has arrived, then compare.
+
+        The watchdog fails the test when no beat arrives for quiet_limit cycles, which is far
+        longer than any item's pipeline fill, so a hang is found without running to limit.
+        """
         dut = self.dut
         cycles = 0
+        quiet = 0
+        seen = len(self.received)
         while len(self.received) < len(self.expected):
             await RisingEdge(dut.clk_i)
             cycles += 1
+            quiet = 0 if len(self.received) != seen else quiet + 1
+            seen = len(self.received)
             assert cycles < limit, f"timeout: {len(self.received)} of {len(self.expected)} beats"
+            assert quiet < quiet_limit, \
+                f"no beat for {quiet} cycles: {len(self.received)} of {len(self.expected)} beats"
         await ClockCycles(dut.clk_i, 20)
         assert len(self.received) == len(self.expected), \
             f"{len(self.received)} beats received, {len(self.expected)} expected"
