@@ -8,4 +8,5 @@ rtl/far/nsp_fdmt_far_merge.sv
 rtl/far/nsp_fdmt_far_port.sv
 rtl/far/nsp_fdmt_far_buffers.sv
 rtl/far/nsp_fdmt_far_output.sv
+rtl/far/nsp_fdmt_far_route.sv
 rtl/far/nsp_fdmt_far.sv

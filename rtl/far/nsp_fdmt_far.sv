@@ -46,7 +46,6 @@ module nsp_fdmt_far
 );
 
   localparam int unsigned RegionStepW = BeamW > 1 ? $clog2(BeamW) : 1;
-  localparam int unsigned RouteDepth = 16;
 
   typedef enum logic [3:0] {
     StateIdle,
@@ -215,7 +214,6 @@ module nsp_fdmt_far
   logic final_stage;
   logic [BufferAddrW-1:0] high_base_q;
   logic [BufferAddrW-1:0] low_base_q;
-  logic [Banks-1:0][BufferAddrW-1:0] write_pointer_q;
   logic [RowW-1:0] merge_high_rows_q;
   logic [RowW-1:0] merge_low_rows_q;
 
@@ -281,15 +279,14 @@ module nsp_fdmt_far
 
   assign new_block = first_row_q || in_data_i.subband != block_q;
   assign even_block = !in_data_i.subband[0];
-  assign merge_take = merge_out_valid && merge_out_ready;
   assign last_subband = subband_q == SubbandW'((channels >> stage_q) - 1'b1);
 
-  // Routes of the merges in flight, one per merge in merge order
+  // Routes of the merges in flight
   route_t route;
-  route_t route_head;
   logic   route_room;
   logic   route_valid;
-  logic   route_pop;
+  logic   route_final_stage;
+  logic   route_last_subband;
   logic   merge_push;
 
   assign route.target = target_q;
@@ -298,25 +295,46 @@ module nsp_fdmt_far
   assign route.final_stage = final_stage;
   assign route.last_subband = last_subband;
 
-  nsp_fifo_sync #(
-      .Width($bits(route_t)),
-      .Depth(RouteDepth)
-  ) u_routes (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (merge_push),
-      .in_ready_o (route_room),
-      .in_data_i  (route),
-      .out_valid_o(route_valid),
-      .out_ready_i(route_pop),
-      .out_data_o (route_head),
-      .level_o    ()
+  nsp_fdmt_far_route u_route (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .restart_i         (state_q == StateRegion),
+      .input_phase_i     (state_q == StateInput),
+      .in_valid_i        (in_valid_i),
+      .in_take_i         (in_take),
+      .in_data_i         (in_data_i),
+      .new_block_i       (new_block),
+      .high_max_i        (high_max),
+      .input_target_i    (target_q),
+      .route_valid_i     (merge_push),
+      .route_ready_o     (route_room),
+      .route_i           (route),
+      .busy_o            (route_valid),
+      .merge_ram_req_i   (merge_ram_req),
+      .merge_ram_source_i(merge_ram_source),
+      .merge_high_addr_i (merge_high_addr),
+      .merge_low_addr_i  (merge_low_addr),
+      .merge_out_valid_i (merge_out_valid),
+      .merge_out_ready_o (merge_out_ready),
+      .merge_out_i       (merge_out),
+      .merge_take_o      (merge_take),
+      .out_room_i        (out_room),
+      .final_stage_o     (route_final_stage),
+      .last_subband_o    (route_last_subband),
+      .history_target_o  (history_target),
+      .history_valid_o   (history_valid),
+      .history_ready_i   (history_ready),
+      .history_row_o     (history_row),
+      .history_last_o    (history_last),
+      .ram_req_o         (ram_req),
+      .ram_write_o       (ram_write),
+      .ram_addr_o        (ram_addr),
+      .ram_wdata_o       (ram_wdata)
   );
 
   assign merge_valid = state_q == StatePush && route_room;
   assign merge_push  = merge_valid && merge_ready;
-  assign route_pop   = merge_take && merge_out.last;
+
 
   always_comb begin
     in_ready_o = 1'b0;
@@ -494,81 +512,20 @@ module nsp_fdmt_far
     merge_start_fields.depth_shift = saved_depth_shift_q;
   end
 
-  // Advance the buffer pointers
+  // Advance the merge bases
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       high_base_q <= '0;
-      low_base_q <= '0;
-      write_pointer_q <= '0;
-    end else begin
-      if (state_q == StateRegion || (merge_push && last_subband)) begin
-        high_base_q <= '0;
-        low_base_q  <= '0;
-      end else if (merge_push) begin
-        high_base_q <= high_base_q + BufferAddrW'(merge_high_rows_q);
-        low_base_q  <= low_base_q + BufferAddrW'(merge_low_rows_q);
-      end
-      if (state_q == StateRegion || (route_pop && route_head.last_subband)) begin
-        write_pointer_q <= '0;
-      end else if (merge_take && !route_head.final_stage) begin
-        write_pointer_q[route_head.bank] <= write_pointer_q[route_head.bank] + 1'b1;
-      end
-      if (state_q == StateInput && in_take) begin
-        write_pointer_q[in_data_i.subband[0]] <= write_pointer_q[in_data_i.subband[0]] + 1'b1;
-      end
-
-      // Start the first far stage's output at the bottom of its buffer
-      if (state_q == StateInput && in_take && in_data_i.last) begin
-        write_pointer_q <= '0;
-      end
+      low_base_q  <= '0;
+    end else if (state_q == StateRegion || (merge_push && last_subband)) begin
+      high_base_q <= '0;
+      low_base_q  <= '0;
+    end else if (merge_push) begin
+      high_base_q <= high_base_q + BufferAddrW'(merge_high_rows_q);
+      low_base_q  <= low_base_q + BufferAddrW'(merge_low_rows_q);
     end
   end
 
-  // Route merged rows
-  assign merge_out_ready = route_valid
-      && (route_head.final_stage ? out_room : (!route_head.target.enable || history_ready));
-  assign history_target = state_q == StateInput ? target_q : route_head.target;
-
-  always_comb begin
-    history_valid = 1'b0;
-    history_row.sample = in_data_i.sample;
-    history_row.count = in_data_i.count;
-    history_last = in_data_i.row == high_max;
-    if (state_q == StateInput) begin
-      history_valid = in_valid_i && !new_block && target_q.enable;
-    end else begin
-      history_valid = merge_out_valid && route_valid && route_head.target.enable
-          && !route_head.final_stage;
-      history_row.sample = merge_out.sample;
-      history_row.count = merge_out.count;
-      history_last = merge_out.last;
-    end
-  end
-
-  // Drive the stage buffer ports
-  always_comb begin
-    ram_req   = '0;
-    ram_write = '0;
-    ram_addr  = '0;
-    ram_wdata = '0;
-    if (state_q == StateInput) begin
-      ram_req[0][in_data_i.subband[0]] = in_take;
-      ram_write[0][in_data_i.subband[0]] = 1'b1;
-      ram_addr[0][in_data_i.subband[0]] = write_pointer_q[in_data_i.subband[0]];
-      ram_wdata[0][in_data_i.subband[0]].sample = in_data_i.sample;
-      ram_wdata[0][in_data_i.subband[0]].count = in_data_i.count;
-    end else begin
-      ram_req[merge_ram_source][0] = merge_ram_req;
-      ram_req[merge_ram_source][1] = merge_ram_req;
-      ram_addr[merge_ram_source][0] = merge_high_addr;
-      ram_addr[merge_ram_source][1] = merge_low_addr;
-      ram_req[!route_head.source][route_head.bank] = merge_take && !route_head.final_stage;
-      ram_write[!route_head.source][route_head.bank] = 1'b1;
-      ram_addr[!route_head.source][route_head.bank] = write_pointer_q[route_head.bank];
-      ram_wdata[!route_head.source][route_head.bank].sample = merge_out.sample;
-      ram_wdata[!route_head.source][route_head.bank].count = merge_out.count;
-    end
-  end
 
   // Output queue and saturation counters
 
@@ -581,8 +538,8 @@ module nsp_fdmt_far
       .in_data_i     (in_data_i),
       .merge_take_i  (merge_take),
       .merge_out_i   (merge_out),
-      .final_stage_i (route_head.final_stage),
-      .last_subband_i(route_head.last_subband),
+      .final_stage_i (route_final_stage),
+      .last_subband_i(route_last_subband),
       .out_room_o    (out_room),
       .out_valid_o   (out_valid_o),
       .out_ready_i   (out_ready_i),
@@ -595,10 +552,6 @@ module nsp_fdmt_far
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
   `NSP_ASSERT(NoInputBeforeInit, in_ready_o |-> init_done_o)
-  `NSP_ASSERT(RouteForEveryRow, merge_out_valid |-> route_valid)
-  `NSP_ASSERT(
-      NoReadWriteClash,
-      merge_ram_req && merge_take && !route_head.final_stage |-> merge_ram_source == route_head.source)
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
 

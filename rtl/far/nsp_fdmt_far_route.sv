@@ -1,0 +1,157 @@
+// Far row routing
+
+`include "nsp_assert.svh"
+
+module nsp_fdmt_far_route
+  import nsp_pkg::*;
+  import nsp_far_pkg::*;
+(
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  logic                                                          restart_i,
+    // Input rows of the first far stage
+    input  logic                                                          input_phase_i,
+    input  logic                                                          in_valid_i,
+    input  logic                                                          in_take_i,
+    input  row_beat_t                                                     in_data_i,
+    input  logic                                                          new_block_i,
+    input  logic            [       RowW-1:0]                             high_max_i,
+    input  history_target_t                                               input_target_i,
+    // Routes of the merges in flight
+    input  logic                                                          route_valid_i,
+    output logic                                                          route_ready_o,
+    input  route_t                                                        route_i,
+    output logic                                                          busy_o,
+    // Merge unit
+    input  logic                                                          merge_ram_req_i,
+    input  logic                                                          merge_ram_source_i,
+    input  logic            [BufferAddrW-1:0]                             merge_high_addr_i,
+    input  logic            [BufferAddrW-1:0]                             merge_low_addr_i,
+    input  logic                                                          merge_out_valid_i,
+    output logic                                                          merge_out_ready_o,
+    input  row_result_t                                                   merge_out_i,
+    output logic                                                          merge_take_o,
+    // Destinations
+    input  logic                                                          out_room_i,
+    output logic                                                          final_stage_o,
+    output logic                                                          last_subband_o,
+    output history_target_t                                               history_target_o,
+    output logic                                                          history_valid_o,
+    input  logic                                                          history_ready_i,
+    output row_word_t                                                     history_row_o,
+    output logic                                                          history_last_o,
+    // Stage buffer ports
+    output logic            [    Buffers-1:0][Banks-1:0]                  ram_req_o,
+    output logic            [    Buffers-1:0][Banks-1:0]                  ram_write_o,
+    output logic            [    Buffers-1:0][Banks-1:0][BufferAddrW-1:0] ram_addr_o,
+    output row_word_t       [    Buffers-1:0][Banks-1:0]                  ram_wdata_o
+);
+
+  localparam int unsigned RouteDepth = 16;
+
+  route_t route_head;
+  logic route_pop;
+  logic merge_take;
+  logic [Banks-1:0][BufferAddrW-1:0] write_pointer_q;
+  logic unused_fields;
+
+  // Drop the fields that the sequencer and the output queue use
+  assign unused_fields = ^{in_data_i.is_header, in_data_i.header, in_data_i.subband[SubbandW-1:1],
+                           merge_out_i.row, merge_out_i.saturated};
+
+  // Hold one route per merge in merge order
+  nsp_fifo_sync #(
+      .Width($bits(route_t)),
+      .Depth(RouteDepth)
+  ) u_routes (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (route_valid_i),
+      .in_ready_o (route_ready_o),
+      .in_data_i  (route_i),
+      .out_valid_o(busy_o),
+      .out_ready_i(route_pop),
+      .out_data_o (route_head),
+      .level_o    ()
+  );
+
+  assign merge_out_ready_o = busy_o
+      && (route_head.final_stage ? out_room_i : (!route_head.target.enable || history_ready_i));
+  assign merge_take = merge_out_valid_i && merge_out_ready_o;
+  assign merge_take_o = merge_take;
+  assign route_pop = merge_take && merge_out_i.last;
+  assign final_stage_o = route_head.final_stage;
+  assign last_subband_o = route_head.last_subband;
+
+  // Advance the write pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_pointer_q <= '0;
+    end else begin
+      if (restart_i || (route_pop && route_head.last_subband)) begin
+        write_pointer_q <= '0;
+      end else if (merge_take && !route_head.final_stage) begin
+        write_pointer_q[route_head.bank] <= write_pointer_q[route_head.bank] + 1'b1;
+      end
+      if (input_phase_i && in_take_i) begin
+        write_pointer_q[in_data_i.subband[0]] <= write_pointer_q[in_data_i.subband[0]] + 1'b1;
+      end
+
+      // Start the first far stage's output at the bottom of its buffer
+      if (input_phase_i && in_take_i && in_data_i.last) begin
+        write_pointer_q <= '0;
+      end
+    end
+  end
+
+  // Send rows to the history writer
+  assign history_target_o = input_phase_i ? input_target_i : route_head.target;
+
+  always_comb begin
+    history_valid_o = 1'b0;
+    history_row_o.sample = in_data_i.sample;
+    history_row_o.count = in_data_i.count;
+    history_last_o = in_data_i.row == high_max_i;
+    if (input_phase_i) begin
+      history_valid_o = in_valid_i && !new_block_i && input_target_i.enable;
+    end else begin
+      history_valid_o = merge_out_valid_i && busy_o && route_head.target.enable
+          && !route_head.final_stage;
+      history_row_o.sample = merge_out_i.sample;
+      history_row_o.count = merge_out_i.count;
+      history_last_o = merge_out_i.last;
+    end
+  end
+
+  // Drive the stage buffer ports
+  always_comb begin
+    ram_req_o   = '0;
+    ram_write_o = '0;
+    ram_addr_o  = '0;
+    ram_wdata_o = '0;
+    if (input_phase_i) begin
+      ram_req_o[0][in_data_i.subband[0]] = in_take_i;
+      ram_write_o[0][in_data_i.subband[0]] = 1'b1;
+      ram_addr_o[0][in_data_i.subband[0]] = write_pointer_q[in_data_i.subband[0]];
+      ram_wdata_o[0][in_data_i.subband[0]].sample = in_data_i.sample;
+      ram_wdata_o[0][in_data_i.subband[0]].count = in_data_i.count;
+    end else begin
+      ram_req_o[merge_ram_source_i][0] = merge_ram_req_i;
+      ram_req_o[merge_ram_source_i][1] = merge_ram_req_i;
+      ram_addr_o[merge_ram_source_i][0] = merge_high_addr_i;
+      ram_addr_o[merge_ram_source_i][1] = merge_low_addr_i;
+      ram_req_o[!route_head.source][route_head.bank] = merge_take && !route_head.final_stage;
+      ram_write_o[!route_head.source][route_head.bank] = 1'b1;
+      ram_addr_o[!route_head.source][route_head.bank] = write_pointer_q[route_head.bank];
+      ram_wdata_o[!route_head.source][route_head.bank].sample = merge_out_i.sample;
+      ram_wdata_o[!route_head.source][route_head.bank].count = merge_out_i.count;
+    end
+  end
+
+  `NSP_ASSERT(RouteForEveryRow, merge_out_valid_i |-> busy_o)
+  `NSP_ASSERT(
+      NoReadWriteClash,
+      merge_ram_req_i && merge_take && !route_head.final_stage |-> merge_ram_source_i == route_head.source)
+
+endmodule
