@@ -77,8 +77,11 @@ each narrow width and one for each wide width, 11, 13 and 15 per row and
 item at levels 0, 1 and 2, so it shares two reciprocal square root units.
 The memory port is the busiest resource, and it sets the pace of a beam's
 three items. The far engine's figure assumes that its merges run at one row
-a cycle once their reads are ahead, which the far unit test measures at 0.96
-to 1.00 rows a cycle over the final stage of an item (``make test``).
+a cycle once their reads are ahead. The engine reaches that rate over an
+item's final stage, but the far unit test measures only 0.41 to 0.64 rows a
+cycle over a whole item (``make test``), because each item still waits for
+its first history read and overlaps only its final merge with the next item's
+input. *Far engine* under *Transform* gives the rate of each level.
 
 Memory beats
 ------------

@@ -392,15 +392,43 @@ for the low half).
 Far engine
 ----------
 
-nsp_fdmt_far handles one item at a time. It takes the item's stage-6 rows
-into one stage buffer and writes the high halves that stage 7 reads in later
-items to external memory. It then runs the merges of stages 7 to N in plan
-order, one output row a cycle, each stage into the other stage buffer. The
-history reads of a merge are issued as its rows are walked, up to 512 rows
-ahead of the arithmetic, so a merge never waits for the memory latency of
-the one after it. The first row of a stage waits until every row of the stage
-before it is in the stage buffer. The engine takes the next item's header
-only after the last merge of the current item has finished.
+nsp_fdmt_far takes an item's stage-6 rows into one stage buffer and writes
+the high halves that stage 7 reads in later items to external memory. It then
+runs the merges of stages 7 to N in plan order, one output row a cycle, each
+stage into the other stage buffer. The history reads of a merge are issued as
+its rows are walked, up to 512 rows ahead of the arithmetic, so a merge never
+waits for the memory latency of the one after it. The first row of a stage
+waits until every row of the stage before it is in the stage buffer.
+
+The engine overlaps the next item's input with the current item's final
+merge. Once that merge has started and every history write of the item has
+gone to the memory port, the engine records the item's barrier mark and takes
+the next header. The next item's stage-6 rows and their history writes then
+go into the stage buffer that the final stage does not read. The engine holds
+the next header back from the boxcar stream until the last row of the current
+item has left, and it starts the next item's merges only then. The first
+history read of every item therefore still waits once for the memory latency.
+
+.. list-table:: Far rows a cycle per item, measured by the far unit test (``make test``)
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Level 0
+     - Level 1
+     - Level 2
+   * - 256 channels, memory always ready
+     - 0.51
+     - 0.44
+     - 0.41
+   * - 512 channels, 300-cycle reads, port throttled to 50%
+     - 0.57
+     - 0.64
+     - 0.63
+
+Rows a cycle here counts the rows of every far stage of an item over the
+cycles from its header to the next item's header. Over the final stage alone
+the engine moves 0.96 to 1.00 rows a cycle when the memory is always ready.
 
 Row stream to the boxcar
 ------------------------

@@ -82,6 +82,12 @@ module nsp_fdmt_far
   logic [PlanIndexW-1:0] block_q;
   logic first_row_q;
   logic out_room;
+  logic input_buffer_q;
+  logic header_pending;
+  logic draining;
+  logic header_take;
+  item_header_t run_header_q;
+  logic [BeatAddrW-1:0] run_region_q;
 
   // Stage buffers
 
@@ -106,8 +112,8 @@ module nsp_fdmt_far
       .rvalid_o     (ram_rvalid),
       .rdata_o      (ram_rdata),
       .rpoison_o    (ram_rpoison),
-      .beam_i       (header_q.beam),
-      .grain_i      (header_q.grain),
+      .beam_i       (run_header_q.beam),
+      .grain_i      (run_header_q.grain),
       .hold_o       (error_hold),
       .error_valid_o(error_valid_o),
       .error_ready_i(error_ready_i),
@@ -243,8 +249,8 @@ module nsp_fdmt_far
       .merge_valid_i  (merge_valid),
       .merge_ready_o  (merge_ready),
       .merge_i        (merge_start_fields),
-      .beam_i         (header_q.beam),
-      .region_i       (region_q),
+      .beam_i         (run_header_q.beam),
+      .region_i       (run_region_q),
       .barrier_ok_i   (barrier_ok),
       .hold_i         (error_hold),
       .idle_o         (merge_idle),
@@ -300,6 +306,7 @@ module nsp_fdmt_far
       .rst_ni            (rst_ni),
       .restart_i         (state_q == StateRegion),
       .input_phase_i     (state_q == StateInput),
+      .input_buffer_i    (input_buffer_q),
       .in_valid_i        (in_valid_i),
       .in_take_i         (in_take),
       .in_data_i         (in_data_i),
@@ -332,14 +339,17 @@ module nsp_fdmt_far
       .ram_wdata_o       (ram_wdata)
   );
 
-  assign merge_valid = state_q == StatePush && route_room;
+  assign merge_valid = state_q == StatePush && route_room && !header_pending;
   assign merge_push  = merge_valid && merge_ready;
 
 
   always_comb begin
     in_ready_o = 1'b0;
     unique case (state_q)
-      StateIdle: in_ready_o = init_done_o && out_room;
+      StateIdle: begin
+        in_ready_o = init_done_o && !header_pending
+            && (draining ? in_data_i.is_header && !in_data_i.last : out_room);
+      end
       StatePass: in_ready_o = out_room;
       StateInput: in_ready_o = !new_block && (block_q[0] || history_ready);
       default: in_ready_o = 1'b0;
@@ -357,7 +367,8 @@ module nsp_fdmt_far
       block_q <= '0;
       first_row_q <= 1'b0;
       region_step_q <= '0;
-      source_q <= 1'b0;
+      source_q <= 1'b1;
+      input_buffer_q <= 1'b0;
       target_q <= '0;
     end else begin
       unique case (state_q)
@@ -369,7 +380,12 @@ module nsp_fdmt_far
         StateConfig: begin
           stages_q <= channels_log2_q;
           region_step_q <= '0;
-          state_q <= channels_log2_q == 4'(NearStages) ? StatePass : StateRegion;
+          input_buffer_q <= !source_q;
+          if (channels_log2_q != 4'(NearStages)) begin
+            state_q <= StateRegion;
+          end else if (!header_pending) begin
+            state_q <= StatePass;
+          end
         end
         StateRegion: begin
           region_step_q <= region_step_q + 1'b1;
@@ -396,7 +412,7 @@ module nsp_fdmt_far
           end else if (in_take && in_data_i.last) begin
             stage_q <= StageW'(NearStages + 1);
             subband_q <= '0;
-            source_q <= 1'b0;
+            source_q <= input_buffer_q;
             derive_for_q <= ForMerge;
             state_q <= StateDerive;
           end
@@ -453,7 +469,7 @@ module nsp_fdmt_far
           end
         end
         StateDrain: begin
-          if (merge_idle && !route_valid && history_idle) begin
+          if (history_idle && (!route_valid || route_final_stage)) begin
             state_q <= StateFinish;
           end
         end
@@ -527,31 +543,47 @@ module nsp_fdmt_far
   end
 
 
+  // Overlap the next item's input with the final merge
+  assign draining = !merge_idle || route_valid;
+  assign header_take = state_q == StateIdle && in_take && in_data_i.is_header;
+
+  // Follow the sequencer's item only while no merge is in flight
+  always_ff @(posedge clk_i) begin
+    if (!draining) begin
+      run_header_q <= header_q;
+      run_region_q <= region_q;
+    end
+  end
+
   // Output queue and saturation counters
 
   nsp_fdmt_far_output u_output (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .header_i      (header_q),
-      .header_take_i (state_q == StateIdle && in_take && in_data_i.is_header),
-      .pass_take_i   (state_q == StatePass && in_take),
-      .in_data_i     (in_data_i),
-      .merge_take_i  (merge_take),
-      .merge_out_i   (merge_out),
-      .final_stage_i (route_final_stage),
-      .last_subband_i(route_last_subband),
-      .out_room_o    (out_room),
-      .out_valid_o   (out_valid_o),
-      .out_ready_i   (out_ready_i),
-      .out_data_o    (out_data_o),
-      .counter_read_i(counter_read_i),
-      .counter_data_o(counter_data_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .header_i        (run_header_q),
+      .header_take_i   (header_take),
+      .rows_in_flight_i(draining),
+      .header_pending_o(header_pending),
+      .pass_take_i     (state_q == StatePass && in_take),
+      .in_data_i       (in_data_i),
+      .merge_take_i    (merge_take),
+      .merge_out_i     (merge_out),
+      .final_stage_i   (route_final_stage),
+      .last_subband_i  (route_last_subband),
+      .out_room_o      (out_room),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .out_data_o      (out_data_o),
+      .counter_read_i  (counter_read_i),
+      .counter_data_o  (counter_data_o)
   );
 
   `NSP_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i)
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
   `NSP_ASSERT(NoInputBeforeInit, in_ready_o |-> init_done_o)
+  `NSP_ASSERT(InputOnlyBesideFinalMerge,
+              state_q == StateInput |-> !route_valid || route_final_stage)
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
 

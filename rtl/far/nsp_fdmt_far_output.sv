@@ -12,6 +12,8 @@ module nsp_fdmt_far_output
     input  item_header_t         header_i,
     // Beats that leave as they arrive
     input  logic                 header_take_i,
+    input  logic                 rows_in_flight_i,
+    output logic                 header_pending_o,
     input  logic                 pass_take_i,
     input  row_beat_t            in_data_i,
     // Merged rows
@@ -33,16 +35,43 @@ module nsp_fdmt_far_output
 
   logic out_push;
   row_beat_t out_beat;
+  logic header_pending_q;
+  logic header_emit;
+  item_header_t pending_header_q;
   logic unused_in_fields;
 
   // Drop the subband and the header flag, because the take signals tell headers from rows
   assign unused_in_fields = ^{in_data_i.is_header, in_data_i.subband};
 
+  // Hold a header that arrives while the rows of the item before it are in flight
+  assign header_emit = header_pending_q && !rows_in_flight_i && out_room_o;
+  assign header_pending_o = header_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_pending_q <= 1'b0;
+    end else if (header_take_i && rows_in_flight_i) begin
+      header_pending_q <= 1'b1;
+    end else if (header_emit) begin
+      header_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (header_take_i) begin
+      pending_header_q <= in_data_i.header;
+    end
+  end
+
   // Form the output beats
   always_comb begin
     out_push = 1'b0;
     out_beat = '0;
-    if (header_take_i) begin
+    if (header_emit) begin
+      out_push = 1'b1;
+      out_beat.is_header = 1'b1;
+      out_beat.header = pending_header_q;
+    end else if (header_take_i && !rows_in_flight_i) begin
       out_push = 1'b1;
       out_beat.is_header = 1'b1;
       out_beat.header = in_data_i.header;
@@ -106,7 +135,9 @@ module nsp_fdmt_far_output
   end
 
   `NSP_ASSERT(PushWithRoom, out_push |-> out_room_o)
-  `NSP_ASSERT(OneSourceAtATime, $onehot0({header_take_i, pass_take_i, merge_take_i && final_stage_i
-                                           }))
+  `NSP_ASSERT(OneSourceAtATime, $onehot0({header_emit, header_take_i && !rows_in_flight_i,
+                                          pass_take_i, merge_take_i && final_stage_i}))
+  `NSP_ASSERT(OneHeaderAhead, header_pending_q |-> !header_take_i)
+  `NSP_ASSERT(DeferOnlyItems, header_take_i && rows_in_flight_i |-> !in_data_i.last)
 
 endmodule

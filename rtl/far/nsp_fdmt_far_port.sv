@@ -55,8 +55,6 @@ module nsp_fdmt_far_port
       .idle_o       (history_idle)
   );
 
-  assign idle_o = history_idle && !history_write_valid;
-
   // Queue the beats and their data
 
   logic write_queue_valid;
@@ -79,6 +77,9 @@ module nsp_fdmt_far_port
       .out_data_o (write_queue_head),
       .level_o    ()
   );
+
+  // Report idle only once every beat has taken its request, which carries the item's header
+  assign idle_o = history_idle && !history_write_valid && !write_queue_valid;
 
   mem_write_t write_beat;
 

@@ -11,6 +11,7 @@ module nsp_fdmt_far_route
     input  logic                                                          restart_i,
     // Input rows of the first far stage
     input  logic                                                          input_phase_i,
+    input  logic                                                          input_buffer_i,
     input  logic                                                          in_valid_i,
     input  logic                                                          in_take_i,
     input  row_beat_t                                                     in_data_i,
@@ -53,6 +54,7 @@ module nsp_fdmt_far_route
   logic route_pop;
   logic merge_take;
   logic [Banks-1:0][BufferAddrW-1:0] write_pointer_q;
+  logic [Banks-1:0][BufferAddrW-1:0] input_pointer_q;
   logic unused_fields;
 
   // Drop the fields that the sequencer and the output queue use
@@ -88,19 +90,23 @@ module nsp_fdmt_far_route
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_pointer_q <= '0;
+      input_pointer_q <= '0;
     end else begin
       if (restart_i || (route_pop && route_head.last_subband)) begin
         write_pointer_q <= '0;
       end else if (merge_take && !route_head.final_stage) begin
         write_pointer_q[route_head.bank] <= write_pointer_q[route_head.bank] + 1'b1;
       end
-      if (input_phase_i && in_take_i) begin
-        write_pointer_q[in_data_i.subband[0]] <= write_pointer_q[in_data_i.subband[0]] + 1'b1;
-      end
 
       // Start the first far stage's output at the bottom of its buffer
       if (input_phase_i && in_take_i && in_data_i.last) begin
         write_pointer_q <= '0;
+      end
+
+      if (restart_i) begin
+        input_pointer_q <= '0;
+      end else if (input_phase_i && in_take_i) begin
+        input_pointer_q[in_data_i.subband[0]] <= input_pointer_q[in_data_i.subband[0]] + 1'b1;
       end
     end
   end
@@ -126,29 +132,37 @@ module nsp_fdmt_far_route
 
   // Drive the stage buffer ports
   always_comb begin
-    ram_req_o   = '0;
+    ram_req_o = '0;
     ram_write_o = '0;
-    ram_addr_o  = '0;
+    ram_addr_o = '0;
     ram_wdata_o = '0;
-    if (input_phase_i) begin
-      ram_req_o[0][in_data_i.subband[0]] = in_take_i;
-      ram_write_o[0][in_data_i.subband[0]] = 1'b1;
-      ram_addr_o[0][in_data_i.subband[0]] = write_pointer_q[in_data_i.subband[0]];
-      ram_wdata_o[0][in_data_i.subband[0]].sample = in_data_i.sample;
-      ram_wdata_o[0][in_data_i.subband[0]].count = in_data_i.count;
-    end else begin
-      ram_req_o[merge_ram_source_i][0] = merge_ram_req_i;
-      ram_req_o[merge_ram_source_i][1] = merge_ram_req_i;
-      ram_addr_o[merge_ram_source_i][0] = merge_high_addr_i;
-      ram_addr_o[merge_ram_source_i][1] = merge_low_addr_i;
-      ram_req_o[!route_head.source][route_head.bank] = merge_take && !route_head.final_stage;
+
+    // Read and write for the merges
+    ram_req_o[merge_ram_source_i][0] = merge_ram_req_i;
+    ram_req_o[merge_ram_source_i][1] = merge_ram_req_i;
+    ram_addr_o[merge_ram_source_i][0] = merge_high_addr_i;
+    ram_addr_o[merge_ram_source_i][1] = merge_low_addr_i;
+    if (merge_take && !route_head.final_stage) begin
+      ram_req_o[!route_head.source][route_head.bank] = 1'b1;
       ram_write_o[!route_head.source][route_head.bank] = 1'b1;
       ram_addr_o[!route_head.source][route_head.bank] = write_pointer_q[route_head.bank];
       ram_wdata_o[!route_head.source][route_head.bank].sample = merge_out_i.sample;
       ram_wdata_o[!route_head.source][route_head.bank].count = merge_out_i.count;
     end
+
+    // Write the next item's input into the buffer that the final stage leaves free
+    if (input_phase_i && in_take_i) begin
+      ram_req_o[input_buffer_i][in_data_i.subband[0]] = 1'b1;
+      ram_write_o[input_buffer_i][in_data_i.subband[0]] = 1'b1;
+      ram_addr_o[input_buffer_i][in_data_i.subband[0]] = input_pointer_q[in_data_i.subband[0]];
+      ram_wdata_o[input_buffer_i][in_data_i.subband[0]].sample = in_data_i.sample;
+      ram_wdata_o[input_buffer_i][in_data_i.subband[0]].count = in_data_i.count;
+    end
   end
 
+  `NSP_ASSERT(
+      InputClearOfMerges,
+      input_phase_i && in_take_i |-> !(merge_ram_req_i && merge_ram_source_i == input_buffer_i) && !(merge_take && !route_head.final_stage))
   `NSP_ASSERT(RouteForEveryRow, merge_out_valid_i |-> busy_o)
   `NSP_ASSERT(
       NoReadWriteClash,
