@@ -342,7 +342,7 @@ module nsp_fdmt_far
   assign merge_valid = state_q == StatePush && route_room && !header_pending;
   assign merge_push  = merge_valid && merge_ready;
 
-
+  // Accept input beats
   always_comb begin
     in_ready_o = 1'b0;
     unique case (state_q)
@@ -541,7 +541,6 @@ module nsp_fdmt_far
       low_base_q  <= low_base_q + BufferAddrW'(merge_low_rows_q);
     end
   end
-
 
   // Overlap the next item's input with the final merge
   assign draining = !merge_idle || route_valid;
