@@ -22,6 +22,9 @@ NUM_EPOCHS = PACKAGE.constants["NumEpochs"]
 CONFIG_W = PACKAGE.widths["config_t"]
 NEAR_STAGES = 6
 BANKS = 8
+
+# Cycles without a taken input beat or a new output beat that end a test as hung
+QUIET_LIMIT = 50_000
 TOP_FREQUENCY = 1500.0
 BOTTOM_FREQUENCY = 1200.0
 
@@ -273,12 +276,15 @@ class NearBench:
                 await RisingEdge(dut.clk_i)
             dut.in_valid_i.value = 1
             dut.in_data_i.value = beat
+            waited = 0
             while True:
                 await ReadOnly()
                 accepted = int(dut.in_ready_o.value) and int(dut.rst_ni.value)
                 await RisingEdge(dut.clk_i)
                 if accepted:
                     break
+                waited += 1
+                assert waited < QUIET_LIMIT, f"input beat not taken for {waited} cycles"
         dut.in_valid_i.value = 0
 
     def expect(self, header, rows):
@@ -292,13 +298,14 @@ class NearBench:
                               "count": count, "last": int(position == len(rows) - 1)})
         self.expected.extend(beats)
 
-    async def wait_done(self, limit=5_000_000, quiet_limit=50_000):
+    async def wait_done(self, limit=5_000_000, quiet_limit=None):
         """Wait until every expected beat has arrived, then compare.
 
         The watchdog fails the test when no beat arrives for quiet_limit cycles, which is far
         longer than any item's pipeline fill, so a hang is found without running to limit.
         """
         dut = self.dut
+        quiet_limit = quiet_limit or QUIET_LIMIT
         cycles = 0
         quiet = 0
         seen = len(self.received)
