@@ -215,10 +215,12 @@ Requests
 --------
 
 A client request is a burst of 1 to 16 consecutive beats, tagged with its
-client, beam, level and grain. A client must never issue a request that
-crosses a 4 KB page, and nsp_mem does not split one. Search requests of the
-far engine and the boxcar carry check bytes, and nsp_mem encodes and checks
-them. nsp_cand's requests are raw.
+client, beam, level and grain. The beat address of a search request counts
+beats from ``DATA_BASE``, so the client adds its beam's base, b
+``BEAM_STRIDE``, to the offsets of its layout. A client must never issue a
+request that crosses a 4 KB page, and nsp_mem does not split one. Search
+requests of the far engine and the boxcar carry check bytes, and nsp_mem
+encodes and checks them. nsp_cand's requests are raw.
 
 Search read data reach the client with the check bytes removed, so bits 511
 to 448 of every beat are zero. A poisoned beat reaches the client with all

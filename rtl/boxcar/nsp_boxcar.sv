@@ -108,6 +108,9 @@ module nsp_boxcar
     new_item.mean_seed = epoch_config.noise_mean_seed;
     new_item.noise_shift = (epoch_config.noise_shift > 8'(AverageShiftMax)) ?
         AverageShiftW'(AverageShiftMax) : epoch_config.noise_shift[AverageShiftW-1:0];
+    // Memory requests count beats from DATA_BASE, so every address adds the beam's region base.
+    new_item.region = BeatAddrW'(in_data_i.header.beam)
+        * BeatAddrW'(epoch_config.beam_stride >> $clog2(BeatBytes));
     new_item.block = Layout[epoch_config.delay_log2][in_data_i.header.level];
     new_item.first_row = (in_data_i.header.level == '0) ? '0 :
         RowW'((32'(1) << epoch_config.delay_log2) >> 1);

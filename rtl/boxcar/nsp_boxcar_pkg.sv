@@ -99,6 +99,7 @@ package nsp_boxcar_pkg;
     logic [15:0]              mean_seed;
     logic [AverageShiftW-1:0] noise_shift;
     logic [RowW-1:0]          first_row;
+    logic [BeatAddrW-1:0]     region;
     block_t                   block;
   } item_t;
 
@@ -159,6 +160,7 @@ package nsp_boxcar_pkg;
     logic [BeamW-1:0]     beam;
     logic [LevelW-1:0]    level;
     logic [GrainW-1:0]    grain;
+    logic [BeatAddrW-1:0] region;
     logic [OffsetW-1:0]   addr;
     logic [BeatDataW-1:0] data;
   } write_beat_t;

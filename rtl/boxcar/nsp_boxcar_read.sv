@@ -196,7 +196,7 @@ module nsp_boxcar_read
     req_o.write = 1'b0;
     req_o.search = 1'b1;
     req_o.stale = stale_q[grant_kind];
-    req_o.beat_addr = BeatAddrW'(addr_q[grant_kind]);
+    req_o.beat_addr = item_q.region + BeatAddrW'(addr_q[grant_kind]);
     req_o.beats = burst[grant_kind];
     req_o.beam = item_q.header.beam;
     req_o.level = item_q.header.level;

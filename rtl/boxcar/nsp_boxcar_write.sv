@@ -131,10 +131,11 @@ module nsp_boxcar_write
     emit[WriteCount] = result_valid_i && level != '0 &&
         (count_row == 5'(CountRows - 1) || result_i.last);
     for (int unsigned kind = 0; kind < NumWriteKinds; kind++) begin
-      emit_beat[kind].slot  = result_i.slot;
-      emit_beat[kind].beam  = item.header.beam;
-      emit_beat[kind].level = level;
-      emit_beat[kind].grain = item.header.grain;
+      emit_beat[kind].slot   = result_i.slot;
+      emit_beat[kind].beam   = item.header.beam;
+      emit_beat[kind].level  = level;
+      emit_beat[kind].grain  = item.header.grain;
+      emit_beat[kind].region = item.region;
     end
     emit_beat[WriteRecord].addr = item.block.record_base + record_group;
     emit_beat[WriteRecord].data = record_beat;
@@ -244,7 +245,7 @@ module nsp_boxcar_write
     req_o.client = ClientBoxcar;
     req_o.write = 1'b1;
     req_o.search = 1'b1;
-    req_o.beat_addr = BeatAddrW'(beat.addr);
+    req_o.beat_addr = beat.region + BeatAddrW'(beat.addr);
     req_o.beats = BurstW'(1);
     req_o.beam = beat.beam;
     req_o.level = beat.level;

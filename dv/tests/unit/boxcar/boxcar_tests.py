@@ -28,6 +28,10 @@ NARROW = 6
 ROOT_PAIRS_BASE = 5
 STARTUP_CYCLES = 500
 
+# Beam regions of 1 MB, in beats from DATA_BASE
+BEAM_STRIDE = 0x10_0000
+STRIDE_BEATS = BEAM_STRIDE // 64
+
 # Boxcar block of level 0 at D = 64, from the boxcar area layout
 RECORD_BASE = 0
 TAIL_BASE = math.ceil(DELAY / 3)
@@ -51,7 +55,7 @@ def config_word(config):
     fields = {"beams_log2": 2, "channels_log2": 6, "delay_log2": DELAY_LOG2,
               "cand_threshold": config.cand_threshold, "min_count": config.min_count,
               "noise_var_seed": config.noise_var_seed, "noise_mean_seed": config.noise_mean_seed,
-              "noise_shift": config.noise_shift}
+              "noise_shift": config.noise_shift, "beam_stride": BEAM_STRIDE}
     one = PKG.encode("config_t", fields)
     width = PKG.widths["config_t"]
     return sum(one << (width * epoch) for epoch in range(4))
@@ -116,6 +120,9 @@ class Memory:
             assert request["client"] == 1 and request["search"] == 1
             assert 1 <= request["beats"] <= 16
             assert (request["beat_addr"] % 64) + request["beats"] <= 64, "burst crosses a page"
+            low = request["beam"] * STRIDE_BEATS
+            assert low <= request["beat_addr"] <= low + STRIDE_BEATS - request["beats"], \
+                f"beam {request['beam']} request at beat {request['beat_addr']} leaves its region"
             key = (request["beam"], request["beat_addr"])
             tally = self.by_level[request["level"]]
             if request["write"]:
