@@ -287,6 +287,7 @@ module nsp_boxcar_read
   `NSP_ASSERT(ReadHasOrder, read_valid_i && read_ready_o |-> order_valid)
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(PopHasBeat, (beat_pop_i & ~beat_valid_o) == '0)
+  `NSP_ASSERT(RegionPageAligned, req_valid_o |-> item_q.region[5:0] == '0)
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
 
 endmodule

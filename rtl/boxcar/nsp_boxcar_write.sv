@@ -313,5 +313,6 @@ module nsp_boxcar_write
   `NSP_ASSERT(NoLostBeat, (emit & ~queue_ready) == '0)
   `NSP_ASSERT(ResponseExpected, response_valid_i |-> u_ack.out_valid_o)
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+  `NSP_ASSERT(RegionPageAligned, req_valid_o |-> beat.region[5:0] == '0)
 
 endmodule
