@@ -238,7 +238,7 @@ Tests
        descriptor and every trigger record against the model, three levels
        from the first grain, progress watchdog
      - Review 4, row invariant
-     - present, expected failure
+     - present
    * - Pulse cases at 256 and 1,024 channels
      - As ``test_pulses_64_channels``. A case of 26 grains needs hours of
        simulation with the present near engine.

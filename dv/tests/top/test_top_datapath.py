@@ -1,7 +1,5 @@
 """nsp_top main path against the model"""
 
-import pytest
-
 import nsp_sim
 from topbuild import HERE, file_list
 
@@ -22,8 +20,6 @@ def test_datapath_256_channels():
     run_datapath("channels_256_delay_128")
 
 
-@pytest.mark.xfail(strict=True, reason="after the last item the host ring holds 2 descriptors where "
-                   "the model writes 3, although the row stream matches the model over all 156 items")
 def test_pulses_64_channels():
     run_datapath("pulses_64_channels")
 
