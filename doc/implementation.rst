@@ -106,7 +106,12 @@ Results
 A run of the whole reduced block was stopped after 45 minutes, still in
 generic synthesis on the shared build machine, so every unit was synthesized
 alone with
-``make synth SYNTH_TOP=<module>`` on the reduced build. Area is the cell and
+``make synth SYNTH_TOP=<module>`` on the reduced build. The figures of
+nsp_ctrl and nsp_ingest were taken on the current RTL. Those of nsp_ladder,
+nsp_cluster, nsp_cand and nsp_mem were taken before the latest changes to
+other units, which do not touch them. The nsp_fdmt_near figure belongs to
+the engine that the current pipelined near engine replaced, and the current
+near engine, far engine, boxcar and cleaning unit have no figure yet. Area is the cell and
 macro area before buffering. Slack is the worst setup slack at the slow
 corner after buffering, and a failing endpoint is a flop or macro pin with
 negative slack.
@@ -120,8 +125,8 @@ negative slack.
      - Worst slack (ps)
      - Failing endpoints
    * - nsp_ingest
-     - 44,226
-     - 280.5
+     - 44,193
+     - 254.7
      - 0
    * - nsp_rfi
      - Not finished
@@ -131,7 +136,7 @@ negative slack.
      - 10,224
      - 249.7
      - 0
-   * - nsp_fdmt_near
+   * - nsp_fdmt_near (replaced engine)
      - 834,199
      - -139.6
      - 567
@@ -156,9 +161,9 @@ negative slack.
      - -208.8
      - 11
    * - nsp_ctrl
-     - 26,311
-     - 89.7
-     - 0
+     - 34,390
+     - -1,350.5
+     - 9,231
 
 Two rounds of RTL fixes brought nsp_cand and nsp_mem to the figures above.
 The paths that still fail in them start at a unit input port, where the 30%
@@ -192,7 +197,14 @@ port budget stands in for the driving unit.
      - End point
      - Slack (ps)
      - Logic between
-   * - ``nsp_fdmt_near`` ``start_q[4]``
+   * - ``nsp_ctrl`` ``u_log.u_store.match_q[30]``
+     - ``u_log.overflow_q[29]``
+     - -1,350.5
+     - The open-entry match vector selects one of 64 open log entries, its
+       span is compared and the queue push decided, and the push feeds the
+       32-bit overflow counter, all in one cycle. The store needs one more
+       registered stage between the select and the push decision.
+   * - ``nsp_fdmt_near`` (replaced engine) ``start_q[4]``
      - ``u_store.u_sample_ram.writeback_q[148]``
      - -139.6
      - History address arithmetic from the item start, then the SECDED RAM's

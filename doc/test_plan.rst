@@ -79,11 +79,30 @@ Tests
      - The C register header, the register package and the testbench's register table agree on every address and code
      - Registers
      - present
-   * - ``test_ctrl_beam_states``
+   * - ``test_fault[beam_states_random]``, ``[error_limit_burst]``,
+       ``[stall_and_rejoin]``, ``[reset_mid_events]``
      - Every transition of the beam state machine, stall, ``ERR_LIMIT``,
-       rejoin conditions
+       rejoin conditions, reset among events, against a model of the
+       specification
      - Beam states
-     - planned
+     - present
+   * - ``test_fault[log_coalescing_random]``, ``[log_queue_overflow]``,
+       ``[log_store_full]``
+     - Coalescing, closing rules, a full open-entry store and a full queue
+       with ``LOG_OVERFLOW``
+     - Error log
+     - present
+   * - ``test_fault[scrub_pacing]``, ``[scrub_repairs_mask_word]``
+     - One scrub read every ``SCRUB_INTERVAL`` cycles, a planted bit error
+       found and corrected by the scrub alone
+     - Patrol scrub
+     - present
+   * - ``test_plan_check``
+     - A commit that enables a beam on a plan whose final entry is not
+       D - 1 with low rows D/2 is refused. Strict expected failure until
+       nsp_ctrl checks it.
+     - Search, plan
+     - present
    * - ``test_mem[out_of_order_reads]``, ``[writes_then_read_back]``,
        ``[mixed_random_traffic]``
      - Out-of-order IDs, reorder, write-response routing
@@ -145,11 +164,23 @@ Tests
      - Header-only items, reset in an item, poisoned history read as 0
      - Row invariant
      - present
+   * - ``test_near[reduced_sizes]``, ``[full_rate]``
+     - Cycles per item at the reduced sizes, and 16 row-samples a cycle in
+       steady state (strict expected failure)
+     - Budgets
+     - present
    * - ``test_far[pass_through_64]``, ``[one_stage_level0]``,
        ``[two_stages_shift_saturation]``, ``[all_levels_prime_poison]``
      - Far stages through the memory model, shift rounding, saturation
        counts, history before prime start and poisoned words read as 0
      - Row invariant
+     - present
+   * - ``test_far[throttled_memory]``, ``[slow_memory_count_beats]``,
+       ``[traffic_per_item]``, ``[write_error_isolated]``,
+       ``[stage_buffer_ecc]``
+     - 300-cycle latency with a 50% throttle, beats per item against the
+       estimator, write errors, stage buffer errors, rows a cycle
+     - Review (g), budgets
      - present
    * - ``test_boxcar[levels_and_widths]``
      - Every width at every level against the model, including width 256 at
@@ -166,6 +197,11 @@ Tests
        restart, logged span, reset in traffic
      - Review (c)
      - present
+   * - ``test_boxcar[long_latency]``, ``[sustained_level0]``
+     - Cycles per row-sample at 300-cycle read latency, against one a cycle
+       at level 0 and the rate of the two root units at every level
+     - Budgets
+     - present
    * - ``test_cluster[single_hits]``, ``[across_items_and_levels]``,
        ``[merges]``, ``[three_way_merge]``, ``[table_overflow]``,
        ``[trigger_once]``
@@ -177,8 +213,15 @@ Tests
      - Review 7
      - present
    * - ``test_cluster[hit_storm]``, ``[back_pressure]``
-     - One hit a cycle against the sequential model, backpressure
+     - One hit a cycle against the reference model, backpressure
      - Review 12
+     - present
+   * - ``test_cluster_random_stress``, ``test_cluster[unseen_levels]``,
+       ``[returning_beam]``
+     - Random hit streams with merges, forced closes, flushes and epoch
+       switches at one hit a cycle with back-pressure on five seeds, levels
+       with no item yet, a beam returning after a flush
+     - Clustering
      - present
    * - ``test_cluster[reset_in_traffic]``, ``[random_initial_state]``,
        ``[table_errors]``
@@ -284,6 +327,14 @@ Tests
      - Ring SLVERR, ring full during an RFI burst
      - Review 8, overflow
      - planned
+   * - ``test_startup``, ``test_input_fault_counters``,
+       ``test_input_fault_rows``, ``test_stall_quarantine``
+     - Packet loss, duplicates, late packets, CRC and header errors and a
+       stalled beam on two beams of 64 channels. Ingest counters and the
+       error log against the model, untouched beams against a clean run.
+       Every case but ``test_startup`` is a strict expected failure.
+     - Sample invariant, input faults
+     - present
    * - ``test_top_faults``
      - Lost top-channel packet on the deepest ladder track, double-bit error
        in a far word in flight, one log entry each

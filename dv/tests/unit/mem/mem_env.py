@@ -260,7 +260,7 @@ class Env:
         self.offered = [False] * CLIENTS
         self.write_offered = [False] * CLIENTS
 
-    # ---- model ----
+    # Model
 
     def bus_beat(self, request):
         if request.search:
@@ -354,7 +354,7 @@ class Env:
         self.slave.memory[beat] = data if raw else encode_beat(data)
         self.logical[beat] = data
 
-    # ---- cycle loop ----
+    # Cycle loop
 
     async def start(self):
         dut = self.dut
@@ -590,7 +590,7 @@ class Env:
             self.fail(f"{name} write response {okay}, expected {int(expected)}")
         self.checked_responses += 1
 
-    # ---- test helpers ----
+    # Test helpers
 
     def busy(self):
         return (any(self.pending) or any(self.write_queue) or any(self.expected_reads)

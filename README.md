@@ -17,7 +17,7 @@ first crosses the trigger threshold. Registers are on APB4. The design is System
                                                               |                   nsp_mem                    |<------>
                                                               +----------------------------------------------+
  APB  +-------------------------------------------------------------------------------------------------------+
- ---->| nsp_ctrl: registers, epochs, plan banks, host mask, memory initialization, error queue, interrupts   |--> irq_o
+ ---->| nsp_ctrl: registers, epochs, plan banks, host mask, beam states, error log, interrupts, scrub, init    |--> irq_o
       +-------------------------------------------------------------------------------------------------------+
 ```
 
@@ -33,7 +33,7 @@ gives every port and register, and `doc/design_review.rst` the review of the pla
 | `dv/tb/` | cocotb environment for `nsp_top` (`nsptb`) |
 | `dv/tests/` | Unit tests (`unit/`) and top-level tests (`top/`) |
 | `dv/mutants/` | Mutant table and runner. The mutants are deliberate test bugs, each applied to a copy of the tree. |
-| `syn/` | Lint waivers and the Yosys elaboration checks |
+| `syn/` | Lint waivers, the Yosys elaboration checks, and the synthesis and timing scripts of `make synth` |
 | `sw/nsp_regs.h` | C register header |
 
 ## Build and test
@@ -82,55 +82,63 @@ specification.
 
 | Unit | What it does today | Unit test |
 |---|---|---|
-| nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps and the flush timer, tiles in global order, per-beam counters | 16 cases against a Python model of the window |
+| nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps and the flush timer, tiles in global order, one issue pulse per work item, per-beam counters | 16 cases against a Python model of the window |
 | nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters | Bit-exact against the reference model |
 | nsp_ladder | Levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model |
-| nsp_fdmt_near | Stages 1 to 6 at every level with the weight plane and SECDED history | Bit-exact against the reference model, but far too slow (see known issues) |
-| nsp_fdmt_far | Far stages with stage buffers, external history, the barrier, stale and poisoned reads | Bit-exact against the reference model, below its throughput target |
+| nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks, prime start and poisoned words | Bit-exact against the reference model with random stalls, below its rate target |
+| nsp_fdmt_far | Far stages on the reworked history beats, reads issued ahead, the barrier, stale and poisoned reads, the next item's input beside the current item's last merge | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, below its rate target |
 | nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports | Against a Python AXI4 slave model |
-| nsp_boxcar | Nine widths, S/N with reciprocal square roots, noise estimate, eligibility, lost-prefix restart | Against the reference model |
-| nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against a sequential model written with the unit |
+| nsp_boxcar | Nine widths, S/N on two shared reciprocal-square-root units, noise estimate, eligibility, lost-prefix restart, requests placed in the beam's region | Against the reference model, on the previous external layout |
+| nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
 | nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with hold-off | Against a Python model of the ring |
-| nsp_ctrl | Registers, shadow copies and epochs, plan banks, host mask, initialization, raw error queue, interrupts | Against an independent register table |
+| nsp_ctrl | Registers, shadow copies and epochs, plan banks, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log, interrupts, patrol scrub of its own RAMs | Against an independent register table and models of the beam states, log and scrub written from the specification |
 
-Every unit is instantiated in `nsp_top`. The top-level tests cover register access, initialization,
-reset in mid-traffic and the first cycle after reset and after initialization. The first end-to-end
-test, which compares the far-to-boxcar stream with the model, matches the first beam-grain at all
-three levels and then stalls, so the end-to-end path does not work yet (known issue 7).
+Every unit is instantiated in `nsp_top`, and the main path works end to end. The top-level
+datapath tests compare every row grain on the far-to-boxcar stream with the integer model on two
+beams at 64 channels and at 256 channels (D = 128), and the pulse case at 64 channels also
+compares every host-ring descriptor and trigger record with the model. Further top-level tests
+cover register access, initialization, the frame-boundary commit, reset in mid-traffic, the first
+cycle after reset and after initialization, and input faults (most of them strict expected
+failures, known issue 7).
 
 ## Measured results
 
-Figures come from the logs of the named target on the reduced build. None comes from synthesis,
-timing or layout, which have not been run.
+Figures come from the logs of the named target on the reduced build, except those of `budget`,
+which are estimates for the top-size mode. Synthesis figures per unit are in the *Implementation*
+section of the specification. Layout has not been run.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
+| Row stream, descriptors and triggers against the model | 24 items bit-exact at 64 and at 256 channels, 156 items and 3 descriptors and 3 triggers equal at 64 channels with pulses | Bit-exact | `test` |
 | Cleaned samples against the model | 1,800 channel grains and four spans of 64 to 1,024 channels bit-exact | Bit-exact | `test` |
 | Ladder output at full rate | 1,353 beats in 1,366 cycles | One beat a cycle | `test` |
-| Near engine, 1,024 channels, D = 1,024, level 0 | 172,950 cycles per item | About 3,600 (16 row-samples a cycle) | `test` |
-| Far engine rows per cycle | 0.12 to 0.16 | 1 | `test` |
-| Boxcar cycles per row-sample at 300-cycle latency | 1.04 | 1 | `test` |
+| Near engine, 1,024 channels, D = 1,024 | 4,091 cycles per level-0 item (14.0 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
+| Far engine rows a cycle per item, levels 0, 1 and 2 | 0.51, 0.44 and 0.41 at 256 channels; 0.57, 0.64 and 0.63 at 512 channels with 300-cycle latency and a 50% throttle | 1 | `test` |
+| Boxcar cycles per row-sample at 300-cycle latency, level 0 | 1.002 | 1 | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
 | Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
 | Model S/N against the floating-point reference | Within 5% at levels 0, 1 and 2 with MEAN_SHIFT and SPREAD_SHIFT of 8 | 5% | `test` |
-| Mutants | 25 killed, 3 proved equivalent, 2 waived with a reason, of 30 | Every survivor killed or proved | `mutants` |
+| Memory beats per beam and grain period, top size (estimate) | 36,356 | 37,500 | `budget` |
+| Read requests per beam and grain period, top size (estimate) | 6,806, 50% of the tag pool | 50% | `budget` |
+| Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 15.8, 14.8 and 12.9 input intervals | 16 | `budget` |
+| Mutants | MUTANT_RESULT | Every survivor killed or proved | `mutants` |
 
 ## Known issues
 
 Each line is a missed target, a failing or missing check, or a feature not yet built.
 
-1. nsp_fdmt_near processes one row at a time, about 24 cycles a row, where 16 row-samples a cycle are specified. It misses every mode's cycle budget and is the kind of one-request-at-a-time engine the style rules forbid where throughput is specified.
-2. nsp_fdmt_near allocates a power-of-two history share per beam and keeps count and position words beside the samples, about 800 Mbit in the full build against the specification's 331 Mbit, and per-row rounding alone already exceeds the 1.25 bound (Budgets section of the specification).
-3. nsp_fdmt_far computes 0.12 to 0.16 rows a cycle against 1, one subband and one item at a time, so the top-size mode cannot be sustained.
-4. nsp_boxcar has one reciprocal-square-root unit per width where the budget assumes two, keeps its tail and count banks in flops, starts an item's reads only at its header, and assumes the plan's low row D/2 at levels 1 and 2.
-5. The specification's own estimate puts the top-size memory traffic at 141% of the 50% port allowance and the read transactions at 62% of the tag pool. The top-size throughput run has not been built.
-6. The specification estimates the top-size trigger latency at 20.5 input intervals when a grain's packets arrive together at the end of the next period (target 16). Latency has not been measured.
-7. End to end, `test_top_datapath` is a strict expected failure in both cases. With 64 channels and D = 64 the first three items (beam 0, grain 0, levels 0 to 2) match the model bit for bit on the far-to-boxcar stream, and then no further item arrives although every packet was taken. With 256 channels and D = 128 the near engine's InputBeatAfterHeader assertion stops the simulation after the first header.
-8. `test_commit_frame` sends packets with the block's reset plan and is a strict expected failure: the boxcar's RowMatchesItem assertion stops the simulation on the first rows.
-9. nsp_ctrl lacks the beam state machine (quarantine, rejoin, stall detection), the coalescing error log (LOG_WORD0..3 show raw events from a 16-entry queue) and the patrol scrub. Every SECDED RAM's scrub port is tied off.
-10. The cluster's unit test compares against a sequential model written with the unit, not by an independent verifier, and the reference model's cluster is not yet compared with the RTL.
-11. Mutants 6 and 24 are waived on written arguments, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
-12. Timing at 600 MHz is judged from the code only. Synthesis (`make synth`), layout (`make pnr`), formal proofs and coverage are not built.
-13. The design review has no row for the change to beam-major work order made after the review.
-14. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
-15. CI is still far above its aim of ten minutes. One `.ci/run` on a shared 8-core machine under a load average of 15 to 48 took over an hour, so its wall times say little. Its targets used 3 CPU-minutes in `lint`, 20 in `elab` and 52 in `test`. `make mutants` reruns every mutant's unit test to the end on an unmutated copy, which repeats simulations that `test` has already run. The top-level simulation ran at about 1,300 cycles a second in `test_top_datapath` (`test`).
+1. nsp_fdmt_near reaches 14.0 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure.
+2. The near history is 2.15 times the exact tails at the top size (517 Mbit) against the bound of 1.25, because of whole-word rounding and the count and pointer words. The built RAMs hold 764 Mbit, because every level gets the size of level 0.
+3. nsp_fdmt_far runs its final stage at 0.80 to 1.00 rows a cycle but each item waits once for its first history read, so an item reaches only 0.41 to 0.64 rows a cycle against 1.
+4. The boxcar RTL still uses the previous external layout (state records and counts in external memory, the whole tail read every item), not the records on chip and the lag reads of *External memory*. Its traffic therefore exceeds the `budget` estimate, which no RTL has reached yet. Its tail and count banks are 29 kbit of flops. Rows at levels 1 and 2 take 1.5 and 3.5 cycles per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units.
+5. The memory estimate is within the allowance but above the aim of 34,000 beats, which leaves about 0.2 input intervals of latency margin at level 0. The estimate leaves out the candidate ring's writes (design review row k), and a whole lost grain can still raise a level-0 S/N (row l). `make perf` and `test_top_latency` are not built, so neither the traffic nor the latency has been measured on the RTL.
+6. The fault confinement is not wired through the units. No unit reports an event span, no unit but nsp_ctrl has a scrub port, and nsp_cluster gives no retired grain, so nsp_top feeds ingest's grain instead and log entries can close early and split. The 64 open log entries do not cover every key that can be open at once; a full store pushes an entry early, which can split one run of errors into two entries. No top-level quarantine, rejoin, scrub or interrupt test exists. nsp_ctrl does not check the plan's final entry at a commit, so `test_plan_check` is a strict expected failure.
+7. Fourteen top-level input-fault cases are strict expected failures. Their bring-up sends packets under the reset geometry before the first commit, which the *Geometry changes* section of the specification now forbids, and they report beam 0's first tiles released twice as gaps, lost, rejected and stalled tiles counted nowhere, late and duplicate packets counted once where twice was expected, and no ErrStall entry. Which of these are faults of ingest and which of the bring-up is not yet decided.
+8. Of the end-to-end tests of the test plan, only the pulse case at 64 channels is built. The pulse cases at 256 and 1,024 channels, the accuracy sweep, the latency test, mode changes under traffic, trigger back-pressure, the ring filling and the throttled-memory run at the top are not. Changing the geometry while beams are enabled is not supported.
+9. The whole reduced block has not finished synthesis, and the full build has not been synthesized. Units synthesized alone fail timing at 600 MHz: nsp_ctrl by 1,350.5 ps in its open-entry log store, nsp_mem by 208.8 ps and nsp_cand by 164.6 ps on paths from unit ports. The current near engine, far engine, boxcar and cleaning unit have not been timed (`make synth`).
+10. Mutant 6 is waived on a written argument, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
+11. CI_RESULT
+12. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
+13. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
+14. `nsp_beat_pkg` still declares the far-beat constants of the previous layout, which only the boxcar may use.
+15. Layout (`make pnr`), formal proofs and coverage are not built.
