@@ -6,11 +6,13 @@ import cocotb
 
 from nspmodel import Model
 from nspmodel.config import GROUP_CHANNELS
+from nspmodel.config import register_values
 from nsptb.bench import Bench
+from nsptb.bringup import commit, epoch_of, load_plan, set_regions
 from nsptb.monitors import RowStreamMonitor
 from nsptb.packets import PacketStream
 from nsptb.svpackage import nsp_pkg
-from tb_datapath import ItemChecker, configure, expected_items, run_config
+from tb_datapath import ItemChecker, expected_items, run_config
 
 CHANNELS = 64
 DELAY = 64
@@ -121,7 +123,7 @@ class Run:
 
     def __init__(self, name, seed):
         self.name = name
-        self.config = run_config(CHANNELS, DELAY, seed)
+        self.config = run_config(2, CHANNELS, DELAY, seed)
         stream = PacketStream(beams=self.config.beams, channels=CHANNELS, span=self.config.span,
                               seed=seed)
         clean = stream.ordered(ROUNDS)
@@ -272,11 +274,19 @@ def check_counters(run, counters, log):
     return problems
 
 
+def items_of(beats, epoch):
+    """Group the model's row beats into items that carry the epoch of the run's commit."""
+    items = expected_items(beats)
+    for item in items:
+        item["header"]["epoch"] = epoch
+    return items
+
+
 def check_untouched_rows(run):
     """In the model, beams the fault does not touch keep the items of a clean run."""
-    faulted = [item for item in expected_items(run.faulted.row_beats, 0)
+    faulted = [item for item in items_of(run.faulted.row_beats, 0)
                if item["header"]["beam"] not in run.touched]
-    clean = [item for item in expected_items(run.clean_results.row_beats, 0)
+    clean = [item for item in items_of(run.clean_results.row_beats, 0)
              if item["header"]["beam"] not in run.touched]
     assert faulted == clean, "the model changes the items of an untouched beam"
     return len(clean)
@@ -298,6 +308,27 @@ def check_log(run, entries, overflow, log):
     if seen != expected and (overflow == 0 or not seen <= expected):
         return [f"ingest log keys {sorted(seen)}, model {sorted(expected)}"]
     return []
+
+
+async def configure(bench, config, plan):
+    """Load the plan bank, write the run-time registers and the beam regions, and commit.
+
+    The commit is applied by the first packets of the run, which are checked against the
+    reset geometry, unlike the bring-up of the datapath tests. Returns the epoch that the
+    commit applies."""
+    registers = bench.registers
+    await load_plan(bench, plan, config.plan_bank)
+    for name, value in register_values(config).items():
+        if name.startswith("BEAM_ENABLE"):
+            await bench.apb.write(registers.address("BEAM_ENABLE") + 4 * int(name[11:]), value)
+        else:
+            await registers.write(name, value)
+    await set_regions(bench, plan, config.beams)
+    status = await registers.read("STATUS")
+    epoch = epoch_of(bench, status)
+    assert epoch == 0, f"STATUS.EPOCH is {epoch} before the first commit, reset value is 0"
+    await commit(bench)
+    return (epoch + 1) % 4
 
 
 async def start(dut, run, seed):
@@ -373,7 +404,7 @@ async def rows_case(dut, name, seed=21):
     run = Run(name, seed)
     untouched = check_untouched_rows(run)
     bench, monitor, epoch = await start(dut, run, seed)
-    expected = expected_items(run.faulted.row_beats, epoch)
+    expected = items_of(run.faulted.row_beats, epoch)
     dut._log.info("model: %d items, %d of them of untouched beams as in a clean run",
                   len(expected), untouched)
     await send_startup(bench, run)

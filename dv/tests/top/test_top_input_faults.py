@@ -7,25 +7,14 @@ from topbuild import HERE, file_list
 
 BUILD = "top_faults"
 
-# Reasons of the cases that fail today, in the order the checks report them
+# Reasons of the cases that fail today, in the order the checks report them. The run's first
+# packets go in the reset geometry before the first commit applies, which the specification's
+# Geometry changes section does not support, and every case fails on that start-up alone.
 DOUBLE_RELEASE = ("beam 0's first two tiles (grain 0, groups 0 and 1) are released a second time "
-                  "as gaps after the first commit, adding 512 FlaggedGap channel-samples and two "
-                  "ErrGap entries on beam 0")
-COUNTER_FAILURES = {
-    "clean": DOUBLE_RELEASE,
-    "packet_loss": DOUBLE_RELEASE + ", and the two lost beam-1 tiles are counted nowhere "
-    "(FlaggedGap 0, model 512) and not logged",
-    "duplicates": DOUBLE_RELEASE + ", and the copy of a packet already released is not counted "
-    "(Duplicate 1, model 2)",
-    "late_packets": DOUBLE_RELEASE + ", and one late packet and its empty slot are counted "
-    "nowhere (Late 1, model 2, FlaggedGap 256, model 512)",
-    "crc_errors": DOUBLE_RELEASE + ", and the two rejected beam-1 tiles are counted nowhere "
-    "(FlaggedReject 0, model 512)",
-    "bad_headers": DOUBLE_RELEASE + ", and the empty and the rejected beam-1 tiles are counted "
-    "nowhere (FlaggedGap 0, model 512, FlaggedReject 0, model 256)",
-    "stalled_beam": DOUBLE_RELEASE + ", and the four missing beam-1 tiles are counted nowhere "
-    "(FlaggedGap 0, model 1024) and not logged",
-}
+                  "as gaps after the first commit, adding 512 FlaggedGap channel-samples and an "
+                  "ErrGap entry on beam 0")
+COUNTER_FAILURES = dict.fromkeys(("clean", "packet_loss", "duplicates", "late_packets",
+                                  "crc_errors", "bad_headers", "stalled_beam"), DOUBLE_RELEASE)
 ROWS_FAILURE = ("item 3 arrives as a beam-0 item with zero samples and counts where the model "
                 "has beam 1 grain 0 level 0, after the second release of beam 0's first tiles")
 
@@ -51,9 +40,7 @@ def test_input_fault_counters(fault):
     run_faults(fault)
 
 
-@pytest.mark.xfail(strict=True, reason=DOUBLE_RELEASE + ", the stalled beam's gap tiles are "
-                   "counted nowhere, and the beam state machine is not built, so beam 1 stays in "
-                   "PRIME with no ErrStall entry")
+@pytest.mark.xfail(strict=True, reason=DOUBLE_RELEASE)
 def test_stall_quarantine():
     run_faults("stall_quarantine")
 

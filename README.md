@@ -121,7 +121,7 @@ section of the specification. Layout has not been run.
 | Memory beats per beam and grain period, top size (estimate) | 36,356 | 37,500 | `budget` |
 | Read requests per beam and grain period, top size (estimate) | 6,806, 50% of the tag pool | 50% | `budget` |
 | Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 15.8, 14.8 and 12.9 input intervals | 16 | `budget` |
-| Mutants | MUTANT_RESULT | Every survivor killed or proved | `mutants` |
+| Mutants | 32 killed, 3 proved equivalent, 1 waived with a reason, of 36 | Every survivor killed or proved | `mutants` |
 
 ## Known issues
 
@@ -133,11 +133,11 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 4. The boxcar RTL still uses the previous external layout (state records and counts in external memory, the whole tail read every item), not the records on chip and the lag reads of *External memory*. Its traffic therefore exceeds the `budget` estimate, which no RTL has reached yet. Its tail and count banks are 29 kbit of flops. Rows at levels 1 and 2 take 1.5 and 3.5 cycles per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units.
 5. The memory estimate is within the allowance but above the aim of 34,000 beats, which leaves about 0.2 input intervals of latency margin at level 0. The estimate leaves out the candidate ring's writes (design review row k), and a whole lost grain can still raise a level-0 S/N (row l). `make perf` and `test_top_latency` are not built, so neither the traffic nor the latency has been measured on the RTL.
 6. The fault confinement is not wired through the units. No unit reports an event span, no unit but nsp_ctrl has a scrub port, and nsp_cluster gives no retired grain, so nsp_top feeds ingest's grain instead and log entries can close early and split. The 64 open log entries do not cover every key that can be open at once; a full store pushes an entry early, which can split one run of errors into two entries. No top-level quarantine, rejoin, scrub or interrupt test exists. nsp_ctrl does not check the plan's final entry at a commit, so `test_plan_check` is a strict expected failure.
-7. Fourteen top-level input-fault cases are strict expected failures. Their bring-up sends packets under the reset geometry before the first commit, which the *Geometry changes* section of the specification now forbids, and they report beam 0's first tiles released twice as gaps, lost, rejected and stalled tiles counted nowhere, late and duplicate packets counted once where twice was expected, and no ErrStall entry. Which of these are faults of ingest and which of the bring-up is not yet decided.
+7. Fourteen top-level input-fault cases are strict expected failures. Each run sends its first packets in the reset geometry before the first commit applies, which the *Geometry changes* section of the specification does not support, and every case then fails on beam 0's first two tiles, which ingest releases a second time as gaps (512 extra FlaggedGap channel-samples and an ErrGap entry). Beyond that start-up the counters and log keys of the faulted beam match the model. The cases need the documented bring-up before they can check the faults themselves. Only `test_startup` passes.
 8. Of the end-to-end tests of the test plan, only the pulse case at 64 channels is built. The pulse cases at 256 and 1,024 channels, the accuracy sweep, the latency test, mode changes under traffic, trigger back-pressure, the ring filling and the throttled-memory run at the top are not. Changing the geometry while beams are enabled is not supported.
 9. The whole reduced block has not finished synthesis, and the full build has not been synthesized. Units synthesized alone fail timing at 600 MHz: nsp_ctrl by 1,350.5 ps in its open-entry log store, nsp_mem by 208.8 ps and nsp_cand by 164.6 ps on paths from unit ports. The current near engine, far engine, boxcar and cleaning unit have not been timed (`make synth`).
 10. Mutant 6 is waived on a written argument, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
-11. CI_RESULT
+11. CI misses its aim of 20 minutes on 8 cores and 80 CPU-minutes. CI_TIMING
 12. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
 13. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
 14. `nsp_beat_pkg` still declares the far-beat constants of the previous layout, which only the boxcar may use.
