@@ -161,6 +161,7 @@ module nsp_ctrl_log
   // Count lost events, both entries that found the queue full and internal events lost in a
   // held slot
   logic [16:0] drops;
+  logic [16:0] drops_q;
   logic [31:0] overflow_q;
 
   always_comb begin
@@ -170,18 +171,29 @@ module nsp_ctrl_log
     end
   end
 
+  // Register the drops before the counter. The push decision ends late in the cycle and leaves
+  // no time for the 32-bit saturating add.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drops_q <= '0;
+    end else begin
+      drops_q <= drops;
+    end
+  end
+
+  // Add the drops, saturating
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overflow_q <= '0;
     end else if (overflow_clear_i) begin
-      overflow_q <= 32'(drops);
-    end else if (drops != '0) begin
-      overflow_q <= (overflow_q > ~32'(drops)) ? '1 : overflow_q + 32'(drops);
+      overflow_q <= 32'(drops_q);
+    end else if (drops_q != '0) begin
+      overflow_q <= (overflow_q > ~32'(drops_q)) ? '1 : overflow_q + 32'(drops_q);
     end
   end
 
   assign overflow_count_o = overflow_q;
-  assign overflow_o = drops != '0;
+  assign overflow_o = drops_q != '0;
 
   // Queue checks
   `NSP_ASSERT(PopOnlyWhenValid, pop_i |-> head_valid_o)
