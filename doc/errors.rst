@@ -120,8 +120,10 @@ second entry. A full store loses no event.
 The queue holds 64 entries and is read through the log registers. An entry
 that the first rule, the second rule or a full store pushes while the queue
 is full is lost, its event count is added to ``LOG_OVERFLOW`` and the
-log-overflow interrupt is raised. The scan instead keeps an entry open until
-the queue has room. The log-not-empty interrupt is raised while the queue
+log-overflow interrupt is raised. Both follow the lost push by one cycle, so
+you see the count one cycle after the entry would have reached the queue. A
+clear of ``LOG_OVERFLOW`` in that cycle leaves the late count in the register.
+The scan instead keeps an entry open until the queue has room. The log-not-empty interrupt is raised while the queue
 holds an entry.
 
 Beam states
