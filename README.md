@@ -135,7 +135,7 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 6. The fault confinement is not wired through the units. No unit reports an event span, no unit but nsp_ctrl has a scrub port, and nsp_cluster gives no retired grain, so nsp_top feeds ingest's grain instead and log entries can close early and split. The 64 open log entries do not cover every key that can be open at once; a full store pushes an entry early, which can split one run of errors into two entries. No top-level quarantine, rejoin, scrub or interrupt test exists. nsp_ctrl does not check the plan's final entry at a commit, so `test_plan_check` is a strict expected failure.
 7. Fourteen top-level input-fault cases are strict expected failures. Each run sends its first packets in the reset geometry before the first commit applies, which the *Geometry changes* section of the specification does not support, and every case then fails on beam 0's first two tiles, which ingest releases a second time as gaps (512 extra FlaggedGap channel-samples and an ErrGap entry). Beyond that start-up the counters and log keys of the faulted beam match the model. The cases need the documented bring-up before they can check the faults themselves. Only `test_startup` passes.
 8. Of the end-to-end tests of the test plan, only the pulse case at 64 channels is built. The pulse cases at 256 and 1,024 channels, the accuracy sweep, the latency test, mode changes under traffic, trigger back-pressure, the ring filling and the throttled-memory run at the top are not. Changing the geometry while beams are enabled is not supported.
-9. The whole reduced block has not finished synthesis, and the full build has not been synthesized. Units synthesized alone fail timing at 600 MHz: nsp_ctrl by 1,350.5 ps in its open-entry log store, nsp_mem by 208.8 ps and nsp_cand by 164.6 ps on paths from unit ports. The current near engine, far engine, boxcar and cleaning unit have not been timed (`make synth`).
+9. The whole reduced block has not finished synthesis, and the full build has not been synthesized. Units synthesized alone fail timing at 600 MHz: nsp_ctrl by 862.0 ps in its open-entry log store, nsp_mem by 208.8 ps and nsp_cand by 164.6 ps on paths from unit ports. The current near engine, far engine, boxcar and cleaning unit have not been timed (`make synth`).
 10. Mutant 6 is waived on a written argument, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
 11. CI misses its aim of 20 minutes on 8 cores and 80 CPU-minutes. CI_TIMING
 12. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
