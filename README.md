@@ -130,7 +130,7 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 1. nsp_fdmt_near reaches 14.0 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure.
 2. The near history is 2.15 times the exact tails at the top size (517 Mbit) against the bound of 1.25, because of whole-word rounding and the count and pointer words. The built RAMs hold 764 Mbit, because every level gets the size of level 0.
 3. nsp_fdmt_far runs its final stage at 0.80 to 1.00 rows a cycle but each item waits once for its first history read, so an item reaches only 0.41 to 0.64 rows a cycle against 1.
-4. The boxcar RTL still uses the previous external layout (state records and counts in external memory, the whole tail read every item), not the records on chip and the lag reads of *External memory*. Its traffic therefore exceeds the `budget` estimate, which no RTL has reached yet. Its tail and count banks are 29 kbit of flops. Rows at levels 1 and 2 take 1.5 and 3.5 cycles per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units.
+4. The boxcar RTL still uses the previous external layout (state records and counts in external memory, the whole tail read every item), not the records on chip and the lag reads of *External memory*. Its traffic therefore exceeds the `budget` estimate, which no RTL has reached yet. Its tail and count banks are 29 kbit of flops. Rows at levels 1 and 2 take 1.5 and 3.5 cycles per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units. Its region base is a beam-times-stride product formed in its input cycle, which nsp_mem splits over three stages, and it has not been timed.
 5. The memory estimate is within the allowance but above the aim of 34,000 beats, which leaves about 0.2 input intervals of latency margin at level 0. The estimate leaves out the candidate ring's writes (design review row k), and a whole lost grain can still raise a level-0 S/N (row l). `make perf` and `test_top_latency` are not built, so neither the traffic nor the latency has been measured on the RTL.
 6. The fault confinement is not wired through the units. No unit reports an event span, no unit but nsp_ctrl has a scrub port, and nsp_cluster gives no retired grain, so nsp_top feeds ingest's grain instead and log entries can close early and split. The 64 open log entries do not cover every key that can be open at once; a full store pushes an entry early, which can split one run of errors into two entries. No top-level quarantine, rejoin, scrub or interrupt test exists. nsp_ctrl does not check the plan's final entry at a commit, so `test_plan_check` is a strict expected failure.
 7. Fourteen top-level input-fault cases are strict expected failures. Each run sends its first packets in the reset geometry before the first commit applies, which the *Geometry changes* section of the specification does not support, and every case then fails on beam 0's first two tiles, which ingest releases a second time as gaps (512 extra FlaggedGap channel-samples and an ErrGap entry). Beyond that start-up the counters and log keys of the faulted beam match the model. The cases need the documented bring-up before they can check the faults themselves. Only `test_startup` passes.
