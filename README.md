@@ -137,7 +137,7 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 8. Of the end-to-end tests of the test plan, only the pulse case at 64 channels is built. The pulse cases at 256 and 1,024 channels, the accuracy sweep, the latency test, mode changes under traffic, trigger back-pressure, the ring filling and the throttled-memory run at the top are not. Changing the geometry while beams are enabled is not supported.
 9. The whole reduced block has not finished synthesis, and the full build has not been synthesized. Units synthesized alone fail timing at 600 MHz: nsp_ctrl by 862.0 ps in its open-entry log store, nsp_mem by 208.8 ps and nsp_cand by 164.6 ps on paths from unit ports. The current near engine, far engine, boxcar and cleaning unit have not been timed (`make synth`).
 10. Mutant 6 is waived on a written argument, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
-11. CI misses its aim of 20 minutes on 8 cores and 80 CPU-minutes. CI_TIMING
+11. CI misses its CPU aim. One `.ci/run` on a fresh clone took 16.3 minutes on this 8-core machine, within the aim of 20, but used 107 CPU-minutes against 80 (`elab` 19, `lint` 2, `test` 52 and `mutants` 34). The longest single steps are the full build's Yosys elaboration (15 minutes of wall time) and the top-level pulse and 256-channel cases (about 4 minutes each). Each mutant baseline reruns unit tests that `test` has just run. The requirements aim at ten minutes.
 12. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
 13. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
 14. `nsp_beat_pkg` still declares the far-beat constants of the previous layout, which only the boxcar may use.
