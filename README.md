@@ -54,6 +54,8 @@ have passed. When the run ends, `.ci/run` prints the wall and CPU time of every 
 | `elab` | Yosys with `read_slang` on both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `test` | The model's self-checks, every unit test and the top-level tests, on the reduced build from random initial state with assertions on |
 | `mutants` | The committed one-line RTL faults, each against its unit test, and an equivalence proof for every row that the table marks as proved |
+| `budget` | Outside CI. The memory, cycle and latency estimate of the top-size mode, which prints the tables of the Budgets section |
+| `synth` | Outside CI. Yosys synthesis to ASAP7 cells and OpenSTA timing at 600 MHz at the slow corner, whole or one unit with `SYNTH_TOP` (see the Implementation section) |
 
 Each Verilator model is built once per configuration and shared by every test that uses it. A
 model's folder in `build/sim` is named by a digest of its top level, parameters, defines and
