@@ -8,7 +8,7 @@ from nspmodel import Model
 from nspmodel.config import GROUP_CHANNELS
 from nspmodel.config import register_values
 from nsptb.bench import Bench
-from nsptb.bringup import commit, epoch_of, load_plan, set_regions
+from nsptb.bringup import commit, epoch_of, load_plan, set_regions, write_enables
 from nsptb.monitors import RowStreamMonitor
 from nsptb.packets import PacketStream
 from nsptb.svpackage import nsp_pkg
@@ -319,10 +319,9 @@ async def configure(bench, config, plan):
     registers = bench.registers
     await load_plan(bench, plan, config.plan_bank)
     for name, value in register_values(config).items():
-        if name.startswith("BEAM_ENABLE"):
-            await bench.apb.write(registers.address("BEAM_ENABLE") + 4 * int(name[11:]), value)
-        else:
+        if not name.startswith("BEAM_ENABLE"):
             await registers.write(name, value)
+    await write_enables(bench, config.enabled)
     await set_regions(bench, plan, config.beams)
     status = await registers.read("STATUS")
     epoch = epoch_of(bench, status)

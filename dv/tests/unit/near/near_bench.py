@@ -298,14 +298,13 @@ class NearBench:
                               "count": count, "last": int(position == len(rows) - 1)})
         self.expected.extend(beats)
 
-    async def wait_done(self, limit=5_000_000, quiet_limit=None):
+    async def wait_done(self, limit=5_000_000, quiet_limit=QUIET_LIMIT):
         """Wait until every expected beat has arrived, then compare.
 
         The watchdog fails the test when no beat arrives for quiet_limit cycles, which is far
         longer than any item's pipeline fill, so a hang is found without running to limit.
         """
         dut = self.dut
-        quiet_limit = quiet_limit or QUIET_LIMIT
         cycles = 0
         quiet = 0
         seen = len(self.received)
