@@ -262,8 +262,8 @@ data.
 A patrol scrub in nsp_ctrl reads every SECDED SRAM word in turn with the
 same correction and write-back rules. Every ``SCRUB_INTERVAL`` cycles it
 requests one word from the next target in a fixed rotation over the RAM
-groups of ingest, nsp_rfi, nsp_ladder, nsp_fdmt_near, nsp_fdmt_far and
-nsp_cluster, then the plan banks and the host mask. A ``SCRUB_INTERVAL`` of
+groups of ingest, nsp_rfi, nsp_ladder, nsp_fdmt_near, nsp_fdmt_far,
+nsp_cluster and nsp_boxcar, then the plan banks and the host mask. A ``SCRUB_INTERVAL`` of
 zero stops the scrub. ``SCRUB_WORDS`` counts the words read.
 
 .. list-table:: Scrub bus, one pair per group

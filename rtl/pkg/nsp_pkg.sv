@@ -366,9 +366,10 @@ package nsp_pkg;
     ScrubLadder  = 3'd2,
     ScrubNear    = 3'd3,
     ScrubFar     = 3'd4,
-    ScrubCluster = 3'd5
+    ScrubCluster = 3'd5,
+    ScrubBoxcar  = 3'd6
   } scrub_group_e;
-  localparam int unsigned NumScrubGroups = 6;
+  localparam int unsigned NumScrubGroups = 7;
 
   // Answer of a scrub group to its request
   typedef struct packed {

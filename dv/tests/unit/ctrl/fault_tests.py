@@ -16,7 +16,7 @@ from fault_model import (
     MASK32, OFF, PRIME, QUARANTINE, REJOIN, RUN, UNIT_CTRL, BeamModel, LogModel,
 )
 
-NUM_SCRUB_GROUPS = 6
+NUM_SCRUB_GROUPS = 7
 NUM_SCRUB_TARGETS = NUM_SCRUB_GROUPS + 2
 UNIT_INGEST, UNIT_FAR, UNIT_MEM, UNIT_BOXCAR = 0, 4, 5, 6
 STATE_NAMES = {OFF: "OFF", PRIME: "PRIME", RUN: "RUN", QUARANTINE: "QUARANTINE",
@@ -471,7 +471,7 @@ async def scrub_pacing(dut):
     await apb.reg_write("SCRUB_INTERVAL", interval)
 
     # Groups answer after their own delay, and group 2 never does
-    delays = [0, 3, None, 1, 12, 5]
+    delays = [0, 3, None, 1, 12, 5, 2]
     rises = []
     grants = [0] * NUM_SCRUB_GROUPS
     wait = [0] * NUM_SCRUB_GROUPS
