@@ -5,7 +5,6 @@ rtl/ctrl/nsp_ctrl_regs.sv
 rtl/ctrl/nsp_ctrl_epoch.sv
 rtl/ctrl/nsp_ctrl_beam.sv
 rtl/ctrl/nsp_ctrl_fault.sv
-rtl/ctrl/nsp_ctrl_scrub_walk.sv
 rtl/ctrl/nsp_ctrl_scrub.sv
 rtl/ctrl/nsp_ctrl_plan.sv
 rtl/ctrl/nsp_ctrl_mask.sv

@@ -192,7 +192,7 @@ module nsp_ctrl_mask
   logic [  NumRams-1:0] scrub_ram_gnt;
   logic [MaskWordW-1:0] scrub_addr;
 
-  nsp_ctrl_scrub_walk #(
+  nsp_scrub_walk #(
       .NumRams(NumRams),
       .Depth  (MaskWords)
   ) u_scrub_walk (

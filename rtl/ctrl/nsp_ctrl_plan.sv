@@ -138,7 +138,7 @@ module nsp_ctrl_plan
   logic [2*NumBanks-1:0] scrub_ram_gnt;
   logic [PlanIndexW-1:0] scrub_addr;
 
-  nsp_ctrl_scrub_walk #(
+  nsp_scrub_walk #(
       .NumRams(2 * NumBanks),
       .Depth  (PlanDepth)
   ) u_scrub_walk (

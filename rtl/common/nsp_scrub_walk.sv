@@ -1,8 +1,8 @@
-// Scrub address walk of one RAM group
+// Patrol scrub walk of one RAM group
 
 `include "nsp_assert.svh"
 
-module nsp_ctrl_scrub_walk
+module nsp_scrub_walk
   import nsp_pkg::*;
 #(
     parameter  int unsigned NumRams = 1,
