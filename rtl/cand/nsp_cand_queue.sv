@@ -43,9 +43,12 @@ module nsp_cand_queue
   candidate_t fifo_out;
   logic [FillW-1:0] fifo_level;
   logic [LostW-1:0] pending_q;
-  logic [LostW-1:0] pending_base;
   logic [LostW-1:0] returned;
   logic [LostW:0] pending_sum;
+  logic [LostW:0] pending_sum_drop;
+  logic [LostW:0] returned_drop;
+  logic [LostW-1:0] pending_kept;
+  logic [LostW-1:0] pending_taken;
   logic pending_nonzero;
   logic take_overflow;
 
@@ -89,15 +92,29 @@ module nsp_cand_queue
   end
 
   // Add drops and returned counts, saturating
-  assign pending_base = take_overflow ? '0 : pending_q;
+  // Form every sum ahead and choose with the drop and the take last. A drop follows the candidate
+  // input and a take follows the ring's ready, which depends on a memory response, so both arrive
+  // late in the cycle.
   assign returned = returned_valid_i ? returned_lost_i : '0;
-  assign pending_sum = {1'b0, pending_base} + {1'b0, returned} + (LostW + 1)'(drop_o);
+  assign pending_sum = {1'b0, pending_q} + {1'b0, returned};
+  assign pending_sum_drop = {1'b0, pending_q} + {1'b0, returned} + (LostW + 1)'(1);
+  assign returned_drop = {1'b0, returned} + (LostW + 1)'(1);
+
+  always_comb begin
+    if (drop_o) begin
+      pending_kept  = pending_sum_drop[LostW] ? '1 : pending_sum_drop[LostW-1:0];
+      pending_taken = returned_drop[LostW] ? '1 : returned_drop[LostW-1:0];
+    end else begin
+      pending_kept  = pending_sum[LostW] ? '1 : pending_sum[LostW-1:0];
+      pending_taken = returned;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
     end else begin
-      pending_q <= pending_sum[LostW] ? '1 : pending_sum[LostW-1:0];
+      pending_q <= take_overflow ? pending_taken : pending_kept;
     end
   end
 

@@ -66,6 +66,8 @@ module nsp_cand_ring
   logic [RingIndexW-1:0] write_index_q;
   logic [RingIndexW-1:0] write_index_next;
   logic [SeqW-1:0] seq_q;
+  logic [SeqW-1:0] seq_current;
+  logic issued_q;
   logic faulted_q;
   logic clear_pending_q;
   logic gap_q;
@@ -152,7 +154,7 @@ module nsp_cand_ring
 
   assign issue_index = issue_retry ? retry_index : tail_q;
   assign issue_entry = issue_retry ? entry_q[retry_index] : entry_i;
-  assign issue_seq = issue_retry ? seq_table_q[retry_index] : seq_q;
+  assign issue_seq = issue_retry ? seq_table_q[retry_index] : seq_current;
   assign issue_addr = issue_retry ? addr_table_q[retry_index] : base_q + BeatAddrW'(slot_q);
 
   nsp_cand_descriptor u_descriptor (
@@ -270,6 +272,12 @@ module nsp_cand_ring
   assign discard_normal_o = discard && !head_entry.overflow;
   assign discard_lost_o = head_entry.overflow ? head_entry.lost : LostW'(1);
 
+  // Step the sequence number a cycle after each new slot
+  // The increment starts at a flop rather than at issue_new, which depends on the memory port's
+  // ready in the same cycle. With the enable inside the add, synthesis builds the increment as a
+  // carry chain behind that late signal.
+  assign seq_current = seq_q + SeqW'(issued_q);
+
   // Step slot indexes with wrap at the ring size
   assign slot_after_next = (slot_next_q + 1'b1 == size_q) ? '0 : slot_next_q + 1'b1;
   assign write_index_next = (write_index_q + 1'b1 == size_q) ? '0 : write_index_q + 1'b1;
@@ -280,6 +288,7 @@ module nsp_cand_ring
       slot_next_q <= RingIndexW'(1);
       write_index_q <= '0;
       seq_q <= '0;
+      issued_q <= 1'b0;
       faulted_q <= 1'b0;
       clear_pending_q <= 1'b0;
       gap_q <= 1'b0;
@@ -287,10 +296,11 @@ module nsp_cand_ring
       tail_q <= '0;
       count_q <= '0;
     end else begin
+      seq_q <= seq_current;
+      issued_q <= issue_new;
       if (issue_new) begin
         slot_q <= slot_next_q;
         slot_next_q <= slot_after_next;
-        seq_q <= seq_q + 1'b1;
         tail_q <= tail_q + 1'b1;
       end
       if (pop_head) begin
@@ -342,7 +352,7 @@ module nsp_cand_ring
   always_ff @(posedge clk_i) begin
     if (issue_new) begin
       entry_q[tail_q] <= entry_i;
-      seq_table_q[tail_q] <= seq_q;
+      seq_table_q[tail_q] <= seq_current;
       addr_table_q[tail_q] <= issue_addr;
       slot_table_q[tail_q] <= slot_q;
       tries_q[tail_q] <= '0;
@@ -362,6 +372,7 @@ module nsp_cand_ring
   `NSP_ASSERT(OutstandingBound,
               !clear_pending_q |-> 32'(tag_level) + 32'(retry_level) <= 32'(count_q))
   `NSP_ASSERT(NoIssueWhenFaulted, faulted_q |-> !issue_any)
+  `NSP_ASSERT(ClearAfterSequenceStep, clear_done |-> !issued_q)
   `NSP_ASSERT(ReqHeld, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
   `NSP_ASSERT(FaultHoldsIndex, faulted_q && !clear_pending_q && !retire |=> $stable(write_index_q))
