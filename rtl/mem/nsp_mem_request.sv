@@ -59,13 +59,13 @@ module nsp_mem_request
   wide_t offset_q;
   wide_t base_q[2:1];
   wide_t end_offset_q;
-  logic [IssueStages:1] bad_shape_q;
+  logic [IssueStages:2] bad_shape_q;
   wide_t pair_q[Partials/2];
   wide_t quad_q[Partials/4];
   wide_t product_q;
   wide_t low_q;
   wide_t high_q;
-  logic below_q;
+  wide_t base_end_q;
   logic outside_q;
   logic overflow_q;
 
@@ -152,26 +152,28 @@ module nsp_mem_request
     if (!rst_ni) begin
       data_base_q   <= '0;
       beam_stride_q <= '0;
+      base_end_q    <= '0;
     end else begin
       data_base_q   <= data_base_i;
       beam_stride_q <= beam_stride_i;
+      base_end_q    <= wide_t'(data_base_q) + wide_t'(beam_stride_q);
     end
   end
 
-  // Form the partial products of beam times stride
+  // Form the partial products of beam times stride from the registered grant
   always_comb begin
     for (int unsigned index = 0; index < Partials; index++) begin
       partial[index] = '0;
-      if (index < BeamW && granted.request.beam[index%BeamW]) begin
+      if (index < BeamW && held_q[1].request.beam[index%BeamW]) begin
         partial[index] = wide_t'(beam_stride_q) << index;
       end
     end
   end
 
-  assign page_end = PageEndW'(granted.request.beat_addr[PageBeatW-1:0])
-      + PageEndW'(granted.request.beats);
-  assign burst_legal = granted.request.beats != '0
-      && granted.request.beats <= BurstW'(MaxBurstBeats) && page_end <= PageEndW'(PageBeats);
+  assign page_end = PageEndW'(held_q[1].request.beat_addr[PageBeatW-1:0])
+      + PageEndW'(held_q[1].request.beats);
+  assign burst_legal = held_q[1].request.beats != '0
+      && held_q[1].request.beats <= BurstW'(MaxBurstBeats) && page_end <= PageEndW'(PageBeats);
 
   // Advance the valid flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,66 +184,64 @@ module nsp_mem_request
     end
   end
 
-  // Stage 1: byte offset, base and pairs of partial products
-  // Add the base a stage later, because the arbiter and the request select leave no room for a
-  // wide add behind them.
+  // Stage 1: granted request, byte offset and base
+  // Only register the grant here. The arbiter and the request select leave no room for an add
+  // behind them.
   always_ff @(posedge clk_i) begin
     held_q[1] <= granted;
-    bad_shape_q[1] <= !burst_legal;
     offset_q <= wide_t'(granted.request.beat_addr) << ByteShift;
     base_q[1] <= granted.request.search ? wide_t'(data_base_q) : '0;
+  end
+
+  // Stage 2: byte address, burst end offset, burst shape and pairs
+  always_ff @(posedge clk_i) begin
+    held_q[2] <= held_q[1];
+    bad_shape_q[2] <= !burst_legal;
+    base_q[2] <= base_q[1];
+    address_q[2] <= offset_q + base_q[1];
+    end_offset_q <= offset_q + (wide_t'(held_q[1].request.beats) << ByteShift);
     for (int unsigned index = 0; index < Partials / 2; index++) begin
       pair_q[index] <= partial[2*index] + partial[2*index+1];
     end
   end
 
-  // Stage 2: byte address, burst end offset and quads
-  always_ff @(posedge clk_i) begin
-    held_q[2] <= held_q[1];
-    bad_shape_q[2] <= bad_shape_q[1];
-    base_q[2] <= base_q[1];
-    address_q[2] <= offset_q + base_q[1];
-    end_offset_q <= offset_q + (wide_t'(held_q[1].request.beats) << ByteShift);
-    for (int unsigned index = 0; index < Partials / 4; index++) begin
-      quad_q[index] <= pair_q[2*index] + pair_q[2*index+1];
-    end
-  end
-
-  // Stage 3: region offset of the beam
+  // Stage 3: burst end address and quads
   always_ff @(posedge clk_i) begin
     held_q[3] <= held_q[2];
     bad_shape_q[3] <= bad_shape_q[2];
     address_q[3] <= address_q[2];
     end_address_q[3] <= end_offset_q + base_q[2];
-    product_q <= quad_q[0] + quad_q[1];
+    for (int unsigned index = 0; index < Partials / 4; index++) begin
+      quad_q[index] <= pair_q[2*index] + pair_q[2*index+1];
+    end
   end
 
-  // Stage 4: region start
+  // Stage 4: region offset of the beam
   always_ff @(posedge clk_i) begin
     held_q[4] <= held_q[3];
     bad_shape_q[4] <= bad_shape_q[3];
     address_q[4] <= address_q[3];
     end_address_q[4] <= end_address_q[3];
-    low_q <= wide_t'(data_base_q) + product_q;
+    product_q <= quad_q[0] + quad_q[1];
   end
 
-  // Stage 5: region end and lower bound
+  // Stage 5: region start and end side by side
   always_ff @(posedge clk_i) begin
     held_q[5] <= held_q[4];
     bad_shape_q[5] <= bad_shape_q[4];
     address_q[5] <= address_q[4];
     end_address_q[5] <= end_address_q[4];
-    high_q <= low_q + wide_t'(beam_stride_q);
-    below_q <= address_q[4] < low_q;
+    low_q <= wide_t'(data_base_q) + product_q;
+    high_q <= base_end_q + product_q;
   end
 
-  // Stage 6: upper bound
+  // Stage 6: both bounds
   always_ff @(posedge clk_i) begin
     held_q[6] <= held_q[5];
     bad_shape_q[6] <= bad_shape_q[5];
     address_q[6] <= address_q[5];
     end_address_q[6] <= end_address_q[5];
-    outside_q <= below_q || end_address_q[5] > high_q;
+    outside_q <= address_q[5] < low_q || end_address_q[5] > high_q;
     overflow_q <= end_address_q[5] > (wide_t'(1) << AxiAddrW);
   end
 
