@@ -43,7 +43,7 @@ module nsp_cand_queue
   candidate_t fifo_out;
   logic [FillW-1:0] fifo_level;
   logic [LostW-1:0] pending_q;
-  logic [LostW-1:0] returned;
+  logic [LostW-1:0] returned_q;
   logic [LostW:0] pending_sum;
   logic [LostW:0] pending_sum_drop;
   logic [LostW:0] returned_drop;
@@ -91,14 +91,24 @@ module nsp_cand_queue
     end
   end
 
+  // Register returned counts
+  // A count comes back only while the ring is set up again, and the ring takes no entry until the
+  // cycle after that ends, so the added cycle never lets an entry pass an uncounted loss.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_q <= '0;
+    end else begin
+      returned_q <= returned_valid_i ? returned_lost_i : '0;
+    end
+  end
+
   // Add drops and returned counts, saturating
   // Form every sum ahead and choose with the drop and the take last. A drop follows the candidate
   // input and a take follows the ring's ready, which depends on a memory response, so both arrive
   // late in the cycle.
-  assign returned = returned_valid_i ? returned_lost_i : '0;
-  assign pending_sum = {1'b0, pending_q} + {1'b0, returned};
-  assign pending_sum_drop = {1'b0, pending_q} + {1'b0, returned} + (LostW + 1)'(1);
-  assign returned_drop = {1'b0, returned} + (LostW + 1)'(1);
+  assign pending_sum = {1'b0, pending_q} + {1'b0, returned_q};
+  assign pending_sum_drop = {1'b0, pending_q} + {1'b0, returned_q} + (LostW + 1)'(1);
+  assign returned_drop = {1'b0, returned_q} + (LostW + 1)'(1);
 
   always_comb begin
     if (drop_o) begin
@@ -106,7 +116,7 @@ module nsp_cand_queue
       pending_taken = returned_drop[LostW] ? '1 : returned_drop[LostW-1:0];
     end else begin
       pending_kept  = pending_sum[LostW] ? '1 : pending_sum[LostW-1:0];
-      pending_taken = returned;
+      pending_taken = returned_q;
     end
   end
 
@@ -121,6 +131,7 @@ module nsp_cand_queue
   `NSP_ASSERT(DropCountedOnce, drop_o |-> !(push_valid && fifo_in_ready))
   `NSP_ASSERT(CandidateNeverLost, cand_valid_i && cand_ready_o |-> drop_o || fifo_in_ready)
   `NSP_ASSERT(OutHeld, out_valid_o && !out_ready_i |=> out_valid_o)
+  `NSP_ASSERT(ReturnedBeforeTake, returned_q != '0 |-> !out_ready_i)
   `NSP_ASSERT(LevelBound, 32'(fifo_level) <= Depth)
   `NSP_ASSERT_KNOWN(ReadyKnown, cand_ready_o)
   `NSP_ASSERT_KNOWN(OutValidKnown, out_valid_o)
