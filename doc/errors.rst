@@ -98,33 +98,135 @@ when:
 Each detected error therefore lies in exactly one entry, and the entries of
 one key appear in grain order. The order between keys depends on timing.
 
-The open entries sit in a store of 64 entries held in flops. An event is
-compared with every open entry in one pipeline stage, and the entry it
-matches is updated in the next, so the store takes one event every cycle. A
-scan visits one entry a cycle and pushes the entries that the second and
-third rules close, so such an entry reaches the queue within 64 cycles of
-its closing condition. An entry opened by one event whose span already
-reaches ``LOG_SPAN_MAX`` is also pushed by the scan, and an event of the same
-key that arrives before the scan joins it.
+Open-entry store
+~~~~~~~~~~~~~~~~
 
-About 26 pairs of kind and unit can report against a beam, so in the full
-build with 256 beams the store cannot hold every key that might be open at
-once. Its 64 entries hold every key of two beams together, or one kind of
-error on 64 beams, for as long as an entry stays open.
+The open entries sit in an SRAM with SECDED that holds one entry for every key
+that can be open at once, so an event finds its entry by address and no
+search is needed. The pairs of kind and unit that report against a beam each
+own one entry per beam of the build, at key p x MaxBeams + beam for pair p of
+the first table below. The pairs that report with beam 0 only own one entry
+each after them, at key 32 x MaxBeams + q for pair q of the second table.
+Key 0 is the first pair's entry for beam 0.
 
-An event of a key that has no open entry takes a free entry. When all 64 are
-open, the entry at the scan position is pushed at once to make room, so the
-error it holds is reported early and its key may later be reported again in a
-second entry. A full store loses no event.
+.. list-table:: Pairs with one entry per beam
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Pair
+     - Kind and unit
+   * - 0 to 8
+     - ``ErrCrc``, ``ErrHeader``, ``ErrLength``, ``ErrSeqJump``,
+       ``ErrDuplicate``, ``ErrLate``, ``ErrGap``, ``ErrCorrectable`` and
+       ``ErrUncorrectable`` of ingest
+   * - 9 to 12
+     - ``ErrCorrectable`` and ``ErrUncorrectable`` of nsp_rfi, then of
+       nsp_ladder
+   * - 13 to 15
+     - ``ErrCorrectable``, ``ErrUncorrectable`` and ``ErrRegion`` of
+       nsp_fdmt_near
+   * - 16 and 17
+     - ``ErrCorrectable`` and ``ErrUncorrectable`` of nsp_fdmt_far
+   * - 18 to 22
+     - ``ErrCorrectable``, ``ErrUncorrectable``, ``ErrReadResponse``,
+       ``ErrWriteResponse`` and ``ErrRegion`` of nsp_mem
+   * - 23 to 25
+     - ``ErrCorrectable``, ``ErrUncorrectable`` and ``ErrPrefixRestart`` of
+       nsp_boxcar
+   * - 26 and 27
+     - ``ErrCorrectable`` and ``ErrUncorrectable`` of nsp_cluster
+   * - 28 to 30
+     - ``ErrRingWrite``, ``ErrCandOverflow`` and ``ErrTriggerOverflow`` of
+       nsp_cand
+   * - 31
+     - ``ErrStall`` of nsp_ctrl
+
+.. list-table:: Pairs with one entry for beam 0
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Pair
+     - Kind and unit
+   * - 0 to 3
+     - ``ErrCorrectable``, ``ErrUncorrectable``, ``ErrScrubCorrectable`` and
+       ``ErrScrubUncorrectable`` of nsp_ctrl
+   * - 4 to 17
+     - ``ErrScrubCorrectable`` then ``ErrScrubUncorrectable`` of ingest,
+       nsp_rfi, nsp_ladder, nsp_fdmt_near, nsp_fdmt_far, nsp_cluster and
+       nsp_boxcar, in that order
+
+.. list-table:: Store size
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Build
+     - Entries
+     - Storage
+   * - Reduced (4 beams)
+     - 146
+     - 146 words of 144 bits in six fakeregfile_128x64 macros
+   * - Full (256 beams)
+     - 8,210
+     - 8,210 words of 144 bits, about 1.2 Mbit
+
+An entry holds its first and last grain, its span limit (the first grain plus
+``LOG_SPAN_MAX`` minus one, fixed when it opens), its count and its detail,
+128 bits in two SECDED words. A count of zero marks the entry empty. The key
+gives the kind, unit and beam. Because every key has its own entry, nothing
+is pushed early and a key never has two open entries.
+
+An event whose pair is in neither table, or that gives a beam other than 0
+for a pair of the second table, is not kept. It is pushed at once as an entry
+of its own with a count of one.
+
+The store is pipelined for one event a cycle. The event is registered with
+its key, its last grain and its span limit, the key's entry is read, the word
+is registered and decoded, the entry is updated and the decision is
+registered, and the entry is written back in the next cycle while a closed
+entry is pushed. An event that follows an event of the same key within four
+cycles takes the newer entry from the pipeline instead of the RAM word, so
+back-to-back events of one key are all counted.
+
+Closing scan
+~~~~~~~~~~~~
+
+A scan reads one entry in every cycle that no event uses and pushes the
+entries that the second and third rules close, writing an empty entry in
+their place. It walks the keys in order. While events arrive in consecutive
+cycles, the store leaves one cycle in every eight to the scan and holds
+``error_ready_o`` low in it, so a full pass of the scan takes at most eight
+times the store size in cycles. An entry that the second or third rule closes
+therefore reaches the queue within 1,200 cycles in the reduced build and
+66,000 cycles in the full build, as long as the queue has room. The scan
+keeps an entry open while the queue has no room for it. An event of the key
+that meets a closed entry before the scan does pushes that entry itself and
+opens a new one.
+
+The scan reads are also the patrol scrub of the store. The scrub's store
+target is granted by the next scan read, and every scan read corrects a
+single-bit error and writes the corrected entry back.
+
+Store word errors
+~~~~~~~~~~~~~~~~~
+
+A correctable error in a store word is corrected and the entry written back.
+An uncorrectable error loses the entry. The store writes an empty entry in
+its place, and an event that found it opens a new entry. The loss is never
+silent. It is logged as ``ErrUncorrectable`` when an event found the word and
+as ``ErrScrubUncorrectable`` when the scan did, with unit ``UnitCtrl``, beam
+0, table 3 in detail bits 15:14 and the key in the bits below, so the count
+of those entries is the number of entries lost. Correctable errors are logged
+the same way as ``ErrCorrectable`` and ``ErrScrubCorrectable``.
+
+Log queue
+~~~~~~~~~
 
 The queue holds 64 entries and is read through the log registers. An entry
-that the first rule, the second rule or a full store pushes while the queue
-is full is lost, its event count is added to ``LOG_OVERFLOW`` and the
-log-overflow interrupt is raised. Both follow the lost push by one cycle, so
+that an event pushes while the queue is full is lost, its event count is
+added to ``LOG_OVERFLOW`` and the log-overflow interrupt is raised. Both follow the lost push by one cycle, so
 you see the count one cycle after the entry would have reached the queue. A
 clear of ``LOG_OVERFLOW`` in that cycle leaves the late count in the register.
-The scan instead keeps an entry open until the queue has room. The log-not-empty interrupt is raised while the queue
-holds an entry.
+The log-not-empty interrupt is raised while the queue holds an entry.
 
 Beam states
 -----------
@@ -263,7 +365,8 @@ A patrol scrub in nsp_ctrl reads every SECDED SRAM word in turn with the
 same correction and write-back rules. Every ``SCRUB_INTERVAL`` cycles it
 requests one word from the next target in a fixed rotation over the RAM
 groups of ingest, nsp_rfi, nsp_ladder, nsp_fdmt_near, nsp_fdmt_far,
-nsp_cluster and nsp_boxcar, then the plan banks and the host mask. A ``SCRUB_INTERVAL`` of
+nsp_cluster and nsp_boxcar, then the plan banks, the host mask and the error
+log's open-entry store. A ``SCRUB_INTERVAL`` of
 zero stops the scrub. ``SCRUB_WORDS`` counts the words read.
 
 .. list-table:: Scrub bus, one pair per group

@@ -606,8 +606,8 @@ The error log queue holds 64 coalesced entries, built as *Errors, beam states an
 describes. LOG_WORD0 to LOG_WORD3 show the oldest entry, and LOG_POP removes it. LOG_OVERFLOW
 counts the events of entries lost to a full queue. Errors found in the control unit's own RAMs are
 logged with unit 9 (ctrl), beam 0 and the grain at which they were found. Their detail holds the
-table in bits 15:14 (0 plan bank 0, 1 plan bank 1, 2 host mask) and the word address in the low
-bits. For the host mask, bits 13:12 name the RAM (0 shadow, 1 bank 0, 2 bank 1). Such an error
+table in bits 15:14 (0 plan bank 0, 1 plan bank 1, 2 host mask, 3 the log's open-entry store)
+and the word address or store key in the low bits. For the host mask, bits 13:12 name the RAM (0 shadow, 1 bank 0, 2 bank 1). Such an error
 found by the patrol scrub has kind 18 or 19 instead of 8 or 9.
 
 Unit ports of the control unit
@@ -668,7 +668,8 @@ valid to the cycle in which the answer is valid.
      - Error events (error_event_t) with the further grains each covers. The port takes one event a
        cycle. It is not ready while the control unit initializes, while an event of its own (a RAM
        error or a stall) waits to be logged, in a cycle with a span report or a pending beam
-       command, and for a confirmed sequence jump while a prime walk runs. A full queue drops and
+       command, for a confirmed sequence jump while a prime walk runs, and in the cycle that the
+       error log leaves to its closing scan after seven events in a row. A full queue drops and
        counts entries rather than stalling the units.
    * - span_report_i
      - in

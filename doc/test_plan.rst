@@ -87,9 +87,11 @@ Tests
      - Beam states
      - present
    * - ``test_fault[log_coalescing_random]``, ``[log_queue_overflow]``,
-       ``[log_store_full]``
-     - Coalescing, closing rules, a full open-entry store and a full queue
-       with ``LOG_OVERFLOW``
+       ``[log_every_key]``, ``[log_events_every_cycle]``,
+       ``[log_store_word_errors]``
+     - Coalescing, closing rules, every key of the store open at once, the
+       scan bound under events every cycle, store word errors and a full
+       queue with ``LOG_OVERFLOW``
      - Error log
      - present
    * - ``test_fault[scrub_pacing]``, ``[scrub_repairs_mask_word]``
@@ -99,8 +101,7 @@ Tests
      - present
    * - ``test_plan_check``
      - A commit that enables a beam on a plan whose final entry is not
-       D - 1 with low rows D/2 is refused. Strict expected failure until
-       nsp_ctrl checks it.
+       D - 1 with low rows D/2 is refused.
      - Search, plan
      - present
    * - ``test_mem[out_of_order_reads]``, ``[writes_then_read_back]``,

@@ -177,13 +177,17 @@
 #define NSP_LOG_COUNT_LSB          16u
 #define NSP_LOG_COUNT_MASK         0xFFFFu
 #define NSP_LOG_DEPTH              64u
-#define NSP_LOG_OPEN_ENTRIES       64u
+
+/* Open-entry store key: pair x beams + beam, then one key per beam-0 pair */
+#define NSP_LOG_BEAM_PAIRS         32u
+#define NSP_LOG_PLAIN_PAIRS        18u
 
 /* Detail of errors in the control unit's own RAMs */
 #define NSP_RAM_DETAIL_TABLE_LSB   14u
 #define NSP_RAM_TABLE_PLAN0        0u
 #define NSP_RAM_TABLE_PLAN1        1u
 #define NSP_RAM_TABLE_MASK         2u
+#define NSP_RAM_TABLE_LOG          3u
 #define NSP_RAM_DETAIL_MASK_RAM_LSB 12u
 
 /* Error units */

@@ -165,6 +165,7 @@ module nsp_ctrl
   // Initialization
   logic plan_init_done;
   logic mask_init_done;
+  logic log_init_done;
   logic init;
   logic init_busy;
   logic init_finished;
@@ -382,12 +383,12 @@ module nsp_ctrl
   );
 
   nsp_ctrl_init #(
-      .NumSources(4)
+      .NumSources(5)
   ) u_init (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .init_o(init),
-      .done_i({init_done_i, fault_init_done, mask_init_done, plan_init_done}),
+      .done_i({log_init_done, init_done_i, fault_init_done, mask_init_done, plan_init_done}),
       .busy_o(init_busy),
       .finished_o(init_finished)
   );
@@ -435,6 +436,10 @@ module nsp_ctrl
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .grain_i(grain_i),
+      .init_i(init),
+      .init_done_o(log_init_done),
+      .scrub_req_i(scrub_req[ScrubTargetLog]),
+      .scrub_answer_o(scrub_answer[ScrubTargetLog]),
       .span_max_i(fault_limits.log_span_max),
       .retire_grain_i(retire_grain_i),
       .ready_o(log_ready),

@@ -12,6 +12,12 @@ module nsp_ctrl_log
     input logic              rst_ni,
     input logic [GrainW-1:0] grain_i,
 
+    // Store initialization and patrol scrub
+    input  logic          init_i,
+    output logic          init_done_o,
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o,
+
     // Settings and progress
     input logic [LimitW-1:0] span_max_i,
     input logic [GrainW-1:0] retire_grain_i,
@@ -43,8 +49,9 @@ module nsp_ctrl_log
     output logic                       overflow_o
 );
 
-  localparam int unsigned NumHeld = NumRams + 1;
-  localparam int unsigned StallSource = NumRams;
+  localparam int unsigned StoreSource = NumRams;
+  localparam int unsigned StallSource = NumRams + 1;
+  localparam int unsigned NumHeld = NumRams + 2;
 
   typedef struct packed {
     error_event_t          event_data;
@@ -60,20 +67,39 @@ module nsp_ctrl_log
   logic any_held;
   logic event_valid;
   held_t event_data;
+  logic store_ready;
+  logic store_error_valid;
+  logic store_error_uncorrectable;
+  logic store_error_scrub;
+  logic [DetailW-1:0] store_error_detail;
+
+  // Form the kind of a RAM error
+  function automatic error_kind_e ram_kind(logic scrub, logic uncorrectable);
+    if (scrub) begin
+      return uncorrectable ? ErrScrubUncorrectable : ErrScrubCorrectable;
+    end
+    return uncorrectable ? ErrUncorrectable : ErrCorrectable;
+  endfunction
 
   // Form the internal events
   always_comb begin
     for (int i = 0; i < NumRams; i++) begin
       arrive[i] = ram_error_valid_i[i];
-      arrive_data[i].event_data.kind = ram_error_scrub_i[i] ?
-          (ram_error_uncorrectable_i[i] ? ErrScrubUncorrectable : ErrScrubCorrectable) :
-          (ram_error_uncorrectable_i[i] ? ErrUncorrectable : ErrCorrectable);
+      arrive_data[i].event_data.kind = ram_kind(ram_error_scrub_i[i], ram_error_uncorrectable_i[i]);
       arrive_data[i].event_data.unit = UnitCtrl;
       arrive_data[i].event_data.beam = '0;
       arrive_data[i].event_data.grain = grain_i;
       arrive_data[i].event_data.detail = ram_error_detail_i[i];
       arrive_data[i].span = '0;
     end
+    arrive[StoreSource] = store_error_valid;
+    arrive_data[StoreSource].event_data.kind = ram_kind(store_error_scrub,
+                                                        store_error_uncorrectable);
+    arrive_data[StoreSource].event_data.unit = UnitCtrl;
+    arrive_data[StoreSource].event_data.beam = '0;
+    arrive_data[StoreSource].event_data.grain = grain_i;
+    arrive_data[StoreSource].event_data.detail = store_error_detail;
+    arrive_data[StoreSource].span = '0;
     arrive[StallSource] = stall_valid_i;
     arrive_data[StallSource] = '{event_data: stall_event_i, span: stall_span_i};
   end
@@ -87,7 +113,7 @@ module nsp_ctrl_log
     for (int i = NumHeld - 1; i >= 0; i--) begin
       if (held_q[i]) begin
         drain = '0;
-        drain[i] = 1'b1;
+        drain[i] = store_ready;
         event_data = held_data_q[i];
       end
     end
@@ -117,7 +143,7 @@ module nsp_ctrl_log
   end
 
   assign held_drop = arrive & held_q & ~drain;
-  assign ready_o = !any_held;
+  assign ready_o = !any_held && store_ready;
   assign event_valid = any_held || error_valid_i;
 
   // Coalesce
@@ -126,21 +152,35 @@ module nsp_ctrl_log
   log_entry_t push_entry;
   logic lost_valid;
   logic [15:0] lost_count;
+  logic queue_room;
 
   nsp_ctrl_log_store u_store (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .init_i(init_i),
+      .init_done_o(init_done_o),
       .span_max_i(span_max_i),
       .retire_grain_i(retire_grain_i),
+      .ready_o(store_ready),
       .event_valid_i(event_valid),
       .event_i(event_data.event_data),
       .event_span_i(event_data.span),
+      .queue_room_i(queue_room),
       .push_valid_o(push_valid),
       .push_ready_i(push_ready),
       .push_entry_o(push_entry),
       .lost_valid_o(lost_valid),
-      .lost_count_o(lost_count)
+      .lost_count_o(lost_count),
+      .scrub_req_i(scrub_req_i),
+      .scrub_answer_o(scrub_answer_o),
+      .error_valid_o(store_error_valid),
+      .error_uncorrectable_o(store_error_uncorrectable),
+      .error_scrub_o(store_error_scrub),
+      .error_detail_o(store_error_detail)
   );
+
+  // Leave room for the push already on its way
+  assign queue_room = 32'(level_o) + 2 <= LogDepth;
 
   nsp_fifo_sync #(
       .Width($bits(log_entry_t)),
@@ -199,5 +239,6 @@ module nsp_ctrl_log
   `NSP_ASSERT(PopOnlyWhenValid, pop_i |-> head_valid_o)
   `NSP_ASSERT(OneDrainAtATime, $onehot0(drain))
   `NSP_ASSERT(NoUnitEventWhileHeld, any_held |-> !error_valid_i)
+  `NSP_ASSERT(DrainOnlyIntoStore, drain != '0 |-> store_ready)
 
 endmodule

@@ -9,36 +9,48 @@ module nsp_ctrl_log_store
     input logic clk_i,
     input logic rst_ni,
 
+    // Store initialization
+    input  logic init_i,
+    output logic init_done_o,
+
     // Settings and progress
     input logic [LimitW-1:0] span_max_i,
     input logic [GrainW-1:0] retire_grain_i,
 
-    // One event a cycle
-    input logic                          event_valid_i,
-    input error_event_t                  event_i,
-    input logic         [EventSpanW-1:0] event_span_i,
+    // One event a cycle, except in the cycles left to the scan
+    output logic                          ready_o,
+    input  logic                          event_valid_i,
+    input  error_event_t                  event_i,
+    input  logic         [EventSpanW-1:0] event_span_i,
 
-    // Closed entries to the queue
+    // Closed entries to the queue, which has room for a push in the next cycle
+    input  logic       queue_room_i,
     output logic       push_valid_o,
     input  logic       push_ready_i,
     output log_entry_t push_entry_o,
 
     // Events lost with an entry that found the queue full
     output logic        lost_valid_o,
-    output logic [15:0] lost_count_o
+    output logic [15:0] lost_count_o,
+
+    // Patrol scrub
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o,
+
+    // Store word errors
+    output logic               error_valid_o,
+    output logic               error_uncorrectable_o,
+    output logic               error_scrub_o,
+    output logic [DetailW-1:0] error_detail_o
 );
 
-  localparam int unsigned Entries = LogOpenEntries;
-  localparam int unsigned IndexW = $clog2(Entries);
+  localparam int unsigned WordW = nsp_secded_pkg::DataW;
+  localparam int unsigned CodeW = nsp_secded_pkg::CodeW;
+  localparam int unsigned ShareW = $clog2(LogScanShare);
+  localparam int unsigned BeamPairW = $clog2(LogBeamPairs);
+  localparam int unsigned PlainPairW = $clog2(LogPlainPairs);
 
   typedef struct packed {
-    error_kind_e      kind;
-    unit_e            unit;
-    logic [BeamW-1:0] beam;
-  } key_t;
-
-  typedef struct packed {
-    key_t               key;
     logic [GrainW-1:0]  first;
     logic [GrainW-1:0]  last;
     logic [GrainW-1:0]  limit;
@@ -48,152 +60,357 @@ module nsp_ctrl_log_store
 
   typedef struct packed {
     logic               valid;
-    key_t               key;
+    logic               scan;
+    logic               stored;
+    logic [LogKeyW-1:0] key;
+    log_pair_t          pair;
+    logic [BeamW-1:0]   beam;
     logic [GrainW-1:0]  grain;
-    logic [GrainW-1:0]  grain_end;
+    logic [GrainW-1:0]  grain_before;
+    logic [GrainW-1:0]  last;
     logic [GrainW-1:0]  limit;
+    logic               fresh_full;
     logic [DetailW-1:0] detail;
-  } incoming_t;
+  } op_t;
 
-  logic [Entries-1:0] open_q;
-  entry_t entry_q[Entries];
+  typedef struct packed {
+    logic               valid;
+    logic               scan;
+    logic               stored;
+    logic [LogKeyW-1:0] key;
+    entry_t             entry;
+    logic               push;
+    log_entry_t         push_entry;
+    logic               error;
+    logic               uncorrectable;
+  } result_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [LogKeyW-1:0] key;
+    entry_t             entry;
+  } written_t;
+
+  if ($bits(entry_t) != 2 * WordW) begin : gen_width_check
+    $fatal(1, "a store entry must fill two SECDED words");
+  end
+
+  // Initialization walk
+  logic init_busy_q;
+  logic init_done_q;
+  logic [LogKeyW-1:0] init_key_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b0;
+      init_done_q <= 1'b0;
+      init_key_q  <= '0;
+    end else if (init_busy_q) begin
+      init_key_q <= init_key_q + 1'b1;
+      if (init_key_q == LogKeyW'(LogStoreDepth - 1)) begin
+        init_busy_q <= 1'b0;
+        init_done_q <= 1'b1;
+      end
+    end else if (init_i) begin
+      init_busy_q <= 1'b1;
+      init_done_q <= 1'b0;
+      init_key_q  <= '0;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // Register the settings
   logic [GrainW-1:0] span_last_q;
+  logic [GrainW-1:0] retire_before_q;
 
-  // Keep LOG_SPAN_MAX minus one, at least zero
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       span_last_q <= '0;
+      retire_before_q <= '0;
     end else begin
       span_last_q <= (span_max_i == '0) ? '0 : GrainW'(span_max_i - 1'b1);
+      retire_before_q <= retire_grain_i - 1'b1;
     end
   end
 
-  // Match the event against every open entry
-  incoming_t s1_d;
-  incoming_t s2_q;
-  logic [Entries-1:0] match;
-  logic [Entries-1:0] match_q;
-  logic [Entries-1:0] target_mask;
-  logic [Entries-1:0] scan_close_mask;
-  logic s2_leaves_open;
-  logic [IndexW-1:0] target;
-  logic s2_writes;
+  // Leave one cycle in LogScanShare to the scan while events arrive back to back
+  logic [ShareW-1:0] busy_q;
+  logic event_take;
+  op_t in_q;
 
-  always_comb begin
-    s1_d.valid = event_valid_i;
-    s1_d.key = '{kind: event_i.kind, unit: event_i.unit, beam: event_i.beam};
-    s1_d.grain = event_i.grain;
-    s1_d.grain_end = event_i.grain + GrainW'(event_span_i);
-    s1_d.limit = event_i.grain + span_last_q;
-    s1_d.detail = event_i.detail;
+  assign ready_o = init_done_q && (busy_q != ShareW'(LogScanShare - 2));
+  assign event_take = event_valid_i && ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else if (in_q.valid) begin
+      busy_q <= busy_q + 1'b1;
+    end else begin
+      busy_q <= '0;
+    end
   end
 
-  // The entry that stage 2 writes in this cycle decides the match of the next event of its key
+  // Find the event's key
+  log_pair_t event_pair;
+  logic event_found;
+  logic [LogKeyW-1:0] event_key;
+
+  assign event_pair = '{kind: event_i.kind, unit: event_i.unit};
+
   always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      match[i] = open_q[i] && (entry_q[i].key == s1_d.key);
+    event_found = 1'b0;
+    event_key   = '0;
+    for (int p = 0; p < LogBeamPairs; p++) begin
+      if (LogBeamPairTable[p] == event_pair) begin
+        event_found = 1'b1;
+        event_key   = LogKeyW'(p * MaxBeams) | LogKeyW'(event_i.beam);
+      end
     end
-    match = match & ~scan_close_mask;
-    if (s2_writes) begin
-      match = match & ~target_mask;
-      if (s2_leaves_open && s2_q.key == s1_d.key) begin
-        match = target_mask;
+    for (int p = 0; p < LogPlainPairs; p++) begin
+      if (LogPlainPairTable[p] == event_pair && event_i.beam == '0) begin
+        event_found = 1'b1;
+        event_key   = LogKeyW'(LogPlainBase + p);
       end
     end
   end
 
+  // Register the event with its span end and span limit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_q <= '0;
-      match_q <= '0;
+      in_q <= '0;
     end else begin
-      s2_q <= s1_d;
-      match_q <= event_valid_i ? match : '0;
+      in_q <= '{
+          valid: event_take,
+          scan: 1'b0,
+          stored: event_found,
+          key: event_key,
+          pair: event_pair,
+          beam: event_i.beam,
+          grain: event_i.grain,
+          grain_before: event_i.grain - 1'b1,
+          last: event_i.grain + GrainW'(event_span_i),
+          limit: event_i.grain + span_last_q,
+          fresh_full: 1'b0,
+          detail: event_i.detail
+      };
     end
   end
 
-  // Find the matched entry, else a free one, else the one at the scan position
-  logic hit;
-  logic any_free;
-  logic [IndexW-1:0] hit_index;
-  logic [IndexW-1:0] free_index;
-  logic [IndexW-1:0] scan_q;
-  entry_t found;
+  // Scan one entry in every cycle without an event
+  logic scan_issue;
+  logic [LogKeyW-1:0] scan_q;
+  logic scan_last;
+  logic scan_plain;
+  logic [BeamPairW-1:0] scan_beam_pair;
+  logic [PlainPairW-1:0] scan_plain_pair;
+  log_pair_t scan_pair;
+  logic [BeamW-1:0] scan_beam;
 
-  always_comb begin
-    hit_index  = '0;
-    free_index = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (match_q[i]) hit_index = IndexW'(i);
-      if (!open_q[i]) free_index = IndexW'(i);
+  assign scan_issue = init_done_q && !in_q.valid;
+  assign scan_last = scan_q == LogKeyW'(LogStoreDepth - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q <= '0;
+    end else if (scan_issue) begin
+      scan_q <= scan_last ? '0 : scan_q + 1'b1;
     end
   end
 
-  assign hit = match_q != '0;
-  assign any_free = open_q != '1;
+  assign scrub_answer_o = '{gnt: scrub_req_i && scan_issue, wrapped: scrub_req_i && scan_issue
+                            && scan_last};
 
-  // Select the matched entry with the one-hot match, which is shorter than a decoded index
+  // Recover the scanned entry's pair and beam from its key
+  assign scan_plain = 32'(scan_q) >= LogPlainBase;
+  assign scan_beam_pair = BeamPairW'(scan_q >> BeamW);
+  assign scan_plain_pair = PlainPairW'(scan_q - LogKeyW'(LogPlainBase));
+
   always_comb begin
-    found = '0;
-    for (int i = 0; i < Entries; i++) begin
-      found = found | (match_q[i] ? entry_q[i] : '0);
+    scan_pair = '0;
+    scan_beam = scan_plain ? '0 : scan_q[BeamW-1:0];
+    for (int p = 0; p < LogBeamPairs; p++) begin
+      if (!scan_plain && scan_beam_pair == BeamPairW'(p)) begin
+        scan_pair = LogBeamPairTable[p];
+      end
+    end
+    for (int p = 0; p < LogPlainPairs; p++) begin
+      if (scan_plain && scan_plain_pair == PlainPairW'(p)) begin
+        scan_pair = LogPlainPairTable[p];
+      end
     end
   end
 
-  assign target = hit ? hit_index : (any_free ? free_index : scan_q);
+  // Read the key's entry
+  op_t read_op;
+  op_t p1_q;
+  op_t p2_q;
+  op_t p3_q;
+  logic [LogKeyW-1:0] init_key;
+  logic ram_write;
+  logic [LogKeyW-1:0] ram_write_key;
+  logic [2*CodeW-1:0] ram_write_code;
+  logic [2*CodeW-1:0] ram_read_code;
+  logic [2*CodeW-1:0] raw_q;
+  result_t w_q;
+
+  logic [GrainW-1:0] fresh_past_limit;
+
+  assign fresh_past_limit = in_q.last - in_q.limit;
 
   always_comb begin
-    target_mask = '0;
-    target_mask[target] = 1'b1;
+    read_op = in_q;
+    read_op.fresh_full = in_q.stored && !fresh_past_limit[GrainW-1];
+    if (scan_issue) begin
+      read_op = '0;
+      read_op.valid = 1'b1;
+      read_op.scan = 1'b1;
+      read_op.stored = 1'b1;
+      read_op.key = scan_q;
+      read_op.pair = scan_pair;
+      read_op.beam = scan_beam;
+    end
   end
 
-  // Compare the event with the found entry
+  assign init_key = init_key_q;
+  assign ram_write = init_busy_q || (w_q.valid && w_q.stored);
+  assign ram_write_key = init_busy_q ? init_key : w_q.key;
+
+  nsp_ram_1r1w #(
+      .Width(2 * CodeW),
+      .Depth(LogStoreDepth)
+  ) u_ram (
+      .clk_i(clk_i),
+      .write_i(ram_write),
+      .write_addr_i(ram_write_key),
+      .write_data_i(ram_write_code),
+      .read_i(read_op.valid && read_op.stored),
+      .read_addr_i(read_op.key),
+      .read_data_o(ram_read_code)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_q <= '0;
+      p2_q <= '0;
+      p3_q <= '0;
+      raw_q <= '0;
+    end else begin
+      p1_q <= read_op;
+      p2_q <= p1_q;
+      p3_q <= p2_q;
+      if (p1_q.valid && p1_q.stored) begin
+        raw_q <= ram_read_code;
+      end
+    end
+  end
+
+  // Decode the registered words
+  logic [1:0][WordW-1:0] decoded;
+  logic [1:0] corrected;
+  logic [1:0] uncorrectable;
+
+  for (genvar w = 0; w < 2; w++) begin : gen_decode
+    /* verilator lint_off PINCONNECTEMPTY */
+    nsp_secded_72_64_dec u_dec (
+        .code_i(raw_q[w*CodeW+:CodeW]),
+        .data_o(decoded[w]),
+        .syndrome_o(),
+        .corrected_o(corrected[w]),
+        .uncorrectable_o(uncorrectable[w])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // Pick the newest write of the key that the RAM read missed
+  written_t w2_q;
+  written_t w3_q;
+  written_t w4_q;
+  logic [3:0] forward;
+  logic [3:0] forward_q;
+  entry_t read_entry_q;
+  logic read_corrected_q;
+  logic read_uncorrectable_q;
+
+  always_comb begin
+    forward = '0;
+    if (p3_q.valid && p3_q.stored && p3_q.key == p2_q.key) begin
+      forward[0] = 1'b1;
+    end else if (w_q.valid && w_q.stored && w_q.key == p2_q.key) begin
+      forward[1] = 1'b1;
+    end else if (w2_q.valid && w2_q.key == p2_q.key) begin
+      forward[2] = 1'b1;
+    end else if (w3_q.valid && w3_q.key == p2_q.key) begin
+      forward[3] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q <= '0;
+      read_entry_q <= '0;
+      read_corrected_q <= 1'b0;
+      read_uncorrectable_q <= 1'b0;
+    end else begin
+      forward_q <= (p2_q.valid && p2_q.stored) ? forward : '0;
+      read_entry_q <= entry_t'({decoded[1], decoded[0]});
+      read_corrected_q <= p2_q.valid && p2_q.stored && (|corrected);
+      read_uncorrectable_q <= p2_q.valid && p2_q.stored && (|uncorrectable);
+    end
+  end
+
+  // Take the forwarded entry, else the read entry. A poisoned entry reads as empty.
+  entry_t current;
+  logic read_error;
+  logic read_lost;
+
+  assign read_error = (forward_q == '0) && (read_corrected_q || read_uncorrectable_q);
+  assign read_lost = (forward_q == '0) && read_uncorrectable_q;
+
+  always_comb begin
+    current = read_entry_q;
+    if (forward_q[0]) current = w_q.entry;
+    if (forward_q[1]) current = w2_q.entry;
+    if (forward_q[2]) current = w3_q.entry;
+    if (forward_q[3]) current = w4_q.entry;
+    if (read_lost) current = '0;
+  end
+
+  // Compare the event and the retired grain with the entry. Differences are taken modulo 2^32
+  // and read as signed.
+  logic is_open;
   logic [GrainW-1:0] ahead;
   logic [GrainW-1:0] end_ahead;
   logic [GrainW-1:0] end_past_limit;
   logic [GrainW-1:0] last_past_limit;
+  logic [GrainW-1:0] retire_ahead;
   logic after_gap;
   logic reaches_past;
-  logic span_full;
-  entry_t fresh;
-  entry_t grown;
+  logic grown_full;
+  logic current_full;
+  logic current_dead;
 
-  assign ahead = s2_q.grain - found.last;
-  assign end_ahead = s2_q.grain_end - found.last;
-  assign end_past_limit = s2_q.grain_end - found.limit;
-  assign last_past_limit = found.last - found.limit;
+  assign is_open = current.count != '0;
+  assign ahead = p3_q.grain_before - current.last;
+  assign end_ahead = p3_q.last - current.last;
+  assign end_past_limit = p3_q.last - current.limit;
+  assign last_past_limit = current.last - current.limit;
+  assign retire_ahead = retire_before_q - current.last;
 
-  // Differences are taken modulo 2^32 and read as signed
-  assign after_gap = !ahead[GrainW-1] && (ahead > GrainW'(1));
+  assign after_gap = !ahead[GrainW-1] && (ahead != '0);
   assign reaches_past = !end_ahead[GrainW-1] && (end_ahead != '0);
-  assign span_full = reaches_past ? !end_past_limit[GrainW-1] : !last_past_limit[GrainW-1];
+  assign grown_full = reaches_past && !end_past_limit[GrainW-1];
+  assign current_full = !last_past_limit[GrainW-1];
+  assign current_dead = !retire_ahead[GrainW-1] && (retire_ahead != '0);
 
-  always_comb begin
-    fresh = '{
-        key: s2_q.key,
-        first: s2_q.grain,
-        last: s2_q.grain_end,
-        limit: s2_q.limit,
-        count: 16'd1,
-        detail: s2_q.detail
-    };
-    grown = found;
-    grown.last = reaches_past ? s2_q.grain_end : found.last;
-    grown.count = (found.count == 16'(LogCountMax)) ? found.count : found.count + 1'b1;
-  end
-
-  // Decide what stage 2 writes and pushes
-  logic s2_push;
-  log_entry_t s2_push_entry;
-  entry_t s2_entry;
-
-  // The span limit stays behind in the store
+  // The limit stays behind in the store
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic log_entry_t closed(entry_t entry);
+  function automatic log_entry_t closed(entry_t entry, op_t op);
     log_entry_t out;
-    out.kind   = entry.key.kind;
-    out.unit   = entry.key.unit;
-    out.beam   = entry.key.beam;
+    out.kind   = op.pair.kind;
+    out.unit   = op.pair.unit;
+    out.beam   = op.beam;
     out.first  = entry.first;
     out.last   = entry.last;
     out.count  = entry.count;
@@ -202,90 +419,113 @@ module nsp_ctrl_log_store
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Update the entry and decide the push
+  entry_t fresh;
+  entry_t grown;
+  result_t result;
+
   always_comb begin
-    s2_push = 1'b0;
-    s2_push_entry = closed(found);
-    s2_entry = fresh;
-    s2_leaves_open = 1'b1;
-    if (hit && after_gap) begin
-      s2_push = 1'b1;
-    end else if (hit) begin
-      s2_entry = grown;
-      if (span_full) begin
-        s2_push = 1'b1;
-        s2_push_entry = closed(grown);
-        s2_leaves_open = 1'b0;
+    fresh = '{
+        first: p3_q.grain,
+        last: p3_q.last,
+        limit: p3_q.limit,
+        count: 16'd1,
+        detail: p3_q.detail
+    };
+    grown = current;
+    grown.last = reaches_past ? p3_q.last : current.last;
+    grown.count = (current.count == 16'(LogCountMax)) ? current.count : current.count + 1'b1;
+
+    result = '0;
+    result.valid = p3_q.valid;
+    result.scan = p3_q.scan;
+    result.stored = p3_q.stored;
+    result.key = p3_q.key;
+    result.entry = current;
+    result.push_entry = closed(current, p3_q);
+    result.error = p3_q.valid && read_error;
+    result.uncorrectable = read_lost;
+
+    if (p3_q.scan) begin
+      if (is_open && (current_full || current_dead) && queue_room_i) begin
+        result.push  = 1'b1;
+        result.entry = '0;
       end
-    end else if (!any_free) begin
-      s2_push = 1'b1;
-      s2_push_entry = closed(entry_q[scan_q]);
+    end else if (!p3_q.stored) begin
+      result.push = p3_q.valid;
+      result.push_entry = closed(fresh, p3_q);
+    end else if (is_open && (after_gap || current_full || current_dead)) begin
+      result.push  = 1'b1;
+      result.entry = fresh;
+    end else if (is_open) begin
+      result.entry = grown;
+      if (grown_full) begin
+        result.push = 1'b1;
+        result.push_entry = closed(grown, p3_q);
+        result.entry = '0;
+      end
+    end else begin
+      result.entry = fresh;
+      if (p3_q.fresh_full) begin
+        result.push = 1'b1;
+        result.push_entry = closed(fresh, p3_q);
+        result.entry = '0;
+      end
     end
   end
 
-  assign s2_writes = s2_q.valid;
-
-  // Close entries whose grains the search has passed by two, or whose span is full
-  entry_t scanned;
-  logic [GrainW-1:0] retire_ahead;
-  logic [GrainW-1:0] scan_past_limit;
-  logic scan_due;
-  logic scan_close;
-
-  assign scanned = entry_q[scan_q];
-  assign retire_ahead = retire_grain_i - scanned.last;
-  assign scan_past_limit = scanned.last - scanned.limit;
-  assign scan_due = open_q[scan_q]
-      && ((!retire_ahead[GrainW-1] && retire_ahead > GrainW'(1)) || !scan_past_limit[GrainW-1]);
-  assign scan_close = scan_due && !(s2_writes && (s2_push || target == scan_q)) && push_ready_i;
-
-  always_comb begin
-    scan_close_mask = '0;
-    scan_close_mask[scan_q] = scan_close;
-  end
-
-  // Push one entry a cycle. Stage 2 goes first and loses its entry to a full queue, while the
-  // scan waits for room.
-  always_comb begin
-    push_valid_o = 1'b0;
-    push_entry_o = '0;
-    if (s2_writes && s2_push) begin
-      push_valid_o = 1'b1;
-      push_entry_o = s2_push_entry;
-    end else if (scan_close) begin
-      push_valid_o = 1'b1;
-      push_entry_o = closed(scanned);
-    end
-  end
-
-  assign lost_valid_o = push_valid_o && !push_ready_i;
-  assign lost_count_o = push_entry_o.count;
-
-  // Update the entries
+  // Write the entry back and push
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= '0;
-      scan_q <= '0;
+      w_q  <= '0;
+      w2_q <= '0;
+      w3_q <= '0;
+      w4_q <= '0;
     end else begin
-      scan_q <= scan_q + 1'b1;
-      if (scan_close) begin
-        open_q[scan_q] <= 1'b0;
-      end
-      if (s2_writes) begin
-        open_q[target] <= s2_leaves_open;
-      end
+      w_q  <= result;
+      w2_q <= '{valid: w_q.valid && w_q.stored, key: w_q.key, entry: w_q.entry};
+      w3_q <= w2_q;
+      w4_q <= w3_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s2_writes) begin
-      entry_q[target] <= s2_entry;
-    end
+  for (genvar w = 0; w < 2; w++) begin : gen_encode
+    nsp_secded_72_64_enc u_enc (
+        .data_i(init_busy_q ? '0 : w_q.entry[w*WordW+:WordW]),
+        .code_o(ram_write_code[w*CodeW+:CodeW])
+    );
   end
 
-  // Store invariants
-  `NSP_ASSERT(MatchOneHot, $onehot0(match_q))
-  `NSP_ASSERT(ScanNotTarget, scan_close && s2_writes |-> target != scan_q)
-  `NSP_ASSERT(LostOnlyFromEvents, lost_valid_o |-> s2_writes && s2_push)
+  assign push_valid_o = w_q.valid && w_q.push;
+  assign push_entry_o = w_q.push_entry;
+  assign lost_valid_o = push_valid_o && !push_ready_i;
+  assign lost_count_o = w_q.push_entry.count;
+
+  // Report a word error with the store's table and the key
+  always_comb begin
+    error_detail_o = '0;
+    error_detail_o[RamDetailTableLsb+:2] = RamTableLog;
+    error_detail_o[LogKeyW-1:0] = w_q.key;
+  end
+
+  assign error_valid_o = w_q.valid && w_q.error;
+  assign error_uncorrectable_o = w_q.uncorrectable;
+  assign error_scrub_o = w_q.scan;
+
+  // Pipeline checks
+  `NSP_ASSERT(KeyFitsDetail, LogKeyW <= RamDetailAddrW)
+  `NSP_ASSERT(EventsOnlyWhenReady, event_take |-> init_done_q && !init_busy_q)
+  `NSP_ASSERT(ScanServedWithinShare, 32'(busy_q) < LogScanShare)
+  `NSP_ASSERT(ScanOnlyOnFreePort, scan_issue |-> !in_q.valid)
+  `NSP_ASSERT(KeyInRange, read_op.valid && read_op.stored |-> 32'(read_op.key) < LogStoreDepth)
+  `NSP_ASSERT(ForwardOneSource, $onehot0(forward_q))
+  `NSP_ASSERT(ForwardFromLastUpdate, forward_q[0] |-> w_q.key == p3_q.key && w_q.stored)
+  `NSP_ASSERT(ForwardFromWrite, forward_q[1] |-> w2_q.key == p3_q.key && w2_q.valid)
+  `NSP_ASSERT(ForwardFromOlderWrite, forward_q[2] |-> w3_q.key == p3_q.key && w3_q.valid)
+  `NSP_ASSERT(ForwardFromOldestWrite, forward_q[3] |-> w4_q.key == p3_q.key && w4_q.valid)
+  `NSP_ASSERT(ScanPushHasRoom, push_valid_o && w_q.scan |-> push_ready_i)
+  `NSP_ASSERT(NoOperationDuringInit, init_busy_q |-> !w_q.valid && !in_q.valid)
+  `NSP_ASSERT(LostOnlyFromEvents, lost_valid_o |-> !w_q.scan)
   `NSP_ASSERT_KNOWN(PushValidKnown, push_valid_o)
 
 endmodule

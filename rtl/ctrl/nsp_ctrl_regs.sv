@@ -91,7 +91,9 @@ module nsp_ctrl_regs
     StatePlan,
     StateMask,
     StateCounter,
-    StateBeam
+    StateBeam,
+    StateCheckLow,
+    StateCheckHigh
   } state_e;
 
   localparam int unsigned CounterWaitW = $clog2(CounterLatency + 1);
@@ -148,6 +150,23 @@ module nsp_ctrl_regs
   logic plan_index_legal;
   logic plain_write;
   logic commit_request;
+
+  // Final plan entry check of a commit
+  logic [MaxBeams-1:0] beam_in_mode;
+  logic any_configured;
+  logic checking;
+  logic [PlanIndexW-1:0] final_index;
+  logic [ApbDataW-1:0] check_low_q;
+  logic [ApbDataW-1:0] check_low_d;
+  logic check_error_q;
+  logic check_error_d;
+  // Only the row fields of the final entry are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  plan_entry_t final_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [12:0] final_max_row;
+  logic [12:0] final_low_row;
+  logic final_ok;
 
   // Expand byte strobes
   always_comb begin
@@ -232,6 +251,25 @@ module nsp_ctrl_regs
 
   assign plan_index_legal = 32'(plan_index_q) < MaxPlanEntries;
 
+  // Find the enabled beams that the shadow mode configures
+  always_comb begin
+    for (int unsigned b = 0; b < MaxBeams; b++) begin
+      beam_in_mode[b] = b < (32'd1 << shadow_config_o.beams_log2);
+    end
+  end
+
+  assign any_configured = |(shadow_enable_o & beam_in_mode);
+
+  // Check the final entry of the plan bank that the shadow mode selects
+  assign checking = state_q == StateCheckLow || state_q == StateCheckHigh;
+  assign final_index = PlanIndexW'((32'd1 << shadow_config_o.channels_log2) - 2);
+  assign final_entry = plan_entry_t'({64'd0, plan_rdata_i, check_low_q});
+  assign final_max_row = 13'((32'd1 << shadow_config_o.delay_log2) - 1);
+  assign final_low_row = 13'(32'd1 << (shadow_config_o.delay_log2 - 1'b1));
+  assign final_ok = final_entry.max_row == final_max_row
+      && final_entry.low_row_level1 == final_low_row
+      && final_entry.low_row_level2 == final_low_row;
+
   // Read identification, status and the window registers
   always_comb begin
     local_image  = '0;
@@ -283,6 +321,8 @@ module nsp_ctrl_regs
     counter_index_d = counter_index_q;
     counter_wait_d = counter_wait_q;
     beam_prime_read_d = beam_prime_read_q;
+    check_low_d = check_low_q;
+    check_error_d = check_error_q;
     plan_request_d = 1'b0;
     plan_write_d = plan_write_q;
     mask_request_d = 1'b0;
@@ -350,10 +390,17 @@ module nsp_ctrl_regs
             unique case (request_addr_i)
               RegControl: begin
                 if (written_ones[ControlCommitBit] && !commit_pending_i) begin
-                  if (mode_legal) begin
-                    commit_request = 1'b1;
-                  end else begin
+                  if (!mode_legal) begin
                     response_error_o = 1'b1;
+                  end else if (any_configured) begin
+                    // Read words 0 and 1 of the final entry before the commit is taken
+                    response_valid_o = 1'b0;
+                    plan_request_d = 1'b1;
+                    plan_write_d = 1'b0;
+                    check_error_d = 1'b0;
+                    state_d = StateCheckLow;
+                  end else begin
+                    commit_request = 1'b1;
                   end
                 end
               end
@@ -402,6 +449,27 @@ module nsp_ctrl_regs
         end
       end
 
+      StateCheckLow: begin
+        if (plan_done_i) begin
+          check_low_d = plan_rdata_i;
+          check_error_d = plan_error_i;
+          plan_request_d = 1'b1;
+          state_d = StateCheckHigh;
+        end
+      end
+
+      StateCheckHigh: begin
+        if (plan_done_i) begin
+          response_valid_o = 1'b1;
+          if (final_ok && !check_error_q && !plan_error_i && !commit_pending_i) begin
+            commit_request = 1'b1;
+          end else begin
+            response_error_o = 1'b1;
+          end
+          state_d = StateIdle;
+        end
+      end
+
       StateBeam: begin
         if (beam_done_i) begin
           response_valid_o = 1'b1;
@@ -434,6 +502,8 @@ module nsp_ctrl_regs
       mask_wdata_q <= '0;
       counter_request_q <= 1'b0;
       beam_request_q <= 1'b0;
+      check_low_q <= '0;
+      check_error_q <= 1'b0;
     end else begin
       state_q <= state_d;
       plan_bank_q <= plan_bank_d;
@@ -450,6 +520,8 @@ module nsp_ctrl_regs
       mask_write_q <= mask_write_d;
       counter_request_q <= counter_request_d;
       beam_request_q <= beam_request_d;
+      check_low_q <= check_low_d;
+      check_error_q <= check_error_d;
       if (plan_request_d) begin
         plan_wdata_q <= request_wdata_i;
       end
@@ -462,9 +534,9 @@ module nsp_ctrl_regs
   // Drive the table and window requests
   assign plan_request_o = plan_request_q;
   assign plan_write_o = plan_write_q;
-  assign plan_bank_o = plan_bank_q;
-  assign plan_index_o = plan_index_q;
-  assign plan_word_o = plan_word_q;
+  assign plan_bank_o = checking ? shadow_config_o.plan_bank : plan_bank_q;
+  assign plan_index_o = checking ? final_index : plan_index_q;
+  assign plan_word_o = (state_q == StateCheckHigh) ? PlanWordW'(1) : (checking ? '0 : plan_word_q);
   assign plan_wdata_o = plan_wdata_q;
   assign mask_request_o = mask_request_q;
   assign mask_write_o = mask_write_q;
@@ -480,7 +552,8 @@ module nsp_ctrl_regs
 
   // Window handshakes
   `NSP_ASSERT(RequestOnlyWhenIdle, request_valid_i |-> state_q == StateIdle)
-  `NSP_ASSERT(PlanDoneOnlyWhenWaiting, plan_done_i |-> state_q == StatePlan)
+  `NSP_ASSERT(PlanDoneOnlyWhenWaiting, plan_done_i |-> state_q == StatePlan || checking)
+  `NSP_ASSERT(CheckOnlyReads, checking && plan_request_q |-> !plan_write_q)
   `NSP_ASSERT(MaskDoneOnlyWhenWaiting, mask_done_i |-> state_q == StateMask)
   `NSP_ASSERT(BeamDoneOnlyWhenWaiting, beam_done_i |-> state_q == StateBeam)
   `NSP_ASSERT(PlanWriteNeverBusy, plan_request_q && plan_write_q |-> !plan_busy_i[plan_bank_q])

@@ -169,9 +169,79 @@ package nsp_reg_pkg;
   localparam int unsigned LogDepth = 64;
   localparam int unsigned LogLevelW = $clog2(LogDepth + 1);
 
-  // Open entries of the coalescing error log
-  localparam int unsigned LogOpenEntries = 64;
+  // Open-entry store of the coalescing error log
   localparam int unsigned LogCountMax = 65535;
+  localparam int unsigned LogScanShare = 8;
+
+  typedef struct packed {
+    error_kind_e kind;
+    unit_e       unit;
+  } log_pair_t;
+
+  // Pairs of kind and unit that report against a beam. Pair p owns store entries p x MaxBeams
+  // to p x MaxBeams + MaxBeams - 1, one per beam.
+  localparam int unsigned LogBeamPairs = 32;
+  localparam log_pair_t LogBeamPairTable[LogBeamPairs] = '{
+      '{ErrCrc, UnitIngest},
+      '{ErrHeader, UnitIngest},
+      '{ErrLength, UnitIngest},
+      '{ErrSeqJump, UnitIngest},
+      '{ErrDuplicate, UnitIngest},
+      '{ErrLate, UnitIngest},
+      '{ErrGap, UnitIngest},
+      '{ErrCorrectable, UnitIngest},
+      '{ErrUncorrectable, UnitIngest},
+      '{ErrCorrectable, UnitRfi},
+      '{ErrUncorrectable, UnitRfi},
+      '{ErrCorrectable, UnitLadder},
+      '{ErrUncorrectable, UnitLadder},
+      '{ErrCorrectable, UnitNear},
+      '{ErrUncorrectable, UnitNear},
+      '{ErrRegion, UnitNear},
+      '{ErrCorrectable, UnitFar},
+      '{ErrUncorrectable, UnitFar},
+      '{ErrCorrectable, UnitMem},
+      '{ErrUncorrectable, UnitMem},
+      '{ErrReadResponse, UnitMem},
+      '{ErrWriteResponse, UnitMem},
+      '{ErrRegion, UnitMem},
+      '{ErrCorrectable, UnitBoxcar},
+      '{ErrUncorrectable, UnitBoxcar},
+      '{ErrPrefixRestart, UnitBoxcar},
+      '{ErrCorrectable, UnitCluster},
+      '{ErrUncorrectable, UnitCluster},
+      '{ErrRingWrite, UnitCand},
+      '{ErrCandOverflow, UnitCand},
+      '{ErrTriggerOverflow, UnitCand},
+      '{ErrStall, UnitCtrl}
+  };
+
+  // Pairs that report with beam 0 only, one store entry each after the beam pairs
+  localparam int unsigned LogPlainPairs = 18;
+  localparam log_pair_t LogPlainPairTable[LogPlainPairs] = '{
+      '{ErrCorrectable, UnitCtrl},
+      '{ErrUncorrectable, UnitCtrl},
+      '{ErrScrubCorrectable, UnitCtrl},
+      '{ErrScrubUncorrectable, UnitCtrl},
+      '{ErrScrubCorrectable, UnitIngest},
+      '{ErrScrubUncorrectable, UnitIngest},
+      '{ErrScrubCorrectable, UnitRfi},
+      '{ErrScrubUncorrectable, UnitRfi},
+      '{ErrScrubCorrectable, UnitLadder},
+      '{ErrScrubUncorrectable, UnitLadder},
+      '{ErrScrubCorrectable, UnitNear},
+      '{ErrScrubUncorrectable, UnitNear},
+      '{ErrScrubCorrectable, UnitFar},
+      '{ErrScrubUncorrectable, UnitFar},
+      '{ErrScrubCorrectable, UnitCluster},
+      '{ErrScrubUncorrectable, UnitCluster},
+      '{ErrScrubCorrectable, UnitBoxcar},
+      '{ErrScrubUncorrectable, UnitBoxcar}
+  };
+
+  localparam int unsigned LogPlainBase = LogBeamPairs * MaxBeams;
+  localparam int unsigned LogStoreDepth = LogPlainBase + LogPlainPairs;
+  localparam int unsigned LogKeyW = $clog2(LogStoreDepth);
 
   // Detail of errors found in the control unit's own RAMs
   localparam int unsigned RamDetailTableLsb = 14;
@@ -180,7 +250,8 @@ package nsp_reg_pkg;
   typedef enum logic [1:0] {
     RamTablePlan0 = 2'd0,
     RamTablePlan1 = 2'd1,
-    RamTableMask  = 2'd2
+    RamTableMask  = 2'd2,
+    RamTableLog   = 2'd3
   } ram_table_e;
 
   // Counter window indexes
@@ -311,9 +382,11 @@ package nsp_reg_pkg;
     logic [BeamW-1:0] beam;
   } beam_command_t;
 
-  // Patrol scrub targets: the unit groups, then the control unit's plan banks and host mask
+  // Patrol scrub targets: the unit groups, then the control unit's plan banks, host mask and
+  // open-entry store of the error log
   localparam int unsigned ScrubTargetPlan = NumScrubGroups;
   localparam int unsigned ScrubTargetMask = NumScrubGroups + 1;
-  localparam int unsigned NumScrubTargets = NumScrubGroups + 2;
+  localparam int unsigned ScrubTargetLog = NumScrubGroups + 2;
+  localparam int unsigned NumScrubTargets = NumScrubGroups + 3;
 
 endpackage

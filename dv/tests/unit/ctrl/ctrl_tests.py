@@ -173,9 +173,29 @@ class Harness:
     def config(self, epoch):
         return unpack(value(self.dut.config_o[epoch]), CONFIG_FIELDS)
 
-    async def commit(self, grain, expect_apply=True):
+    async def load_final_entry(self):
+        """Give the plan bank that MODE selects the final entry that a commit with beams needs."""
+        apb = self.apb
+        mode = await apb.reg_read("MODE")
+        beams = 1 << (mode & 0xF)
+        enable = await apb.reg_read("BEAM_ENABLE0")
+        if not enable & ((1 << beams) - 1):
+            return
+        final = (1 << ((mode >> 4) & 0xF)) - 2
+        delay = 1 << ((mode >> 8) & 0xF)
+        bank = (mode >> 16) & 1
+        fields = (delay - 1) << 16 | (delay // 2) << 29 | (delay // 2) << 42
+        mask = (1 << 39) - 1 << 16
+        entry = await read_entry(apb, bank, final)
+        if entry & mask != fields:
+            await write_entry(apb, bank, final, entry & ~mask | fields)
+            self.dut._log.info("final entry %d of bank %d set for D = %d", final, bank, delay)
+
+    async def commit(self, grain, expect_apply=True, load_plan=True):
         """Request a commit and apply it at a frame tick."""
         apb = self.apb
+        if load_plan:
+            await self.load_final_entry()
         await apb.reg_write("CONTROL", 1)
         for _ in range(100):
             status = await apb.reg_read("STATUS")

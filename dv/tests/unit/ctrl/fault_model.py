@@ -13,6 +13,27 @@ UNIT_CTRL = 9
 
 COMMAND_QUARANTINE, COMMAND_RELEASE = 1, 2
 
+# Pairs of kind and unit in the order of the specification's open-entry store table. Each pair
+# of the first list has one entry per beam, and each of the second one entry for beam 0.
+INGEST, RFI, LADDER, NEAR, FAR, MEM, BOXCAR, CLUSTER, CAND, CTRL = range(10)
+LOG_BEAM_PAIRS = [(0, INGEST), (1, INGEST), (2, INGEST), (3, INGEST), (4, INGEST), (5, INGEST),
+                  (6, INGEST), (8, INGEST), (9, INGEST), (8, RFI), (9, RFI), (8, LADDER),
+                  (9, LADDER), (8, NEAR), (9, NEAR), (12, NEAR), (8, FAR), (9, FAR), (8, MEM),
+                  (9, MEM), (10, MEM), (11, MEM), (12, MEM), (8, BOXCAR), (9, BOXCAR),
+                  (17, BOXCAR), (8, CLUSTER), (9, CLUSTER), (13, CAND), (14, CAND), (15, CAND),
+                  (7, CTRL)]
+LOG_PLAIN_PAIRS = [(8, CTRL), (9, CTRL), (18, CTRL), (19, CTRL)] + [
+    (kind, unit) for unit in (INGEST, RFI, LADDER, NEAR, FAR, CLUSTER, BOXCAR) for kind in (18, 19)]
+
+
+def log_key(kind, unit, beam, beams):
+    """Store entry of an event, or None for an event that the store does not keep."""
+    if (kind, unit) in LOG_BEAM_PAIRS:
+        return LOG_BEAM_PAIRS.index((kind, unit)) * beams + beam
+    if (kind, unit) in LOG_PLAIN_PAIRS and beam == 0:
+        return len(LOG_BEAM_PAIRS) * beams + LOG_PLAIN_PAIRS.index((kind, unit))
+    return None
+
 
 def signed(value):
     """Read a 32-bit difference as signed."""
@@ -164,6 +185,10 @@ class LogModel:
     def event(self, kind, unit, beam, grain, detail, span=0):
         key = (kind, unit, beam)
         last = grain + span
+        if log_key(kind, unit, beam, 1 << 16) is None:
+            self.closed.append({"key": key, "first": grain, "last": last, "count": 1,
+                                "detail": detail})
+            return
         entry = self.open.get(key)
         if entry is not None and grain > entry["last"] + 1:
             self._close(key)

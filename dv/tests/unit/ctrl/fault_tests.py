@@ -6,18 +6,21 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from ctrl_bench import (
-    BEAM_W, IRQ_LOG_NOT_EMPTY, IRQ_LOG_OVERFLOW, IRQ_QUARANTINE, LOG_DEPTH, LOG_OPEN_ENTRIES,
+    BEAM_W, IRQ_LOG_NOT_EMPTY, IRQ_LOG_OVERFLOW, IRQ_QUARANTINE, LOG_DEPTH, LOG_SCAN_SHARE,
     MAX_BEAMS, value,
 )
-from ctrl_tests import Harness
+from ctrl_tests import Harness, write_entry
 from fault_model import (
     COMMAND_QUARANTINE, COMMAND_RELEASE, ERR_CORRECTABLE, ERR_READ_RESPONSE, ERR_REGION,
-    ERR_SCRUB_CORRECTABLE, ERR_SEQ_JUMP, ERR_STALL, ERR_UNCORRECTABLE, ERR_WRITE_RESPONSE,
-    MASK32, OFF, PRIME, QUARANTINE, REJOIN, RUN, UNIT_CTRL, BeamModel, LogModel,
+    ERR_SCRUB_CORRECTABLE, ERR_SCRUB_UNCORRECTABLE, ERR_SEQ_JUMP, ERR_STALL, ERR_UNCORRECTABLE,
+    ERR_WRITE_RESPONSE, LOG_BEAM_PAIRS, LOG_PLAIN_PAIRS, MASK32, OFF, PRIME, QUARANTINE, REJOIN,
+    RUN, UNIT_CTRL, BeamModel, LogModel, log_key,
 )
 
 NUM_SCRUB_GROUPS = 7
-NUM_SCRUB_TARGETS = NUM_SCRUB_GROUPS + 2
+NUM_SCRUB_TARGETS = NUM_SCRUB_GROUPS + 3
+STORE_DEPTH = len(LOG_BEAM_PAIRS) * MAX_BEAMS + len(LOG_PLAIN_PAIRS)
+RAM_TABLE_LOG = 3
 UNIT_INGEST, UNIT_FAR, UNIT_MEM, UNIT_BOXCAR = 0, 4, 5, 6
 STATE_NAMES = {OFF: "OFF", PRIME: "PRIME", RUN: "RUN", QUARANTINE: "QUARANTINE",
                REJOIN: "REJOIN"}
@@ -76,7 +79,7 @@ class FaultHarness(Harness):
         self.grain = grain
         self.dut.grain_i.value = grain
 
-    async def retire_grain(self, grain, settle=2 * LOG_OPEN_ENTRIES + 8):
+    async def retire_grain(self, grain, settle=2 * STORE_DEPTH + 16):
         """Move the grain of the items leaving the cluster and let the scan visit every entry."""
         await FallingEdge(self.dut.clk_i)
         self.dut.retire_grain_i.value = grain & MASK32
@@ -123,20 +126,25 @@ async def setup(dut):
     harness = FaultHarness(dut)
     await harness.start()
     await harness.apb.reg_write("IRQ_STATUS", 0x7F)
+
+    # Give bank 0 the final entry of D = 64 and bank 1 that of D = 128 with 64 channels
+    for bank, delay in ((0, 64), (1, 128)):
+        await write_entry(harness.apb, bank, 62,
+                          (delay - 1) << 16 | (delay // 2) << 29 | (delay // 2) << 42)
     return harness
 
 
 async def configure(harness, model, enable, grain, delay_log2=6):
     """Enable beams with four beams configured and D = 2^delay_log2, applied at `grain`."""
     apb = harness.apb
-    await apb.reg_write("MODE", 2 | (6 << 4) | (delay_log2 << 8))
+    await apb.reg_write("MODE", 2 | (6 << 4) | (delay_log2 << 8) | (delay_log2 - 6) << 16)
     await apb.reg_write("BEAM_ENABLE0", enable)
     await apb.reg_write("STALL_GRAINS", model.stall_grains)
     await apb.reg_write("QUAR_GRAINS", model.quar_grains)
     await apb.reg_write("ERR_LIMIT", model.err_limit)
     shape = model.delay_log2 != delay_log2 or not any(model.enabled)
     model.delay_log2 = delay_log2
-    await harness.commit(grain)
+    await harness.commit(grain, load_plan=False)
     model.frame_tick()
     model.commit(enable, 2, shape, grain)
     await harness.set_grain(grain)
@@ -369,8 +377,10 @@ async def log_coalescing_random(dut):
     span_max = 6
     await apb.reg_write("LOG_SPAN_MAX", span_max)
     model = LogModel(span_max)
-    keys = [(kind, unit, beam) for kind in (ERR_CORRECTABLE, ERR_UNCORRECTABLE, 13)
-            for unit in (UNIT_FAR, UNIT_BOXCAR) for beam in range(MAX_BEAMS)]
+    pairs = [(ERR_CORRECTABLE, UNIT_FAR), (ERR_UNCORRECTABLE, UNIT_FAR),
+             (ERR_CORRECTABLE, UNIT_BOXCAR), (ERR_UNCORRECTABLE, UNIT_BOXCAR), (17, UNIT_BOXCAR),
+             (ERR_READ_RESPONSE, UNIT_MEM)]
+    keys = [pair + (beam,) for pair in pairs for beam in range(MAX_BEAMS)]
     grain = {key: 1000 + random.randrange(4) for key in keys}
     got = []
     for step in range(40):
@@ -426,37 +436,124 @@ async def log_queue_overflow(dut):
 
 
 @cocotb.test()
-async def log_store_full(dut):
-    """More keys than open entries: early pushes keep every event in exactly one entry."""
+async def log_every_key(dut):
+    """Every key of the store open at once: one entry per key, none pushed early."""
     harness = await setup(dut)
     apb = harness.apb
     await apb.reg_write("LOG_SPAN_MAX", 100)
-    keys = [(kind, unit, beam) for kind in range(18) for unit in (UNIT_FAR, UNIT_MEM)
-            for beam in range(MAX_BEAMS)]
+    keys = [pair + (beam,) for pair in LOG_BEAM_PAIRS for beam in range(MAX_BEAMS)]
+    keys += [pair + (0,) for pair in LOG_PLAIN_PAIRS]
     random.shuffle(keys)
-    keys = keys[:LOG_OPEN_ENTRIES + 40]
-    sent = {}
-    got = []
+    dut._log.info("opening all %d keys of the store", len(keys))
     for grain in (200, 200, 201):
-        burst = [key + (grain, 0) for key in keys]
-        for start in range(0, len(burst), 32):
-            await harness.events(burst[start:start + 32])
-            got += await harness.read_log()
-        for key in keys:
-            sent.setdefault(key, []).append(grain)
+        await harness.events([key + (grain, 200) for key in keys])
+    await ClockCycles(dut.clk_i, 2 * STORE_DEPTH)
+    assert await apb.reg_read("LOG_LEVEL") == 0, "an open entry was pushed before it closed"
+
+    # Events that the store does not keep become entries of their own
+    others = [(13, UNIT_FAR, 1, 300, 7), (ERR_SCRUB_CORRECTABLE, UNIT_MEM, 0, 300, 8),
+              (ERR_SCRUB_UNCORRECTABLE, UNIT_FAR, 2, 301, 9)]
+    assert all(log_key(*event[:3], MAX_BEAMS) is None for event in others)
+    await harness.events(others)
+    await ClockCycles(dut.clk_i, 8)
+    single = await harness.read_log()
+    assert single == [{"key": event[:3], "first": event[3], "last": event[3], "count": 1,
+                       "detail": event[4]} for event in others], f"single entries {single}"
+
     await harness.retire_grain(300)
-    got += await harness.read_log()
+    got = await harness.read_log()
     assert await apb.reg_read("LOG_OVERFLOW") == 0, "entries lost although the host kept up"
-    groups = group(got)
-    assert set(groups) == set(keys)
-    for key, entries in groups.items():
-        assert sum(entry["count"] for entry in entries) == len(sent[key]), \
-            f"key {key}: counts {entries} for {len(sent[key])} events"
-        for before, after in zip(entries, entries[1:]):
-            assert before["last"] <= after["first"], f"key {key} out of grain order: {entries}"
-        assert entries[0]["first"] == 200 and entries[-1]["last"] == 201
-    dut._log.info("%d keys through %d open entries in %d entries", len(keys), LOG_OPEN_ENTRIES,
-                  len(got))
+    want = sorted([{"key": key, "first": 200, "last": 201, "count": 3, "detail": 200}
+                   for key in keys], key=str)
+    assert sorted(got, key=str) == want, "entries differ from one per key"
+    dut._log.info("%d keys held open together and closed once each", len(keys))
+
+
+@cocotb.test()
+async def log_events_every_cycle(dut):
+    """Entries closed by the retired grain reach the queue while events arrive every cycle."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 0xFFFF)
+    dead = [(ERR_CORRECTABLE, UNIT_MEM, beam) for beam in range(MAX_BEAMS)]
+    await harness.events([key + (100, 0, 1) for key in dead])
+    await ClockCycles(dut.clk_i, 8)
+    assert await apb.reg_read("LOG_LEVEL") == 0
+
+    # Keep one other key busy in every cycle while the retired grain closes the first keys
+    busy = [(6, 0, 1, 1000 + n // 64, n & 0xFFFF) for n in range(12 * STORE_DEPTH)]
+    task = cocotb.start_soon(harness.events(busy))
+    await ClockCycles(dut.clk_i, 16)
+    await FallingEdge(dut.clk_i)
+    dut.retire_grain_i.value = 200
+    bound = LOG_SCAN_SHARE * STORE_DEPTH + 16
+    for cycle in range(bound):
+        await ReadOnly()
+        if value(dut.u_log.level_o) == len(dead):
+            break
+        await FallingEdge(dut.clk_i)
+    else:
+        raise AssertionError(f"closed entries not queued within {bound} cycles")
+    assert not task.done(), "the event burst ended before the check"
+    dut._log.info("%d closed entries queued %d cycles after the retired grain passed them",
+                  len(dead), cycle)
+    await task
+    got = await harness.read_log()
+    assert sorted(entry["key"] for entry in got) == sorted(dead)
+    assert all(entry["count"] == 1 and entry["last"] == 101 for entry in got), f"{got}"
+    await harness.retire_grain(5000)
+    rest = await harness.read_log()
+    model = LogModel(0xFFFF)
+    for event in busy:
+        model.event(*event)
+    model.retire(5000)
+    assert rest == model.closed, f"busy key entries {rest}, model {model.closed}"
+
+
+@cocotb.test()
+async def log_store_word_errors(dut):
+    """A flipped bit in the store is corrected in place, and two flipped bits lose one entry."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 100)
+    await harness.retire_grain(0, settle=1)
+    kept = (ERR_CORRECTABLE, UNIT_FAR, 1)
+    lost = (ERR_UNCORRECTABLE, UNIT_FAR, 2)
+    await harness.events([kept + (50, 0x1234), lost + (50, 0x5678)])
+    await ClockCycles(dut.clk_i, 8)
+
+    # Flip bits of the stored detail and count, which sit in the first macro column, while the
+    # scan is far from the entry so that no write-back in flight restores it
+    for key, bits in ((kept, (3,)), (lost, (4, 20))):
+        index = log_key(*key, MAX_BEAMS)
+        word = dut.u_log.u_store.u_ram.gen_macro.gen_row[index // 128].gen_column[0].gen_128x64 \
+            .u_macro.mem[index % 128]
+        while True:
+            await FallingEdge(dut.clk_i)
+            if 8 <= (value(dut.u_log.u_store.scan_q) - index) % STORE_DEPTH <= 100:
+                break
+        flipped = value(word)
+        for bit in bits:
+            flipped ^= 1 << bit
+        word.value = flipped
+        dut._log.info("flipped bits %s of store entry %d", bits, index)
+
+    await ClockCycles(dut.clk_i, 2 * STORE_DEPTH + 16)
+    await harness.events([lost + (51, 0x9ABC)])
+    await harness.retire_grain(60)
+    got = await harness.read_log()
+    detail = {name: (RAM_TABLE_LOG << 14) | log_key(*key, MAX_BEAMS)
+              for name, key in (("kept", kept), ("lost", lost))}
+    want = [
+        {"key": kept, "first": 50, "last": 50, "count": 1, "detail": 0x1234},
+        {"key": lost, "first": 51, "last": 51, "count": 1, "detail": 0x9ABC},
+        {"key": (ERR_SCRUB_CORRECTABLE, UNIT_CTRL, 0), "first": 0, "last": 0, "count": 1,
+         "detail": detail["kept"]},
+        {"key": (ERR_SCRUB_UNCORRECTABLE, UNIT_CTRL, 0), "first": 0, "last": 0, "count": 1,
+         "detail": detail["lost"]},
+    ]
+    assert sorted(got, key=str) == sorted(want, key=str), f"log {got}"
+    dut._log.info("corrected entry kept, poisoned entry reported once and its key reopened")
 
 
 @cocotb.test()
@@ -510,7 +607,7 @@ async def scrub_pacing(dut):
         assert gaps == {interval * NUM_SCRUB_TARGETS}, f"group {g} request gaps {gaps}"
     group_words = sum(grants)
     internal = words - group_words
-    assert 2 * 11 <= internal <= 2 * 13, f"{internal} internal words in 12 rounds"
+    assert 3 * 11 <= internal <= 3 * 13, f"{internal} internal words in 12 rounds"
     dut._log.info("scrub steps every %d cycles in turn, %d group and %d internal words", interval,
                   group_words, internal)
 
