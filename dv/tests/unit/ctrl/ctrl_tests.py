@@ -365,6 +365,7 @@ async def shadow_commit(dut):
     assert value(dut.epoch_o) == 0 and harness.config(0) == initial, "tick without commit applied"
 
     # COMMIT alone waits for the frame tick, and shadow writes are refused meanwhile
+    await harness.load_final_entry()
     await apb.reg_write("CONTROL", 1)
     await ClockCycles(dut.clk_i, 20)
     assert value(dut.epoch_o) == 0, "commit applied without a frame tick"
@@ -404,6 +405,7 @@ async def shadow_commit(dut):
     await apb.reg_write("CONTROL", 1, expect_error=True)
     await apb.reg_write("FRAME_GRAINS", 16)
     await apb.reg_write("MODE", 2 | (10 << 4) | (10 << 8) | (2 << 12))
+    await harness.load_final_entry()
     await apb.reg_write("CONTROL", 1)
     await harness.frame_tick(48)
     assert value(dut.epoch_o) == 2, "legal maximum mode refused"
@@ -549,11 +551,15 @@ async def prime_on_shape_change(dut):
                 bank ^= 1
             elif label == "delay":
                 delay = 7 if delay == 6 else 6
+                bank ^= 1
             elif label == "channels":
                 channels = 7 if channels == 6 else 6
+                bank ^= 1
             else:
                 span = 1 if span == 0 else 0
             mode = (beams, channels, delay, span, bank)
+
+            # A new D or channel count moves the final entry, which only the idle bank can take
             await apb.reg_write("MODE", mode_word())
         await harness.retire_all()
         await harness.commit(grain)
