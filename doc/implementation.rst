@@ -161,9 +161,9 @@ negative slack.
      - -208.8
      - 11
    * - nsp_ctrl
-     - 34,391
-     - -862.0
-     - 9,207
+     - 30,226
+     - Not finished
+     -
 
 Two rounds of RTL fixes brought nsp_cand and nsp_mem to the figures above.
 The paths that still fail in them start at a unit input port, where the 30%
@@ -197,13 +197,6 @@ port budget stands in for the driving unit.
      - End point
      - Slack (ps)
      - Logic between
-   * - ``nsp_ctrl`` ``u_log.u_store.match_q[30]``
-     - ``u_log.drops_q[15]``
-     - -862.0
-     - The open-entry match vector selects one of 64 open log entries, its
-       span is compared and the queue push decided, all in one cycle. The
-       overflow counter now sits a register later. The store needs one more
-       registered stage between the select and the push decision.
    * - ``nsp_fdmt_near`` (replaced engine) ``start_q[4]``
      - ``u_store.u_sample_ram.writeback_q[148]``
      - -139.6
