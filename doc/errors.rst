@@ -214,8 +214,8 @@ An uncorrectable error loses the entry. The store writes an empty entry in
 its place, and an event that found it opens a new entry. The loss is never
 silent. It is logged as ``ErrUncorrectable`` when an event found the word and
 as ``ErrScrubUncorrectable`` when the scan did, with unit ``UnitCtrl``, beam
-0, table 3 in detail bits 15:14 and the key in the bits below, so the count
-of those entries is the number of entries lost. Correctable errors are logged
+0, table 3 in detail bits 15:14 and the key in the bits below, so the counts
+of those entries add up to the number of store words lost. Correctable errors are logged
 the same way as ``ErrCorrectable`` and ``ErrScrubCorrectable``.
 
 Log queue
@@ -223,10 +223,11 @@ Log queue
 
 The queue holds 64 entries and is read through the log registers. An entry
 that an event pushes while the queue is full is lost, its event count is
-added to ``LOG_OVERFLOW`` and the log-overflow interrupt is raised. Both follow the lost push by one cycle, so
-you see the count one cycle after the entry would have reached the queue. A
-clear of ``LOG_OVERFLOW`` in that cycle leaves the late count in the register.
-The log-not-empty interrupt is raised while the queue holds an entry.
+added to ``LOG_OVERFLOW`` and the log-overflow interrupt is raised. Both
+follow the lost push by one cycle, so you see the count one cycle after the
+entry would have reached the queue. A clear of ``LOG_OVERFLOW`` in that cycle
+leaves the late count in the register. The log-not-empty interrupt is raised
+while the queue holds an entry.
 
 Beam states
 -----------
@@ -319,7 +320,9 @@ one beam are all counted.
      - Quarantine.
    * - Confirmed ``ErrSeqJump`` (detail bit 0 set)
      - Every searching beam enters PRIME with the event's grain as its prime
-       start.
+       start. The event is taken only once the reactions to every earlier
+       event, span and command have reached the beam states, so a beam
+       quarantined just before the jump stays quarantined.
    * - Host quarantine command
      - Quarantine, if the beam is searching.
    * - Host release command

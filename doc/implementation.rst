@@ -161,9 +161,9 @@ negative slack.
      - -208.8
      - 11
    * - nsp_ctrl
-     - 30,226
-     - Not finished
-     -
+     - 30,254
+     - 5.9
+     - 0
 
 Two rounds of RTL fixes brought nsp_cand and nsp_mem to the figures above.
 The paths that still fail in them start at a unit input port, where the 30%

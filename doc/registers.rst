@@ -668,9 +668,10 @@ valid to the cycle in which the answer is valid.
      - Error events (error_event_t) with the further grains each covers. The port takes one event a
        cycle. It is not ready while the control unit initializes, while an event of its own (a RAM
        error or a stall) waits to be logged, in a cycle with a span report or a pending beam
-       command, for a confirmed sequence jump while a prime walk runs, and in the cycle that the
-       error log leaves to its closing scan after seven events in a row. A full queue drops and
-       counts entries rather than stalling the units.
+       command, for a confirmed sequence jump while a prime walk runs or an earlier reaction is still
+       on its way to the beam states, and in the cycle that the error log leaves to its closing scan
+       after seven events in a row. A full queue drops and counts entries rather than stalling the
+       units.
    * - span_report_i
      - in
      - span_report_t from ingest, one cycle per finished span of a configured beam, with the beam,

@@ -80,10 +80,11 @@ Tests
      - Registers
      - present
    * - ``test_fault[beam_states_random]``, ``[error_limit_burst]``,
-       ``[stall_and_rejoin]``, ``[reset_mid_events]``
+       ``[stall_and_rejoin]``, ``[reset_mid_events]``,
+       ``[jump_after_quarantine]``
      - Every transition of the beam state machine, stall, ``ERR_LIMIT``,
-       rejoin conditions, reset among events, against a model of the
-       specification
+       rejoin conditions, reset among events, a confirmed jump right behind
+       a quarantine, against a model of the specification
      - Beam states
      - present
    * - ``test_fault[log_coalescing_random]``, ``[log_queue_overflow]``,

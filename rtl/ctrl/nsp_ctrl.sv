@@ -150,6 +150,8 @@ module nsp_ctrl
   logic quarantine_entered;
   logic jump_event;
   logic jump_ready;
+  logic jump_clear;
+  logic fault_busy;
   logic fault_ready;
   logic fault_init_done;
   logic stall_valid;
@@ -397,9 +399,11 @@ module nsp_ctrl
   assign init_busy_o = init_busy;
 
   // Take an event after initialization when the log, the fault pipeline and, for a confirmed
-  // jump, the prime walk can all take it
+  // jump, the prime walk can all take it. A jump also waits until the fault pipeline is empty,
+  // because it primes the beams that are searching once every earlier reaction has landed.
   assign jump_event = error_i.kind == ErrSeqJump && error_i.detail[0];
-  assign error_ready_o = !init_busy && log_ready && fault_ready && (!jump_event || jump_ready);
+  assign jump_clear = jump_ready && !fault_busy;
+  assign error_ready_o = !init_busy && log_ready && fault_ready && (!jump_event || jump_clear);
   assign error_take = error_valid_i && error_ready_o;
 
   nsp_ctrl_fault u_fault (
@@ -414,7 +418,7 @@ module nsp_ctrl
       .frame_tick_i(frame_tick_i),
       .report_i(span_report_i),
       .command_i(beam_command),
-      .event_valid_i(error_valid_i && !init_busy && log_ready && (!jump_event || jump_ready)),
+      .event_valid_i(error_valid_i && !init_busy && log_ready && (!jump_event || jump_clear)),
       .event_ready_o(fault_ready),
       .event_i(error_i),
       .enabled_i(beam_enabled),
@@ -423,6 +427,7 @@ module nsp_ctrl
       .quarantine_beam_o(quarantine_beam),
       .rejoin_valid_o(rejoin_valid),
       .rejoin_beam_o(rejoin_beam),
+      .busy_o(fault_busy),
       .stall_valid_o(stall_valid),
       .stall_event_o(stall_event),
       .stall_span_o(stall_span)

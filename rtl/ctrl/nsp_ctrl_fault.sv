@@ -43,6 +43,9 @@ module nsp_ctrl_fault
     output logic             rejoin_valid_o,
     output logic [BeamW-1:0] rejoin_beam_o,
 
+    // Requests still on their way to the beam flags
+    output logic busy_o,
+
     // Stall events for the log
     output logic                          stall_valid_o,
     output error_event_t                  stall_event_o,
@@ -364,6 +367,10 @@ module nsp_ctrl_fault
       end
     end
   end
+
+  // Report requests whose actions have not reached the beam flags yet
+  assign busy_o = (s1_q.kind != RequestNone) || (s2_q.kind != RequestNone)
+      || quarantine_valid_o || rejoin_valid_o;
 
   // Pipeline invariants
   `NSP_ASSERT(OneActionPerBeam, !(quarantine_valid_o && rejoin_valid_o))

@@ -93,8 +93,8 @@ module nsp_ctrl_log
       arrive_data[i].span = '0;
     end
     arrive[StoreSource] = store_error_valid;
-    arrive_data[StoreSource].event_data.kind = ram_kind(store_error_scrub,
-                                                        store_error_uncorrectable);
+    arrive_data[StoreSource].event_data.kind =
+        ram_kind(store_error_scrub, store_error_uncorrectable);
     arrive_data[StoreSource].event_data.unit = UnitCtrl;
     arrive_data[StoreSource].event_data.beam = '0;
     arrive_data[StoreSource].event_data.grain = grain_i;

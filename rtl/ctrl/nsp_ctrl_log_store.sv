@@ -209,7 +209,7 @@ module nsp_ctrl_log_store
   logic [BeamW-1:0] scan_beam;
 
   assign scan_issue = init_done_q && !in_q.valid;
-  assign scan_last = scan_q == LogKeyW'(LogStoreDepth - 1);
+  assign scan_last  = scan_q == LogKeyW'(LogStoreDepth - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,8 +219,10 @@ module nsp_ctrl_log_store
     end
   end
 
-  assign scrub_answer_o = '{gnt: scrub_req_i && scan_issue, wrapped: scrub_req_i && scan_issue
-                            && scan_last};
+  assign scrub_answer_o = '{
+          gnt: scrub_req_i && scan_issue,
+          wrapped: scrub_req_i && scan_issue && scan_last
+      };
 
   // Recover the scanned entry's pair and beam from its key
   assign scan_plain = 32'(scan_q) >= LogPlainBase;
@@ -292,9 +294,9 @@ module nsp_ctrl_log_store
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_q <= '0;
-      p2_q <= '0;
-      p3_q <= '0;
+      p1_q  <= '0;
+      p2_q  <= '0;
+      p3_q  <= '0;
       raw_q <= '0;
     end else begin
       p1_q <= read_op;
@@ -362,11 +364,11 @@ module nsp_ctrl_log_store
 
   // Take the forwarded entry, else the read entry. A poisoned entry reads as empty.
   entry_t current;
-  logic read_error;
-  logic read_lost;
+  logic   read_error;
+  logic   read_lost;
 
   assign read_error = (forward_q == '0) && (read_corrected_q || read_uncorrectable_q);
-  assign read_lost = (forward_q == '0) && read_uncorrectable_q;
+  assign read_lost  = (forward_q == '0) && read_uncorrectable_q;
 
   always_comb begin
     current = read_entry_q;
@@ -420,8 +422,8 @@ module nsp_ctrl_log_store
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Update the entry and decide the push
-  entry_t fresh;
-  entry_t grown;
+  entry_t  fresh;
+  entry_t  grown;
   result_t result;
 
   always_comb begin

@@ -29,6 +29,7 @@ module nsp_ctrl_scrub
   logic [TargetW-1:0] target_q;
   logic [NumScrubTargets-1:0] pending_q;
   logic [NumScrubTargets-1:0] granted;
+  logic [NumScrubTargets-1:0] granted_q;
   logic [31:0] words_q;
   logic step;
 
@@ -42,6 +43,8 @@ module nsp_ctrl_scrub
     end
   end
 
+  // Count the grants a cycle late. A grant depends on the functional requests that reach the
+  // target RAM in the same cycle, so it arrives late.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timer_q <= '0;
@@ -49,6 +52,7 @@ module nsp_ctrl_scrub
       interval_on_q <= 1'b0;
       target_q <= '0;
       pending_q <= '0;
+      granted_q <= '0;
       words_q <= '0;
     end else begin
       pending_q <= pending_q & ~granted;
@@ -63,8 +67,9 @@ module nsp_ctrl_scrub
         pending_q[target_q] <= 1'b1;
         target_q <= (target_q == TargetW'(NumScrubTargets - 1)) ? '0 : target_q + 1'b1;
       end
-      if (granted != '0) begin
-        words_q <= words_q + 32'($countones(granted));
+      granted_q <= granted;
+      if (granted_q != '0) begin
+        words_q <= words_q + 32'($countones(granted_q));
       end
     end
   end

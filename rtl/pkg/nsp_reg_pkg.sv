@@ -366,12 +366,12 @@ package nsp_reg_pkg;
 
   // Coalesced error log entry
   typedef struct packed {
-    error_kind_e       kind;
-    unit_e             unit;
-    logic [BeamW-1:0]  beam;
-    logic [GrainW-1:0] first;
-    logic [GrainW-1:0] last;
-    logic [15:0]       count;
+    error_kind_e        kind;
+    unit_e              unit;
+    logic [BeamW-1:0]   beam;
+    logic [GrainW-1:0]  first;
+    logic [GrainW-1:0]  last;
+    logic [15:0]        count;
     logic [DetailW-1:0] detail;
   } log_entry_t;
 

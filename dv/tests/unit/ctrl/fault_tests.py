@@ -260,6 +260,35 @@ async def beam_states_random(dut):
 
 
 @cocotb.test()
+async def jump_after_quarantine(dut):
+    """A confirmed jump right behind a quarantining event leaves the quarantined beam alone."""
+    harness = await setup(dut)
+    model = BeamModel(MAX_BEAMS)
+    await configure(harness, model, 0b1111, 100)
+    for gap in range(4):
+        grain = 100 + 10 * gap
+        await harness.set_grain(grain)
+        beam = gap % MAX_BEAMS
+        events = [(ERR_WRITE_RESPONSE, UNIT_MEM, beam, grain, 0)]
+        events += [(ERR_CORRECTABLE, UNIT_MEM, 0, grain, 0)] * gap
+        events += [(ERR_SEQ_JUMP, UNIT_INGEST, 0, grain + 1, 1)]
+        await harness.events(events)
+        for kind, unit, event_beam, *_ in events[:-1]:
+            model.event(kind, unit, event_beam)
+        model.jump(grain + 1)
+        await ClockCycles(dut.clk_i, 2 * MAX_BEAMS + 8)
+        for probe in range(MAX_BEAMS):
+            want = model.lookup(probe, grain + 1)
+            got = await harness.query(probe, grain + 1)
+            assert got == want, (f"gap {gap} beam {probe}: {STATE_NAMES.get(got[0])} {got[1]}, "
+                                 f"model {STATE_NAMES[want[0]]} {want[1]}")
+        dut._log.info("jump %d events behind the quarantine of beam %d matches the model", gap + 1,
+                      beam)
+        await harness.command(COMMAND_RELEASE, beam)
+        model.command(COMMAND_RELEASE, beam)
+
+
+@cocotb.test()
 async def error_limit_burst(dut):
     """Back-to-back read errors count exactly against ERR_LIMIT per frame, and write errors
     quarantine at once."""

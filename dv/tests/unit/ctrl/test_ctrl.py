@@ -27,6 +27,7 @@ CTRL_TESTS = [
 
 FAULT_TESTS = [
     "beam_states_random",
+    "jump_after_quarantine",
     "error_limit_burst",
     "stall_and_rejoin",
     "log_coalescing_random",
