@@ -173,9 +173,29 @@ class Harness:
     def config(self, epoch):
         return unpack(value(self.dut.config_o[epoch]), CONFIG_FIELDS)
 
-    async def commit(self, grain, expect_apply=True):
+    async def load_final_entry(self):
+        """Give the plan bank that MODE selects the final entry that a commit with beams needs."""
+        apb = self.apb
+        mode = await apb.reg_read("MODE")
+        beams = 1 << (mode & 0xF)
+        enable = await apb.reg_read("BEAM_ENABLE0")
+        if not enable & ((1 << beams) - 1):
+            return
+        final = (1 << ((mode >> 4) & 0xF)) - 2
+        delay = 1 << ((mode >> 8) & 0xF)
+        bank = (mode >> 16) & 1
+        fields = (delay - 1) << 16 | (delay // 2) << 29 | (delay // 2) << 42
+        mask = (1 << 39) - 1 << 16
+        entry = await read_entry(apb, bank, final)
+        if entry & mask != fields:
+            await write_entry(apb, bank, final, entry & ~mask | fields)
+            self.dut._log.info("final entry %d of bank %d set for D = %d", final, bank, delay)
+
+    async def commit(self, grain, expect_apply=True, load_plan=True):
         """Request a commit and apply it at a frame tick."""
         apb = self.apb
+        if load_plan:
+            await self.load_final_entry()
         await apb.reg_write("CONTROL", 1)
         for _ in range(100):
             status = await apb.reg_read("STATUS")
@@ -345,6 +365,7 @@ async def shadow_commit(dut):
     assert value(dut.epoch_o) == 0 and harness.config(0) == initial, "tick without commit applied"
 
     # COMMIT alone waits for the frame tick, and shadow writes are refused meanwhile
+    await harness.load_final_entry()
     await apb.reg_write("CONTROL", 1)
     await ClockCycles(dut.clk_i, 20)
     assert value(dut.epoch_o) == 0, "commit applied without a frame tick"
@@ -384,6 +405,7 @@ async def shadow_commit(dut):
     await apb.reg_write("CONTROL", 1, expect_error=True)
     await apb.reg_write("FRAME_GRAINS", 16)
     await apb.reg_write("MODE", 2 | (10 << 4) | (10 << 8) | (2 << 12))
+    await harness.load_final_entry()
     await apb.reg_write("CONTROL", 1)
     await harness.frame_tick(48)
     assert value(dut.epoch_o) == 2, "legal maximum mode refused"
@@ -529,11 +551,15 @@ async def prime_on_shape_change(dut):
                 bank ^= 1
             elif label == "delay":
                 delay = 7 if delay == 6 else 6
+                bank ^= 1
             elif label == "channels":
                 channels = 7 if channels == 6 else 6
+                bank ^= 1
             else:
                 span = 1 if span == 0 else 0
             mode = (beams, channels, delay, span, bank)
+
+            # A new D or channel count moves the final entry, which only the idle bank can take
             await apb.reg_write("MODE", mode_word())
         await harness.retire_all()
         await harness.commit(grain)

@@ -27,11 +27,14 @@ CTRL_TESTS = [
 
 FAULT_TESTS = [
     "beam_states_random",
+    "jump_after_quarantine",
     "error_limit_burst",
     "stall_and_rejoin",
     "log_coalescing_random",
     "log_queue_overflow",
-    "log_store_full",
+    "log_every_key",
+    "log_events_every_cycle",
+    "log_store_word_errors",
     "scrub_pacing",
     "scrub_repairs_mask_word",
     "reset_mid_events",
