@@ -73,9 +73,11 @@ $(ELAB): elab-%:
 	    yosys -q -l build/elab_$${top}_$*.log -c syn/elab.tcl || exit 1; \
 	done
 
-# Simulation, each model built once and shared by the tests that use it
+# Simulation, each model built once and shared by the tests that use it. Workers take one case
+# at a time, longest first, so that no long case starts last.
 test: venv
-	@$(call timed,$@) $(PYTHON) -m pytest -n $(JOBS) --dist load -q --durations=15 dv/model/tests dv/tests
+	@$(call timed,$@) $(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 -q --durations=15 \
+	  dv/model/tests dv/tests
 
 test-model: venv
 	$(PYTHON) -m pytest -q dv/model/tests
@@ -91,9 +93,10 @@ budget: venv
 	PYTHONPATH=dv/model $(PYTHON) -m nspmodel.budget
 
 # One-line RTL faults, each run on a copy of the tree against its unit test. When the same call
-# also runs the tests, the mutants follow them and reuse their models and compiled objects.
+# also runs the tests, the mutants follow them, take their results as the baseline and reuse
+# their models and compiled objects.
 mutants: venv $(filter test,$(MAKECMDGOALS))
-	@$(call timed,$@) $(PYTHON) dv/mutants/mutate.py run
+	@$(call timed,$@) $(PYTHON) dv/mutants/mutate.py run --jobs $(JOBS)
 
 # Synthesis to ASAP7 cells and slow-corner timing. SYNTH_BUILD=full takes the full build and
 # SYNTH_TOP=<module> one unit alone.

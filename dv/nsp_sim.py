@@ -1,6 +1,7 @@
 """Build and run one cocotb bench on Verilator."""
 
 import fcntl
+import fnmatch
 import hashlib
 import json
 import os
@@ -33,6 +34,55 @@ VERILATOR_ARGS = [
 # slower.
 MAKE_ARGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "VM_TRACE=0"]
 STAMP = "model.json"
+
+# Test results of the last run on each tree, which the mutant runner takes as its baseline
+RESULTS = ROOT / "build" / "test" / "results.json"
+TREE_PARTS = ["rtl", "dv", "doc", "sw", "pytest.ini"]
+GENERATED = ["__pycache__", "*.pyc", ".pytest_cache", "results.xml", "sim_build", "*.result.xml"]
+
+
+def tree_digest(root=ROOT):
+    """Return one digest over every file that a test run reads, so that results name their tree.
+
+    Files that the runs themselves leave in the tree, the ignored files of .gitignore, are
+    left out.
+    """
+    digest = hashlib.sha256()
+    for part in TREE_PARTS:
+        top = root / part
+        files = [top] if top.is_file() else sorted(top.rglob("*"))
+        for path in files:
+            generated = any(fnmatch.fnmatch(name, pattern)
+                            for name in path.relative_to(root).parts for pattern in GENERATED)
+            if path.is_file() and not generated:
+                digest.update(str(path.relative_to(root)).encode() + b"\0")
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def read_results(tree):
+    """Return the recorded cases of a tree, or of any tree for None, with outcome and seconds."""
+    try:
+        recorded = json.loads(RESULTS.read_text())
+    except (OSError, ValueError):
+        return {}
+    return recorded["cases"] if tree is None or recorded.get("tree") == tree else {}
+
+
+def write_results(tree, cases):
+    """Add the cases of one run to the results of its tree, replacing those of another tree.
+
+    A lock and an atomic rename keep two test runs that end together from losing cases.
+    """
+    RESULTS.parent.mkdir(parents=True, exist_ok=True)
+    with open(RESULTS.with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        merged = dict(read_results(tree))
+        merged.update(cases)
+        temporary = RESULTS.with_suffix(f".{os.getpid()}.tmp")
+        temporary.write_text(json.dumps({"tree": tree, "cases": merged}, indent=1, sort_keys=True)
+                             + "\n")
+        temporary.replace(RESULTS)
 
 
 def rtl(*paths):

@@ -2,12 +2,15 @@
 
 These are deliberate test bugs. Each is applied to a copy of the tree, never to the product.
 
-  mutate.py draw UNIT COUNT   append COUNT rows for rtl/UNIT to mutants.tsv (lines drawn with shuf)
-  mutate.py run [ID ...]      apply each row to a copy and run its test; fail on a survivor
+  mutate.py draw UNIT COUNT            append COUNT rows for rtl/UNIT to mutants.tsv (lines drawn
+                                       with shuf)
+  mutate.py run [--jobs N] [ID ...]    apply each row to a copy and run its test; fail on a
+                                       survivor
 
-A mutant counts as killed only where its test fails on the mutant and passes on an unmutated copy.
-A row with a proof method must also be proved equal to the product, and fails if the proof does
-not close.
+A mutant counts as killed only where a test case fails on the mutant and passes on the unmutated
+tree. The passes come from the results that the last test run recorded for the same tree, and
+from a baseline run on an unmutated copy where no such result exists. A row with a proof method
+must also be proved equal to the product, and fails if the proof does not close.
 """
 
 import concurrent.futures
@@ -23,12 +26,15 @@ import time
 import prove
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+
+import nsp_sim  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "proof"]
 SHUF_SEED = "novara-sps mutant draw"
 TEST_SECONDS = 1800
-COPIED_FOLDERS = ["rtl", "dv", "doc", "sw"]
 BUILD_ERROR = re.compile(r"%Error(-[A-Z0-9]+)?: \S+\.s?vh?:\d+:\d+:|%Error: Exiting due to"
                          r"|model build failed")
 MODELS = ROOT / "build" / "sim"
@@ -159,9 +165,12 @@ def make_copy(name):
 
     # Copy pytest.ini as well, so that pytest takes the copy as its root and imports the build
     # helper from the copy rather than from the product tree
-    for part in COPIED_FOLDERS:
-        shutil.copytree(ROOT / part, copy / part, ignore=shutil.ignore_patterns("__pycache__"))
-    shutil.copy(ROOT / "pytest.ini", copy / "pytest.ini")
+    for part in nsp_sim.TREE_PARTS:
+        if (ROOT / part).is_file():
+            shutil.copy(ROOT / part, copy / part)
+        else:
+            shutil.copytree(ROOT / part, copy / part,
+                            ignore=shutil.ignore_patterns("__pycache__"))
     return copy
 
 
@@ -178,7 +187,7 @@ def test_environment(baseline):
 
 
 def run_test(copy, test, first_failure, baseline):
-    """Run one test in a copy and keep its log. Return (verdict, failed test cases).
+    """Run one test in a copy and keep its log. Return (verdict, passed cases, failed cases).
 
     The verdict is "passed", "failed" or the reason that the run counts as neither.
     """
@@ -196,18 +205,19 @@ def run_test(copy, test, first_failure, baseline):
         os.killpg(process.pid, signal.SIGKILL)
         log, _ = process.communicate()
         log_path.write_text(log)
-        return "wall-clock time-out (not a kill)", set()
+        return "wall-clock time-out (not a kill)", set(), set()
     log_path.write_text(log)
+    passed = set(re.findall(r"^PASSED (\S+)", log, re.MULTILINE))
     failed = set(re.findall(r"^(?:FAILED|ERROR) (\S+)", log, re.MULTILINE))
     if process.returncode == 0:
-        return "passed", failed
+        return "passed", passed, failed
 
     # Count only failing tests as a kill, not an error in pytest itself or a failed build
     if process.returncode != 1:
-        return f"pytest error {process.returncode} (not a kill)", failed
+        return f"pytest error {process.returncode} (not a kill)", passed, failed
     if BUILD_ERROR.search(log):
-        return "does not build", failed
-    return "failed", failed
+        return "does not build", passed, failed
+    return "failed", passed, failed
 
 
 def locate(root, row):
@@ -250,9 +260,32 @@ def mutated_text(root, row):
     return path, "\n".join(lines) + "\n"
 
 
+def covers(test, nodeid):
+    """Return True when a test case belongs to a row's test, a folder, file or case."""
+    return nodeid == test or nodeid.startswith((test + "/", test + "::", test + "["))
+
+
+def recorded_baseline(test, cases):
+    """Return the baseline of a test from the recorded cases of this tree, or None.
+
+    A baseline is (verdict, passed cases, failed cases, every case with an outcome).
+    """
+    outcomes = {nodeid: case["outcome"] for nodeid, case in cases.items() if covers(test, nodeid)}
+    if not outcomes:
+        return None
+    passed = {nodeid for nodeid, outcome in outcomes.items() if outcome == "passed"}
+    failed = {nodeid for nodeid, outcome in outcomes.items() if outcome in ("failed", "error")}
+    return "failed" if failed else "passed", passed, failed, set(outcomes)
+
+
 def run_baseline(test, number):
-    """Run a mutant test to the end on an unmutated copy. Return (test, verdict, failed cases)."""
-    return test, *run_test(make_copy(f"base{number}"), test, first_failure=False, baseline=True)
+    """Run a mutant test to the end on an unmutated copy. Return (test, baseline)."""
+    verdict, passed, failed = run_test(make_copy(f"base{number}"), test, first_failure=False,
+                                       baseline=True)
+    log = (WORK / f"base{number}.log").read_text()
+    known = set(re.findall(r"^(?:PASSED|FAILED|ERROR|XFAIL|XPASS|SKIPPED) (\S+)", log,
+                           re.MULTILINE))
+    return test, (verdict, passed, failed, known)
 
 
 def run_one(row):
@@ -263,7 +296,7 @@ def run_one(row):
         return row["id"], "line gone", set()
     path, text = mutated
     path.write_text(text)
-    verdict, failed = run_test(copy, row["test"], first_failure=True, baseline=False)
+    verdict, _, failed = run_test(copy, row["test"], first_failure=True, baseline=False)
 
     # Drop the mutated models, which no other run can use
     shutil.rmtree(copy / "build", ignore_errors=True)
@@ -287,16 +320,23 @@ def run_proof(row):
     return row["id"], *prove.prove(module.group(1), path, mutant_file, work)
 
 
+def needs_run(result, baseline):
+    """Return True when a killed mutant fails only cases that the recorded baseline lacks."""
+    verdict, failed = result
+    _, passed, _, known = baseline
+    return verdict == "killed" and not failed & passed and bool(failed - known)
+
+
 def verdict_of(row, result, baseline, proof):
     """Return the final verdict of one row and whether it passes."""
     verdict, failed = result
-    baseline_verdict, baseline_failed = baseline
+    baseline_verdict, baseline_passed, _, _ = baseline
     if verdict == "killed" and not failed:
         verdict = "no kill, the log names no failing test case"
     elif verdict == "killed" and baseline_verdict not in ("passed", "failed"):
         verdict = f"no kill, the baseline run ended with {baseline_verdict}"
-    elif verdict == "killed" and failed <= baseline_failed:
-        verdict = f"no kill, {', '.join(sorted(failed))} also fails on the product"
+    elif verdict == "killed" and not failed & baseline_passed:
+        verdict = f"no kill, {', '.join(sorted(failed))} does not pass on the product"
     if row.get("proof"):
         closed, detail = proof
         if verdict == "survived" and closed:
@@ -309,30 +349,21 @@ def verdict_of(row, result, baseline, proof):
     return verdict, verdict == "killed"
 
 
-def run(ids):
-    """Run the selected mutants and proofs in parallel and fail on any unwaived survivor.
+def run_pool(workers, proofs, baseline_tests, mutant_rows, rows, started):
+    """Run proofs, baselines and mutants on a pool. Return baselines, verdicts and proofs.
 
-    Each test also runs once on an unmutated copy, and a mutant counts as killed only where
-    a test case fails that passes there. A test's mutants start when its baseline has ended,
-    so they find the unmutated models built and their objects in the cache.
+    The jobs start in the order given. The mutants of a test whose baseline runs here start
+    when that baseline has ended, so they find the unmutated models built and their objects in
+    the cache.
     """
-    rows = [row for row in read_table() if not ids or row["id"] in ids]
-    if not rows:
-        print("mutants: the table has no rows to run")
-        return 1
-    tests = sorted({row["test"] for row in rows})
-    proofs = [row for row in rows if row.get("proof")]
-    workers = os.cpu_count() or 2
-    started = time.monotonic()
-    print(f"mutants: {len(rows)} mutants, {len(tests)} baseline runs and {len(proofs)} proofs "
-          f"on {workers} workers", flush=True)
     baselines = {}
     verdicts = {}
     proved = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        jobs = {pool.submit(run_baseline, test, number): "baseline"
-                for number, test in enumerate(tests)}
-        jobs.update({pool.submit(run_proof, row): "proof" for row in proofs})
+        jobs = {pool.submit(run_proof, row): "proof" for row in proofs}
+        jobs.update({pool.submit(run_baseline, test, number): "baseline"
+                     for number, test in enumerate(baseline_tests)})
+        jobs.update({pool.submit(run_one, row): "mutant" for row in mutant_rows})
         pending = set(jobs)
         while pending:
             done, pending = concurrent.futures.wait(
@@ -340,8 +371,9 @@ def run(ids):
             for job in done:
                 minutes = (time.monotonic() - started) / 60
                 if jobs[job] == "baseline":
-                    test, verdict, failed = job.result()
-                    baselines[test] = (verdict, failed)
+                    test, baseline = job.result()
+                    baselines[test] = baseline
+                    verdict, _, failed, _ = baseline
                     detail = f", failing {', '.join(sorted(failed))}" if failed else ""
                     print(f"[{minutes:5.1f} min] baseline {test}: {verdict}{detail}", flush=True)
 
@@ -360,6 +392,56 @@ def run(ids):
                     proved[name] = (closed, detail)
                     print(f"[{minutes:5.1f} min] proof of mutant {name}: "
                           f"{'closed' if closed else 'open'}, {detail}", flush=True)
+    return baselines, verdicts, proved
+
+
+def run(ids, workers):
+    """Run the selected mutants and proofs in parallel and fail on any unwaived survivor.
+
+    A test's baseline comes from the results that the test run recorded for this tree. A test
+    without them runs once on an unmutated copy. So does a test whose mutant fails only cases
+    that the recorded results lack. The longest tests start first.
+    """
+    rows = [row for row in read_table() if not ids or row["id"] in ids]
+    if not rows:
+        print("mutants: the table has no rows to run")
+        return 1
+    tests = sorted({row["test"] for row in rows})
+    proofs = [row for row in rows if row.get("proof")]
+    started = time.monotonic()
+
+    # Take the baselines that the test run recorded for this tree
+    cases = nsp_sim.read_results(nsp_sim.tree_digest())
+    recorded = {test: recorded_baseline(test, cases) for test in tests}
+    recorded = {test: baseline for test, baseline in recorded.items() if baseline}
+    for test, (verdict, passed, failed, known) in sorted(recorded.items()):
+        print(f"mutants: baseline {test} taken from the test run, {len(passed)} of {len(known)} "
+              f"cases passed", flush=True)
+    missing = [test for test in tests if test not in recorded]
+
+    # Start the longest tests first, by the durations of the last test run on any tree
+    durations = {nodeid: case["seconds"] for nodeid, case in nsp_sim.read_results(None).items()}
+
+    def expected_seconds(test):
+        return sum(seconds for nodeid, seconds in durations.items() if covers(test, nodeid))
+
+    missing.sort(key=expected_seconds, reverse=True)
+    ready = sorted((row for row in rows if row["test"] in recorded),
+                   key=lambda row: expected_seconds(row["test"]), reverse=True)
+    print(f"mutants: {len(rows)} mutants, {len(missing)} baseline runs and {len(proofs)} proofs "
+          f"on {workers} workers", flush=True)
+    baselines, verdicts, proved = run_pool(workers, proofs, missing, ready, rows, started)
+    baselines.update(recorded)
+
+    # Run the baselines that a kill needs and the recorded results lack
+    rerun = sorted({row["test"] for row in rows
+                    if row["test"] in recorded
+                    and needs_run(verdicts[row["id"]], baselines[row["test"]])})
+    if rerun:
+        print(f"mutants: {len(rerun)} baseline runs for cases that the test run did not record",
+              flush=True)
+        more, _, _ = run_pool(workers, [], rerun, [], [], started)
+        baselines.update(more)
 
     # Report in table order
     failures = 0
@@ -375,11 +457,21 @@ def run(ids):
     return 1 if failures else 0
 
 
+def default_jobs():
+    """Return the number of cores that this process may use."""
+    return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count()
+
+
 if __name__ == "__main__":
     if len(sys.argv) >= 4 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]))
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(run(sys.argv[2:]))
+        arguments = sys.argv[2:]
+        jobs = default_jobs()
+        if arguments[:1] == ["--jobs"] and len(arguments) >= 2:
+            jobs = int(arguments[1])
+            arguments = arguments[2:]
+        sys.exit(run(arguments, max(1, jobs)))
     else:
         print(__doc__)
         sys.exit(2)
