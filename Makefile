@@ -74,10 +74,13 @@ $(ELAB): elab-%:
 	done
 
 # Simulation, each model built once and shared by the tests that use it. Workers take one case
-# at a time, longest first, so that no long case starts last.
+# at a time, longest first, so that no long case starts last. The first cases build different
+# models at once, so each build gets half the cores to keep the compilers within memory.
+BUILD_JOBS := $(shell expr \( $(JOBS) + 1 \) / 2)
+
 test: venv
-	@$(call timed,$@) $(PYTHON) -m pytest -n $(JOBS) --dist load --maxschedchunk 1 -q --durations=15 \
-	  dv/model/tests dv/tests
+	@$(call timed,$@) env NSP_SIM_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest -n $(JOBS) --dist load \
+	  --maxschedchunk 1 -q --durations=15 dv/model/tests dv/tests
 
 test-model: venv
 	$(PYTHON) -m pytest -q dv/model/tests

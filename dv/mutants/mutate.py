@@ -414,7 +414,7 @@ def run(ids, workers):
     cases = nsp_sim.read_results(nsp_sim.tree_digest())
     recorded = {test: recorded_baseline(test, cases) for test in tests}
     recorded = {test: baseline for test, baseline in recorded.items() if baseline}
-    for test, (verdict, passed, failed, known) in sorted(recorded.items()):
+    for test, (_, passed, _, known) in sorted(recorded.items()):
         print(f"mutants: baseline {test} taken from the test run, {len(passed)} of {len(known)} "
               f"cases passed", flush=True)
     missing = [test for test in tests if test not in recorded]
@@ -425,9 +425,12 @@ def run(ids, workers):
     def expected_seconds(test):
         return sum(seconds for nodeid, seconds in durations.items() if covers(test, nodeid))
 
+    # A row with a proof or a waiver survives and runs its whole test, so it starts first
+    def expected_order(row):
+        return not (row.get("proof") or row["waiver"]), -expected_seconds(row["test"])
+
     missing.sort(key=expected_seconds, reverse=True)
-    ready = sorted((row for row in rows if row["test"] in recorded),
-                   key=lambda row: expected_seconds(row["test"]), reverse=True)
+    ready = sorted((row for row in rows if row["test"] in recorded), key=expected_order)
     print(f"mutants: {len(rows)} mutants, {len(missing)} baseline runs and {len(proofs)} proofs "
           f"on {workers} workers", flush=True)
     baselines, verdicts, proved = run_pool(workers, proofs, missing, ready, rows, started)

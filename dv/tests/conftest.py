@@ -70,16 +70,16 @@ def folder_rank(nodeid):
     return len(FOLDER_RANKS)
 
 
-def folder_of(nodeid):
-    return nodeid.split("::")[0].rsplit("/", 1)[0]
+def file_of(nodeid):
+    return nodeid.split("::")[0]
 
 
 def pytest_collection_modifyitems(config, items):
     """Order the cases of an xdist run so that the longest start first.
 
     Cases with a recorded duration run longest first after the cases without one, which are
-    new and ordered by folder. The lead case of each folder goes ahead of the rest and starts
-    its folder's model build at once, so that the workers do not all wait for the same build.
+    new and ordered by folder. The lead case of each file goes ahead of the rest and starts the
+    file's model build at once, so that the workers do not all wait for the same build.
     """
     if not hasattr(config, "workerinput"):
         return
@@ -94,6 +94,6 @@ def pytest_collection_modifyitems(config, items):
     ordered = sorted(items, key=expected)
     leads = {}
     for item in ordered:
-        leads.setdefault(folder_of(item.nodeid), item)
+        leads.setdefault(file_of(item.nodeid), item)
     lead_ids = {id(item) for item in leads.values()}
     items[:] = list(leads.values()) + [item for item in ordered if id(item) not in lead_ids]

@@ -46,7 +46,8 @@ make lint elab test mutants
 ```
 
 Make runs independent targets in parallel, one job per core, and starts the mutants once the tests
-have passed. When the run ends, `.ci/run` prints the wall and CPU time of every target.
+have passed. When the run ends, `.ci/run` prints the wall and CPU time of every target. Set
+`JOBS` to run with fewer jobs than cores.
 
 | Target | What it runs |
 |---|---|
@@ -57,21 +58,35 @@ have passed. When the run ends, `.ci/run` prints the wall and CPU time of every 
 | `budget` | Outside CI. The memory, cycle and latency estimate of the top-size mode, which prints the tables of the Budgets section |
 | `synth` | Outside CI. Yosys synthesis to ASAP7 cells and OpenSTA timing at 600 MHz at the slow corner, whole or one unit with `SYNTH_TOP` (see the Implementation section) |
 
+The structural checks of `elab` run on the flattened netlist as `read_slang` gives it, unused
+logic included. Yosys's `check` pass takes time in the square of a cell's width, and the array
+writes of the near and far engines give cells of up to 16,384 bits. So `elab` first cuts every
+bitwise cell wider than 64 bits into slices with the map in `syn/elab_slices.v`, which keeps
+every bit connection as it was. Each step prints its time.
+
 Each Verilator model is built once per configuration and shared by every test that uses it. A
 model's folder in `build/sim` is named by a digest of its top level, parameters, defines and
 source files, and a file lock keeps parallel pytest workers from building the same model twice.
 The C++ is compiled at `-O1`, and the one-time set-up code at `-O0`, through ccache with its cache
 in `build/ccache`.
 
+A test run records the outcome and duration of every case in `build/test/results.json`, together
+with a digest of the files that the tests read (`rtl/`, `dv/`, `doc/`, `sw/` and `pytest.ini`).
+Workers take one case at a time. The first case of every test file starts ahead of the rest, so
+that the models build side by side, and the other cases follow longest first by the durations of
+the last run, or top-level tests first when there is none.
+
 The mutant runner applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs the
-row's test on it with pytest's `-x`. The same test also runs to the end on an unmutated copy, and
-a mutant counts as killed only where a test case fails on the mutant and passes on that copy. A
-build error or a wall-clock time-out is never a kill. A copy reads the models that the tests
-built, so a mutant recompiles only the C++ that its fault changes. A row whose `proof` column
-names `sby` must also be proved equal to the product. SymbiYosys then checks a miter of the
-mutated module against the product's on the full and the reduced build, both copies starting
-from the same register state, and the row fails if the proof does not close. A line that has
-moved is followed within its file and then within the other files of its unit.
+row's test on it with pytest's `-x`, one row per core at a time. A mutant counts as killed only
+where a test case fails on the mutant and passed on the unmutated tree. The passes come from the
+recorded results when their digest matches the tree. Where no result exists for the tree, or a
+mutant fails only cases that the results lack, the row's test first runs to the end on an
+unmutated copy. A build error or a wall-clock time-out is never a kill. A copy reads the models
+that the tests built, so a mutant recompiles only the C++ that its fault changes. A row whose
+`proof` column names `sby` must also be proved equal to the product. SymbiYosys then checks a
+miter of the mutated module against the product's on the full and the reduced build, both copies
+starting from the same register state, and the row fails if the proof does not close. A line
+that has moved is followed within its file and then within the other files of its unit.
 
 The tools are those of the machine (Verilator 5.052, slang 11, Yosys 0.69, SymbiYosys). Python
 packages are pinned in the Makefile and installed into `build/venv`.
