@@ -1,13 +1,8 @@
 """Test order and recorded results"""
 
-import pathlib
-import sys
-
 import pytest
 
-sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
-
-import nsp_sim  # noqa: E402
+import nsp_sim
 
 # Folders in the order their tests start when no earlier run gave their durations. Top-level
 # tests simulate the whole block and take longest.
