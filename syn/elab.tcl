@@ -24,6 +24,7 @@ proc step {args} {
   set now [clock milliseconds]
   puts [format "elab: %-7s %-12s %6.1f s, %6.1f s in all" $build [lindex $args 0] \
     [expr {($now - $begin) / 1000.0}] [expr {($now - $started) / 1000.0}]]
+  flush stdout
 }
 
 # Read the whole design with the behavioral macro models
