@@ -15,6 +15,10 @@ module nsp_boxcar
     input logic clk_i,
     input logic rst_ni,
 
+    // Record SRAM initialization
+    input  logic init_i,
+    output logic init_done_o,
+
     input config_t [NumEpochs-1:0] config_i,
 
     // Rows from the far engine
@@ -44,21 +48,28 @@ module nsp_boxcar
     input counter_read_t counter_read_i,
     output logic [31:0] counter_data_o,
 
+    // Patrol scrub
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o,
+
     // Error events
-    output logic         error_valid_o,
-    input  logic         error_ready_i,
-    output error_event_t error_o
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o
 );
 
   localparam int unsigned HeaderDepth = 8;
   localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
   localparam int unsigned WriteLevelW = $clog2(WriteDepth + 1);
   localparam int unsigned EventLevelW = $clog2(EventDepth + 1);
+  localparam int unsigned PendingW = 12;
+  localparam int unsigned RowsW = $clog2(RowsInFlightMax + 2);
 
   // Item table
   logic [ItemSlots-1:0] busy_q;
   logic [ItemSlots-1:0] done_q;
-  logic [ItemSlots-1:0][7:0] pending_q;
+  logic [ItemSlots-1:0][PendingW-1:0] pending_q;
   logic [ItemSlots-1:0][ItemSlots-1:0] wait_q;
   item_t [ItemSlots-1:0] items_q;
   logic [ItemSlots-1:0] free;
@@ -112,23 +123,19 @@ module nsp_boxcar
     new_item.region = BeatAddrW'(in_data_i.header.beam)
         * BeatAddrW'(epoch_config.beam_stride >> $clog2(BeatBytes));
     new_item.block = Layout[epoch_config.delay_log2][in_data_i.header.level];
+    new_item.record_base = RecordAddrW'(in_data_i.header.beam) <<
+        (epoch_config.delay_log2 - ((in_data_i.header.level == '0) ? 4'd0 : 4'd1));
     new_item.first_row = (in_data_i.header.level == '0) ? '0 :
         RowW'((32'(1) << epoch_config.delay_log2) >> 1);
   end
 
-  // Refuse input in reset and in the first cycle after it
-  logic running_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
+  // Refuse input until the record SRAM holds valid codewords
+  logic running;
+  assign running = init_done_o;
 
-  assign header_accept = running_q && in_valid_i && is_header && gather_item_ready &&
+  assign header_accept = running && in_valid_i && is_header && gather_item_ready &&
       header_fifo_ready && (header_only || (slot_available && read_item_ready));
-  assign row_accept = running_q && in_valid_i && !is_header && row_fifo_ready;
+  assign row_accept = running && in_valid_i && !is_header && row_fifo_ready;
   assign in_ready_o = is_header ? header_accept : row_accept;
 
   // Queue items for the reads, the gather and the output
@@ -243,6 +250,17 @@ module nsp_boxcar
   );
 
   // Row gather
+  logic rows_room;
+  logic record_read_valid;
+  logic record_read_ready;
+  logic [RecordAddrW-1:0] record_read_addr;
+  // Record reads are tagged with the beam, grain and level of their item
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_header_t record_read_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic record_valid;
+  record_t record;
+  logic record_poison;
   logic gather_valid;
   logic gather_ready;
   logic gather_marker;
@@ -262,6 +280,14 @@ module nsp_boxcar
       .beat_pop_o(beat_pop),
       .beat_data_i(beat_data),
       .beat_poison_i(beat_poison),
+      .rows_room_i(rows_room),
+      .record_valid_o(record_read_valid),
+      .record_ready_i(record_read_ready),
+      .record_addr_o(record_read_addr),
+      .record_header_o(record_read_header),
+      .record_valid_i(record_valid),
+      .record_i(record),
+      .record_poison_i(record_poison),
       .out_valid_o(gather_valid),
       .out_ready_i(gather_ready),
       .out_marker_o(gather_marker),
@@ -343,6 +369,59 @@ module nsp_boxcar
       .result_restart_o(result_restart)
   );
 
+  // State records on chip
+  logic record_write;
+  logic record_error_valid;
+  logic record_error_ready;
+  error_event_t record_error;
+  // Records, counters and events take only the beam, grain, first row and record base of the item
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t result_item;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign record_write = result_valid;
+
+  nsp_boxcar_record u_record (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init_i),
+      .init_done_o(init_done_o),
+      .read_valid_i(record_read_valid),
+      .read_ready_o(record_read_ready),
+      .read_level_i(record_read_header.level),
+      .read_addr_i(record_read_addr),
+      .read_beam_i(record_read_header.beam),
+      .read_grain_i(record_read_header.grain),
+      .read_row_i(row_beat.row),
+      .read_valid_o(record_valid),
+      .read_record_o(record),
+      .read_poison_o(record_poison),
+      .write_valid_i(record_write),
+      .write_level_i(result.level),
+      .write_addr_i(result_item.record_base + RecordAddrW'(result.index)),
+      .write_record_i(result.record),
+      .scrub_req_i(scrub_req_i),
+      .scrub_answer_o(scrub_answer_o),
+      .error_valid_o(record_error_valid),
+      .error_ready_i(record_error_ready),
+      .error_o(record_error)
+  );
+
+  // Bound the rows between a record read and its write, so that a read never overtakes the write
+  // of the same row by the previous item of its beam and level
+  logic [RowsW-1:0] rows_q;
+  logic record_issue;
+  assign record_issue = record_read_valid && record_read_ready;
+  assign rows_room = rows_q < RowsW'(RowsInFlightMax);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_q <= '0;
+    end else begin
+      rows_q <= rows_q + RowsW'(record_issue) - RowsW'(record_write);
+    end
+  end
+
   // History writes
   logic write_req_valid;
   logic write_req_ready;
@@ -350,10 +429,11 @@ module nsp_boxcar
   logic [NumWriteKinds-1:0][WriteLevelW-1:0] write_level;
   logic push_valid;
   logic [ItemSlotW-1:0] push_slot;
-  logic [2:0] push_count;
+  logic [1:0] push_beats;
   logic done_valid;
   logic ack_valid;
   logic [ItemSlotW-1:0] ack_slot;
+  logic [BurstW-1:0] ack_beats;
 
   nsp_boxcar_write #(
       .Depth(WriteDepth)
@@ -366,10 +446,11 @@ module nsp_boxcar
       .level_o(write_level),
       .push_valid_o(push_valid),
       .push_slot_o(push_slot),
-      .push_count_o(push_count),
+      .push_beats_o(push_beats),
       .done_valid_o(done_valid),
       .ack_valid_o(ack_valid),
       .ack_slot_o(ack_slot),
+      .ack_beats_o(ack_beats),
       .req_valid_o(write_req_valid),
       .req_ready_i(write_req_ready),
       .req_o(write_req),
@@ -419,8 +500,8 @@ module nsp_boxcar
     end else begin
       for (int unsigned slot = 0; slot < ItemSlots; slot++) begin
         pending_q[slot] <= pending_q[slot]
-            + ((push_valid && push_slot == ItemSlotW'(slot)) ? 8'(push_count) : 8'd0)
-            - ((ack_valid && ack_slot == ItemSlotW'(slot)) ? 8'd1 : 8'd0);
+            + ((push_valid && push_slot == ItemSlotW'(slot)) ? PendingW'(push_beats) : '0)
+            - ((ack_valid && ack_slot == ItemSlotW'(slot)) ? PendingW'(ack_beats) : '0);
         if (done_valid && push_slot == ItemSlotW'(slot)) begin
           done_q[slot] <= 1'b1;
         end
@@ -534,10 +615,6 @@ module nsp_boxcar
   );
 
   // Count windows not searched, per beam
-  // Counters and events take only the beam, grain and first row of the item
-  /* verilator lint_off UNUSEDSIGNAL */
-  item_t result_item;
-  /* verilator lint_on UNUSEDSIGNAL */
   assign result_item = items_q[result.slot];
 
   nsp_boxcar_counter u_counter (
@@ -552,6 +629,10 @@ module nsp_boxcar
 
   // Report rows whose wide windows are withheld after a lost prefix
   error_event_t restart_event;
+  error_event_t restart_queued;
+  logic restart_valid;
+  logic restart_ready;
+
   always_comb begin
     restart_event = '0;
     restart_event.kind = ErrPrefixRestart;
@@ -571,19 +652,25 @@ module nsp_boxcar
       .in_valid_i(result_valid && result_restart),
       .in_ready_o(),
       .in_data_i(restart_event),
-      .out_valid_o(error_valid_o),
-      .out_ready_i(error_ready_i),
-      .out_data_o(error_o),
+      .out_valid_o(restart_valid),
+      .out_ready_i(restart_ready),
+      .out_data_o(restart_queued),
       .level_o(event_level)
   );
+
+  // Merge the SRAM's events ahead of the restarts. Every event covers its own grain only.
+  assign error_valid_o = record_error_valid || restart_valid;
+  assign error_o = record_error_valid ? record_error : restart_queued;
+  assign record_error_ready = error_ready_i;
+  assign restart_ready = error_ready_i && !record_error_valid;
+  assign error_span_o = '0;
 
   `NSP_ASSERT(OutRoom, out_push |-> out_level < OutLevelW'(OutDepth))
   `NSP_ASSERT(EventRoom, result_valid && result_restart |-> event_level < EventLevelW'(EventDepth))
   `NSP_ASSERT(HeaderForMarker, event_valid && event_marker |-> header_queue_valid)
   `NSP_ASSERT(HitAfterHeader, event_valid && event_hit |-> held_valid_q)
   `NSP_ASSERT(OutputStable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
-  `NSP_ASSERT(PendingNoUnderflow,
-              ack_valid |-> pending_q[ack_slot] != '0 || (push_valid && push_slot == ack_slot))
+  `NSP_ASSERT(PendingNoUnderflow, ack_valid |-> pending_q[ack_slot] >= PendingW'(ack_beats))
   `NSP_ASSERT_KNOWN(InReadyKnown, in_ready_o)
   `NSP_ASSERT_KNOWN(OutValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(MemRequestValidKnown, mem_req_valid_o)

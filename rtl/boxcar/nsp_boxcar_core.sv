@@ -48,6 +48,7 @@ module nsp_boxcar_core
   localparam int unsigned ResultStage = 21;
   localparam int unsigned LastStage = (EventStage > ResultStage) ? EventStage : ResultStage;
   localparam int unsigned ElapsedItemsW = 14;
+  localparam int unsigned ShortSamples = 4;
   localparam logic [NumWidths-1:0][15:0] Heights = {
     16'd2048, 16'd2896, 16'd4096, 16'd5793, 16'd8192, 16'd11585, 16'd16384, 16'd23170, 16'd32768
   };
@@ -67,16 +68,15 @@ module nsp_boxcar_core
 
   // Row information carried to the result stage
   typedef struct packed {
-    logic [ItemSlotW-1:0]                    slot;
-    logic [LevelW-1:0]                       level;
-    logic [OffsetW-1:0]                      index;
-    logic                                    last;
-    record_t                                 record;
-    logic [GrainSamples-1:0][RowSampleW-1:0] samples;
-    logic [CountW-1:0]                       count;
-    logic                                    restart;
-    logic                                    seed;
-    logic [AverageShiftW-1:0]                noise_shift;
+    logic [ItemSlotW-1:0]     slot;
+    logic [LevelW-1:0]        level;
+    logic [OffsetW-1:0]       index;
+    logic                     last;
+    record_t                  record;
+    tail_entry_t              current;
+    logic                     restart;
+    logic                     seed;
+    logic [AverageShiftW-1:0] noise_shift;
   } row_info_t;
 
   // Issue register
@@ -123,16 +123,19 @@ module nsp_boxcar_core
     end
   end
 
-  // Stage 1: select the 32 samples ending at this sample
+  // Stage 1: select the samples each window adds at this sample
   info_t info_q[1:LastStage];
   logic [LastStage:1] valid_q;
   row_info_t row_q[1:ResultStage];
-  logic [TailSamples-1:0][RowSampleW-1:0] window_1_q;
+  logic [ShortSamples-1:0][RowSampleW-1:0] short_1_q;
+  logic [TailLanes-1:0][GrainSamples-1:0][RowSampleW-1:0] lane_1_q;
+  logic [GrainSamples-1:0][RowSampleW-1:0] previous_1_q;
   gain_t [NumWidths-1:0] gain_q[1:LaneStage];
   logic [NumWidths-1:0] passed_q[1:LaneStage-1];
-  logic [MaxSlots:1] poisoned_1_q;
-  logic [WideWidths-1:0][RingEntryW-1:0] ring_q[1:6];
-  logic [WideWidths-1:0] ring_poisoned_q[1:LaneStage-1];
+  logic [TailLanes-1:0] tail_poisoned_q[1:LaneStage-1];
+  logic [RingLanes-1:0] ring_poisoned_q[1:LaneStage-1];
+  logic [RingLanes-1:0][PrefixSumW-1:0] ring_sum_1_q;
+  logic [WideWidths-1:0][PrefixSumW-1:0] wide_ring_q[1:6];
   logic [LevelW-1:0] level_q[1:LaneStage-1];
   logic [ElapsedW-1:0] elapsed_1_q;
 
@@ -140,6 +143,10 @@ module nsp_boxcar_core
     logic [GrainW-1:0] elapsed_items;
     logic [ElapsedItemsW-1:0] items;
     int unsigned group;
+    int unsigned samples;
+    int unsigned sample;
+    samples = 32'(issue_samples_per_item);
+    sample  = 32'(issue_sample_q);
     info_q[1].marker <= issue_marker_q;
     info_q[1].header_only <= issue_item_q.header_only;
     info_q[1].slot <= issue_item_q.slot;
@@ -149,8 +156,32 @@ module nsp_boxcar_core
     info_q[1].sample <= issue_sample_q;
     info_q[1].threshold <= issue_item_q.threshold;
     info_q[1].quiet <= issue_row_q.restart;
-    for (int unsigned back = 0; back < TailSamples; back++) begin
-      window_1_q[back] <= issue_row_q.samples[TailSamples+32'(issue_sample_q)-back];
+
+    // Windows shorter than an item reach back into the previous item
+    for (int unsigned back = 0; back < ShortSamples; back++) begin
+      if (back <= sample) begin
+        short_1_q[back] <= issue_row_q.current.samples[sample-back];
+      end else begin
+        short_1_q[back] <= issue_row_q.tail[0].samples[(samples+sample-back)%GrainSamples];
+      end
+    end
+
+    // A window of m items takes the current item up to this sample and the rest of item g - m
+    for (int unsigned lane = 0; lane < TailLanes; lane++) begin
+      for (int unsigned k = 0; k < GrainSamples; k++) begin
+        if (k <= sample) begin
+          lane_1_q[lane][k] <= issue_row_q.current.samples[k];
+        end else begin
+          lane_1_q[lane][k] <= issue_row_q.tail[lane].samples[k];
+        end
+      end
+    end
+    previous_1_q <= issue_row_q.tail[0].samples;
+    for (int unsigned lane = 0; lane < RingLanes; lane++) begin
+      ring_sum_1_q[lane] <= issue_row_q.ring[lane].sum;
+    end
+    for (int unsigned wide = 0; wide < WideWidths; wide++) begin
+      wide_ring_q[1][wide] <= issue_row_q.ring[1+32'(issue_item_q.header.level)+wide].sum;
     end
 
     // Pick each width's gain, the aligned one at the item's last sample
@@ -166,8 +197,7 @@ module nsp_boxcar_core
       end
     end
     passed_q[1] <= issue_gains_q.passed;
-    poisoned_1_q <= issue_row_q.poisoned;
-    ring_q[1] <= issue_row_q.ring;
+    tail_poisoned_q[1] <= issue_row_q.tail_poisoned;
     ring_poisoned_q[1] <= issue_row_q.ring_poisoned;
     level_q[1] <= issue_item_q.header.level;
 
@@ -183,100 +213,126 @@ module nsp_boxcar_core
     row_q[1].index <= issue_row_q.index;
     row_q[1].last <= issue_row_q.last;
     row_q[1].record <= issue_row_q.record;
-    row_q[1].samples <= issue_row_q.samples[RowSamples-1:TailSamples];
-    row_q[1].count <= issue_row_q.counts[0];
+    row_q[1].current <= issue_row_q.current;
     row_q[1].restart <= issue_row_q.restart;
     row_q[1].seed <= issue_row_q.seed;
     row_q[1].noise_shift <= issue_item_q.noise_shift;
   end
 
-  // Stages 2 to 6: sum the window tree
-  logic [15:0][BoxW-1:0] pairs_2_q;
-  logic [7:0][BoxW-1:0] quads_3_q;
-  logic [3:0][BoxW-1:0] octets_4_q;
-  logic [1:0][BoxW-1:0] sixteens_5_q;
-  logic [NarrowWidths-1:0][BoxW-1:0] narrow_q[2:7];
+  // Stages 2 to 4: sum the lanes, the previous item and the short windows
+  logic [TailLanes-1:0][3:0][BoxW-1:0] lane_pairs_2_q;
+  logic [TailLanes-1:0][1:0][BoxW-1:0] lane_quads_3_q;
+  logic [TailLanes-1:0][BoxW-1:0] lane_4_q;
+  logic [3:0][BoxW-1:0] previous_pairs_2_q;
+  logic [1:0][BoxW-1:0] previous_quads_3_q;
+  logic [BoxW-1:0] previous_4_q;
+  logic [2:0][BoxW-1:0] short_q[2:4];
+  logic [1:0][BoxW-1:0] short_pairs_2_q;
+  logic [TailLanes-1:2][BoxW-1:0] base_q[2:4];
 
   function automatic logic [BoxW-1:0] widen(logic [RowSampleW-1:0] value);
     return BoxW'(signed'(value));
   endfunction
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned index = 0; index < 16; index++) begin
-      pairs_2_q[index] <= widen(window_1_q[2*index]) + widen(window_1_q[2*index+1]);
+    for (int unsigned lane = 0; lane < TailLanes; lane++) begin
+      for (int unsigned index = 0; index < 4; index++) begin
+        lane_pairs_2_q[lane][index] <= widen(lane_1_q[lane][2*index]) +
+            widen(lane_1_q[lane][2*index+1]);
+      end
     end
-    narrow_q[2] <= '0;
-    narrow_q[2][0] <= widen(window_1_q[0]);
-    for (int unsigned index = 0; index < 8; index++) begin
-      quads_3_q[index] <= pairs_2_q[2*index] + pairs_2_q[2*index+1];
-    end
-    narrow_q[3] <= narrow_q[2];
-    narrow_q[3][1] <= pairs_2_q[0];
     for (int unsigned index = 0; index < 4; index++) begin
-      octets_4_q[index] <= quads_3_q[2*index] + quads_3_q[2*index+1];
+      previous_pairs_2_q[index] <= widen(previous_1_q[2*index]) + widen(previous_1_q[2*index+1]);
     end
-    narrow_q[4] <= narrow_q[3];
-    narrow_q[4][2] <= quads_3_q[0];
     for (int unsigned index = 0; index < 2; index++) begin
-      sixteens_5_q[index] <= octets_4_q[2*index] + octets_4_q[2*index+1];
+      short_pairs_2_q[index] <= widen(short_1_q[2*index]) + widen(short_1_q[2*index+1]);
     end
-    narrow_q[5] <= narrow_q[4];
-    narrow_q[5][3] <= octets_4_q[0];
+    short_q[2] <= '0;
+    short_q[2][0] <= widen(short_1_q[0]);
+
+    // Window sums of four items or more start from the prefix difference
+    for (int unsigned lane = 2; lane < TailLanes; lane++) begin
+      base_q[2][lane] <= BoxW'(row_q[1].record.sum - ring_sum_1_q[lane-2]);
+    end
+
+    for (int unsigned lane = 0; lane < TailLanes; lane++) begin
+      for (int unsigned index = 0; index < 2; index++) begin
+        lane_quads_3_q[lane][index] <= lane_pairs_2_q[lane][2*index] +
+            lane_pairs_2_q[lane][2*index+1];
+      end
+    end
+    for (int unsigned index = 0; index < 2; index++) begin
+      previous_quads_3_q[index] <= previous_pairs_2_q[2*index] + previous_pairs_2_q[2*index+1];
+    end
+    short_q[3] <= short_q[2];
+    short_q[3][1] <= short_pairs_2_q[0];
+    short_q[3][2] <= short_pairs_2_q[0] + short_pairs_2_q[1];
+    base_q[3] <= base_q[2];
+
+    for (int unsigned lane = 0; lane < TailLanes; lane++) begin
+      lane_4_q[lane] <= lane_quads_3_q[lane][0] + lane_quads_3_q[lane][1];
+    end
+    previous_4_q <= previous_quads_3_q[0] + previous_quads_3_q[1];
+    short_q[4] <= short_q[3];
+    base_q[4] <= base_q[3];
+  end
+
+  // Stage 5: place every narrow width, adding the base of windows longer than two items
+  logic [NarrowWidths-1:0][BoxW-1:0] narrow_q[5:7];
+
+  always_ff @(posedge clk_i) begin
+    int unsigned level;
+    int unsigned lane;
+    level = 32'(level_q[4]);
+    for (int unsigned index = 0; index < NarrowWidths; index++) begin
+      if (index + level < 3) begin
+        narrow_q[5][index] <= short_q[4][index];
+      end else begin
+        lane = index + level - 3;
+        if (lane == 0) begin
+          narrow_q[5][index] <= lane_4_q[0];
+        end else if (lane == 1) begin
+          narrow_q[5][index] <= lane_4_q[1] + previous_4_q;
+        end else begin
+          narrow_q[5][index] <= lane_4_q[lane%TailLanes] + base_q[4][lane%TailLanes];
+        end
+      end
+    end
     narrow_q[6] <= narrow_q[5];
-    narrow_q[6][4] <= sixteens_5_q[0];
-    narrow_q[6][5] <= sixteens_5_q[0] + sixteens_5_q[1];
     narrow_q[7] <= narrow_q[6];
   end
 
-  // Stage 2: mark, for each distance back, whether any item up to it is poisoned
-  logic [MaxSlots:0] poison_reach_q[2:7];
+  // Stage 2: delay the sample count since the prime start
   logic [ElapsedW-1:0] elapsed_q[2:7];
 
   always_ff @(posedge clk_i) begin
-    logic [MaxSlots:0] reach;
-    reach[0] = 1'b0;
-    for (int unsigned back = 1; back <= MaxSlots; back++) begin
-      reach[back] = reach[back-1] || poisoned_1_q[back];
-    end
-    poison_reach_q[2] <= reach;
     elapsed_q[2] <= elapsed_1_q;
     for (int unsigned stage = 3; stage <= 7; stage++) begin
-      poison_reach_q[stage] <= poison_reach_q[stage-1];
       elapsed_q[stage] <= elapsed_q[stage-1];
     end
   end
 
   // Stages 6 and 7: the prefix at the end of the item and the wide windows
-  logic [PrefixW-1:0] prefix_sum_6_q;
-  logic [PrefixW-1:0] prefix_count_6_q;
+  logic [PrefixSumW-1:0] prefix_sum_6_q;
+  logic [PrefixCountW-1:0] prefix_count_6_q;
   logic [WideWidths-1:0][BoxW-1:0] wide_7_q;
   logic [BoxW-1:0] item_sum_6_q;
   logic [BoxW-1:0] item_sum;
 
-  always_comb begin
-    case (row_q[5].level)
-      2'd0: item_sum = narrow_q[5][3];
-      2'd1: item_sum = narrow_q[5][2];
-      default: item_sum = narrow_q[5][1];
-    endcase
-  end
+  // The item sum is the one-item window at the item's last sample
+  assign item_sum = narrow_q[5][3-32'(row_q[5].level)];
 
-  // Differences keep only the bits of a window sum
-  /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge clk_i) begin
-    logic [PrefixW-1:0] difference;
     item_sum_6_q <= item_sum;
-    prefix_sum_6_q <= row_q[5].record.sum + PrefixW'(signed'(item_sum));
-    prefix_count_6_q <= row_q[5].record.count + PrefixW'(row_q[5].count);
-    for (int unsigned lane = 0; lane < WideWidths; lane++) begin
-      difference = prefix_sum_6_q - ring_q[6][lane][PrefixW-1:0];
-      wide_7_q[lane] <= difference[BoxW-1:0];
+    prefix_sum_6_q <= row_q[5].record.sum + PrefixSumW'(item_sum);
+    prefix_count_6_q <= row_q[5].record.count + PrefixCountW'(row_q[5].current.count);
+    for (int unsigned wide = 0; wide < WideWidths; wide++) begin
+      wide_7_q[wide] <= BoxW'(prefix_sum_6_q - wide_ring_q[6][wide]);
     end
     for (int unsigned stage = 2; stage <= 6; stage++) begin
-      ring_q[stage] <= ring_q[stage-1];
+      wide_ring_q[stage] <= wide_ring_q[stage-1];
     end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage 8: numerators, gains and the search decision of every width
   // The decision reads only the mean and restart fields of the record
@@ -291,20 +347,21 @@ module nsp_boxcar_core
     int unsigned level;
     int unsigned samples;
     int unsigned sample;
-    int unsigned items;
     int unsigned back;
-    int unsigned count_reach;
+    int unsigned lane;
     logic [BoxW-1:0] box;
     logic passed;
     logic withheld;
     logic eligible;
-    logic clean;
+    logic poisoned;
+    logic aligned;
     logic [3:0] misses;
     logic [8:0] limit;
     record_t record;
     level   = 32'(level_q[7]);
     samples = 8 >> level;
     sample  = 32'(info_q[7].sample);
+    aligned = sample == samples - 1;
     record  = row_q[7].record;
     misses  = '0;
     if (row_q[7].restart) begin
@@ -314,29 +371,32 @@ module nsp_boxcar_core
     end else begin
       limit = 9'(record.restart) + 9'd1;
     end
+
+    // A window is poisoned by any tail entry, previous item or prefix that it reads
     for (int unsigned index = 0; index < NumWidths; index++) begin
       width = 1 << index;
       if (index < NarrowWidths) begin
-        box = narrow_q[7][index];
+        box  = narrow_q[7][index];
+        back = (width - 1 > sample) ? (width - 1 - sample + samples - 1) >> (3 - level) : 0;
         if (width < samples) begin
-          count_reach = (sample == samples - 1) ? 0 : 1;
+          poisoned = !aligned && tail_poisoned_q[7][0];
         end else begin
-          items = width >> (3 - level);
-          count_reach = (sample == samples - 1) ? items - 1 : items;
+          lane = (index + level - 3) % TailLanes;
+          poisoned = (!aligned && tail_poisoned_q[7][lane]) ||
+              (lane == 1 && tail_poisoned_q[7][0]) ||
+              (lane >= 2 && ring_poisoned_q[7][(lane+RingLanes-2)%RingLanes]);
         end
-        back  = (width - 1 > sample) ? (width - 1 - sample + samples - 1) >> (3 - level) : 0;
-        clean = !poison_reach_q[7][(back>count_reach)?back : count_reach];
       end else begin
-        box   = wide_7_q[index-NarrowWidths];
-        back  = (width >> (3 - level)) - 1;
-        clean = !ring_poisoned_q[7][index-NarrowWidths] && (sample == samples - 1);
+        box = wide_7_q[index-NarrowWidths];
+        back = (width >> (3 - level)) - 1;
+        poisoned = ring_poisoned_q[7][(index-NarrowWidths+1+level)%RingLanes] || !aligned;
       end
       passed   = passed_q[7][index];
       withheld = 9'(back) > limit;
       eligible = elapsed_q[7] >= ElapsedW'(info_q[7].row) + ElapsedW'(width);
       numerator_8_q[index] <= (NumeratorW'(signed'(box)) <<< 8) -
           (NumeratorW'(signed'(record.mean)) <<< index);
-      searched_8_q[index] <= passed && !withheld && eligible && clean && !row_q[7].restart;
+      searched_8_q[index] <= passed && !withheld && eligible && !poisoned && !row_q[7].restart;
       if (!passed || withheld) begin
         misses = misses + 4'd1;
       end
@@ -412,7 +472,7 @@ module nsp_boxcar_core
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .count_valid_i(valid_q[3]),
-      .count_i(row_q[3].count),
+      .count_i(row_q[3].current.count),
       .item_sum_i(item_sum_6_q),
       .mean_i(row_q[6].record.mean),
       .level_i(row_q[6].level),
@@ -452,6 +512,7 @@ module nsp_boxcar_core
       row_q[stage] <= row_q[stage-1];
     end
     for (int unsigned stage = 2; stage <= LaneStage - 1; stage++) begin
+      tail_poisoned_q[stage] <= tail_poisoned_q[stage-1];
       ring_poisoned_q[stage] <= ring_poisoned_q[stage-1];
       level_q[stage] <= level_q[stage-1];
       passed_q[stage] <= passed_q[stage-1];
@@ -466,8 +527,8 @@ module nsp_boxcar_core
   end
 
   // Form the row result
-  logic [PrefixW-1:0] prefix_sum_q  [7:ResultStage];
-  logic [PrefixW-1:0] prefix_count_q[7:ResultStage];
+  logic [  PrefixSumW-1:0] prefix_sum_q  [7:ResultStage];
+  logic [PrefixCountW-1:0] prefix_count_q[7:ResultStage];
 
   always_ff @(posedge clk_i) begin
     prefix_sum_q[7]   <= prefix_sum_6_q;
@@ -490,13 +551,13 @@ module nsp_boxcar_core
     result_o.level = row.level;
     result_o.index = row.index;
     result_o.last = row.last;
-    result_o.samples = row.samples;
-    result_o.count = row.count;
+    result_o.current = row.current;
     result_o.ring.sum = prefix_sum_q[ResultStage];
     result_o.ring.count = prefix_count_q[ResultStage];
     result_o.record.sum = prefix_sum_q[ResultStage];
     result_o.record.count = prefix_count_q[ResultStage];
-    update = row.count != '0 && !row.restart;
+    result_o.record.previous = row.current;
+    update = row.current.count != '0 && !row.restart;
     result_o.record.mean = update ? mean_q[ResultStage] : row.record.mean;
     result_o.record.variance = update ? variance_21_q : row.record.variance;
     next = 9'(row.record.restart) + 9'd1;

@@ -112,9 +112,10 @@ module nsp_boxcar_gain
   logic [LevelW-1:0] level_q[1:7];
   logic [CountW-1:0] min_count_q[1:7];
   logic [VarianceW-1:0] variance_q[1:7];
-  logic [CountItems-1:0][CountW-1:0] counts_1_q;
-  logic [PrefixW-1:0] record_count_1_q;
-  logic [WideWidths-1:0][PrefixW-1:0] ring_count_q[1:2];
+  logic [CountW-1:0] current_1_q;
+  logic [TailLanes-1:0][CountW-1:0] tail_q[1:3];
+  logic [RingLanes-1:0][PrefixCountW-1:0] ring_q[1:2];
+  logic [PrefixCountW-1:0] record_count_1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,12 +129,17 @@ module nsp_boxcar_gain
     level_q[1] <= in_item_i.header.level;
     min_count_q[1] <= in_item_i.min_count;
     variance_q[1] <= in_row_i.record.variance;
-    counts_1_q <= in_row_i.counts;
+    current_1_q <= in_row_i.current.count;
     record_count_1_q <= in_row_i.record.count;
-    for (int unsigned lane = 0; lane < WideWidths; lane++) begin
-      ring_count_q[1][lane] <= in_row_i.ring[lane][RingEntryW-1:PrefixW];
+    for (int unsigned lane = 0; lane < TailLanes; lane++) begin
+      tail_q[1][lane] <= in_row_i.tail[lane].count;
     end
-    ring_count_q[2] <= ring_count_q[1];
+    for (int unsigned lane = 0; lane < RingLanes; lane++) begin
+      ring_q[1][lane] <= in_row_i.ring[lane].count;
+    end
+    tail_q[2] <= tail_q[1];
+    tail_q[3] <= tail_q[2];
+    ring_q[2] <= ring_q[1];
     for (int unsigned stage = 2; stage <= 7; stage++) begin
       level_q[stage] <= level_q[stage-1];
       min_count_q[stage] <= min_count_q[stage-1];
@@ -141,65 +147,57 @@ module nsp_boxcar_gain
     end
   end
 
-  // Stages 2 to 5: sum the counts over item windows, aligned (from the item) and shifted by one
-  logic [7:0][WindowCountW-1:0] pairs_2_q;
-  logic [7:0][WindowCountW-1:0] pairs_late_2_q;
-  logic [3:0][WindowCountW-1:0] quads_3_q;
-  logic [3:0][WindowCountW-1:0] quads_late_3_q;
-  logic [1:0][WindowCountW-1:0] octets_4_q;
-  logic [1:0][WindowCountW-1:0] octets_late_4_q;
+  // Stages 2 to 5: the count of every window ending at this item (aligned) and at the previous
+  // one (late). Groups of one and two items add item counts, longer ones take prefix differences.
+  logic [PrefixCountW-1:0] prefix_count_2_q;
+  logic [PrefixCountW-1:0] previous_count_2_q;
   logic [NarrowGroups-1:0][WindowCountW-1:0] aligned_q[2:5];
   logic [NarrowGroups-1:0][WindowCountW-1:0] late_q[2:5];
-  logic [PrefixW-1:0] prefix_count_2_q;
   logic [WideWidths-1:0][WindowCountW-1:0] wide_q[3:5];
 
-  // Differences keep only the bits of a window count
-  /* verilator lint_off UNUSEDSIGNAL */
   always_ff @(posedge clk_i) begin
-    logic [PrefixW-1:0] difference;
-    for (int unsigned index = 0; index < 8; index++) begin
-      pairs_2_q[index] <= WindowCountW'(counts_1_q[2*index]) + WindowCountW'(counts_1_q[2*index+1]);
-      pairs_late_2_q[index] <= WindowCountW'(counts_1_q[2*index+1]) +
-          WindowCountW'(counts_1_q[2*index+2]);
-    end
+    logic [PrefixCountW-1:0] difference;
+    logic [PrefixCountW-1:0] late_part;
+    int unsigned lane;
+
+    // Sum the one- and two-item groups, and the prefix at the end of the item
     aligned_q[2] <= '0;
     late_q[2] <= '0;
-    aligned_q[2][0] <= WindowCountW'(counts_1_q[0]);
-    late_q[2][0] <= WindowCountW'(counts_1_q[1]);
-    prefix_count_2_q <= record_count_1_q + PrefixW'(counts_1_q[0]);
+    aligned_q[2][0] <= WindowCountW'(current_1_q);
+    late_q[2][0] <= WindowCountW'(tail_q[1][0]);
+    aligned_q[2][1] <= WindowCountW'(current_1_q) + WindowCountW'(tail_q[1][0]);
+    late_q[2][1] <= WindowCountW'(tail_q[1][0]) + WindowCountW'(tail_q[1][1]);
+    prefix_count_2_q <= record_count_1_q + PrefixCountW'(current_1_q);
+    previous_count_2_q <= record_count_1_q;
 
-    for (int unsigned index = 0; index < 4; index++) begin
-      quads_3_q[index] <= pairs_2_q[2*index] + pairs_2_q[2*index+1];
-      quads_late_3_q[index] <= pairs_late_2_q[2*index] + pairs_late_2_q[2*index+1];
-    end
+    // Subtract the ring prefixes
     aligned_q[3] <= aligned_q[2];
     late_q[3] <= late_q[2];
-    aligned_q[3][1] <= pairs_2_q[0];
-    late_q[3][1] <= pairs_late_2_q[0];
-    for (int unsigned lane = 0; lane < WideWidths; lane++) begin
-      difference = prefix_count_2_q - ring_count_q[2][lane];
-      wide_q[3][lane] <= difference[WindowCountW-1:0];
+    for (int unsigned group = 2; group < NarrowGroups; group++) begin
+      difference = prefix_count_2_q - ring_q[2][group-2];
+      late_part  = previous_count_2_q - ring_q[2][group-2];
+      aligned_q[3][group] <= WindowCountW'(difference);
+      late_q[3][group] <= WindowCountW'(late_part);
+    end
+    for (int unsigned wide = 0; wide < WideWidths; wide++) begin
+      lane = 1 + 32'(level_q[2]) + wide;
+      difference = prefix_count_2_q - ring_q[2][lane];
+      wide_q[3][wide] <= WindowCountW'(difference);
     end
 
-    for (int unsigned index = 0; index < 2; index++) begin
-      octets_4_q[index] <= quads_3_q[2*index] + quads_3_q[2*index+1];
-      octets_late_4_q[index] <= quads_late_3_q[2*index] + quads_late_3_q[2*index+1];
-    end
+    // Add back the count of the item that leaves the late window
     aligned_q[4] <= aligned_q[3];
     late_q[4] <= late_q[3];
-    aligned_q[4][2] <= quads_3_q[0];
-    late_q[4][2] <= quads_late_3_q[0];
+    for (int unsigned group = 2; group < NarrowGroups; group++) begin
+      late_part = PrefixCountW'(late_q[3][group]) + PrefixCountW'(tail_q[3][group]);
+      late_q[4][group] <= WindowCountW'(late_part);
+    end
     wide_q[4] <= wide_q[3];
 
     aligned_q[5] <= aligned_q[4];
     late_q[5] <= late_q[4];
-    aligned_q[5][3] <= octets_4_q[0];
-    late_q[5][3] <= octets_late_4_q[0];
-    aligned_q[5][4] <= octets_4_q[0] + octets_4_q[1];
-    late_q[5][4] <= octets_late_4_q[0] + octets_late_4_q[1];
     wide_q[5] <= wide_q[4];
   end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage 6: scale every count to Q.8 per level sample
   window_count_t [NarrowGroups-1:0] aligned_6_q;

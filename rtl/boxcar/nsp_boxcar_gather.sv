@@ -27,6 +27,16 @@ module nsp_boxcar_gather
     input  logic [NumKinds-1:0][BeatDataW-1:0] beat_data_i,
     input  logic [NumKinds-1:0]                beat_poison_i,
 
+    // Record reads
+    input  logic                           rows_room_i,
+    output logic                           record_valid_o,
+    input  logic                           record_ready_i,
+    output logic         [RecordAddrW-1:0] record_addr_o,
+    output item_header_t                   record_header_o,
+    input  logic                           record_valid_i,
+    input  record_t                        record_i,
+    input  logic                           record_poison_i,
+
     // Row contexts and item markers, one a cycle
     output logic         out_valid_o,
     input  logic         out_ready_i,
@@ -35,180 +45,171 @@ module nsp_boxcar_gather
     output row_context_t out_row_o
 );
 
-  localparam int unsigned Banks = 2;
-
-  typedef logic [MaxSlots-1:0][BeatDataW-1:0] bank_t;
+  localparam int unsigned PendingDepth = 4;
+  localparam int unsigned PendingLevelW = $clog2(PendingDepth + 1);
+  localparam int unsigned PendingW = RowW + GrainSamples * RowSampleW + CountW + 1;
+  localparam int unsigned RecordEntryW = $bits(record_t) + 1;
 
   item_t item_q;
   logic active_q;
   logic marker_pending_q;
+  logic [OffsetW-1:0] issue_index_q;
+  logic issue_done_q;
   logic [OffsetW-1:0] row_index_q;
-  logic [3:0] tail_row_q;
-  logic [4:0] count_row_q;
-  logic [1:0] record_row_q;
-  logic [2:0] ring_row_q;
-
-  // Group banks of the tails and the counts
-  bank_t tail_bank_q[Banks];
-  bank_t count_bank_q[Banks];
-  logic [Banks-1:0][MaxSlots-1:0] tail_poison_q;
-  logic [Banks-1:0][MaxSlots-1:0] count_poison_q;
-  logic [Banks-1:0] tail_full_q;
-  logic [Banks-1:0] count_full_q;
-  logic tail_load_bank_q;
-  logic tail_use_bank_q;
-  logic count_load_bank_q;
-  logic count_use_bank_q;
-  logic [4:0] tail_slot_q;
-  logic [4:0] count_slot_q;
-  logic [OffsetW-1:0] tail_groups_left_q;
-  logic [OffsetW-1:0] count_groups_left_q;
+  logic [3:0] tail_entry_q;
+  logic [3:0] ring_entry_q;
+  logic [1:0] reads_q;
 
   logic [LevelW-1:0] level;
   logic [3:0] samples_per_item;
-  logic [4:0] slots;
-  logic [3:0] rows_per_beat;
+  logic [3:0] tail_entries;
   logic [GrainW-1:0] elapsed;
   logic prime_item;
   logic take_item;
+  logic issue;
   logic take_row;
   logic row_ready_all;
   logic last_row;
-  logic tail_load;
-  logic count_load;
-  logic [3:0] tail_index;
-  logic [3:0] count_index;
+  logic issue_last;
   logic tail_group_end;
-  logic count_group_end;
+  logic ring_group_end;
+  logic [NumKinds-1:0] kind_used;
+  logic beats_ready;
   row_context_t context_d;
 
   assign level = item_q.header.level;
   assign samples_per_item = level_samples(level);
-  assign slots = level_slots(level);
-  assign rows_per_beat = level_rows(level);
+  assign tail_entries = level_tail_entries(level);
   assign elapsed = item_q.elapsed;
   assign prime_item = elapsed == '0;
   assign last_row = row_index_q == item_q.block.rows - OffsetW'(1);
+  assign issue_last = issue_index_q == item_q.block.rows - OffsetW'(1);
 
   // Take a new item when the last one is done
   assign item_ready_o = !active_q && !marker_pending_q;
   assign take_item = item_valid_i && item_ready_o;
 
-  // Count the groups each bank loader still has to fetch
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [OffsetW-1:0] groups(item_t item, logic counts);
-    logic [OffsetW-1:0] beats;
-    beats = counts ? item.block.count_beats : item.block.tail_beats;
-    return beats >> (2 + item.header.level);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Issue record reads in row order, with room for their answers
+  logic [PendingLevelW-1:0] pending_level;
+  logic pending_room;
+  assign pending_room = 32'(pending_level) + 32'(reads_q) < PendingDepth;
+  assign record_valid_o = active_q && !issue_done_q && row_valid_i && rows_room_i && pending_room;
+  assign record_addr_o = item_q.record_base + RecordAddrW'(issue_index_q);
+  assign record_header_o = item_q.header;
+  assign issue = record_valid_o && record_ready_i;
+  assign row_ready_o = issue;
 
-  // Store each loaded beat by its distance back from the item, which undoes the slot rotation
-  assign tail_index = 4'((item_q.header.grain - GrainW'(1) - GrainW'(tail_slot_q)) & GrainW'(slots - 5'd1));
-  assign count_index = 4'((item_q.header.grain - GrainW'(1) - GrainW'(count_slot_q)) & GrainW'(slots - 5'd1));
-  assign tail_load = active_q && tail_groups_left_q != '0 && !tail_full_q[tail_load_bank_q] &&
-      beat_valid_i[KindTail];
-  assign count_load = active_q && count_groups_left_q != '0 && !count_full_q[count_load_bank_q] &&
-      beat_valid_i[KindCount];
+  // Hold the row beats and their records until the history beats are there
+  logic pending_valid;
+  logic [PendingW-1:0] pending;
+  logic [RowW-1:0] pending_row;
+  logic [GrainSamples-1:0][RowSampleW-1:0] pending_samples;
+  logic [CountW-1:0] pending_count;
+  logic pending_last;
+  logic stored_valid;
+  logic [RecordEntryW-1:0] stored_entry;
+  record_t stored;
+  logic stored_poison;
 
-  // Wait for every part of the row
-  assign row_ready_all = active_q && !marker_pending_q && row_valid_i &&
-      beat_valid_i[KindRecord] && beat_valid_i[KindRing0] && beat_valid_i[KindRing1] &&
-      beat_valid_i[KindRing2] && tail_full_q[tail_use_bank_q] &&
-      (level == '0 || count_full_q[count_use_bank_q]);
+  nsp_fifo_sync #(
+      .Width(PendingW),
+      .Depth(PendingDepth)
+  ) u_rows (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(issue),
+      .in_ready_o(),
+      .in_data_i({row_i.row, row_i.sample, row_i.count, row_i.last}),
+      .out_valid_o(pending_valid),
+      .out_ready_i(take_row),
+      .out_data_o(pending),
+      .level_o(pending_level)
+  );
+
+  nsp_fifo_sync #(
+      .Width(RecordEntryW),
+      .Depth(PendingDepth)
+  ) u_records (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(record_valid_i),
+      .in_ready_o(),
+      .in_data_i({record_poison_i, record_i}),
+      .out_valid_o(stored_valid),
+      .out_ready_i(take_row),
+      .out_data_o(stored_entry),
+      .level_o()
+  );
+
+  assign {pending_row, pending_samples, pending_count, pending_last} = pending;
+  assign {stored_poison, stored} = stored_entry;
+
+  // Wait for the marker, the record and every history beat of the row
+  always_comb begin
+    for (int unsigned kind = 0; kind < TailKinds; kind++) begin
+      kind_used[kind] = 3'(kind) < level_tail_kinds(level);
+    end
+    for (int unsigned lane = 0; lane < RingKinds; lane++) begin
+      kind_used[TailKinds+lane] = 3'(lane) < level_ring_kinds(level);
+    end
+  end
+  assign beats_ready = (kind_used & ~beat_valid_i) == '0;
+  assign row_ready_all = active_q && !marker_pending_q && pending_valid && stored_valid &&
+      beats_ready;
   assign take_row = row_ready_all && out_ready_i;
-  assign row_ready_o = take_row;
 
-  assign tail_group_end = (tail_row_q == rows_per_beat - 4'd1) || last_row;
-  assign count_group_end = (count_row_q == 5'(CountRows - 1)) || last_row;
+  assign tail_group_end = (tail_entry_q == tail_entries - 4'd1) || last_row;
+  assign ring_group_end = (ring_entry_q == 4'(RingEntries - 1)) || last_row;
 
   always_comb begin
     beat_pop_o = '0;
-    beat_pop_o[KindTail] = tail_load;
-    beat_pop_o[KindCount] = count_load;
     if (take_row) begin
-      beat_pop_o[KindRecord] = (record_row_q == 2'(RecordRows - 1)) || last_row;
-      for (int unsigned lane = 0; lane < WideWidths; lane++) begin
-        beat_pop_o[32'(KindRing0)+lane] = (ring_row_q == 3'(RingRows - 1)) || last_row;
+      for (int unsigned kind = 0; kind < TailKinds; kind++) begin
+        beat_pop_o[kind] = kind_used[kind] && tail_group_end;
+      end
+      for (int unsigned lane = 0; lane < RingKinds; lane++) begin
+        beat_pop_o[TailKinds+lane] = kind_used[TailKinds+lane] && ring_group_end;
       end
     end
   end
 
-  // Track the item, the row and the group positions
+  // Track the item, the issue position and the entry positions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       marker_pending_q <= 1'b0;
+      issue_index_q <= '0;
+      issue_done_q <= 1'b0;
       row_index_q <= '0;
-      tail_row_q <= '0;
-      count_row_q <= '0;
-      record_row_q <= '0;
-      ring_row_q <= '0;
-      tail_full_q <= '0;
-      count_full_q <= '0;
-      tail_load_bank_q <= 1'b0;
-      tail_use_bank_q <= 1'b0;
-      count_load_bank_q <= 1'b0;
-      count_use_bank_q <= 1'b0;
-      tail_slot_q <= '0;
-      count_slot_q <= '0;
-      tail_groups_left_q <= '0;
-      count_groups_left_q <= '0;
+      tail_entry_q <= '0;
+      ring_entry_q <= '0;
+      reads_q <= '0;
     end else begin
+      reads_q <= reads_q + 2'(issue) - 2'(record_valid_i);
       if (take_item) begin
         marker_pending_q <= 1'b1;
         active_q <= !item_i.header_only;
+        issue_index_q <= '0;
+        issue_done_q <= item_i.header_only;
         row_index_q <= '0;
-        tail_row_q <= '0;
-        count_row_q <= '0;
-        record_row_q <= '0;
-        ring_row_q <= '0;
-        tail_groups_left_q <= item_i.header_only ? '0 : groups(item_i, 1'b0);
-        count_groups_left_q <= item_i.header_only ? '0 : groups(item_i, 1'b1);
-        tail_slot_q <= '0;
-        count_slot_q <= '0;
+        tail_entry_q <= '0;
+        ring_entry_q <= '0;
       end
       if (marker_pending_q && out_ready_i) begin
         marker_pending_q <= 1'b0;
       end
-
-      // Load the banks one beat a cycle
-      if (tail_load) begin
-        if (tail_slot_q == slots - 5'd1) begin
-          tail_slot_q <= '0;
-          tail_full_q[tail_load_bank_q] <= 1'b1;
-          tail_load_bank_q <= !tail_load_bank_q;
-          tail_groups_left_q <= tail_groups_left_q - OffsetW'(1);
-        end else begin
-          tail_slot_q <= tail_slot_q + 5'd1;
+      if (issue) begin
+        issue_index_q <= issue_index_q + OffsetW'(1);
+        if (issue_last) begin
+          issue_done_q <= 1'b1;
         end
       end
-      if (count_load) begin
-        if (count_slot_q == slots - 5'd1) begin
-          count_slot_q <= '0;
-          count_full_q[count_load_bank_q] <= 1'b1;
-          count_load_bank_q <= !count_load_bank_q;
-          count_groups_left_q <= count_groups_left_q - OffsetW'(1);
-        end else begin
-          count_slot_q <= count_slot_q + 5'd1;
-        end
-      end
-
-      // Step the row and release finished groups
       if (take_row) begin
         row_index_q  <= row_index_q + OffsetW'(1);
-        record_row_q <= (record_row_q == 2'(RecordRows - 1)) ? '0 : record_row_q + 2'd1;
-        ring_row_q   <= (ring_row_q == 3'(RingRows - 1)) ? '0 : ring_row_q + 3'd1;
-        tail_row_q   <= tail_group_end ? '0 : tail_row_q + 4'd1;
-        count_row_q  <= count_group_end ? '0 : count_row_q + 5'd1;
-        if (tail_group_end) begin
-          tail_full_q[tail_use_bank_q] <= 1'b0;
-          tail_use_bank_q <= !tail_use_bank_q;
-        end
-        if (count_group_end && level != '0) begin
-          count_full_q[count_use_bank_q] <= 1'b0;
-          count_use_bank_q <= !count_use_bank_q;
-        end
+        tail_entry_q <= tail_group_end ? '0 : tail_entry_q + 4'd1;
+        ring_entry_q <= ring_group_end ? '0 : ring_entry_q + 4'd1;
         if (last_row) begin
           active_q <= 1'b0;
         end
@@ -220,100 +221,92 @@ module nsp_boxcar_gather
     if (take_item) begin
       item_q <= item_i;
     end
-    if (tail_load) begin
-      tail_bank_q[tail_load_bank_q][tail_index]   <= beat_data_i[KindTail];
-      tail_poison_q[tail_load_bank_q][tail_index] <= beat_poison_i[KindTail];
-    end
-    if (count_load) begin
-      count_bank_q[count_load_bank_q][count_index]   <= beat_data_i[KindCount];
-      count_poison_q[count_load_bank_q][count_index] <= beat_poison_i[KindCount];
-    end
   end
+
+  // Take one tail entry from a beat at a level
+  function automatic tail_entry_t tail_entry(logic [BeatDataW-1:0] beat, logic [LevelW-1:0] at,
+                                             logic [3:0] entry);
+    tail_entry_t value;
+    int unsigned base;
+    int unsigned samples;
+    value = '0;
+    samples = GrainSamples >> at;
+    base = 32'(entry) * tail_entry_bits(32'(at));
+    for (int unsigned k = 0; k < GrainSamples; k++) begin
+      if (k < samples) begin
+        value.samples[k] = beat[base+RowSampleW*k+:RowSampleW];
+      end
+    end
+    value.count = beat[base+RowSampleW*samples+:CountW];
+    return value;
+  endfunction
 
   // Assemble the row context
   always_comb begin
-    logic [MaxSlots-1:0][BeatDataW-1:0] tails;
-    logic [MaxSlots-1:0][BeatDataW-1:0] counts;
-    logic [MaxSlots-1:0] tail_poison;
-    logic [MaxSlots-1:0] count_poison;
-    logic [BeatDataW-1:0] record_beat;
-    record_t stored;
-    logic record_poison;
+    record_t record;
     logic old;
     logic lost;
-    int unsigned item_back;
-    int unsigned sample_index;
-    tails = tail_bank_q[tail_use_bank_q];
-    counts = count_bank_q[count_use_bank_q];
-    tail_poison = tail_poison_q[tail_use_bank_q];
-    count_poison = count_poison_q[count_use_bank_q];
+    int unsigned lane;
     context_d = '0;
+    record = stored;
 
-    // Place the current samples after the tail
+    // Place the current item
     for (int unsigned k = 0; k < GrainSamples; k++) begin
-      context_d.samples[TailSamples+k] = (4'(k) < samples_per_item) ? row_i.sample[k] : '0;
+      context_d.current.samples[k] = (4'(k) < samples_per_item) ? pending_samples[k] : '0;
     end
-    context_d.counts[0] = row_i.count;
-
-    // Take tail samples and counts by distance back, zero before the prime start
-    for (int unsigned back = 1; back <= MaxSlots; back++) begin
-      old = GrainW'(back) > elapsed;
-      if (back <= 32'(slots) && !old) begin
-        context_d.poisoned[back] = tail_poison[back-1] || (level != '0 && count_poison[back-1]);
-        if (level == '0) begin
-          context_d.counts[back] = tail_poison[back-1] ? '0 :
-              tails[back-1][TailBase+CountW*tail_row_q+:CountW];
-        end else begin
-          context_d.counts[back] = count_poison[back-1] ? '0 :
-              counts[back-1][CountW*count_row_q+:CountW];
-        end
-      end
-    end
-    for (int unsigned position = 0; position < TailSamples; position++) begin
-      item_back = 32'((TailSamples - position + 32'(samples_per_item) - 1) >> (3 - 32'(level)));
-      sample_index = position + item_back * 32'(samples_per_item) - TailSamples;
-      old = GrainW'(item_back) > elapsed;
-      if (!old && !tail_poison[item_back-1]) begin
-        context_d.samples[position] = tails[item_back-1][RowSampleW*(32'(samples_per_item) *
-            32'(tail_row_q) + sample_index)+:RowSampleW];
-      end
-    end
+    context_d.current.count = pending_count;
 
     // Take the record, restart on poison, seed at the prime start
-    record_beat = beat_data_i[KindRecord];
-    stored = record_beat[RecordW*record_row_q+:RecordW];
-    record_poison = beat_poison_i[KindRecord];
-    context_d.record = stored;
     if (prime_item) begin
-      context_d.record.sum = '0;
-      context_d.record.count = '0;
-      context_d.record.restart = NoRestart;
-      context_d.seed = item_q.header.state == BeamPrime || record_poison;
-    end else if (record_poison) begin
-      context_d.record.sum = '0;
-      context_d.record.count = '0;
-      context_d.record.restart = '0;
+      record.sum = '0;
+      record.count = '0;
+      record.previous = '0;
+      record.restart = NoRestart;
+      context_d.seed = item_q.header.state == BeamPrime || stored_poison;
+    end else if (stored_poison) begin
+      record.sum = '0;
+      record.count = '0;
+      record.previous = '0;
+      record.restart = '0;
       context_d.restart = 1'b1;
       context_d.seed = 1'b1;
     end
     if (context_d.seed) begin
-      context_d.record.mean = MeanW'({{(MeanW - 16) {item_q.mean_seed[15]}}, item_q.mean_seed});
-      context_d.record.variance = item_q.variance_seed;
+      record.mean = MeanW'({{(MeanW - 16) {item_q.mean_seed[15]}}, item_q.mean_seed});
+      record.variance = item_q.variance_seed;
+    end
+    context_d.record = record;
+
+    // Above level 0 the previous item comes from the record
+    if (level != '0) begin
+      context_d.tail[0] = record.previous;
+    end
+
+    // Take tail entries by lag, zero before the prime start
+    for (int unsigned kind = 0; kind < TailKinds; kind++) begin
+      lane = tail_kind_lane(level, kind);
+      old  = GrainW'(1 << lane) > elapsed;
+      if (kind_used[kind] && !old) begin
+        context_d.tail[lane] = beat_poison_i[kind] ? '0 :
+            tail_entry(beat_data_i[kind], level, tail_entry_q);
+        context_d.tail_poisoned[lane] = beat_poison_i[kind];
+      end
     end
 
     // Take the ring entries, zero before the prime start and before a restart grain. The entry
     // just before the restart grain is the base of the restarted prefix, so it reads as zero.
-    for (int unsigned lane = 0; lane < WideWidths; lane++) begin
-      old = elapsed < GrainW'(8 << (lane + 32'(level)));
-      lost = !prime_item && !record_poison && stored.restart != NoRestart &&
-          9'(stored.restart) + 9'd1 < 9'(8 << (lane + 32'(level)));
-      if (!old && !lost) begin
-        context_d.ring[lane] = beat_data_i[32'(KindRing0)+lane][RingEntryW*ring_row_q+:RingEntryW];
-        context_d.ring_poisoned[lane] = beat_poison_i[32'(KindRing0)+lane];
+    for (int unsigned ring = 0; ring < RingKinds; ring++) begin
+      old = elapsed < GrainW'(4 << ring);
+      lost = !prime_item && !stored_poison && stored.restart != NoRestart &&
+          9'(stored.restart) + 9'd1 < 9'(4 << ring);
+      if (kind_used[TailKinds+ring] && !old && !lost) begin
+        context_d.ring[ring] = beat_poison_i[TailKinds+ring] ? '0 :
+            beat_data_i[TailKinds+ring][RingEntryW*ring_entry_q+:RingEntryW];
+        context_d.ring_poisoned[ring] = beat_poison_i[TailKinds+ring];
       end
     end
 
-    context_d.row   = row_i.row;
+    context_d.row   = pending_row;
     context_d.index = row_index_q;
     context_d.last  = last_row;
   end
@@ -323,11 +316,12 @@ module nsp_boxcar_gather
   assign out_item_o = item_q;
   assign out_row_o = context_d;
 
-  `NSP_ASSERT(RowMatchesItem, take_row |-> row_i.last == last_row)
-  `NSP_ASSERT(FirstRowMatches, take_row && row_index_q == '0 |-> row_i.row == item_q.first_row)
-  `NSP_ASSERT(RowsAscend,
-              take_row && row_index_q != '0 |-> row_i.row == item_q.first_row + RowW'(row_index_q))
-  `NSP_ASSERT(NoHeaderInItem, take_row |-> !row_i.is_header)
+  `NSP_ASSERT(RowMatchesItem, take_row |-> pending_last == last_row)
+  `NSP_ASSERT(IssueMatchesItem, issue |-> row_i.last == issue_last)
+  `NSP_ASSERT(RowsAscend, take_row |-> pending_row == item_q.first_row + RowW'(row_index_q))
+  `NSP_ASSERT(NoHeaderInItem, issue |-> !row_i.is_header)
+  `NSP_ASSERT(RecordsFollowRows, stored_valid |-> pending_valid)
+  `NSP_ASSERT(PendingRoom, issue |-> pending_level < PendingLevelW'(PendingDepth))
   `NSP_ASSERT_KNOWN(OutValidKnown, out_valid_o)
 
 endmodule

@@ -7,14 +7,18 @@ package nsp_boxcar_pkg;
   // Window geometry
   localparam int unsigned NarrowWidths = 6;
   localparam int unsigned WideWidths = NumWidths - NarrowWidths;
-  localparam int unsigned TailSamples = 32;
-  localparam int unsigned RowSamples = TailSamples + GrainSamples;
-  localparam int unsigned MaxSlots = 16;
-  localparam int unsigned CountItems = MaxSlots + 1;
-  localparam int unsigned RingSlotsMax = 128;
+  localparam int unsigned TailLanes = 5;
+  localparam int unsigned RingLanes = 6;
+  localparam int unsigned TailKinds = 4;
+  localparam int unsigned RingKinds = RingLanes;
+  localparam int unsigned NumKinds = TailKinds + RingKinds;
+  localparam int unsigned KindW = $clog2(NumKinds);
+  localparam int unsigned RingEntries = 9;
+  localparam int unsigned RingEntryW = 49;
 
   // Arithmetic widths
-  localparam int unsigned PrefixW = 32;
+  localparam int unsigned PrefixSumW = 24;
+  localparam int unsigned PrefixCountW = 25;
   localparam int unsigned BoxW = 24;
   localparam int unsigned NumeratorW = 34;
   localparam int unsigned WindowCountW = 26;
@@ -25,64 +29,57 @@ package nsp_boxcar_pkg;
   localparam logic [RestartW-1:0] NoRestart = '1;
   localparam int unsigned AverageShiftW = 4;
   localparam int unsigned AverageShiftMax = 15;
-
-  // Beat packing
-  localparam int unsigned RecordW = 128;
-  localparam int unsigned RecordRows = 3;
-  localparam int unsigned RingEntryW = 64;
-  localparam int unsigned RingRows = 7;
-  localparam int unsigned CountRows = 24;
   localparam int unsigned OffsetW = 24;
-  localparam int unsigned TailBase = BeatWords * RowSampleW;
 
-  // Read kinds, one data buffer each
-  typedef enum logic [2:0] {
-    KindRecord = 3'd0,
-    KindTail   = 3'd1,
-    KindCount  = 3'd2,
-    KindRing0  = 3'd3,
-    KindRing1  = 3'd4,
-    KindRing2  = 3'd5
-  } read_kind_e;
-  localparam int unsigned NumKinds = 6;
+  // Record SRAM, one per level, split into lanes of at most 64 bits
+  localparam int unsigned RecordBaseW = PrefixSumW + PrefixCountW + VarianceW + MeanW + RestartW;
+  localparam int unsigned RecordDepth0 = (MaxBeams * MaxDelay < MaxBeamChannels) ?
+      MaxBeams * MaxDelay : MaxBeamChannels;
+  localparam int unsigned RecordAddrW = $clog2(RecordDepth0);
+  localparam int unsigned RecordLanesMax = 4;
+  localparam int unsigned RecordLaneW = 64;
 
   // Write kinds
-  typedef enum logic [1:0] {
-    WriteRecord = 2'd0,
-    WriteTail   = 2'd1,
-    WriteCount  = 2'd2,
-    WriteRing   = 2'd3
+  typedef enum logic {
+    WriteTail = 1'b0,
+    WriteRing = 1'b1
   } write_kind_e;
-  localparam int unsigned NumWriteKinds = 4;
+  localparam int unsigned NumWriteKinds = 2;
 
   // Items in flight between read issue and the last write response
   localparam int unsigned ItemSlots = 8;
   localparam int unsigned ItemSlotW = $clog2(ItemSlots);
 
-  // State record of one row
+  // Rows between a record read and its write stay below the fewest rows of any item
+  localparam int unsigned RowsInFlightMax = 31;
+
+  // Tail entry of one row and item
   typedef struct packed {
-    logic [RestartW-1:0]  restart;
-    logic [MeanW-1:0]     mean;
-    logic [VarianceW-1:0] variance;
-    logic [PrefixW-1:0]   count;
-    logic [PrefixW-1:0]   sum;
+    logic [CountW-1:0]                       count;
+    logic [GrainSamples-1:0][RowSampleW-1:0] samples;
+  } tail_entry_t;
+
+  // State record of one row; the previous item is stored at levels 1 and 2 only
+  typedef struct packed {
+    tail_entry_t             previous;
+    logic [RestartW-1:0]     restart;
+    logic [MeanW-1:0]        mean;
+    logic [VarianceW-1:0]    variance;
+    logic [PrefixCountW-1:0] count;
+    logic [PrefixSumW-1:0]   sum;
   } record_t;
 
   // Prefix ring entry of one row
   typedef struct packed {
-    logic [PrefixW-1:0] count;
-    logic [PrefixW-1:0] sum;
+    logic [PrefixCountW-1:0] count;
+    logic [PrefixSumW-1:0]   sum;
   } ring_entry_t;
 
   // Layout of one level's block, in beats from the beam region
   typedef struct packed {
     logic [OffsetW-1:0] rows;
-    logic [OffsetW-1:0] record_base;
-    logic [OffsetW-1:0] record_beats;
     logic [OffsetW-1:0] tail_base;
     logic [OffsetW-1:0] tail_beats;
-    logic [OffsetW-1:0] count_base;
-    logic [OffsetW-1:0] count_beats;
     logic [OffsetW-1:0] ring_base;
     logic [OffsetW-1:0] ring_beats;
   } block_t;
@@ -99,6 +96,7 @@ package nsp_boxcar_pkg;
     logic [15:0]              mean_seed;
     logic [AverageShiftW-1:0] noise_shift;
     logic [RowW-1:0]          first_row;
+    logic [RecordAddrW-1:0]   record_base;
     logic [BeatAddrW-1:0]     region;
     block_t                   block;
   } item_t;
@@ -124,70 +122,92 @@ package nsp_boxcar_pkg;
     gain_t [GainEntries-1:0] gain;
   } row_gains_t;
 
-  // Row context handed from the gather stage to the search pipeline
+  // Row context handed from the gather stage to the search pipeline. Tail lane i holds the item
+  // 2^i items back and ring lane j the prefix 2^(j+2) items back.
   typedef struct packed {
-    logic [RowSamples-1:0][RowSampleW-1:0] samples;
-    logic [CountItems-1:0][CountW-1:0]     counts;
-    logic [MaxSlots:1]                     poisoned;
-    record_t                               record;
-    logic [WideWidths-1:0][RingEntryW-1:0] ring;
-    logic [WideWidths-1:0]                 ring_poisoned;
-    logic                                  restart;
-    logic                                  seed;
-    logic [RowW-1:0]                       row;
-    logic [OffsetW-1:0]                    index;
-    logic                                  last;
+    tail_entry_t                 current;
+    tail_entry_t [TailLanes-1:0] tail;
+    logic [TailLanes-1:0]        tail_poisoned;
+    record_t                     record;
+    ring_entry_t [RingLanes-1:0] ring;
+    logic [RingLanes-1:0]        ring_poisoned;
+    logic                        restart;
+    logic                        seed;
+    logic [RowW-1:0]             row;
+    logic [OffsetW-1:0]          index;
+    logic                        last;
   } row_context_t;
 
-  // Row result for the write assembler
-  typedef struct packed {
-    logic [ItemSlotW-1:0]                    slot;
-    logic [BeamW-1:0]                        beam;
-    logic [LevelW-1:0]                       level;
-    logic [GrainW-1:0]                       grain;
-    block_t                                  block;
-    logic [OffsetW-1:0]                      index;
-    logic                                    last;
-    record_t                                 record;
-    ring_entry_t                             ring;
-    logic [GrainSamples-1:0][RowSampleW-1:0] samples;
-    logic [CountW-1:0]                       count;
-  } row_result_t;
-
-  // Write beat with its request
+  // Row result for the record and history writes
   typedef struct packed {
     logic [ItemSlotW-1:0] slot;
-    logic [BeamW-1:0]     beam;
     logic [LevelW-1:0]    level;
-    logic [GrainW-1:0]    grain;
-    logic [BeatAddrW-1:0] region;
-    logic [OffsetW-1:0]   addr;
-    logic [BeatDataW-1:0] data;
-  } write_beat_t;
+    logic [OffsetW-1:0]   index;
+    logic                 last;
+    record_t              record;
+    ring_entry_t          ring;
+    tail_entry_t          current;
+  } row_result_t;
 
   // Samples per item at a level
   function automatic logic [3:0] level_samples(logic [LevelW-1:0] level);
     return 4'(GrainSamples >> level);
   endfunction
 
-  // Tail slots per row group at a level
-  function automatic logic [4:0] level_slots(logic [LevelW-1:0] level);
-    return 5'(4 << level);
+  // Tail slots at a level, twice the largest tail lag
+  function automatic logic [5:0] level_tail_slots(logic [LevelW-1:0] level);
+    return 6'(8 << level);
   endfunction
 
-  // Ring slots at a level
-  function automatic logic [7:0] level_ring_slots(logic [LevelW-1:0] level);
-    return 8'(32 << level);
+  // Prefix ring slots at a level
+  function automatic logic [8:0] level_ring_slots(logic [LevelW-1:0] level);
+    return 9'(64 << level);
   endfunction
 
-  // Rows per sample beat at a level
-  function automatic logic [3:0] level_rows(logic [LevelW-1:0] level);
-    return 4'(3 << level);
+  // Tail entries per beat at a level
+  function automatic logic [3:0] level_tail_entries(logic [LevelW-1:0] level);
+    case (level)
+      2'd0: return 4'd3;
+      2'd1: return 4'd5;
+      default: return 4'd8;
+    endcase
+  endfunction
+
+  // Bits of a tail entry at a level
+  function automatic int unsigned tail_entry_bits(int unsigned level);
+    return (GrainSamples >> level) * RowSampleW + CountW;
+  endfunction
+
+  // Tail kinds read at a level, and the tail lane of each: lags 1, 2, 4 at level 0 and from 2 up
+  function automatic logic [2:0] level_tail_kinds(logic [LevelW-1:0] level);
+    return (level == 2'd2) ? 3'd4 : 3'd3;
+  endfunction
+
+  function automatic int unsigned tail_kind_lane(logic [LevelW-1:0] level, int unsigned kind);
+    return (level == '0) ? kind : kind + 1;
+  endfunction
+
+  // Prefix ring kinds read at a level, lags 4 to 32 << level
+  function automatic logic [2:0] level_ring_kinds(logic [LevelW-1:0] level);
+    return 3'(4 + 32'(level));
   endfunction
 
   // Root pairs per row at a level: the variance, two per narrow group and the wide widths
   function automatic logic [3:0] level_root_pairs(logic [LevelW-1:0] level);
     return 4'(5 + level);
+  endfunction
+
+  // Record lanes and lane width of a level's SRAM
+  function automatic int unsigned record_bits(int unsigned level);
+    return RecordBaseW + ((level == 0) ? 0 : tail_entry_bits(level));
+  endfunction
+
+  function automatic int unsigned record_lanes(int unsigned level);
+    return (record_bits(level) + RecordLaneW - 1) / RecordLaneW;
+  endfunction
+
+  function automatic int unsigned record_lane_bits(int unsigned level);
+    return (record_bits(level) + record_lanes(level) - 1) / record_lanes(level);
   endfunction
 
   // Ceiling quotient of constants, for layout tables only
@@ -202,35 +222,26 @@ package nsp_boxcar_pkg;
     layout_t table_out;
     int unsigned delay;
     int unsigned rows;
-    int unsigned slots;
     int unsigned base;
-    int unsigned tail_groups;
-    int unsigned count_groups;
-    // The table is a constant of about 10,000 bits, built once at elaboration
-    /* verilator lint_off WIDTHCONCAT */
+    int unsigned tail_beats;
+    int unsigned ring_beats;
+    int unsigned entries;
     table_out = '0;
-    /* verilator lint_on WIDTHCONCAT */
-    for (int unsigned code = 6; code <= 13; code++) begin
+    for (int unsigned code = 6; code <= 12; code++) begin
       delay = 1 << code;
       base  = 0;
       for (int unsigned level = 0; level < NumLevels; level++) begin
         rows = (level == 0) ? delay : delay / 2;
-        slots = 4 << level;
-        tail_groups = ceil_div(rows, 3 << level);
-        count_groups = (level == 0) ? 0 : ceil_div(rows, CountRows);
+        entries = 448 / tail_entry_bits(level);
+        tail_beats = ceil_div(rows, entries);
+        ring_beats = ceil_div(rows, RingEntries);
         table_out[code][level].rows = OffsetW'(rows);
-        table_out[code][level].record_base = OffsetW'(base);
-        table_out[code][level].record_beats = OffsetW'(ceil_div(rows, RecordRows));
-        base += ceil_div(rows, RecordRows);
-        table_out[code][level].tail_base  = OffsetW'(base);
-        table_out[code][level].tail_beats = OffsetW'(tail_groups * slots);
-        base += tail_groups * slots;
-        table_out[code][level].count_base  = OffsetW'(base);
-        table_out[code][level].count_beats = OffsetW'(count_groups * slots);
-        base += count_groups * slots;
+        table_out[code][level].tail_base = OffsetW'(base);
+        table_out[code][level].tail_beats = OffsetW'(tail_beats);
+        base += tail_beats * (8 << level);
         table_out[code][level].ring_base  = OffsetW'(base);
-        table_out[code][level].ring_beats = OffsetW'(ceil_div(rows, RingRows));
-        base += ceil_div(rows, RingRows) * (32 << level);
+        table_out[code][level].ring_beats = OffsetW'(ring_beats);
+        base += ring_beats * (64 << level);
       end
     end
     return table_out;

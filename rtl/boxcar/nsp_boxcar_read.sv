@@ -6,11 +6,9 @@ module nsp_boxcar_read
   import nsp_pkg::*;
   import nsp_boxcar_pkg::*;
 #(
-    // Buffers cover a 300-cycle read latency at level 2
-    parameter int unsigned RecordDepth = 64,
-    parameter int unsigned TailDepth   = 256,
-    parameter int unsigned CountDepth  = 128,
-    parameter int unsigned RingDepth   = 32
+    // Buffers cover a 300-cycle read latency at the slowest consumption of each kind
+    parameter int unsigned TailDepth = 64,
+    parameter int unsigned RingDepth = 32
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,12 +41,7 @@ module nsp_boxcar_read
   localparam int unsigned BeatW = BeatDataW + 1;
 
   function automatic int unsigned kind_depth(int unsigned kind);
-    case (kind)
-      0: return RecordDepth;
-      1: return TailDepth;
-      2: return CountDepth;
-      default: return RingDepth;
-    endcase
+    return (kind < TailKinds) ? TailDepth : RingDepth;
   endfunction
 
   // Requests carry only the header fields of the item
@@ -68,37 +61,41 @@ module nsp_boxcar_read
   logic order_push;
   logic order_ready;
   logic order_valid;
-  logic [2:0] order_kind;
-  logic [2:0] grant_kind;
+  logic [KindW-1:0] order_kind;
+  logic [KindW-1:0] grant_kind;
   logic [NumKinds-1:0][OffsetW-1:0] start_addr;
   logic [NumKinds-1:0][OffsetW-1:0] start_beats;
   logic [NumKinds-1:0] start_stale;
   logic [NumKinds-1:0] stale_q;
   logic [GrainW-1:0] elapsed;
-  logic [7:0] ring_mask;
+  logic [LevelW-1:0] item_level;
+  logic [5:0] tail_mask;
+  logic [8:0] ring_mask;
 
-  // Find each kind's range for the item
-  assign elapsed   = item_i.elapsed;
-  assign ring_mask = level_ring_slots(item_i.header.level) - 8'd1;
+  assign elapsed = item_i.elapsed;
+  assign item_level = item_i.header.level;
+  assign tail_mask = level_tail_slots(item_level) - 6'd1;
+  assign ring_mask = level_ring_slots(item_level) - 9'd1;
 
+  // Find the run of every lag the item reads
   always_comb begin
     logic [7:0] lag;
-    logic [7:0] slot;
-    start_addr[KindRecord] = item_i.block.record_base;
-    start_beats[KindRecord] = item_i.block.record_beats;
-    start_stale[KindRecord] = (elapsed == '0) && (item_i.header.state == BeamPrime);
-    start_addr[KindTail] = item_i.block.tail_base;
-    start_beats[KindTail] = item_i.block.tail_beats;
-    start_stale[KindTail] = (elapsed == '0);
-    start_addr[KindCount] = item_i.block.count_base;
-    start_beats[KindCount] = item_i.block.count_beats;
-    start_stale[KindCount] = (elapsed == '0);
-    for (int unsigned lane = 0; lane < WideWidths; lane++) begin
-      lag = 8'(8 << (lane + 32'(item_i.header.level)));
-      slot = (8'(item_i.header.grain) - lag) & ring_mask;
-      start_addr[32'(KindRing0) + lane] = item_i.block.ring_base + OffsetW'(slot) * item_i.block.ring_beats;
-      start_beats[32'(KindRing0)+lane] = item_i.block.ring_beats;
-      start_stale[32'(KindRing0)+lane] = elapsed < GrainW'(lag);
+    logic [5:0] tail_slot;
+    logic [8:0] ring_slot;
+    for (int unsigned kind = 0; kind < TailKinds; kind++) begin
+      lag = 8'(1 << tail_kind_lane(item_level, kind));
+      tail_slot = (6'(item_i.header.grain) - 6'(lag)) & tail_mask;
+      start_addr[kind] = item_i.block.tail_base + OffsetW'(tail_slot) * item_i.block.tail_beats;
+      start_beats[kind] = (3'(kind) < level_tail_kinds(item_level)) ? item_i.block.tail_beats : '0;
+      start_stale[kind] = elapsed < GrainW'(lag);
+    end
+    for (int unsigned lane = 0; lane < RingKinds; lane++) begin
+      ring_slot = (9'(item_i.header.grain) - 9'(4 << lane)) & ring_mask;
+      start_addr[TailKinds+lane] = item_i.block.ring_base +
+          OffsetW'(ring_slot) * item_i.block.ring_beats;
+      start_beats[TailKinds+lane] = (3'(lane) < level_ring_kinds(item_level)) ?
+          item_i.block.ring_beats : '0;
+      start_stale[TailKinds+lane] = elapsed < GrainW'(4 << lane);
     end
   end
 
@@ -159,7 +156,7 @@ module nsp_boxcar_read
 
   // Grant the lowest kind that can issue, and keep a waiting grant
   logic hold_q;
-  logic [2:0] hold_kind_q;
+  logic [KindW-1:0] hold_kind_q;
   always_comb begin
     grant = '0;
     grant_kind = '0;
@@ -167,7 +164,7 @@ module nsp_boxcar_read
       if (can_issue[kind]) begin
         grant = '0;
         grant[kind] = 1'b1;
-        grant_kind = 3'(kind);
+        grant_kind = KindW'(kind);
       end
     end
     if (hold_q) begin
@@ -220,7 +217,7 @@ module nsp_boxcar_read
 
   // Remember the kind of each request
   nsp_fifo_sync #(
-      .Width(3),
+      .Width(KindW),
       .Depth(OrderDepth)
   ) u_order (
       .clk_i(clk_i),

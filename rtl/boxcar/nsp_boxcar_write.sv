@@ -6,29 +6,30 @@ module nsp_boxcar_write
   import nsp_pkg::*;
   import nsp_boxcar_pkg::*;
 #(
-    parameter int unsigned Depth = 16
+    parameter int unsigned Depth = 32
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Row results and their items
     input logic                        result_valid_i,
-    // The row's restart and noise fields travel inside the record
+    // The record fields go to the record SRAM, not to memory
     /* verilator lint_off UNUSEDSIGNAL */
     input row_result_t                 result_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input item_t       [ItemSlots-1:0] items_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Beats waiting per write kind, for credit checks
     output logic [NumWriteKinds-1:0][$clog2(Depth+1)-1:0] level_o,
 
-    // Item bookkeeping
+    // Item bookkeeping in beats
     output logic                 push_valid_o,
     output logic [ItemSlotW-1:0] push_slot_o,
-    output logic [          2:0] push_count_o,
+    output logic [          1:0] push_beats_o,
     output logic                 done_valid_o,
     output logic                 ack_valid_o,
     output logic [ItemSlotW-1:0] ack_slot_o,
+    output logic [   BurstW-1:0] ack_beats_o,
 
     // Write requests and data
     output logic         req_valid_o,
@@ -41,95 +42,91 @@ module nsp_boxcar_write
 );
 
   localparam int unsigned AckDepth = 64;
+  localparam int unsigned DataDepth = 2;
+  localparam int unsigned PageBeats = 64;
+  localparam int unsigned KindSelectW = $clog2(NumWriteKinds);
 
-  // Writes take only the header and layout of the item
+  // Write beat with the run it belongs to
+  typedef struct packed {
+    logic [ItemSlotW-1:0] slot;
+    logic [BeamW-1:0]     beam;
+    logic [LevelW-1:0]    level;
+    logic [GrainW-1:0]    grain;
+    logic [BeatAddrW-1:0] region;
+    logic [OffsetW-1:0]   addr;
+    logic                 first;
+    logic [OffsetW-1:0]   run_beats;
+    logic [BeatDataW-1:0] data;
+  } write_beat_t;
+
+  // Writes take only the header, region and layout of the item
   /* verilator lint_off UNUSEDSIGNAL */
   item_t item;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [LevelW-1:0] level;
-  logic [4:0] slots;
-  logic [3:0] rows_per_beat;
-  logic [OffsetW-1:0] slot_offset;
-  logic [7:0] ring_slot;
-
-  logic [1:0] record_row_q;
-  logic [2:0] ring_row_q;
-  logic [3:0] tail_row_q;
-  logic [4:0] count_row_q;
-  logic [OffsetW-1:0] record_group_q;
-  logic [OffsetW-1:0] ring_group_q;
-  logic [OffsetW-1:0] tail_group_q;
-  logic [OffsetW-1:0] count_group_q;
-  logic [OffsetW-1:0] ring_base_q;
-  logic [BeatDataW-1:0] record_beat_q;
-  logic [BeatDataW-1:0] ring_beat_q;
-  logic [BeatDataW-1:0] tail_beat_q;
-  logic [BeatDataW-1:0] count_beat_q;
-
+  logic [3:0] tail_entries;
   logic first;
-  logic [1:0] record_row;
-  logic [2:0] ring_row;
-  logic [3:0] tail_row;
-  logic [4:0] count_row;
-  logic [OffsetW-1:0] record_group;
-  logic [OffsetW-1:0] ring_group;
+
+  logic [3:0] tail_entry_q;
+  logic [3:0] ring_entry_q;
+  logic [OffsetW-1:0] tail_group_q;
+  logic [OffsetW-1:0] ring_group_q;
+  logic [OffsetW-1:0] tail_start_q;
+  logic [OffsetW-1:0] ring_start_q;
+  logic [BeatDataW-1:0] tail_beat_q;
+  logic [BeatDataW-1:0] ring_beat_q;
+
+  logic [3:0] tail_entry;
+  logic [3:0] ring_entry;
   logic [OffsetW-1:0] tail_group;
-  logic [OffsetW-1:0] count_group;
-  logic [OffsetW-1:0] ring_base;
-  logic [BeatDataW-1:0] record_beat;
-  logic [BeatDataW-1:0] ring_beat;
+  logic [OffsetW-1:0] ring_group;
+  logic [OffsetW-1:0] tail_start;
+  logic [OffsetW-1:0] ring_start;
   logic [BeatDataW-1:0] tail_beat;
-  logic [BeatDataW-1:0] count_beat;
+  logic [BeatDataW-1:0] ring_beat;
   logic [NumWriteKinds-1:0] emit;
   write_beat_t [NumWriteKinds-1:0] emit_beat;
 
   assign item = items_i[result_i.slot];
   assign level = result_i.level;
-  assign slots = level_slots(level);
-  assign rows_per_beat = level_rows(level);
-  assign slot_offset = OffsetW'(item.header.grain) & OffsetW'(slots - 5'd1);
-  assign ring_slot = 8'(item.header.grain) & (level_ring_slots(level) - 8'd1);
+  assign tail_entries = level_tail_entries(level);
   assign first = result_i.index == '0;
 
   // Restart the positions at the item's first row
-  assign record_row = first ? '0 : record_row_q;
-  assign ring_row = first ? '0 : ring_row_q;
-  assign tail_row = first ? '0 : tail_row_q;
-  assign count_row = first ? '0 : count_row_q;
-  assign record_group = first ? '0 : record_group_q;
-  assign ring_group = first ? '0 : ring_group_q;
+  assign tail_entry = first ? '0 : tail_entry_q;
+  assign ring_entry = first ? '0 : ring_entry_q;
   assign tail_group = first ? '0 : tail_group_q;
-  assign count_group = first ? '0 : count_group_q;
-  assign ring_base = first ? item.block.ring_base + OffsetW'(ring_slot) * item.block.ring_beats :
-      ring_base_q;
+  assign ring_group = first ? '0 : ring_group_q;
+  assign tail_start = first ? item.block.tail_base + item.block.tail_beats *
+      OffsetW'(6'(item.header.grain) & 6'(level_tail_slots(
+      level
+  ) - 6'd1)) : tail_start_q;
+  assign ring_start = first ? item.block.ring_base + item.block.ring_beats *
+      OffsetW'(9'(item.header.grain) & 9'(level_ring_slots(
+      level
+  ) - 9'd1)) : ring_start_q;
 
-  // Place the row in each beat
+  // Place the row's entries in their beats
   always_comb begin
-    record_beat = (record_row == '0) ? '0 : record_beat_q;
-    record_beat[RecordW*record_row+:RecordW] = result_i.record;
-    ring_beat = (ring_row == '0) ? '0 : ring_beat_q;
-    ring_beat[RingEntryW*ring_row+:RingEntryW] = result_i.ring;
-    tail_beat = (tail_row == '0) ? '0 : tail_beat_q;
+    int unsigned base;
+    int unsigned samples;
+    samples = GrainSamples >> level;
+    base = 32'(tail_entry) * tail_entry_bits(32'(level));
+    tail_beat = (tail_entry == '0) ? '0 : tail_beat_q;
     for (int unsigned k = 0; k < GrainSamples; k++) begin
-      if (4'(k) < level_samples(level)) begin
-        tail_beat[RowSampleW*(32'(level_samples(level))*32'(tail_row)+k)+:RowSampleW] =
-            result_i.samples[k];
+      if (k < samples) begin
+        tail_beat[base+RowSampleW*k+:RowSampleW] = result_i.current.samples[k];
       end
     end
-    if (level == '0) begin
-      tail_beat[TailBase+CountW*tail_row+:CountW] = result_i.count;
-    end
-    count_beat = (count_row == '0) ? '0 : count_beat_q;
-    count_beat[CountW*count_row+:CountW] = result_i.count;
+    tail_beat[base+RowSampleW*samples+:CountW] = result_i.current.count;
+    ring_beat = (ring_entry == '0) ? '0 : ring_beat_q;
+    ring_beat[RingEntryW*ring_entry+:RingEntryW] = result_i.ring;
   end
 
-  // Emit each beat when its group fills or the item ends
+  // Emit each beat when its entries are full or the item ends
   always_comb begin
-    emit[WriteRecord] = result_valid_i && (record_row == 2'(RecordRows - 1) || result_i.last);
-    emit[WriteRing] = result_valid_i && (ring_row == 3'(RingRows - 1) || result_i.last);
-    emit[WriteTail] = result_valid_i && (tail_row == rows_per_beat - 4'd1 || result_i.last);
-    emit[WriteCount] = result_valid_i && level != '0 &&
-        (count_row == 5'(CountRows - 1) || result_i.last);
+    emit[WriteTail] = result_valid_i && (tail_entry == tail_entries - 4'd1 || result_i.last);
+    emit[WriteRing] = result_valid_i && (ring_entry == 4'(RingEntries - 1) || result_i.last);
     for (int unsigned kind = 0; kind < NumWriteKinds; kind++) begin
       emit_beat[kind].slot   = result_i.slot;
       emit_beat[kind].beam   = item.header.beam;
@@ -137,64 +134,50 @@ module nsp_boxcar_write
       emit_beat[kind].grain  = item.header.grain;
       emit_beat[kind].region = item.region;
     end
-    emit_beat[WriteRecord].addr = item.block.record_base + record_group;
-    emit_beat[WriteRecord].data = record_beat;
-    emit_beat[WriteRing].addr = ring_base + ring_group;
-    emit_beat[WriteRing].data = ring_beat;
-    emit_beat[WriteTail].addr = item.block.tail_base + (tail_group << (2 + level)) + slot_offset;
+    emit_beat[WriteTail].addr = tail_start + tail_group;
+    emit_beat[WriteTail].first = tail_group == '0;
+    emit_beat[WriteTail].run_beats = item.block.tail_beats;
     emit_beat[WriteTail].data = tail_beat;
-    emit_beat[WriteCount].addr = item.block.count_base + (count_group << (2 + level)) + slot_offset;
-    emit_beat[WriteCount].data = count_beat;
+    emit_beat[WriteRing].addr = ring_start + ring_group;
+    emit_beat[WriteRing].first = ring_group == '0;
+    emit_beat[WriteRing].run_beats = item.block.ring_beats;
+    emit_beat[WriteRing].data = ring_beat;
   end
 
   always_ff @(posedge clk_i) begin
     if (result_valid_i) begin
-      record_beat_q <= record_beat;
-      ring_beat_q   <= ring_beat;
-      tail_beat_q   <= tail_beat;
-      count_beat_q  <= count_beat;
-      ring_base_q   <= ring_base;
+      tail_beat_q  <= tail_beat;
+      ring_beat_q  <= ring_beat;
+      tail_start_q <= tail_start;
+      ring_start_q <= ring_start;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_row_q <= '0;
-      ring_row_q <= '0;
-      tail_row_q <= '0;
-      count_row_q <= '0;
-      record_group_q <= '0;
-      ring_group_q <= '0;
+      tail_entry_q <= '0;
+      ring_entry_q <= '0;
       tail_group_q <= '0;
-      count_group_q <= '0;
+      ring_group_q <= '0;
     end else if (result_valid_i) begin
-      record_row_q <= emit[WriteRecord] ? '0 : record_row + 2'd1;
-      ring_row_q <= emit[WriteRing] ? '0 : ring_row + 3'd1;
-      tail_row_q <= emit[WriteTail] ? '0 : tail_row + 4'd1;
-      count_row_q <= (count_row == 5'(CountRows - 1)) ? '0 : count_row + 5'd1;
-      record_group_q <= record_group + OffsetW'(emit[WriteRecord]);
-      ring_group_q <= ring_group + OffsetW'(emit[WriteRing]);
+      tail_entry_q <= emit[WriteTail] ? '0 : tail_entry + 4'd1;
+      ring_entry_q <= emit[WriteRing] ? '0 : ring_entry + 4'd1;
       tail_group_q <= tail_group + OffsetW'(emit[WriteTail]);
-      count_group_q <= count_group + OffsetW'(count_row == 5'(CountRows - 1));
+      ring_group_q <= ring_group + OffsetW'(emit[WriteRing]);
     end
   end
 
-  // Report pushes and finished items
-  always_comb begin
-    push_count_o = '0;
-    for (int unsigned kind = 0; kind < NumWriteKinds; kind++) begin
-      push_count_o = push_count_o + 3'(emit[kind]);
-    end
-  end
+  // Report the beats of each item
   assign push_valid_o = result_valid_i;
   assign push_slot_o  = result_i.slot;
+  assign push_beats_o = 2'(emit[WriteTail]) + 2'(emit[WriteRing]);
   assign done_valid_o = result_valid_i && result_i.last;
 
   // Queue the beats per kind
   logic [NumWriteKinds-1:0] queue_valid;
   logic [NumWriteKinds-1:0] queue_pop;
-  write_beat_t [NumWriteKinds-1:0] queue_beat;
   logic [NumWriteKinds-1:0] queue_ready;
+  write_beat_t [NumWriteKinds-1:0] queue_beat;
 
   for (genvar kind = 0; kind < NumWriteKinds; kind++) begin : gen_queue
     nsp_fifo_sync #(
@@ -214,30 +197,59 @@ module nsp_boxcar_write
     );
   end
 
-  // Issue one request a cycle, the lowest waiting kind first, keeping a waiting request in place
-  localparam int unsigned DataDepth = 2;
+  // Size the next burst of each kind: up to 16 beats of its run, within the page
+  logic [NumWriteKinds-1:0][OffsetW-1:0] run_left_q;
+  logic [NumWriteKinds-1:0][OffsetW-1:0] remaining;
+  logic [NumWriteKinds-1:0][BurstW-1:0] burst;
+  logic [NumWriteKinds-1:0] burst_ready;
 
+  always_comb begin
+    logic [OffsetW-1:0] size;
+    logic [OffsetW-1:0] page_room;
+    for (int unsigned kind = 0; kind < NumWriteKinds; kind++) begin
+      remaining[kind] = queue_beat[kind].first ? queue_beat[kind].run_beats : run_left_q[kind];
+      page_room = OffsetW'(PageBeats) - OffsetW'(queue_beat[kind].addr[5:0]);
+      size = remaining[kind];
+      if (size > OffsetW'(MaxBurstBeats)) begin
+        size = OffsetW'(MaxBurstBeats);
+      end
+      if (size > page_room) begin
+        size = page_room;
+      end
+      burst[kind] = BurstW'(size);
+      burst_ready[kind] = queue_valid[kind] && 32'(level_o[kind]) >= 32'(burst[kind]);
+    end
+  end
+
+  // Issue one burst at a time, the lowest ready kind first, keeping a waiting request in place
   logic hold_q;
-  logic [1:0] hold_kind_q;
-  logic [1:0] pick;
-  logic [1:0] issue_kind;
+  logic [KindSelectW-1:0] hold_kind_q;
+  logic [KindSelectW-1:0] pick;
+  logic [KindSelectW-1:0] issue_kind;
+  logic sending_q;
+  logic [KindSelectW-1:0] send_kind_q;
+  logic [BurstW-1:0] send_left_q;
   logic ack_ready;
   logic data_ready;
   logic issue;
-  write_beat_t beat;
+  logic send;
+  // The head gives the request its address and tags, its data leave through the send path
+  /* verilator lint_off UNUSEDSIGNAL */
+  write_beat_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     pick = '0;
     for (int index = NumWriteKinds - 1; index >= 0; index--) begin
-      if (queue_valid[index]) begin
-        pick = 2'(index);
+      if (burst_ready[index]) begin
+        pick = KindSelectW'(index);
       end
     end
   end
 
   assign issue_kind = hold_q ? hold_kind_q : pick;
-  assign beat = queue_beat[issue_kind];
-  assign req_valid_o = queue_valid[issue_kind] && data_ready && ack_ready;
+  assign head = queue_beat[issue_kind];
+  assign req_valid_o = burst_ready[issue_kind] && !sending_q && ack_ready;
   assign issue = req_valid_o && req_ready_i;
 
   always_comb begin
@@ -245,56 +257,73 @@ module nsp_boxcar_write
     req_o.client = ClientBoxcar;
     req_o.write = 1'b1;
     req_o.search = 1'b1;
-    req_o.beat_addr = beat.region + BeatAddrW'(beat.addr);
-    req_o.beats = BurstW'(1);
-    req_o.beam = beat.beam;
-    req_o.level = beat.level;
-    req_o.grain = beat.grain;
-  end
-
-  always_comb begin
-    queue_pop = '0;
-    queue_pop[issue_kind] = issue;
+    req_o.beat_addr = head.region + BeatAddrW'(head.addr);
+    req_o.beats = burst[issue_kind];
+    req_o.beam = head.beam;
+    req_o.level = head.level;
+    req_o.grain = head.grain;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q <= 1'b0;
       hold_kind_q <= '0;
+      sending_q <= 1'b0;
+      send_kind_q <= '0;
+      send_left_q <= '0;
+      run_left_q <= '0;
     end else begin
       hold_q <= req_valid_o && !req_ready_i;
       hold_kind_q <= issue_kind;
+      if (issue) begin
+        sending_q <= 1'b1;
+        send_kind_q <= issue_kind;
+        send_left_q <= burst[issue_kind];
+        run_left_q[issue_kind] <= remaining[issue_kind] - OffsetW'(burst[issue_kind]);
+      end else if (send) begin
+        send_left_q <= send_left_q - BurstW'(1);
+        if (send_left_q == BurstW'(1)) begin
+          sending_q <= 1'b0;
+        end
+      end
     end
   end
 
-  // Send each beat's data after its request
+  // Stream the burst's beats behind its request
   logic [BeatDataW-1:0] data;
+  logic data_last;
+  assign send = sending_q && data_ready;
+
+  always_comb begin
+    queue_pop = '0;
+    queue_pop[send_kind_q] = send;
+  end
 
   nsp_fifo_sync #(
-      .Width(BeatDataW),
+      .Width(BeatDataW + 1),
       .Depth(DataDepth)
   ) u_data (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
-      .in_valid_i(issue),
+      .in_valid_i(send),
       .in_ready_o(data_ready),
-      .in_data_i(beat.data),
+      .in_data_i({send_left_q == BurstW'(1), queue_beat[send_kind_q].data}),
       .out_valid_o(write_valid_o),
       .out_ready_i(write_ready_i),
-      .out_data_o(data),
+      .out_data_o({data_last, data}),
       .level_o()
   );
 
   always_comb begin
     write_o = '0;
     write_o.data[BeatDataW-1:0] = data;
-    write_o.last = 1'b1;
+    write_o.last = data_last;
   end
 
   // Match responses to items in request order
   nsp_fifo_sync #(
-      .Width(ItemSlotW),
+      .Width(ItemSlotW + BurstW),
       .Depth(AckDepth)
   ) u_ack (
       .clk_i(clk_i),
@@ -302,17 +331,19 @@ module nsp_boxcar_write
       .flush_i(1'b0),
       .in_valid_i(issue),
       .in_ready_o(ack_ready),
-      .in_data_i(beat.slot),
+      .in_data_i({head.slot, burst[issue_kind]}),
       .out_valid_o(),
       .out_ready_i(response_valid_i),
-      .out_data_o(ack_slot_o),
+      .out_data_o({ack_slot_o, ack_beats_o}),
       .level_o()
   );
   assign ack_valid_o = response_valid_i;
 
   `NSP_ASSERT(NoLostBeat, (emit & ~queue_ready) == '0)
+  `NSP_ASSERT(SendHasBeat, send |-> queue_valid[send_kind_q])
   `NSP_ASSERT(ResponseExpected, response_valid_i |-> u_ack.out_valid_o)
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
-  `NSP_ASSERT(RegionPageAligned, req_valid_o |-> beat.region[5:0] == '0)
+  `NSP_ASSERT(RegionPageAligned, req_valid_o |-> head.region[5:0] == '0)
+  `NSP_ASSERT(BurstInPage, req_valid_o |-> 32'(head.addr[5:0]) + 32'(req_o.beats) <= PageBeats)
 
 endmodule

@@ -389,6 +389,8 @@ module nsp_top
   nsp_boxcar u_boxcar (
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
+    .init_i              (init),
+    .init_done_o         (unit_init_done[6]),
     .config_i            (configs_packed),
     .in_valid_i          (far_to_boxcar_valid),
     .in_ready_o          (far_to_boxcar_ready),
@@ -409,9 +411,12 @@ module nsp_top
     .mem_response_i      (mem_response[ClientBoxcar]),
     .counter_read_i      (counter_read),
     .counter_data_o      (boxcar_counter),
+    .scrub_req_i         (1'b0),
+    .scrub_answer_o      (),
     .error_valid_o       (unit_error_valid[5]),
     .error_ready_i       (unit_error_ready[5]),
-    .error_o             (unit_error[5])
+    .error_o             (unit_error[5]),
+    .error_span_o        ()
   );
 
   // The cluster samples its configuration with each header, so give it the header's epoch
@@ -550,7 +555,6 @@ module nsp_top
   );
 
   // Collect initialization and counters
-  assign unit_init_done[6] = 1'b1;
   assign init_done = &unit_init_done;
   assign counter_data = ingest_counter | rfi_counter | far_counter | boxcar_counter | cand_counter;
 

@@ -9,7 +9,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 from nspmodel.boxcar import Boxcar
+from nspmodel.budget import boxcar_traffic
 from nspmodel.config import WIDTHS, Config
+from nspmodel.plan import compute_plan
 from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
 
 PKG = nsp_pkg()
@@ -32,13 +34,14 @@ STARTUP_CYCLES = 500
 BEAM_STRIDE = 0x10_0000
 STRIDE_BEATS = BEAM_STRIDE // 64
 
-# Boxcar block of level 0 at D = 64, from the boxcar area layout
-RECORD_BASE = 0
-TAIL_BASE = math.ceil(DELAY / 3)
-TAIL_SLOTS = 4
-RING_BASE = TAIL_BASE + math.ceil(DELAY / 3) * TAIL_SLOTS
-RING_BEATS = math.ceil(DELAY / 7)
-RING_SLOTS = 32
+# Boxcar block of level 0 at D = 64, from "Boxcar area" in the External memory section
+TAIL_BASE = 0
+TAIL_BEATS = math.ceil(DELAY / 3)
+TAIL_SLOTS = 8
+RING_BASE = TAIL_BASE + TAIL_BEATS * TAIL_SLOTS
+RING_BEATS = math.ceil(DELAY / 9)
+RING_SLOTS = 64
+INIT_LIMIT = 20000
 
 
 def first_row(level):
@@ -82,8 +85,8 @@ class Memory:
         self.read_beats = 0
         self.write_beats = 0
         self.poisoned_beats = 0
-        self.by_level = {level: {"requests": 0, "read_beats": 0, "write_beats": 0}
-                         for level in range(3)}
+        self.by_level = {level: {"requests": 0, "read_beats": 0, "write_beats": 0,
+                                 "write_requests": 0} for level in range(3)}
         self.cycle = 0
 
     def reset(self):
@@ -126,9 +129,11 @@ class Memory:
             key = (request["beam"], request["beat_addr"])
             tally = self.by_level[request["level"]]
             if request["write"]:
-                assert request["beats"] == 1
-                self.writes.append(key)
-                tally["write_beats"] += 1
+                for beat in range(request["beats"]):
+                    self.writes.append(((request["beam"], request["beat_addr"] + beat),
+                                        beat == request["beats"] - 1))
+                tally["write_beats"] += request["beats"]
+                tally["write_requests"] += 1
             else:
                 self.read_requests += 1
                 tally["requests"] += 1
@@ -142,11 +147,13 @@ class Memory:
         if int(dut.mem_write_valid_o.value) and int(dut.mem_write_ready_i.value):
             write = PKG.decode("mem_write_t", int(dut.mem_write_o.value))
             assert self.writes, "write data without a request"
-            key = self.writes.pop(0)
+            key, last = self.writes.pop(0)
+            assert write["last"] == int(last), "write last does not end the burst"
             self.store[key] = write["data"] & ((1 << 448) - 1)
             self.poison.discard(key)
             self.write_beats += 1
-            self.responses.append(self.cycle + self.rng.randint(5, 40))
+            if last:
+                self.responses.append(self.cycle + self.rng.randint(5, 40))
         if int(dut.mem_read_valid_i.value) and int(dut.mem_read_ready_o.value):
             self.reads.pop(0)
             self.read_beats += 1
@@ -173,18 +180,41 @@ class Memory:
         dut.mem_response_i.value = 1
 
 
+async def initialize(dut):
+    """Run the record SRAM initialization; input must stay refused until it ends."""
+    dut.init_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.init_i.value = 0
+    for cycle in range(INIT_LIMIT):
+        await ReadOnly()
+        if int(dut.init_done_o.value):
+            dut._log.info("record SRAM initialized in %d cycles", cycle)
+            await RisingEdge(dut.clk_i)
+            return cycle
+        assert not int(dut.in_ready_o.value), "input taken before initialization ended"
+        await RisingEdge(dut.clk_i)
+    assert False, f"record SRAM initialization not done in {INIT_LIMIT} cycles"
+
+
 async def start(dut, config):
     dut.rst_ni.value = 0
     dut.clk_i.value = 0
+    dut.init_i.value = 0
+    dut.scrub_req_i.value = 0
     dut.in_valid_i.value = 0
     dut.out_ready_i.value = 0
     dut.error_ready_i.value = 1
     dut.counter_read_i.value = 0
+    dut.mem_req_ready_i.value = 0
+    dut.mem_write_ready_i.value = 0
+    dut.mem_read_valid_i.value = 0
+    dut.mem_response_valid_i.value = 0
     dut.config_i.value = config_word(config)
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     await ClockCycles(dut.clk_i, 3)
     dut.rst_ni.value = 1
+    await initialize(dut)
 
 
 def row_beats(header, values, counts, level):
@@ -612,15 +642,60 @@ async def mid_run_prime(dut):
     assert total > 0, "no hits to check eligibility with"
 
 
+MACRO_DEPTH = {"gen_2048x39": 2048, "gen_256x256": 256, "gen_64x256": 64, "gen_256x32": 256,
+               "gen_128x64": 128}
+ERR_UNCORRECTABLE = PKG.enums["error_kind_e"]["ErrUncorrectable"]
+
+
+def stored_word(ecc_ram, address):
+    """Handle of the RAM model word holding one address of an ECC RAM, data bits lowest."""
+    ram = ecc_ram.u_ram
+    if hasattr(ram, "gen_flops"):
+        return ram.gen_flops.mem_q[address]
+    for name, depth in MACRO_DEPTH.items():
+        if hasattr(ram.gen_macro.gen_row[0].gen_column[0], name):
+            column = ram.gen_macro.gen_row[address // depth].gen_column[0]
+            return getattr(column, name).u_macro.mem[address % depth]
+    raise AssertionError("no RAM model found under the ECC RAM")
+
+
+async def corrupt_records(dut, targets):
+    """Flip two data bits of a level-0 record right after a chosen write lands.
+
+    `targets` maps a record address to the write count after which it is corrupted, so
+    the next read of the record finds an uncorrectable word.
+    """
+    record = dut.u_record
+    lane = record.gen_level[0].gen_lane[0].u_ram
+    writes = {address: 0 for address in targets}
+    pending = []
+    while True:
+        await RisingEdge(dut.clk_i)
+        await Timer(1, unit="ps")
+        for address in pending:
+            word = stored_word(lane, address)
+            word.value = int(word.value) ^ 0b11
+            dut._log.info("record %d corrupted after write %d", address, targets[address])
+        pending = []
+        await ReadOnly()
+        if int(record.write_valid_i.value) and int(record.write_level_i.value) == 0:
+            address = int(record.write_addr_i.value)
+            if address in writes:
+                writes[address] += 1
+                if writes[address] == targets[address]:
+                    pending.append(address)
+
+
 @cocotb.test()
 async def poisoned_beats(dut):
-    """Poisoned tail, ring and record beats: windows that read them are withheld, misses counted.
+    """A lost record, a poisoned tail beat and a poisoned ring beat: windows that read them are
+    withheld, and the withheld windows are counted.
 
-    Poison follows "Errors on external data" and "Eligibility". The record of rows
-    3 to 5 restarts at grain 12 ("Lost prefix"), a tail beat of rows 0 to 2 is
-    poisoned for the item of grain 20, and the width-64 ring beat of rows 0 to 6
-    for the item of grain 26. Pulses of width 32 and 64 end at those items, so the
-    best window of each pulse is one that must be withheld.
+    Poison follows "Errors on external data", "Eligibility" and "Lost prefix". The records of rows
+    3 to 5 read back uncorrectable in the item of grain 12, the tail beat of rows 0 to 2 at lag 4
+    reads back poisoned for the item of grain 20, and the ring beat of rows 0 to 8 at lag 8 for
+    the item of grain 26. Pulses of width 32 and 64 end at those items, so the best window of
+    each pulse is one that the poison may withhold.
     """
     rng = np.random.default_rng(3)
     prng = random.Random(3)
@@ -628,15 +703,16 @@ async def poisoned_beats(dut):
     noise_shift = 15
     restart = 12
     tail_grain = 20
+    tail_lag = 4
     ring_grain = 26
-    tail_slot = 1
+    ring_lag = 8
     await start(dut, make_config(threshold, noise_shift=noise_shift))
     memory = Memory(dut, prng)
-    memory.poison_reads.add((0, RECORD_BASE + 1, restart))
-    memory.poison_reads.add((0, TAIL_BASE + tail_slot, tail_grain))
-    ring_slot = (ring_grain - 64 // 8) % RING_SLOTS
+    tail_slot = (tail_grain - tail_lag) % TAIL_SLOTS
+    memory.poison_reads.add((0, TAIL_BASE + tail_slot * TAIL_BEATS, tail_grain))
+    ring_slot = (ring_grain - ring_lag) % RING_SLOTS
     memory.poison_reads.add((0, RING_BASE + ring_slot * RING_BEATS, ring_grain))
-    tail_distance = (tail_grain - 1 - tail_slot) % TAIL_SLOTS + 1
+    cocotb.start_soon(corrupt_records(dut, {row: restart for row in (3, 4, 5)}))
     stream = Stream(0, 0, threshold, noise_shift=noise_shift)
     plan = []
     for grain in range(48):
@@ -653,18 +729,23 @@ async def poisoned_beats(dut):
     def withheld(_, grain):
         def check(row, sample, width_index):
             width = WIDTHS[width_index]
-            back, count_back = window_reach(width, sample, 8)
+            back, _ = window_reach(width, sample, 8)
             if row in (3, 4, 5) and grain >= restart and grain - back < restart:
                 return True
             if row in (3, 4, 5) and grain == restart:
                 return True
-            if row in (0, 1, 2) and grain == tail_grain and width_index < NARROW:
-                return tail_distance <= max(back, count_back)
-            return row < 7 and grain == ring_grain and width == 64
+            if row in (0, 1, 2) and grain == tail_grain and width == 8 * tail_lag:
+                return sample != 7
+            return row < 9 and grain == ring_grain and width == 8 * ring_lag
         return check
 
     collector, _ = await run_items(dut, prng, plan, memory=memory, withheld=withheld)
-    assert memory.poisoned_beats == 3, f"{memory.poisoned_beats} poisoned beats were read"
+    assert memory.poisoned_beats == 2, f"{memory.poisoned_beats} poisoned beats were read"
+    lost = [event for event in collector.events if event["kind"] == ERR_UNCORRECTABLE]
+    dut._log.info("uncorrectable record events %s",
+                  [(event["grain"], event["detail"]) for event in lost])
+    assert sorted((event["grain"], event["detail"]) for event in lost) == \
+        [(restart, row) for row in (3, 4, 5)]
     restarts = [event for event in collector.events if event["kind"] == ERR_PREFIX_RESTART]
     rows = sorted({event["detail"] for event in restarts})
     grains = sorted({event["grain"] for event in restarts})
@@ -686,40 +767,109 @@ async def poisoned_beats(dut):
     assert got == expected
 
 
+TAIL_LAGS = {0: (1, 2, 4), 1: (2, 4, 8), 2: (2, 4, 8, 16)}
+RING_LAGS = {0: (4, 8, 16, 32), 1: (4, 8, 16, 32, 64), 2: (4, 8, 16, 32, 64, 128)}
+TAIL_ENTRIES = {0: 3, 1: 5, 2: 8}
+PAGE_BEATS = 64
+BURST_BEATS = 16
+
+
+def boxcar_blocks(delay):
+    """Per level: (tail base, tail beats per slot, tail slots, ring base, ring beats, ring slots).
+
+    Follows "Boxcar area" in the External memory section.
+    """
+    blocks = {}
+    base = 0
+    for level in range(3):
+        rows = delay if level == 0 else delay // 2
+        tail_beats = -(-rows // TAIL_ENTRIES[level])
+        ring_beats = -(-rows // 9)
+        tail_slots = 2 * max(TAIL_LAGS[level])
+        ring_slots = 64 << level
+        ring_base = base + tail_beats * tail_slots
+        blocks[level] = (base, tail_beats, tail_slots, ring_base, ring_beats, ring_slots)
+        base = ring_base + ring_beats * ring_slots
+    return blocks
+
+
+def run_bursts(start, length):
+    """Bursts of a run of beats: at most 16 beats, never across a 4 KB page."""
+    bursts = 0
+    while length:
+        size = min(length, BURST_BEATS, PAGE_BEATS - start % PAGE_BEATS)
+        start += size
+        length -= size
+        bursts += 1
+    return bursts
+
+
+def layout_requests(level, grain, delay=DELAY):
+    """Read and write requests of one item from the layout, counted independently of the RTL."""
+    tail_base, tail_beats, tail_slots, ring_base, ring_beats, ring_slots = \
+        boxcar_blocks(delay)[level]
+    reads = sum(run_bursts(tail_base + tail_beats * ((grain - lag) % tail_slots), tail_beats)
+                for lag in TAIL_LAGS[level])
+    reads += sum(run_bursts(ring_base + ring_beats * ((grain - lag) % ring_slots), ring_beats)
+                 for lag in RING_LAGS[level])
+    writes = run_bursts(tail_base + tail_beats * (grain % tail_slots), tail_beats)
+    writes += run_bursts(ring_base + ring_beats * (grain % ring_slots), ring_beats)
+    return reads, writes
+
+
 @cocotb.test()
 async def long_latency(dut):
     """Four beams at three levels against a memory of 300-cycle read latency.
 
-    Reports read beats, write beats and read requests per row-item at each level,
-    and the cycles per row-sample over the run.
+    Checks the beats per item against the budget estimator for the same plan, and the read and
+    write requests against the bursts that the layout gives. Reports the cycles per row-sample
+    over the run.
     """
     rng = np.random.default_rng(8)
     prng = random.Random(8)
     threshold = int(3.5 * 64)
     grains = 12
+    beams = 4
     await start(dut, make_config(threshold))
     memory = Memory(dut, prng, latency=(300, 300))
-    streams = {(beam, level): Stream(beam, level, threshold) for beam in range(4)
+    streams = {(beam, level): Stream(beam, level, threshold) for beam in range(beams)
                for level in range(3)}
     plan = []
     for grain in range(grains):
-        for beam in range(4):
+        for beam in range(beams):
             for level in range(3):
                 stream = streams[(beam, level)]
                 counts = np.full(stream.rows, FULL_COUNT)
                 plan.append((stream, grain, noise(rng, stream.rows, stream.samples, counts),
                              counts))
     collector, memory = await run_items(dut, prng, plan, memory=memory, ready_rate=1.0)
+
+    # Let the final items' writes leave, which follow their last hits
+    await ClockCycles(dut.clk_i, 1000)
+
+    # Compare every level's traffic with the estimator and the layout
+    budget_plan = compute_plan(DELAY, DELAY, 1500.0, 1200.0)
     for level in range(3):
         tally = memory.by_level[level]
-        items = grains * 4
-        row_items = streams[(0, level)].rows * items
-        dut._log.info("level %d per item: %.1f read beats, %.1f write beats, %.1f read requests",
-                      level, tally["read_beats"] / items, tally["write_beats"] / items,
-                      tally["requests"] / items)
-        dut._log.info("level %d per row-item: %.3f read beats, %.3f write beats, "
-                      "%.3f read requests", level, tally["read_beats"] / row_items,
-                      tally["write_beats"] / row_items, tally["requests"] / row_items)
+        items = grains * beams
+        estimate = boxcar_traffic(budget_plan, level)
+        read_estimate = sum(part["read"] for part in estimate.values())
+        write_estimate = sum(part["write"] for part in estimate.values())
+        request_estimate = sum(part["requests"] for part in estimate.values())
+        layout = [layout_requests(level, grain) for grain in range(grains)]
+        read_requests = beams * sum(reads for reads, _ in layout)
+        write_requests = beams * sum(writes for _, writes in layout)
+        dut._log.info("level %d per item: %.2f read beats (estimate %d), %.2f write beats "
+                      "(estimate %d), %.3f read requests (layout %.3f, estimator %.3f), "
+                      "%.3f write requests (layout %.3f)", level,
+                      tally["read_beats"] / items, read_estimate,
+                      tally["write_beats"] / items, write_estimate,
+                      tally["requests"] / items, read_requests / items, request_estimate,
+                      tally["write_requests"] / items, write_requests / items)
+        assert tally["read_beats"] == items * read_estimate, f"level {level}: read beats"
+        assert tally["write_beats"] == items * write_estimate, f"level {level}: write beats"
+        assert tally["requests"] == read_requests, f"level {level}: read requests"
+        assert tally["write_requests"] == write_requests, f"level {level}: write requests"
 
     # Compare with the rate of the two shared root units, max(n_s, 5 + L) cycles a row
     row_samples = sum(stream.rows * stream.samples for stream in streams.values()) * grains
@@ -807,17 +957,28 @@ async def reset_in_traffic(dut):
     dut.rst_ni.value = 1
     collector = Collector(dut, prng, 0.8)
     cocotb.start_soon(collector.run())
+
+    # The header waits through the record initialization and is taken once it ends
+    dut.init_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.init_i.value = 0
     waited = 0
+    done_cycle = None
     while True:
         await ReadOnly()
         taken = int(dut.in_ready_o.value)
+        done = int(dut.init_done_o.value)
+        assert done or not taken, "header taken before the record initialization ended"
+        if done and done_cycle is None:
+            done_cycle = waited
         await RisingEdge(dut.clk_i)
         if taken:
             break
         waited += 1
-        assert waited < 2, "header offered at reset release not taken in the second cycle"
-    dut._log.info("header offered in the first cycle after reset taken after %d wait cycles",
-                  waited)
+        assert waited < INIT_LIMIT, "header offered at reset release never taken"
+    assert waited - done_cycle < 2, "header not taken in the first cycle after initialization"
+    dut._log.info("header offered at reset release taken %d cycles later, %d after "
+                  "initialization ended", waited, waited - done_cycle)
     await drive(dut, prng, beats[1:])
     for _ in range(50000):
         if len(collector.items) >= len(expected):
