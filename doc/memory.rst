@@ -154,6 +154,10 @@ ring entries once per item, in the same runs. Tail slots are twice the
 largest tail lag, so an item's writes never reach a slot that the same item
 still reads.
 
+At D = 64 the boxcar's read and write beats per item equal the count of the
+budget estimator at every level, and its read and write requests equal the
+bursts of this layout (``test_boxcar[long_latency]``, ``make test``).
+
 The state record of every row is kept on chip in an SRAM with SECDED, one
 per searched row of every beam and level, and causes no memory traffic. At
 levels 1 and 2 the record also holds the row's previous item, its n_s
@@ -186,6 +190,44 @@ samples and its count, which replaces the tail read at lag 1.
      - Levels 1 and 2 only, in the layout of a tail entry
 
 The record is 113 bits at level 0, 195 at level 1 and 163 at level 2.
+
+Each level has its own record SRAM, with the record of row r of beam b at
+word b D + r at level 0 and b D / 2 + r - D / 2 at levels 1 and 2. A record
+is split into 2, 4 and 3 SECDED words of 57, 49 and 55 bits at levels 0, 1
+and 2, which are read and written together. The boxcar reads a row's record
+when the row enters its pipeline and writes it back when the row leaves, and
+it holds a row back while 31 rows are between the two, so a read never
+overtakes the write of the same row by the previous item.
+
+.. list-table:: Record SRAM ports of nsp_boxcar
+   :header-rows: 1
+   :widths: 25 12 63
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``init_i``
+     - in
+     - Starts the initialization walk, which writes a valid codeword of zero
+       to every record. Input is refused until it ends.
+   * - ``init_done_o``
+     - out
+     - Every record SRAM has been initialized.
+   * - ``scrub_req_i``, ``scrub_answer_o``
+     - in, out
+     - The ``ScrubBoxcar`` group of the patrol scrub bus. One scrub step
+       reads one record, and the walk runs over the records of level 0, then
+       level 1, then level 2.
+   * - ``error_span_o``
+     - out
+     - Zero, because every boxcar event covers the grain it names.
+
+A record that reads back uncorrectable is reported as ``ErrUncorrectable``
+with the item's beam and grain and the row in the detail, and a corrected one
+as ``ErrCorrectable``. The row then restarts as *Lost prefix* in *Search*
+describes. An error that a scrub read finds is reported as
+``ErrScrubCorrectable`` or ``ErrScrubUncorrectable`` with beam 0 and the word
+within its level in the detail.
 
 Far history
 -----------

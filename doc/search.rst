@@ -209,6 +209,32 @@ A window takes part in the search only when all of these hold:
 * The window starts at or after the row's restart grain (see below).
 * No sample, count or prefix that the window reads came back uncorrectable.
 
+The entries that a window reads follow from *Boxcar reads per item* in
+*External memory*. In the table, m = w / n_s is the window's length in
+items, and the previous item is the tail entry at lag 1 (at level 0) or the
+one in the record (at levels 1 and 2). A window that ends at the last sample
+of the item reads neither the tail entry at lag m nor the count of the item
+g - m, because its count is the aligned one.
+
+.. list-table:: Entries a window reads
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Window
+     - Entries read besides the current item and the record
+   * - w < n_s
+     - The previous item, unless the window ends at the item's last sample
+   * - m = 1
+     - The previous item, unless the window ends at the item's last sample
+   * - m = 2
+     - The previous item, and the tail entry at lag 2 unless the window ends
+       at the item's last sample
+   * - m >= 4, narrow
+     - The ring entry at lag m, and the tail entry at lag m unless the
+       window ends at the item's last sample
+   * - Wide widths
+     - The ring entry at lag m
+
 Hits
 ----
 

@@ -5,21 +5,13 @@ package nsp_beat_pkg;
   import nsp_pkg::*;
 
   localparam int unsigned Level0Rows = 3;
-  localparam int unsigned Level1Rows = 6;
-  localparam int unsigned Level2Rows = 12;
-  localparam int unsigned CountRows = 24;
   localparam int unsigned TailBase = BeatWords * RowSampleW;
-  localparam int unsigned CountFieldW = CountRows * CountW;
 
   typedef logic [BeatDataW-1:0] beat_data_t;
   typedef logic [TailBase-1:0] sample_field_t;
   typedef logic [Level0Rows*CountW-1:0] tail_field_t;
-  typedef logic [CountFieldW-1:0] count_field_t;
   typedef logic [Level0Rows-1:0][GrainSamples-1:0][RowSampleW-1:0] level0_samples_t;
   typedef logic [Level0Rows-1:0][CountW-1:0] level0_counts_t;
-  typedef logic [Level1Rows-1:0][(GrainSamples/2)-1:0][RowSampleW-1:0] level1_samples_t;
-  typedef logic [Level2Rows-1:0][(GrainSamples/4)-1:0][RowSampleW-1:0] level2_samples_t;
-  typedef logic [CountRows-1:0][CountW-1:0] counts_t;
 
   // Unpack functions take the whole beat and read only their fields. Each client calls only the
   // functions of its own beats.
@@ -44,42 +36,6 @@ package nsp_beat_pkg;
 
   function automatic level0_counts_t unpack_level0_counts(beat_data_t beat);
     return level0_counts_t'(beat[TailBase+:Level0Rows*CountW]);
-  endfunction
-
-  // Pack a level-1 sample beat: row r word k at bit 16 (4r + k), tail zero
-  function automatic beat_data_t pack_level1(level1_samples_t samples);
-    beat_data_t beat;
-    beat = '0;
-    beat[TailBase-1:0] = sample_field_t'(samples);
-    return beat;
-  endfunction
-
-  function automatic level1_samples_t unpack_level1_samples(beat_data_t beat);
-    return level1_samples_t'(beat[TailBase-1:0]);
-  endfunction
-
-  // Pack a level-2 sample beat: row r word k at bit 16 (2r + k), tail zero
-  function automatic beat_data_t pack_level2(level2_samples_t samples);
-    beat_data_t beat;
-    beat = '0;
-    beat[TailBase-1:0] = sample_field_t'(samples);
-    return beat;
-  endfunction
-
-  function automatic level2_samples_t unpack_level2_samples(beat_data_t beat);
-    return level2_samples_t'(beat[TailBase-1:0]);
-  endfunction
-
-  // Pack a count beat: count r at bit 18r, rest zero
-  function automatic beat_data_t pack_counts(counts_t counts);
-    beat_data_t beat;
-    beat = '0;
-    beat[CountFieldW-1:0] = count_field_t'(counts);
-    return beat;
-  endfunction
-
-  function automatic counts_t unpack_counts(beat_data_t beat);
-    return counts_t'(beat[CountFieldW-1:0]);
   endfunction
 
   // verilog_format: off

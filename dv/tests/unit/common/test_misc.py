@@ -48,43 +48,28 @@ def word_layout(values, width, base=0):
 
 @cocotb.test()
 async def beat_layouts(dut):
-    """Pack and unpack every beat kind against the documented bit positions."""
+    """Pack and unpack the level-0 far beat against the documented bit positions."""
     rng = bench_random(71)
     for trial in range(200):
         level0 = [[rng.getrandbits(16) for _ in range(8)] for _ in range(3)]
         level0_counts = [rng.getrandbits(18) for _ in range(3)]
-        level1 = [[rng.getrandbits(16) for _ in range(4)] for _ in range(6)]
-        level2 = [[rng.getrandbits(16) for _ in range(2)] for _ in range(12)]
-        counts = [rng.getrandbits(18) for _ in range(24)]
         beat = rng.getrandbits(448)
 
         # Row r word k sits at bit 16 (words_per_row r + k)
         dut.level0_samples_i.value = sum(level0[r][k] << (16 * (8 * r + k))
                                          for r in range(3) for k in range(8))
         dut.level0_counts_i.value = word_layout(level0_counts, 18)
-        dut.level1_samples_i.value = sum(level1[r][k] << (16 * (4 * r + k))
-                                         for r in range(6) for k in range(4))
-        dut.level2_samples_i.value = sum(level2[r][k] << (16 * (2 * r + k))
-                                         for r in range(12) for k in range(2))
-        dut.counts_i.value = word_layout(counts, 18)
         dut.beat_i.value = beat
         await Timer(1, unit="ns")
 
         want0 = word_layout([w for row in level0 for w in row], 16)
         want0 |= word_layout(level0_counts, 18, 384)
         assert value(dut.level0_beat_o) == want0, "level-0 beat layout"
-        assert value(dut.level1_beat_o) == word_layout([w for row in level1 for w in row], 16)
-        assert value(dut.level2_beat_o) == word_layout([w for row in level2 for w in row], 16)
-        assert value(dut.count_beat_o) == word_layout(counts, 18), "count beat layout"
 
         words = [(beat >> (16 * i)) & 0xFFFF for i in range(24)]
         assert value(dut.level0_samples_o) == word_layout(words, 16)
         tail_counts = [(beat >> (384 + 18 * i)) & 0x3FFFF for i in range(3)]
         assert value(dut.level0_counts_o) == word_layout(tail_counts, 18)
-        assert value(dut.level1_samples_o) == word_layout(words, 16)
-        assert value(dut.level2_samples_o) == word_layout(words, 16)
-        beat_counts = [(beat >> (18 * i)) & 0x3FFFF for i in range(24)]
-        assert value(dut.counts_o) == word_layout(beat_counts, 18)
         if trial % 50 == 0:
             dut._log.info("trial %d: all beat layouts match", trial)
     dut._log.info("200 random beats packed and unpacked")
