@@ -68,6 +68,7 @@ module nsp_boxcar_record
   record_t [NumLevels-1:0] level_record;
   logic [NumLevels-1:0] level_scrub_req;
   logic [NumLevels-1:0] level_scrub_gnt;
+  logic [NumLevels-1:0] level_scrub_read;
   logic [NumLevels-1:0] level_error;
   logic [NumLevels-1:0] level_uncorrectable;
   logic [RecordAddrW-1:0] access_addr;
@@ -207,7 +208,10 @@ module nsp_boxcar_record
     assign init_done[level] = &lane_init_done;
     assign level_rvalid[level] = lane_rvalid[0];
     assign level_poison[level] = |lane_poison;
-    assign level_scrub_gnt[level] = lane_scrub_gnt[0];
+    // A lane with a queued write-back skips the scrub read, so the walk steps only when every
+    // lane has read the word. Reads of single lanes are still tagged for their error reports.
+    assign level_scrub_gnt[level] = &lane_scrub_gnt;
+    assign level_scrub_read[level] = |lane_scrub_gnt;
     assign level_error[level] = |lane_error;
     assign level_uncorrectable[level] = |(lane_error & lane_uncorrectable);
 
@@ -216,7 +220,6 @@ module nsp_boxcar_record
     assign unused_padding = ^rdata[Lanes*LaneW-1:Bits];
 
     `NSP_ASSERT(LanesTogether, (lane_rvalid == '0) || (&lane_rvalid))
-    `NSP_ASSERT(ScrubLanesTogether, (lane_scrub_gnt == '0) || (&lane_scrub_gnt))
   end
 
   assign init_done_o = &init_done;
@@ -227,7 +230,7 @@ module nsp_boxcar_record
 
   always_comb begin
     issue_tag = '0;
-    issue_tag.valid = read_issue || (level_scrub_gnt != '0);
+    issue_tag.valid = read_issue || (level_scrub_read != '0);
     issue_tag.functional = read_issue;
     issue_tag.level = read_level_i;
     issue_tag.beam = read_beam_i;
@@ -236,11 +239,11 @@ module nsp_boxcar_record
     issue_tag.addr = read_addr_i;
     if (!read_issue) begin
       for (int unsigned level = 0; level < NumLevels; level++) begin
-        if (level_scrub_gnt[level]) begin
+        if (level_scrub_read[level]) begin
           issue_tag.level = LevelW'(level);
         end
       end
-      issue_tag.addr = (level_scrub_gnt[0]) ? RecordAddrW'({walk_req[1], walk_addr}) :
+      issue_tag.addr = (level_scrub_read[0]) ? RecordAddrW'({walk_req[1], walk_addr}) :
           RecordAddrW'(walk_addr);
     end
   end
@@ -309,8 +312,8 @@ module nsp_boxcar_record
 
   `NSP_ASSERT(EventRoom, found_valid |-> event_level < EventLevelW'(EventDepth))
   `NSP_ASSERT(AccessOnlyAfterInit, write_valid_i |-> init_done_o)
-  `NSP_ASSERT(OneScrubLevel, $onehot0(level_scrub_gnt))
-  `NSP_ASSERT(ScrubOnlyIdle, level_scrub_gnt != '0 |-> !write_valid_i && !read_issue)
+  `NSP_ASSERT(OneScrubLevel, $onehot0(level_scrub_read))
+  `NSP_ASSERT(ScrubOnlyIdle, level_scrub_read != '0 |-> !write_valid_i && !read_issue)
   `NSP_ASSERT(ReadAnswered, read_issue |-> ##3 read_valid_o)
   `NSP_ASSERT(AnswerFromLevel, read_valid_o |-> level_rvalid[answer.level])
   `NSP_ASSERT_KNOWN(ReadValidKnown, read_valid_o)

@@ -991,3 +991,56 @@ async def reset_in_traffic(dut):
         total += compare(grain, got, hits)
     dut._log.info("after reset: %d items and %d hits match", len(expected), total)
     assert total > 0
+
+
+@cocotb.test()
+async def scrub_walk(dut):
+    """The patrol scrub walks every record once per pass and reports what it finds.
+
+    A double-bit error in a level-1 record and a single-bit error in a level-2 record are
+    reported as scrub events with beam 0 and the word in the detail. The corrected word is
+    written back, so the second pass finds only the uncorrectable one.
+    """
+    await start(dut, make_config(3 * 64))
+    record = dut.u_record
+    constants = PKG.constants
+    depth = min(constants["MaxBeams"] * constants["MaxDelay"], constants["MaxBeamChannels"])
+    records = 2 * depth
+    bad_word = 5
+    weak_word = 7
+    level1 = stored_word(record.gen_level[1].gen_lane[0].u_ram, bad_word)
+    level1.value = int(level1.value) ^ 0b101
+    level2 = stored_word(record.gen_level[2].gen_lane[0].u_ram, weak_word)
+    level2.value = int(level2.value) ^ 0b1000
+    dut.scrub_req_i.value = 1
+    passes = []
+    grants = 0
+    events = []
+    while len(passes) < 2:
+        await ReadOnly()
+        answer = PKG.decode("scrub_answer_t", int(dut.scrub_answer_o.value))
+        if int(dut.error_valid_o.value):
+            events.append((len(passes), PKG.decode("error_event_t", int(dut.error_o.value))))
+        if answer["gnt"]:
+            grants += 1
+            if answer["wrapped"]:
+                passes.append(grants)
+                dut._log.info("scrub pass %d ended after %d grants", len(passes), grants)
+                grants = 0
+        await RisingEdge(dut.clk_i)
+        assert grants <= records, "scrub pass longer than the records"
+    dut.scrub_req_i.value = 0
+    for _ in range(10):
+        await ReadOnly()
+        if int(dut.error_valid_o.value):
+            events.append((len(passes), PKG.decode("error_event_t", int(dut.error_o.value))))
+        await RisingEdge(dut.clk_i)
+    found = [(number, event["kind"], event["beam"], event["detail"]) for number, event in events]
+    dut._log.info("scrub events %s", found)
+    assert passes[1] == records, f"second pass took {passes[1]} grants for {records} records"
+    uncorrectable = PKG.enums["error_kind_e"]["ErrScrubUncorrectable"]
+    correctable = PKG.enums["error_kind_e"]["ErrScrubCorrectable"]
+    first = sorted((kind, beam, detail) for number, kind, beam, detail in found if number == 0)
+    second = sorted((kind, beam, detail) for number, kind, beam, detail in found if number == 1)
+    assert first == sorted([(correctable, 0, weak_word), (uncorrectable, 0, bad_word)])
+    assert second == [(uncorrectable, 0, bad_word)], "corrected word not written back"
