@@ -659,14 +659,14 @@ def stored_word(ecc_ram, address):
     raise AssertionError("no RAM model found under the ECC RAM")
 
 
-async def corrupt_records(dut, targets):
-    """Flip two data bits of a level-0 record right after a chosen write lands.
+async def corrupt_records(dut, targets, level=0):
+    """Flip two data bits of a record at a level right after a chosen write lands.
 
     `targets` maps a record address to the write count after which it is corrupted, so
     the next read of the record finds an uncorrectable word.
     """
     record = dut.u_record
-    lane = record.gen_level[0].gen_lane[0].u_ram
+    lane = record.gen_level[level].gen_lane[0].u_ram
     writes = {address: 0 for address in targets}
     pending = []
     while True:
@@ -678,7 +678,7 @@ async def corrupt_records(dut, targets):
             dut._log.info("record %d corrupted after write %d", address, targets[address])
         pending = []
         await ReadOnly()
-        if int(record.write_valid_i.value) and int(record.write_level_i.value) == 0:
+        if int(record.write_valid_i.value) and int(record.write_level_i.value) == level:
             address = int(record.write_addr_i.value)
             if address in writes:
                 writes[address] += 1
@@ -1044,3 +1044,58 @@ async def scrub_walk(dut):
     second = sorted((kind, beam, detail) for number, kind, beam, detail in found if number == 1)
     assert first == sorted([(correctable, 0, weak_word), (uncorrectable, 0, bad_word)])
     assert second == [(uncorrectable, 0, bad_word)], "corrected word not written back"
+
+
+@cocotb.test()
+async def lost_record_level1(dut):
+    """Level-1 records that read back uncorrectable restart their rows for 64 items.
+
+    The records also hold the rows' previous items, so the restart item reads them as empty.
+    Windows that reach back past the restart grain are withheld and counted, and the restart
+    events cover the 64 items that follow "Lost prefix".
+    """
+    rng = np.random.default_rng(12)
+    prng = random.Random(12)
+    threshold = 3 * 64
+    noise_shift = 15
+    restart = 10
+    items = restart + 70
+    indexes = (2, 3)
+    await start(dut, make_config(threshold, noise_shift=noise_shift))
+    stream = Stream(0, 1, threshold, noise_shift=noise_shift)
+    cocotb.start_soon(corrupt_records(dut, {index: restart for index in indexes}, level=1))
+    rows = [first_row(1) + index for index in indexes]
+    plan = []
+    for grain in range(items):
+        counts = np.full(stream.rows, FULL_COUNT)
+        plan.append((stream, grain, noise(rng, stream.rows, stream.samples, counts), counts))
+
+    def withheld(_, grain):
+        def check(row, sample, width_index):
+            back, _ = window_reach(WIDTHS[width_index], sample, stream.samples)
+            return row in rows and (grain == restart or restart <= grain < restart + back)
+        return check
+
+    collector, _ = await run_items(dut, prng, plan, withheld=withheld)
+    lost = sorted((event["grain"], event["detail"]) for event in collector.events
+                  if event["kind"] == ERR_UNCORRECTABLE)
+    restarts = [event for event in collector.events if event["kind"] == ERR_PREFIX_RESTART]
+    grains = sorted({event["grain"] for event in restarts})
+    dut._log.info("uncorrectable record events %s, %d restart events over grains %s..%s",
+                  lost, len(restarts), grains[0] if grains else None,
+                  grains[-1] if grains else None)
+    assert lost == [(restart, row) for row in rows]
+    assert sorted({event["detail"] for event in restarts}) == rows
+    assert grains == list(range(restart, restart + 64))
+    assert len(restarts) == len(rows) * 64
+
+    # Count the widths withheld at the item's last sample after the restart
+    withheld_misses = 0
+    for grain in range(restart, restart + 64):
+        for width in WIDTHS:
+            back, _ = window_reach(width, stream.samples - 1, stream.samples)
+            withheld_misses += len(rows) * int(back > grain - restart)
+    got = await read_counter(dut, 0, MIN_COUNT_INDEX)
+    expected = stream.models[1].counters["CountMinCountMiss"] + withheld_misses
+    dut._log.info("min-count misses %d, expected %d", got, expected)
+    assert got == expected
