@@ -440,6 +440,9 @@ module nsp_boxcar
   ) u_write (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .item_valid_i(header_accept && !header_only),
+      .item_slot_i(free_slot),
+      .item_i(new_item),
       .result_valid_i(result_valid),
       .result_i(result),
       .items_i(items_q),
@@ -670,6 +673,8 @@ module nsp_boxcar
   `NSP_ASSERT(HeaderForMarker, event_valid && event_marker |-> header_queue_valid)
   `NSP_ASSERT(HitAfterHeader, event_valid && event_hit |-> held_valid_q)
   `NSP_ASSERT(OutputStable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
+  `NSP_ASSERT(ItemLongerThanRecordWindow,
+              header_accept && !header_only |-> new_item.block.rows > OffsetW'(RowsInFlightMax))
   `NSP_ASSERT(PendingNoUnderflow, ack_valid |-> pending_q[ack_slot] >= PendingW'(ack_beats))
   `NSP_ASSERT_KNOWN(InReadyKnown, in_ready_o)
   `NSP_ASSERT_KNOWN(OutValidKnown, out_valid_o)

@@ -36,7 +36,6 @@ package nsp_boxcar_pkg;
   localparam int unsigned RecordDepth0 = (MaxBeams * MaxDelay < MaxBeamChannels) ?
       MaxBeams * MaxDelay : MaxBeamChannels;
   localparam int unsigned RecordAddrW = $clog2(RecordDepth0);
-  localparam int unsigned RecordLanesMax = 4;
   localparam int unsigned RecordLaneW = 64;
 
   // Write kinds

@@ -63,10 +63,13 @@ module nsp_boxcar_read
   logic order_valid;
   logic [KindW-1:0] order_kind;
   logic [KindW-1:0] grant_kind;
-  logic [NumKinds-1:0][OffsetW-1:0] start_addr;
+  logic [NumKinds-1:0][8:0] start_slot;
   logic [NumKinds-1:0][OffsetW-1:0] start_beats;
   logic [NumKinds-1:0] start_stale;
+  logic [NumKinds-1:0][8:0] slot_q;
+  logic [NumKinds-1:0][OffsetW-1:0] product_q;
   logic [NumKinds-1:0] stale_q;
+  logic [1:0] stage_q;
   logic [GrainW-1:0] elapsed;
   logic [LevelW-1:0] item_level;
   logic [5:0] tail_mask;
@@ -77,34 +80,32 @@ module nsp_boxcar_read
   assign tail_mask = level_tail_slots(item_level) - 6'd1;
   assign ring_mask = level_ring_slots(item_level) - 9'd1;
 
-  // Find the run of every lag the item reads
+  // Find the slot of every lag the item reads
   always_comb begin
     logic [7:0] lag;
     logic [5:0] tail_slot;
-    logic [8:0] ring_slot;
     for (int unsigned kind = 0; kind < TailKinds; kind++) begin
       lag = 8'(1 << tail_kind_lane(item_level, kind));
       tail_slot = (6'(item_i.header.grain) - 6'(lag)) & tail_mask;
-      start_addr[kind] = item_i.block.tail_base + OffsetW'(tail_slot) * item_i.block.tail_beats;
+      start_slot[kind] = 9'(tail_slot);
       start_beats[kind] = (3'(kind) < level_tail_kinds(item_level)) ? item_i.block.tail_beats : '0;
       start_stale[kind] = elapsed < GrainW'(lag);
     end
     for (int unsigned lane = 0; lane < RingKinds; lane++) begin
-      ring_slot = (9'(item_i.header.grain) - 9'(4 << lane)) & ring_mask;
-      start_addr[TailKinds+lane] = item_i.block.ring_base +
-          OffsetW'(ring_slot) * item_i.block.ring_beats;
+      start_slot[TailKinds+lane] = (9'(item_i.header.grain) - 9'(4 << lane)) & ring_mask;
       start_beats[TailKinds+lane] = (3'(lane) < level_ring_kinds(item_level)) ?
           item_i.block.ring_beats : '0;
       start_stale[TailKinds+lane] = elapsed < GrainW'(4 << lane);
     end
   end
 
-  assign item_ready_o = busy_q == '0;
+  // Take an item once the last one has issued every run, then place its runs in two stages
+  assign item_ready_o = busy_q == '0 && stage_q == '0;
 
-  // Hold the item until every kind has issued its range
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
+      busy_q  <= '0;
+      stage_q <= '0;
     end else begin
       for (int unsigned kind = 0; kind < NumKinds; kind++) begin
         if (grant[kind] && req_ready_i && remaining_q[kind] == OffsetW'(burst[kind])) begin
@@ -112,8 +113,13 @@ module nsp_boxcar_read
         end
       end
       if (item_valid_i && item_ready_o) begin
+        stage_q <= 2'd1;
+      end else if (stage_q == 2'd1) begin
+        stage_q <= 2'd2;
+      end else if (stage_q == 2'd2) begin
+        stage_q <= '0;
         for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-          busy_q[kind] <= start_beats[kind] != '0;
+          busy_q[kind] <= remaining_q[kind] != '0;
         end
       end
     end
@@ -122,9 +128,19 @@ module nsp_boxcar_read
   always_ff @(posedge clk_i) begin
     if (item_valid_i && item_ready_o) begin
       item_q <= item_i;
-      addr_q <= start_addr;
+      slot_q <= start_slot;
       remaining_q <= start_beats;
       stale_q <= start_stale;
+    end else if (stage_q == 2'd1) begin
+      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+        product_q[kind] <= ((kind < TailKinds) ? item_q.block.tail_beats :
+            item_q.block.ring_beats) * OffsetW'(slot_q[kind]);
+      end
+    end else if (stage_q == 2'd2) begin
+      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+        addr_q[kind] <= ((kind < TailKinds) ? item_q.block.tail_base : item_q.block.ring_base) +
+            product_q[kind];
+      end
     end else begin
       for (int unsigned kind = 0; kind < NumKinds; kind++) begin
         if (grant[kind] && req_ready_i) begin

@@ -11,6 +11,13 @@ module nsp_boxcar_write
     input logic clk_i,
     input logic rst_ni,
 
+    // Items as they are accepted, to place their runs
+    input logic                  item_valid_i,
+    input logic  [ItemSlotW-1:0] item_slot_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input item_t                 item_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Row results and their items
     input logic                        result_valid_i,
     // The record fields go to the record SRAM, not to memory
@@ -71,8 +78,6 @@ module nsp_boxcar_write
   logic [3:0] ring_entry_q;
   logic [OffsetW-1:0] tail_group_q;
   logic [OffsetW-1:0] ring_group_q;
-  logic [OffsetW-1:0] tail_start_q;
-  logic [OffsetW-1:0] ring_start_q;
   logic [BeatDataW-1:0] tail_beat_q;
   logic [BeatDataW-1:0] ring_beat_q;
 
@@ -97,14 +102,43 @@ module nsp_boxcar_write
   assign ring_entry = first ? '0 : ring_entry_q;
   assign tail_group = first ? '0 : tail_group_q;
   assign ring_group = first ? '0 : ring_group_q;
-  assign tail_start = first ? item.block.tail_base + item.block.tail_beats *
-      OffsetW'(6'(item.header.grain) & 6'(level_tail_slots(
-      level
-  ) - 6'd1)) : tail_start_q;
-  assign ring_start = first ? item.block.ring_base + item.block.ring_beats *
-      OffsetW'(9'(item.header.grain) & 9'(level_ring_slots(
-      level
-  ) - 9'd1)) : ring_start_q;
+
+  // Place each item's write runs in three stages, long before its first row result
+  logic [1:0] place_q;
+  logic [ItemSlotW-1:0] place_slot_q[1:2];
+  logic [5:0] place_tail_slot_q;
+  logic [8:0] place_ring_slot_q;
+  block_t place_block_q[1:2];
+  logic [OffsetW-1:0] tail_product_q;
+  logic [OffsetW-1:0] ring_product_q;
+  logic [ItemSlots-1:0][OffsetW-1:0] tail_start_q;
+  logic [ItemSlots-1:0][OffsetW-1:0] ring_start_q;
+
+  assign tail_start = tail_start_q[result_i.slot];
+  assign ring_start = ring_start_q[result_i.slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_q <= '0;
+    end else begin
+      place_q <= {place_q[0], item_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    place_slot_q[1] <= item_slot_i;
+    place_block_q[1] <= item_i.block;
+    place_tail_slot_q <= 6'(item_i.header.grain) & 6'(level_tail_slots(item_i.header.level) - 6'd1);
+    place_ring_slot_q <= 9'(item_i.header.grain) & 9'(level_ring_slots(item_i.header.level) - 9'd1);
+    place_slot_q[2] <= place_slot_q[1];
+    place_block_q[2] <= place_block_q[1];
+    tail_product_q <= place_block_q[1].tail_beats * OffsetW'(place_tail_slot_q);
+    ring_product_q <= place_block_q[1].ring_beats * OffsetW'(place_ring_slot_q);
+    if (place_q[1]) begin
+      tail_start_q[place_slot_q[2]] <= place_block_q[2].tail_base + tail_product_q;
+      ring_start_q[place_slot_q[2]] <= place_block_q[2].ring_base + ring_product_q;
+    end
+  end
 
   // Place the row's entries in their beats
   always_comb begin
@@ -146,10 +180,8 @@ module nsp_boxcar_write
 
   always_ff @(posedge clk_i) begin
     if (result_valid_i) begin
-      tail_beat_q  <= tail_beat;
-      ring_beat_q  <= ring_beat;
-      tail_start_q <= tail_start;
-      ring_start_q <= ring_start;
+      tail_beat_q <= tail_beat;
+      ring_beat_q <= ring_beat;
     end
   end
 
