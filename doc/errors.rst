@@ -13,6 +13,39 @@ error that touches grains g to g + n is reported once with grain g and span n.
 An error that belongs to no beam, such as one found by the patrol scrub, is
 reported with beam 0.
 
+The events of every unit reach nsp_ctrl through one merge in ``nsp_top``,
+which takes one event a cycle in round robin and carries each event's span
+with it. Ingest's packet and tile events (``ErrCrc``, ``ErrHeader``,
+``ErrLength``, ``ErrSeqJump``, ``ErrDuplicate``, ``ErrLate`` and ``ErrGap``)
+cover every grain of the packet span, so their span is P/8 - 1. Every other
+event covers one grain.
+
+A RAM error that a functional read finds is logged with the beam and grain of
+the work item that read the word. An error that a scrub read finds is logged
+with beam 0 and the grain of the item that the unit was handling.
+
+.. list-table:: Details of SRAM errors found by functional reads
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Detail
+   * - ingest
+     - Channel group in bits 15:5 and sample of the span in bits 4:0. The grain
+       is the grain of that sample.
+   * - nsp_rfi
+     - Channel group for a channel state word. Channel group with bit 15 set
+       for a span buffer word.
+   * - nsp_ladder
+     - Channel group.
+   * - nsp_fdmt_near
+     - 0. A row that read a corrected history, count or pointer word gives one
+       ``ErrCorrectable`` event.
+   * - nsp_fdmt_far
+     - Stage buffer word address, bit 15 the bank.
+   * - nsp_cluster
+     - See *Search*.
+
 .. list-table:: Errors
    :header-rows: 1
    :widths: 22 16 62
@@ -92,8 +125,16 @@ when:
   last grain (that event opens a new entry),
 * its span, last grain minus first grain plus one, reaches
   ``LOG_SPAN_MAX``,
-* the grain of the items leaving nsp_cluster passes its last grain by two,
-  so no event can extend it any more.
+* the retired grain passes its last grain by two, so no event can extend it
+  any more.
+
+The retired grain is the first grain of the group of four grains (grains 4k
+to 4k + 3) that holds the latest item to leave nsp_cluster. Within a packet
+span of 16 or 32 samples the items go beam by beam, so the grain of the items
+steps back at each beam change. The first grain of the four-grain group does
+not, because a packet span never crosses a group boundary. With a packet span
+of 8 an entry therefore closes up to three grains later than the items alone
+would allow.
 
 Each detected error therefore lies in exactly one entry, and the entries of
 one key appear in grain order. The order between keys depends on timing.
@@ -289,6 +330,44 @@ The group keeps its own position, the RAM and the word, and steps over every
 word of every SECDED RAM it owns, one word per grant. A request left waiting
 does not hold back the other targets. Each target has at most one step
 outstanding, and its next step comes one rotation later.
+
+.. list-table:: Scrub groups of the units
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Group
+     - RAMs in walk order
+     - RAM number in the detail
+   * - ingest
+     - Payload store, 8 banks of 64-bit words, the four banks of the lower
+       half sample first
+     - Bank 0 to 7
+   * - nsp_rfi
+     - Channel state, one RAM per lane. The two span buffers are not walked.
+     - Lane 0 to 31
+   * - nsp_ladder
+     - Level-1 buffer, then level-2 buffer
+     - 0 and 1
+   * - nsp_fdmt_near
+     - History sample and count RAM of banks 0 to 7 in turn, then the two
+       pointer RAMs
+     - 0 to 15, then 16 and 17
+   * - nsp_fdmt_far
+     - Stage buffer 0 banks 0 and 1, then stage buffer 1 banks 0 and 1. The
+       three RAMs of a bank are read together.
+     - 0 to 3
+   * - nsp_cluster
+     - Table banks 0 to 3
+     - Bank 0 to 3
+
+The detail of a scrub find holds the RAM number in bits 15:11 and the low 11
+bits of the word address in bits 10:0, so for a RAM deeper than 2,048 words
+it gives the word address modulo 2,048.
+
+A unit keeps one scrub read in flight and takes a scrub step only while it
+has room to queue what the read may find, so a scrub find is never lost.
+nsp_ladder does not write a scrub find back, because each of its buffer words
+is written again by the next item before it is read.
 
 A scrub read never delays a functional access. The wrapper gives its port to
 a functional request first, then to a queued write-back, and only then to the

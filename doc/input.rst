@@ -101,8 +101,12 @@ and rejects it at the first check that fails:
 
 A packet rejected for CRC or header errors is logged against the beam in its
 header when that beam is below B, and otherwise against beam 0 with bit 15 of
-the detail set. The logged grain is the packet's first grain when the header
-fields are in range, and the window head's grain otherwise.
+the detail set. The header fields are in range when the beam is below B and
+the first channel is a multiple of 32 below the channel count, because these
+fields and the sequence number place the packet in the global order. The
+format code and the sample count take no part in this. The logged grain is the
+packet's first grain when the header fields are in range, and the window
+head's grain otherwise.
 
 Reorder window
 --------------

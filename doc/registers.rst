@@ -676,8 +676,9 @@ valid to the cycle in which the answer is valid.
        the span's first grain and the all-missing and complete flags.
    * - retire_grain_i
      - in
-     - Grain of the items leaving nsp_cluster, never decreasing. The log closes an entry when this
-       grain passes the entry's last grain by two.
+     - Retired grain from nsp_cluster, the first grain of the four-grain group of the latest item
+       to leave it, as *Errors, beam states and configuration* defines it. The log closes an entry
+       when this grain passes the entry's last grain by two.
    * - scrub_req_o, scrub_answer_i
      - out, in
      - Patrol scrub bus, one request and scrub_answer_t per scrub_group_e, as described in *Errors,

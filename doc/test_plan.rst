@@ -308,6 +308,14 @@ Tests
        the budget formulas
      - Review 10, 11, (a)
      - planned
+   * - ``test_quarantine_and_release``
+     - Two beams of 64 channels. Beam 1 is quarantined and released through
+       ``BEAM_COMMAND`` while beam 0 searches. Its state, its one header-only
+       flush item, no memory traffic and its quarantine-flagged samples while
+       quarantined, and its first item after the release in REJOIN with the
+       prime start at that grain
+     - Beam states
+     - present
    * - ``test_top_quarantine``
      - One beam quarantined, the others identical to an error-free run, a
        pulse straddling the quarantine, trigger after rejoin within one

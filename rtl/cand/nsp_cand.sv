@@ -56,9 +56,10 @@ module nsp_cand
     output logic          [CounterW-1:0] counter_data_o,
 
     // Error events
-    output logic         error_valid_o,
-    input  logic         error_ready_i,
-    output error_event_t error_o
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o
 );
 
   localparam int unsigned NumEventSources = 3;
@@ -259,6 +260,9 @@ module nsp_cand
       .error_ready_i(error_ready_i),
       .error_o(error_o)
   );
+
+  // Every ring or overflow event covers one grain
+  assign error_span_o = '0;
 
   `NSP_ASSERT(NoInputBeforeInit, !init_done_q |-> !cand_ready_o && !trigger_ready_o)
   `NSP_ASSERT(InitDoneStays, init_done_q && !init_i |=> init_done_q)

@@ -30,17 +30,18 @@ module nsp_cluster
     output candidate_t trigger_o,
 
     // Item retirement
-    output epoch_pulse_t retire_o,
+    output epoch_pulse_t              retire_o,
+    output logic         [GrainW-1:0] retire_grain_o,
 
     // Patrol scrub
-    input  logic                  scrub_req_i,
-    input  logic [ScrubAddrW-1:0] scrub_addr_i,
-    output logic                  scrub_gnt_o,
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o,
 
     // Error events
-    output logic         error_valid_o,
-    input  logic         error_ready_i,
-    output error_event_t error_o
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o
 );
 
   localparam int unsigned CandDepth = 4;
@@ -94,6 +95,10 @@ module nsp_cluster
   error_event_t store_error;
   logic error_in_ready;
   logic [GrainW-1:0] grain;
+  logic scrub_req;
+  logic [ScrubAddrW-1:0] scrub_addr;
+  logic scrub_gnt;
+  logic [GrainW-1:0] retire_grain_q;
 
   // Hold the input until the table is initialized
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,13 +189,43 @@ module nsp_cluster
       .rvalid_o(ram_rvalid),
       .rdata_o(ram_rdata),
       .rpoison_o(ram_rpoison),
-      .scrub_req_i(scrub_req_i && error_room && init_done_q),
-      .scrub_addr_i(scrub_addr_i),
-      .scrub_gnt_o(scrub_gnt_o),
+      .scrub_req_i(scrub_req),
+      .scrub_addr_i(scrub_addr),
+      .scrub_gnt_o(scrub_gnt),
       .grain_i(grain),
       .error_valid_o(store_error_valid),
       .error_o(store_error)
   );
+
+  // Walk every word of every table bank
+  nsp_scrub_walk #(
+      .NumRams(1),
+      .Depth  (TableBanks * TableDepth),
+      .Spacing(4)
+  ) u_scrub_walk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .req_i     (scrub_req_i && error_room && init_done_q),
+      .answer_o  (scrub_answer_o),
+      .ram_req_o (scrub_req),
+      .ram_addr_o(scrub_addr),
+      .ram_gnt_i (scrub_gnt)
+  );
+
+  // Report the first grain of the four-grain group of the latest retired item. Items of a packet
+  // span of 16 or 32 samples step back in grain at each beam change, and the group start does not.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_grain_q <= '0;
+    end else if (retire_o.valid) begin
+      retire_grain_q <= {grain[GrainW-1:2], 2'b00};
+    end
+  end
+
+  assign retire_grain_o = retire_grain_q;
+
+  // Every table error covers one grain
+  assign error_span_o   = '0;
 
   // Queue the outputs
   nsp_fifo_sync #(

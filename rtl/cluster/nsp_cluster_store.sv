@@ -78,25 +78,37 @@ module nsp_cluster_store
   assign scrub_gnt_o = |scrub_gnt;
 
   // Merge the banks' reports of one word into one event. Banks only decode in the same cycle
-  // for one functional read, because a scrub reaches a single bank in a cycle without one.
+  // for one functional read, because a scrub reaches a single bank in a cycle without one. A
+  // report without read data comes from a scrub read.
   always_comb begin
     logic [TableBanks-1:0] uncorrectable;
     logic [TableAddrW-1:0] addr;
+    logic [BankSelectW-1:0] bank_index;
+    logic scrub;
 
     uncorrectable = error_valid & error_uncorrectable;
     addr = '0;
+    bank_index = '0;
     for (int bank = TableBanks - 1; bank >= 0; bank--) begin
       if (error_valid[bank]) begin
         addr = error_addr[bank];
+        bank_index = BankSelectW'(bank);
       end
     end
+    scrub = !rvalid[0];
     error_word = addr;
     error_valid_o = |error_valid;
-    error_o.kind = (uncorrectable != '0) ? ErrUncorrectable : ErrCorrectable;
     error_o.unit = UnitCluster;
-    error_o.beam = BeamW'(addr >> SlotW);
     error_o.grain = grain_i;
-    error_o.detail = DetailW'({uncorrectable, error_valid, addr[SlotW-1:0]});
+    if (scrub) begin
+      error_o.kind   = (uncorrectable != '0) ? ErrScrubUncorrectable : ErrScrubCorrectable;
+      error_o.beam   = '0;
+      error_o.detail = scrub_detail(ScrubDetailRamW'(bank_index), ScrubDetailRamLsb'(addr));
+    end else begin
+      error_o.kind   = (uncorrectable != '0) ? ErrUncorrectable : ErrCorrectable;
+      error_o.beam   = BeamW'(addr >> SlotW);
+      error_o.detail = DetailW'({uncorrectable, error_valid, addr[SlotW-1:0]});
+    end
   end
 
   `NSP_ASSERT(BanksReturnTogether, rvalid_o |-> &rvalid)
@@ -106,5 +118,6 @@ module nsp_cluster_store
   end
   `NSP_ASSERT(RequestOnlyAfterInit, req_i |-> init_done_o)
   `NSP_ASSERT(RequestGranted, req_i |-> &gnt)
+  `NSP_ASSERT(ScrubErrorOneBank, error_valid_o && !rvalid[0] |-> $onehot(error_valid))
 
 endmodule

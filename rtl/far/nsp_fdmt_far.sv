@@ -7,42 +7,47 @@ module nsp_fdmt_far
   import nsp_reg_pkg::*;
   import nsp_far_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  config_t             [NumEpochs-1:0] config_i,
-    input  logic                                init_i,
-    output logic                                init_done_o,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  config_t             [ NumEpochs-1:0] config_i,
+    input  logic                                 init_i,
+    output logic                                 init_done_o,
     // Rows from the near engine
-    input  logic                                in_valid_i,
-    output logic                                in_ready_o,
-    input  row_beat_t                           in_data_i,
+    input  logic                                 in_valid_i,
+    output logic                                 in_ready_o,
+    input  row_beat_t                            in_data_i,
     // Rows to the boxcar
-    output logic                                out_valid_o,
-    input  logic                                out_ready_i,
-    output row_beat_t                           out_data_o,
+    output logic                                 out_valid_o,
+    input  logic                                 out_ready_i,
+    output row_beat_t                            out_data_o,
     // Plan entries
-    output plan_read_t                          plan_read_o,
-    input  logic                                plan_ready_i,
-    input  plan_entry_t                         plan_data_i,
+    output plan_read_t                           plan_read_o,
+    input  logic                                 plan_ready_i,
+    input  plan_entry_t                          plan_data_i,
     // Memory client
-    output logic                                req_valid_o,
-    input  logic                                req_ready_i,
-    output mem_request_t                        req_o,
-    output logic                                write_valid_o,
-    input  logic                                write_ready_i,
-    output mem_write_t                          write_o,
-    input  logic                                read_valid_i,
-    output logic                                read_ready_o,
-    input  mem_read_t                           read_i,
-    input  logic                                response_valid_i,
-    input  mem_write_response_t                 response_i,
+    output logic                                 req_valid_o,
+    input  logic                                 req_ready_i,
+    output mem_request_t                         req_o,
+    output logic                                 write_valid_o,
+    input  logic                                 write_ready_i,
+    output mem_write_t                           write_o,
+    input  logic                                 read_valid_i,
+    output logic                                 read_ready_o,
+    input  mem_read_t                            read_i,
+    input  logic                                 response_valid_i,
+    input  mem_write_response_t                  response_i,
     // Counters
-    input  counter_read_t                       counter_read_i,
-    output logic                [         31:0] counter_data_o,
+    input  counter_read_t                        counter_read_i,
+    output logic                [          31:0] counter_data_o,
     // Error events
-    output logic                                error_valid_o,
-    input  logic                                error_ready_i,
-    output error_event_t                        error_o
+    output logic                                 error_valid_o,
+    input  logic                                 error_ready_i,
+    output error_event_t                         error_o,
+    output logic                [EventSpanW-1:0] error_span_o,
+
+    // Patrol scrub of the stage buffers
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o
 );
 
   localparam int unsigned RegionStepW = BeamW > 1 ? $clog2(BeamW) : 1;
@@ -101,24 +106,29 @@ module nsp_fdmt_far
   logic error_hold;
 
   nsp_fdmt_far_buffers u_buffers (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_i       (init_i),
-      .init_done_o  (init_done_o),
-      .req_i        (ram_req),
-      .write_i      (ram_write),
-      .addr_i       (ram_addr),
-      .wdata_i      (ram_wdata),
-      .rvalid_o     (ram_rvalid),
-      .rdata_o      (ram_rdata),
-      .rpoison_o    (ram_rpoison),
-      .beam_i       (run_header_q.beam),
-      .grain_i      (run_header_q.grain),
-      .hold_o       (error_hold),
-      .error_valid_o(error_valid_o),
-      .error_ready_i(error_ready_i),
-      .error_o      (error_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_i        (init_i),
+      .init_done_o   (init_done_o),
+      .req_i         (ram_req),
+      .write_i       (ram_write),
+      .addr_i        (ram_addr),
+      .wdata_i       (ram_wdata),
+      .rvalid_o      (ram_rvalid),
+      .rdata_o       (ram_rdata),
+      .rpoison_o     (ram_rpoison),
+      .scrub_req_i   (scrub_req_i),
+      .scrub_answer_o(scrub_answer_o),
+      .beam_i        (run_header_q.beam),
+      .grain_i       (run_header_q.grain),
+      .hold_o        (error_hold),
+      .error_valid_o (error_valid_o),
+      .error_ready_i (error_ready_i),
+      .error_o       (error_o)
   );
+
+  // Every stage buffer error covers the grain of its item
+  assign error_span_o = '0;
 
   // Plan entries and their derived rows
 

@@ -6,24 +6,37 @@ module nsp_fdmt_far_errors
   import nsp_pkg::*;
   import nsp_far_pkg::*;
 (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic         [  BeamW-1:0]                             beam_i,
-    input  logic         [ GrainW-1:0]                             grain_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [BeamW-1:0] beam_i,
+    input logic [GrainW-1:0] grain_i,
     // Stage buffer reports
-    input  logic         [Buffers-1:0][Banks-1:0]                  ram_error_i,
-    input  logic         [Buffers-1:0][Banks-1:0]                  ram_uncorrectable_i,
-    input  logic         [Buffers-1:0][Banks-1:0][BufferAddrW-1:0] ram_error_addr_i,
-    output logic                                                   hold_o,
+    input logic [Buffers-1:0][Banks-1:0] ram_error_i,
+    input logic [Buffers-1:0][Banks-1:0] ram_uncorrectable_i,
+    input logic [Buffers-1:0][Banks-1:0][BufferAddrW-1:0] ram_error_addr_i,
+    output logic hold_o,
+    // Scrub finds, one bank at a time
+    input logic [Buffers*Banks-1:0] scrub_error_i,
+    input logic [Buffers*Banks-1:0] scrub_uncorrectable_i,
+    input logic [Buffers*Banks-1:0][BufferAddrW-1:0] scrub_error_addr_i,
+    output logic scrub_room_o,
     // Error events
-    output logic                                                   error_valid_o,
-    input  logic                                                   error_ready_i,
-    output error_event_t                                           error_o
+    output logic error_valid_o,
+    input logic error_ready_i,
+    output error_event_t error_o
 );
 
   localparam int unsigned ErrorDepth = 8;
   localparam int unsigned ErrorLevelW = $clog2(ErrorDepth + 1);
   localparam int unsigned ErrorsInFlight = 5;
+  localparam int unsigned ScrubDepth = 4;
+  localparam int unsigned RamIndexW = $clog2(Buffers * Banks);
+
+  typedef struct packed {
+    logic                   uncorrectable;
+    logic [RamIndexW-1:0]   ram;
+    logic [BufferAddrW-1:0] addr;
+  } scrub_find_t;
 
   // The merge holds its reads while the queue could not take the errors of every read in flight,
   // so no detection is lost when the event port stalls.
@@ -33,7 +46,16 @@ module nsp_fdmt_far_errors
     logic [Banks-1:0][BufferAddrW-1:0] addr;
     logic [BeamW-1:0]                  beam;
     logic [GrainW-1:0]                 grain;
+    logic                              scrub;
+    logic [RamIndexW-1:0]              ram;
   } error_pair_t;
+
+  scrub_find_t scrub_find;
+  scrub_find_t scrub_head;
+  logic scrub_head_valid;
+  logic scrub_take;
+  logic [$clog2(ScrubDepth+1)-1:0] scrub_level;
+  logic read_push;
 
   error_pair_t error_pair;
   error_pair_t error_head;
@@ -46,22 +68,66 @@ module nsp_fdmt_far_errors
   logic [Banks-1:0] error_left;
   logic error_bank;
 
-  // Collect both banks of one read
+  // Queue scrub finds. The walk keeps one scrub in flight and waits for an empty queue.
   always_comb begin
-    error_pair = '0;
-    error_pair.beam = beam_i;
-    error_pair.grain = grain_i;
-    for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        if (ram_error_i[buffer][bank]) begin
-          error_pair.valid[bank] = 1'b1;
-          error_pair.uncorrectable[bank] = ram_uncorrectable_i[buffer][bank];
-          error_pair.addr[bank] = ram_error_addr_i[buffer][bank];
-        end
+    scrub_find = '0;
+    for (int unsigned ram = 0; ram < Buffers * Banks; ram++) begin
+      if (scrub_error_i[ram]) begin
+        scrub_find.uncorrectable = scrub_uncorrectable_i[ram];
+        scrub_find.ram = RamIndexW'(ram);
+        scrub_find.addr = scrub_error_addr_i[ram];
       end
     end
   end
-  assign error_push = |error_pair.valid;
+
+  nsp_fifo_sync #(
+      .Width($bits(scrub_find_t)),
+      .Depth(ScrubDepth)
+  ) u_scrub_finds (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (|scrub_error_i),
+      .in_ready_o (),
+      .in_data_i  (scrub_find),
+      .out_valid_o(scrub_head_valid),
+      .out_ready_i(scrub_take),
+      .out_data_o (scrub_head),
+      .level_o    (scrub_level)
+  );
+
+  assign scrub_room_o = scrub_level == '0;
+
+  // Collect both banks of one read, else pass on a scrub find while the queue keeps room for
+  // every read in flight
+  assign read_push = |ram_error_i;
+  assign scrub_take = !read_push && scrub_head_valid
+      && (32'(error_level) + ErrorsInFlight + 1 <= ErrorDepth);
+
+  always_comb begin
+    error_pair = '0;
+    if (read_push) begin
+      error_pair.beam  = beam_i;
+      error_pair.grain = grain_i;
+      for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          if (ram_error_i[buffer][bank]) begin
+            error_pair.valid[bank] = 1'b1;
+            error_pair.uncorrectable[bank] = ram_uncorrectable_i[buffer][bank];
+            error_pair.addr[bank] = ram_error_addr_i[buffer][bank];
+          end
+        end
+      end
+    end else begin
+      error_pair.grain = grain_i;
+      error_pair.scrub = 1'b1;
+      error_pair.ram = scrub_head.ram;
+      error_pair.valid[0] = 1'b1;
+      error_pair.uncorrectable[0] = scrub_head.uncorrectable;
+      error_pair.addr[0] = scrub_head.addr;
+    end
+  end
+  assign error_push = read_push || scrub_take;
 
   nsp_fifo_sync #(
       .Width($bits(error_pair_t)),
@@ -89,12 +155,18 @@ module nsp_fdmt_far_errors
 
   always_comb begin
     error_o = '0;
-    error_o.kind = error_head.uncorrectable[error_bank] ? ErrUncorrectable : ErrCorrectable;
     error_o.unit = UnitFar;
     error_o.beam = error_head.beam;
     error_o.grain = error_head.grain;
-    error_o.detail = DetailW'(error_head.addr[error_bank]);
-    error_o.detail[DetailW-1] = error_bank;
+    if (error_head.scrub) begin
+      error_o.kind = error_head.uncorrectable[0] ? ErrScrubUncorrectable : ErrScrubCorrectable;
+      error_o.detail =
+          scrub_detail(ScrubDetailRamW'(error_head.ram), ScrubDetailRamLsb'(error_head.addr[0]));
+    end else begin
+      error_o.kind = error_head.uncorrectable[error_bank] ? ErrUncorrectable : ErrCorrectable;
+      error_o.detail = DetailW'(error_head.addr[error_bank]);
+      error_o.detail[DetailW-1] = error_bank;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,5 +182,7 @@ module nsp_fdmt_far_errors
   `NSP_ASSERT(ErrorHeld, error_valid_o && !error_ready_i |=> error_valid_o && $stable(error_o))
   `NSP_ASSERT(ErrorNeverLost, error_push |-> error_room)
   `NSP_ASSERT(OneBufferRead, !(|ram_error_i[0] && |ram_error_i[1]))
+  `NSP_ASSERT(OneScrubFind, $onehot0(scrub_error_i))
+  `NSP_ASSERT(ScrubFindFits, |scrub_error_i |-> 32'(scrub_level) < ScrubDepth)
 
 endmodule

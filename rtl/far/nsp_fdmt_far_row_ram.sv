@@ -17,6 +17,9 @@ module nsp_fdmt_far_row_ram
     output logic                        rvalid_o,
     output row_word_t                   rdata_o,
     output logic                        rpoison_o,
+    input  logic                        scrub_req_i,
+    input  logic      [BufferAddrW-1:0] scrub_addr_i,
+    output logic                        scrub_gnt_o,
     output logic                        error_valid_o,
     output logic                        error_uncorrectable_o,
     output logic      [BufferAddrW-1:0] error_addr_o
@@ -30,6 +33,7 @@ module nsp_fdmt_far_row_ram
   logic [ Parts-1:0] rpoison;
   logic [ Parts-1:0] error_valid;
   logic [ Parts-1:0] error_uncorrectable;
+  logic [ Parts-1:0] scrub_gnt;
   logic [ HalfW-1:0] low_samples;
   logic [ HalfW-1:0] high_samples;
   logic [CountW-1:0] count;
@@ -51,9 +55,9 @@ module nsp_fdmt_far_row_ram
       .rvalid_o             (rvalid[0]),
       .rdata_o              (low_samples),
       .rpoison_o            (rpoison[0]),
-      .scrub_req_i          (1'b0),
-      .scrub_addr_i         ('0),
-      .scrub_gnt_o          (),
+      .scrub_req_i          (scrub_req_i),
+      .scrub_addr_i         (scrub_addr_i),
+      .scrub_gnt_o          (scrub_gnt[0]),
       .error_valid_o        (error_valid[0]),
       .error_uncorrectable_o(error_uncorrectable[0]),
       .error_addr_o         (error_addr_o)
@@ -76,9 +80,9 @@ module nsp_fdmt_far_row_ram
       .rvalid_o             (rvalid[1]),
       .rdata_o              (high_samples),
       .rpoison_o            (rpoison[1]),
-      .scrub_req_i          (1'b0),
-      .scrub_addr_i         ('0),
-      .scrub_gnt_o          (),
+      .scrub_req_i          (scrub_req_i),
+      .scrub_addr_i         (scrub_addr_i),
+      .scrub_gnt_o          (scrub_gnt[1]),
       .error_valid_o        (error_valid[1]),
       .error_uncorrectable_o(error_uncorrectable[1]),
       .error_addr_o         ()
@@ -101,9 +105,9 @@ module nsp_fdmt_far_row_ram
       .rvalid_o             (rvalid[2]),
       .rdata_o              (count),
       .rpoison_o            (rpoison[2]),
-      .scrub_req_i          (1'b0),
-      .scrub_addr_i         ('0),
-      .scrub_gnt_o          (),
+      .scrub_req_i          (scrub_req_i),
+      .scrub_addr_i         (scrub_addr_i),
+      .scrub_gnt_o          (scrub_gnt[2]),
       .error_valid_o        (error_valid[2]),
       .error_uncorrectable_o(error_uncorrectable[2]),
       .error_addr_o         ()
@@ -114,10 +118,12 @@ module nsp_fdmt_far_row_ram
   assign rpoison_o = |rpoison;
   assign rdata_o.sample = {high_samples, low_samples};
   assign rdata_o.count = count;
+  assign scrub_gnt_o = scrub_gnt[0];
   assign error_valid_o = |error_valid;
   assign error_uncorrectable_o = |(error_valid & error_uncorrectable);
 
   `NSP_ASSERT(PartsInStep, rvalid_o |-> &rvalid)
+  `NSP_ASSERT(ScrubPartsInStep, scrub_gnt == '0 || &scrub_gnt)
   `NSP_ASSERT(NoAccessDuringInit, req_i |-> init_done_o)
 
 endmodule

@@ -33,11 +33,16 @@ module nsp_ingest
     input  logic       tile_ready_i,
     output tile_beat_t tile_o,
 
-    // Error events
-    output logic                error_valid_o,
-    input  logic                error_ready_i,
-    output error_event_t        error_o,
-    output logic         [31:0] error_lost_o,
+    // Error events, each with the further grains it covers
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o,
+    output logic         [          31:0] error_lost_o,
+
+    // Patrol scrub of the payload store
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o,
 
     // Counter reads
     input counter_read_t counter_read_i,
@@ -59,7 +64,7 @@ module nsp_ingest
   localparam int unsigned RecordDepth = 4;
   localparam int unsigned PendingW = $clog2(RecordDepth + 1);
   localparam int unsigned CountSources = 4;
-  localparam int unsigned EventSources = 4;
+  localparam int unsigned EventSources = 5;
 
   // Parser
   logic start_ready;
@@ -104,6 +109,8 @@ module nsp_ingest
   count_event_t [CountSources-1:0] count;
   logic [EventSources-1:0] event_valid;
   error_event_t [EventSources-1:0] events;
+  logic [EventSources-1:0][EventSpanW-1:0] event_spans;
+  logic events_empty;
 
   // Buffer pool and readiness
   logic store_init_done;
@@ -210,7 +217,8 @@ module nsp_ingest
       .count_ready_i(count_ready[0]),
       .count_o(count[0]),
       .event_valid_o(event_valid[0]),
-      .event_o(events[0])
+      .event_o(events[0]),
+      .event_span_o(event_spans[0])
   );
 
   nsp_ingest_release u_release (
@@ -237,6 +245,7 @@ module nsp_ingest
       .count_o(count[2:1]),
       .event_valid_o(event_valid[1]),
       .event_o(events[1]),
+      .event_span_o(event_spans[1]),
       .span_valid_o(span_valid_o),
       .span_beam_o(span_beam_o),
       .span_grain_o(span_grain_o),
@@ -271,6 +280,10 @@ module nsp_ingest
       .data_valid_o(data_valid),
       .data_ready_i(data_ready),
       .data_o(data),
+      .scrub_req_i(scrub_req_i),
+      .scrub_room_i(events_empty),
+      .scrub_answer_o(scrub_answer_o),
+      .grain_i(grain_o),
       .event_valid_o(event_valid[3]),
       .event_o(events[3])
   );
@@ -294,6 +307,8 @@ module nsp_ingest
       .count_o(count[3]),
       .event_valid_o(event_valid[2]),
       .event_o(events[2]),
+      .corrected_valid_o(event_valid[4]),
+      .corrected_o(events[4]),
       .issue_o(issue_o)
   );
 
@@ -311,6 +326,9 @@ module nsp_ingest
       .counter_data_o(counter_data_o)
   );
 
+  // Payload word events cover one grain
+  assign event_spans[4:2] = '0;
+
   nsp_ingest_events #(
       .Sources(EventSources)
   ) u_events (
@@ -318,10 +336,13 @@ module nsp_ingest
       .rst_ni(rst_ni),
       .event_valid_i(event_valid),
       .event_i(events),
+      .event_span_i(event_spans),
       .error_valid_o(error_valid_o),
       .error_ready_i(error_ready_i),
       .error_o(error_o),
-      .error_lost_o(error_lost_o)
+      .error_span_o(error_span_o),
+      .error_lost_o(error_lost_o),
+      .empty_o(events_empty)
   );
 
   `NSP_ASSERT(FreeOnlyHeld, (free_q & freed) == '0)

@@ -11,24 +11,35 @@ module nsp_ingest_events
     input logic clk_i,
     input logic rst_ni,
 
-    // Event pulses, lower index first
-    input logic         [Sources-1:0] event_valid_i,
-    input error_event_t [Sources-1:0] event_i,
+    // Event pulses with their further grains, lower index first
+    input logic         [Sources-1:0]                 event_valid_i,
+    input error_event_t [Sources-1:0]                 event_i,
+    input logic         [Sources-1:0][EventSpanW-1:0] event_span_i,
 
     // Events to the control unit
-    output logic         error_valid_o,
-    input  logic         error_ready_i,
-    output error_event_t error_o,
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o,
 
     // Events that found no room
-    output logic [31:0] error_lost_o
+    output logic [31:0] error_lost_o,
+
+    // No event held or queued
+    output logic empty_o
 );
 
+  typedef struct packed {
+    error_event_t          event_data;
+    logic [EventSpanW-1:0] span;
+  } spanned_event_t;
+
   logic [Sources-1:0] held_q;
-  error_event_t [Sources-1:0] held_event_q;
+  spanned_event_t [Sources-1:0] held_event_q;
   logic [Sources-1:0] take;
   logic queue_ready;
-  error_event_t chosen;
+  spanned_event_t chosen;
+  spanned_event_t queue_out;
   logic [$clog2(Sources+1)-1:0] lost_now;
 
   // Move one held event a cycle into the queue
@@ -47,7 +58,7 @@ module nsp_ingest_events
   end
 
   nsp_fifo_sync #(
-      .Width($bits(error_event_t)),
+      .Width($bits(spanned_event_t)),
       .Depth(Depth)
   ) u_queue (
       .clk_i(clk_i),
@@ -58,9 +69,13 @@ module nsp_ingest_events
       .in_data_i(chosen),
       .out_valid_o(error_valid_o),
       .out_ready_i(error_ready_i),
-      .out_data_o(error_o),
+      .out_data_o(queue_out),
       .level_o()
   );
+
+  assign error_o = queue_out.event_data;
+  assign empty_o = (held_q == '0) && !error_valid_o;
+  assign error_span_o = queue_out.span;
 
   // Hold one event per source and count those that arrive to a full holder
   always_comb begin
@@ -93,7 +108,7 @@ module nsp_ingest_events
   always_ff @(posedge clk_i) begin
     for (int source = 0; source < Sources; source++) begin
       if (event_valid_i[source] && (!held_q[source] || take[source])) begin
-        held_event_q[source] <= event_i[source];
+        held_event_q[source] <= '{event_data: event_i[source], span: event_span_i[source]};
       end
     end
   end

@@ -31,12 +31,14 @@ module nsp_ingest_output
     output logic               free_valid_o,
     output logic [BufferW-1:0] free_buffer_o,
 
-    // Poisoned samples of each tile
+    // Poisoned samples of each tile, and uncorrectable and corrected payload words
     output logic         count_valid_o,
     input  logic         count_ready_i,
     output count_event_t count_o,
     output logic         event_valid_o,
     output error_event_t event_o,
+    output logic         corrected_valid_o,
+    output error_event_t corrected_o,
 
     // Issue pulses
     output epoch_pulse_t issue_o
@@ -46,6 +48,8 @@ module nsp_ingest_output
   descriptor_t head;
   logic head_pop;
   logic poisoned;
+  logic corrected;
+  logic [GrainW-1:0] sample_grain;
   logic sample_beat;
   logic present;
   logic count_free;
@@ -79,7 +83,9 @@ module nsp_ingest_output
 
   // Join each descriptor with its payload
   assign poisoned = head.needs_data && (|(data_i[0].poison | data_i[1].poison));
+  assign corrected = head.needs_data && (|(data_i[0].corrected | data_i[1].corrected));
   assign present = head.needs_data && !poisoned;
+  assign sample_grain = head.header.grain + GrainW'(head.sample >> $clog2(GrainSamples));
   assign sample_beat = !head.is_header && !head.silent;
   assign poisoned_total = poisoned_q + SampleCountW'(poisoned);
   assign count_needed = sample_beat && head.tile_end && (poisoned_total != '0);
@@ -120,10 +126,12 @@ module nsp_ingest_output
       free_valid_o <= 1'b0;
       count_valid_o <= 1'b0;
       event_valid_o <= 1'b0;
+      corrected_valid_o <= 1'b0;
       poisoned_q <= '0;
     end else begin
-      free_valid_o  <= head_pop && head.free;
+      free_valid_o <= head_pop && head.free;
       event_valid_o <= head_pop && poisoned;
+      corrected_valid_o <= head_pop && corrected;
       count_valid_o <= (count_valid_o && !count_ready_i) || (head_pop && count_needed);
       if (head_pop && sample_beat) begin
         poisoned_q <= head.tile_end ? '0 : poisoned_total;
@@ -142,8 +150,15 @@ module nsp_ingest_output
       event_o.kind   <= ErrUncorrectable;
       event_o.unit   <= UnitIngest;
       event_o.beam   <= head.header.beam;
-      event_o.grain  <= head.header.grain;
+      event_o.grain  <= sample_grain;
       event_o.detail <= DetailW'({head.group, head.sample});
+    end
+    if (head_pop && corrected) begin
+      corrected_o.kind   <= ErrCorrectable;
+      corrected_o.unit   <= UnitIngest;
+      corrected_o.beam   <= head.header.beam;
+      corrected_o.grain  <= sample_grain;
+      corrected_o.detail <= DetailW'({head.group, head.sample});
     end
   end
 

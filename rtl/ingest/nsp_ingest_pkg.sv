@@ -132,6 +132,7 @@ package nsp_ingest_pkg;
 
   // Read return of one half sample
   typedef struct packed {
+    logic [HalfWords-1:0]            corrected;
     logic [HalfWords-1:0]            poison;
     logic [HalfWords-1:0][WordW-1:0] data;
   } half_data_t;
@@ -151,6 +152,15 @@ package nsp_ingest_pkg;
       Span16:  return ItemCountW'(NumLevels * 2);
       Span32:  return ItemCountW'(NumLevels * 4);
       default: return ItemCountW'(NumLevels);
+    endcase
+  endfunction
+
+  // Grains of a packet span after its first
+  function automatic logic [EventSpanW-1:0] span_extra_grains(span_e span);
+    unique case (span)
+      Span16:  return EventSpanW'(1);
+      Span32:  return EventSpanW'(3);
+      default: return EventSpanW'(0);
     endcase
   endfunction
 

@@ -41,9 +41,10 @@ module nsp_ingest_release
     input  logic         [1:0] count_ready_i,
     output count_event_t [1:0] count_o,
 
-    // Gap events
-    output logic         event_valid_o,
-    output error_event_t event_o,
+    // Gap events, each covering the grains of one tile
+    output logic                          event_valid_o,
+    output error_event_t                  event_o,
+    output logic         [EventSpanW-1:0] event_span_o,
 
     // Arrival status of each beam span
     output logic              span_valid_o,
@@ -299,6 +300,7 @@ module nsp_ingest_release
       event_o.beam <= tile_q.beam;
       event_o.grain <= header_q.grain;
       event_o.detail <= DetailW'(tile_q.group);
+      event_span_o <= span_extra_grains(tile_q.span);
       span_beam_o <= tile_q.beam;
       span_grain_o <= header_q.grain;
     end

@@ -30,19 +30,31 @@ module nsp_ingest_store
     input  logic             data_ready_i,
     output half_data_t [1:0] data_o,
 
-    // Corrected words
+    // Patrol scrub
+    input  logic                       scrub_req_i,
+    input  logic                       scrub_room_i,
+    output scrub_answer_t              scrub_answer_o,
+    input  logic          [GrainW-1:0] grain_i,
+
+    // Errors found by scrub reads
     output logic         event_valid_o,
     output error_event_t event_o
 );
 
   localparam int unsigned Halves = 2;
+  localparam int unsigned Banks = Halves * HalfWords;
   localparam int unsigned OutstandingW = $clog2(DataDepth + 1);
+  localparam int unsigned ScrubSpacing = 4;
 
   logic [Halves-1:0] half_init_done;
   logic [Halves-1:0] command_ready;
   logic [Halves-1:0] half_valid;
-  logic [Halves-1:0] half_corrected;
-  logic [Halves-1:0][PayloadAddrW-1:0] half_error_addr;
+  logic [Banks-1:0] scrub_req;
+  logic [PayloadAddrW-1:0] scrub_addr;
+  logic [Banks-1:0] scrub_gnt;
+  logic [Banks-1:0] scrub_error;
+  logic [Banks-1:0] scrub_uncorrectable;
+  logic [Banks-1:0][PayloadAddrW-1:0] scrub_error_addr;
 
   assign init_done_o  = &half_init_done;
   assign read_ready_o = &command_ready;
@@ -59,10 +71,7 @@ module nsp_ingest_store
     logic [HalfWords-1:0] bank_rvalid;
     logic [HalfWords-1:0] bank_error;
     logic [HalfWords-1:0] bank_uncorrectable;
-    // The banks of a half share one address, so bank 0 reports it
-    // verilator lint_off UNUSEDSIGNAL
     logic [HalfWords-1:0][PayloadAddrW-1:0] bank_error_addr;
-    // verilator lint_on UNUSEDSIGNAL
     half_data_t returned;
     logic data_in_ready;
 
@@ -115,18 +124,22 @@ module nsp_ingest_store
           .rvalid_o(bank_rvalid[bank]),
           .rdata_o(returned.data[bank]),
           .rpoison_o(returned.poison[bank]),
-          .scrub_req_i(1'b0),
-          .scrub_addr_i('0),
-          .scrub_gnt_o(),
+          .scrub_req_i(scrub_req[half*HalfWords+bank]),
+          .scrub_addr_i(scrub_addr),
+          .scrub_gnt_o(scrub_gnt[half*HalfWords+bank]),
           .error_valid_o(bank_error[bank]),
           .error_uncorrectable_o(bank_uncorrectable[bank]),
           .error_addr_o(bank_error_addr[bank])
       );
+
+      // Mark corrected words beside their data, and pass on reports without data as scrub finds
+      assign returned.corrected[bank] = bank_error[bank] && !bank_uncorrectable[bank];
+      assign scrub_error[half*HalfWords+bank] = bank_error[bank] && !bank_rvalid[bank];
+      assign scrub_uncorrectable[half*HalfWords+bank] = bank_uncorrectable[bank];
+      assign scrub_error_addr[half*HalfWords+bank] = bank_error_addr[bank];
     end
 
-    assign half_init_done[half]  = &bank_init_done;
-    assign half_corrected[half]  = |(bank_error & ~bank_uncorrectable);
-    assign half_error_addr[half] = bank_error_addr[0];
+    assign half_init_done[half] = &bank_init_done;
 
     // Hold returned words until both halves of the sample are in
     nsp_fifo_sync #(
@@ -150,24 +163,40 @@ module nsp_ingest_store
     `NSP_ASSERT(DataNeverRefused, bank_rvalid[0] |-> data_in_ready)
   end
 
-  // Report corrected words, one event per sample half
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_valid_o <= 1'b0;
-    end else begin
-      event_valid_o <= |half_corrected;
+  // Walk every word of every bank in the cycles that no read or write wants. One scrub at a time,
+  // and only while the event path is empty, so its find always has a holder.
+  nsp_scrub_walk #(
+      .NumRams(Banks),
+      .Depth  (PayloadDepth),
+      .Spacing(ScrubSpacing)
+  ) u_scrub_walk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .req_i     (scrub_req_i && init_done_o && scrub_room_i),
+      .answer_o  (scrub_answer_o),
+      .ram_req_o (scrub_req),
+      .ram_addr_o(scrub_addr),
+      .ram_gnt_i (scrub_gnt)
+  );
+
+  // Report a scrub find with beam 0, the bank and the word. Only one bank is scrubbed at a time.
+  always_comb begin
+    event_o = '0;
+    event_o.unit = UnitIngest;
+    event_o.grain = grain_i;
+    for (int bank = Banks - 1; bank >= 0; bank--) begin
+      if (scrub_error[bank]) begin
+        event_o.kind = scrub_uncorrectable[bank] ? ErrScrubUncorrectable : ErrScrubCorrectable;
+        event_o.detail =
+            scrub_detail(ScrubDetailRamW'(bank), ScrubDetailRamLsb'(scrub_error_addr[bank]));
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    event_o.kind   <= ErrCorrectable;
-    event_o.unit   <= UnitIngest;
-    event_o.beam   <= '0;
-    event_o.grain  <= '0;
-    event_o.detail <= DetailW'(half_corrected[0] ? half_error_addr[0] : half_error_addr[1]);
-  end
+  assign event_valid_o = |scrub_error;
 
   `NSP_ASSERT(WriteAfterInit, write_valid_i |-> init_done_o)
+  `NSP_ASSERT(OneScrubFind, $onehot0(scrub_error))
   `NSP_ASSERT(ReadsMatchCommands, read_valid_i |-> read_ready_o)
   `NSP_ASSERT_KNOWN(DataValidKnown, data_valid_o)
 

@@ -35,9 +35,10 @@ module nsp_ingest_window
     input  logic         count_ready_i,
     output count_event_t count_o,
 
-    // Error events
-    output logic         event_valid_o,
-    output error_event_t event_o
+    // Error events, each covering the grains of one packet
+    output logic                          event_valid_o,
+    output error_event_t                  event_o,
+    output logic         [EventSpanW-1:0] event_span_o
 );
 
   localparam int unsigned LowW = 24;
@@ -335,6 +336,7 @@ module nsp_ingest_window
       free_buffer_o <= '0;
       event_valid_o <= 1'b0;
       event_o <= '0;
+      event_span_o <= '0;
       idle_count_q <= '0;
     end else begin
       free_valid_o  <= 1'b0;
@@ -411,6 +413,7 @@ module nsp_ingest_window
                   checked.seq, shape.geometry.span
               );
               event_o.detail <= act_detail;
+              event_span_o <= span_extra_grains(shape.geometry.span);
               if (act_jump_record) begin
                 jump_valid_q <= 1'b1;
                 jump_beam_q  <= checked.beam;
@@ -447,6 +450,7 @@ module nsp_ingest_window
             event_o.beam <= checked.beam;
             event_o.grain <= span_grain(checked.seq, shape.geometry.span);
             event_o.detail <= DetailW'(1);
+            event_span_o <= span_extra_grains(shape.geometry.span);
             resync_index_q <= (record_live && jump_index_q < checked.index) ? jump_index_q : checked.index;
             jump_valid_q <= 1'b0;
             advance_q <= RoundW'(WindowSlots);

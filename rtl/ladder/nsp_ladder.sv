@@ -18,10 +18,15 @@ module nsp_ladder
     input  logic         out_ready_i,
     output ladder_beat_t out_data_o,
 
-    // Buffer errors
-    output logic         error_valid_o,
-    input  logic         error_ready_i,
-    output error_event_t error_o
+    // Buffer errors, each covering the grain of its item
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o,
+
+    // Patrol scrub of the buffers
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o
 );
 
   // Buffer geometry
@@ -43,6 +48,7 @@ module nsp_ladder
   localparam int unsigned OutputDepth = 8;
   localparam int unsigned OutputLevelW = $clog2(OutputDepth + 1);
   localparam int unsigned ErrorDepth = 2;
+  localparam int unsigned ErrorLevelW = $clog2(ErrorDepth + 1);
 
   typedef enum logic [2:0] {
     StatePass,
@@ -86,6 +92,17 @@ module nsp_ladder
   logic error_push;
   logic error_push_ready;
   error_event_t error_event;
+  logic [ErrorLevelW-1:0] error_level;
+
+  // Patrol scrub
+  logic scrub_allowed;
+  logic [1:0] scrub_req;
+  logic [1:0] scrub_gnt;
+  logic [Level1AddrW-1:0] scrub_addr;
+  logic [1:0] scrub_read_q;
+  logic [Level1AddrW-1:0] scrub_addr_q;
+  logic scrub_corrected;
+  logic scrub_uncorrectable;
 
   // Level-0 pass-through and pair sums
   logic in_accept;
@@ -190,24 +207,60 @@ module nsp_ladder
   end
 
   // Buffer RAMs, written in the pass and read in the drains
-  assign level1_req = level1_write || (read_issue && (state_q == StateDrain1));
-  assign level2_req = level2_write || (read_issue && (state_q == StateDrain2));
+  // A scrub read takes a buffer only while no drain read is in flight and the error queue is
+  // empty, so its report, one cycle later, never meets a drain read's report.
+  assign scrub_allowed = !pipeline_busy && !read_issue && (error_level == '0);
+  assign scrub_gnt[0] = scrub_req[0] && scrub_allowed && !level1_write;
+  assign scrub_gnt[1] = scrub_req[1] && scrub_allowed && !level2_write;
+
+  assign level1_req = level1_write || (read_issue && (state_q == StateDrain1)) || scrub_gnt[0];
+  assign level2_req = level2_write || (read_issue && (state_q == StateDrain2)) || scrub_gnt[1];
   assign level1_addr = level1_write ? level1_write_addr
-                                    : Level1AddrW'({read_group_q, read_sample_q});
+                     : scrub_gnt[0] ? scrub_addr
+                     : Level1AddrW'({read_group_q, read_sample_q});
   assign level2_addr = level2_write ? level2_write_addr
-                                    : Level2AddrW'({read_group_q, read_sample_q[0]});
+                     : scrub_gnt[1] ? Level2AddrW'(scrub_addr)
+                     : Level2AddrW'({read_group_q, read_sample_q[0]});
+
+  // Walk every word of both buffers
+  nsp_scrub_walk #(
+      .NumRams(2),
+      .Depth  (Level1Depth),
+      .Depths ({32'(Level2Depth), 32'(Level1Depth)})
+  ) u_scrub_walk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .req_i     (scrub_req_i),
+      .answer_o  (scrub_answer_o),
+      .ram_req_o (scrub_req),
+      .ram_addr_o(scrub_addr),
+      .ram_gnt_i (scrub_gnt)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_read_q <= '0;
+      scrub_addr_q <= '0;
+    end else begin
+      scrub_read_q <= scrub_gnt;
+      scrub_addr_q <= scrub_addr;
+    end
+  end
+
+  assign scrub_corrected = scrub_read_q[0] ? |level1_corrected : |level2_corrected;
+  assign scrub_uncorrectable = scrub_read_q[0] ? |level1_uncorrectable : |level2_uncorrectable;
 
   nsp_ram_1rw #(
       .Width(Level1Granules * CodeW),
       .Depth(Level1Depth)
   ) u_level1_buffer (
-      .clk_i  (clk_i),
-      .req_i  (level1_req),
+      .clk_i(clk_i),
+      .req_i(level1_req),
       .write_i(level1_write),
-      .addr_i (level1_addr),
+      .addr_i(level1_addr),
       .wdata_i(level1_code),
       .broadcast_i(1'b0),
-      .row_last_o (),
+      .row_last_o(),
       .rdata_o(level1_read_code)
   );
 
@@ -215,13 +268,13 @@ module nsp_ladder
       .Width(Level2Granules * CodeW),
       .Depth(Level2Depth)
   ) u_level2_buffer (
-      .clk_i  (clk_i),
-      .req_i  (level2_req),
+      .clk_i(clk_i),
+      .req_i(level2_req),
       .write_i(level2_write),
-      .addr_i (level2_addr),
+      .addr_i(level2_addr),
       .wdata_i(level2_code),
       .broadcast_i(1'b0),
-      .row_last_o (),
+      .row_last_o(),
       .rdata_o(level2_read_code)
   );
 
@@ -439,13 +492,23 @@ module nsp_ladder
       .level_o    (queue_level)
   );
 
-  // Report corrected and uncorrectable buffer words
-  assign error_push = decode_valid_q && (decode_corrected_q || decode_uncorrectable_q);
-  assign error_event.kind = decode_uncorrectable_q ? ErrUncorrectable : ErrCorrectable;
-  assign error_event.unit = UnitLadder;
-  assign error_event.beam = header_q.beam;
-  assign error_event.grain = header_q.grain;
-  assign error_event.detail = DetailW'(decode_group_q);
+  // Report corrected and uncorrectable buffer words. A scrub find is not written back, because
+  // every buffer word is written again by the next item before it is read.
+  always_comb begin
+    error_push = decode_valid_q && (decode_corrected_q || decode_uncorrectable_q);
+    error_event.kind = decode_uncorrectable_q ? ErrUncorrectable : ErrCorrectable;
+    error_event.unit = UnitLadder;
+    error_event.beam = header_q.beam;
+    error_event.grain = header_q.grain;
+    error_event.detail = DetailW'(decode_group_q);
+    if (|scrub_read_q) begin
+      error_push = scrub_corrected || scrub_uncorrectable;
+      error_event.kind = scrub_uncorrectable ? ErrScrubUncorrectable : ErrScrubCorrectable;
+      error_event.beam = '0;
+      error_event.detail =
+          scrub_detail(ScrubDetailRamW'(scrub_read_q[1]), ScrubDetailRamLsb'(scrub_addr_q));
+    end
+  end
 
   nsp_fifo_sync #(
       .Width($bits(error_event_t)),
@@ -460,8 +523,10 @@ module nsp_ladder
       .out_valid_o(error_valid_o),
       .out_ready_i(error_ready_i),
       .out_data_o (error_o),
-      .level_o    ()
+      .level_o    (error_level)
   );
+
+  assign error_span_o = '0;
 
   // Check the handshakes and the sample order
   logic [2:0] expected_sample_q;
@@ -478,6 +543,7 @@ module nsp_ladder
                                        (out_data_o))
   `NSP_ASSERT(DrainBeatsAlwaysFit, decode_valid_q |-> queue_ready)
   `NSP_ASSERT(ErrorsAlwaysFit, error_push |-> error_push_ready)
+  `NSP_ASSERT(ScrubAlone, |scrub_read_q |-> !decode_valid_q && $onehot(scrub_read_q))
   `NSP_ASSERT(InputOnlyInPass, in_accept |-> state_q == StatePass)
   `NSP_ASSERT(LastBeatEndsGroups,
               in_accept && !in_header && in_data_i.last |-> in_data_i.last_group)

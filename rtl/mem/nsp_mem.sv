@@ -36,9 +36,10 @@ module nsp_mem
     output mem_write_response_t [NumClients-1:0] response_o,
 
     // Error events
-    output logic         error_valid_o,
-    input  logic         error_ready_i,
-    output error_event_t error_o,
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o,
 
     // Traffic counters
     output mem_stats_t [NumClients-1:0] stats_o,
@@ -341,6 +342,9 @@ module nsp_mem
 
   // The assertions' disable iff reads the asynchronous reset as a plain signal.
   // verilator lint_off SYNCASYNCNET
+  // Every memory error covers the grain of its request
+  assign error_span_o = '0;
+
   `NSP_ASSERT(ReadyHighOutOfReset, live_q |-> m_axi_rready_o)
   `NSP_ASSERT(
       ClosedInFirstCycle,

@@ -35,15 +35,24 @@ module nsp_fdmt_near
     input  logic        plan_valid_i,
     input  plan_entry_t plan_data_i,
 
-    output logic         error_valid_o,
-    input  logic         error_ready_i,
-    output error_event_t error_o
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o,
+
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o
 );
 
   localparam int unsigned OutputDepth = 16;
   localparam int unsigned OutputLevelW = $clog2(OutputDepth + 1);
-  localparam int unsigned ErrorDepth = 16;
-  localparam int unsigned ErrorLevelW = $clog2(ErrorDepth + 1);
+  localparam int unsigned HistoryDepth = NumLevels << (LevelWordsLog2 - BankSelectW);
+  localparam int unsigned PositionDepth = NumLevels << (LevelSlotsLog2 - 1);
+  localparam int unsigned ScrubRams = 2 * Banks + 2;
+  localparam int unsigned ScrubDepth = (HistoryDepth > PositionDepth) ? HistoryDepth : PositionDepth;
+  localparam int unsigned ScrubAddrW = $clog2(ScrubDepth);
+  localparam int unsigned HistoryAddrW = $clog2(HistoryDepth);
+  localparam int unsigned PositionAddrW = $clog2(PositionDepth);
   localparam int unsigned Flight = 5;
   localparam int unsigned BeatCountW = 5;
 
@@ -56,6 +65,14 @@ module nsp_fdmt_near
   } flight_t;
 
   logic init_done;
+  logic [ScrubRams-1:0] scrub_req;
+  logic [ScrubAddrW-1:0] scrub_addr;
+  logic [ScrubRams-1:0] scrub_gnt;
+  logic [ScrubRams-1:0] scrub_error;
+  logic [ScrubRams-1:0] scrub_uncorrectable;
+  logic [ScrubRams-1:0][ScrubAddrW-1:0] scrub_find_addr;
+  logic [2*Banks-1:0][HistoryAddrW-1:0] history_error_addr;
+  logic [1:0][PositionAddrW-1:0] position_error_addr;
   logic locate_init_done;
   logic history_init_done;
 
@@ -206,13 +223,20 @@ module nsp_fdmt_near
       .in_token_i(row_token),
       .out_valid_o(access_valid),
       .out_ready_i(access_ready),
-      .out_token_o(access_token)
+      .out_token_o(access_token),
+      .scrub_req_i(scrub_req[2*Banks+:2]),
+      .scrub_addr_i(PositionAddrW'(scrub_addr)),
+      .scrub_gnt_o(scrub_gnt[2*Banks+:2]),
+      .scrub_error_o(scrub_error[2*Banks+:2]),
+      .scrub_uncorrectable_o(scrub_uncorrectable[2*Banks+:2]),
+      .scrub_error_addr_o(position_error_addr)
   );
 
   // Decide whether the head token may start
   flight_t [Flight:1] flight_q;
   logic [OutputLevelW-1:0] output_level;
-  logic [ErrorLevelW-1:0] error_level;
+  logic [3:0] rows_in_flight;
+  logic error_issue_room;
   logic issue_allowed;
   logic issue;
   // The issue stage reads the head's stage, addresses and flags only
@@ -224,18 +248,17 @@ module nsp_fdmt_near
 
   always_comb begin
     logic [OutputLevelW:0] output_pending;
-    logic [ErrorLevelW:0] error_pending;
     logic stage_busy;
     logic [BufferAddrW-1:0] written_addr;
 
     // A row still in flight blocks only a head token that reads it
     output_pending = (OutputLevelW + 1)'(output_level);
-    error_pending = (ErrorLevelW + 1)'(error_level);
+    rows_in_flight = '0;
     stage_busy = 1'b0;
     written_addr = '0;
     for (int unsigned stage = 1; stage <= Flight; stage++) begin
       output_pending = output_pending + (OutputLevelW + 1)'(flight_q[stage].output_beat);
-      error_pending  = error_pending + (ErrorLevelW + 1)'(flight_q[stage].row);
+      rows_in_flight = rows_in_flight + 4'(flight_q[stage].row);
       if (flight_q[stage].row && flight_q[stage].stage + 1'b1 == head.stage) begin
         for (int unsigned written = 0; written < PairRows; written++) begin
           written_addr = flight_q[stage].write_addr + BufferAddrW'(written);
@@ -248,7 +271,7 @@ module nsp_fdmt_near
       end
     end
     issue_allowed = output_pending < (OutputLevelW + 1)'(OutputDepth)
-        && error_pending < (ErrorLevelW + 1)'(ErrorDepth)
+        && error_issue_room
         && (head.is_header || head.stage == 3'd1 || !stage_busy);
   end
 
@@ -258,6 +281,7 @@ module nsp_fdmt_near
   logic [WindowWords-1:0][SampleWordW-1:0] window_sample;
   logic [WindowWords-1:0][AuxW-1:0] window_aux;
   logic [WindowWords-1:0] window_poison;
+  logic [WindowWords-1:0] window_corrected;
   logic write_valid;
   word_write_t [1:0] write;
   logic [1:0] write_mask;
@@ -279,9 +303,16 @@ module nsp_fdmt_near
       .window_sample_o(window_sample),
       .window_aux_o(window_aux),
       .window_poison_o(window_poison),
+      .window_corrected_o(window_corrected),
       .write_valid_i(write_valid),
       .write_i(write),
-      .write_mask_i(write_mask)
+      .write_mask_i(write_mask),
+      .scrub_req_i(scrub_req[2*Banks-1:0]),
+      .scrub_addr_i(HistoryAddrW'(scrub_addr)),
+      .scrub_gnt_o(scrub_gnt[2*Banks-1:0]),
+      .scrub_error_o(scrub_error[2*Banks-1:0]),
+      .scrub_uncorrectable_o(scrub_uncorrectable[2*Banks-1:0]),
+      .scrub_error_addr_o(history_error_addr)
   );
 
   // Track issued tokens until their result
@@ -511,73 +542,63 @@ module nsp_fdmt_near
     end
   end
 
-  // Error events, one for each zeroed window
-  typedef struct packed {
-    logic [PairRows-1:0]         mask;
-    error_event_t [PairRows-1:0] event_data;
-  } error_pair_t;
+  // Walk every word of the history and pointer RAMs
+  logic scrub_room;
 
-  error_pair_t error_pair;
-  error_pair_t error_head;
-  logic error_room;
-  logic error_head_valid;
-  logic error_pop;
-  logic error_second_q;
-  logic [PairRows-1:0] error_mask;
-
-  assign error_mask = result_error & {result_token.pair, 1'b1};
-
-  always_comb begin
-    error_pair = '0;
-    for (int unsigned row = 0; row < PairRows; row++) begin
-      error_pair.event_data[row] = '{
-          kind: result_kind[row],
-          unit: UnitNear,
-          beam: result_token.header.beam,
-          grain: result_token.header.grain,
-          detail: '0
-      };
-    end
-
-    // Pack the events to the low slot first
-    error_pair.mask = (error_mask == 2'b10) ? 2'b01 : error_mask;
-    if (error_mask == 2'b10) begin
-      error_pair.event_data[0] = error_pair.event_data[1];
-    end
-  end
-
-  nsp_fifo_sync #(
-      .Width($bits(error_pair_t)),
-      .Depth(ErrorDepth)
-  ) u_error_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(result_rows && error_mask != '0),
-      .in_ready_o(error_room),
-      .in_data_i(error_pair),
-      .out_valid_o(error_head_valid),
-      .out_ready_i(error_pop),
-      .out_data_o(error_head),
-      .level_o(error_level)
+  nsp_scrub_walk #(
+      .NumRams(ScrubRams),
+      .Depth  (ScrubDepth),
+      .Spacing(4),
+      .Depths ({32'(PositionDepth), 32'(PositionDepth), {(2 * Banks) {32'(HistoryDepth)}}})
+  ) u_scrub_walk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .req_i     (scrub_req_i && init_done && scrub_room),
+      .answer_o  (scrub_answer_o),
+      .ram_req_o (scrub_req),
+      .ram_addr_o(scrub_addr),
+      .ram_gnt_i (scrub_gnt)
   );
 
-  assign error_valid_o = error_head_valid;
-  assign error_o = error_head.event_data[error_second_q];
-  assign error_pop = error_ready_i && (error_second_q || !error_head.mask[1]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_second_q <= 1'b0;
-    end else if (error_head_valid && error_ready_i) begin
-      error_second_q <= !error_second_q && error_head.mask[1];
+  always_comb begin
+    for (int unsigned ram = 0; ram < ScrubRams; ram++) begin
+      scrub_find_addr[ram] = (ram < 2 * Banks) ? ScrubAddrW'(history_error_addr[ram])
+          : ScrubAddrW'(position_error_addr[ram-2*Banks]);
     end
   end
+
+  // Report zeroed windows, corrected words and scrub finds
+  nsp_fdmt_near_errors #(
+      .ScrubRams (ScrubRams),
+      .ScrubAddrW(ScrubAddrW)
+  ) u_errors (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .rows_in_flight_i(rows_in_flight),
+      .issue_room_o(error_issue_room),
+      .result_valid_i(result_rows),
+      .result_pair_i(result_token.pair),
+      .result_error_i(result_error),
+      .result_kind_i(result_kind),
+      .result_header_i(result_token.header),
+      .window_valid_i(window_valid && !window_token.row.is_header),
+      .window_corrected_i((|window_corrected) || window_token.position_corrected),
+      .window_header_i(window_token.row.header),
+      .scrub_error_i(scrub_error),
+      .scrub_uncorrectable_i(scrub_uncorrectable),
+      .scrub_addr_i(scrub_find_addr),
+      .scrub_room_o(scrub_room),
+      .error_valid_o(error_valid_o),
+      .error_ready_i(error_ready_i),
+      .error_o(error_o)
+  );
+
+  // Every near error covers the grain of its item
+  assign error_span_o = '0;
 
   `NSP_ASSERT(InputBeatAfterHeader, beat_accept |-> !in_data_i.is_header)
   `NSP_ASSERT(InputHeaderFirst, header_accept |-> in_data_i.is_header)
   `NSP_ASSERT(OutputHasRoom, result_output |-> output_room)
-  `NSP_ASSERT(ErrorHasRoom, result_rows && error_mask != '0 |-> error_room)
   `NSP_ASSERT(ResultFollowsIssue, result_valid |-> $past(issue, Flight))
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `NSP_ASSERT(OutputKnown, out_valid_o |-> !$isunknown(out_data_o))

@@ -8,7 +8,9 @@ module nsp_fdmt_near_history
   import nsp_pkg::*;
   import nsp_fdmt_near_pkg::*;
 #(
-    parameter int unsigned LevelWordsLog2 = 13
+    parameter  int unsigned LevelWordsLog2 = 13,
+    localparam int unsigned BankDepth      = NumLevels << (LevelWordsLog2 - BankSelectW),
+    localparam int unsigned BankAddrW      = $clog2(BankDepth)
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -26,14 +28,21 @@ module nsp_fdmt_near_history
     output logic          [WindowWords-1:0][SampleWordW-1:0] window_sample_o,
     output logic          [WindowWords-1:0][       AuxW-1:0] window_aux_o,
     output logic          [WindowWords-1:0]                  window_poison_o,
+    output logic          [WindowWords-1:0]                  window_corrected_o,
 
     input logic              write_valid_i,
     input word_write_t [1:0] write_i,
-    input logic        [1:0] write_mask_i
+    input logic        [1:0] write_mask_i,
+
+    // Patrol scrub, the sample and count RAM of each bank in turn
+    input  logic [  2*Banks-1:0]                scrub_req_i,
+    input  logic [BankAddrW-1:0]                scrub_addr_i,
+    output logic [  2*Banks-1:0]                scrub_gnt_o,
+    output logic [  2*Banks-1:0]                scrub_error_o,
+    output logic [  2*Banks-1:0]                scrub_uncorrectable_o,
+    output logic [  2*Banks-1:0][BankAddrW-1:0] scrub_error_addr_o
 );
 
-  localparam int unsigned BankDepth = NumLevels << (LevelWordsLog2 - BankSelectW);
-  localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned QueueDepth = 32;
   localparam int unsigned QueueIndexW = $clog2(QueueDepth);
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
@@ -155,6 +164,7 @@ module nsp_fdmt_near_history
   logic [Banks-1:0][SampleWordW-1:0] bank_rsample;
   logic [Banks-1:0][AuxW-1:0] bank_raux;
   logic [Banks-1:0] bank_rpoison;
+  logic [Banks-1:0] bank_corrected;
   logic [Banks-1:0] bank_rvalid;
   logic [2*Banks-1:0] bank_init_done;
 
@@ -185,15 +195,14 @@ module nsp_fdmt_near_history
     logic sample_poison;
     logic aux_poison;
     logic aux_rvalid;
-    // The RAMs answer every request once initialized, so the grants and error reports are unused
+    // The RAMs answer every request once initialized, so the grants are unused
     /* verilator lint_off UNUSEDSIGNAL */
     logic [1:0] gnt;
-    logic [1:0] scrub_gnt;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [1:0] error_valid;
     logic [1:0] error_uncorrectable;
     logic [BankAddrW-1:0] sample_error_addr;
     logic [BankAddrW-1:0] aux_error_addr;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     nsp_ecc_ram #(
         .DataW(SampleWordW),
@@ -211,9 +220,9 @@ module nsp_fdmt_near_history
         .rvalid_o(bank_rvalid[bank]),
         .rdata_o(bank_rsample[bank]),
         .rpoison_o(sample_poison),
-        .scrub_req_i(1'b0),
-        .scrub_addr_i('0),
-        .scrub_gnt_o(scrub_gnt[0]),
+        .scrub_req_i(scrub_req_i[2*bank]),
+        .scrub_addr_i(scrub_addr_i),
+        .scrub_gnt_o(scrub_gnt_o[2*bank]),
         .error_valid_o(error_valid[0]),
         .error_uncorrectable_o(error_uncorrectable[0]),
         .error_addr_o(sample_error_addr)
@@ -235,9 +244,9 @@ module nsp_fdmt_near_history
         .rvalid_o(aux_rvalid),
         .rdata_o(bank_raux[bank]),
         .rpoison_o(aux_poison),
-        .scrub_req_i(1'b0),
-        .scrub_addr_i('0),
-        .scrub_gnt_o(scrub_gnt[1]),
+        .scrub_req_i(scrub_req_i[2*bank+1]),
+        .scrub_addr_i(scrub_addr_i),
+        .scrub_gnt_o(scrub_gnt_o[2*bank+1]),
         .error_valid_o(error_valid[1]),
         .error_uncorrectable_o(error_uncorrectable[1]),
         .error_addr_o(aux_error_addr)
@@ -270,6 +279,15 @@ module nsp_fdmt_near_history
     assign bank_rpoison[bank] = sample_poison || aux_poison;
 `endif
 
+    // Mark corrected words of a read, and pass on reports without read data as scrub finds
+    assign bank_corrected[bank] = bank_rvalid[bank] && |(error_valid & ~error_uncorrectable);
+    assign scrub_error_o[2*bank] = error_valid[0] && !bank_rvalid[bank];
+    assign scrub_error_o[2*bank+1] = error_valid[1] && !aux_rvalid;
+    assign scrub_uncorrectable_o[2*bank] = error_uncorrectable[0];
+    assign scrub_uncorrectable_o[2*bank+1] = error_uncorrectable[1];
+    assign scrub_error_addr_o[2*bank] = sample_error_addr;
+    assign scrub_error_addr_o[2*bank+1] = aux_error_addr;
+
     `NSP_ASSERT(BankGranted, bank_req[bank] |-> &gnt)
     `NSP_ASSERT(CountAnswersWithSample, aux_rvalid == bank_rvalid[bank])
   end
@@ -284,6 +302,7 @@ module nsp_fdmt_near_history
   logic [WindowWords-1:0][SampleWordW-1:0] capture_sample_q[1:3];
   logic [WindowWords-1:0][AuxW-1:0] capture_aux_q[1:3];
   logic [WindowWords-1:0] capture_poison_q[1:3];
+  logic [WindowWords-1:0] capture_corrected_q[1:3];
   logic [WindowWords-1:0][1:0] final_age;
 
   always_comb begin
@@ -306,12 +325,14 @@ module nsp_fdmt_near_history
     capture_sample_q[1] <= '0;
     capture_aux_q[1] <= '0;
     capture_poison_q[1] <= '0;
+    capture_corrected_q[1] <= '0;
     for (int unsigned stage = 2; stage <= 3; stage++) begin
       capture_token_q[stage] <= capture_token_q[stage-1];
       capture_age_q[stage] <= capture_age_q[stage-1];
       capture_sample_q[stage] <= capture_sample_q[stage-1];
       capture_aux_q[stage] <= capture_aux_q[stage-1];
       capture_poison_q[stage] <= capture_poison_q[stage-1];
+      capture_corrected_q[stage] <= capture_corrected_q[stage-1];
     end
 
     // Words issued two cycles early answer while their token is in stage 1
@@ -320,11 +341,13 @@ module nsp_fdmt_near_history
         capture_sample_q[2][word] <= bank_rsample[capture_token_q[1].read[word].bank];
         capture_aux_q[2][word] <= bank_raux[capture_token_q[1].read[word].bank];
         capture_poison_q[2][word] <= bank_rpoison[capture_token_q[1].read[word].bank];
+        capture_corrected_q[2][word] <= bank_corrected[capture_token_q[1].read[word].bank];
       end
       if (capture_age_q[2][word] == 2'd1) begin
         capture_sample_q[3][word] <= bank_rsample[capture_token_q[2].read[word].bank];
         capture_aux_q[3][word] <= bank_raux[capture_token_q[2].read[word].bank];
         capture_poison_q[3][word] <= bank_rpoison[capture_token_q[2].read[word].bank];
+        capture_corrected_q[3][word] <= bank_corrected[capture_token_q[2].read[word].bank];
       end
     end
   end
@@ -340,10 +363,13 @@ module nsp_fdmt_near_history
         window_aux_o[word] = bank_raux[capture_token_q[3].read[word].bank];
         window_poison_o[word] = capture_token_q[3].read[word].valid
             && bank_rpoison[capture_token_q[3].read[word].bank];
+        window_corrected_o[word] = capture_token_q[3].read[word].valid
+            && bank_corrected[capture_token_q[3].read[word].bank];
       end else begin
         window_sample_o[word] = capture_sample_q[3][word];
         window_aux_o[word] = capture_aux_q[3][word];
         window_poison_o[word] = capture_poison_q[3][word];
+        window_corrected_o[word] = capture_corrected_q[3][word];
       end
     end
   end

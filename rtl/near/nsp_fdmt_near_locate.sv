@@ -8,8 +8,11 @@ module nsp_fdmt_near_locate
   import nsp_pkg::*;
   import nsp_fdmt_near_pkg::*;
 #(
-    parameter int unsigned LevelWordsLog2 = 13,
-    parameter int unsigned LevelSlotsLog2 = 12
+    parameter  int unsigned LevelWordsLog2 = 13,
+    parameter  int unsigned LevelSlotsLog2 = 12,
+    localparam int unsigned BankSlotsLog2  = LevelSlotsLog2 - 1,
+    localparam int unsigned PositionDepth  = NumLevels << BankSlotsLog2,
+    localparam int unsigned PositionAddrW  = $clog2(PositionDepth)
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -22,12 +25,17 @@ module nsp_fdmt_near_locate
 
     output logic          out_valid_o,
     input  logic          out_ready_i,
-    output access_token_t out_token_o
+    output access_token_t out_token_o,
+
+    // Patrol scrub of the pointer RAMs
+    input  logic [              1:0]                    scrub_req_i,
+    input  logic [PositionAddrW-1:0]                    scrub_addr_i,
+    output logic [              1:0]                    scrub_gnt_o,
+    output logic [              1:0]                    scrub_error_o,
+    output logic [              1:0]                    scrub_uncorrectable_o,
+    output logic [              1:0][PositionAddrW-1:0] scrub_error_addr_o
 );
 
-  localparam int unsigned BankSlotsLog2 = LevelSlotsLog2 - 1;
-  localparam int unsigned PositionDepth = NumLevels << BankSlotsLog2;
-  localparam int unsigned PositionAddrW = $clog2(PositionDepth);
   localparam int unsigned Delay = 6;
   localparam int unsigned QueueDepth = 10;
   localparam int unsigned QueueLevelW = $clog2(QueueDepth + 1);
@@ -64,6 +72,7 @@ module nsp_fdmt_near_locate
   logic [1:0] position_rvalid;
   position_word_t position_rdata[2];
   logic [1:0] position_rpoison;
+  logic [1:0] position_corrected;
 
   // The address uses the token's level, beam, slot and beam count only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -120,14 +129,10 @@ module nsp_fdmt_near_locate
   for (genvar bank = 0; bank < 2; bank++) begin : gen_position_bank
     logic request;
     logic write;
-    // The RAM answers every request once initialized, so the grants and error reports are unused
-    /* verilator lint_off UNUSEDSIGNAL */
     logic gnt;
-    logic scrub_gnt;
     logic error_valid;
     logic error_uncorrectable;
     logic [PositionAddrW-1:0] error_addr;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     assign write   = position_write && position_write_bank == 1'(bank);
     assign request = write || (pop && position_read && in_token_i.slot[0] == 1'(bank));
@@ -150,13 +155,19 @@ module nsp_fdmt_near_locate
         .rvalid_o(position_rvalid[bank]),
         .rdata_o(position_rdata[bank]),
         .rpoison_o(position_rpoison[bank]),
-        .scrub_req_i(1'b0),
-        .scrub_addr_i('0),
-        .scrub_gnt_o(scrub_gnt),
+        .scrub_req_i(scrub_req_i[bank]),
+        .scrub_addr_i(scrub_addr_i),
+        .scrub_gnt_o(scrub_gnt_o[bank]),
         .error_valid_o(error_valid),
         .error_uncorrectable_o(error_uncorrectable),
         .error_addr_o(error_addr)
     );
+
+    // Mark a corrected pointer word, and pass on reports without read data as scrub finds
+    assign position_corrected[bank] = error_valid && !error_uncorrectable;
+    assign scrub_error_o[bank] = error_valid && !position_rvalid[bank];
+    assign scrub_uncorrectable_o[bank] = error_uncorrectable;
+    assign scrub_error_addr_o[bank] = error_addr;
 
     `NSP_ASSERT(PositionGranted, request |-> gnt)
   end
@@ -188,6 +199,7 @@ module nsp_fdmt_near_locate
   logic answer_bank;
   position_word_t visit_context;
   logic visit_poison;
+  logic visit_corrected;
 
   assign token3 = token_q[3];
   assign answer_bank = token3.slot[0];
@@ -195,6 +207,8 @@ module nsp_fdmt_near_locate
       ? position_rdata[answer_bank] : context_q;
   assign visit_poison = (token3.visit_first && position_rvalid[answer_bank])
       ? position_rpoison[answer_bank] : context_poison_q;
+  assign visit_corrected = token3.visit_first && position_rvalid[answer_bank]
+      && position_corrected[answer_bank];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,6 +234,7 @@ module nsp_fdmt_near_locate
   position_word_t context4_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic poison4_q;
+  logic corrected4_q;
   logic [FullPositionW-1:0] start4_q;
   logic absent4_q;
   logic [PlanRowW-1:0] lag4_q;
@@ -239,6 +254,7 @@ module nsp_fdmt_near_locate
   always_ff @(posedge clk_i) begin
     context4_q <= visit_context;
     poison4_q <= visit_poison;
+    corrected4_q <= visit_corrected;
     start4_q <= start_raw[FullPositionW-1] ? start_raw + tail_samples : start_raw;
     absent4_q <= stored_words == '0 || FullPositionW'(deepest_lag) > tail_samples;
     lag4_q <= deepest_lag;
@@ -301,6 +317,7 @@ module nsp_fdmt_near_locate
   logic absent5_q;
   logic [AgeW-1:0] history_age5_q;
   logic poison5_q;
+  logic corrected5_q;
   logic region_ok5_q;
   position_word_t position_next5_q;
   logic [PlanBaseW:0] span_end;
@@ -344,6 +361,7 @@ module nsp_fdmt_near_locate
     history_age5_q <= history_age4_q;
     position_next5_q.fill <= fill_next4_q;
     poison5_q <= poison4_q;
+    corrected5_q <= corrected4_q;
     region_ok5_q <= span_end <= (PlanBaseW + 1)'(1) << (LevelWordsLog2 - 32'(token4.beams_log2))
         && token4.slot < PlanBaseW'(1) << (LevelSlotsLog2 - 32'(token4.beams_log2));
     position_next5_q.words <= token4.words_new;
@@ -378,6 +396,7 @@ module nsp_fdmt_near_locate
     access = '0;
     access.row = token5;
     access.position_poison = poison5_q && !token5.is_header;
+    access.position_corrected = corrected5_q && !token5.is_header;
     access.region_error = !region_ok5_q && !token5.is_header;
     access.history_absent = absent5_q || !region_ok5_q;
     access.history_age = history_age5_q;

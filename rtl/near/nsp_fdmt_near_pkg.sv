@@ -87,6 +87,7 @@ package nsp_fdmt_near_pkg;
   typedef struct packed {
     row_token_t                      row;
     logic                            position_poison;
+    logic                            position_corrected;
     logic                            region_error;
     logic                            history_absent;
     logic [AgeW-1:0]                 history_age;

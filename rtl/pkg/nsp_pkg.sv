@@ -377,4 +377,13 @@ package nsp_pkg;
     logic wrapped;
   } scrub_answer_t;
 
+  // Detail of a scrub find, the RAM in the upper bits and the word address's low bits below
+  localparam int unsigned ScrubDetailRamLsb = 11;
+  localparam int unsigned ScrubDetailRamW = DetailW - ScrubDetailRamLsb;
+
+  function automatic logic [DetailW-1:0] scrub_detail(logic [ScrubDetailRamW-1:0] ram,
+                                                      logic [ScrubDetailRamLsb-1:0] addr);
+    return {ram, addr};
+  endfunction
+
 endpackage

@@ -36,13 +36,20 @@ module nsp_rfi
     input  counter_read_t        counter_read_i,
     output logic          [31:0] counter_data_o,
 
-    // Error events
-    output logic         error_valid_o,
-    input  logic         error_ready_i,
-    output error_event_t error_o
+    // Error events, each covering one grain
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o,
+
+    // Patrol scrub of the channel state
+    input  logic          scrub_req_i,
+    output scrub_answer_t scrub_answer_o
 );
 
   localparam int unsigned Lanes = GroupChannels;
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned ScrubSpacing = 4;
   localparam int unsigned CounterWordW = 64;
   localparam int unsigned ErrorDepth = 4;
   localparam int unsigned ErrorLevelW = $clog2(ErrorDepth + 1);
@@ -59,6 +66,12 @@ module nsp_rfi
   logic [Lanes-1:0] state_init_done;
   logic [Lanes-1:0] state_error_valid;
   logic [Lanes-1:0] state_error_uncorrectable;
+  logic [Lanes-1:0][StateAddrW-1:0] state_error_addr;
+  logic [Lanes-1:0] scrub_req;
+  logic [StateAddrW-1:0] scrub_addr;
+  logic [Lanes-1:0] scrub_gnt;
+  logic state_push_ready;
+  logic [ErrorLevelW-1:0] state_level;
   logic buffer_write;
   logic [SpanAddrW-1:0] buffer_addr;
   clean_word_t buffer_wdata;
@@ -72,6 +85,7 @@ module nsp_rfi
   logic [31:0] counts_excised;
   logic [31:0] counts_masked;
   item_header_t collect_header;
+  logic [GrainW-1:0] collect_grain;
   logic [GroupW-1:0] collect_group;
 
   // Buffer bookkeeping
@@ -129,6 +143,7 @@ module nsp_rfi
       .counts_excised_o(counts_excised),
       .counts_masked_o (counts_masked),
       .header_o        (collect_header),
+      .grain_o         (collect_grain),
       .group_o         (collect_group)
   );
 
@@ -150,14 +165,31 @@ module nsp_rfi
         .rvalid_o             (state_rvalid[lane]),
         .rdata_o              (state_rdata[lane]),
         .rpoison_o            (state_rpoison[lane]),
-        .scrub_req_i          (1'b0),
-        .scrub_addr_i         ('0),
-        .scrub_gnt_o          (),
+        .scrub_req_i          (scrub_req[lane]),
+        .scrub_addr_i         (scrub_addr),
+        .scrub_gnt_o          (scrub_gnt[lane]),
         .error_valid_o        (state_error_valid[lane]),
         .error_uncorrectable_o(state_error_uncorrectable[lane]),
-        .error_addr_o         ()
+        .error_addr_o         (state_error_addr[lane])
     );
   end
+
+  // Walk every state word of every lane in the cycles that the collector leaves free. One scrub
+  // is in flight at a time and starts only with the state error queue empty, so its find and
+  // that of a functional read always fit.
+  nsp_scrub_walk #(
+      .NumRams(Lanes),
+      .Depth  (StateDepth),
+      .Spacing(ScrubSpacing)
+  ) u_scrub_walk (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .req_i     (scrub_req_i && init_done_o && (state_level == '0)),
+      .answer_o  (scrub_answer_o),
+      .ram_req_o (scrub_req),
+      .ram_addr_o(scrub_addr),
+      .ram_gnt_i (scrub_gnt)
+  );
 
   // Encode cleaned words for the span buffers
   logic [SpanGranules*GranuleW-1:0] buffer_padded;
@@ -182,13 +214,13 @@ module nsp_rfi
         .Width(SpanCodeW),
         .Depth(SpanDepth)
     ) u_buffer (
-        .clk_i  (clk_i),
-        .req_i  (filling || draining),
+        .clk_i(clk_i),
+        .req_i(filling || draining),
         .write_i(filling),
-        .addr_i (filling ? buffer_addr : drain_addr),
+        .addr_i(filling ? buffer_addr : drain_addr),
         .wdata_i(buffer_code),
         .broadcast_i(1'b0),
-        .row_last_o (),
+        .row_last_o(),
         .rdata_o(buffer_rdata[buffer])
     );
   end
@@ -358,7 +390,8 @@ module nsp_rfi
 
   // Queue state and buffer errors for the error log
   logic state_push;
-  logic state_push_ready;
+  logic state_scrub;
+  logic [LaneW-1:0] scrub_lane;
   logic drain_push_ready;
   error_event_t state_event;
   error_event_t drain_event;
@@ -368,17 +401,41 @@ module nsp_rfi
   error_event_t drain_out;
   logic [ErrorLevelW-1:0] drain_level;
 
-  assign state_push = |state_error_valid;
-  assign state_event.kind = (|state_error_uncorrectable) ? ErrUncorrectable : ErrCorrectable;
-  assign state_event.unit = UnitRfi;
-  assign state_event.beam = collect_header.beam;
-  assign state_event.grain = collect_header.grain;
-  assign state_event.detail = DetailW'(collect_group);
+  // A report without read data comes from a scrub read, which reaches one lane at a time
+  assign state_push  = |state_error_valid;
+  assign state_scrub = !state_rvalid[0];
 
-  assign drain_event.kind = drain_uncorrectable ? ErrUncorrectable : ErrCorrectable;
-  assign drain_event.unit = UnitRfi;
-  assign drain_event.beam = drain_header.beam;
-  assign drain_event.grain = drain_header.grain;
+  always_comb begin
+    scrub_lane = '0;
+    for (int lane = Lanes - 1; lane >= 0; lane--) begin
+      if (state_error_valid[lane]) begin
+        scrub_lane = LaneW'(lane);
+      end
+    end
+  end
+
+  always_comb begin
+    state_event.unit = UnitRfi;
+    if (state_scrub) begin
+      state_event.kind = state_error_uncorrectable[scrub_lane] ? ErrScrubUncorrectable
+          : ErrScrubCorrectable;
+      state_event.beam = '0;
+      state_event.grain = collect_grain;
+      state_event.detail = scrub_detail(ScrubDetailRamW'(scrub_lane),
+                                        ScrubDetailRamLsb'(state_error_addr[scrub_lane]));
+    end else begin
+      state_event.kind = (|(state_error_valid & state_error_uncorrectable)) ? ErrUncorrectable
+          : ErrCorrectable;
+      state_event.beam = collect_header.beam;
+      state_event.grain = collect_grain;
+      state_event.detail = DetailW'(collect_group);
+    end
+  end
+
+  assign drain_event.kind   = drain_uncorrectable ? ErrUncorrectable : ErrCorrectable;
+  assign drain_event.unit   = UnitRfi;
+  assign drain_event.beam   = drain_header.beam;
+  assign drain_event.grain  = drain_header.grain;
   assign drain_event.detail = DetailW'(drain_group) | DetailW'(1 << (DetailW - 1));
 
   nsp_fifo_sync #(
@@ -394,7 +451,7 @@ module nsp_rfi
       .out_valid_o(state_out_valid),
       .out_ready_i(error_ready_i),
       .out_data_o (state_out),
-      .level_o    ()
+      .level_o    (state_level)
   );
 
   nsp_fifo_sync #(
@@ -417,10 +474,12 @@ module nsp_rfi
   assign drain_hold = drain_level > ErrorLevelW'(1);
   assign error_valid_o = state_out_valid || drain_out_valid;
   assign error_o = state_out_valid ? state_out : drain_out;
+  assign error_span_o = '0;
 
   // Check bookkeeping and the error queues
   `NSP_ASSERT(LanesInStep, state_rvalid == {Lanes{state_rvalid[0]}})
   `NSP_ASSERT(StateErrorsFit, state_push |-> state_push_ready)
+  `NSP_ASSERT(OneScrubLane, state_push && state_scrub |-> $onehot(state_error_valid))
   `NSP_ASSERT(DrainErrorsFit, drain_error |-> drain_push_ready)
   `NSP_ASSERT(CountsNotOverrun, counts_valid |-> !counts_pending_q || update_read_q)
   `NSP_ASSERT(FillNeverDrains, buffer_write |-> !(busy_q[fill_buffer_q]))

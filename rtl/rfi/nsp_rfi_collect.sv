@@ -51,8 +51,9 @@ module nsp_rfi_collect
     output logic [     31:0] counts_excised_o,
     output logic [     31:0] counts_masked_o,
 
-    // Item and group in progress, for error reports
+    // Item, grain and group in progress, for error reports
     output item_header_t              header_o,
+    output logic         [GrainW-1:0] grain_o,
     output logic         [GroupW-1:0] group_o
 );
 
@@ -268,6 +269,7 @@ module nsp_rfi_collect
   assign mask_read_o.word = MaskWordW'(group_q);
 
   assign header_o = header_q;
+  assign grain_o = grain_index;
   assign group_o = group_q;
 
   // Feed the lanes one channel a cycle

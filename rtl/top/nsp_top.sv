@@ -102,6 +102,10 @@ module nsp_top
   logic error_valid;
   logic error_ready;
   error_event_t error_event;
+  logic [EventSpanW-1:0] error_span;
+  logic [GrainW-1:0] retire_grain;
+  logic [NumScrubGroups-1:0] scrub_req;
+  scrub_answer_t [NumScrubGroups-1:0] scrub_answer;
   epoch_pulse_t issue;
   epoch_pulse_t retire;
   logic [GrainW-1:0] grain;
@@ -165,6 +169,7 @@ module nsp_top
   logic [ErrorSources-1:0] unit_error_valid;
   logic [ErrorSources-1:0] unit_error_ready;
   error_event_t [ErrorSources-1:0] unit_error;
+  logic [ErrorSources-1:0][EventSpanW-1:0] unit_error_span;
 
   // Initialization and counters of the units
   logic [6:0] unit_init_done;
@@ -223,11 +228,11 @@ module nsp_top
     .error_valid_i     (error_valid),
     .error_ready_o     (error_ready),
     .error_i           (error_event),
-    .error_span_i      ('0),
+    .error_span_i      (error_span),
     .span_report_i     (span_report),
-    .retire_grain_i    (grain),
-    .scrub_req_o       (),
-    .scrub_answer_i    ('0),
+    .retire_grain_i    (retire_grain),
+    .scrub_req_o       (scrub_req),
+    .scrub_answer_i    (scrub_answer),
     .ring_config_o     (ring_config),
     .ring_write_index_i(ring_write_index),
     .ring_fault_i      (ring_fault),
@@ -262,7 +267,10 @@ module nsp_top
     .error_valid_o  (unit_error_valid[0]),
     .error_ready_i  (unit_error_ready[0]),
     .error_o        (unit_error[0]),
+    .error_span_o   (unit_error_span[0]),
     .error_lost_o   (ingest_error_lost),
+    .scrub_req_i    (scrub_req[ScrubIngest]),
+    .scrub_answer_o (scrub_answer[ScrubIngest]),
     .counter_read_i (counter_read),
     .counter_data_o (ingest_counter),
     .issue_o        (issue),
@@ -298,7 +306,10 @@ module nsp_top
     .counter_data_o(rfi_counter),
     .error_valid_o (unit_error_valid[1]),
     .error_ready_i (unit_error_ready[1]),
-    .error_o       (unit_error[1])
+    .error_o       (unit_error[1]),
+    .error_span_o  (unit_error_span[1]),
+    .scrub_req_i   (scrub_req[ScrubRfi]),
+    .scrub_answer_o(scrub_answer[ScrubRfi])
   );
 
   // Time-decimation ladder
@@ -313,7 +324,10 @@ module nsp_top
     .out_data_o   (ladder),
     .error_valid_o(unit_error_valid[2]),
     .error_ready_i(unit_error_ready[2]),
-    .error_o      (unit_error[2])
+    .error_o      (unit_error[2]),
+    .error_span_o (unit_error_span[2]),
+    .scrub_req_i  (scrub_req[ScrubLadder]),
+    .scrub_answer_o(scrub_answer[ScrubLadder])
   );
 
   // Transform stages 1 to 6
@@ -335,7 +349,10 @@ module nsp_top
     .plan_data_i  (plan_data),
     .error_valid_o(unit_error_valid[3]),
     .error_ready_i(unit_error_ready[3]),
-    .error_o      (unit_error[3])
+    .error_o      (unit_error[3]),
+    .error_span_o (unit_error_span[3]),
+    .scrub_req_i  (scrub_req[ScrubNear]),
+    .scrub_answer_o(scrub_answer[ScrubNear])
   );
 
   // Transform stages 7 onward
@@ -369,7 +386,10 @@ module nsp_top
     .counter_data_o  (far_counter),
     .error_valid_o   (unit_error_valid[4]),
     .error_ready_i   (unit_error_ready[4]),
-    .error_o         (unit_error[4])
+    .error_o         (unit_error[4]),
+    .error_span_o    (unit_error_span[4]),
+    .scrub_req_i     (scrub_req[ScrubFar]),
+    .scrub_answer_o  (scrub_answer[ScrubFar])
   );
 
   // Share the control unit's plan port between the two engines
@@ -434,12 +454,13 @@ module nsp_top
     .trigger_ready_i(trigger_event_ready),
     .trigger_o      (trigger_event),
     .retire_o       (retire),
-    .scrub_req_i    (1'b0),
-    .scrub_addr_i   ('0),
-    .scrub_gnt_o    (),
+    .retire_grain_o (retire_grain),
+    .scrub_req_i    (scrub_req[ScrubCluster]),
+    .scrub_answer_o (scrub_answer[ScrubCluster]),
     .error_valid_o  (unit_error_valid[6]),
     .error_ready_i  (unit_error_ready[6]),
-    .error_o        (unit_error[6])
+    .error_o        (unit_error[6]),
+    .error_span_o   (unit_error_span[6])
   );
 
   // Candidate ring and trigger port
@@ -475,7 +496,8 @@ module nsp_top
     .counter_data_o      (cand_counter),
     .error_valid_o       (unit_error_valid[7]),
     .error_ready_i       (unit_error_ready[7]),
-    .error_o             (unit_error[7])
+    .error_o             (unit_error[7]),
+    .error_span_o        (unit_error_span[7])
   );
 
   assign trig_data_o = trigger_record;
@@ -503,6 +525,7 @@ module nsp_top
     .error_valid_o   (unit_error_valid[8]),
     .error_ready_i   (unit_error_ready[8]),
     .error_o         (unit_error[8]),
+    .error_span_o    (unit_error_span[8]),
     .stats_o         (),
     .m_axi_awvalid_o (m_axi_awvalid_o),
     .m_axi_awready_i (m_axi_awready_i),
@@ -544,10 +567,16 @@ module nsp_top
     .in_valid_i (unit_error_valid),
     .in_ready_o (unit_error_ready),
     .in_event_i (unit_error),
+    .in_span_i  (unit_error_span),
     .out_valid_o(error_valid),
     .out_ready_i(error_ready),
-    .out_event_o(error_event)
+    .out_event_o(error_event),
+    .out_span_o (error_span)
   );
+
+  // Leave the boxcar's scrub group idle and its events at one grain until it has the ports
+  assign unit_error_span[5] = '0;
+  assign scrub_answer[ScrubBoxcar] = '0;
 
   // Collect initialization and counters
   assign unit_init_done[6] = 1'b1;
@@ -555,10 +584,11 @@ module nsp_top
   assign counter_data = ingest_counter | rfi_counter | far_counter | boxcar_counter | cand_counter;
 
   // Sink the signals that no unit uses yet. The fault limits wait for the beam state machine and
-  // the patrol scrub, and the far engine takes plan data at its fixed latency without a valid.
+  // the patrol scrub, the far engine takes plan data at its fixed latency without a valid, and the
+  // boxcar's scrub request waits for its scrub port.
   logic unused;
   assign unused = ^{plan_poison, ingest_error_lost, fault_limits, mem_read_valid[ClientCand],
-                    mem_read[ClientCand], engine_plan_valid[1]};
+                    mem_read[ClientCand], engine_plan_valid[1], scrub_req[ScrubBoxcar]};
 
   // Port checks
   `NSP_ASSERT(PacketInputHeldDuringInit, init_busy |-> !s_axis_tready_o, clk_i, rst_n)

@@ -114,7 +114,6 @@ class Bench:
         dut.config_i.value = 0
         dut.init_i.value = 0
         dut.scrub_req_i.value = 0
-        dut.scrub_addr_i.value = 0
         dut.cand_ready_i.value = 0
         dut.trigger_ready_i.value = 0
         dut.error_ready_i.value = 0

@@ -134,7 +134,7 @@ class Bench:
         for name in ("in_valid_i", "in_data_i", "out_ready_i", "plan_ready_i", "plan_data_i",
                      "req_ready_i", "write_ready_i", "read_valid_i", "read_i",
                      "response_valid_i", "response_i", "counter_read_i", "error_ready_i",
-                     "init_i"):
+                     "init_i", "scrub_req_i"):
             getattr(dut, name).value = 0
         dut.config_i.value = self.config()
         self.clock.start()

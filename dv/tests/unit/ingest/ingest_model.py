@@ -107,8 +107,11 @@ class IngestModel:
     def grain(self, seq):
         return (seq * self.span // 8) & 0xFFFFFFFF
 
-    def log(self, kind, beam, grain, detail):
-        self.events.append((kind, UNIT_INGEST, beam, grain, detail))
+    def log(self, kind, beam, grain, detail, span=None):
+        """Log one event. A packet or tile event covers every grain of its packet span."""
+        if span is None:
+            span = self.span // 8 - 1
+        self.events.append((kind, UNIT_INGEST, beam, grain, detail, span))
 
     def count(self, beam, counter, amount=1):
         self.counters[beam][counter] += amount
@@ -191,7 +194,7 @@ class IngestModel:
             n = len(packet.samples)
             lost = [k for k in range(n) if (index, k) in self.poisoned]
             for sample in lost:
-                self.log(ERR_UNCORRECTABLE, beam, grain, (group << 5) | sample)
+                self.log(ERR_UNCORRECTABLE, beam, grain + sample // 8, (group << 5) | sample, 0)
             self.passed[beam] += 32 * (n - len(lost))
             self.poisoned_samples[beam] += 32 * len(lost)
             self.count(beam, FLAGGED_REJECT, 32 * len(lost))

@@ -162,6 +162,7 @@ class Bench:
         dut.config_i.value = self.config_word()
         dut.epoch_i.value = EPOCH
         dut.init_i.value = 0
+        dut.scrub_req_i.value = 0
         dut.beam_reply_i.value = 0
         dut.flush_cycles_i.value = self.flush_cycles
         dut.frame_grains_i.value = self.frame_grains
@@ -222,7 +223,7 @@ class Bench:
             if int(dut.error_valid_o.value) and int(dut.error_ready_i.value):
                 event = unpack(ERROR_FIELDS, int(dut.error_o.value))
                 self.events.append((event["kind"], event["unit"], event["beam"], event["grain"],
-                                    event["detail"]))
+                                    event["detail"], int(dut.error_span_o.value)))
             await RisingEdge(dut.clk_i)
 
     async def send_packet(self, packet):
@@ -630,7 +631,9 @@ async def payload_errors(dut):
         if bits == 0b11:
             bench.model.poisoned.add((index, sample))
         else:
-            bench.model.events.append((im.ERR_CORRECTABLE, im.UNIT_INGEST, 0, 0, address))
+            beam, group = divmod(position, 4)
+            bench.model.events.append((im.ERR_CORRECTABLE, im.UNIT_INGEST, beam, 0,
+                                       (group << 5) | sample, 0))
     await bench.run([packets[0]] + round_packets(bench, 1))
     await bench.finish()
 

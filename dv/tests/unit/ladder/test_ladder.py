@@ -121,6 +121,7 @@ async def reset(dut):
     dut.in_valid_i.value = 0
     dut.out_ready_i.value = 0
     dut.error_ready_i.value = 1
+    dut.scrub_req_i.value = 0
     await ClockCycles(dut.clk_i, 3)
     dut.rst_ni.value = 1
 

@@ -169,6 +169,7 @@ class NearBench:
         dut.plan_valid_i.value = 0
         dut.plan_data_i.value = 0
         dut.error_ready_i.value = 1
+        dut.scrub_req_i.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         cocotb.start_soon(self.plan_port())

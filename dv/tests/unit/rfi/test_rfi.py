@@ -53,6 +53,7 @@ class Bench:
         dut.mask_valid_i.value = 0
         dut.counter_read_i.value = 0
         dut.error_ready_i.value = 1
+        dut.scrub_req_i.value = 0
         config = PACKAGE.encode("config_t", {
             "channels_log2": self.channels.bit_length() - 1, "span": SPAN_CODES[self.span],
             "clip_threshold": self.settings.clip_threshold,

@@ -1,0 +1,7 @@
+"""nsp_top beam-state wiring"""
+
+from topbuild import run_top
+
+
+def test_quarantine_and_release():
+    run_top("tb_fault_wiring")
