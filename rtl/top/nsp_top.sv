@@ -431,12 +431,12 @@ module nsp_top
     .mem_response_i      (mem_response[ClientBoxcar]),
     .counter_read_i      (counter_read),
     .counter_data_o      (boxcar_counter),
-    .scrub_req_i         (1'b0),
-    .scrub_answer_o      (),
+    .scrub_req_i         (scrub_req[ScrubBoxcar]),
+    .scrub_answer_o      (scrub_answer[ScrubBoxcar]),
     .error_valid_o       (unit_error_valid[5]),
     .error_ready_i       (unit_error_ready[5]),
     .error_o             (unit_error[5]),
-    .error_span_o        ()
+    .error_span_o        (unit_error_span[5])
   );
 
   // The cluster samples its configuration with each header, so give it the header's epoch
@@ -579,20 +579,15 @@ module nsp_top
     .out_span_o (error_span)
   );
 
-  // Leave the boxcar's scrub group idle and its events at one grain until it has the ports
-  assign unit_error_span[5] = '0;
-  assign scrub_answer[ScrubBoxcar] = '0;
-
   // Collect initialization and counters
   assign init_done = &unit_init_done;
   assign counter_data = ingest_counter | rfi_counter | far_counter | boxcar_counter | cand_counter;
 
-  // Sink the signals that no unit uses yet. The fault limits wait for the beam state machine and
-  // the patrol scrub, the far engine takes plan data at its fixed latency without a valid, and the
-  // boxcar's scrub request waits for its scrub port.
+  // Sink the signals that no unit uses. The far engine takes plan data at its fixed latency without
+  // a valid.
   logic unused;
   assign unused = ^{plan_poison, ingest_error_lost, fault_limits, mem_read_valid[ClientCand],
-                    mem_read[ClientCand], engine_plan_valid[1], scrub_req[ScrubBoxcar]};
+                    mem_read[ClientCand], engine_plan_valid[1]};
 
   // Port checks
   `NSP_ASSERT(PacketInputHeldDuringInit, init_busy |-> !s_axis_tready_o, clk_i, rst_n)
