@@ -54,6 +54,18 @@ module nsp_rfi_lane
   } carry_t;
 
   carry_t carry_q[Latency+1];
+  config_t config_q;
+
+  // Register the configuration near its loads
+  // The clip, shift and mask settings otherwise reach the late stages straight from the epoch
+  // select. They change only between channel groups, after the pipeline has drained.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      config_q <= '0;
+    end else begin
+      config_q <= config_i;
+    end
+  end
 
   // Register the input
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,7 +402,7 @@ module nsp_rfi_lane
         logic [ScaledW-1:0] magnitude;
         magnitude = value_q[sample][ScaledW-1] ? -value_q[sample] : value_q[sample];
         excised[sample] = carry_q[StageOutcome-1].present[sample]
-            && (magnitude > ScaledW'(config_i.clip_threshold));
+            && (magnitude > ScaledW'(config_q.clip_threshold));
         passed[sample] = carry_q[StageOutcome-1].present[sample] && !excised[sample] && !channel_masked;
         if (!passed[sample]) begin
           clean_q[sample] <= '0;
@@ -490,8 +502,8 @@ module nsp_rfi_lane
   logic signed [DiffW:0] spread_step_q;
   logic [3:0] used_count_5_q;
 
-  assign mean_shift   = (config_i.mean_shift > 8'd15) ? 4'd15 : config_i.mean_shift[3:0];
-  assign spread_shift = (config_i.spread_shift > 8'd15) ? 4'd15 : config_i.spread_shift[3:0];
+  assign mean_shift   = (config_q.mean_shift > 8'd15) ? 4'd15 : config_q.mean_shift[3:0];
+  assign spread_shift = (config_q.spread_shift > 8'd15) ? 4'd15 : config_q.spread_shift[3:0];
 
   function automatic logic signed [DiffW:0] shift_round(logic signed [DiffW:0] value,
                                                         logic [3:0] shift);
@@ -547,10 +559,10 @@ module nsp_rfi_lane
         new_spread = MeanW'((DiffW + 1)'(carry_q[StageState-1].state.spread) + spread_step_q);
       end
     end
-    trip = (excised_total_q[StageState-1] > config_i.excision_limit[3:0])
-        && (config_i.excision_limit < 8'd8);
-    if (new_seeded && (((new_spread >> 8) < MeanW'(config_i.spread_low))
-                       || ((new_spread >> 8) > MeanW'(config_i.spread_high)))) begin
+    trip = (excised_total_q[StageState-1] > config_q.excision_limit[3:0])
+        && (config_q.excision_limit < 8'd8);
+    if (new_seeded && (((new_spread >> 8) < MeanW'(config_q.spread_low))
+                       || ((new_spread >> 8) > MeanW'(config_q.spread_high)))) begin
       trip = 1'b1;
     end
   end
@@ -608,7 +620,7 @@ module nsp_rfi_lane
       out_state_o.mean <= new_mean;
       out_state_o.spread <= new_spread;
       out_state_o.seeded <= new_seeded;
-      out_state_o.hold <= trip ? config_i.mask_hold
+      out_state_o.hold <= trip ? config_q.mask_hold
                                : ((carry_q[StageState-1].state.hold != '0) ? carry_q[StageState-1].state.hold - 1'b1
                                                                  : '0);
       out_state_o.zero <= '0;
