@@ -5,10 +5,10 @@ from collections import Counter
 import cocotb
 
 from nspmodel import Model
-from nspmodel.config import GROUP_CHANNELS
-from nspmodel.config import register_values
+from nspmodel.config import GRAIN_SAMPLES, GROUP_CHANNELS, Config
 from nsptb.bench import Bench
-from nsptb.bringup import commit, epoch_of, load_plan, set_regions, write_enables
+from nsptb.bringup import (RESET_CHANNELS, RESET_SPAN, bring_up, epoch_of, frame_packet,
+                           wait_applied)
 from nsptb.monitors import RowStreamMonitor
 from nsptb.packets import PacketStream
 from nsptb.svpackage import nsp_pkg
@@ -17,13 +17,13 @@ from tb_datapath import ItemChecker, expected_items, run_config
 CHANNELS = 64
 DELAY = 64
 ROUNDS = 7
+DEEP_ROUNDS = 36
+DEEP_SEQUENCE = 2
 FLUSH_TIMEOUT = 3000
-COMMIT_POLL = 32
-STARTUP = 3
 SETTLE_POLL = 2000
 SETTLE_LIMIT = 60_000
-PROLOGUE = 2
 CYCLE_LIMIT = 400_000
+DEEP_CYCLE_LIMIT = 2_000_000
 INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountFlaggedReject", "CountFlaggedShort",
                    "CountFlaggedOff", "CountFlaggedQuar", "CountDuplicate", "CountLate",
                    "CountCrcFail", "CountHeaderFail", "CountDroppedOff")
@@ -103,6 +103,12 @@ def no_fault(stream, packets):
     return packets
 
 
+def lose_deep_packet(stream, packets):
+    """Lose one packet of the top channel group early enough that the deepest level-2 row
+    reads it before the run ends."""
+    return stream.lose(packets, indices={find(packets, 1, 0, DEEP_SEQUENCE)})
+
+
 FAULTS = {
     "clean": no_fault,
     "packet_loss": lose_packets,
@@ -112,6 +118,7 @@ FAULTS = {
     "bad_headers": break_headers,
     "stalled_beam": stall_beam(2, 3),
     "stall_quarantine": stall_beam(1, 5),
+    "deep_track_loss": lose_deep_packet,
 }
 
 # Beams whose counters a fault changes; a header with a beam out of range is counted on beam 0
@@ -121,12 +128,13 @@ COUNTED_ON = {"bad_headers": {0, 1}}
 class Run:
     """One faulted run: its packets, the model of the faulted and of the clean run."""
 
-    def __init__(self, name, seed):
+    def __init__(self, name, seed, rounds=ROUNDS):
         self.name = name
+        self.rounds = rounds
         self.config = run_config(2, CHANNELS, DELAY, seed)
         stream = PacketStream(beams=self.config.beams, channels=CHANNELS, span=self.config.span,
                               seed=seed)
-        clean = stream.ordered(ROUNDS)
+        clean = stream.ordered(rounds)
         self.clean_packets = len(clean)
         self.clean_results = Model(self.config).run([words(packet) for packet in clean])
 
@@ -141,27 +149,18 @@ class Run:
         self.touched = {1}
         self.counted = self.touched | COUNTED_ON.get(name, set())
 
-        # Model the start-up packets alone, which are released as soon as they arrive
-        for packet in self.packets[:STARTUP]:
-            assert not packet.faults, "a fault falls among the start-up packets"
-        self.startup = Model(self.config).run([words(packet) for packet in
-                                               self.packets[:STARTUP]], input_stopped=False)
-
     def expected(self, beam):
-        """Ingest counters of one beam that the packets after the start-up add."""
-        return {name: self.faulted.counters[beam][name] - self.startup.counters[beam][name]
-                for name in INGEST_COUNTERS}
+        """Ingest counters of one beam in the faulted run."""
+        return {name: self.faulted.counters[beam][name] for name in INGEST_COUNTERS}
 
     def tiles(self, beam):
-        """Tiles of one beam released after the start-up, once the flush timer has run."""
-        startup = sum(1 for tile in self.startup.tiles if tile.beam == beam)
-        return ROUNDS * self.config.groups - startup
+        """Tiles of one beam released once the flush timer has run."""
+        return sum(1 for tile in self.faulted.tiles if tile.beam == beam)
 
     def delivered(self):
-        """Channel-samples of good packets per beam after the start-up, from the
-        testbench's own bookkeeping."""
+        """Channel-samples of good packets per beam, from the testbench's own bookkeeping."""
         samples = Counter()
-        for beam, _, _ in self.stream.delivered(self.packets[STARTUP:]):
+        for beam, _, _ in self.stream.delivered(self.packets):
             samples[beam] += 1
         return samples
 
@@ -260,8 +259,7 @@ def check_counters(run, counters, log):
     problems = []
     for beam, values in counters.items():
         faulted = run.expected(beam)
-        clean = {name: run.clean_results.counters[beam][name] - run.startup.counters[beam][name]
-                 for name in INGEST_COUNTERS}
+        clean = {name: run.clean_results.counters[beam][name] for name in INGEST_COUNTERS}
         differences = {name[5:]: (values[name], faulted[name]) for name in INGEST_COUNTERS
                        if values[name] != faulted[name]}
         if differences:
@@ -299,8 +297,7 @@ def check_log(run, entries, overflow, log):
     unit = package.constants[INGEST_UNIT]
     seen = {(names.get(kind, kind), beam) for kind, source, beam, _, _ in entries
             if source == unit}
-    expected = {(event.kind, event.beam) for event in
-                run.faulted.events[len(run.startup.events):]}
+    expected = {(event.kind, event.beam) for event in run.faulted.events}
     log.info("log: %d entries, overflow %d, ingest keys %s", len(entries), overflow, sorted(seen))
     for kind, source, beam, detail, grain in entries:
         log.info("log entry: kind %s unit %d beam %d grain %d detail 0x%x", names.get(kind, kind),
@@ -310,83 +307,53 @@ def check_log(run, entries, overflow, log):
     return []
 
 
-async def configure(bench, config, plan):
-    """Load the plan bank, write the run-time registers and the beam regions, and commit.
-
-    The commit is applied by the first packets of the run, which are checked against the
-    reset geometry, unlike the bring-up of the datapath tests. Returns the epoch that the
-    commit applies."""
-    registers = bench.registers
-    await load_plan(bench, plan, config.plan_bank)
-    for name, value in register_values(config).items():
-        if not name.startswith("BEAM_ENABLE"):
-            await registers.write(name, value)
-    await write_enables(bench, config.enabled)
-    await set_regions(bench, plan, config.beams)
-    status = await registers.read("STATUS")
-    epoch = epoch_of(bench, status)
-    assert epoch == 0, f"STATUS.EPOCH is {epoch} before the first commit, reset value is 0"
-    await commit(bench)
-    return (epoch + 1) % 4
-
-
-async def start(dut, run, seed):
-    bench = Bench(dut, seed=seed, cycle_limit=CYCLE_LIMIT)
+async def start(dut, run, seed, registers=(), cycle_limit=CYCLE_LIMIT):
+    """Reset, bring the block up in the run's geometry and return the bench, the row monitor,
+    the epoch of the run's items and the counters and log entries that the bring-up left."""
+    bench = Bench(dut, seed=seed, cycle_limit=cycle_limit)
     monitor = RowStreamMonitor(dut, bench.clock, bench.watchdog)
     bench.start()
     monitor.start()
     await bench.reset()
     await bench.wait_init()
-    epoch = await configure(bench, run.config, run.faulted_model.plan)
     await bench.registers.write("FLUSH_TIMEOUT", FLUSH_TIMEOUT)
-    return bench, monitor, epoch
-
-
-async def send_startup(bench, run):
-    """Send the start-up packets and return the counters and log entries they leave.
-
-    Beam 0's first packets go alone, because the first release raises the frame boundary
-    that applies the commit and every later packet is checked against the configuration in
-    force. Then one packet of beam 1 goes, so that the window has taken its first packet
-    under the new MODE before the baseline is read.
-    """
-    dut = bench.dut
-    dut._log.info("%s: sending %d packets (%d in the clean run), faults %s", run.name,
-                  len(run.packets), run.clean_packets, dict(run.faults))
-    for packet in run.packets[:PROLOGUE]:
-        assert (packet.beam, packet.sequence) == (0, 0)
-    assert await bench.axis.send(run.packets[:PROLOGUE], run.stream), "reset cut a packet short"
-    pending_bit = bench.registers.const("StatusCommitPendingBit")
-    while await bench.registers.read("STATUS") >> pending_bit & 1:
-        await bench.clock.cycles(COMMIT_POLL)
-    dut._log.info("commit applied after %d packets, seen at cycle %d", PROLOGUE,
-                  bench.clock.cycle)
-    assert await bench.axis.send(run.packets[PROLOGUE:STARTUP], run.stream), \
-        "reset cut a packet short"
+    for name, value in registers:
+        await bench.registers.write(name, value)
+    epoch = await bring_up(bench, run.config, run.faulted_model.plan)
     zero = {beam: dict.fromkeys(INGEST_COUNTERS, 0) for beam in range(run.config.beams)}
-    startup = [sum(1 for tile in run.startup.tiles if tile.beam == beam)
-               for beam in range(run.config.beams)]
-    baseline = await settled_counters(bench, run, zero, startup)
+    baseline = difference(await read_counters(bench, run.config.beams), zero)
     entries, overflow = await read_log(bench)
     for beam, values in baseline.items():
-        dut._log.info("start-up counters of beam %d: %s", beam,
+        dut._log.info("bring-up counters of beam %d: %s", beam,
                       {name[5:]: value for name, value in values.items() if value})
-    dut._log.info("start-up log: %s, overflow %d", entries, overflow)
-    return baseline, entries
+    dut._log.info("bring-up log: %s, overflow %d", entries, overflow)
+    return bench, monitor, epoch, baseline, entries
 
 
-async def send(bench, run):
-    assert await bench.axis.send(run.packets[STARTUP:], run.stream), \
-        "reset cut the packet input short"
+async def send(bench, run, epoch):
+    """Send every packet of the run, check that the enabling commit applies on its first
+    round, and return when the last packet is taken."""
+    bench.log.info("%s: sending %d packets (%d in the clean run), faults %s", run.name,
+                   len(run.packets), run.clean_packets, dict(run.faults))
+    sender = cocotb.start_soon(bench.axis.send(run.packets, run.stream))
+    status = await wait_applied(bench, sender)
+    assert epoch_of(bench, status) == epoch, \
+        f"STATUS.EPOCH {epoch_of(bench, status)} after the enabling commit, expected {epoch}"
+    prime_starts = []
+    for beam in range(run.config.beams):
+        await bench.registers.write("BEAM_SELECT", beam)
+        prime_starts.append(await bench.registers.read("BEAM_PRIME_START"))
+    assert prime_starts == [0] * run.config.beams, \
+        f"BEAM_PRIME_START {prime_starts}, expected grain 0, the run's first frame boundary"
+    assert await sender, "reset cut the packet input short"
     bench.log.info("all packets sent at cycle %d", bench.clock.cycle)
 
 
 async def counters_case(dut, name, seed=21):
     """Send a faulted stream and check the ingest counters, the accounting and the log."""
     run = Run(name, seed)
-    bench, _, _ = await start(dut, run, seed)
-    baseline, _ = await send_startup(bench, run)
-    await send(bench, run)
+    bench, _, epoch, baseline, _ = await start(dut, run, seed)
+    await send(bench, run, epoch)
     tiles = [run.tiles(beam) for beam in range(run.config.beams)]
     counters = await settled_counters(bench, run, baseline, tiles)
     problems = check_accounting(run, counters, dut._log)
@@ -398,32 +365,50 @@ async def counters_case(dut, name, seed=21):
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
-async def rows_case(dut, name, seed=21):
+async def rows_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT):
     """Send a faulted stream and compare every far-to-boxcar item with the model."""
-    run = Run(name, seed)
+    run = Run(name, seed, rounds)
     untouched = check_untouched_rows(run)
-    bench, monitor, epoch = await start(dut, run, seed)
+    bench, monitor, epoch, _, _ = await start(dut, run, seed, cycle_limit=cycle_limit)
     expected = items_of(run.faulted.row_beats, epoch)
     dut._log.info("model: %d items, %d of them of untouched beams as in a clean run",
                   len(expected), untouched)
-    await send_startup(bench, run)
-    await send(bench, run)
     checker = ItemChecker(expected, monitor, dut._log)
+    await send(bench, run, epoch)
     await bench.watchdog.wait_for(checker.update, "every expected item or a mismatch")
     assert not checker.mismatches, f"first mismatch: {checker.mismatches[0]}"
     dut._log.info("%d items match the model", checker.items)
 
 
+def deepest_row_counts_differ(run):
+    """Grains at which the count of beam 1's deepest level-2 row differs between the faulted
+    and the clean model."""
+    def deepest(results):
+        counts = {}
+        for item in items_of(results.row_beats, 0):
+            header = item["header"]
+            if (header["beam"], header["level"]) == (1, 2) and item["rows"]:
+                counts[header["grain"]] = item["rows"][-1]["count"]
+        return counts
+
+    faulted, clean = deepest(run.faulted), deepest(run.clean_results)
+    return sorted(grain for grain in clean if faulted.get(grain) != clean[grain])
+
+
 @cocotb.test()
 async def startup(dut):
-    """The start-up packets of a clean run are counted and logged as the model says."""
+    """The bring-up's frame packet is counted on beam 0 as the model of an OFF beam in the
+    reset geometry says, and logs nothing."""
     run = Run("clean", 21)
-    bench, _, _ = await start(dut, run, 21)
-    counters, entries = await send_startup(bench, run)
-    expected = {beam: {name: run.startup.counters[beam][name] for name in INGEST_COUNTERS}
-                for beam in range(run.config.beams)}
-    assert counters == expected, f"start-up counters {counters}, model {expected}"
-    assert not entries, f"start-up log entries {entries}, model none"
+    _, _, _, counters, entries = await start(dut, run, 21)
+    reset_geometry = Config(beams=1, channels=RESET_CHANNELS, delay=DELAY, span=RESET_SPAN)
+    model = Model(reset_geometry, state_changes={0: {0: "off"}})
+    frame = model.run([words(frame_packet())], input_stopped=False)
+    expected = {beam: {name: frame.counters[beam][name] if beam == 0 else 0
+                       for name in INGEST_COUNTERS} for beam in range(run.config.beams)}
+    dut._log.info("frame packet model counters %s", expected[0])
+    assert counters == expected, f"bring-up counters {counters}, model {expected}"
+    assert not entries, f"bring-up log entries {entries}, model none"
 
 
 @cocotb.test()
@@ -467,10 +452,9 @@ async def stall_quarantine(dut):
     released tiles are still all counted."""
     seed = 21
     run = Run("stall_quarantine", seed)
-    bench, _, _ = await start(dut, run, seed)
-    await bench.registers.write("STALL_GRAINS", STALL_GRAINS)
-    baseline, _ = await send_startup(bench, run)
-    await send(bench, run)
+    bench, _, epoch, baseline, _ = await start(dut, run, seed,
+                                               registers=[("STALL_GRAINS", STALL_GRAINS)])
+    await send(bench, run, epoch)
     tiles = [run.tiles(beam) for beam in range(run.config.beams)]
     counters = await settled_counters(bench, run, baseline, tiles)
     problems = []
@@ -528,3 +512,17 @@ async def bad_headers_rows(dut):
 @cocotb.test()
 async def stalled_beam_rows(dut):
     await rows_case(dut, "stalled_beam")
+
+
+@cocotb.test()
+async def deep_track_loss_rows(dut):
+    """A lost packet of the top channel group reaches the deepest level-2 row, whose track
+    spans the largest sweep, and every row grain still equals the model."""
+    run = Run("deep_track_loss", 21, DEEP_ROUNDS)
+    grains = deepest_row_counts_differ(run)
+    reach = (DEEP_SEQUENCE * run.config.span + 4 * run.config.delay) // GRAIN_SAMPLES
+    dut._log.info("model: the lost packet lowers the deepest level-2 row's count at grains %s, "
+                  "the largest sweep reaches it at grain %d", grains, reach)
+    assert grains and grains[-1] >= reach, \
+        "the deepest level-2 row does not read the lost top-channel packet at its largest lag"
+    await rows_case(dut, "deep_track_loss", rounds=DEEP_ROUNDS, cycle_limit=DEEP_CYCLE_LIMIT)

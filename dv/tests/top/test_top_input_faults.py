@@ -7,16 +7,13 @@ from topbuild import HERE, file_list
 
 BUILD = "top_faults"
 
-# Reasons of the cases that fail today, in the order the checks report them. The run's first
-# packets go in the reset geometry before the first commit applies, which the specification's
-# Geometry changes section does not support, and every case fails on that start-up alone.
-DOUBLE_RELEASE = ("beam 0's first two tiles (grain 0, groups 0 and 1) are released a second time "
-                  "as gaps after the first commit, adding 512 FlaggedGap channel-samples and an "
-                  "ErrGap entry on beam 0")
-COUNTER_FAILURES = dict.fromkeys(("clean", "packet_loss", "duplicates", "late_packets",
-                                  "crc_errors", "bad_headers", "stalled_beam"), DOUBLE_RELEASE)
-ROWS_FAILURE = ("item 3 arrives as a beam-0 item with zero samples and counts where the model "
-                "has beam 1 grain 0 level 0, after the second release of beam 0's first tiles")
+# Cases that fail today, with the reason the check reports
+COUNTER_FAILURES = {
+    "bad_headers": ("a packet with a wrong format code but beam, channel and sequence in range "
+                    "marks its slot rejected (256 FlaggedReject where the model has FlaggedGap), "
+                    "where the model takes header fields in range as a passed header check"),
+}
+ROWS_FAILURES = {}
 
 
 def run_faults(testcase):
@@ -26,27 +23,37 @@ def run_faults(testcase):
                 public=True)
 
 
-def failing(fault, reason):
-    return pytest.param(fault, marks=pytest.mark.xfail(strict=True, reason=reason))
+def cases(names, failures):
+    params = []
+    for name in names:
+        marks = [pytest.mark.xfail(strict=True, reason=failures[name])] if name in failures else []
+        params.append(pytest.param(name, marks=marks))
+    return params
 
 
 def test_startup():
     run_faults("startup")
 
 
-@pytest.mark.parametrize("fault", [failing(fault, reason)
-                                   for fault, reason in COUNTER_FAILURES.items()])
+@pytest.mark.parametrize("fault", cases(("clean", "packet_loss", "duplicates", "late_packets",
+                                         "crc_errors", "bad_headers", "stalled_beam"),
+                                        COUNTER_FAILURES))
 def test_input_fault_counters(fault):
     run_faults(fault)
 
 
-@pytest.mark.xfail(strict=True, reason=DOUBLE_RELEASE)
 def test_stall_quarantine():
     run_faults("stall_quarantine")
 
 
-@pytest.mark.parametrize("fault", [failing(fault, ROWS_FAILURE) for fault in
-                                   ("packet_loss", "duplicates", "late_packets", "crc_errors",
-                                    "bad_headers", "stalled_beam")])
+@pytest.mark.parametrize("fault", cases(("packet_loss", "duplicates", "late_packets",
+                                         "crc_errors", "bad_headers", "stalled_beam"),
+                                        ROWS_FAILURES))
 def test_input_fault_rows(fault):
     run_faults(f"{fault}_rows")
+
+
+# The deepest level-2 track spans 4D input samples, so the run needs 36 rounds
+@pytest.mark.long
+def test_deep_track_loss():
+    run_faults("deep_track_loss_rows")
