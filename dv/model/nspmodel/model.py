@@ -48,13 +48,17 @@ class Model:
     effect at that grain, which must start a packet span. PRIME and REJOIN
     become RUN once they have lasted 4D input samples, and a confirmed
     sequence jump re-primes every searching beam at the new head. The model
-    runs one epoch, the slot given as epoch, and takes every memory read as good.
+    runs one configuration and takes every memory read as good. Items carry
+    the epoch slot given as epoch, or from a grain in epoch_changes on, the
+    slot that it maps that grain to, as after a commit that changes only
+    beam enables or thresholds that the model's configuration does not use.
     """
 
     def __init__(self, config, plan=None, host_mask=None, prime_start=0, state_changes=None,
-                 epoch=0):
+                 epoch=0, epoch_changes=None):
         self.config = config
         self.epoch = epoch
+        self.epoch_changes = sorted((epoch_changes or {}).items())
         self.plan = plan or compute_plan(config.channels, config.delay, config.top_frequency,
                                          config.bottom_frequency)
         self.host_mask = (np.zeros(config.channels, dtype=bool) if host_mask is None
@@ -105,6 +109,14 @@ class Model:
         if state in ("prime", "rejoin") and (grain - start) * GRAIN_SAMPLES >= 4 * self.config.delay:
             return "run"
         return state
+
+    def epoch_at(self, grain):
+        """Epoch slot of the items of a grain."""
+        slot = self.epoch
+        for start, changed in self.epoch_changes:
+            if grain >= start:
+                slot = changed
+        return slot
 
     def prime_start(self, beam, grain):
         """The grain of the latest PRIME or REJOIN entry at or before grain, else 0."""
@@ -219,7 +231,7 @@ class Model:
 
     def _flush_item(self, beam, grain):
         """Send the header-only item of a beam that leaves the search."""
-        header = ItemHeader(beam, grain, 0, self.epoch, self.beam_state(beam, grain),
+        header = ItemHeader(beam, grain, 0, self.epoch_at(grain), self.beam_state(beam, grain),
                             self.prime_start(beam, grain - 1), True)
         self.results.row_beats.append(RowBeat(True, header, last=True))
         self.results.hits.append((header, []))
@@ -230,7 +242,8 @@ class Model:
         beam, level, grain = item.beam, item.level, item.grain
         self.results.ladder.append(item)
         prime_start = self.prime_start(beam, grain)
-        header = ItemHeader(beam, grain, level, self.epoch, self.beam_state(beam, first_grain),
+        header = ItemHeader(beam, grain, level, self.epoch_at(grain),
+                            self.beam_state(beam, first_grain),
                             prime_start, level == 0 and grain == prime_start)
         rows, counts = self.transforms[(beam, level)].step(item.values, item.counts)
         first_row = self.plan.level_low_row(level) if level else 0

@@ -328,3 +328,39 @@ async def pulses_64_channels(dut):
     """Two beams of 64 channels, D = 64, pulses at every level."""
     await pulse_case(dut, 2, 64, 64, seed=21)
 
+
+
+def range_pulses(config, rng):
+    """Pulses at the low end, the middle and the top of every level's sweep range, each in
+    its own beam and time so that no two share a cluster."""
+    delay = config.delay
+    pulses = []
+    for level in range(LEVELS):
+        low = 0 if level == 0 else (delay << (level - 1)) + (1 << level)
+        high = delay << level
+        for step, fraction in enumerate((0.1, 0.5, 0.95)):
+            sweep = float(int(low + fraction * (high - low)) + rng.integers(0, 1 << level))
+            width = 2 << level
+            position = LEVELS * level + step
+            end_time = int(sweep) + width + GRAIN_SAMPLES * (2 + 3 * (position // config.beams))
+            pulses.append((position % config.beams, Pulse(sweep, width, end_time, PULSE_SNR)))
+    return pulses
+
+
+async def range_pulse_case(dut, beams, channels, delay, seed):
+    """Noise with pulses over the sweep range of every level."""
+    config = run_config(beams, channels, delay, seed, search=True)
+    pulses = range_pulses(config, np.random.default_rng(seed + 1000))
+    await run_case(dut, config, pulse_grains(config, pulses), seed, pulses)
+
+
+@cocotb.test()
+async def pulses_256_channels(dut):
+    """Four beams of 256 channels, D = 64, pulses over every level's sweep range."""
+    await range_pulse_case(dut, 4, 256, 64, seed=22)
+
+
+@cocotb.test()
+async def pulses_1024_channels(dut):
+    """Four beams of 1,024 channels, D = 64, pulses over every level's sweep range."""
+    await range_pulse_case(dut, 4, 1024, 64, seed=23)

@@ -1,5 +1,7 @@
 """nsp_top main path against the model"""
 
+import pytest
+
 import nsp_sim
 from topbuild import HERE, file_list
 
@@ -23,3 +25,13 @@ def test_datapath_256_channels():
 def test_pulses_64_channels():
     run_datapath("pulses_64_channels")
 
+
+
+@pytest.mark.long
+def test_pulses_256_channels():
+    run_datapath("pulses_256_channels")
+
+
+@pytest.mark.long
+def test_pulses_1024_channels():
+    run_datapath("pulses_1024_channels")

@@ -1,0 +1,42 @@
+"""Reported S/N of injected pulses against the floating-point reference"""
+
+import pytest
+
+import nsp_sim
+from topbuild import HERE, file_list
+
+import tb_accuracy
+
+BUILD = "top_accuracy"
+
+# The block's descriptors equal the model's bit for bit, so the block misses where the model does
+MISSES = {
+    "high_snr": ("the reference model reports S/N 11.2% and 13.4% below the floating-point "
+                 "reference for the level-2 pulses (sweep 150 width 8 at S/N 50, sweep 240 "
+                 "width 4 at S/N 40) and 5.1% below for sweep 90 width 32"),
+    "low_snr": ("the reference model reports S/N 13.5% below, 10.9% above and 5.7% above the "
+                "floating-point reference for sweep 20 width 1, sweep 40 width 8 and sweep 200 "
+                "width 16, at S/N 10"),
+}
+
+
+def sweeps():
+    return [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=MISSES[name]))
+            if name in MISSES else name for name in sorted(tb_accuracy.SWEEPS)]
+
+
+@pytest.mark.parametrize("name", sweeps())
+def test_snr_sweep_model(name):
+    config, power, pulses = tb_accuracy.sweep_input(name)
+    print(f"running the reference model on sweep {name}", flush=True)
+    reported = tb_accuracy.model_snr(config, power)
+    misses = tb_accuracy.compare(pulses, tb_accuracy.references(power), reported, print)
+    assert not misses, f"{len(misses)} pulses beyond 5%, first: {misses[0]}"
+
+
+@pytest.mark.long
+@pytest.mark.parametrize("name", sweeps())
+def test_snr_sweep_block(name):
+    print(f"building nsp_top in {BUILD} and running tb_accuracy.{name}", flush=True)
+    sources = file_list() + file_list("rtl/common_sim.f")
+    nsp_sim.run(BUILD, "nsp_top", sources, "tb_accuracy", HERE, testcase=name, public=True)

@@ -1,0 +1,45 @@
+"""nsp_top end to end under traffic"""
+
+import pytest
+
+import nsp_sim
+from topbuild import HERE, file_list
+
+BUILD = "top_e2e"
+
+
+def run_e2e(testcase):
+    print(f"building nsp_top in {BUILD} and running tb_e2e.{testcase}", flush=True)
+    sources = file_list() + file_list("rtl/common_sim.f")
+    nsp_sim.run(BUILD, "nsp_top", sources, "tb_e2e", HERE, testcase=testcase, public=True)
+
+
+def test_trigger_backpressure():
+    run_e2e("trigger_backpressure")
+
+
+@pytest.mark.xfail(strict=True, reason=(
+    "beam 0's pulse candidate is never written (CountCandidates 0 on beam 0 with its trigger "
+    "sent), while the model closes its cluster at grain 13, after beam 1's flush at grain 8"))
+def test_beam_disabled_with_open_cluster():
+    run_e2e("beam_disabled_with_open_cluster")
+
+
+def test_ring_fills_in_rfi_burst():
+    run_e2e("ring_fills_in_rfi_burst")
+
+
+def test_memory_at_half_bandwidth():
+    run_e2e("memory_at_half_bandwidth")
+
+
+def test_reset_in_traffic_then_rerun():
+    run_e2e("reset_in_traffic_then_rerun")
+
+
+def test_first_cycle_after_init():
+    run_e2e("first_cycle_after_init")
+
+
+def test_plain_commit_with_open_cluster():
+    run_e2e("plain_commit_with_open_cluster")
