@@ -282,11 +282,12 @@ Tests
        from the first grain, progress watchdog
      - Review 4, row invariant
      - present
-   * - Pulse cases at 256 and 1,024 channels
-     - As ``test_pulses_64_channels``. A case of 26 grains needs hours of
-       simulation with the present near engine.
+   * - ``test_pulses_256_channels``, ``test_pulses_1024_channels``
+     - As ``test_pulses_64_channels`` on four beams at D = 64, with pulses at
+       the low end, the middle and the top of every level's sweep range. Long
+       cases.
      - Review 4, row invariant
-     - planned
+     - present
    * - ``test_top_latency``
      - P = 8, pulses completing at every position of a grain and in the last
        beam, latency in input intervals at every level
@@ -297,15 +298,24 @@ Tests
        Gaussian expectation
      - Review 2
      - planned
-   * - ``test_top_snr``
-     - Injected pulses at S/N 10 and above within 5% of the floating-point
-       reference at every level, with ``MEAN_SHIFT`` and ``SPREAD_SHIFT`` of 8
+   * - ``test_snr_sweep_model``, ``test_snr_sweep_block``
+     - Four beams of 256 channels at D = 64, one pulse per beam at S/N 10 to
+       50 over widths and sweeps at every level, with ``MEAN_SHIFT`` and
+       ``SPREAD_SHIFT`` of 8. The highest S/N of each beam, from the model
+       and from the host ring, within 5% of the floating-point reference.
+       Both are strict expected failures, and the block case is long.
      - Review 2
-     - planned
+     - present
+   * - ``test_memory_at_half_bandwidth``
+     - Two beams of 128 channels with one far stage, memory throttled to 50%
+       of port peak at 300-cycle latency. No input loss in the ingest
+       counters, and rows, descriptors and triggers against the model.
+     - Review 10, 11
+     - present
    * - ``test_top_throughput``
-     - Memory throttled to 50%: input loss, beats and read transactions per
-       item and cycles per beam and grain period, scaled to the top size with
-       the budget formulas
+     - Memory throttled to 50%: beats and read transactions per item and
+       cycles per beam and grain period, scaled to the top size with the
+       budget formulas
      - Review 10, 11, (a)
      - planned
    * - ``test_top_quarantine``
@@ -314,26 +324,70 @@ Tests
        largest sweep plus 64
      - Isolation target
      - planned
+   * - ``test_plan_bank_and_shift_commit``
+     - Two beams of 128 channels. A commit under traffic switches to plan
+       bank 1, loaded with another band's plan, and sets a far shift bit at
+       every level. Rows before the frame boundary follow the old plan, rows
+       from it the new plan with the history before it read as empty, and
+       every beam's prime start is the boundary.
+     - Review 5
+     - present
    * - ``test_top_commit_plan``
-     - New plan bank and far shift bit under traffic, busy bank refusal
+     - Busy bank refusal under traffic
      - Review 5
      - planned
-   * - ``test_top_mode_drain``
-     - Mode change while a beam drains, one flushed candidate per open
-       cluster
+   * - ``test_beam_disabled_with_open_cluster``,
+       ``test_plain_commit_with_open_cluster``
+     - A commit at a frame boundary while a pulse's cluster is open, one
+       disabling the beam and one changing nothing but the epoch. Rows with
+       the flush item, descriptors with the flushed candidate, and triggers
+       against the model.
      - Review 7
-     - planned
+     - present
+   * - ``test_trigger_backpressure``
+     - ``trig_ready_i`` low for the whole run, then random. Records plus
+       ``CountTriggerOverflow`` equal the model's trigger events, and the
+       records taken equal the model's in order.
+     - Nothing lost
+     - present
+   * - ``test_ring_fills_in_rfi_burst``
+     - A broadband burst at a low candidate threshold fills a ring of four
+       slots that the host reads only after the run. Consecutive sequence
+       numbers, normal descriptors in the model's order, written plus
+       ``CountCandOverflow`` equal to the model's candidates, at least one
+       dropped.
+     - Overflow, nothing lost
+     - present
    * - ``test_top_ring_faults``
-     - Ring SLVERR, ring full during an RFI burst
-     - Review 8, overflow
+     - Ring SLVERR with retries and fault
+     - Review 8
      - planned
-   * - ``test_startup``, ``test_input_fault_counters``,
-       ``test_input_fault_rows``, ``test_stall_quarantine``
+   * - ``test_reset_in_traffic_then_rerun``
+     - Reset with items in flight and memory requests outstanding, quiet
+       ports during the new initialization, then a new run from bring-up
+       against the model, counters included
+     - Reset
+     - present
+   * - ``test_first_cycle_after_init``
+     - A packet held from reset release is taken by the first cycle of the
+       init-done interrupt and counted, and a plan window read started in
+       that cycle succeeds
+     - Reset
+     - present
+   * - ``test_startup``, ``test_input_faults``, ``test_stall_quarantine``
      - Packet loss, duplicates, late packets, CRC and header errors and a
-       stalled beam on two beams of 64 channels. Ingest counters and the
-       error log against the model, untouched beams against a clean run.
-       Every case but ``test_startup`` is a strict expected failure.
+       stalled beam on two beams of 64 channels, brought up as *Geometry
+       changes* describes. Accounting of every released sample, ingest
+       counters, the error log and every row grain against the model,
+       untouched beams against a clean run. ``test_startup`` checks the
+       counters that the bring-up packet leaves.
+       ``test_input_faults[bad_headers]`` is a strict expected failure.
      - Sample invariant, input faults
+     - present
+   * - ``test_deep_track_loss``
+     - A lost packet of the top channel group read by the deepest level-2
+       row, every row grain against the model over 36 rounds. Long case.
+     - Input faults
      - present
    * - ``test_top_faults``
      - Lost top-channel packet on the deepest ladder track, double-bit error
@@ -345,6 +399,33 @@ Tests
        drop
      - Review (b)
      - planned
+
+Long cases
+----------
+
+Cases that need more than about 90 seconds of simulation carry the pytest
+marker ``long``. The top-level ``conftest.py`` deselects them unless the
+marker expression names them, so ``make test`` and CI never run them. You
+run them with
+
+.. code-block:: sh
+
+   build/venv/bin/python -m pytest -n 2 -q -m long dv/tests/top
+
+.. list-table:: Long cases
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Why it is long
+   * - ``test_deep_track_loss``
+     - The deepest level-2 track spans 4D input samples, so the run needs 36
+       rounds.
+   * - ``test_pulses_256_channels``, ``test_pulses_1024_channels``
+     - Level 2's top sweep needs 44 grains of four beams.
+   * - ``test_snr_sweep_block``
+     - The channel statistics settle with shifts of 8, so each run is 100
+       grains of four beams of 256 channels.
 
 Invariants
 ----------

@@ -5,13 +5,13 @@ import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from nspmodel import Model
-from nspmodel.config import Config
+from nspmodel.config import Config, register_values
 from nspmodel.dedisperse import Pulse
 from nspmodel.packets import build_packet
 from nspmodel.plan import compute_plan
 from nsptb.bench import INIT_LIMIT, Bench
 from nsptb.bringup import (RESET_CHANNELS, RESET_SPAN, bring_up, commit, frame_packet,
-                           wait_applied, write_enables)
+                           load_plan, wait_applied, write_enables)
 from nsptb.clocking import value_of
 from nsptb.counters import read_counter, read_counters
 from nsptb.monitors import HostRingReader, RowStreamMonitor
@@ -156,10 +156,6 @@ def check_ingest(counters, results, log):
                  {name[5:]: value for name, value in values.items() if value})
 
 
-def descriptor_type(raw):
-    return raw >> 8 & 0xFF
-
-
 @cocotb.test()
 async def trigger_backpressure(dut):
     """trig_ready_i held low for the whole run, then random: every trigger event is sent
@@ -246,6 +242,56 @@ async def plain_commit_with_open_cluster(dut):
 
 
 @cocotb.test()
+async def plan_bank_and_shift_commit(dut):
+    """A commit under traffic that switches to plan bank 1, loaded with another band's plan,
+    and sets the first far stage's shift bit at every level. Every beam primes at the frame
+    boundary, so the rows before it follow the old plan and the rows from it follow the new
+    plan with the history before it read as empty."""
+    frame = 4
+    switch = 2 * frame
+    grains = switch + 6
+    old = run_config(2, 128, 64, seed=58)
+    new = run_config(2, 128, 64, seed=58)
+    new.plan_bank, new.far_shift = 1, 0x010101
+    new.top_frequency, new.bottom_frequency = 1400.0, 1100.0
+    run = Run(dut, old, grains, 58, frame_grains=frame)
+    await run.bring_up()
+    next_epoch = (run.epoch + 1) % 4
+    new_plan = compute_plan(new.channels, new.delay, new.top_frequency, new.bottom_frequency)
+
+    # Expect the old plan's items before the switch and the new plan's from it
+    packets = [build_packet(packet.beam, packet.first_channel, packet.sequence, packet.power)
+               for packet in run.packets]
+    before = Model(old, plan=run.plan, epoch=run.epoch).run(packets)
+    after = Model(new, plan=new_plan, prime_start=switch, epoch=next_epoch).run(packets)
+    expected = [item for item in expected_items(before.row_beats)
+                if item["header"]["grain"] < switch]
+    expected += [item for item in expected_items(after.row_beats)
+                 if item["header"]["grain"] >= switch]
+    run.checker = ItemChecker(expected, run.monitor, dut._log)
+    run.checker.position = len(run.monitor.beats)
+    dut._log.info("model: %d items, plan bank %d from grain %d with far shift 0x%06x",
+                  len(expected), new.plan_bank, switch, new.far_shift)
+
+    # Load bank 1 and commit the new mode after the frame boundary before the switch
+    await run.send(0, switch - 2)
+    await run.wait_grain(1, switch - 3)
+    await load_plan(run.bench, new_plan, new.plan_bank)
+    values = register_values(new)
+    await run.bench.registers.write("MODE", values["MODE"])
+    await run.bench.registers.write("FAR_SHIFT", values["FAR_SHIFT"])
+    await commit(run.bench)
+    await run.send(switch - 2)
+    await run.check_rows()
+    prime_starts = []
+    for beam in range(old.beams):
+        await run.bench.registers.write("BEAM_SELECT", beam)
+        prime_starts.append(await run.bench.registers.read("BEAM_PRIME_START"))
+    assert prime_starts == [switch] * old.beams, \
+        f"BEAM_PRIME_START {prime_starts}, expected grain {switch} for every beam"
+
+
+@cocotb.test()
 async def ring_fills_in_rfi_burst(dut):
     """A broadband RFI burst at a low candidate threshold fills a ring of four slots that
     the host does not read. Every candidate is written in order or counted as dropped, and
@@ -280,6 +326,14 @@ async def ring_fills_in_rfi_burst(dut):
     dut._log.info("%d descriptors read, %d normal, %d overflow descriptors reporting %d lost, "
                   "CountCandOverflow %d", len(written), len(normal), len(written) - len(normal),
                   reported, dropped)
+
+    # Report per beam what was written
+    counted = await read_counters(run.bench.registers, ("CountCandidates",), range(config.beams))
+    for beam in range(config.beams):
+        dut._log.info("beam %d: CountCandidates %d, %d normal descriptors, model %d candidates",
+                      beam, counted[beam]["CountCandidates"],
+                      sum(1 for raw in normal if raw[6] == beam),
+                      sum(1 for candidate in results.candidates if candidate.beam == beam))
 
     # Check sequence numbers, then the candidates against the model's in order
     sequences = [int.from_bytes(raw[:4], "little") for raw in written]

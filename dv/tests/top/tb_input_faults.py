@@ -349,35 +349,34 @@ async def send(bench, run, epoch):
     bench.log.info("all packets sent at cycle %d", bench.clock.cycle)
 
 
-async def counters_case(dut, name, seed=21):
-    """Send a faulted stream and check the ingest counters, the accounting and the log."""
-    run = Run(name, seed)
-    bench, _, epoch, baseline, _ = await start(dut, run, seed)
-    await send(bench, run, epoch)
-    tiles = [run.tiles(beam) for beam in range(run.config.beams)]
-    counters = await settled_counters(bench, run, baseline, tiles)
-    problems = check_accounting(run, counters, dut._log)
-    problems += check_counters(run, counters, dut._log)
-    entries, overflow = await read_log(bench)
-    problems += check_log(run, entries, overflow, dut._log)
-    for problem in problems:
-        dut._log.error("%s", problem)
-    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
-
-
-async def rows_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT):
-    """Send a faulted stream and compare every far-to-boxcar item with the model."""
+async def fault_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT,
+                     counters=True):
+    """Send a faulted stream, compare every far-to-boxcar item with the model, then check
+    the ingest counters, the accounting and the log."""
     run = Run(name, seed, rounds)
     untouched = check_untouched_rows(run)
-    bench, monitor, epoch, _, _ = await start(dut, run, seed, cycle_limit=cycle_limit)
+    bench, monitor, epoch, baseline, _ = await start(dut, run, seed, cycle_limit=cycle_limit)
     expected = items_of(run.faulted.row_beats, epoch)
     dut._log.info("model: %d items, %d of them of untouched beams as in a clean run",
                   len(expected), untouched)
     checker = ItemChecker(expected, monitor, dut._log)
     await send(bench, run, epoch)
     await bench.watchdog.wait_for(checker.update, "every expected item or a mismatch")
-    assert not checker.mismatches, f"first mismatch: {checker.mismatches[0]}"
-    dut._log.info("%d items match the model", checker.items)
+    problems = [f"row stream: {line}" for line in checker.mismatches[:1]]
+    if not problems:
+        dut._log.info("%d items match the model", checker.items)
+
+    # Check the counters and the log once the flush timer has released every tile
+    if counters:
+        tiles = [run.tiles(beam) for beam in range(run.config.beams)]
+        values = await settled_counters(bench, run, baseline, tiles)
+        problems += check_accounting(run, values, dut._log)
+        problems += check_counters(run, values, dut._log)
+        entries, overflow = await read_log(bench)
+        problems += check_log(run, entries, overflow, dut._log)
+    for problem in problems:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
 def deepest_row_counts_differ(run):
@@ -413,37 +412,37 @@ async def startup(dut):
 
 @cocotb.test()
 async def clean(dut):
-    await counters_case(dut, "clean")
+    await fault_case(dut, "clean")
 
 
 @cocotb.test()
 async def packet_loss(dut):
-    await counters_case(dut, "packet_loss")
+    await fault_case(dut, "packet_loss")
 
 
 @cocotb.test()
 async def duplicates(dut):
-    await counters_case(dut, "duplicates")
+    await fault_case(dut, "duplicates")
 
 
 @cocotb.test()
 async def late_packets(dut):
-    await counters_case(dut, "late_packets")
+    await fault_case(dut, "late_packets")
 
 
 @cocotb.test()
 async def crc_errors(dut):
-    await counters_case(dut, "crc_errors")
+    await fault_case(dut, "crc_errors")
 
 
 @cocotb.test()
 async def bad_headers(dut):
-    await counters_case(dut, "bad_headers")
+    await fault_case(dut, "bad_headers")
 
 
 @cocotb.test()
 async def stalled_beam(dut):
-    await counters_case(dut, "stalled_beam")
+    await fault_case(dut, "stalled_beam")
 
 
 @cocotb.test()
@@ -485,37 +484,7 @@ async def stall_quarantine(dut):
 
 
 @cocotb.test()
-async def packet_loss_rows(dut):
-    await rows_case(dut, "packet_loss")
-
-
-@cocotb.test()
-async def duplicates_rows(dut):
-    await rows_case(dut, "duplicates")
-
-
-@cocotb.test()
-async def late_packets_rows(dut):
-    await rows_case(dut, "late_packets")
-
-
-@cocotb.test()
-async def crc_errors_rows(dut):
-    await rows_case(dut, "crc_errors")
-
-
-@cocotb.test()
-async def bad_headers_rows(dut):
-    await rows_case(dut, "bad_headers")
-
-
-@cocotb.test()
-async def stalled_beam_rows(dut):
-    await rows_case(dut, "stalled_beam")
-
-
-@cocotb.test()
-async def deep_track_loss_rows(dut):
+async def deep_track_loss(dut):
     """A lost packet of the top channel group reaches the deepest level-2 row, whose track
     spans the largest sweep, and every row grain still equals the model."""
     run = Run("deep_track_loss", 21, DEEP_ROUNDS)
@@ -525,4 +494,5 @@ async def deep_track_loss_rows(dut):
                   "the largest sweep reaches it at grain %d", grains, reach)
     assert grains and grains[-1] >= reach, \
         "the deepest level-2 row does not read the lost top-channel packet at its largest lag"
-    await rows_case(dut, "deep_track_loss", rounds=DEEP_ROUNDS, cycle_limit=DEEP_CYCLE_LIMIT)
+    await fault_case(dut, "deep_track_loss", rounds=DEEP_ROUNDS, cycle_limit=DEEP_CYCLE_LIMIT,
+                     counters=False)

@@ -8,12 +8,11 @@ from topbuild import HERE, file_list
 BUILD = "top_faults"
 
 # Cases that fail today, with the reason the check reports
-COUNTER_FAILURES = {
+FAILURES = {
     "bad_headers": ("a packet with a wrong format code but beam, channel and sequence in range "
                     "marks its slot rejected (256 FlaggedReject where the model has FlaggedGap), "
                     "where the model takes header fields in range as a passed header check"),
 }
-ROWS_FAILURES = {}
 
 
 def run_faults(testcase):
@@ -36,9 +35,8 @@ def test_startup():
 
 
 @pytest.mark.parametrize("fault", cases(("clean", "packet_loss", "duplicates", "late_packets",
-                                         "crc_errors", "bad_headers", "stalled_beam"),
-                                        COUNTER_FAILURES))
-def test_input_fault_counters(fault):
+                                         "crc_errors", "bad_headers", "stalled_beam"), FAILURES))
+def test_input_faults(fault):
     run_faults(fault)
 
 
@@ -46,14 +44,7 @@ def test_stall_quarantine():
     run_faults("stall_quarantine")
 
 
-@pytest.mark.parametrize("fault", cases(("packet_loss", "duplicates", "late_packets",
-                                         "crc_errors", "bad_headers", "stalled_beam"),
-                                        ROWS_FAILURES))
-def test_input_fault_rows(fault):
-    run_faults(f"{fault}_rows")
-
-
 # The deepest level-2 track spans 4D input samples, so the run needs 36 rounds
 @pytest.mark.long
 def test_deep_track_loss():
-    run_faults("deep_track_loss_rows")
+    run_faults("deep_track_loss")
