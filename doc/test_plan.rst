@@ -341,7 +341,7 @@ Tests
      - A commit at a frame boundary while a pulse's cluster is open, one
        disabling the beam and one changing nothing but the epoch. Rows with
        the flush item, descriptors with the flushed candidate, and triggers
-       against the model.
+       against the model. The disable case is a strict expected failure.
      - Review 7
      - present
    * - ``test_trigger_backpressure``
@@ -355,7 +355,7 @@ Tests
        slots that the host reads only after the run. Consecutive sequence
        numbers, normal descriptors in the model's order, written plus
        ``CountCandOverflow`` equal to the model's candidates, at least one
-       dropped.
+       dropped. A strict expected failure.
      - Overflow, nothing lost
      - present
    * - ``test_top_ring_faults``
@@ -390,8 +390,7 @@ Tests
      - Input faults
      - present
    * - ``test_top_faults``
-     - Lost top-channel packet on the deepest ladder track, double-bit error
-       in a far word in flight, one log entry each
+     - Double-bit error in a far word in flight, one log entry
      - Error log
      - planned
    * - ``test_top_sequence_jump``

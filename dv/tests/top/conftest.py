@@ -1,7 +1,5 @@
 """Long top-level cases"""
 
-import pytest
-
 LONG = "long"
 
 

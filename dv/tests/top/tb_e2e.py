@@ -16,7 +16,7 @@ from nsptb.clocking import value_of
 from nsptb.counters import read_counter, read_counters
 from nsptb.monitors import HostRingReader, RowStreamMonitor
 from nsptb.packets import PacketStream
-from tb_datapath import (BAND, DESCRIPTOR_BYTES, GRAIN_SAMPLES, NOISE_MEAN, NOISE_SIGMA,
+from tb_datapath import (DESCRIPTOR_BYTES, GRAIN_SAMPLES, NOISE_MEAN, NOISE_SIGMA,
                          RING_BASE, RING_SLOTS, ItemChecker, check_descriptors, check_triggers,
                          expected_items, pulse_grains, pulse_power, run_config)
 
@@ -26,6 +26,8 @@ INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountFlaggedReject", "Co
                    "CountFlaggedOff", "CountFlaggedQuar", "CountDuplicate", "CountLate",
                    "CountCrcFail", "CountHeaderFail", "CountDroppedOff")
 OVERFLOW_TYPE = 1
+RING_POLL_CYCLES = 500
+RING_IDLE_POLLS = 4
 LOST_OFFSET = 52
 
 
@@ -313,11 +315,11 @@ async def ring_fills_in_rfi_burst(dut):
     await run.send()
     await run.check_rows()
 
-    # Let the host read the ring from now on, until every written descriptor is read
-    run.ring.start()
-    await run.bench.clock.cycles(20 * DRAIN_CYCLES)
-    run.ring.running = False
-    await run.ring.drain()
+    # Read the ring as the host would until nothing new arrives for several polls
+    idle = 0
+    while idle < RING_IDLE_POLLS:
+        await run.bench.clock.cycles(RING_POLL_CYCLES)
+        idle = 0 if await run.ring.drain() else idle + 1
     dropped = await read_counter(run.bench.registers, "CountCandOverflow")
     written = [d["raw"].to_bytes(DESCRIPTOR_BYTES, "little") for d in run.ring.descriptors]
     normal = [raw for raw in written if raw[4] != OVERFLOW_TYPE]

@@ -50,3 +50,10 @@ def test_plain_commit_with_open_cluster():
 
 def test_plan_bank_and_shift_commit():
     run_e2e("plan_bank_and_shift_commit")
+
+
+def test_mode_change_while_draining():
+    print(f"building nsp_top in {BUILD} and running tb_mode_change", flush=True)
+    sources = file_list() + file_list("rtl/common_sim.f")
+    nsp_sim.run(BUILD, "nsp_top", sources, "tb_mode_change", HERE,
+                testcase="mode_change_while_draining", public=True)
