@@ -344,6 +344,15 @@ Tests
        against the model. The disable case is a strict expected failure.
      - Review 7
      - present
+   * - ``test_mode_change_while_draining``
+     - Both beams of a run of two beams of 64 channels are disabled by a
+       commit while each has an open cluster. While they drain, a geometry of
+       one beam of 128 channels is committed as *Geometry changes* describes.
+       The first run's rows, flush items, flushed candidates and triggers and
+       every row of the new geometry against the model. A strict expected
+       failure.
+     - Review 7
+     - present
    * - ``test_trigger_backpressure``
      - ``trig_ready_i`` low for the whole run, then random. Records plus
        ``CountTriggerOverflow`` equal the model's trigger events, and the

@@ -8,7 +8,8 @@ from nspmodel.config import register_values
 from nspmodel.dedisperse import Pulse
 from nspmodel.packets import build_packet
 from nspmodel.plan import compute_plan
-from nsptb.bringup import commit, load_plan, set_regions, wait_applied, write_enables
+from nsptb.bringup import (commit, load_plan, pending_of, set_regions, wait_applied,
+                           write_enables)
 from nsptb.packets import Packet, PacketStream
 from tb_datapath import (GRAIN_SAMPLES, ItemChecker, check_descriptors, check_triggers,
                          expected_items, pulse_power, run_config)
@@ -20,6 +21,22 @@ FIRST_GRAINS = 3 * FRAME_GRAINS
 SECOND_GRAINS = 6
 SECOND_PLAN_BANK = 1
 FRAME_POWER = 1000
+STATUS_POLL = 64
+COMMIT_LIMIT = 20_000
+
+
+async def wait_pending_clear(bench):
+    """Poll STATUS until no commit is pending and return it. Ingest may release the round
+    that raises the frame boundary some cycles after its last packet was taken."""
+    start = bench.clock.cycle
+    while True:
+        status = await bench.registers.read("STATUS")
+        if not pending_of(bench, status):
+            bench.log.info("commit applied, seen at cycle %d", bench.clock.cycle)
+            return status
+        assert bench.clock.cycle - start < COMMIT_LIMIT, \
+            f"commit still pending {COMMIT_LIMIT} cycles after the wait began"
+        await bench.clock.cycles(STATUS_POLL)
 
 
 @cocotb.test()
@@ -47,7 +64,7 @@ async def mode_change_while_draining(dut):
     await commit(bench)
     sender = cocotb.start_soon(bench.axis.send(run.packets[(SWITCH - 2) * first.beams
                                                            * first.groups:], run.stream))
-    await wait_applied(bench, sender)
+    await wait_pending_clear(bench)
     dut._log.info("beams disabled at cycle %d, %d row items seen so far", bench.clock.cycle,
                   len(run.monitor.items))
 
@@ -67,15 +84,21 @@ async def mode_change_while_draining(dut):
     # Make the frame boundary with one packet of the old geometry at the next frame
     frame = Packet(0, 0, FIRST_GRAINS // first.grains_per_span, first.span,
                    np.full((first.span, 32), FRAME_POWER, dtype=np.uint16))
-    frame_sender = cocotb.start_soon(bench.axis.send([frame]))
-    status = await wait_applied(bench, frame_sender)
+    assert await bench.axis.send([frame]), "reset cut the frame packet short"
+    status = await wait_pending_clear(bench)
     dut._log.info("new geometry applied, STATUS 0x%08x", status)
 
-    # Check the first run's items, flush items, candidates and triggers
+    # Check the first run's items, flush items, candidates and triggers, and keep a trigger
+    # mismatch until the new geometry has been checked too
     await run.check_rows()
     await run.ring.drain()
     check_descriptors(dut._log, results.descriptors, run.ring.descriptors)
-    check_triggers(dut._log, results.triggers, bench.triggers.records)
+    problems = []
+    try:
+        check_triggers(dut._log, results.triggers, bench.triggers.records)
+    except AssertionError as error:
+        dut._log.error("first run's triggers: %s", error)
+        problems.append(f"first run's triggers: {error}")
 
     # Enable the beam of the new geometry and run it from sequence 0
     await write_enables(bench, second.enabled)
@@ -97,3 +120,4 @@ async def mode_change_while_draining(dut):
     assert await sender, "reset cut the packet input short"
     run.checker = checker
     await run.check_rows()
+    assert not problems, problems[0]
