@@ -285,7 +285,7 @@ Tests
    * - ``test_pulses_256_channels``, ``test_pulses_1024_channels``
      - As ``test_pulses_64_channels`` on four beams at D = 64, with pulses at
        the low end, the middle and the top of every level's sweep range. Long
-       cases.
+       cases, and the 256-channel case is a strict expected failure.
      - Review 4, row invariant
      - present
    * - ``test_top_latency``
@@ -430,7 +430,8 @@ run them with
      - The deepest level-2 track spans 4D input samples, so the run needs 36
        rounds.
    * - ``test_pulses_256_channels``, ``test_pulses_1024_channels``
-     - Level 2's top sweep needs 44 grains of four beams.
+     - Level 2's top sweep needs 44 grains of four beams, about 11
+       CPU-minutes at 256 channels.
    * - ``test_snr_sweep_block``
      - The channel statistics settle with shifts of 8, so each run is 100
        grains of four beams of 256 channels.
