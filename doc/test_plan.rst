@@ -430,8 +430,7 @@ run them with
      - The deepest level-2 track spans 4D input samples, so the run needs 36
        rounds.
    * - ``test_pulses_256_channels``, ``test_pulses_1024_channels``
-     - Level 2's top sweep needs 44 grains of four beams, about 11
-       CPU-minutes at 256 channels.
+     - Level 2's top sweep needs 44 grains of four beams.
    * - ``test_snr_sweep_block``
      - The channel statistics settle with shifts of 8, so each run is 100
        grains of four beams of 256 channels.
