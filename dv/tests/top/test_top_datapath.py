@@ -1,5 +1,7 @@
 """nsp_top main path against the model"""
 
+import pytest
+
 import nsp_sim
 from topbuild import HERE, file_list
 
@@ -23,3 +25,16 @@ def test_datapath_256_channels():
 def test_pulses_64_channels():
     run_datapath("pulses_64_channels")
 
+
+
+@pytest.mark.long
+@pytest.mark.xfail(strict=True, reason=(
+    "trigger 8 (beam 0, level 2, sweep 240, sample time 319) has S/N 662 where the model has "
+    "663, with every row, descriptor and other trigger equal"))
+def test_pulses_256_channels():
+    run_datapath("pulses_256_channels")
+
+
+@pytest.mark.long
+def test_pulses_1024_channels():
+    run_datapath("pulses_1024_channels")
