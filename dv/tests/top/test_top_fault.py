@@ -1,0 +1,26 @@
+"""nsp_top fault confinement"""
+
+import nsp_sim
+from topbuild import HERE, file_list
+
+
+def run_fault(module, testcase):
+    print(f"building nsp_top and running {module}.{testcase}", flush=True)
+    sources = file_list() + file_list("rtl/common_sim.f")
+    nsp_sim.run("top_fault", "nsp_top", sources, module, HERE, testcase=testcase, public=True)
+
+
+def test_quarantine_stall():
+    run_fault("tb_fault_quarantine", "stall")
+
+
+def test_quarantine_write_response():
+    run_fault("tb_fault_quarantine", "write_response")
+
+
+def test_quarantine_error_limit():
+    run_fault("tb_fault_quarantine", "error_limit")
+
+
+def test_straddling_pulse():
+    run_fault("tb_fault_quarantine", "straddling_pulse")
