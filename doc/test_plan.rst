@@ -308,21 +308,69 @@ Tests
        the budget formulas
      - Review 10, 11, (a)
      - planned
-   * - ``test_top_quarantine``
-     - One beam quarantined, the others identical to an error-free run, a
-       pulse straddling the quarantine, trigger after rejoin within one
-       largest sweep plus 64
-     - Isolation target
-     - planned
+   * - ``test_quarantine_stall``, ``test_quarantine_write_response``,
+       ``test_quarantine_error_limit``
+     - Beam 1 of two beams of 64 channels at D = 64 is quarantined by a
+       stall, by one SLVERR write response or by double-bit read errors above
+       ``ERR_LIMIT``, serves ``QUAR_GRAINS`` and rejoins. Beam 0's row stream,
+       candidates and triggers equal an error-free run of the same input,
+       beam 1's row stream equals the model of its state changes, and beam 1
+       triggers on a pulse at the largest sweep within one largest sweep plus
+       64 input samples of the rejoin. The test prints that delay. The run
+       invariants close each case.
+     - Isolation target, rejoin target
+     - present
+   * - ``test_quarantine_region``
+     - A commit shrinks ``BEAM_STRIDE`` below the beam layout. The layout is
+       the same for every beam, so both beams leave with ``ErrRegion`` and
+       their row stream follows the model up to the quarantine.
+     - Region check
+     - present
+   * - ``test_straddling_pulse``
+     - A pulse of beam 1 that starts before a stall quarantine and ends after
+       the rejoin gives no candidate, while the model finds it in an
+       error-free run
+     - Corner case
+     - present
+   * - ``test_far_word_double_bit``
+     - Two beams of 256 channels at D = 128. Two bits of one far-history
+       beat of beam 1 are flipped on the read data channel. Beam 0's rows
+       equal the model, the error is logged once with beam 1, and only items
+       in the logged span lose count.
+     - Corner case, poisoned beat
+     - present
+   * - ``test_scrub``
+     - A single-bit error planted in an idle word of plan bank 1 through the
+       macro model is corrected by the patrol scrub alone and logged once. A
+       double-bit error is logged once per scrub pass that reads it.
+     - Patrol scrub
+     - present
+   * - ``test_interrupts``
+     - INIT_DONE, COMMIT_DONE, QUARANTINE, RING_FAULT and LOG_NOT_EMPTY
+       raised, masked and cleared through ``IRQ_ENABLE``, ``IRQ_STATUS``,
+       ``IRQ_RAW`` and ``irq_o``, level sources set again after a clear while
+       still high
+     - Interrupts
+     - present
+   * - ``test_reset_with_quarantine``
+     - Reset alone in mid-traffic with beam 1 quarantined. An APB read and a
+       packet start in the first cycle after reset, the read is served, the
+       packet waits for initialization, and every register, counter, beam
+       state and the log are back to their reset values.
+     - Reset
+     - present
    * - ``test_top_commit_plan``
      - New plan bank and far shift bit under traffic, busy bank refusal
      - Review 5
      - planned
-   * - ``test_top_mode_drain``
-     - Mode change while a beam drains, one flushed candidate per open
-       cluster
-     - Review 7
-     - planned
+   * - ``test_mode_change_while_draining``
+     - Beam 1 is quarantined with a cluster open, and a commit that doubles D
+       and switches the plan bank applies while its flush item is in flight.
+       Items before the switch follow the old configuration, items after it
+       the new one with both beams primed, and the flushed candidate appears
+       once.
+     - Review 7, corner case
+     - present
    * - ``test_top_ring_faults``
      - Ring SLVERR, ring full during an RFI burst
      - Review 8, overflow
@@ -336,9 +384,12 @@ Tests
      - Sample invariant, input faults
      - present
    * - ``test_top_faults``
-     - Lost top-channel packet on the deepest ladder track, double-bit error
-       in a far word in flight, one log entry each
+     - Lost top-channel packet on the deepest ladder track, one log entry
      - Error log
+     - planned
+   * - ``test_top_log_overflow``, ``test_top_cand_overflow``
+     - LOG_OVERFLOW and CAND_OVERFLOW interrupts at the top
+     - Interrupts
      - planned
    * - ``test_top_sequence_jump``
      - One beam skips a sequence number, healthy beams see no gap or late
@@ -350,7 +401,12 @@ Invariants
 ----------
 
 The scoreboard checks these in every top-level test and in the unit tests
-where they apply.
+where they apply. The fault tests check the first three at the end of each
+run with ``dv/tb/nsptb/invariants.py``. There the samples that ingest passes
+on are compared with row 0 of every level-0 item plus the excised and masked
+counts, because row 0 has no delay and its count is the grain's valid
+channel-samples. An injected fault whose grain depends on pipeline timing is
+given as the window of grains it may be logged in.
 
 .. list-table:: Invariants
    :header-rows: 1

@@ -13,15 +13,25 @@ class FaultMemory(AxiMemory):
         super().__init__(*args, **kwargs)
         self.range_flips = []
         self.flipped = []
+        self.written = set()
 
-    def flip_range(self, low, high, bits, beats):
-        entry = {"low": low, "high": high, "mask": sum(1 << bit for bit in bits), "left": beats}
+    def flip_range(self, low, high, bits, beats, written_only=False):
+        """Flip bits in the next `beats` reads from [low, high). With written_only, only beats
+        that the master has written are hit, so the data read are newer than any prime start
+        of the run."""
+        entry = {"low": low, "high": high, "mask": sum(1 << bit for bit in bits), "left": beats,
+                 "written_only": written_only}
         self.range_flips.append(entry)
         return entry
 
+    def write_beat(self, address, data):
+        self.written.add(address // 64)
+        super().write_beat(address, data)
+
     def _armed(self, address):
         return [entry for entry in self.range_flips
-                if entry["left"] > 0 and entry["low"] <= address < entry["high"]]
+                if entry["left"] > 0 and entry["low"] <= address < entry["high"]
+                and (not entry["written_only"] or address // 64 in self.written)]
 
     def _drive_read(self, beat):
         if beat is not None:

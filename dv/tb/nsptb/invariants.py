@@ -223,11 +223,12 @@ def check_log(entries, overflow, injected, log, ignore=()):
     return problems
 
 
-def delivered_samples(stream, packets):
-    """Channel-samples per beam of the good packets sent."""
+def delivered_samples(packets):
+    """Channel-samples per beam of the good packets sent, counted packet by packet."""
     samples = Counter()
-    for beam, _, _ in stream.delivered(packets):
-        samples[beam] += 1
+    for packet in packets:
+        if set(packet.faults) <= {"reordered", "short"}:
+            samples[packet.beam] += packet.count * GROUP_CHANNELS
     return samples
 
 

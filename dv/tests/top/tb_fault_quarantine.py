@@ -4,6 +4,7 @@ import cocotb
 
 from nspmodel.faults import SpanReport, react, rejoin_grain
 from nsptb.axi_memory import SLVERR
+from nsptb.bringup import PAGE_BYTES, beam_stride, commit
 from nsptb.invariants import Injected
 from tb_datapath import run_config
 from tb_fault_run import (BEAMS, CHANNELS, DELAY, FAULTED, HEALTHY, LARGEST_SWEEP, QUARANTINE,
@@ -21,6 +22,8 @@ FLIP_BEATS = 64
 LINK_GRAINS = 2
 CLOSE_GRAINS = 3
 PLAN_GRAINS = 64
+REGION_FRAME = 4
+REGION_PAUSE = 7
 
 
 def run_grains(rejoin):
@@ -110,11 +113,14 @@ async def stall(dut):
 
 async def memory_fault_case(dut, seed, arm, kind, error_limit=None, exact_faulted=False):
     """Run to PAUSE_GRAIN, arm a memory fault on beam 1's region once its items reach
-    ARM_GRAIN, wait for the quarantine with the input stopped, then rejoin and pulse."""
-    rejoin = PAUSE_GRAIN + QUAR_GRAINS
-    grains = run_grains(rejoin)
+    ARM_GRAIN and wait for the quarantine. The beam leaves at the first span that ingest looks
+    up after the quarantine, which depends on pipeline timing, so the grain is read from the
+    beam's flush item and checked against the window of the fault. The rejoin pulse is placed
+    after the latest rejoin that window allows."""
+    latest_rejoin = PAUSE_GRAIN + QUAR_GRAINS
+    grains = run_grains(latest_rejoin)
     run = FaultRun(dut, seed=seed, grains=grains)
-    run.add_pulse(FAULTED, run.rejoin_pulse(rejoin))
+    run.add_pulse(FAULTED, run.rejoin_pulse(latest_rejoin))
     await run.start(fault_registers(error_limit))
     low, high = run.region(FAULTED)
     state = {"armed": None}
@@ -131,13 +137,28 @@ async def memory_fault_case(dut, seed, arm, kind, error_limit=None, exact_faulte
     await run.wait_state(FAULTED, QUARANTINE, f"the {kind} fault")
     assert state["armed"] is not None, "the fault was never armed"
     disarm(run)
-
-    # The quarantine takes effect at the next span, the first one not yet sent
-    changes = {PAUSE_GRAIN: {FAULTED: "quarantine"}, rejoin: {FAULTED: "rejoin"}}
     await run.send_until(grains)
-    injected = [Injected(kind, "UnitMem", FAULTED, ARM_GRAIN - 2, PAUSE_GRAIN - 1,
+
+    # Take the quarantine grain from the flush item and rejoin QUAR_GRAINS later
+    await run.bench.watchdog.wait_for(lambda: flush_grain(run) is not None,
+                                      f"the flush item of beam {FAULTED}")
+    leave = flush_grain(run)
+    run.log.info("beam %d left the search at grain %d", FAULTED, leave)
+    assert ARM_GRAIN < leave <= PAUSE_GRAIN, \
+        f"beam {FAULTED} left at grain {leave}, outside grains {ARM_GRAIN + 1} to {PAUSE_GRAIN}"
+    rejoin = leave + QUAR_GRAINS
+    changes = {leave: {FAULTED: "quarantine"}, rejoin: {FAULTED: "rejoin"}}
+    injected = [Injected(kind, "UnitMem", FAULTED, ARM_GRAIN - 2, leave - 1,
                          1 if kind == "ErrWriteResponse" else None)]
     await check_quarantined_run(run, changes, rejoin, injected, exact_faulted=exact_faulted)
+
+
+def flush_grain(run):
+    for item in run.monitor.items:
+        header = item["header"]
+        if header["beam"] == FAULTED and header["flush"] and header["state"] == QUARANTINE:
+            return header["grain"]
+    return None
 
 
 def disarm(run):
@@ -194,4 +215,39 @@ async def straddling_pulse(dut):
     problems += compare_outputs(run, clean, {HEALTHY})
     problems += compare_outputs(run, faulted, {FAULTED})
     more, _ = await run.invariants(items, stall_injected(run, faulted))
+    finish_checks(run, problems + more)
+
+
+@cocotb.test()
+async def region_violation(dut):
+    """A commit that shrinks BEAM_STRIDE below the beam layout puts every beam's traffic
+    outside its region. The layout is the same for every beam, so no setting can push one
+    beam alone out. Every searching beam is quarantined and logged with ErrRegion, and the
+    row stream follows the model up to the quarantine."""
+    run = FaultRun(dut, seed=45, grains=REGION_PAUSE + 2)
+    await run.start(fault_registers(), frame_grains=REGION_FRAME)
+    await run.send_until(REGION_FRAME - 1)
+    stride = beam_stride(run.plan) - PAGE_BYTES
+    await run.bench.registers.write("BEAM_STRIDE_LOW", stride & 0xFFFF_FFFF)
+    await run.bench.registers.write("BEAM_STRIDE_HIGH", stride >> 32)
+    await commit(run.bench)
+    run.log.info("BEAM_STRIDE 0x%x committed, the layout needs 0x%x", stride,
+                 run.plan.region_beats * 64)
+    await run.send_until(REGION_PAUSE)
+    for beam in (HEALTHY, FAULTED):
+        await run.wait_state(beam, QUARANTINE, "the region violations")
+
+    # Both beams leave at the first span not yet sent, and items from the frame boundary on
+    # carry the commit's epoch
+    changes = {REGION_PAUSE: {HEALTHY: "quarantine", FAULTED: "quarantine"}}
+    await run.send_until(REGION_PAUSE + 2)
+    expected = items_of(run.model(changes))
+    for item in expected:
+        if item["header"]["grain"] >= REGION_FRAME:
+            item["header"]["epoch"] = (run.epoch + 1) % 4
+    items = await run.finish(expected)
+    problems = compare_rows(expected, items, {HEALTHY, FAULTED}, run.log)
+    injected = [Injected("ErrRegion", "UnitMem", beam, REGION_FRAME, REGION_PAUSE - 1)
+                for beam in (HEALTHY, FAULTED)]
+    more, _ = await run.invariants(items, injected)
     finish_checks(run, problems + more)

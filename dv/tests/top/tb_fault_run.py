@@ -51,16 +51,18 @@ class FaultRun:
     after a rejoin that only the run decides. Beam 0 carries a pulse of its own, so that its
     candidates and triggers are not empty."""
 
-    def __init__(self, dut, seed, grains):
+    def __init__(self, dut, seed, grains, channels=CHANNELS, delay=DELAY, search=True):
         self.dut = dut
         self.log = dut._log
         self.seed = seed
         self.grains = grains
-        self.config = run_config(BEAMS, CHANNELS, DELAY, seed, search=True)
-        self.plan = compute_plan(CHANNELS, DELAY, *BAND)
+        self.channels = channels
+        self.config = run_config(BEAMS, channels, delay, seed, search=search)
+        self.plan = compute_plan(channels, delay, *BAND)
         self.rng = np.random.default_rng(seed)
-        self.sigma_units = self.rng.normal(0.0, 1.0, size=(BEAMS, CHANNELS, grains * GRAIN_SAMPLES))
-        self.add_pulse(HEALTHY, HEALTHY_PULSE)
+        self.sigma_units = self.rng.normal(0.0, 1.0, size=(BEAMS, channels, grains * GRAIN_SAMPLES))
+        if search:
+            self.add_pulse(HEALTHY, HEALTHY_PULSE)
         self.stream = None
         self.packets = []
         self.sent = 0
@@ -72,8 +74,8 @@ class FaultRun:
 
     def add_pulse(self, beam, pulse):
         samples = self.grains * GRAIN_SAMPLES
-        _, profile = inject(np.random.default_rng(self.seed + beam), CHANNELS, samples, pulse,
-                            *BAND)
+        _, profile = inject(np.random.default_rng(self.seed + beam), self.channels, samples,
+                            pulse, *BAND)
         self.sigma_units[beam] += profile
         self.log.info("beam %d: pulse at sweep %.0f, width %d, ending at sample %d", beam,
                       pulse.sweep, pulse.width, pulse.end_time)
@@ -82,8 +84,10 @@ class FaultRun:
         power = np.round(NOISE_MEAN + NOISE_SIGMA * self.sigma_units)
         return np.clip(power, 0, 65535).astype(np.uint16)
 
-    async def start(self, registers=None):
-        """Reset, initialize, configure the ring and the beams, and write the fault limits."""
+    async def start(self, registers=None, after_init=None, frame_grains=None, bring=None):
+        """Reset, initialize, configure the ring and the beams, and write the fault limits.
+        after_init runs once initialization is done, before any register is written, and
+        bring replaces the usual bring-up and returns the run's epoch."""
         self.bench = Bench(self.dut, seed=self.seed, cycle_limit=3_000_000)
         self.bench.memory = FaultMemory(self.dut, self.bench.clock, self.bench.watchdog,
                                         seed=self.seed + 2, max_burst_beats=16,
@@ -95,11 +99,16 @@ class FaultRun:
         self.monitor.start()
         await self.bench.reset()
         await self.bench.wait_init()
+        if after_init is not None:
+            await after_init(self.bench)
         await self.ring.configure()
         self.bench.memory.add_client("ring", RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES)
         for name, value in (registers or {}).items():
             await self.bench.registers.write(name, value)
-        self.epoch = await bring_up(self.bench, self.config, self.plan)
+        if bring is None:
+            self.epoch = await bring_up(self.bench, self.config, self.plan, frame_grains)
+        else:
+            self.epoch = await bring(self)
         cocotb.start_soon(self._progress())
 
     async def _progress(self):
@@ -117,7 +126,7 @@ class FaultRun:
     async def send_until(self, grain, lose=()):
         """Send every span up to grain - 1. lose holds the (beam, grain) spans left out."""
         if self.stream is None:
-            self.stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=self.config.span,
+            self.stream = PacketStream(beams=BEAMS, channels=self.channels, span=self.config.span,
                                        seed=self.seed, power=self.power())
         self.stream.power = self.power()
         packets = self.stream.ordered(grain - self.sent)
@@ -189,7 +198,7 @@ class FaultRun:
         return tiles
 
     async def invariants(self, items, injected, ignore=()):
-        delivered = delivered_samples(self.stream, self.good_packets() + [frame_packet()])
+        delivered = delivered_samples(self.good_packets() + [frame_packet()])
         problems, _, entries = await check_run(self.bench, self.config, items, self.tiles(),
                                                delivered, injected, ignore)
         return problems, entries

@@ -24,3 +24,27 @@ def test_quarantine_error_limit():
 
 def test_straddling_pulse():
     run_fault("tb_fault_quarantine", "straddling_pulse")
+
+
+def test_scrub():
+    run_fault("tb_fault_scrub", "scrub_repairs_and_reports")
+
+
+def test_interrupts():
+    run_fault("tb_fault_irq", "interrupt_sources")
+
+
+def test_reset_with_quarantine():
+    run_fault("tb_fault_reset", "reset_with_quarantine")
+
+
+def test_quarantine_region():
+    run_fault("tb_fault_quarantine", "region_violation")
+
+
+def test_mode_change_while_draining():
+    run_fault("tb_fault_drain", "mode_change_while_draining")
+
+
+def test_far_word_double_bit():
+    run_fault("tb_fault_far", "far_word_double_bit")

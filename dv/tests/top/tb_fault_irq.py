@@ -1,0 +1,111 @@
+"""Interrupts at the top level"""
+
+import cocotb
+
+from nspmodel.dedisperse import Pulse
+from nsptb.axi_memory import SLVERR
+from nsptb.clocking import value_of
+from nsptb.invariants import drain_log
+from tb_fault_run import FAULTED, HEALTHY, RING_BASE, RING_SLOTS, FaultRun
+
+IRQ_LAG = 4
+LOG_NOT_EMPTY = 0
+RING_FAULT = 2
+QUARANTINE = 3
+INIT_DONE = 5
+COMMIT_DONE = 6
+COMMAND_QUARANTINE = 1
+RING_RETRIES = 1
+GRAINS = 12
+EARLY_PULSE = Pulse(20.0, 2, 40, 20.0)
+STATE_QUARANTINE = 3
+
+
+class IrqChecker:
+    """Reads the interrupt registers and irq_o together and records every mismatch.
+
+    Each check enables only the source under test, so another source that is still set does
+    not hold irq_o high."""
+
+    def __init__(self, run):
+        self.run = run
+        self.registers = run.bench.registers
+        self.problems = []
+
+    async def expect(self, source, status_set, enabled, what):
+        await self.registers.write("IRQ_ENABLE", (1 << source) if enabled else 0)
+        status = await self.registers.read("IRQ_STATUS")
+        raw = await self.registers.read("IRQ_RAW")
+        await self.run.bench.clock.cycles(IRQ_LAG)
+        line = value_of(self.run.bench.dut.irq_o)
+        self.run.log.info("%s: IRQ_STATUS 0x%02x, IRQ_RAW 0x%02x, irq_o %s", what, status, raw,
+                          line)
+        if bool(status >> source & 1) != status_set:
+            self.problems.append(f"{what}: status bit {source} is {status >> source & 1}")
+        if line != int(status_set and enabled):
+            self.problems.append(f"{what}: irq_o is {line}, expected {int(status_set and enabled)}")
+
+    async def clear(self, source):
+        await self.registers.write("IRQ_STATUS", 1 << source)
+
+    async def raise_mask_clear(self, source, name):
+        """With the source's status set: masked the line is low, enabled it is high, and a
+        clear drops both."""
+        await self.expect(source, True, False, f"{name} masked")
+        await self.expect(source, True, True, f"{name} enabled")
+        await self.clear(source)
+        await self.expect(source, False, True, f"{name} cleared")
+
+
+@cocotb.test()
+async def interrupt_sources(dut):
+    """INIT_DONE, COMMIT_DONE, QUARANTINE, LOG_NOT_EMPTY and RING_FAULT, each raised, masked
+    and cleared through IRQ_ENABLE, IRQ_STATUS and irq_o."""
+    run = FaultRun(dut, seed=61, grains=GRAINS)
+    run.add_pulse(HEALTHY, EARLY_PULSE)
+    await run.start({"RING_RETRIES": RING_RETRIES})
+    bench = run.bench
+    irq = IrqChecker(run)
+
+    # Initialization and the commits of the bring-up are events that stay set
+    await irq.raise_mask_clear(INIT_DONE, "INIT_DONE")
+    await run.send_until(2)
+    await irq.raise_mask_clear(COMMIT_DONE, "COMMIT_DONE")
+
+    # A host quarantine command on a searching beam
+    await bench.registers.write("BEAM_SELECT", FAULTED)
+    await bench.registers.write("BEAM_COMMAND", COMMAND_QUARANTINE)
+    bench.memory.inject_response(RING_BASE, RING_BASE + RING_SLOTS * 64, SLVERR, reads=False,
+                                 writes=True)
+    await run.send_until(4)
+    assert await run.beam_state(FAULTED) == STATE_QUARANTINE, "the command did not quarantine"
+    await irq.raise_mask_clear(QUARANTINE, "QUARANTINE")
+
+    # Run on until the healthy beam's pulse faults the ring, which fails every write
+    await run.send_until(GRAINS)
+    await bench.watchdog.wait_for(lambda: bench.memory.stats["ring"].write_errors > RING_RETRIES,
+                                  "the ring's failed writes")
+    await bench.clock.cycles(200)
+    faulted = await bench.registers.read("RING_STATUS")
+    run.log.info("RING_STATUS 0x%x after %d failed ring writes", faulted,
+                 bench.memory.stats["ring"].write_errors)
+    await irq.expect(RING_FAULT, True, False, "RING_FAULT masked")
+    await irq.clear(RING_FAULT)
+    await irq.expect(RING_FAULT, True, True, "RING_FAULT still faulted after a clear")
+    bench.memory.error_ranges.clear()
+    await bench.registers.write("RING_STATUS", 1)
+    await bench.clock.cycles(200)
+    await irq.clear(RING_FAULT)
+    await irq.expect(RING_FAULT, False, True, "RING_FAULT after the ring clear")
+
+    # The log holds the ring errors, so LOG_NOT_EMPTY is a level that a clear cannot drop
+    await irq.clear(LOG_NOT_EMPTY)
+    await irq.expect(LOG_NOT_EMPTY, True, True, "LOG_NOT_EMPTY with entries queued")
+    await drain_log(bench)
+    await irq.clear(LOG_NOT_EMPTY)
+    await irq.expect(LOG_NOT_EMPTY, False, False, "LOG_NOT_EMPTY after the log was emptied")
+
+    for problem in irq.problems:
+        dut._log.error("%s", problem)
+    assert not irq.problems, f"{len(irq.problems)} problems, first: {irq.problems[0]}"
+
