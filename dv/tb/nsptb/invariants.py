@@ -204,10 +204,10 @@ def check_log(entries, overflow, injected, log, ignore=()):
                 problems.append(f"{error}: no entry of its key covers its grains, entries "
                                 f"{[str(entry) for entry in found]}")
         spans = sorted((entry.first, entry.last) for entry in found)
-        for (_, last), (first, _) in zip(spans, spans[1:]):
-            if first <= last:
-                problems.append(f"entries of {key} overlap at grain {first}, so an error lies "
-                                f"in two entries")
+        overlaps = [first for (_, last), (first, _) in zip(spans, spans[1:]) if first <= last]
+        if overlaps:
+            problems.append(f"{len(overlaps)} entries of {key} overlap the one before, first at "
+                            f"grain {overlaps[0]}, so one grain's errors lie in several entries")
         events = [error.events for error in errors]
         logged = sum(entry.count for entry in found)
         if None not in events and logged != sum(events):

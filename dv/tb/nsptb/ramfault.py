@@ -31,6 +31,7 @@ class MacroWord:
         self.macro = macro
         self.word = word
         self.reads = 0
+        self.history = []
 
     def value(self):
         return value_of(self.macro.mem[self.word])
@@ -51,6 +52,8 @@ class MacroWord:
             await ReadOnly()
             if clock.in_reset:
                 continue
-            if value_of(self.macro.ce_in) and not value_of(self.macro.we_in) \
-                    and value_of(self.macro.addr_in) == self.word:
-                self.reads += 1
+            if value_of(self.macro.ce_in) and value_of(self.macro.addr_in) == self.word:
+                kind = "write" if value_of(self.macro.we_in) else "read"
+                self.reads += kind == "read"
+                self.history.append((clock.cycle, kind, self.value(),
+                                     value_of(self.macro.wd_in) if kind == "write" else None))

@@ -42,6 +42,11 @@ async def bring_up_both(run, new_plan):
     return (epoch_of(bench, status) + 1) % 4
 
 
+def caught_up(run, grain):
+    return any(item["header"]["beam"] == FAULTED and item["header"]["grain"] >= grain
+               for item in run.monitor.items)
+
+
 @cocotb.test()
 async def mode_change_while_draining(dut):
     """Beam 1 is quarantined by the host with a cluster open, and a commit that doubles D and
@@ -56,8 +61,12 @@ async def mode_change_while_draining(dut):
     await run.start(bring=lambda run: bring_up_both(run, new_plan))
     registers = run.bench.registers
 
-    # Quarantine beam 1 at the next span and commit the new mode behind it
+    # Quarantine beam 1 at the next span and commit the new mode behind it. Ingest looks the
+    # state up when it releases a span, which can lag the input by grains, so the command
+    # waits until beam 1's last sent grain has left the transform.
     await run.send_until(QUARANTINE_GRAIN)
+    await run.bench.watchdog.wait_for(lambda: caught_up(run, QUARANTINE_GRAIN - 1),
+                                      f"beam {FAULTED}'s grain {QUARANTINE_GRAIN - 1}")
     await registers.write("BEAM_SELECT", FAULTED)
     await registers.write("BEAM_COMMAND", COMMAND_QUARANTINE)
     await registers.write("MODE", register_values(new_config)["MODE"])

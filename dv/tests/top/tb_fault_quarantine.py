@@ -4,7 +4,7 @@ import cocotb
 
 from nspmodel.faults import SpanReport, react, rejoin_grain
 from nsptb.axi_memory import SLVERR
-from nsptb.bringup import PAGE_BYTES, beam_stride, commit
+from nsptb.bringup import PAGE_BYTES, commit
 from nsptb.invariants import Injected
 from tb_datapath import run_config
 from tb_fault_run import (BEAMS, CHANNELS, DELAY, FAULTED, HEALTHY, LARGEST_SWEEP, QUARANTINE,
@@ -24,6 +24,11 @@ CLOSE_GRAINS = 3
 PLAN_GRAINS = 64
 REGION_FRAME = 4
 REGION_PAUSE = 7
+REGION_QUAR_GRAINS = 64
+
+# Refused reads return poisoned, and a poisoned prefix record restarts the row's prefix, which
+# the boxcar logs as a consequence rather than as a fault of its own
+POISON_FOLLOWERS = (("ErrPrefixRestart", "UnitBoxcar"),)
 
 
 def run_grains(rejoin):
@@ -153,10 +158,10 @@ async def memory_fault_case(dut, seed, arm, kind, error_limit=None, exact_faulte
     await check_quarantined_run(run, changes, rejoin, injected, exact_faulted=exact_faulted)
 
 
-def flush_grain(run):
+def flush_grain(run, beam=FAULTED):
     for item in run.monitor.items:
         header = item["header"]
-        if header["beam"] == FAULTED and header["flush"] and header["state"] == QUARANTINE:
+        if header["beam"] == beam and header["flush"] and header["state"] == QUARANTINE:
             return header["grain"]
     return None
 
@@ -225,9 +230,11 @@ async def region_violation(dut):
     beam alone out. Every searching beam is quarantined and logged with ErrRegion, and the
     row stream follows the model up to the quarantine."""
     run = FaultRun(dut, seed=45, grains=REGION_PAUSE + 2)
-    await run.start(fault_registers(), frame_grains=REGION_FRAME)
+    registers = fault_registers()
+    registers["QUAR_GRAINS"] = REGION_QUAR_GRAINS
+    await run.start(registers, frame_grains=REGION_FRAME)
     await run.send_until(REGION_FRAME - 1)
-    stride = beam_stride(run.plan) - PAGE_BYTES
+    stride = PAGE_BYTES
     await run.bench.registers.write("BEAM_STRIDE_LOW", stride & 0xFFFF_FFFF)
     await run.bench.registers.write("BEAM_STRIDE_HIGH", stride >> 32)
     await commit(run.bench)
@@ -237,17 +244,26 @@ async def region_violation(dut):
     for beam in (HEALTHY, FAULTED):
         await run.wait_state(beam, QUARANTINE, "the region violations")
 
-    # Both beams leave at the first span not yet sent, and items from the frame boundary on
-    # carry the commit's epoch
-    changes = {REGION_PAUSE: {HEALTHY: "quarantine", FAULTED: "quarantine"}}
+    # Each beam leaves at the first span ingest looks up after its quarantine, read from its
+    # flush item. Items from the frame boundary on carry the commit's epoch.
     await run.send_until(REGION_PAUSE + 2)
+    await run.bench.watchdog.wait_for(
+        lambda: None not in (flush_grain(run, HEALTHY), flush_grain(run, FAULTED)),
+        "the flush items of both beams")
+    leave = {beam: flush_grain(run, beam) for beam in (HEALTHY, FAULTED)}
+    run.log.info("beams left the search at grains %s", leave)
+    changes = {}
+    for beam, grain in leave.items():
+        assert REGION_FRAME <= grain <= REGION_PAUSE, \
+            f"beam {beam} left at grain {grain}, before the commit or after the pause"
+        changes.setdefault(grain, {})[beam] = "quarantine"
     expected = items_of(run.model(changes))
     for item in expected:
         if item["header"]["grain"] >= REGION_FRAME:
             item["header"]["epoch"] = (run.epoch + 1) % 4
     items = await run.finish(expected)
     problems = compare_rows(expected, items, {HEALTHY, FAULTED}, run.log)
-    injected = [Injected("ErrRegion", "UnitMem", beam, REGION_FRAME, REGION_PAUSE - 1)
+    injected = [Injected("ErrRegion", "UnitMem", beam, REGION_FRAME, leave[beam] - 1)
                 for beam in (HEALTHY, FAULTED)]
-    more, _ = await run.invariants(items, injected)
+    more, _ = await run.invariants(items, injected, ignore=POISON_FOLLOWERS)
     finish_checks(run, problems + more)

@@ -40,6 +40,15 @@ async def send_from_first_cycle(dut, clock, packet):
     return first
 
 
+async def send_quietly(run, grains):
+    """Send up to grains and return False when reset cuts the input short."""
+    try:
+        await run.send_until(grains)
+    except AssertionError:
+        return False
+    return True
+
+
 @cocotb.test()
 async def reset_with_quarantine(dut):
     """Reset alone in mid-traffic while beam 1 is quarantined. An APB read and a packet start
@@ -56,18 +65,16 @@ async def reset_with_quarantine(dut):
     await run.send_until(QUARANTINE_GRAIN)
     await bench.registers.write("BEAM_SELECT", FAULTED)
     await bench.registers.write("BEAM_COMMAND", COMMAND_QUARANTINE)
-    sender = cocotb.start_soon(run.send_until(GRAINS))
+    sender = cocotb.start_soon(send_quietly(run, GRAINS))
     await run.wait_state(FAULTED, QUARANTINE, "the host quarantine command")
 
     # Reset between packets of the running input
     await bench.clock.cycles(50)
     await bench.clock.assert_reset()
     await bench.clock.cycles(RESET_CYCLES)
-    try:
-        await sender
-        dut._log.info("input finished before the reset")
-    except AssertionError:
-        dut._log.info("reset cut the input short after %d beats", len(bench.axis.accepted))
+    finished = await sender
+    dut._log.info("input %s, %d beats taken", "finished before the reset" if finished else
+                  "cut short by the reset", len(bench.axis.accepted))
     await bench.clock.release_reset()
     released = bench.clock.cycle
 

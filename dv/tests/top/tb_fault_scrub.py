@@ -13,7 +13,7 @@ from tb_datapath import BAND, run_config
 CHANNELS = 64
 DELAY = 64
 SPARE_BANK = 1
-SCRUB_INTERVAL = 2
+SCRUB_INTERVAL = 1
 PASSES = 2
 GRAINS = 6
 SETTLE_CYCLES = 8
@@ -70,12 +70,21 @@ async def scrub_repairs_and_reports(dut):
     await bench.clock.cycles(1)
     double.flip(DOUBLE_BITS)
     passes = double.reads
-    assert double.value() == double_good
+    await bench.clock.cycles(1)
+    problems = []
+    for cycle, kind, value, written in double.history:
+        dut._log.info("entry %d: %s at cycle %d, word 0x%08x%s", DOUBLE_ENTRY, kind, cycle, value,
+                      f", writes 0x{written:08x}" if written is not None else "")
+    if double.value() != double_good:
+        problems.append(f"entry {DOUBLE_ENTRY} holds 0x{double.value():08x} after the planted bits "
+                        f"were flipped back, 0x{double_good:08x} was written, so the scrub wrote "
+                        f"the uncorrectable word")
     await bench.registers.write("SCRUB_INTERVAL", 0)
     words = await bench.registers.read("SCRUB_WORDS")
     dut._log.info("%d passes read entry %d, SCRUB_WORDS %d at cycle %d", passes, DOUBLE_ENTRY,
                   words, bench.clock.cycle)
-    assert single.value() == single_good, "the corrected word changed again"
+    if single.value() != single_good:
+        problems.append(f"entry {SINGLE_ENTRY} changed again after its correction")
 
     # Run a few grains so the open log entries close
     await bring_up(bench, config, plan)
@@ -85,7 +94,7 @@ async def scrub_repairs_and_reports(dut):
     entries, overflow = await drain_log(bench)
     injected = [Injected("ErrScrubCorrectable", "UnitCtrl", 0, 0, GRAINS, 1),
                 Injected("ErrScrubUncorrectable", "UnitCtrl", 0, 0, GRAINS, passes)]
-    problems = check_log(entries, overflow, injected, dut._log)
+    problems += check_log(entries, overflow, injected, dut._log)
     for entry in entries:
         if entry.kind == "ErrScrubCorrectable" and entry.detail != detail(SINGLE_ENTRY):
             problems.append(f"correctable entry detail 0x{entry.detail:04x}, expected "
