@@ -8,9 +8,10 @@ from nspmodel.dedisperse import Pulse
 from nspmodel.plan import compute_plan
 from nsptb.bringup import (commit, epoch_of, frame_packet, load_plan, set_regions, wait_applied,
                            write_enables)
+from nsptb.invariants import compare_rows
 from tb_datapath import BAND, run_config
 from tb_fault_run import (BEAMS, CHANNELS, DELAY, FAULTED, FaultRun, compare_outputs,
-                          compare_rows, finish_checks, items_of)
+                          finish_checks, items_of)
 
 NEW_DELAY = 2 * DELAY
 NEW_BANK = 1

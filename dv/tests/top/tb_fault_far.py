@@ -2,8 +2,8 @@
 
 import cocotb
 
-from nsptb.invariants import Injected
-from tb_fault_run import FAULTED, HEALTHY, FaultRun, compare_rows, finish_checks, items_of
+from nsptb.invariants import Injected, compare_rows
+from tb_fault_run import FAULTED, HEALTHY, FaultRun, finish_checks, items_of
 
 CHANNELS = 256
 DELAY = 128
@@ -23,6 +23,7 @@ def poisoned_item_problems(expected, items, entry, log):
     lowered = 0
     if len(want) != len(got):
         return [f"{len(got)} items of beam {FAULTED}, model {len(want)}"]
+    outside = ([], [])
     for model, design in zip(want, got):
         grain = model["header"]["grain"]
         if entry is not None and entry.covers(grain):
@@ -32,7 +33,9 @@ def poisoned_item_problems(expected, items, entry, log):
                                     f"{row_got['count']} above the model's {row_want['count']}")
                 lowered += row_got["count"] < row_want["count"]
         else:
-            problems += compare_rows([model], [design], {FAULTED}, log)
+            outside[0].append(model)
+            outside[1].append(design)
+    problems += compare_rows(outside[0], outside[1], {FAULTED}, log)
     log.info("beam %d: %d rows with a lowered count inside the logged span", FAULTED, lowered)
     if not lowered:
         problems.append("no row of the faulted beam lost count to the poisoned word")

@@ -2,14 +2,15 @@
 
 import cocotb
 
+from nspmodel.dedisperse import Pulse
 from nspmodel.faults import SpanReport, react, rejoin_grain
 from nsptb.axi_memory import SLVERR
 from nsptb.bringup import PAGE_BYTES, commit
-from nsptb.invariants import Injected
+from nsptb.invariants import Injected, compare_rows
 from tb_datapath import run_config
 from tb_fault_run import (BEAMS, CHANNELS, DELAY, FAULTED, HEALTHY, LARGEST_SWEEP, QUARANTINE,
-                          REJOIN_BOUND, FaultRun, Pulse, compare_outputs, compare_rows,
-                          finish_checks, items_of, rejoin_delay)
+                          REJOIN_BOUND, FaultRun, compare_outputs, finish_checks, items_of,
+                          rejoin_delay)
 
 STALL_GRAINS = 2
 QUAR_GRAINS = 2
@@ -116,12 +117,16 @@ async def stall(dut):
     await check_quarantined_run(run, reactions.changes, rejoin, injected)
 
 
-async def memory_fault_case(dut, seed, arm, kind, error_limit=None, exact_faulted=False):
+async def memory_fault_case(dut, seed, arm, kind, error_limit=None):
     """Run to PAUSE_GRAIN, arm a memory fault on beam 1's region once its items reach
     ARM_GRAIN and wait for the quarantine. The beam leaves at the first span that ingest looks
     up after the quarantine, which depends on pipeline timing, so the grain is read from the
     beam's flush item and checked against the window of the fault. The rejoin pulse is placed
-    after the latest rejoin that window allows."""
+    after the latest rejoin that window allows.
+
+    The faulted beam's candidates and triggers are not compared with the model, which takes
+    every memory read as good, because a poisoned or unwritten record changes the beam's noise
+    estimate and the estimate survives the rejoin."""
     latest_rejoin = PAUSE_GRAIN + QUAR_GRAINS
     grains = run_grains(latest_rejoin)
     run = FaultRun(dut, seed=seed, grains=grains)
@@ -155,7 +160,7 @@ async def memory_fault_case(dut, seed, arm, kind, error_limit=None, exact_faulte
     changes = {leave: {FAULTED: "quarantine"}, rejoin: {FAULTED: "rejoin"}}
     injected = [Injected(kind, "UnitMem", FAULTED, ARM_GRAIN - 2, leave - 1,
                          1 if kind == "ErrWriteResponse" else None)]
-    await check_quarantined_run(run, changes, rejoin, injected, exact_faulted=exact_faulted)
+    await check_quarantined_run(run, changes, rejoin, injected, exact_faulted=False)
 
 
 def flush_grain(run, beam=FAULTED):

@@ -11,7 +11,7 @@ from nspmodel.plan import compute_plan
 from nsptb.bench import Bench
 from nsptb.bringup import DATA_BASE, beam_stride, bring_up, frame_packet
 from nsptb.faultmemory import FaultMemory
-from nsptb.invariants import check_run, compare_rows, delivered_samples
+from nsptb.invariants import check_run, delivered_samples
 from nsptb.monitors import HostRingReader, RowStreamMonitor
 from nsptb.packets import PacketStream
 from tb_datapath import BAND, NOISE_MEAN, NOISE_SIGMA, expected_items, run_config
@@ -35,11 +35,9 @@ TRIGGER_FIELDS = ("beam", "level", "sweep", "sample_time", "width", "snr", "dump
                   "dump_length")
 PROGRESS_CYCLES = 20_000
 DRAIN_CYCLES = 3000
-CLOSE_GRAINS = 4
 STATE_POLL = 200
 STATE_LIMIT = 40_000
 QUARANTINE = 3
-REJOIN = 4
 PULSE_SNR = 20.0
 HEALTHY_PULSE = Pulse(100.0, 4, 150, PULSE_SNR)
 
@@ -66,7 +64,6 @@ class FaultRun:
         self.stream = None
         self.packets = []
         self.sent = 0
-        self.dropped = set()
         self.bench = None
         self.monitor = None
         self.ring = None
@@ -134,7 +131,6 @@ class FaultRun:
         for packet in packets:
             if (packet.beam, packet.sequence) in lose:
                 packet.faults.append("lost")
-                self.dropped.add((packet.beam, packet.sequence))
                 continue
             kept.append(packet)
         self.packets += packets

@@ -10,18 +10,17 @@ LOG_SPLIT = ("the error log pushes beam 1's grain-6 ErrUncorrectable entry while
              "16) against the Error log rule of the Errors, beam states and configuration "
              "section, because the log closes entries on ingest's grain rather than on the "
              "grain of the items leaving nsp_cluster")
+REGION_EPOCH = ("boxcar requests of items of grains 1 to 3, issued under the epoch before the "
+                "commit that applies at grain 4, are refused as ErrRegion against the new "
+                "BEAM_STRIDE, although items in flight must finish with their own epoch's "
+                "configuration, and the log splits each beam's ErrRegion events over many "
+                "entries of the same grains")
 
 
 def run_fault(module, testcase):
     print(f"building nsp_top and running {module}.{testcase}", flush=True)
     sources = file_list() + file_list("rtl/common_sim.f")
     nsp_sim.run("top_fault", "nsp_top", sources, module, HERE, testcase=testcase, public=True)
-
-REGION_EPOCH = ("boxcar requests of items of grains 1 to 3, issued under the epoch before the "
-                "commit that applies at grain 4, are refused as ErrRegion against the new "
-                "BEAM_STRIDE, although items in flight must finish with their own epoch's "
-                "configuration, and the log splits each beam's ErrRegion events over many "
-                "entries of the same grains")
 
 
 def test_quarantine_stall():
@@ -37,8 +36,21 @@ def test_quarantine_error_limit():
     run_fault("tb_fault_quarantine", "error_limit")
 
 
+@pytest.mark.xfail(strict=True, reason=REGION_EPOCH)
+def test_quarantine_region():
+    run_fault("tb_fault_quarantine", "region_violation")
+
+
 def test_straddling_pulse():
     run_fault("tb_fault_quarantine", "straddling_pulse")
+
+
+def test_far_word_double_bit():
+    run_fault("tb_fault_far", "far_word_double_bit")
+
+
+def test_mode_change_while_draining():
+    run_fault("tb_fault_drain", "mode_change_while_draining")
 
 
 def test_scrub():
@@ -51,16 +63,3 @@ def test_interrupts():
 
 def test_reset_with_quarantine():
     run_fault("tb_fault_reset", "reset_with_quarantine")
-
-
-@pytest.mark.xfail(strict=True, reason=REGION_EPOCH)
-def test_quarantine_region():
-    run_fault("tb_fault_quarantine", "region_violation")
-
-
-def test_mode_change_while_draining():
-    run_fault("tb_fault_drain", "mode_change_while_draining")
-
-
-def test_far_word_double_bit():
-    run_fault("tb_fault_far", "far_word_double_bit")
