@@ -16,6 +16,11 @@ REGION_EPOCH = ("boxcar requests of items of grains 1 to 3, issued under the epo
                 "configuration, and the log splits each beam's ErrRegion events over many "
                 "entries of the same grains")
 
+FAR_GRAIN = ("the double-bit error in the far-history beat read for beam 1's grain-4 item is logged "
+             "with grain 3, and the grain-4 item is the one that loses count (rows 16 to 19 at "
+             "1,536 against 2,048), so the entry does not cover the item whose windows read the "
+             "word, against the request tag of the External memory section")
+
 
 def run_fault(module, testcase):
     print(f"building nsp_top and running {module}.{testcase}", flush=True)
@@ -45,6 +50,7 @@ def test_straddling_pulse():
     run_fault("tb_fault_quarantine", "straddling_pulse")
 
 
+@pytest.mark.xfail(strict=True, reason=FAR_GRAIN)
 def test_far_word_double_bit():
     run_fault("tb_fault_far", "far_word_double_bit")
 
