@@ -346,10 +346,11 @@ Tests
      - Patrol scrub
      - present
    * - ``test_interrupts``
-     - INIT_DONE, COMMIT_DONE, QUARANTINE, RING_FAULT and LOG_NOT_EMPTY
-       raised, masked and cleared through ``IRQ_ENABLE``, ``IRQ_STATUS``,
-       ``IRQ_RAW`` and ``irq_o``, level sources set again after a clear while
-       still high
+     - INIT_DONE, COMMIT_DONE, QUARANTINE, RING_FAULT, CAND_OVERFLOW and
+       LOG_NOT_EMPTY raised, masked and cleared through ``IRQ_ENABLE``,
+       ``IRQ_STATUS``, ``IRQ_RAW`` and ``irq_o``, level sources set again
+       after a clear while still high. The failed ring writes are the log's
+       only entries.
      - Interrupts
      - present
    * - ``test_reset_with_quarantine``
@@ -387,8 +388,8 @@ Tests
      - Lost top-channel packet on the deepest ladder track, one log entry
      - Error log
      - planned
-   * - ``test_top_log_overflow``, ``test_top_cand_overflow``
-     - LOG_OVERFLOW and CAND_OVERFLOW interrupts at the top
+   * - ``test_top_log_overflow``
+     - LOG_OVERFLOW count and interrupt at the top
      - Interrupts
      - planned
    * - ``test_top_sequence_jump``

@@ -176,11 +176,12 @@ def compare_rows(expected, observed, beams, log, limit=10):
     return problems
 
 
-def check_log(entries, overflow, injected, log, ignore=()):
+def check_log(entries, overflow, injected, log, ignore=(), coalesced=True):
     """Every injected error lies in exactly one entry of its key, and the log holds nothing else.
 
     ignore lists (kind, unit) pairs that the run causes besides its faults and that this check
-    leaves alone, such as the gaps of a stalled beam."""
+    leaves alone. With coalesced set, entries of one key must not overlap, which holds for
+    errors found before nsp_cluster retires their grain."""
     problems = []
     if overflow:
         problems.append(f"LOG_OVERFLOW is {overflow}, so entries were lost")
@@ -205,7 +206,7 @@ def check_log(entries, overflow, injected, log, ignore=()):
                                 f"{[str(entry) for entry in found]}")
         spans = sorted((entry.first, entry.last) for entry in found)
         overlaps = [first for (_, last), (first, _) in zip(spans, spans[1:]) if first <= last]
-        if overlaps:
+        if overlaps and coalesced:
             problems.append(f"{len(overlaps)} entries of {key} overlap the one before, first at "
                             f"grain {overlaps[0]}, so one grain's errors lie in several entries")
         events = [error.events for error in errors]
