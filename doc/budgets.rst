@@ -69,8 +69,8 @@ Work per beam and grain period
      - 51,200
      - 68%
    * - Memory beats at one every two cycles
-     - 72,712
-     - 97%
+     - 78,706
+     - 105%
 
 The boxcar needs a distinct g_w for the aligned and the unaligned count of
 each narrow width and one for each wide width, 11, 13 and 15 per row and
@@ -125,18 +125,36 @@ Memory beats
      - 228
      - 228
      - 912
-   * - All
+   * - Search clients
      - 20,417
      - 7,918
      - 8,021
      - 36,356
+   * - Candidate ring writes, queue full
+     -
+     -
+     -
+     - 2,997
+   * - All
+     -
+     -
+     -
+     - 39,353
 
-The estimate is 97% of the allowance, within it but above the aim of about
-34,000 beats that leaves room for the engines' own bubbles. **The margin for
-bubbles is about 1,100 beats, not the 3,500 aimed for.** Two further changes
-would reach about 34,100 beats, each at a cost in SRAM that was not taken:
-the pair buffer below, and the previous item of every level-0 row on chip,
-which saves 1,366 beats for 38 Mbit.
+The search clients alone take 97% of the allowance, within it but above the
+aim of about 34,000 beats that leaves room for the engines' own bubbles.
+Two further changes would reach about 34,100 search beats, each at a cost in
+SRAM that was not taken: the pair buffer below, and the previous item of
+every level-0 row on chip, which saves 1,366 beats for 38 Mbit.
+
+The candidate ring writes one beat per descriptor. While a burst of
+candidates keeps the candidate queue full, the ring holds a request at the
+arbiter all the time and wins one grant in every round of the weights 4, 3
+and 1. The far engine needs the most rounds, a quarter of its read and write
+requests, so the ring then takes one beat for every four far requests.
+**With the queue full the port needs more than the allowance**, and the
+memory pace of a beam rises to 105% of its cycle budget. Without candidates
+the search beats alone set the pace at 97%.
 
 The estimate comes from four changes to the layouts, each kept because the
 count shows that it pays:
@@ -269,29 +287,33 @@ estimator, not from a measurement.
    * - 0
      - 7
      - 1
-     - 7.63
+     - 8.26
      - 0.07
      - 0.1
-     - 15.8
+     - 16.4
    * - 1
      - 6
      - 1
-     - 7.63
+     - 8.26
      - 0.09
      - 0.1
-     - 14.8
+     - 15.5
    * - 2
      - 4
      - 1
-     - 7.63
+     - 8.26
      - 0.12
      - 0.1
-     - 12.9
+     - 13.5
 
 A level-1 sample is complete after 2 input samples and a level-2 sample
-after 4, so they wait 6 and 4 intervals for the grain. The level-0 figure
-leaves 0.2 intervals of margin, so the target holds only while the memory
-port keeps the pace of the estimate.
+after 4, so they wait 6 and 4 intervals for the grain. The table takes the
+memory pace with the ring writes of a full candidate queue, because a burst
+of candidates is when triggers matter. **At level 0 it exceeds the target by
+0.4 intervals.** With no candidate traffic the level-0 figure is 15.8
+intervals, which leaves 0.2 intervals of margin, so the target holds only
+while the memory port keeps the pace of the search estimate and the ring
+writes stay few.
 
 Storage
 -------

@@ -28,8 +28,8 @@ is kept.
      - High
      - Work in grains of 8 samples with P = 8, items of every level in every
        grain period in beam-major order, latency counted from the completing
-       sample. With the input timing of *Packet input* the estimate is
-       15.8 intervals at level 0 (see *Budgets*).
+       sample. With the input timing of *Packet input* the estimate meets
+       the target while the candidate ring is quiet (see *Budgets*).
      - ``test_top_latency`` (planned)
    * - 2
      - Rounding the ladder sums as (a + b + 1) >> 1 biases levels 1 and 2 by
@@ -214,10 +214,12 @@ is kept.
        gives the ring about 3,000 one-beat writes per beam and grain period,
        and the port needs 39,356 beats against 37,500.
      - Medium
-     - Not yet fixed. Count ring writes in *Budgets* and give nsp_cand the
-       port only when no search client is waiting, or meter it by a rate
-       register.
-     - ``test_top_throughput`` with a hit storm (planned)
+     - Counted in *Budgets*, which confirms the case. The arbiter is not yet
+       changed, so a full candidate queue still puts the port above the
+       allowance. Give nsp_cand the port only when no search client is
+       waiting, or meter it by a rate register.
+     - ``make budget`` (present), a hit-storm run under ``make perf``
+       (planned)
    * - l
      - A whole lost grain raises the level-0 S/N at low sweeps. On row 12,
        at the last sample of the item after the lost grain, 2,049 channels

@@ -28,6 +28,11 @@ PIPELINE_INTERVALS = 0.1
 FAR_FIRST_READ = 300
 FAR_STAGE_DRAIN = 12
 
+# Request weights of the memory arbiter
+FAR_WEIGHT = 4
+BOXCAR_WEIGHT = 3
+RING_WEIGHT = 1
+
 # Read-ahead queues of the far engine at full size: rows, segments, read beats, load buffers
 FAR_ROW_QUEUE_BITS = 512 * 59
 FAR_SEGMENT_QUEUE_BITS = 128 * (70 + 18)
@@ -173,8 +178,8 @@ def far_traffic(plan, level, shape):
     external beats and the pair buffer bits of one beam.
     """
     samples = item_samples(level)
-    traffic = dict(read=0.0, write=0.0, requests=0.0, rows=0, stored=0, external=0,
-                   pair_bits=0)
+    traffic = dict(read=0.0, write=0.0, requests=0.0, write_requests=0.0, rows=0, stored=0,
+                   external=0, pair_bits=0)
     for stage in range(NEAR_STAGES + 1, plan.stages + 1):
         for subband in range(plan.channels >> stage):
             rows = computed_rows(plan, level, stage, subband)
@@ -197,6 +202,7 @@ def far_traffic(plan, level, shape):
             _add_reads(traffic, (high - high_low) // shape.rows, first, last, groups, depth,
                        shape.items)
             traffic["write"] += groups / shape.items
+            traffic["write_requests"] += groups / shape.items
             traffic["external"] += groups * depth
 
             # Count beats of their own
@@ -206,6 +212,7 @@ def far_traffic(plan, level, shape):
                 _add_reads(traffic, (high - high_low) // shape.count_rows, count_lag, count_lag,
                            count_groups, count_depth, 1)
                 traffic["write"] += count_groups
+                traffic["write_requests"] += count_groups
                 traffic["external"] += count_groups * count_depth
     return traffic
 
@@ -235,7 +242,7 @@ def boxcar_traffic(plan, level):
                               ("ring", ring_beats, ring_lags(level))):
         parts[name] = dict(read=beats * len(lags), write=beats,
                            requests=len(lags) * run_requests(beats, PAGE_BEATS),
-                           slot_beats=beats)
+                           write_requests=run_requests(beats, PAGE_BEATS), slot_beats=beats)
     return parts
 
 
@@ -275,8 +282,25 @@ class Estimate:
                 for level in range(LEVELS)]
 
     @property
-    def total_beats(self):
+    def search_beats(self):
         return sum(self.level_beats)
+
+    @property
+    def ring_writes(self):
+        """Descriptor writes of a full candidate queue, one beat for each arbiter round.
+
+        Every search request must win the weighted round robin, so the busier search client
+        sets the rounds of a grain period, and a waiting ring write takes one grant per round.
+        """
+        far = sum(self.far[level]["requests"] + self.far[level]["write_requests"]
+                  for level in range(LEVELS))
+        boxcar = sum(part["requests"] + part["write_requests"]
+                     for level in range(LEVELS) for part in self.boxcar[level].values())
+        return RING_WEIGHT * max(far / FAR_WEIGHT, boxcar / BOXCAR_WEIGHT)
+
+    @property
+    def total_beats(self):
+        return self.search_beats + self.ring_writes
 
     @property
     def read_requests(self):
@@ -368,7 +392,7 @@ def list_table(title, header, rows, widths=None):
     lines.append("")
     for row in [header] + rows:
         for index, cell in enumerate(row):
-            lines.append(("   * - " if index == 0 else "     - ") + str(cell))
+            lines.append((("   * - " if index == 0 else "     - ") + str(cell)).rstrip())
     return "\n".join(lines) + "\n"
 
 
@@ -420,8 +444,10 @@ def report(result, beams=64, alternatives=None):
     for label, value in clients:
         per_level = [value(level) for level in range(LEVELS)]
         rows.append([label] + [number(item) for item in per_level] + [number(sum(per_level))])
-    rows.append(["All"] + [number(item) for item in result.level_beats]
-                + [number(result.total_beats)])
+    rows.append(["Search clients"] + [number(item) for item in result.level_beats]
+                + [number(result.search_beats)])
+    rows.append(["Candidate ring writes, queue full", "", "", "", number(result.ring_writes)])
+    rows.append(["All", "", "", "", number(result.total_beats)])
     tables.append(list_table(f"Memory beats (allowance {ALLOWANCE_BEATS:,})",
                              ["Client", "Level 0", "Level 1", "Level 2", "Total"], rows,
                              (32, 17, 17, 17, 17)))
@@ -501,7 +527,8 @@ def main():
     for table in report(result, alternatives=alternatives):
         print(table)
     verdict = "within" if result.total_beats <= ALLOWANCE_BEATS else "above"
-    progress(f"{result.total_beats:,.0f} beats per beam and grain period, {verdict} the "
+    progress(f"{result.search_beats:,.0f} search beats and {result.ring_writes:,.0f} ring writes "
+             f"per beam and grain period, {result.total_beats:,.0f} in all, {verdict} the "
              f"allowance of {ALLOWANCE_BEATS:,}")
 
 
