@@ -29,7 +29,7 @@ LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 ELAB := $(addprefix elab-,$(BUILDS))
 
 .PHONY: all lint lint-verilator lint-slang $(LINT_VERILATOR) $(LINT_SLANG) elab $(ELAB) test \
-	test-model test-unit test-top budget mutants venv clean
+	test-model test-unit test-top budget perf mutants venv clean
 
 all: lint elab test
 
@@ -89,6 +89,11 @@ test-top: venv
 # Memory and cycle estimate of the top-size mode, the tables of the Budgets section
 budget: venv
 	PYTHONPATH=dv/model $(PYTHON) -m nspmodel.budget
+
+# Throughput of the full build at the top-size channel count, outside CI
+perf: venv
+	@mkdir -p build/perf
+	set -o pipefail; $(PYTHON) dv/perf/run_perf.py 2>&1 | tee build/perf/perf.log
 
 # One-line RTL faults, each run on a copy of the tree against its unit test. When the same call
 # also runs the tests, the mutants follow them and reuse their models and compiled objects.

@@ -25,6 +25,9 @@ NEAR_LANES = 16
 RSQRT_UNITS = 2
 RSQRT_PER_ROW = (11, 13, 15)
 PIPELINE_INTERVALS = 0.1
+TOP_CHANNELS = 4096
+TOP_DELAY = 4096
+TOP_BAND = (1500.0, 1200.0)
 FAR_FIRST_READ = 300
 FAR_STAGE_DRAIN = 12
 
@@ -381,7 +384,7 @@ def estimate(plan, shapes=FAR_SHAPES):
 
 def top_plan():
     """The top-size plan for the default band of the model's configuration."""
-    return compute_plan(4096, 4096, 1500.0, 1200.0)
+    return compute_plan(TOP_CHANNELS, TOP_DELAY, *TOP_BAND)
 
 
 def list_table(title, header, rows, widths=None):
