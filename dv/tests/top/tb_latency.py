@@ -1,0 +1,158 @@
+"""Trigger latency at the input rate"""
+
+import dataclasses
+
+import cocotb
+import numpy as np
+
+from nspmodel import Model
+from nspmodel.dedisperse import Pulse
+from nspmodel.packets import build_packet
+from nspmodel.plan import compute_plan
+from nsptb.bench import Bench
+from nsptb.bringup import bring_up, wait_applied
+from nsptb.monitors import HostRingReader
+from nsptb.packets import PacketStream
+from nsptb.pacing import GRAIN_SAMPLES, PacedSender, by_grain, input_interval, wait_cycles
+from tb_datapath import DESCRIPTOR_BYTES, RING_BASE, RING_SLOTS, check_triggers, pulse_power, \
+    run_config
+
+BEAMS = 2
+CHANNELS = 64
+DELAY = 64
+LEVELS = 3
+SEED = 32
+PULSE_SNR = 24.0
+LATENCY_TARGET = 16
+MEMORY = {"latency": 300, "share": 0.5}
+
+# The boxcar's noise estimate follows each item with a weight of 2^-NOISE_SHIFT. A slow estimate
+# keeps one pulse from lowering the S/N of the next pulse on nearby rows. Short linking lengths
+# keep pulses two grains apart in separate clusters.
+NOISE_SHIFT = 12
+LINK_SWEEP = 4
+LINK_TIME = 4
+
+# Pulses of one level sample in the last beam, two grains apart and in time order, so that no
+# trigger is held off by an earlier one: level, sweep and the input sample that completes the
+# boxcar. With this seed the model's triggers complete at every position of a grain that each
+# level has, and the test checks that they still do.
+PULSES = ((0, 12, 16), (0, 32, 34), (0, 52, 52), (0, 12, 67), (0, 32, 85), (1, 90, 97),
+          (0, 52, 117), (1, 100, 131), (1, 90, 149), (2, 156, 155), (0, 12, 182), (1, 100, 201),
+          (0, 32, 216), (2, 200, 231))
+PULSE_BEAM = BEAMS - 1
+
+# Grains after the last pulse for its trigger to leave, and intervals to watch past the target
+TAIL_GRAINS = 3
+WATCH_INTERVALS = 4
+
+
+def latency_pulses():
+    return [(level, Pulse(float(sweep), 1 << level, end, PULSE_SNR))
+            for level, sweep, end in PULSES]
+
+
+def level_positions(level):
+    """Positions in a grain where a level sample ends."""
+    return set(range((1 << level) - 1, GRAIN_SAMPLES, 1 << level))
+
+
+def latencies(records, expected, sender):
+    """Return (level, sample time, intervals) for every observed record that the model expects."""
+    found = []
+    for record, want in zip(records, expected):
+        delay = (record["cycle"] - sender.sample_end(want.sample_time)) / sender.interval
+        found.append((want.level, want.sample_time, delay))
+    return found
+
+
+@cocotb.test()
+async def latency_every_position(dut):
+    """Pulses completing at every position of a grain at three levels in the last beam, with
+    the input at the specified rate and the memory at 300-cycle latency and a 50% throttle."""
+    config = dataclasses.replace(run_config(BEAMS, CHANNELS, DELAY, SEED, search=True),
+                                 noise_shift=NOISE_SHIFT, link_sweep=LINK_SWEEP,
+                                 link_time=LINK_TIME)
+    plan = compute_plan(config.channels, config.delay, config.top_frequency,
+                        config.bottom_frequency)
+    pulses = latency_pulses()
+    last_end = max(pulse.end_time for _, pulse in pulses)
+    grains = -(-last_end // GRAIN_SAMPLES) + TAIL_GRAINS
+    for level, pulse in pulses:
+        dut._log.info("beam %d: level %d pulse at sweep %.0f, width %d, ending at sample %d",
+                      PULSE_BEAM, level, pulse.sweep, pulse.width, pulse.end_time)
+
+    # Model the run
+    rng = np.random.default_rng(SEED)
+    power = pulse_power(config, [(PULSE_BEAM, pulse) for _, pulse in pulses], rng,
+                        grains * GRAIN_SAMPLES)
+    stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=config.span, seed=SEED,
+                          power=power)
+    packets = stream.ordered(grains)
+    interval = input_interval(BEAMS, CHANNELS)
+    bench = Bench(dut, seed=SEED, cycle_limit=int((grains + 40) * GRAIN_SAMPLES * interval)
+                  + 400_000, memory_options=MEMORY)
+    ring = HostRingReader(bench.registers, bench.memory, bench.clock, RING_BASE, RING_SLOTS,
+                          watchdog=bench.watchdog)
+    bench.start()
+    await bench.reset()
+    await bench.wait_init()
+    await ring.configure()
+    bench.memory.add_client("ring", RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES)
+    epoch = await bring_up(bench, config, plan)
+    model = Model(config, plan=plan, epoch=epoch)
+    results = model.run([build_packet(packet.beam, packet.first_channel, packet.sequence,
+                                      packet.power) for packet in packets])
+    expected = results.triggers
+    dut._log.info("%d grains of %d beams, interval %.1f cycles, model expects %d triggers",
+                  grains, BEAMS, interval, len(expected))
+
+    # Check that every pulse gives one trigger in its beam
+    assert len(expected) == len(pulses), \
+        f"the model raises {len(expected)} triggers for {len(pulses)} pulses"
+    assert all(trigger.beam == PULSE_BEAM for trigger in expected), "a trigger in another beam"
+    assert [trigger.level for trigger in expected] == [level for level, _ in pulses], \
+        "the model's triggers are not one per pulse in pulse order"
+    for level in range(LEVELS):
+        reached = {trigger.sample_time % GRAIN_SAMPLES for trigger in expected
+                   if trigger.level == level}
+        assert reached == level_positions(level), \
+            f"level {level} triggers complete at positions {sorted(reached)}, not at every one"
+
+    # Send the grains at the input rate
+    sender = PacedSender(bench.axis, bench.clock, dut._log, interval, bench.clock.cycle)
+    task = cocotb.start_soon(sender.run(by_grain(packets, config.span), stream))
+    await wait_applied(bench, task)
+    assert await task, "reset cut the packet input short"
+    dut._log.info("all %d grains sent by cycle %d, %d late", grains, bench.clock.cycle,
+                  len(sender.late))
+
+    # Wait past the target for the last expected trigger
+    final = sender.sample_end(expected[-1].sample_time) \
+        + (LATENCY_TARGET + WATCH_INTERVALS) * interval
+    while bench.clock.cycle < final and len(bench.triggers.records) < len(expected):
+        await wait_cycles(bench.clock, GRAIN_SAMPLES * interval)
+    await wait_cycles(bench.clock, WATCH_INTERVALS * interval)
+    await ring.drain()
+
+    # Report each delay and the worst per level
+    found = latencies(bench.triggers.records, expected, sender)
+    for level, sample, delay in found:
+        dut._log.info("trigger level %d, sample %d (position %d): %.2f intervals", level, sample,
+                      sample % GRAIN_SAMPLES, delay)
+    worst = {}
+    for level, _, delay in found:
+        worst[level] = max(worst.get(level, delay), delay)
+    for level in range(LEVELS):
+        figure = f"{worst[level]:.2f}" if level in worst else "no trigger"
+        dut._log.info("worst trigger latency at level %d: %s intervals (target %d)", level,
+                      figure, LATENCY_TARGET)
+    for line in bench.memory.report():
+        dut._log.info("memory %s", line)
+
+    # Check the records, then each delay
+    check_triggers(dut._log, expected, bench.triggers.records)
+    assert not sender.late, f"input back-pressure delayed grains past their deadline: {sender.late}"
+    over = [(level, sample, round(delay, 2)) for level, sample, delay in found
+            if delay > LATENCY_TARGET]
+    assert not over, f"triggers (level, sample, intervals) over {LATENCY_TARGET} intervals: {over}"
