@@ -271,8 +271,7 @@ of each of the 63 earlier beams. A beam's three items take as long as their
 memory beats need at one beat every two cycles, because the memory port is
 the slowest resource in the cycle table. The beam's own items follow at the
 pace of their slowest unit, and one item crosses the pipeline in about
-0.1 ms. Until a performance run exists, these figures come from the
-estimator, not from a measurement.
+0.1 ms. The figures in the table below come from the estimator.
 
 .. list-table:: Worst-case trigger latency in input intervals (target 16)
    :header-rows: 1
@@ -314,6 +313,35 @@ of candidates is when triggers matter. **At level 0 it exceeds the target by
 intervals, which leaves 0.2 intervals of margin, so the target holds only
 while the memory port keeps the pace of the search estimate and the ring
 writes stay few.
+
+``test_top_latency`` measures the latency on the reduced build with two
+beams of 64 channels and D = 64 (``make test``). The testbench sends at the
+input rate of the requirements, one interval being beams x channels / 0.44
+cycles, and delivers every grain's packets at the end of the interval after
+its last sample, the last beam last. The memory model has 300-cycle read
+latency and a 50% throttle. Pulses in the last beam complete their boxcars
+at every position of a grain that each level has, and each trigger's delay
+is counted from the end of the interval of its completing sample.
+
+.. list-table:: Measured trigger latency in input intervals (target 16)
+   :header-rows: 1
+
+   * - Level
+     - Triggers
+     - Worst latency
+   * - 0
+     - 8
+     - 14.75
+   * - 1
+     - 4
+     - 15.24
+   * - 2
+     - 2
+     - 13.95
+
+At this size the fixed pipeline delays of an item are a larger share of an
+interval than at the top size, so the measurement does not replace the
+estimate for the top-size mode.
 
 Storage
 -------

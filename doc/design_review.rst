@@ -30,7 +30,7 @@ is kept.
        grain period in beam-major order, latency counted from the completing
        sample. With the input timing of *Packet input* the estimate meets
        the target while the candidate ring is quiet (see *Budgets*).
-     - ``test_top_latency`` (planned)
+     - ``test_top_latency`` (present)
    * - 2
      - Rounding the ladder sums as (a + b + 1) >> 1 biases levels 1 and 2 by
        a quarter and half an LSB. A level-2 row of 4,096 channels sits 4
@@ -106,14 +106,14 @@ is kept.
      - Self-checking 64-byte beats, burst reads of adjacent rows, levels 1
        and 2 pruned to their rows. The recount for the revised work order
        is in row g.
-     - ``test_top_throughput`` (planned)
+     - ``make perf`` (present)
    * - 11
      - Separate data and check reads need 67,000 to 92,000 reads per 300,000
        cycles, and 64 tags at 300 cycles sustain about 64,000.
      - High
      - No check reads, and reads of several beats. The recount after the
        layout rework gives 50% of the tag pool (see *Budgets*).
-     - ``test_top_throughput`` (planned), ``test_mem`` (present)
+     - ``make perf``, ``test_mem`` (present)
    * - 12
      - Comparing a hit with 16 clusters and merging in one loop takes about
        7 ns, so one hit a cycle fails and stale tables split events.
@@ -131,7 +131,7 @@ is kept.
      - Items of 8, 4 and 2 samples at levels 0, 1 and 2 in every grain
        period, in beam-major order, so every grain period carries the same
        work.
-     - ``test_top_throughput`` (planned)
+     - ``make perf`` (present)
    * - b
      - One beam whose packetizer skips a sequence number lies a full round
        ahead in the single window, forcing gaps and late drops on healthy
@@ -163,7 +163,7 @@ is kept.
      - High
      - A budget of 16 input intervals at every level, with items of every
        level in every grain period.
-     - ``test_top_latency`` (planned)
+     - ``test_top_latency`` (present)
    * - f
      - With level-major order, a grain period that carries levels 1 and 2
        delays the next period's level-0 work, and the ladder must hold a
@@ -173,7 +173,7 @@ is kept.
        grain period. The last beam's level-0 item then waits for the three
        items of each earlier beam, so the latency estimate depends on the
        input timing and the memory pace (rows h and i).
-     - ``test_top_latency`` (planned)
+     - ``test_top_latency`` (present)
    * - g
      - With items of 8, 4 and 2 samples, every per-item access at levels 1
        and 2 costs as much as for items four times larger. The recount is
@@ -183,7 +183,7 @@ is kept.
        records on chip with the previous item at levels 1 and 2, far beats of
        5 and 8 rows with their counts, narrower prefix entries. Estimate
        36,356 beats (see *Budgets*).
-     - ``make budget``, ``test_top_throughput`` (planned)
+     - ``make budget``, ``make perf`` (present)
    * - h
      - When a grain's packets arrive together at the end of the next grain
        period, the last beam's level-0 trigger leaves after about 20.5
@@ -191,7 +191,7 @@ is kept.
      - High
      - The sender delivers every packet of a grain within one interval of
        its last sample (*Packet input*).
-     - ``test_top_latency`` (planned)
+     - ``test_top_latency`` (present)
    * - i
      - Under the 50% memory allowance the port, not the engines, sets the
        pace of a beam. At 72,712 cycles per beam the 63 earlier beams take
@@ -199,7 +199,7 @@ is kept.
      - Medium
      - None yet. The estimate meets the target, and the margin must be
        confirmed by a performance run.
-     - ``test_top_latency``, ``test_top_throughput`` (planned)
+     - ``test_top_latency`` (present), ``make perf`` (present)
    * - j
      - A far beat holding two items of a row and written in part with
        ``wstrb`` is read back, at the next item, with the half that is not

@@ -288,10 +288,13 @@ Tests
      - Review 4, row invariant
      - planned
    * - ``test_top_latency``
-     - P = 8, pulses completing at every position of a grain and in the last
-       beam, latency in input intervals at every level
-     - Review 1, review (e)
-     - planned
+     - P = 8, two beams of 64 channels at the input rate, every grain
+       delivered at the end of the interval after its last sample, memory at
+       300-cycle latency and a 50% throttle. Pulses whose triggers complete
+       at every position of a grain at each level in the last beam, records
+       against the model, latency in input intervals at every level
+     - Review 1, review (e), (f), (h), (i)
+     - present
    * - ``test_top_noise``
      - Noise only at three levels, hit rate per level and width within the
        Gaussian expectation
@@ -302,12 +305,13 @@ Tests
        reference at every level, with ``MEAN_SHIFT`` and ``SPREAD_SHIFT`` of 8
      - Review 2
      - planned
-   * - ``test_top_throughput``
-     - Memory throttled to 50%: input loss, beats and read transactions per
-       item and cycles per beam and grain period, scaled to the top size with
-       the budget formulas
-     - Review 10, 11, (a)
-     - planned
+   * - ``make perf``
+     - Outside CI. The full build with two beams of 4,096 channels, D =
+       4,096 and three levels at the input rate, memory throttled to 50% at
+       300-cycle latency: beats by client and read requests per beam and grain
+       against the estimator, busy cycles of every unit, input loss
+     - Review 10, 11, (a), (g), (k)
+     - present
    * - ``test_top_quarantine``
      - One beam quarantined, the others identical to an error-free run, a
        pulse straddling the quarantine, trigger after rejoin within one
