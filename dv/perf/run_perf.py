@@ -11,18 +11,38 @@ TOP_TESTS = DV / "tests" / "top"
 # The cocotb runner hands this process's module path to the simulation
 sys.path[:0] = [str(HERE), str(DV), str(DV / "tb"), str(DV / "model"), str(TOP_TESTS)]
 
+from cocotb_tools.check_results import get_results  # noqa: E402
 from topbuild import file_list  # noqa: E402
 
 import nsp_sim  # noqa: E402
+
+PUBLIC = HERE / "perf_public.vlt"
 
 # Seed of the random initial state. Seeds 4 and 41 stop at a near-history RAM assertion in reset.
 SEED = int(os.environ.get("NSP_PERF_SEED", "1"))
 
 
+def probed_ports_only(command):
+    """Wrap the model's Verilator command so that only the probed ports are public.
+
+    Every signal writable through VPI makes Verilator evaluate the logic behind it again each
+    time the bench drives an input, which takes most of the full build's run time.
+    """
+    def wrapped(*args):
+        return [word for word in command(*args) if word != "--public-flat-rw"]
+    return wrapped
+
+
 def main():
     print("perf: building the full nsp_top model, which takes long the first time", flush=True)
-    sources = file_list("rtl/nsp.f") + file_list("rtl/common_sim.f")
+    nsp_sim.verilator_command = probed_ports_only(nsp_sim.verilator_command)
+    sources = file_list("rtl/nsp.f") + file_list("rtl/common_sim.f") + [PUBLIC]
     nsp_sim.run("perf", "nsp_top", sources, "tb_perf", HERE, reduced=False, seed=SEED)
+
+    # Fail the target when the run failed, because the runner raises only under pytest
+    tests, failed = get_results(HERE / "results.xml")
+    if failed or not tests:
+        sys.exit(f"perf: the run failed ({failed} of {tests})")
     print("perf: done", flush=True)
 
 

@@ -139,6 +139,9 @@ async def top_size_throughput(dut):
                   memory_options=MEMORY)
     ring = HostRingReader(bench.registers, bench.memory, bench.clock, RING_BASE, RING_SLOTS,
                           watchdog=bench.watchdog)
+
+    # Find the probed ports before the long set-up
+    monitor = TrafficMonitor(dut, bench.clock, period, 0, reduced=False)
     bench.start()
     await bench.reset()
     bench.watchdog.paused = True
@@ -156,8 +159,7 @@ async def top_size_throughput(dut):
 
     # Count from the first grain's delivery interval on, and report each grain as it ends
     sender = PacedSender(bench.axis, bench.clock, dut._log, interval, bench.clock.cycle)
-    monitor = TrafficMonitor(dut, bench.clock, period, sender.deadline(0) - interval,
-                             reduced=False)
+    monitor.start_cycle = sender.deadline(0) - interval
     monitor.start()
     report = Report(dut._log, monitor, estimate(plan))
     report.estimate_line()
