@@ -362,10 +362,6 @@ Requests that meet
    * - A host quarantine or release command and a fault reaction of one beam
      - They apply in the order nsp_ctrl takes them. A span report goes
        first, then the command, then error events.
-   * - An error event for a key with no open log entry while all 64 open
-       entries are in use
-     - The entry at the scan position is pushed early and the event takes
-       its place. No event is lost.
    * - A log entry closed while the log queue is full
      - An entry pushed by a new event is lost and its events are added to
        ``LOG_OVERFLOW``. An entry closed by the scan stays open until there
