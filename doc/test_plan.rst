@@ -309,12 +309,14 @@ Tests
      - Review 10, 11, (a)
      - planned
    * - ``test_quarantine_and_release``
-     - Two beams of 64 channels. Beam 1 is quarantined and released through
+     - Two beams of 64 channels. A single-bit error in the first word of every
+       unit's scrub group is found by the patrol scrub and logged once with
+       beam 0. Beam 1 is then quarantined and released through
        ``BEAM_COMMAND`` while beam 0 searches. Its state, its one header-only
        flush item, no memory traffic and its quarantine-flagged samples while
        quarantined, and its first item after the release in REJOIN with the
        prime start at that grain
-     - Beam states
+     - Beam states, scrub, error log
      - present
    * - ``test_top_quarantine``
      - One beam quarantined, the others identical to an error-free run, a

@@ -8,6 +8,10 @@ module nsp_ladder
     input logic clk_i,
     input logic rst_ni,
 
+    // Buffer initialization
+    input  logic init_i,
+    output logic init_done_o,
+
     // Cleaned samples, one beam-grain per item
     input  logic        in_valid_i,
     output logic        in_ready_o,
@@ -94,6 +98,16 @@ module nsp_ladder
   error_event_t error_event;
   logic [ErrorLevelW-1:0] error_level;
 
+  // Buffer initialization
+  logic init_busy_q;
+  logic init_done_q;
+  logic [Level1AddrW-1:0] init_addr_q;
+  logic [Level1AddrW-1:0] level1_row_last;
+  logic [Level2AddrW-1:0] level2_row_last;
+  logic init_level1;
+  logic init_level2;
+  logic [Level1AddrW-1:0] init_end;
+
   // Patrol scrub
   logic scrub_allowed;
   logic [1:0] scrub_req;
@@ -141,7 +155,7 @@ module nsp_ladder
   assign in_header = in_data_i.is_header;
   assign in_sample = in_data_i.sample[2:0];
   assign pipeline_busy = read1_valid_q || read2_valid_q || decode_valid_q;
-  assign in_ready_o = (state_q == StatePass) && queue_ready && !pipeline_busy;
+  assign in_ready_o = (state_q == StatePass) && queue_ready && !pipeline_busy && init_done_q;
   assign in_accept = in_valid_i && in_ready_o;
 
   // Form the level-1 and level-2 pair sums
@@ -207,18 +221,49 @@ module nsp_ladder
   end
 
   // Buffer RAMs, written in the pass and read in the drains
+  // Write a zero word, a valid codeword, to every buffer word after reset, so a scrub never reads
+  // a word that no item has written
+  assign init_level1 = init_busy_q && (init_addr_q <= level1_row_last);
+  assign init_level2 = init_busy_q && (init_addr_q <= Level1AddrW'(level2_row_last));
+  assign init_end = (Level1AddrW'(level2_row_last) > level1_row_last) ? Level1AddrW'(level2_row_last)
+      : level1_row_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b0;
+      init_done_q <= 1'b0;
+      init_addr_q <= '0;
+    end else if (init_busy_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == init_end) begin
+        init_busy_q <= 1'b0;
+        init_done_q <= 1'b1;
+      end
+    end else if (init_i) begin
+      init_busy_q <= 1'b1;
+      init_done_q <= 1'b0;
+      init_addr_q <= '0;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
   // A scrub read takes a buffer only while no drain read is in flight and the error queue is
   // empty, so its report, one cycle later, never meets a drain read's report.
-  assign scrub_allowed = !pipeline_busy && !read_issue && (error_level == '0);
+  assign scrub_allowed = !pipeline_busy && !read_issue && (error_level == '0) && init_done_q;
   assign scrub_gnt[0] = scrub_req[0] && scrub_allowed && !level1_write;
   assign scrub_gnt[1] = scrub_req[1] && scrub_allowed && !level2_write;
 
-  assign level1_req = level1_write || (read_issue && (state_q == StateDrain1)) || scrub_gnt[0];
-  assign level2_req = level2_write || (read_issue && (state_q == StateDrain2)) || scrub_gnt[1];
-  assign level1_addr = level1_write ? level1_write_addr
+  assign level1_req = level1_write || (read_issue && (state_q == StateDrain1)) || scrub_gnt[0]
+      || init_level1;
+  assign level2_req = level2_write || (read_issue && (state_q == StateDrain2)) || scrub_gnt[1]
+      || init_level2;
+  assign level1_addr = init_busy_q ? init_addr_q
+                     : level1_write ? level1_write_addr
                      : scrub_gnt[0] ? scrub_addr
                      : Level1AddrW'({read_group_q, read_sample_q});
-  assign level2_addr = level2_write ? level2_write_addr
+  assign level2_addr = init_busy_q ? Level2AddrW'(init_addr_q)
+                     : level2_write ? level2_write_addr
                      : scrub_gnt[1] ? Level2AddrW'(scrub_addr)
                      : Level2AddrW'({read_group_q, read_sample_q[0]});
 
@@ -256,11 +301,11 @@ module nsp_ladder
   ) u_level1_buffer (
       .clk_i(clk_i),
       .req_i(level1_req),
-      .write_i(level1_write),
+      .write_i(level1_write || init_level1),
       .addr_i(level1_addr),
-      .wdata_i(level1_code),
-      .broadcast_i(1'b0),
-      .row_last_o(),
+      .wdata_i(init_busy_q ? '0 : level1_code),
+      .broadcast_i(init_busy_q),
+      .row_last_o(level1_row_last),
       .rdata_o(level1_read_code)
   );
 
@@ -270,11 +315,11 @@ module nsp_ladder
   ) u_level2_buffer (
       .clk_i(clk_i),
       .req_i(level2_req),
-      .write_i(level2_write),
+      .write_i(level2_write || init_level2),
       .addr_i(level2_addr),
-      .wdata_i(level2_code),
-      .broadcast_i(1'b0),
-      .row_last_o(),
+      .wdata_i(init_busy_q ? '0 : level2_code),
+      .broadcast_i(init_busy_q),
+      .row_last_o(level2_row_last),
       .rdata_o(level2_read_code)
   );
 
@@ -543,6 +588,7 @@ module nsp_ladder
                                        (out_data_o))
   `NSP_ASSERT(DrainBeatsAlwaysFit, decode_valid_q |-> queue_ready)
   `NSP_ASSERT(ErrorsAlwaysFit, error_push |-> error_push_ready)
+  `NSP_ASSERT(NoInputDuringInit, init_busy_q |-> !in_accept && !read_issue)
   `NSP_ASSERT(ScrubAlone, |scrub_read_q |-> !decode_valid_q && $onehot(scrub_read_q))
   `NSP_ASSERT(InputOnlyInPass, in_accept |-> state_q == StatePass)
   `NSP_ASSERT(LastBeatEndsGroups,

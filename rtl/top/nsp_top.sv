@@ -316,6 +316,8 @@ module nsp_top
   nsp_ladder u_ladder (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
+    .init_i       (init),
+    .init_done_o  (unit_init_done[6]),
     .in_valid_i   (clean_valid),
     .in_ready_o   (clean_ready),
     .in_data_i    (clean),
@@ -579,7 +581,6 @@ module nsp_top
   assign scrub_answer[ScrubBoxcar] = '0;
 
   // Collect initialization and counters
-  assign unit_init_done[6] = 1'b1;
   assign init_done = &unit_init_done;
   assign counter_data = ingest_counter | rfi_counter | far_counter | boxcar_counter | cand_counter;
 

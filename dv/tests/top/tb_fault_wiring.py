@@ -1,4 +1,4 @@
-"""Host quarantine and release of one beam at the top level"""
+"""Patrol scrub and host quarantine of one beam at the top level"""
 
 import cocotb
 
@@ -7,6 +7,7 @@ from nsptb.bench import Bench
 from nsptb.bringup import bring_up, wait_applied
 from nsptb.monitors import RowStreamMonitor
 from nsptb.packets import PacketStream
+from nsptb.svpackage import nsp_pkg
 from tb_datapath import run_config
 
 BEAMS = 2
@@ -19,6 +20,22 @@ QUIET_CYCLES = 4000
 QUIET_LIMIT = 40
 QUARANTINED = 1
 KEPT = 0
+
+# Patrol scrub while the single-bit errors are found, and in the rest of the run
+FAST_SCRUB_INTERVAL = 8
+FAST_SCRUB_CYCLES = 2000
+SCRUB_INTERVAL = 64
+
+# First RAM of every unit's scrub group, where the walk starts after reset
+SCRUB_TARGETS = {
+    "UnitIngest": "u_ingest.u_store.gen_half[0].gen_bank[0].u_ram.u_ram",
+    "UnitRfi": "u_rfi.gen_state[0].u_state.u_ram",
+    "UnitLadder": "u_ladder.u_level1_buffer",
+    "UnitNear": "u_near.u_history.gen_bank[0].u_sample_ram.u_ram",
+    "UnitFar": "u_far.u_buffers.gen_buffer[0].gen_bank[0].u_ram.u_low.u_ram",
+    "UnitCluster": "u_cluster.u_store.gen_bank[0].u_ram.u_ram",
+}
+MACRO_SCOPES = ("gen_2048x39", "gen_256x256", "gen_64x256", "gen_256x32", "gen_128x64")
 
 # Beam states and commands as the register map gives them
 STATE_QUARANTINE = 3
@@ -77,13 +94,51 @@ async def send_phase(bench, monitor, stream, name):
     return monitor.items[first_item:]
 
 
+def handle(dut, path):
+    """Follow a dotted path with indices from the top level."""
+    node = dut
+    for part in path.split("."):
+        name, _, index = part.partition("[")
+        node = getattr(node, name)
+        if index:
+            node = node[int(index.rstrip("]"))]
+    return node
+
+
+def first_word(ram):
+    """Word 0 of an nsp_ram_1rw, in its flops or in the first column of its macros."""
+    try:
+        return ram.gen_flops.mem_q[0]
+    except AttributeError:
+        column = ram.gen_macro.gen_row[0].gen_column[0]
+    for scope in MACRO_SCOPES:
+        try:
+            return getattr(column, scope).u_macro.mem[0]
+        except AttributeError:
+            continue
+    raise AssertionError(f"no macro model found in {ram._path}")
+
+
+async def read_log(bench):
+    """Pop every error log entry as (kind, unit, beam, detail, count)."""
+    registers = bench.registers
+    entries = []
+    while await registers.read("LOG_LEVEL"):
+        first = await registers.read("LOG_WORD0")
+        last = await registers.read("LOG_WORD3")
+        entries.append((first & 0x1F, first >> 8 & 0xF, first >> 16, last & 0xFFFF, last >> 16))
+        await registers.write("LOG_POP", 0)
+    return entries
+
+
 def items_of(items, beam):
     return [item for item in items if item["header"]["beam"] == beam]
 
 
 @cocotb.test()
 async def quarantine_and_release(dut):
-    """Quarantine beam 1 through BEAM_COMMAND, then release it, with beam 0 searching."""
+    """Quarantine beam 1 through BEAM_COMMAND, then release it, with beam 0 searching, after
+    the patrol scrub has found one single-bit error in every unit's scrub group."""
     config = run_config(BEAMS, CHANNELS, DELAY, seed=31)
     plan = compute_plan(config.channels, config.delay, config.top_frequency,
                         config.bottom_frequency)
@@ -93,6 +148,18 @@ async def quarantine_and_release(dut):
     monitor.start()
     await bench.reset()
     await bench.wait_init()
+
+    # Flip one data bit in the first word of every unit's first scrubbed RAM and scrub fast
+    for unit, path in SCRUB_TARGETS.items():
+        word = first_word(handle(dut, path))
+        word.value = int(word.value) ^ 1
+        bench.log.info("%s: flipped bit 0 of word 0 in %s", unit, path)
+    await bench.registers.write("SCRUB_INTERVAL", FAST_SCRUB_INTERVAL)
+    await bench.clock.cycles(FAST_SCRUB_CYCLES)
+    await bench.registers.write("SCRUB_INTERVAL", SCRUB_INTERVAL)
+    scrubbed = await bench.registers.read("SCRUB_WORDS")
+    bench.log.info("%d words scrubbed before bring-up", scrubbed)
+
     await bring_up(bench, config, plan)
     await bench.registers.write("FLUSH_TIMEOUT", FLUSH_TIMEOUT)
     stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=config.span, seed=31)
@@ -178,6 +245,17 @@ async def quarantine_and_release(dut):
     bench.log.info("rejoin phase: beam %d made %d memory bursts", QUARANTINED, moved)
     if moved == 0:
         problems.append(f"beam {QUARANTINED} made no memory bursts after the release")
+
+    # Expect one corrected scrub find of every unit, logged with beam 0, RAM 0 and word 0
+    package = nsp_pkg()
+    kind = package.constants["ErrScrubCorrectable"]
+    entries = await read_log(bench)
+    for entry in entries:
+        bench.log.info("log entry (kind, unit, beam, detail, count) %s", entry)
+    found = {(entry[1], entry[2], entry[3]) for entry in entries if entry[0] == kind}
+    for unit in SCRUB_TARGETS:
+        if (package.constants[unit], 0, 0) not in found:
+            problems.append(f"no ErrScrubCorrectable entry of {unit} with beam 0 and detail 0")
 
     for problem in problems:
         dut._log.error("%s", problem)

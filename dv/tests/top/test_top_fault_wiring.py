@@ -1,4 +1,4 @@
-"""nsp_top beam-state wiring"""
+"""nsp_top beam-state and scrub wiring"""
 
 from topbuild import run_top
 

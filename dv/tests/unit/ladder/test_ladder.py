@@ -116,14 +116,33 @@ async def start(dut):
 
 
 async def reset(dut):
-    """Apply reset for a few cycles."""
+    """Apply reset for a few cycles, then initialize the buffers."""
     dut.rst_ni.value = 0
     dut.in_valid_i.value = 0
     dut.out_ready_i.value = 0
     dut.error_ready_i.value = 1
     dut.scrub_req_i.value = 0
+    dut.init_i.value = 0
     await ClockCycles(dut.clk_i, 3)
     dut.rst_ni.value = 1
+    await initialize(dut)
+
+
+async def initialize(dut):
+    """Pulse init_i in the first cycle after reset and wait for init_done_o."""
+    dut.init_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.init_i.value = 0
+    cycles = 0
+    while True:
+        await ReadOnly()
+        if int(dut.init_done_o.value):
+            break
+        assert not int(dut.in_ready_o.value), "input ready before the buffers are initialized"
+        await RisingEdge(dut.clk_i)
+        cycles += 1
+    dut._log.info("buffers initialized in %d cycles", cycles)
+    await RisingEdge(dut.clk_i)
 
 
 async def drive(dut, rng, items, valid_rate):
@@ -254,7 +273,8 @@ async def ladder_reset_mid_item(dut):
     dut.in_valid_i.value = 0
     await ClockCycles(dut.clk_i, 2)
     dut.rst_ni.value = 1
-    dut._log.info("reset released mid-item, driving a fresh item at once")
+    await initialize(dut)
+    dut._log.info("reset released mid-item and buffers initialized, driving a fresh item at once")
     await run_items(dut, 14, [4], 2, 1.0, 0.9)
 
 
