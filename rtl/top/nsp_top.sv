@@ -316,6 +316,8 @@ module nsp_top
   nsp_ladder u_ladder (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
+    .init_i       (init),
+    .init_done_o  (unit_init_done[6]),
     .in_valid_i   (clean_valid),
     .in_ready_o   (clean_ready),
     .in_data_i    (clean),
