@@ -47,6 +47,7 @@ module nsp_boxcar_counter
       .Depth(MaxBeams)
   ) u_update_ram (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .write_i(update_2_q),
       .write_addr_i(beam_2_q),
       .write_data_i(next),
@@ -109,6 +110,7 @@ module nsp_boxcar_counter
       .Depth(MaxBeams)
   ) u_report_ram (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .write_i(update_2_q),
       .write_addr_i(beam_2_q),
       .write_data_i(next),

@@ -85,6 +85,7 @@ module nsp_cand_counter
       .Depth(MaxBeams)
   ) u_ram (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .write_i(ram_write),
       .write_addr_i(ram_write_beam),
       .write_data_i(ram_write_data),

@@ -195,6 +195,7 @@ module nsp_ecc_ram #(
       .Depth(Depth)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req),
       .write_i(ram_write),
       .addr_i (ram_addr),

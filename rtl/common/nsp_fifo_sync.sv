@@ -149,6 +149,7 @@ module nsp_fifo_sync #(
         .Depth(Depth)
     ) u_ram (
         .clk_i(clk_i),
+        .rst_ni(rst_ni),
         .write_i(push && !flush_i),
         .write_addr_i(write_ptr_q),
         .write_data_i(in_data_i),

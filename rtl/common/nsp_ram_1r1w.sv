@@ -13,6 +13,7 @@ module nsp_ram_1r1w
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             write_i,
     input  logic [AddrW-1:0] write_addr_i,
     input  logic [Width-1:0] write_data_i,
@@ -152,9 +153,9 @@ module nsp_ram_1r1w
     assign read_data_o = read_data_padded[Width-1:0];
   end
 
-  `NSP_ASSERT(WriteAddressInRange, write_i |-> 32'(write_addr_i) < Depth, clk_i, 1'b1)
-  `NSP_ASSERT(ReadAddressInRange, read_i |-> 32'(read_addr_i) < Depth, clk_i, 1'b1)
-  `NSP_ASSERT_KNOWN(WriteKnown, write_i, clk_i, 1'b1)
-  `NSP_ASSERT_KNOWN(ReadKnown, read_i, clk_i, 1'b1)
+  `NSP_ASSERT(WriteAddressInRange, write_i |-> 32'(write_addr_i) < Depth, clk_i, rst_ni)
+  `NSP_ASSERT(ReadAddressInRange, read_i |-> 32'(read_addr_i) < Depth, clk_i, rst_ni)
+  `NSP_ASSERT_KNOWN(WriteKnown, write_i, clk_i, rst_ni)
+  `NSP_ASSERT_KNOWN(ReadKnown, read_i, clk_i, rst_ni)
 
 endmodule

@@ -14,6 +14,7 @@ module nsp_ram_1rw
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             req_i,
     input  logic             write_i,
     input  logic [AddrW-1:0] addr_i,
@@ -157,7 +158,7 @@ module nsp_ram_1rw
     assign rdata_o = rdata_padded[Width-1:0];
   end
 
-  `NSP_ASSERT(AddressInRange, req_i |-> 32'(addr_i) < Depth, clk_i, 1'b1)
-  `NSP_ASSERT_KNOWN(RequestKnown, req_i, clk_i, 1'b1)
+  `NSP_ASSERT(AddressInRange, req_i |-> 32'(addr_i) < Depth, clk_i, rst_ni)
+  `NSP_ASSERT_KNOWN(RequestKnown, req_i, clk_i, rst_ni)
 
 endmodule

@@ -223,6 +223,7 @@ module nsp_ctrl_beam
       .Depth(MaxBeams)
   ) u_prime_ram (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .write_i(walk_write || restart_write),
       .write_addr_i(restart_write ? s1_beam_q : walk_beam),
       .write_data_i(restart_write ? s1_grain_q : stamp_grain_q),

@@ -220,6 +220,7 @@ module nsp_ctrl_fault
       .Depth(MaxBeams)
   ) u_record_ram (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .write_i(s3_q.valid),
       .write_addr_i(s3_q.beam),
       .write_data_i(s3_q.record),

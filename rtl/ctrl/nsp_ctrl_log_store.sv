@@ -284,6 +284,7 @@ module nsp_ctrl_log_store
       .Depth(LogStoreDepth)
   ) u_ram (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .write_i(ram_write),
       .write_addr_i(ram_write_key),
       .write_data_i(ram_write_code),

@@ -120,6 +120,7 @@ module nsp_ingest_counters
       .Depth(Depth)
   ) u_ram (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .write_i(init_busy_q || (s2_q.valid && s2_q.write)),
       .write_addr_i(init_busy_q ? init_addr_q : s2_q.addr),
       .write_data_i(init_busy_q ? '0 : sum),

@@ -300,6 +300,7 @@ module nsp_ladder
       .Depth(Level1Depth)
   ) u_level1_buffer (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .req_i(level1_req),
       .write_i(level1_write || init_level1),
       .addr_i(level1_addr),
@@ -314,6 +315,7 @@ module nsp_ladder
       .Depth(Level2Depth)
   ) u_level2_buffer (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .req_i(level2_req),
       .write_i(level2_write || init_level2),
       .addr_i(level2_addr),

@@ -141,6 +141,7 @@ module nsp_mem_reorder
       .Depth(ReorderSlots)
   ) u_store (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .write_i(capture_valid_q),
       .write_addr_i({capture_tag_q, capture_count[BeatIndexW-1:0]}),
       .write_data_i(store_in),

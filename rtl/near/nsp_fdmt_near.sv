@@ -367,6 +367,7 @@ module nsp_fdmt_near
           .Depth(BankRows)
       ) u_high_ram (
           .clk_i(clk_i),
+          .rst_ni(rst_ni),
           .write_i(buffer_write[parity][bank]),
           .write_addr_i(buffer_write_row[bank]),
           .write_data_i(buffer_write_data[bank]),
@@ -380,6 +381,7 @@ module nsp_fdmt_near
           .Depth(BankRows)
       ) u_low_ram (
           .clk_i(clk_i),
+          .rst_ni(rst_ni),
           .write_i(buffer_write[parity][bank]),
           .write_addr_i(buffer_write_row[bank]),
           .write_data_i(buffer_write_data[bank]),

@@ -215,6 +215,7 @@ module nsp_rfi
         .Depth(SpanDepth)
     ) u_buffer (
         .clk_i(clk_i),
+        .rst_ni(rst_ni),
         .req_i(filling || draining),
         .write_i(filling),
         .addr_i(filling ? buffer_addr : drain_addr),
@@ -334,6 +335,7 @@ module nsp_rfi
       .Depth(MaxBeams)
   ) u_counters (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .write_i     (counter_write),
       .write_addr_i(counter_write_beam),
       .write_data_i(counter_write_data),

@@ -172,7 +172,7 @@ module nsp_top
   logic [ErrorSources-1:0][EventSpanW-1:0] unit_error_span;
 
   // Initialization and counters of the units
-  logic [6:0] unit_init_done;
+  logic [7:0] unit_init_done;
   logic [31:0] ingest_counter;
   logic [31:0] rfi_counter;
   logic [31:0] far_counter;
@@ -412,7 +412,7 @@ module nsp_top
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
     .init_i              (init),
-    .init_done_o         (unit_init_done[6]),
+    .init_done_o         (unit_init_done[7]),
     .config_i            (configs_packed),
     .in_valid_i          (far_to_boxcar_valid),
     .in_ready_o          (far_to_boxcar_ready),

@@ -2,7 +2,8 @@
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
 
 CLOCK_PERIOD_PS = 1666
 
@@ -34,9 +35,17 @@ class ClockReset:
         self._clock = Clock(self.clk, CLOCK_PERIOD_PS, unit="ps")
 
     def start(self):
-        self.rst_n.value = 0
-        self._clock.start()
-        cocotb.start_soon(self._count())
+        self.clk.value = Immediate(0)
+        self.rst_n.value = Immediate(1)
+        cocotb.start_soon(self._start())
+
+    # Give rst_ni a falling edge before the first clock edge. A reset that merely starts low is no
+    # event, so flops that start from random state would keep it until the first clock edge.
+    async def _start(self):
+        await Timer(1, unit="ps")
+        self.rst_n.value = Immediate(0)
+        self._clock.start(start_high=False)
+        await self._count()
 
     async def _count(self):
         while True:

@@ -27,7 +27,7 @@ async def ram_1rw(dut):
     rng = bench_random(21)
     dut.req_i.value = Immediate(0)
     dut.broadcast_i.value = Immediate(0)
-    await start(dut, reset=False)
+    await start(dut)
     row_words = value(dut.row_last_o) + 1
     contents = {}
     pending = None
@@ -77,7 +77,7 @@ async def ram_1r1w(dut):
     rng = bench_random(22)
     dut.write_i.value = Immediate(0)
     dut.read_i.value = Immediate(0)
-    await start(dut, reset=False)
+    await start(dut)
     contents = {}
     pending = None
     reads = 0
