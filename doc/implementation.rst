@@ -103,93 +103,155 @@ estimate until the whole block is timed.
 Results
 -------
 
-A run of the whole reduced block was stopped after 45 minutes, still in
-generic synthesis on the shared build machine, so every unit was synthesized
-alone with
-``make synth SYNTH_TOP=<module>`` on the reduced build. The figures of
-nsp_ctrl and nsp_ingest were taken on the current RTL. Those of nsp_ladder,
-nsp_cluster, nsp_cand and nsp_mem were taken before the latest changes to
-other units, which do not touch them. The nsp_fdmt_near figure belongs to
-the engine that the current pipelined near engine replaced, and the current
-near engine, far engine, boxcar and cleaning unit have no figure yet. Area is the cell and
-macro area before buffering. Slack is the worst setup slack at the slow
-corner after buffering, and a failing endpoint is a flop or macro pin with
-negative slack.
+Every figure below comes from ``make synth`` with the variables in its row,
+run on the shared build machine. Area is the cell and macro area that Yosys
+reports before buffering. Slack is the worst setup slack at the slow corner
+after buffering, and a failing endpoint is a flop or macro pin with negative
+slack. A run that hit its wall-clock limit is listed as not finished and has
+no figure.
 
-.. list-table:: Units synthesized alone, reduced build (``make synth SYNTH_TOP=<module>``)
+Whole block
+~~~~~~~~~~~
+
+``make synth`` (``SYNTH_TOP=nsp_top``, reduced build) was stopped by its
+100-minute limit. Yosys had finished coarse synthesis and was still in the
+generic optimization after the technology map, before cell mapping, so the
+block has no area or slack yet. You therefore have only the units synthesized
+alone.
+
+Units of the reduced build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Units synthesized alone, reduced build
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 18 37 15 15 15
 
    * - Unit
+     - Command
      - Area (um2)
      - Worst slack (ps)
      - Failing endpoints
    * - nsp_ingest
+     - ``make synth SYNTH_TOP=nsp_ingest``
      - 44,193
      - 254.7
      - 0
    * - nsp_rfi
-     - Not finished
-     -
-     -
+     - ``make synth SYNTH_TOP=nsp_rfi``
+     - 88,290
+     - 1.1
+     - 0
    * - nsp_ladder
+     - ``make synth SYNTH_TOP=nsp_ladder``
      - 10,224
      - 249.7
      - 0
-   * - nsp_fdmt_near (replaced engine)
-     - 834,199
-     - -139.6
-     - 567
+   * - nsp_fdmt_near
+     - ``make synth SYNTH_TOP=nsp_fdmt_near``
+     - Not finished
+     - 
+     - 
    * - nsp_fdmt_far
-     - Not finished
-     -
-     -
-   * - nsp_boxcar
-     - Not finished
-     -
-     -
+     - ``make synth SYNTH_TOP=nsp_fdmt_far``
+     - 93,350
+     - -109.3
+     - 1,406
    * - nsp_cluster
+     - ``make synth SYNTH_TOP=nsp_cluster``
      - 11,959
      - 0.5
      - 0
    * - nsp_cand
-     - 6,558
-     - -164.6
-     - 5
+     - ``make synth SYNTH_TOP=nsp_cand``
+     - 6,612
+     - 41.1
+     - 0
    * - nsp_mem
-     - 43,499
-     - -208.8
-     - 11
+     - ``make synth SYNTH_TOP=nsp_mem``
+     - 43,518
+     - 124.7
+     - 0
    * - nsp_ctrl
+     - ``make synth SYNTH_TOP=nsp_ctrl``
      - 34,391
      - -862.0
      - 9,207
 
-Two rounds of RTL fixes brought nsp_cand and nsp_mem to the figures above.
-The paths that still fail in them start at a unit input port, where the 30%
-port budget stands in for the driving unit.
+The nsp_mem, nsp_cand, nsp_rfi, nsp_fdmt_near and nsp_fdmt_far rows were
+taken on the current RTL. The nsp_ingest, nsp_ladder and nsp_cluster rows
+were taken before the RAM wrappers took over the scrub walk and were not run
+again. The nsp_boxcar unit has not been run.
+The nsp_rfi figure before its fix comes from the netlist of an earlier
+``make synth SYNTH_TOP=nsp_rfi`` run whose 40-minute limit ended during setup
+repair. Its buffering and timing were then run on that netlist with the two
+commands of the ``synth`` recipe.
 
-.. list-table:: Failing paths of the common library, cluster, candidate and memory units (``make synth SYNTH_TOP=<module>``)
+Timing fixes
+~~~~~~~~~~~~
+
+Three units failed at 600 MHz and were fixed in the RTL. The clock and the
+port budgets are unchanged, and no timing exception was added.
+
+.. list-table:: Paths fixed in the RTL
    :header-rows: 1
-   :widths: 20 25 15 40
+   :widths: 15 35 15 35
 
-   * - Start point
-     - End point
-     - Slack (ps)
-     - Logic between
-   * - ``nsp_cand`` port ``mem_write_ready_i``
-     - ``u_ring.seq_q[30]``
-     - -164.6
-     - Ring issue handshake, then the 32-bit increment of the descriptor
-       sequence number, which ABC builds as a carry chain that starts at the
-       late enable
-   * - ``nsp_mem`` port ``init_busy_i``
-     - ``u_request.pair_q[0][37]``
+   * - Unit
+     - Failing path
+     - Slack before (ps)
+     - Change
+   * - nsp_mem
+     - ``init_busy_i`` through the weighted round-robin grant and the request
+       select to the first beam-times-stride partial-product add
+       (``u_request.pair_q``)
      - -208.8
-     - Weighted round-robin grant, request select, beam-times-stride partial
-       products and their pairwise add
+     - The granted request is registered before the partial products. The
+       region start and end are formed side by side from a registered base
+       plus stride, so the issue pipeline keeps its six stages.
+   * - nsp_cand
+     - ``mem_write_ready_i`` through the ring's issue handshake to the
+       descriptor sequence number (``u_ring.seq_q``)
+     - -164.6
+     - The sequence number steps a cycle after each new slot. ABC, which sees
+       no port delays, had folded the late issue enable into the increment's
+       carry chain. The candidate queue also registers the lost counts that
+       the ring returns and forms its lost-count sums before the late drop
+       and take selects, which had become the next failing path.
+   * - nsp_rfi
+     - ``config_i`` through the epoch select and the shift clamp to the mean
+       and spread steps of the cleaning lane (``u_collect.u_lane.spread_step_q``)
+     - -96.3
+     - The lane registers its configuration. The settings change only between
+       channel groups, after the lane's pipeline has drained.
 
-.. list-table:: Worst failing path of the other units (``make synth SYNTH_TOP=<module>``)
+Near and far engines
+~~~~~~~~~~~~~~~~~~~~
+
+The near engine run (``make synth SYNTH_TOP=nsp_fdmt_near``) was stopped by its
+40-minute limit in the generic optimization of fine synthesis. The far engine
+fails, and its paths are listed below with the proposed fix. Neither unit was
+changed for timing here.
+
+.. list-table:: Failing paths of the far engine (``make synth SYNTH_TOP=nsp_fdmt_far``)
+   :header-rows: 1
+   :widths: 20 25 15 40
+
+   * - Start point
+     - End point
+     - Slack (ps)
+     - Logic between and proposed fix
+   * - Port ``in_data_i[152]``
+     - Write-data pins of the stage-buffer macros
+     - -109.3
+     - The subband compare with ``block_q``, the write select and the SECDED
+       check-bit encoder. Register the stage-buffer write request after the
+       select, so that the encoder and the macro pins start at a flop.
+   * - ``stage_q[1]``
+     - Port ``plan_read_o[9]``
+     - -86.8
+     - The plan address arithmetic. Register ``plan_read_o``.
+
+.. list-table:: Worst failing path of the control unit (``make synth SYNTH_TOP=nsp_ctrl``)
    :header-rows: 1
    :widths: 20 25 15 40
 
@@ -197,24 +259,72 @@ port budget stands in for the driving unit.
      - End point
      - Slack (ps)
      - Logic between
-   * - ``nsp_ctrl`` ``u_log.u_store.match_q[30]``
+   * - ``u_log.u_store.match_q[30]``
      - ``u_log.drops_q[15]``
      - -862.0
      - The open-entry match vector selects one of 64 open log entries, its
        span is compared and the queue push decided, all in one cycle. The
        overflow counter now sits a register later. The store needs one more
        registered stage between the select and the push decision.
-   * - ``nsp_fdmt_near`` (replaced engine) ``start_q[4]``
-     - ``u_store.u_sample_ram.writeback_q[148]``
-     - -139.6
-     - History address arithmetic from the item start, then the SECDED RAM's
-       write-back queue, which compares the write address with every queued
-       entry to cancel it
+
 
 Full build
 ----------
 
-The whole full build was started once with the same script
-and stopped unfinished after 30 minutes, still in coarse synthesis, when the
-synthesis script changed. It was not run again, and no unit of the full build
-has been synthesized.
+The full build was synthesized unit by unit, smallest unit first, each run
+with a 40-minute limit.
+
+.. list-table:: Units synthesized alone, full build
+   :header-rows: 1
+   :widths: 18 37 15 15 15
+
+   * - Unit
+     - Command
+     - Area (um2)
+     - Worst slack (ps)
+     - Failing endpoints
+   * - nsp_cand
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cand``
+     - 8,895
+     - 0.6
+     - 0
+   * - nsp_mem
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_mem``
+     - 45,255
+     - 89.6
+     - 0
+   * - nsp_ingest
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ingest``
+     - 52,228
+     - 251.8
+     - 0
+   * - nsp_cluster
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cluster``
+     - 63,353
+     - 0.2
+     - 0
+   * - nsp_ladder
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ladder``
+     - 67,635
+     - 224.7
+     - 0
+
+Several units meet timing by less than 2 ps. They are nsp_rfi on the
+reduced build, where the grain index add and the prime-start compare of the
+collector select the state that enters the lane, nsp_cluster on both builds
+and nsp_cand on the full build, where the trigger's dump settings come from
+the configuration port straight into the record subtract. Wires and clock skew
+in layout will turn these paths into failures. Register the prime-start match
+in the collector and the dump settings in the trigger unit before layout.
+
+Not run
+-------
+
+The following runs have no figure:
+
+* The whole reduced block, stopped by its 100-minute limit as described
+  above.
+* nsp_fdmt_near on the reduced build, stopped by its 40-minute limit.
+* nsp_boxcar on either build.
+* The whole full build, and nsp_rfi, nsp_fdmt_near, nsp_fdmt_far and nsp_ctrl
+  of the full build.
