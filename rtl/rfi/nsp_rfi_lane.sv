@@ -54,7 +54,11 @@ module nsp_rfi_lane
   } carry_t;
 
   carry_t carry_q[Latency+1];
+
+  // Only the cleaning settings of the registered configuration are read
+  /* verilator lint_off UNUSEDSIGNAL */
   config_t config_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register the configuration near its loads
   // The clip, shift and mask settings otherwise reach the late stages straight from the epoch
