@@ -189,7 +189,7 @@ module nsp_mem_request
   // behind them.
   always_ff @(posedge clk_i) begin
     held_q[1] <= granted;
-    offset_q <= wide_t'(granted.request.beat_addr) << ByteShift;
+    offset_q  <= wide_t'(granted.request.beat_addr) << ByteShift;
     base_q[1] <= granted.request.search ? wide_t'(data_base_q) : '0;
   end
 

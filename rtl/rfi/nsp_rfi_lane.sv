@@ -53,7 +53,7 @@ module nsp_rfi_lane
     channel_state_t                    state;
   } carry_t;
 
-  carry_t carry_q[Latency+1];
+  carry_t  carry_q  [Latency+1];
 
   // Only the cleaning settings of the registered configuration are read
   /* verilator lint_off UNUSEDSIGNAL */
