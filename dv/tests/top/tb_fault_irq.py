@@ -18,6 +18,7 @@ COMMIT_DONE = 6
 COMMAND_QUARANTINE = 1
 RING_RETRIES = 1
 GRAINS = 12
+CLOSE_GRAINS = 8
 EARLY_PULSE = Pulse(20.0, 2, 40, 20.0)
 STATE_QUARANTINE = 3
 CAND_OVERFLOW = 4
@@ -66,7 +67,7 @@ async def interrupt_sources(dut):
     """INIT_DONE, COMMIT_DONE, QUARANTINE, RING_FAULT, CAND_OVERFLOW and LOG_NOT_EMPTY, each
     raised, masked and cleared through IRQ_ENABLE, IRQ_STATUS, IRQ_RAW and irq_o. The ring
     errors that raise RING_FAULT are the log's only entries."""
-    run = FaultRun(dut, seed=61, grains=GRAINS)
+    run = FaultRun(dut, seed=61, grains=GRAINS + CLOSE_GRAINS)
     run.add_pulse(HEALTHY, EARLY_PULSE)
     await run.start({"RING_RETRIES": RING_RETRIES})
     bench = run.bench
@@ -109,7 +110,10 @@ async def interrupt_sources(dut):
     # The clear gives up the failed slot, which counts as a lost candidate
     await irq.raise_mask_clear(CAND_OVERFLOW, "CAND_OVERFLOW")
 
-    # The log holds the ring errors, so LOG_NOT_EMPTY is a level that a clear cannot drop
+    # Run on until the retired grain closes the ring errors' entries. The log holds them, so
+    # LOG_NOT_EMPTY is a level that a clear cannot drop.
+    await run.send_until(GRAINS + CLOSE_GRAINS)
+    await bench.clock.cycles(2000)
     await irq.clear(LOG_NOT_EMPTY)
     await irq.expect(LOG_NOT_EMPTY, True, True, "LOG_NOT_EMPTY with entries queued",
                      raw_set=True)
@@ -117,7 +121,8 @@ async def interrupt_sources(dut):
     # log rules let each failure open an entry of its own
     entries, overflow = await drain_log(bench)
     irq.problems += check_log(entries, overflow,
-                              [Injected("ErrRingWrite", "UnitCand", HEALTHY, 0, GRAINS,
+                              [Injected("ErrRingWrite", "UnitCand", HEALTHY, 0,
+                                        GRAINS + CLOSE_GRAINS,
                                         RING_RETRIES + 1)], run.log, coalesced=False)
     await irq.clear(LOG_NOT_EMPTY)
     await irq.expect(LOG_NOT_EMPTY, False, True, "LOG_NOT_EMPTY after the log was emptied",

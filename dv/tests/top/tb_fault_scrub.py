@@ -6,6 +6,7 @@ from nspmodel.plan import compute_plan
 from nsptb.bench import Bench
 from nsptb.bringup import bring_up, load_plan
 from nsptb.invariants import Injected, check_log, drain_log
+from nsptb.monitors import RowStreamMonitor
 from nsptb.packets import PacketStream
 from nsptb.ramfault import MacroWord, find
 from tb_datapath import BAND, run_config
@@ -15,8 +16,8 @@ DELAY = 64
 SPARE_BANK = 1
 SCRUB_INTERVAL = 1
 PASSES = 2
-GRAINS = 6
-SETTLE_CYCLES = 8
+GRAINS = 12
+CLOSE_CYCLES = 2000
 
 # Plan bank 1 is idle while the run uses bank 0. Its first 256 entries sit in word e of the
 # row-0 macros, and column 0 of half 0 holds the low data bits of the entry's first codeword.
@@ -37,7 +38,9 @@ async def scrub_repairs_and_reports(dut):
     """A single-bit error planted in an idle plan-bank word is corrected by the scrub alone and
     logged once. A double-bit error is logged once per scrub pass that reads it."""
     bench = Bench(dut, seed=51, idle_limit=100_000)
+    monitor = RowStreamMonitor(dut, bench.clock)
     bench.start()
+    monitor.start()
     await bench.reset()
     await bench.wait_init()
     await bench.registers.write("SCRUB_INTERVAL", 0)
@@ -86,11 +89,16 @@ async def scrub_repairs_and_reports(dut):
     if single.value() != single_good:
         problems.append(f"entry {SINGLE_ENTRY} changed again after its correction")
 
-    # Run a few grains so the open log entries close
+    # Run grains until their items have left the search, so the retired grain closes the
+    # open log entries
     await bring_up(bench, config, plan)
     stream = PacketStream(beams=1, channels=CHANNELS, span=config.span, seed=51)
     assert await bench.axis.send(stream.ordered(GRAINS), stream), "reset cut the input short"
-    await bench.clock.cycles(2000)
+    await bench.watchdog.wait_for(lambda: any(item["header"]["grain"] == GRAINS - 1
+                                              and item["header"]["level"] == 2
+                                              for item in monitor.items),
+                                  f"the items of grain {GRAINS - 1}")
+    await bench.clock.cycles(CLOSE_CYCLES)
     entries, overflow = await drain_log(bench)
     injected = [Injected("ErrScrubCorrectable", "UnitCtrl", 0, 0, GRAINS, 1),
                 Injected("ErrScrubUncorrectable", "UnitCtrl", 0, 0, GRAINS, passes)]
