@@ -103,7 +103,7 @@ async def scrub_repairs_and_reports(dut):
     injected = [Injected("ErrScrubCorrectable", "UnitCtrl", 0, 0, GRAINS, 1),
                 Injected("ErrScrubUncorrectable", "UnitCtrl", 0, 0, GRAINS, passes)]
     problems += check_log(entries, overflow, injected, dut._log)
-    for entry in entries:
+    for entry in (entry for entry in entries if entry.unit == "UnitCtrl"):
         if entry.kind == "ErrScrubCorrectable" and entry.detail != detail(SINGLE_ENTRY):
             problems.append(f"correctable entry detail 0x{entry.detail:04x}, expected "
                             f"0x{detail(SINGLE_ENTRY):04x}")

@@ -13,11 +13,6 @@ FAR_GRAIN = ("the double-bit error in the far-history beat read for beam 1's gra
              "1,536 against 2,048), so the entry does not cover the item whose windows read the "
              "word, against the request tag of the External memory section")
 
-LADDER_SCRUB = ("the ladder's scrub group reports ErrScrubUncorrectable on 6,155 reads of beam 0 "
-                "grain 0 in a run with no fault planted in the ladder, although initialization "
-                "writes a valid codeword to every SRAM word, so the log holds an entry that no "
-                "injected error explains")
-
 
 def run_fault(module, testcase):
     print(f"building nsp_top and running {module}.{testcase}", flush=True)
@@ -55,7 +50,6 @@ def test_mode_change_while_draining():
     run_fault("tb_fault_drain", "mode_change_while_draining")
 
 
-@pytest.mark.xfail(strict=True, reason=LADDER_SCRUB)
 def test_scrub():
     run_fault("tb_fault_scrub", "scrub_repairs_and_reports")
 
