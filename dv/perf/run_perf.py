@@ -22,20 +22,30 @@ PUBLIC = HERE / "perf_public.vlt"
 SEED = int(os.environ.get("NSP_PERF_SEED", "1"))
 
 
+# Set NSP_PERF_ASSERT=0 to measure past an assertion that stops the run. The model is then
+# built without assertions in a folder of its own.
+ASSERTIONS = os.environ.get("NSP_PERF_ASSERT", "1") != "0"
+
+
 def probed_ports_only(command):
     """Wrap the model's Verilator command so that only the probed ports are public.
 
     Every signal writable through VPI makes Verilator evaluate the logic behind it again each
     time the bench drives an input, which takes most of the full build's run time.
     """
+    dropped = {"--public-flat-rw"} if ASSERTIONS else {"--public-flat-rw", "--assert"}
+
     def wrapped(*args):
-        return [word for word in command(*args) if word != "--public-flat-rw"]
+        return [word for word in command(*args) if word not in dropped]
     return wrapped
 
 
 def main():
     print("perf: building the full nsp_top model, which takes long the first time", flush=True)
     nsp_sim.verilator_command = probed_ports_only(nsp_sim.verilator_command)
+    if not ASSERTIONS:
+        print("perf: assertions are off for this run", flush=True)
+        nsp_sim.BUILD = nsp_sim.BUILD.parent / "sim_no_assert"
     sources = file_list("rtl/nsp.f") + file_list("rtl/common_sim.f") + [PUBLIC]
     nsp_sim.run("perf", "nsp_top", sources, "tb_perf", HERE, reduced=False, seed=SEED)
 

@@ -27,7 +27,7 @@ INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountLate", "CountDuplic
 TARGET_DIFFERENCE = 0.05
 POLL_CYCLES = 1000
 QUIET_CYCLES = 20_000
-TAIL_PERIODS = 4
+TAIL_PERIODS = 2
 
 
 def plan_config():

@@ -82,7 +82,7 @@ async def latency_every_position(dut):
         dut._log.info("beam %d: level %d pulse at sweep %.0f, width %d, ending at sample %d",
                       PULSE_BEAM, level, pulse.sweep, pulse.width, pulse.end_time)
 
-    # Model the run
+    # Build the input in global order
     rng = np.random.default_rng(SEED)
     power = pulse_power(config, [(PULSE_BEAM, pulse) for _, pulse in pulses], rng,
                         grains * GRAIN_SAMPLES)
@@ -100,6 +100,8 @@ async def latency_every_position(dut):
     await ring.configure()
     bench.memory.add_client("ring", RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES)
     epoch = await bring_up(bench, config, plan)
+
+    # Model the run
     model = Model(config, plan=plan, epoch=epoch)
     results = model.run([build_packet(packet.beam, packet.first_channel, packet.sequence,
                                       packet.power) for packet in packets])
