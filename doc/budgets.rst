@@ -16,8 +16,8 @@ walks every far merge and every boxcar part through the layouts of
 *External memory* and counts beats and read requests per client, level and
 item. The tables are copied here from its output. They are estimates. The
 far unit test checks the far engine's beats per item against the same
-estimator on a reduced plan (``make test``), and the boxcar and the top-size
-mode have not been measured against them.
+estimator on a reduced plan (``make test``), and ``make perf`` measures the
+full build against it (see *Measured traffic*).
 
 Work per beam and grain period
 ------------------------------
@@ -173,6 +173,74 @@ count shows that it pays:
 
 Prefix sums and counts are stored modulo 2^24 and 2^25, which keeps every
 window sum exact and fits 9 ring entries to a beat instead of 7.
+
+Measured traffic
+~~~~~~~~~~~~~~~~
+
+``make perf`` runs the full build with two beams of 4,096 channels, D =
+4,096 and three levels on the plan of this section, for six grain periods
+of noise at the input rate, with the memory model at 300-cycle read latency
+and a 50% throttle. It counts every request that the far engine, the boxcar
+and nsp_cand hand to nsp_mem by the beam, level and grain of its tag, and it
+counts the cycles in which each unit's input or output is valid. The run
+stops at an assertion on the far engine's request handshake in its first
+grain period, so the figures below come from ``NSP_PERF_ASSERT=0 make
+perf``, which builds the model without assertions. Both beams of the first
+grain period give the same counts.
+
+.. list-table:: Measured beats per beam in the first grain period
+   :header-rows: 1
+
+   * - Client
+     - Measured
+     - Estimate
+     - Difference
+   * - Far engine
+     - 22,728
+     - 22,728
+     - 0.0%
+   * - Boxcar
+     - 25,203
+     - 13,628
+     - +84.9%
+   * - Candidate ring
+     - 0
+     - 0 without candidates
+     - none
+   * - Read requests, all clients
+     - 7,197
+     - 6,806
+     - +5.7%
+
+The far engine matches the estimate at every level. The boxcar still uses
+the previous external layout, so its beats exceed the estimate and put the
+port at 47,931 beats against the allowance. The input was held back past
+its delivery interval in the first grain periods, so the top-size rate is
+not yet sustained.
+
+.. list-table:: Busy cycles per beam in the first grain period (share 75,000)
+   :header-rows: 1
+
+   * - Unit
+     - Cycles
+   * - ingest
+     - 10,882
+   * - rfi
+     - 67,557
+   * - ladder
+     - 62,092
+   * - near
+     - 62,090
+   * - far
+     - 55,974
+   * - boxcar
+     - 29,187
+   * - cluster
+     - 1
+
+A unit counts as busy while its input or its output is valid, so a unit
+stalled by the next one counts as busy and a unit waiting for memory with
+neither valid counts as idle.
 
 Beats that hold two items of a level-2 row (the pair written once from a
 buffer on chip) save a further 913 beats but need an 18.8 Mbit pair buffer,
