@@ -33,10 +33,11 @@ def probed_ports_only(command):
     Every signal writable through VPI makes Verilator evaluate the logic behind it again each
     time the bench drives an input, which takes most of the full build's run time.
     """
-    dropped = {"--public-flat-rw"} if ASSERTIONS else {"--public-flat-rw", "--assert"}
-
     def wrapped(*args):
-        return [word for word in command(*args) if word not in dropped]
+        words = [word for word in command(*args) if word != "--public-flat-rw"]
+        if ASSERTIONS:
+            return words
+        return ["--no-assert" if word == "--assert" else word for word in words]
     return wrapped
 
 
@@ -45,7 +46,7 @@ def main():
     nsp_sim.verilator_command = probed_ports_only(nsp_sim.verilator_command)
     if not ASSERTIONS:
         print("perf: assertions are off for this run", flush=True)
-        nsp_sim.BUILD = nsp_sim.BUILD.parent / "sim_no_assert"
+        nsp_sim.BUILD = nsp_sim.BUILD.parent / "sim_no_assertions"
     sources = file_list("rtl/nsp.f") + file_list("rtl/common_sim.f") + [PUBLIC]
     nsp_sim.run("perf", "nsp_top", sources, "tb_perf", HERE, reduced=False, seed=SEED)
 
