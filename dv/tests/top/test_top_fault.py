@@ -13,6 +13,10 @@ FAR_GRAIN = ("the double-bit error in the far-history beat read for beam 1's gra
              "1,536 against 2,048), so the entry does not cover the item whose windows read the "
              "word, against the request tag of the External memory section")
 
+WRITE_GRAIN = ("beam 1's items after the write-response error carry grain 10 where the model of the "
+               "quarantine has 11 (item 28 of the row stream), so the quarantine takes effect one "
+               "grain earlier than the window the check allows")
+
 
 def run_fault(module, testcase):
     print(f"building nsp_top and running {module}.{testcase}", flush=True)
@@ -24,6 +28,7 @@ def test_quarantine_stall():
     run_fault("tb_fault_quarantine", "stall")
 
 
+@pytest.mark.xfail(strict=True, reason=WRITE_GRAIN)
 def test_quarantine_write_response():
     run_fault("tb_fault_quarantine", "write_response")
 

@@ -56,6 +56,7 @@ have passed. When the run ends, `.ci/run` prints the wall and CPU time of every 
 | `test` | The model's self-checks, every unit test and the top-level tests, on the reduced build from random initial state with assertions on |
 | `mutants` | The committed one-line RTL faults, each against its unit test, and an equivalence proof for every row that the table marks as proved |
 | `budget` | Outside CI. The memory, cycle and latency estimate of the top-size mode, which prints the tables of the Budgets section |
+| `perf` | Outside CI. The full build with two beams of 4,096 channels, D = 4,096 and three levels at the input rate, memory at 300-cycle latency and a 50% throttle, with beats by client, read requests and busy cycles per beam and grain period against the estimate |
 | `synth` | Outside CI. Yosys synthesis to ASAP7 cells and OpenSTA timing at 600 MHz at the slow corner, whole or one unit with `SYNTH_TOP` (see the Implementation section) |
 
 The structural checks of `elab` run on the flattened netlist as `read_slang` gives it, unused
@@ -105,18 +106,21 @@ specification.
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks, prime start and poisoned words | Bit-exact against the reference model with random stalls, below its rate target |
 | nsp_fdmt_far | Far stages on the reworked history beats, reads issued ahead, the barrier, stale and poisoned reads, the next item's input beside the current item's last merge | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, below its rate target |
 | nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports | Against a Python AXI4 slave model |
-| nsp_boxcar | Nine widths, S/N on two shared reciprocal-square-root units, noise estimate, eligibility, lost-prefix restart, requests placed in the beam's region | Against the reference model, on the previous external layout |
+| nsp_boxcar | Nine widths, S/N on two shared reciprocal-square-root units, noise estimate, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at levels 1 and 2, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
 | nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with hold-off | Against a Python model of the ring |
-| nsp_ctrl | Registers, shadow copies and epochs, plan banks, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log, interrupts, patrol scrub of its own RAMs | Against an independent register table and models of the beam states, log and scrub written from the specification |
+| nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry check at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log with one open entry for every key in a SECDED SRAM, interrupts, patrol scrub of every unit's RAM group | Against an independent register table and models of the beam states, log and scrub written from the specification |
 
 Every unit is instantiated in `nsp_top`, and the main path works end to end. The top-level
 datapath tests compare every row grain on the far-to-boxcar stream with the integer model on two
 beams at 64 channels and at 256 channels (D = 128), and the pulse case at 64 channels also
-compares every host-ring descriptor and trigger record with the model. Further top-level tests
-cover register access, initialization, the frame-boundary commit, reset in mid-traffic, the first
-cycle after reset and after initialization, and input faults (most of them strict expected
-failures, known issue 7).
+compares every host-ring descriptor and trigger record with the model. Every unit reports its
+errors with their beam and grain span, walks its SECDED RAMs for the patrol scrub, and the
+cluster's retired grain closes the log entries. Further top-level tests cover register access,
+initialization, commits under traffic, input faults, trigger back-pressure, the ring filling,
+memory at half bandwidth, resets, the trigger latency, quarantine and rejoin by stall, error
+limit and write error, the patrol scrub and the interrupts. Their failures are known issues 6 to
+8. Cases marked `long` in `dv/tests/top` run outside CI (`pytest -m long`).
 
 ## Measured results
 
