@@ -18,8 +18,8 @@ module nsp_cand
     input  logic init_i,
     output logic init_done_o,
 
-    // Configuration of the current epoch
-    input config_t config_i,
+    // Configuration of every epoch
+    input config_t [NumEpochs-1:0] config_i,
 
     // Candidates and trigger events from the cluster unit
     input  logic       cand_valid_i,

@@ -8,10 +8,10 @@ module nsp_cand_trigger
 #(
     parameter int unsigned Depth = 8
 ) (
-    input logic    clk_i,
-    input logic    rst_ni,
-    input logic    enable_i,
-    input config_t config_i,
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    enable_i,
+    input config_t [NumEpochs-1:0] config_i,
 
     // Hold-off state clearing during initialization
     input logic             clear_i,
@@ -109,12 +109,14 @@ module nsp_cand_trigger
   end
 
   // Compute the release time and the dump window margins
-  assign p0_release = TimeW'(p0_event_q.sample_time) + TimeW'(config_i.trigger_holdoff);
+  // Each stage reads the settings of its own event's epoch, because events of two epochs can
+  // be in flight together after a commit.
+  assign p0_release = TimeW'(p0_event_q.sample_time) + TimeW'(config_i[p0_event_q.epoch].trigger_holdoff);
   assign p0_start_part = p0_event_q.sample_time - SampleTimeW'(p0_event_q.sweep);
-  assign p0_length_part = MarginW'(config_i.dump_pre) + MarginW'(config_i.dump_post) + 1'b1;
+  assign p0_length_part = MarginW'(config_i[p0_event_q.epoch].dump_pre) + MarginW'(config_i[p0_event_q.epoch].dump_post) + 1'b1;
 
   // Finish the dump window
-  assign p1_start = p1_start_part_q - SampleTimeW'(config_i.dump_pre);
+  assign p1_start = p1_start_part_q - SampleTimeW'(config_i[p1_event_q.epoch].dump_pre);
   assign p1_length_sum = LengthSumW'(p1_event_q.sweep) + LengthSumW'(p1_length_part_q);
   assign p1_length = (p1_length_sum > LengthSumW'({LengthW{1'b1}})) ? '1 : LengthW'(p1_length_sum);
 

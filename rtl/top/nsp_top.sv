@@ -476,7 +476,7 @@ module nsp_top
     .rst_ni              (rst_n),
     .init_i              (init),
     .init_done_o         (unit_init_done[5]),
-    .config_i            (current_config),
+    .config_i            (configs_packed),
     .cand_valid_i        (cand_valid),
     .cand_ready_o        (cand_ready),
     .cand_i              (cand),

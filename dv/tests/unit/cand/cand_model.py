@@ -104,21 +104,23 @@ class RingChecker:
 
 
 class TriggerModel:
-    """Hold-off per beam and the dump window of each record."""
+    """Hold-off per beam and the dump window of each record, with the settings of the
+    event's own epoch."""
 
-    def __init__(self, holdoff, dump_pre, dump_post):
-        self.holdoff = holdoff
-        self.dump_pre = dump_pre
-        self.dump_post = dump_post
-        self.last_sent = {}
+    def __init__(self, holdoff, dump_pre, dump_post, epochs=None):
+        same = {"trigger_holdoff": holdoff, "dump_pre": dump_pre, "dump_post": dump_post}
+        self.epochs = epochs if epochs is not None else [same] * 4
+        self.release = {}
         self.holdoff_count = {}
 
     def record(self, event):
-        length = event["sweep"] + self.dump_pre + self.dump_post + 1
+        config = self.epochs[event["epoch"]]
+        length = event["sweep"] + config["dump_pre"] + config["dump_post"] + 1
+        start = event["sample_time"] - event["sweep"] - config["dump_pre"]
         return {
             "beam": event["beam"], "level": event["level"], "sweep": event["sweep"],
             "sample_time": event["sample_time"], "width": event["width"], "snr": event["snr"],
-            "dump_start": (event["sample_time"] - event["sweep"] - self.dump_pre) % (1 << TIME_W),
+            "dump_start": start % (1 << TIME_W),
             "dump_length": min(length, (1 << (SWEEP_W + 1)) - 1),
         }
 
@@ -128,10 +130,11 @@ class TriggerModel:
         `queued` tells whether a record that passed found room in the queue, because only a
         sent record starts a new hold-off."""
         beam = event["beam"]
-        last = self.last_sent.get(beam)
-        if last is not None and event["sample_time"] < last + self.holdoff:
+        release = self.release.get(beam)
+        if release is not None and event["sample_time"] < release:
             self.holdoff_count[beam] = self.holdoff_count.get(beam, 0) + 1
             return None
         if queued:
-            self.last_sent[beam] = event["sample_time"]
+            holdoff = self.epochs[event["epoch"]]["trigger_holdoff"]
+            self.release[beam] = event["sample_time"] + holdoff
         return self.record(event)

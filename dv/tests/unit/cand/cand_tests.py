@@ -25,6 +25,7 @@ COUNT_HOLDOFF = REG.constants["CountTriggerHoldoff"]
 COUNT_CAND_OVERFLOW = REG.constants["CountCandOverflow"]
 COUNT_TRIGGER_OVERFLOW = REG.constants["CountTriggerOverflow"]
 COUNT_RECEIVED = REG.constants["CountReceived"]
+NUM_EPOCHS = PKG.constants["NumEpochs"]
 RING_BASE = 0x12_3456_7000
 BEAT = 64
 
@@ -45,13 +46,15 @@ def random_candidate(rng, time=None):
 class Bench:
     """Drives every input at the falling edge and samples every output in ReadOnly."""
 
-    def __init__(self, dut, seed=1, ring_size=8, retries=4, holdoff=0, dump_pre=0, dump_post=0):
+    def __init__(self, dut, seed=1, ring_size=8, retries=4, holdoff=0, dump_pre=0, dump_post=0,
+                 epochs=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.clock = ClockReset(dut)
         self.ring_size = ring_size
         self.retries = retries
-        self.config = {"trigger_holdoff": holdoff, "dump_pre": dump_pre, "dump_post": dump_post}
+        same = {"trigger_holdoff": holdoff, "dump_pre": dump_pre, "dump_post": dump_post}
+        self.epochs = epochs if epochs is not None else [same] * NUM_EPOCHS
         self.checker = RingChecker()
         self.cand_pending = []
         self.trigger_pending = []
@@ -107,8 +110,13 @@ class Bench:
         dut.error_ready_i.value = 0
         dut.ring_clear_i.value = 0
         dut.counter_read_i.value = 0
-        dut.config_i.value = PKG.encode("config_t", self.config)
+        dut.config_i.value = self.config_word()
         dut.ring_config_i.value = self.ring_config()
+
+    def config_word(self):
+        width = PKG.widths["config_t"]
+        return sum(PKG.encode("config_t", config) << (width * epoch)
+                   for epoch, config in enumerate(self.epochs))
 
     def ring_config(self):
         return REG.encode("ring_config_t", {"base": RING_BASE, "size": self.ring_size,
@@ -140,7 +148,7 @@ class Bench:
         self.init_request = False
         dut.ring_clear_i.value = int(self.clear_request)
         self.clear_request = False
-        dut.config_i.value = PKG.encode("config_t", self.config)
+        dut.config_i.value = self.config_word()
         dut.ring_config_i.value = self.ring_config()
 
         # Offer candidates and trigger events
@@ -493,6 +501,47 @@ async def trigger_holdoff(dut):
     await bench.drain()
     expected += [model.offer(event) for event in more]
     assert bench.records == expected
+
+
+@cocotb.test()
+async def trigger_epochs(dut):
+    """Each record takes the hold-off and dump window of its own event's epoch."""
+    epochs = [
+        {"trigger_holdoff": 40, "dump_pre": 16, "dump_post": 16},
+        {"trigger_holdoff": 0, "dump_pre": 0, "dump_post": 0},
+        {"trigger_holdoff": 300, "dump_pre": 900, "dump_post": 5},
+        {"trigger_holdoff": 7, "dump_pre": 3, "dump_post": 2000},
+    ]
+    bench = Bench(dut, seed=17, epochs=epochs)
+    await bench.start()
+    rng = random.Random(11)
+
+    # Send events of mixed epochs back to back, so each pipeline stage holds another epoch
+    events = []
+    time = 4000
+    for _ in range(60):
+        time += rng.randrange(0, 200)
+        events.append(dict(random_candidate(rng, time=time), epoch=rng.randrange(NUM_EPOCHS)))
+    bench.send_triggers(events, gap=(0, 2))
+    bench.trig_ready = 0.8
+    await bench.drain()
+
+    # Compare with the model
+    model = TriggerModel(0, 0, 0, epochs=epochs)
+    expected = expected_triggers(bench, model)
+    epochs_seen = {event["epoch"] for event in bench.trigger_offered}
+    dut._log.info("%d events of epochs %s, %d records, %d held off", len(events),
+                  sorted(epochs_seen), len(expected), sum(model.holdoff_count.values()))
+    assert len(epochs_seen) == NUM_EPOCHS
+    assert sum(model.holdoff_count.values()) > 0
+    assert len(bench.records) == len(expected), \
+        f"{len(bench.records)} records, expected {len(expected)}"
+    for index, (record, want) in enumerate(zip(bench.records, expected)):
+        assert record == want, f"record {index}: {record}, expected {want}"
+    triggers = {}
+    for record in expected:
+        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
+    await bench.check_counters({}, 0, triggers, model.holdoff_count, 0)
 
 
 @cocotb.test()

@@ -8,7 +8,7 @@ from nsp_sim import ROOT, run
 
 HERE = pathlib.Path(__file__).resolve().parent
 TESTS = ["descriptors_random", "ring_full_burst", "ring_retry_recovers", "ring_fault_and_clear",
-         "trigger_holdoff", "trigger_backpressure", "reset_in_traffic"]
+         "trigger_holdoff", "trigger_epochs", "trigger_backpressure", "reset_in_traffic"]
 
 
 def sources():
