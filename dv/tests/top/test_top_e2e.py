@@ -52,10 +52,6 @@ def test_plan_bank_and_shift_commit():
     run_e2e("plan_bank_and_shift_commit")
 
 
-@pytest.mark.xfail(strict=True, reason=(
-    "a trigger record of the old epoch that leaves after the new geometry's commit applied "
-    "carries dump_start 39 where the model has 23, the new epoch's DUMP_PRE of 0 in place of "
-    "the old epoch's 16"))
 def test_mode_change_while_draining():
     print(f"building nsp_top in {BUILD} and running tb_mode_change", flush=True)
     sources = file_list() + file_list("rtl/common_sim.f")
