@@ -214,6 +214,7 @@ module nsp_boxcar_read
     req_o.beam = item_q.header.beam;
     req_o.level = item_q.header.level;
     req_o.grain = item_q.header.grain;
+    req_o.epoch = item_q.header.epoch;
   end
   assign req_valid_o = grant != '0;
   assign order_push  = req_valid_o && req_ready_i;

@@ -59,6 +59,7 @@ module nsp_boxcar_write
     logic [BeamW-1:0]     beam;
     logic [LevelW-1:0]    level;
     logic [GrainW-1:0]    grain;
+    logic [EpochW-1:0]    epoch;
     logic [BeatAddrW-1:0] region;
     logic [OffsetW-1:0]   addr;
     logic                 first;
@@ -166,6 +167,7 @@ module nsp_boxcar_write
       emit_beat[kind].beam   = item.header.beam;
       emit_beat[kind].level  = level;
       emit_beat[kind].grain  = item.header.grain;
+      emit_beat[kind].epoch  = item.header.epoch;
       emit_beat[kind].region = item.region;
     end
     emit_beat[WriteTail].addr = tail_start + tail_group;
@@ -294,6 +296,7 @@ module nsp_boxcar_write
     req_o.beam = head.beam;
     req_o.level = head.level;
     req_o.grain = head.grain;
+    req_o.epoch = head.epoch;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

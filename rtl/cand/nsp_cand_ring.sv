@@ -195,7 +195,8 @@ module nsp_cand_ring
           beats: BurstW'(1),
           beam: issue_entry.candidate.beam,
           level: issue_entry.candidate.level,
-          grain: issue_entry.candidate.sample_time[SampleTimeW-1:GrainLsb]
+          grain: issue_entry.candidate.sample_time[SampleTimeW-1:GrainLsb],
+          epoch: issue_entry.candidate.epoch
       };
       iss_data_q <= issue_descriptor;
     end

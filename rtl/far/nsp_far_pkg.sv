@@ -40,6 +40,7 @@ package nsp_far_pkg;
   typedef struct packed {
     logic [LevelW-1:0]      level;
     logic [GrainW-1:0]      grain;
+    logic [EpochW-1:0]      epoch;
     logic [GrainW-1:0]      prime_start;
     logic [RatioW-1:0]      ratio;
     logic [RowW-1:0]        low_row;

@@ -238,6 +238,7 @@ module nsp_fdmt_far
   always_comb begin
     merge.level = header_q.level;
     merge.grain = header_q.grain;
+    merge.epoch = header_q.epoch;
     merge.prime_start = header_q.prime_start;
     merge.ratio = entry_ratio;
     merge.low_row = derive_low;

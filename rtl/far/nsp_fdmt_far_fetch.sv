@@ -12,6 +12,7 @@ module nsp_fdmt_far_fetch
     input logic rst_ni,
     input logic [LevelW-1:0] level_i,
     input logic [GrainW-1:0] grain_i,
+    input logic [EpochW-1:0] epoch_i,
     input logic [GrainW-1:0] prime_start_i,
     input logic [BeamW-1:0] beam_i,
     input logic [BeatAddrW-1:0] region_i,
@@ -182,6 +183,7 @@ module nsp_fdmt_far_fetch
     req_o.beam = beam_i;
     req_o.level = level_i;
     req_o.grain = grain_i;
+    req_o.epoch = epoch_i;
   end
 
   logic read_word_valid;

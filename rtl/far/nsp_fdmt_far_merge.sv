@@ -309,6 +309,7 @@ module nsp_fdmt_far_merge
       .rst_ni         (rst_ni),
       .level_i        (merge_q.level),
       .grain_i        (merge_q.grain),
+      .epoch_i        (merge_q.epoch),
       .prime_start_i  (merge_q.prime_start),
       .beam_i         (beam_i),
       .region_i       (region_i),

@@ -161,6 +161,7 @@ module nsp_fdmt_far_port
       req_o.beam = header_i.beam;
       req_o.level = header_i.level;
       req_o.grain = header_i.grain;
+      req_o.epoch = header_i.epoch;
     end
   end
 

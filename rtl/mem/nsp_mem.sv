@@ -11,10 +11,10 @@ module nsp_mem
     parameter int unsigned BoxcarWeight = 3,
     parameter int unsigned CandWeight = 1
 ) (
-    input logic    clk_i,
-    input logic    rst_ni,
-    input config_t cfg_i,
-    input logic    init_busy_i,
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input config_t [NumEpochs-1:0] configs_i,
+    input logic                    init_busy_i,
 
     // Client requests
     input  logic         [NumClients-1:0] req_valid_i,
@@ -88,9 +88,11 @@ module nsp_mem
 
   // Only the region fields of the configuration reach this unit.
   // verilator lint_off UNUSEDSIGNAL
-  config_t unused_config;
-  assign unused_config = cfg_i;
+  config_t [NumEpochs-1:0] unused_configs;
+  assign unused_configs = configs_i;
   // verilator lint_on UNUSEDSIGNAL
+  logic [NumEpochs-1:0][AxiAddrW-1:0] data_base;
+  logic [NumEpochs-1:0][AxiAddrW-1:0] beam_stride;
   logic [NumClients-1:0][WeightW-1:0] weight;
 
   logic grant_read;
@@ -147,6 +149,12 @@ module nsp_mem
     end
   end
 
+  // Gather the regions of every epoch
+  for (genvar epoch = 0; epoch < NumEpochs; epoch++) begin : gen_region
+    assign data_base[epoch]   = configs_i[epoch].data_base;
+    assign beam_stride[epoch] = configs_i[epoch].beam_stride;
+  end
+
   // Weigh the clients
   assign weight[ClientFar] = WeightW'(FarWeight);
   assign weight[ClientBoxcar] = WeightW'(BoxcarWeight);
@@ -167,8 +175,8 @@ module nsp_mem
       .rst_ni(rst_ni),
       .live_i(live_q),
       .init_busy_i(init_busy_i),
-      .data_base_i(cfg_i.data_base),
-      .beam_stride_i(cfg_i.beam_stride),
+      .data_base_i(data_base),
+      .beam_stride_i(beam_stride),
       .weight_i(weight),
       .req_valid_i(req_valid_i),
       .req_ready_o(req_ready_o),

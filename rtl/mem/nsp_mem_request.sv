@@ -8,13 +8,13 @@ module nsp_mem_request
 #(
     parameter int unsigned WeightW = 4
 ) (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input logic                               live_i,
-    input logic                               init_busy_i,
-    input logic [  AxiAddrW-1:0]              data_base_i,
-    input logic [  AxiAddrW-1:0]              beam_stride_i,
-    input logic [NumClients-1:0][WeightW-1:0] weight_i,
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                live_i,
+    input logic                                init_busy_i,
+    input logic [ NumEpochs-1:0][AxiAddrW-1:0] data_base_i,
+    input logic [ NumEpochs-1:0][AxiAddrW-1:0] beam_stride_i,
+    input logic [NumClients-1:0][ WeightW-1:0] weight_i,
 
     // Client requests
     input  logic         [NumClients-1:0] req_valid_i,
@@ -48,9 +48,15 @@ module nsp_mem_request
   logic [NumClients-1:0] eligible;
   logic [NumClients-1:0] grant;
   mem_held_t granted;
+  wide_t [NumClients-1:0] client_base;
+  logic [NumClients-1:0][AxiAddrW-1:0] client_stride;
+  wide_t granted_base;
+  logic [AxiAddrW-1:0] granted_stride;
 
-  logic [AxiAddrW-1:0] data_base_q;
-  logic [AxiAddrW-1:0] beam_stride_q;
+  logic [NumEpochs-1:0][AxiAddrW-1:0] data_base_q;
+  logic [NumEpochs-1:0][AxiAddrW-1:0] beam_stride_q;
+  wide_t [NumEpochs-1:0] base_end_q;
+  logic [AxiAddrW-1:0] stride_q;
 
   logic [IssueStages:1] valid_q;
   mem_held_t [IssueStages:1] held_q;
@@ -63,9 +69,10 @@ module nsp_mem_request
   wide_t pair_q[Partials/2];
   wide_t quad_q[Partials/4];
   wide_t product_q;
+  wide_t region_base_q;
+  wide_t region_end_q;
   wide_t low_q;
   wide_t high_q;
-  wide_t base_end_q;
   logic outside_q;
   logic overflow_q;
 
@@ -104,6 +111,11 @@ module nsp_mem_request
         && (held[client].request.write ? write_room_i[client] : read_room_i[client]);
     assign held_ready[client] = grant[client];
 
+    // Look up the region of the request's own epoch
+    assign client_base[client] = held[client].request.search ?
+        wide_t'(data_base_q[held[client].request.epoch]) : '0;
+    assign client_stride[client] = beam_stride_q[held[client].request.epoch];
+
     `NSP_ASSERT(RequestClientMatches,
                 req_valid_i[client] && req_ready_o[client]
                 |-> req_i[client].client == mem_client_e'(client))
@@ -140,14 +152,18 @@ module nsp_mem_request
 
   always_comb begin
     granted = '0;
+    granted_base = '0;
+    granted_stride = '0;
     for (int unsigned client = 0; client < NumClients; client++) begin
       granted |= grant[client] ? held[client] : '0;
+      granted_base |= grant[client] ? client_base[client] : '0;
+      granted_stride |= grant[client] ? client_stride[client] : '0;
     end
   end
 
   assign grant_read_o = (|grant) && !granted.request.write;
 
-  // Register the region configuration
+  // Register the region configuration of every epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_base_q   <= '0;
@@ -156,7 +172,9 @@ module nsp_mem_request
     end else begin
       data_base_q   <= data_base_i;
       beam_stride_q <= beam_stride_i;
-      base_end_q    <= wide_t'(data_base_q) + wide_t'(beam_stride_q);
+      for (int unsigned epoch = 0; epoch < NumEpochs; epoch++) begin
+        base_end_q[epoch] <= wide_t'(data_base_q[epoch]) + wide_t'(beam_stride_q[epoch]);
+      end
     end
   end
 
@@ -165,7 +183,7 @@ module nsp_mem_request
     for (int unsigned index = 0; index < Partials; index++) begin
       partial[index] = '0;
       if (index < BeamW && held_q[1].request.beam[index%BeamW]) begin
-        partial[index] = wide_t'(beam_stride_q) << index;
+        partial[index] = wide_t'(stride_q) << index;
       end
     end
   end
@@ -184,13 +202,14 @@ module nsp_mem_request
     end
   end
 
-  // Stage 1: granted request, byte offset and base
+  // Stage 1: granted request, byte offset, base and stride
   // Only register the grant here. The arbiter and the request select leave no room for an add
-  // behind them.
+  // behind them, so each client's base and stride are looked up by epoch before the select.
   always_ff @(posedge clk_i) begin
     held_q[1] <= granted;
     offset_q  <= wide_t'(granted.request.beat_addr) << ByteShift;
-    base_q[1] <= granted.request.search ? wide_t'(data_base_q) : '0;
+    base_q[1] <= granted_base;
+    stride_q  <= granted_stride;
   end
 
   // Stage 2: byte address, burst end offset, burst shape and pairs
@@ -223,6 +242,8 @@ module nsp_mem_request
     address_q[4] <= address_q[3];
     end_address_q[4] <= end_address_q[3];
     product_q <= quad_q[0] + quad_q[1];
+    region_base_q <= wide_t'(data_base_q[held_q[3].request.epoch]);
+    region_end_q <= base_end_q[held_q[3].request.epoch];
   end
 
   // Stage 5: region start and end side by side
@@ -231,8 +252,8 @@ module nsp_mem_request
     bad_shape_q[5] <= bad_shape_q[4];
     address_q[5] <= address_q[4];
     end_address_q[5] <= end_address_q[4];
-    low_q <= wide_t'(data_base_q) + product_q;
-    high_q <= base_end_q + product_q;
+    low_q <= region_base_q + product_q;
+    high_q <= region_end_q + product_q;
   end
 
   // Stage 6: both bounds
@@ -246,7 +267,8 @@ module nsp_mem_request
   end
 
   // Regions start on 4 KB pages, so the page check on beat_addr holds on the bus
-  assign region_offset = (data_base_q | beam_stride_q) & AxiAddrW'(PageBytes - 1);
+  assign region_offset = (data_base_q[issue_o.request.epoch] | beam_stride_q[issue_o.request.epoch])
+      & AxiAddrW'(PageBytes - 1);
 
   // Issue with the verdict
   always_comb begin

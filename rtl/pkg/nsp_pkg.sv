@@ -279,6 +279,7 @@ package nsp_pkg;
     logic [BeamW-1:0]     beam;
     logic [LevelW-1:0]    level;
     logic [GrainW-1:0]    grain;
+    logic [EpochW-1:0]    epoch;
   } mem_request_t;
 
   // Memory write data beat from a client

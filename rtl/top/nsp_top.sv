@@ -516,7 +516,7 @@ module nsp_top
   nsp_mem u_mem (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
-    .cfg_i           (current_config),
+    .configs_i       (configs_packed),
     .init_busy_i     (init_busy),
     .req_valid_i     (mem_req_valid),
     .req_ready_o     (mem_req_ready),

@@ -17,6 +17,8 @@ PAGE_BEATS = 64
 MAX_BURST = 16
 READ_TAGS = 64
 DATA_BITS = 448
+EPOCHS = 4
+ADDR_W = 40
 
 # Response codes
 OKAY, SLVERR, DECERR = 0, 2, 3
@@ -28,7 +30,7 @@ ERR_READ_RESPONSE, ERR_WRITE_RESPONSE, ERR_REGION = 10, 11, 12
 UNIT_MEM = 5
 
 # Request field layout, least significant first
-REQUEST_FIELDS = (("grain", 32), ("level", 2), ("beam", BEAM_W), ("beats", 5),
+REQUEST_FIELDS = (("epoch", 2), ("grain", 32), ("level", 2), ("beam", BEAM_W), ("beats", 5),
                   ("beat_addr", 34), ("stale", 1), ("search", 1), ("raw", 1), ("write", 1),
                   ("client", 2))
 REQUEST_W = sum(width for _, width in REQUEST_FIELDS)
@@ -91,7 +93,7 @@ class Request:
     """One client burst with its data and the outcome the model expects."""
 
     def __init__(self, client, write, beat_addr, beats, beam=0, level=0, grain=0, data=None,
-                 stale=False):
+                 stale=False, epoch=0):
         self.client = client
         self.write = write
         self.raw = client == CAND
@@ -103,9 +105,10 @@ class Request:
         self.grain = grain
         self.data = data or []
         self.stale = stale
+        self.epoch = epoch
 
     def word(self):
-        return pack({"grain": self.grain, "level": self.level, "beam": self.beam,
+        return pack({"epoch": self.epoch, "grain": self.grain, "level": self.level, "beam": self.beam,
                      "beats": self.beats, "beat_addr": self.beat_addr,
                      "stale": int(self.stale), "search": int(self.search), "raw": int(self.raw),
                      "write": int(self.write), "client": self.client}, REQUEST_FIELDS)
@@ -237,6 +240,7 @@ class Env:
         self.read_ready = read_ready
         self.data_base = data_base
         self.beam_stride = beam_stride
+        self.regions = [(data_base, beam_stride)] * EPOCHS
         self.request_rate = 0.9
         self.write_rate = 0.9
         self.init_busy = 0
@@ -262,9 +266,13 @@ class Env:
 
     # Model
 
+    def set_region(self, epoch, data_base, beam_stride):
+        """Give one epoch its own data base and beam stride; call before start()."""
+        self.regions[epoch] = (data_base, beam_stride)
+
     def bus_beat(self, request):
         if request.search:
-            return self.data_base // BEAT_BYTES + request.beat_addr
+            return self.regions[request.epoch][0] // BEAT_BYTES + request.beat_addr
         return request.beat_addr
 
     def violates(self, request):
@@ -274,9 +282,10 @@ class Env:
             return True
         if not request.search:
             return False
-        low = self.data_base + request.beam * self.beam_stride
-        start = self.data_base + request.beat_addr * BEAT_BYTES
-        return start < low or start + request.beats * BEAT_BYTES > low + self.beam_stride
+        data_base, beam_stride = self.regions[request.epoch]
+        low = data_base + request.beam * beam_stride
+        start = data_base + request.beat_addr * BEAT_BYTES
+        return start < low or start + request.beats * BEAT_BYTES > low + beam_stride
 
     def detail(self, granules, resp, client, level):
         return granules | resp << 7 | client << 12 | level << 14
@@ -369,8 +378,11 @@ class Env:
 
     def idle_inputs(self):
         dut = self.dut
-        cfg_w = len(dut.cfg_i)
-        dut.cfg_i.value = (self.data_base << 40 | self.beam_stride) & ((1 << cfg_w) - 1)
+        config_w = len(dut.configs_i) // EPOCHS
+        configs = 0
+        for epoch, (data_base, beam_stride) in enumerate(self.regions):
+            configs |= (data_base << ADDR_W | beam_stride) << (config_w * epoch)
+        dut.configs_i.value = configs
         for name in ("init_busy_i", "req_valid_i", "req_i", "write_valid_i",
                      "write_i", "read_ready_i", "error_ready_i", "m_axi_awready_i",
                      "m_axi_wready_i", "m_axi_bvalid_i", "m_axi_bid_i", "m_axi_bresp_i",

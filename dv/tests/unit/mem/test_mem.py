@@ -231,6 +231,46 @@ async def region_violations(dut):
     env.finish(dut._log)
 
 
+@cocotb.test()
+async def region_of_request_epoch(dut):
+    """Each request's region comes from its own epoch's data base and beam stride."""
+    env = Env(dut, seed=20, latency=50)
+    narrow_stride = 0x1000
+    moved_base = 0x2000_0000
+    env.set_region(1, env.data_base, narrow_stride)
+    env.set_region(2, moved_base, env.beam_stride)
+    await env.start()
+    rng = env.rng
+    preload_region(env, 1, 512)
+    narrow_beats = narrow_stride // 64
+    moved_first = moved_base // 64 + REGION_BEATS
+    for beat in range(moved_first, moved_first + 256):
+        env.preload(beat, rng.getrandbits(448))
+    for index in range(60):
+        client = FAR if index % 2 else BOXCAR
+
+        # Read beam 1 under the old epoch, inside its wide region and past the narrow one
+        beat_addr, beats = random_burst(rng, REGION_BEATS, 512, max_beats=6)
+        env.add(search_read(env, client, 1, beat_addr, beats, grain=index, level=0))
+
+        # Read beam 1 under the narrow stride, half inside and half outside its region
+        if index % 2:
+            beat_addr, beats = random_burst(rng, narrow_beats, narrow_beats, max_beats=6)
+        else:
+            beat_addr, beats = random_burst(rng, REGION_BEATS, 512, max_beats=6)
+        env.add(Request(client, False, beat_addr, beats, beam=1, level=1, grain=index, epoch=1))
+
+        # Read beam 1 under the moved data base
+        beat_addr, beats = random_burst(rng, REGION_BEATS, 256, max_beats=6)
+        env.add(Request(client, False, beat_addr, beats, beam=1, level=2, grain=index, epoch=2))
+    expected = sum(env.expected_events.values())
+    dut._log.info("queued 180 reads over three epochs, %d region violations expected", expected)
+    if expected != 30:
+        env.fail(f"the model expects {expected} region violations, the test plans 30")
+    await env.drain()
+    env.finish(dut._log)
+
+
 def random_traffic(env, count, grain_base=0):
     """Queue mixed reads and writes on disjoint areas of beams 0 and 1 and the raw area."""
     rng = env.rng
