@@ -142,9 +142,14 @@ module nsp_fdmt_far_port
   // Alternate reads and writes on the request port
 
   logic prefer_write_q;
+  logic waiting_q;
+  logic waiting_write_q;
   logic write_request;
 
-  assign write_request = write_queue_valid && data_room && (prefer_write_q || !read_valid_i);
+  // Keep the kind of a request that waits for req_ready_i. A write beat that arrives behind an
+  // offered read would otherwise replace it, and nsp_mem requires an offered request to hold.
+  assign write_request = waiting_q ? waiting_write_q
+      : write_queue_valid && data_room && (prefer_write_q || !read_valid_i);
   assign req_valid_o = write_request || read_valid_i;
   assign write_queue_pop = write_request && req_ready_i;
   assign read_ready_o = !write_request && req_ready_i;
@@ -173,7 +178,20 @@ module nsp_fdmt_far_port
     end
   end
 
+  // Remember an offered request until it is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+      waiting_write_q <= 1'b0;
+    end else begin
+      waiting_q <= req_valid_o && !req_ready_i;
+      waiting_write_q <= write_request;
+    end
+  end
+
+  `NSP_ASSERT(WaitingWriteHeld, waiting_q && waiting_write_q |-> write_queue_valid && data_room)
+  `NSP_ASSERT(WaitingReadHeld, waiting_q && !waiting_write_q |-> read_valid_i)
   `NSP_ASSERT(ResponsesExpected, response_valid_i |-> written_q != answered_q)
-  `NSP_ASSERT(RequestHeld, req_valid_o && !req_ready_i |=> req_valid_o)
+  `NSP_ASSERT(RequestHeld, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
 
 endmodule

@@ -117,6 +117,7 @@ class Bench:
         self.errors = []
         self.responses = []
         self.unwritten_reads = 0
+        self.waiting_request = None
         self.entries = plan_entries(scenario.plan)
 
     def config(self):
@@ -235,6 +236,13 @@ class Bench:
                 memory.reads[0][1].pop(0)
                 if not memory.reads[0][1]:
                     memory.reads.pop(0)
+            # Check that a request waiting for req_ready_i stays valid and unchanged
+            offered = int(dut.req_o.value) if dut.req_valid_o.value == 1 else None
+            if self.waiting_request is not None:
+                assert offered == self.waiting_request, (
+                    f"cycle {cycle}: request {PKG.decode('mem_request_t', self.waiting_request)} "
+                    f"changed or dropped before req_ready_i")
+            self.waiting_request = offered if dut.req_ready_i.value == 0 else None
             if dut.req_valid_o.value == 1 and dut.req_ready_i.value == 1:
                 request = PKG.decode("mem_request_t", int(dut.req_o.value))
                 assert request["client"] == 0 and request["search"] == 1
