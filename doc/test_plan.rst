@@ -504,6 +504,12 @@ run them with
    * - ``test_snr_sweep_block``
      - The channel statistics settle with shifts of 8, so each run is 100
        grains of four beams of 256 channels.
+   * - ``test_quarantine_error_limit``, ``test_quarantine_write_response``
+     - After the rejoin the beam needs one largest sweep before its trigger,
+       so each run takes about ten minutes. ``test_quarantine_stall`` checks
+       the same rejoin in CI.
+   * - ``test_far_word_double_bit``
+     - Two beams of 256 channels at D = 128 with far history in memory.
 
 Invariants
 ----------

@@ -5,9 +5,9 @@ import pytest
 import nsp_sim
 from topbuild import HERE, file_list
 
-REGION_EPOCH = ("beam 1 leaves the search at grain 4 and beam 0 at grain 5, so region violations "
-                "quarantined them from items of grains before the commit's frame boundary at "
-                "grain 4, which must finish with the old BEAM_STRIDE of their own epoch")
+REGION_EPOCH = ("both beams leave the search by region violations, so no item leaves nsp_cluster "
+                "and the retired grain stops, which leaves their ErrRegion entries open and the "
+                "log read by the test empty")
 FAR_GRAIN = ("the double-bit error in the far-history beat read for beam 1's grain-4 item is logged "
              "with grain 3, and the grain-4 item is the one that loses count (rows 16 to 19 at "
              "1,536 against 2,048), so the entry does not cover the item whose windows read the "
@@ -28,11 +28,13 @@ def test_quarantine_stall():
     run_fault("tb_fault_quarantine", "stall")
 
 
+@pytest.mark.long
 @pytest.mark.xfail(strict=True, reason=WRITE_GRAIN)
 def test_quarantine_write_response():
     run_fault("tb_fault_quarantine", "write_response")
 
 
+@pytest.mark.long
 def test_quarantine_error_limit():
     run_fault("tb_fault_quarantine", "error_limit")
 
@@ -46,6 +48,7 @@ def test_straddling_pulse():
     run_fault("tb_fault_quarantine", "straddling_pulse")
 
 
+@pytest.mark.long
 @pytest.mark.xfail(strict=True, reason=FAR_GRAIN)
 def test_far_word_double_bit():
     run_fault("tb_fault_far", "far_word_double_bit")
