@@ -51,7 +51,7 @@ class Checked:
     first_channel: int
     sequence: int
     samples: int
-    header_ok: bool
+    in_range: bool
     power: object
 
 
@@ -76,6 +76,9 @@ def check_packet(beats, config):
                    | (int(first_channel % GROUP_CHANNELS != 0
                           or first_channel >= config.channels) << 3))
 
+    # Place the packet by beam, channel and sequence alone, as Checks says
+    in_range = (header_bits >> 2) == 0
+
     # Take the last beat as the trailer, even past the discard point
     body = b"".join(beat.to_bytes(32, "little") for beat in beats[:-1])
     crc_ok = received >= 2 and zlib.crc32(body) & 0xFFFF_FFFF == beats[-1] & 0xFFFF_FFFF
@@ -92,7 +95,7 @@ def check_packet(beats, config):
         payload = np.array([[(beat >> (16 * channel)) & 0xFFFF for channel in range(16)]
                             for beat in beats[1:-1]], dtype=np.int64)
         power = payload.reshape(samples, GROUP_CHANNELS)
-    return Checked(kind, detail, beam, first_channel, sequence, samples, header_bits == 0, power)
+    return Checked(kind, detail, beam, first_channel, sequence, samples, in_range, power)
 
 
 class Ingest:
@@ -134,7 +137,7 @@ class Ingest:
         beats = packet.beats if hasattr(packet, "beats") else packet
         config = self.config
         checked = check_packet(beats, config)
-        in_range = checked.header_ok
+        in_range = checked.in_range
         index = None
         if in_range:
             index = global_index(config, checked.sequence, checked.beam,

@@ -155,15 +155,16 @@ def test_rejections_and_details():
     ingest.input_stopped()
     kinds = [(event.kind, event.beam, event.detail) for event in ingest.events]
     assert kinds == [("ErrHeader", 0, 0x1), ("ErrHeader", 0, 0x8004), ("ErrLength", 0, 16),
-                     ("ErrCrc", 0, 0), ("ErrGap", 0, 1)]
+                     ("ErrCrc", 0, 0)]
     assert ingest.counters[0]["CountHeaderFail"] == 3
     assert ingest.counters[0]["CountCrcFail"] == 1
 
-    # Check the bad format is out of range, so only length and CRC mark their slots
+    # Check that a bad format code leaves the packet in range, so it marks its slot as the
+    # length and CRC failures do
     assert [bool(tile.present[0]) for tile in ingest.released[:5]] == [True, False, False, False,
                                                                        True]
-    assert ingest.counters[0]["CountFlaggedGap"] == 256
-    assert ingest.counters[0]["CountFlaggedReject"] == 512
+    assert ingest.counters[0]["CountFlaggedGap"] == 0
+    assert ingest.counters[0]["CountFlaggedReject"] == 768
     assert ingest.counters[1]["CountReceived"] == 32
 
 

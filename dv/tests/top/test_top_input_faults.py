@@ -9,9 +9,10 @@ BUILD = "top_faults"
 
 # Cases that fail today, with the reason the check reports
 FAILURES = {
-    "bad_headers": ("a packet with a wrong format code but beam, channel and sequence in range "
-                    "marks its slot rejected (256 FlaggedReject where the model has FlaggedGap), "
-                    "where the model takes header fields in range as a passed header check"),
+    "bad_headers": ("the log is read as soon as the counters settle, while the ErrLength and "
+                    "ErrGap entries of beam 1 are still open, because a log entry closes only "
+                    "when the grain leaving nsp_cluster passes its last grain by two and the run "
+                    "sends no further grains"),
     "stalled_beam": ("the log is read as soon as the counters settle, while the stalled beam's "
                      "ErrGap entry is still open, because a log entry closes only when the grain "
                      "leaving nsp_cluster passes its last grain by two and the run sends no "

@@ -125,8 +125,9 @@ limit and write error, the patrol scrub and the interrupts. Their failures are k
 ## Measured results
 
 Figures come from the logs of the named target on the reduced build, except those of `budget`,
-which are estimates for the top-size mode. Synthesis figures per unit are in the *Implementation*
-section of the specification. Layout has not been run.
+which are estimates for the top-size mode, and those of `perf`, which runs the full build.
+Synthesis figures per unit are in the *Implementation* section of the specification. Layout has
+not been run.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
@@ -136,30 +137,34 @@ section of the specification. Layout has not been run.
 | Near engine, 1,024 channels, D = 1,024 | 4,091 cycles per level-0 item (14.0 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
 | Far engine rows a cycle per item, levels 0, 1 and 2 | 0.51, 0.44 and 0.41 at 256 channels; 0.57, 0.64 and 0.63 at 512 channels with 300-cycle latency and a 50% throttle | 1 | `test` |
 | Boxcar cycles per row-sample at 300-cycle latency, level 0 | 1.002 | 1 | `test` |
+| Boxcar beats per item against the estimator, D = 64 | Equal at every level | Within 5% | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
 | Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
-| Model S/N against the floating-point reference | Within 5% at levels 0, 1 and 2 with MEAN_SHIFT and SPREAD_SHIFT of 8 | 5% | `test` |
-| Memory beats per beam and grain period, top size (estimate) | 36,356 | 37,500 | `budget` |
+| Trigger latency, two beams of 64 channels, levels 0, 1 and 2 | 14.75, 15.24 and 13.95 input intervals | 16 | `test` |
+| Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +10.9% in the model, and the block reports the model's values | 5% | `test` |
+| Memory beats per beam and grain period, top size (estimate) | 36,356 for the search clients, 39,353 with the ring's writes while the candidate queue is full | 37,500 | `budget` |
 | Read requests per beam and grain period, top size (estimate) | 6,806, 50% of the tag pool | 50% | `budget` |
-| Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 15.8, 14.8 and 12.9 input intervals | 16 | `budget` |
-| Mutants | 32 killed, 3 proved equivalent, 1 waived with a reason, of 36 | Every survivor killed or proved | `mutants` |
+| Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 15.8, 14.8 and 12.9 input intervals, 16.4 at level 0 with the ring's writes | 16 | `budget` |
+| Far engine beats per beam in the first grain period at the top size | 22,728, equal to the estimate at every level | Within 5% | `perf` |
+| Units meeting 600 MHz synthesized alone at the slow corner | nsp_ingest, nsp_rfi, nsp_ladder, nsp_cluster, nsp_cand, nsp_mem and nsp_ctrl; nsp_fdmt_far fails by 109.3 ps | Every unit | `synth` |
+| Mutants | MUTANTS_FIGURE | Every survivor killed or proved | `mutants` |
 
 ## Known issues
 
-Each line is a missed target, a failing or missing check, or a feature not yet built.
+Each line is a missed target, a failing or missing check, or a feature not yet built. The strict
+expected failures named here stay in the suite and fail if they start to pass.
 
 1. nsp_fdmt_near reaches 14.0 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure.
 2. The near history is 2.15 times the exact tails at the top size (517 Mbit) against the bound of 1.25, because of whole-word rounding and the count and pointer words. The built RAMs hold 764 Mbit, because every level gets the size of level 0.
 3. nsp_fdmt_far runs its final stage at 0.80 to 1.00 rows a cycle but each item waits once for its first history read, so an item reaches only 0.41 to 0.64 rows a cycle against 1.
-4. The boxcar RTL still uses the previous external layout (state records and counts in external memory, the whole tail read every item), not the records on chip and the lag reads of *External memory*. Its traffic therefore exceeds the `budget` estimate, which no RTL has reached yet. Its tail and count banks are 29 kbit of flops. Rows at levels 1 and 2 take 1.5 and 3.5 cycles per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units. Its region base is a beam-times-stride product formed in its input cycle, which nsp_mem splits over three stages, and it has not been timed.
-5. The memory estimate is within the allowance but above the aim of 34,000 beats, which leaves about 0.2 input intervals of latency margin at level 0. The estimate leaves out the candidate ring's writes (design review row k), and a whole lost grain can still raise a level-0 S/N (row l). `make perf` and `test_top_latency` are not built, so neither the traffic nor the latency has been measured on the RTL.
-6. The fault confinement is not wired through the units. No unit reports an event span, no unit but nsp_ctrl has a scrub port, and nsp_cluster gives no retired grain, so nsp_top feeds ingest's grain instead and log entries can close early and split. The 64 open log entries do not cover every key that can be open at once; a full store pushes an entry early, which can split one run of errors into two entries. No top-level quarantine, rejoin, scrub or interrupt test exists. nsp_ctrl does not check the plan's final entry at a commit, so `test_plan_check` is a strict expected failure.
-7. Fourteen top-level input-fault cases are strict expected failures. Each run sends its first packets in the reset geometry before the first commit applies, which the *Geometry changes* section of the specification does not support, and every case then fails on beam 0's first two tiles, which ingest releases a second time as gaps (512 extra FlaggedGap channel-samples and an ErrGap entry). Beyond that start-up the counters and log keys of the faulted beam match the model. The cases need the documented bring-up before they can check the faults themselves. Only `test_startup` passes.
-8. Of the end-to-end tests of the test plan, only the pulse case at 64 channels is built. The pulse cases at 256 and 1,024 channels, the accuracy sweep, the latency test, mode changes under traffic, trigger back-pressure, the ring filling and the throttled-memory run at the top are not. Changing the geometry while beams are enabled is not supported.
-9. The whole reduced block has not finished synthesis, and the full build has not been synthesized. Units synthesized alone fail timing at 600 MHz: nsp_ctrl by 862.0 ps in its open-entry log store, nsp_mem by 208.8 ps and nsp_cand by 164.6 ps on paths from unit ports. The current near engine, far engine, boxcar and cleaning unit have not been timed (`make synth`).
+4. The boxcar's read requests per item are 2 to 5% below the estimator's figure, which averages over page alignments, while its beats equal it. Rows at levels 1 and 2 take more than one cycle per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units. The boxcar has not been synthesized.
+5. The memory estimate of the search clients is within the allowance but above the aim of 34,000 beats. While the candidate queue is full, the ring's writes take the port to 39,353 beats against 37,500 and the level-0 latency estimate to 16.4 intervals (design review row k, `test_top_size_estimate_with_ring_writes` a strict expected failure). A whole lost grain can still raise a level-0 S/N (row l, not fixed). `make perf` was run without assertions and only its first grain periods are measured. In them the far engine matches the estimate, the block falls behind the input rate, and every grain's packets wait past their delivery interval, so the top-size rate is not sustained. The far engine's request-hold fault that stopped `make perf` with assertions on is fixed and checked in the far unit test, but `make perf` has not been rerun with assertions.
+6. Fault confinement has these gaps. The open-entry log store takes one cycle in eight for its closing scan while events arrive back to back, so nsp_ctrl does not accept one event every cycle then. Events that ingest's event holders drop are counted in a port that no register shows. A log entry closes only when the grain leaving nsp_cluster passes its last grain by two, given as the first grain of a four-grain group, so entries close up to three grains late, the errors of a run's last grains stay open while no further grains arrive, and when every beam is quarantined no entry closes at all (`test_quarantine_region` a strict expected failure for this, and `test_stall_quarantine` and `test_input_faults[stalled_beam]` because they read the log before their entries close). A far-history double-bit error is logged with grain 3 while the grain-4 item loses count (`test_far_word_double_bit`). After a write-response error the quarantine takes effect one grain earlier than the model (`test_quarantine_write_response`). A scrub find in a RAM deeper than 2,048 words gives its word address modulo 2,048, and nsp_rfi's two span buffers are not scrubbed. A region violation cannot be put on one beam alone, because every beam has the same layout. The LOG_OVERFLOW interrupt has no top-level test.
+7. `test_input_faults[bad_headers]` is a strict expected failure. A packet with a wrong format code but beam, channel and sequence in range marks its slot rejected, which *Packet input* now specifies, while the reference model still counts it as a gap.
+8. Three end-to-end cases are strict expected failures. After beam 1 is disabled with an open cluster, beam 0's pulse candidate is never written, because the block's beam-0 cluster ends at time 103 and stays open (`test_beam_disabled_with_open_cluster`). When the ring fills during an RFI burst, 19 written and 208 dropped candidates make one more than the model's 226 (`test_ring_fills_in_rfi_burst`). The model's S/N misses the 5% target from -13.5% to +10.9%, worst at level 2 for S/N 40 and 50 (`test_snr_sweep_model`). The long pulse cases at 256 and 1,024 channels fail on one S/N that differs from the model by one LSB, within the contract of *Search*, because they compare S/N exactly. Busy plan-bank refusal under traffic and ring SLVERR have no top-level test.
+9. The whole reduced block did not finish synthesis in 100 minutes and nsp_fdmt_near alone not in 40. nsp_fdmt_far fails by 109.3 ps at 1,406 endpoints (stage-buffer write data and `plan_read_o`), and nsp_boxcar was not run. Of the full build only nsp_ingest, nsp_ladder, nsp_cluster, nsp_cand and nsp_mem were synthesized, each meeting 600 MHz. nsp_rfi, full nsp_cand and full nsp_cluster pass by less than 2 ps. nsp_mem and nsp_cand gained per-epoch configuration lookups after their timing runs and were not timed again.
 10. Mutant 6 is waived on a written argument, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
-11. CI misses its CPU aim. One `.ci/run` on a fresh clone took 16.3 minutes on this 8-core machine, within the aim of 20, but used 107 CPU-minutes against 80 (`elab` 19, `lint` 2, `test` 52 and `mutants` 34). The longest single steps are the full build's Yosys elaboration (15 minutes of wall time) and the top-level pulse and 256-channel cases (about 4 minutes each). Each mutant baseline reruns unit tests that `test` has just run. The requirements aim at ten minutes.
+11. CI_FIGURE
 12. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
 13. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
-14. `nsp_beat_pkg` still declares the far-beat constants of the previous layout, which only the boxcar may use.
-15. Layout (`make pnr`), formal proofs and coverage are not built.
+14. The full build's open-entry log store takes about 195 register-file macros, whose placement has not been checked. Layout (`make pnr`), formal proofs and coverage are not built.
