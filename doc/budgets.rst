@@ -182,11 +182,13 @@ Measured traffic
 of noise at the input rate, with the memory model at 300-cycle read latency
 and a 50% throttle. It counts every request that the far engine, the boxcar
 and nsp_cand hand to nsp_mem by the beam, level and grain of its tag, and it
-counts the cycles in which each unit's input or output is valid. The run
-stops at an assertion on the far engine's request handshake in its first
-grain period, so the figures below come from ``NSP_PERF_ASSERT=0 make
-perf``, which builds the model without assertions. Both beams of the first
-grain period give the same counts.
+counts the cycles in which each unit's input or output is valid. With
+assertions on, the run stopped at the far engine's request-hold assertion,
+a fault that the far unit test now reproduces and that is fixed. The figures
+below come from ``NSP_PERF_ASSERT=0 make perf``, which builds the model
+without assertions, run on the RTL before that fix, which changes when a
+request is offered but not which beats it moves. Both beams of the first
+grain period give the same counts, and so does beam 0 of the second.
 
 .. list-table:: Measured beats per beam in the first grain period
    :header-rows: 1
@@ -200,43 +202,52 @@ grain period give the same counts.
      - 22,728
      - 0.0%
    * - Boxcar
-     - 25,203
      - 13,628
-     - +84.9%
+     - 13,628
+     - 0.0%
    * - Candidate ring
      - 0
      - 0 without candidates
      - none
    * - Read requests, all clients
-     - 7,197
+     - 6,661
      - 6,806
-     - +5.7%
+     - -2.1%
 
-The far engine matches the estimate at every level. The boxcar still uses
-the previous external layout, so its beats exceed the estimate and put the
-port at 47,931 beats against the allowance. The input was held back past
-its delivery interval in the first grain periods, so the top-size rate is
-not yet sustained.
+Both clients match the estimate at every level. The input was held back
+past its delivery interval in every grain period, and nsp_rfi, the ladder
+and the near engine were busy in 99% of the cycles of the second grain
+period, so the block does not sustain the top-size rate. The counts of a
+grain period that had not ended when its report was due are short, which is
+why beam 1's second grain period reads 9.1% below the estimate.
 
-.. list-table:: Busy cycles per beam in the first grain period (share 75,000)
+.. list-table:: Busy cycles per beam (share 75,000)
    :header-rows: 1
 
    * - Unit
-     - Cycles
+     - First grain period
+     - Second grain period
    * - ingest
      - 10,882
+     - 10,866
    * - rfi
-     - 67,557
+     - 65,970
+     - 67,574
    * - ladder
      - 62,092
+     - 74,473
    * - near
      - 62,090
+     - 74,473
    * - far
-     - 55,974
+     - 54,691
+     - 73,102
    * - boxcar
-     - 29,187
+     - 26,956
+     - 37,523
    * - cluster
-     - 1
+     - 2
+     - 2
 
 A unit counts as busy while its input or its output is valid, so a unit
 stalled by the next one counts as busy and a unit waiting for memory with

@@ -145,7 +145,8 @@ not been run.
 | Memory beats per beam and grain period, top size (estimate) | 36,356 for the search clients, 39,353 with the ring's writes while the candidate queue is full | 37,500 | `budget` |
 | Read requests per beam and grain period, top size (estimate) | 6,806, 50% of the tag pool | 50% | `budget` |
 | Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 15.8, 14.8 and 12.9 input intervals, 16.4 at level 0 with the ring's writes | 16 | `budget` |
-| Far engine beats per beam in the first grain period at the top size | 22,728, equal to the estimate at every level | Within 5% | `perf` |
+| Memory beats per beam in the first grain period at the top size, without assertions | 36,356 (far 22,728, boxcar 13,628), equal to the estimate at every level, and 6,661 read requests, 2.1% below it | Within 5% | `perf` |
+| Busy cycles per beam in the second grain period at the top size | rfi 67,574, ladder and near 74,473, far 73,102, boxcar 37,523 | 75,000, with the input taken at its rate | `perf` |
 | Units meeting 600 MHz synthesized alone at the slow corner | nsp_ingest, nsp_rfi, nsp_ladder, nsp_cluster, nsp_cand, nsp_mem and nsp_ctrl; nsp_fdmt_far fails by 109.3 ps | Every unit | `synth` |
 | Mutants | MUTANTS_FIGURE | Every survivor killed or proved | `mutants` |
 
@@ -158,7 +159,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 2. The near history is 2.15 times the exact tails at the top size (517 Mbit) against the bound of 1.25, because of whole-word rounding and the count and pointer words. The built RAMs hold 764 Mbit, because every level gets the size of level 0.
 3. nsp_fdmt_far runs its final stage at 0.80 to 1.00 rows a cycle but each item waits once for its first history read, so an item reaches only 0.41 to 0.64 rows a cycle against 1.
 4. The boxcar's read requests per item are 2 to 5% below the estimator's figure, which averages over page alignments, while its beats equal it. Rows at levels 1 and 2 take more than one cycle per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units. The boxcar has not been synthesized.
-5. The memory estimate of the search clients is within the allowance but above the aim of 34,000 beats. While the candidate queue is full, the ring's writes take the port to 39,353 beats against 37,500 and the level-0 latency estimate to 16.4 intervals (design review row k, `test_top_size_estimate_with_ring_writes` a strict expected failure). A whole lost grain can still raise a level-0 S/N (row l, not fixed). `make perf` was run without assertions and only its first grain periods are measured. In them the far engine matches the estimate, the block falls behind the input rate, and every grain's packets wait past their delivery interval, so the top-size rate is not sustained. The far engine's request-hold fault that stopped `make perf` with assertions on is fixed and checked in the far unit test, but `make perf` has not been rerun with assertions.
+5. The memory estimate of the search clients is within the allowance but above the aim of 34,000 beats. While the candidate queue is full, the ring's writes take the port to 39,353 beats against 37,500 and the level-0 latency estimate to 16.4 intervals (design review row k, `test_top_size_estimate_with_ring_writes` a strict expected failure). A whole lost grain can still raise a level-0 S/N (row l, not fixed). `make perf` was run without assertions, and only its first two grain periods are reported. In them the far engine and the boxcar match the estimate, but nsp_rfi, the ladder and the near engine are busy in 99% of the cycles, every grain's packets wait past their delivery interval, and the block falls further behind each grain, so the top-size rate is not sustained. The far engine's request-hold fault that stopped `make perf` with assertions on is fixed and checked in the far unit test, but `make perf` has not been rerun with assertions.
 6. Fault confinement has these gaps. The open-entry log store takes one cycle in eight for its closing scan while events arrive back to back, so nsp_ctrl does not accept one event every cycle then. Events that ingest's event holders drop are counted in a port that no register shows. A log entry closes only when the grain leaving nsp_cluster passes its last grain by two, given as the first grain of a four-grain group, so entries close up to three grains late, the errors of a run's last grains stay open while no further grains arrive, and when every beam is quarantined no entry closes at all (`test_quarantine_region` a strict expected failure for this). A far-history double-bit error is logged with grain 3 while the grain-4 item loses count (`test_far_word_double_bit`). After a write-response error the quarantine takes effect one grain earlier than the model (`test_quarantine_write_response`). A scrub find in a RAM deeper than 2,048 words gives its word address modulo 2,048, and nsp_rfi's two span buffers are not scrubbed. A region violation cannot be put on one beam alone, because every beam has the same layout. The LOG_OVERFLOW interrupt has no top-level test.
 7. `test_stall_quarantine`, `test_input_faults[stalled_beam]` and `test_input_faults[bad_headers]` are strict expected failures because they read the error log as soon as the counters settle, while entries of their last grains are still open (known issue 6). Their rows and counters match the model. They need to send further grains before they read the log.
 8. Three end-to-end cases are strict expected failures. After beam 1 is disabled with an open cluster, beam 0's pulse candidate is never written, because the block's beam-0 cluster ends at time 103 and stays open (`test_beam_disabled_with_open_cluster`). When the ring fills during an RFI burst, 19 written and 208 dropped candidates make one more than the model's 226 (`test_ring_fills_in_rfi_burst`). The model's S/N misses the 5% target from -13.5% to +10.9%, worst at level 2 for S/N 40 and 50 (`test_snr_sweep_model`). The long pulse cases at 256 and 1,024 channels fail on one S/N that differs from the model by one LSB, within the contract of *Search*, because they compare S/N exactly. Busy plan-bank refusal under traffic and ring SLVERR have no top-level test.
