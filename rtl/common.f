@@ -9,6 +9,7 @@ rtl/common/nsp_beat_decode.sv
 rtl/common/nsp_ram_pkg.sv
 rtl/common/nsp_ram_1rw.sv
 rtl/common/nsp_ram_1r1w.sv
+rtl/common/nsp_init_walk.sv
 rtl/common/nsp_ecc_ram.sv
 rtl/common/nsp_scrub_walk.sv
 rtl/common/nsp_reset_sync.sv

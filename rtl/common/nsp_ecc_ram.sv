@@ -67,34 +67,25 @@ module nsp_ecc_ram #(
   } writeback_t;
 
   // Initialization walk
-  logic init_busy_q;
-  logic init_done_q;
-  logic [AddrW-1:0] init_addr_q;
-  logic init_last;
+  logic init_busy;
+  logic init_done;
+  logic [AddrW-1:0] init_addr;
   logic [AddrW-1:0] init_row_last;
 
-  assign init_last = init_addr_q == init_row_last;
+  nsp_init_walk #(
+      .AddrW(AddrW)
+  ) u_init_walk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init_i),
+      .last_i(init_row_last),
+      .busy_o(init_busy),
+      .done_o(init_done),
+      .addr_o(init_addr)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b0;
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (init_busy_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_last) begin
-        init_busy_q <= 1'b0;
-        init_done_q <= 1'b1;
-      end
-    end else if (init_i) begin
-      init_busy_q <= 1'b1;
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end
-  end
-
-  assign init_done_o = init_done_q;
-  assign gnt_o = !init_busy_q;
+  assign init_done_o = init_done;
+  assign gnt_o = !init_busy;
 
   // Port arbitration
   writeback_t [WritebackSlots-1:0] writeback_q;
@@ -141,7 +132,7 @@ module nsp_ecc_ram #(
 
   // Give the port to init, then functional requests, write-backs and scrubs
   always_comb begin
-    if (init_busy_q) begin
+    if (init_busy) begin
       port_user = PortIdle;
     end else if (req_i) begin
       port_user = PortFunctional;
@@ -177,9 +168,9 @@ module nsp_ecc_ram #(
         ram_addr = scrub_addr_i;
       end
       PortIdle: begin
-        ram_req   = init_busy_q;
-        ram_write = init_busy_q;
-        ram_addr  = init_addr_q;
+        ram_req   = init_busy;
+        ram_write = init_busy;
+        ram_addr  = init_addr;
         ram_data  = '0;
       end
     endcase
@@ -200,7 +191,7 @@ module nsp_ecc_ram #(
       .write_i(ram_write),
       .addr_i (ram_addr),
       .wdata_i({ram_code[CodeDataW+:CheckW], ram_code[DataW-1:0]}),
-      .broadcast_i(init_busy_q),
+      .broadcast_i(init_busy),
       .row_last_o(init_row_last),
       .rdata_o(ram_rdata)
   );
@@ -251,7 +242,7 @@ module nsp_ecc_ram #(
   assign decode_valid = read_q[2].valid;
 
   // Queue a write-back unless a functional write has reached the word since the read
-  assign enqueue = decode_valid && corrected && !read_q[2].stale && !init_busy_q
+  assign enqueue = decode_valid && corrected && !read_q[2].stale && !init_busy
       && !(functional_write && (addr_i == read_q[2].addr));
 
   // Return read data and report errors
@@ -292,7 +283,7 @@ module nsp_ecc_ram #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       writeback_q <= '0;
-    end else if (init_i || init_busy_q) begin
+    end else if (init_i || init_busy) begin
       writeback_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < WritebackSlots; slot++) begin
@@ -362,7 +353,7 @@ module nsp_ecc_ram #(
   /* verilator lint_on BLKSEQ */
 `endif
 
-  `NSP_ASSERT(NoGrantDuringInit, init_busy_q |-> !gnt_o && !scrub_gnt_o)
+  `NSP_ASSERT(NoGrantDuringInit, init_busy |-> !gnt_o && !scrub_gnt_o)
   `NSP_ASSERT(WritebackNotToWrittenWord,
               functional_write |=> !(writeback_issue && writeback_head.addr == $past(addr_i)))
   `NSP_ASSERT(ReadLatency, req_i && gnt_o && !write_i |-> ##3 rvalid_o)

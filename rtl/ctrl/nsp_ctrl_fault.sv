@@ -53,7 +53,6 @@ module nsp_ctrl_fault
 );
 
   localparam int unsigned LimitMax = (1 << LimitW) - 1;
-  localparam int unsigned InitW = $clog2(MaxBeams + 1);
 
   typedef enum logic [2:0] {
     RequestNone,
@@ -87,29 +86,23 @@ module nsp_ctrl_fault
   } write_t;
 
   // Record initialization walk
-  logic init_busy_q;
-  logic init_done_q;
-  logic [InitW-1:0] init_index_q;
+  logic init_busy;
+  logic init_done;
+  logic [BeamW-1:0] init_index;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q  <= 1'b0;
-      init_done_q  <= 1'b0;
-      init_index_q <= '0;
-    end else if (init_busy_q) begin
-      init_index_q <= init_index_q + 1'b1;
-      if (init_index_q == InitW'(MaxBeams - 1)) begin
-        init_busy_q <= 1'b0;
-        init_done_q <= 1'b1;
-      end
-    end else if (init_i) begin
-      init_busy_q  <= 1'b1;
-      init_done_q  <= 1'b0;
-      init_index_q <= '0;
-    end
-  end
+  nsp_init_walk #(
+      .AddrW(BeamW)
+  ) u_init_walk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init_i),
+      .last_i(BeamW'(MaxBeams - 1)),
+      .busy_o(init_busy),
+      .done_o(init_done),
+      .addr_o(init_index)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // Hold a host command until the pipeline takes it
   beam_command_t command_q;
@@ -119,9 +112,9 @@ module nsp_ctrl_fault
   logic event_counted;
   logic event_immediate;
 
-  assign report_take = report_i.valid && !init_busy_q;
-  assign command_take = command_q.valid && !init_busy_q && !report_i.valid;
-  assign event_ready_o = !init_busy_q && !report_i.valid && !command_q.valid;
+  assign report_take = report_i.valid && !init_busy;
+  assign command_take = command_q.valid && !init_busy && !report_i.valid;
+  assign event_ready_o = !init_busy && !report_i.valid && !command_q.valid;
   assign event_take = event_valid_i && event_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,9 +139,9 @@ module nsp_ctrl_fault
   always_comb begin
     request = '0;
     request.kind = RequestNone;
-    if (init_busy_q) begin
+    if (init_busy) begin
       request.kind = RequestInit;
-      request.beam = init_index_q[BeamW-1:0];
+      request.beam = init_index;
     end else if (report_take) begin
       request.kind = RequestSpan;
       request.beam = report_i.beam;

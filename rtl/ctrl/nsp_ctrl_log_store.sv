@@ -96,29 +96,23 @@ module nsp_ctrl_log_store
   end
 
   // Initialization walk
-  logic init_busy_q;
-  logic init_done_q;
-  logic [LogKeyW-1:0] init_key_q;
+  logic init_busy;
+  logic init_done;
+  logic [LogKeyW-1:0] init_key;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b0;
-      init_done_q <= 1'b0;
-      init_key_q  <= '0;
-    end else if (init_busy_q) begin
-      init_key_q <= init_key_q + 1'b1;
-      if (init_key_q == LogKeyW'(LogStoreDepth - 1)) begin
-        init_busy_q <= 1'b0;
-        init_done_q <= 1'b1;
-      end
-    end else if (init_i) begin
-      init_busy_q <= 1'b1;
-      init_done_q <= 1'b0;
-      init_key_q  <= '0;
-    end
-  end
+  nsp_init_walk #(
+      .AddrW(LogKeyW)
+  ) u_init_walk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init_i),
+      .last_i(LogKeyW'(LogStoreDepth - 1)),
+      .busy_o(init_busy),
+      .done_o(init_done),
+      .addr_o(init_key)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // Register the settings
   logic [GrainW-1:0] span_last_q;
@@ -139,7 +133,7 @@ module nsp_ctrl_log_store
   logic event_take;
   op_t in_q;
 
-  assign ready_o = init_done_q && (busy_q != ShareW'(LogScanShare - 2));
+  assign ready_o = init_done && (busy_q != ShareW'(LogScanShare - 2));
   assign event_take = event_valid_i && ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,7 +202,7 @@ module nsp_ctrl_log_store
   log_pair_t scan_pair;
   logic [BeamW-1:0] scan_beam;
 
-  assign scan_issue = init_done_q && !in_q.valid;
+  assign scan_issue = init_done && !in_q.valid;
   assign scan_last  = scan_q == LogKeyW'(LogStoreDepth - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -249,7 +243,6 @@ module nsp_ctrl_log_store
   op_t p1_q;
   op_t p2_q;
   op_t p3_q;
-  logic [LogKeyW-1:0] init_key;
   logic ram_write;
   logic [LogKeyW-1:0] ram_write_key;
   logic [2*CodeW-1:0] ram_write_code;
@@ -275,9 +268,8 @@ module nsp_ctrl_log_store
     end
   end
 
-  assign init_key = init_key_q;
-  assign ram_write = init_busy_q || (w_q.valid && w_q.stored);
-  assign ram_write_key = init_busy_q ? init_key : w_q.key;
+  assign ram_write = init_busy || (w_q.valid && w_q.stored);
+  assign ram_write_key = init_busy ? init_key : w_q.key;
 
   nsp_ram_1r1w #(
       .Width(2 * CodeW),
@@ -494,7 +486,7 @@ module nsp_ctrl_log_store
 
   for (genvar w = 0; w < 2; w++) begin : gen_encode
     nsp_secded_72_64_enc u_enc (
-        .data_i(init_busy_q ? '0 : w_q.entry[w*WordW+:WordW]),
+        .data_i(init_busy ? '0 : w_q.entry[w*WordW+:WordW]),
         .code_o(ram_write_code[w*CodeW+:CodeW])
     );
   end
@@ -517,7 +509,7 @@ module nsp_ctrl_log_store
 
   // Pipeline checks
   `NSP_ASSERT(KeyFitsDetail, LogKeyW <= RamDetailAddrW)
-  `NSP_ASSERT(EventsOnlyWhenReady, event_take |-> init_done_q && !init_busy_q)
+  `NSP_ASSERT(EventsOnlyWhenReady, event_take |-> init_done && !init_busy)
   `NSP_ASSERT(ScanServedWithinShare, 32'(busy_q) < LogScanShare)
   `NSP_ASSERT(ScanOnlyOnFreePort, scan_issue |-> !in_q.valid)
   `NSP_ASSERT(KeyInRange, read_op.valid && read_op.stored |-> 32'(read_op.key) < LogStoreDepth)
@@ -527,7 +519,7 @@ module nsp_ctrl_log_store
   `NSP_ASSERT(ForwardFromOlderWrite, forward_q[2] |-> w3_q.key == p3_q.key && w3_q.valid)
   `NSP_ASSERT(ForwardFromOldestWrite, forward_q[3] |-> w4_q.key == p3_q.key && w4_q.valid)
   `NSP_ASSERT(ScanPushHasRoom, push_valid_o && w_q.scan |-> push_ready_i)
-  `NSP_ASSERT(NoOperationDuringInit, init_busy_q |-> !w_q.valid && !in_q.valid)
+  `NSP_ASSERT(NoOperationDuringInit, init_busy |-> !w_q.valid && !in_q.valid)
   `NSP_ASSERT(LostOnlyFromEvents, lost_valid_o |-> !w_q.scan)
   `NSP_ASSERT_KNOWN(PushValidKnown, push_valid_o)
 

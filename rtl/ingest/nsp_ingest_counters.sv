@@ -38,9 +38,9 @@ module nsp_ingest_counters
     logic [AmountW-1:0] amount;
   } op_t;
 
-  logic init_busy_q;
-  logic init_done_q;
-  logic [AddrW-1:0] init_addr_q;
+  logic init_busy;
+  logic init_done;
+  logic [AddrW-1:0] init_addr;
   logic host_read;
   logic [Sources-1:0] grant;
   op_t op;
@@ -58,32 +58,26 @@ module nsp_ingest_counters
   logic [CounterW-1:0] written_data_q;
 
   // Clear every counter on the initialization request
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b0;
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (init_busy_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == AddrW'(Depth - 1)) begin
-        init_busy_q <= 1'b0;
-        init_done_q <= 1'b1;
-      end
-    end else if (init_i) begin
-      init_busy_q <= 1'b1;
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end
-  end
+  nsp_init_walk #(
+      .AddrW(AddrW)
+  ) u_init_walk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init_i),
+      .last_i(AddrW'(Depth - 1)),
+      .busy_o(init_busy),
+      .done_o(init_done),
+      .addr_o(init_addr)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // Pick the host read first, then the lowest requesting source
-  assign host_read   = init_done_q && counter_read_i.valid;
+  assign host_read   = init_done && counter_read_i.valid;
 
   always_comb begin
     grant = '0;
-    if (init_done_q && !host_read) begin
+    if (init_done && !host_read) begin
       for (int source = Sources - 1; source >= 0; source--) begin
         if (count_valid_i[source]) begin
           grant = '0;
@@ -121,9 +115,9 @@ module nsp_ingest_counters
   ) u_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .write_i(init_busy_q || (s2_q.valid && s2_q.write)),
-      .write_addr_i(init_busy_q ? init_addr_q : s2_q.addr),
-      .write_data_i(init_busy_q ? '0 : sum),
+      .write_i(init_busy || (s2_q.valid && s2_q.write)),
+      .write_addr_i(init_busy ? init_addr : s2_q.addr),
+      .write_data_i(init_busy ? '0 : sum),
       .read_i(op.valid),
       .read_addr_i(op.addr),
       .read_data_o(read_data)
@@ -164,7 +158,7 @@ module nsp_ingest_counters
   end
 
   `NSP_ASSERT(OneGrant, $onehot0(grant))
-  `NSP_ASSERT(NoOpDuringInit, init_busy_q |-> !op.valid)
+  `NSP_ASSERT(NoOpDuringInit, init_busy |-> !op.valid)
   `NSP_ASSERT(AnswerOnlyToReads, counter_data_o != '0 |-> $past(counter_read_i.valid, 2))
   for (genvar source = 0; source < Sources; source++) begin : gen_check
     `NSP_ASSERT(IncrementKept, count_valid_i[source] |-> 32'(count_i[source].index) < KeptCounters)

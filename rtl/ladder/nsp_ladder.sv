@@ -99,9 +99,9 @@ module nsp_ladder
   logic [ErrorLevelW-1:0] error_level;
 
   // Buffer initialization
-  logic init_busy_q;
-  logic init_done_q;
-  logic [Level1AddrW-1:0] init_addr_q;
+  logic init_busy;
+  logic init_done;
+  logic [Level1AddrW-1:0] init_addr;
   logic [Level1AddrW-1:0] level1_row_last;
   logic [Level2AddrW-1:0] level2_row_last;
   logic init_level1;
@@ -155,7 +155,7 @@ module nsp_ladder
   assign in_header = in_data_i.is_header;
   assign in_sample = in_data_i.sample[2:0];
   assign pipeline_busy = read1_valid_q || read2_valid_q || decode_valid_q;
-  assign in_ready_o = (state_q == StatePass) && queue_ready && !pipeline_busy && init_done_q;
+  assign in_ready_o = (state_q == StatePass) && queue_ready && !pipeline_busy && init_done;
   assign in_accept = in_valid_i && in_ready_o;
 
   // Form the level-1 and level-2 pair sums
@@ -223,34 +223,28 @@ module nsp_ladder
   // Buffer RAMs, written in the pass and read in the drains
   // Write a zero word, a valid codeword, to every buffer word after reset, so a scrub never reads
   // a word that no item has written
-  assign init_level1 = init_busy_q && (init_addr_q <= level1_row_last);
-  assign init_level2 = init_busy_q && (init_addr_q <= Level1AddrW'(level2_row_last));
+  assign init_level1 = init_busy && (init_addr <= level1_row_last);
+  assign init_level2 = init_busy && (init_addr <= Level1AddrW'(level2_row_last));
   assign init_end = (Level1AddrW'(level2_row_last) > level1_row_last) ? Level1AddrW'(level2_row_last)
       : level1_row_last;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_busy_q <= 1'b0;
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end else if (init_busy_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == init_end) begin
-        init_busy_q <= 1'b0;
-        init_done_q <= 1'b1;
-      end
-    end else if (init_i) begin
-      init_busy_q <= 1'b1;
-      init_done_q <= 1'b0;
-      init_addr_q <= '0;
-    end
-  end
+  nsp_init_walk #(
+      .AddrW(Level1AddrW)
+  ) u_init_walk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init_i),
+      .last_i(init_end),
+      .busy_o(init_busy),
+      .done_o(init_done),
+      .addr_o(init_addr)
+  );
 
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done;
 
   // A scrub read takes a buffer only while no drain read is in flight and the error queue is
   // empty, so its report, one cycle later, never meets a drain read's report.
-  assign scrub_allowed = !pipeline_busy && !read_issue && (error_level == '0) && init_done_q;
+  assign scrub_allowed = !pipeline_busy && !read_issue && (error_level == '0) && init_done;
   assign scrub_gnt[0] = scrub_req[0] && scrub_allowed && !level1_write;
   assign scrub_gnt[1] = scrub_req[1] && scrub_allowed && !level2_write;
 
@@ -258,11 +252,11 @@ module nsp_ladder
       || init_level1;
   assign level2_req = level2_write || (read_issue && (state_q == StateDrain2)) || scrub_gnt[1]
       || init_level2;
-  assign level1_addr = init_busy_q ? init_addr_q
+  assign level1_addr = init_busy ? init_addr
                      : level1_write ? level1_write_addr
                      : scrub_gnt[0] ? scrub_addr
                      : Level1AddrW'({read_group_q, read_sample_q});
-  assign level2_addr = init_busy_q ? Level2AddrW'(init_addr_q)
+  assign level2_addr = init_busy ? Level2AddrW'(init_addr)
                      : level2_write ? level2_write_addr
                      : scrub_gnt[1] ? Level2AddrW'(scrub_addr)
                      : Level2AddrW'({read_group_q, read_sample_q[0]});
@@ -304,8 +298,8 @@ module nsp_ladder
       .req_i(level1_req),
       .write_i(level1_write || init_level1),
       .addr_i(level1_addr),
-      .wdata_i(init_busy_q ? '0 : level1_code),
-      .broadcast_i(init_busy_q),
+      .wdata_i(init_busy ? '0 : level1_code),
+      .broadcast_i(init_busy),
       .row_last_o(level1_row_last),
       .rdata_o(level1_read_code)
   );
@@ -319,8 +313,8 @@ module nsp_ladder
       .req_i(level2_req),
       .write_i(level2_write || init_level2),
       .addr_i(level2_addr),
-      .wdata_i(init_busy_q ? '0 : level2_code),
-      .broadcast_i(init_busy_q),
+      .wdata_i(init_busy ? '0 : level2_code),
+      .broadcast_i(init_busy),
       .row_last_o(level2_row_last),
       .rdata_o(level2_read_code)
   );
@@ -590,7 +584,7 @@ module nsp_ladder
                                        (out_data_o))
   `NSP_ASSERT(DrainBeatsAlwaysFit, decode_valid_q |-> queue_ready)
   `NSP_ASSERT(ErrorsAlwaysFit, error_push |-> error_push_ready)
-  `NSP_ASSERT(NoInputDuringInit, init_busy_q |-> !in_accept && !read_issue)
+  `NSP_ASSERT(NoInputDuringInit, init_busy |-> !in_accept && !read_issue)
   `NSP_ASSERT(ScrubAlone, |scrub_read_q |-> !decode_valid_q && $onehot(scrub_read_q))
   `NSP_ASSERT(InputOnlyInPass, in_accept |-> state_q == StatePass)
   `NSP_ASSERT(LastBeatEndsGroups,

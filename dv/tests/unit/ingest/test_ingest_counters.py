@@ -116,6 +116,7 @@ async def increments_and_reads(dut):
 def test_ingest_counters():
     import nsp_sim
     sources = nsp_sim.rtl("ingest/nsp_ingest_pkg.sv", "ingest/nsp_ingest_counters.sv")
-    sources = nsp_sim.rtl("common/nsp_ram_pkg.sv", "common/nsp_ram_1r1w.sv") + sources
+    sources = nsp_sim.rtl("common/nsp_ram_pkg.sv", "common/nsp_ram_1r1w.sv",
+                          "common/nsp_init_walk.sv") + sources
     nsp_sim.run(name="ingest_counters", toplevel="nsp_ingest_counters", sources=sources,
                 test_module="test_ingest_counters", test_dir=HERE)

@@ -282,7 +282,7 @@ def test_ladder():
     nsp_sim.run("ladder", "nsp_ladder",
                 nsp_sim.rtl("common/nsp_secded_pkg.sv", "common/nsp_secded_72_64_enc.sv",
                             "common/nsp_secded_72_64_dec.sv", "common/nsp_ram_pkg.sv",
-                            "common/nsp_ram_1rw.sv",
+                            "common/nsp_ram_1rw.sv", "common/nsp_init_walk.sv",
                             "common/nsp_ram_1r1w.sv", "common/nsp_fifo_sync.sv",
                             "common/fakeram/fakeram7_2048x39.sv", "common/fakeram/fakeram7_256x256.sv",
                             "common/fakeram/fakeram7_64x256.sv", "common/fakeram/fakeram7_256x32.sv",
