@@ -9,6 +9,7 @@ from nspmodel.budget import (ALLOWANCE_BEATS, CYCLES_PER_GRAIN, LEVELS, TOP_BAND
                              TOP_DELAY, estimate, top_plan)
 from nsptb.bench import Bench
 from nsptb.bringup import bring_up, wait_applied
+from nsptb.counters import read_counters
 from nsptb.monitors import HostRingReader
 from nsptb.packets import PacketStream
 from nsptb.pacing import GRAIN_SAMPLES, PacedSender, by_grain, input_interval, wait_cycles
@@ -112,20 +113,6 @@ async def report_each_grain(report, sender, period, grains):
         report.grain(grain)
 
 
-async def read_ingest_counters(bench, beams):
-    registers = bench.registers
-    result = {}
-    for beam in range(beams):
-        values = {}
-        for name in INGEST_COUNTERS:
-            select = beam << registers.const("CounterBeamLsb") \
-                | registers.const(name) << registers.const("CounterIndexLsb")
-            await registers.write("COUNTER_SELECT", select)
-            values[name] = await registers.read("COUNTER_DATA")
-        result[beam] = values
-    return result
-
-
 @cocotb.test()
 async def top_size_throughput(dut):
     """Two beams of 4,096 channels, D = 4,096, three levels, with the input at the specified
@@ -197,7 +184,7 @@ async def top_size_throughput(dut):
     # Report the port totals, input loss and the largest differences
     for line in bench.memory.report():
         dut._log.info("memory port %s", line)
-    counters = await read_ingest_counters(bench, BEAMS)
+    counters = await read_counters(bench.registers, INGEST_COUNTERS, range(BEAMS))
     for beam, values in counters.items():
         dut._log.info("ingest beam %d: %s", beam, values)
     lost = any(values["CountFlaggedGap"] or values["CountLate"] or values["CountDuplicate"]

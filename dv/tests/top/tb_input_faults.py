@@ -9,6 +9,7 @@ from nspmodel.config import GRAIN_SAMPLES, GROUP_CHANNELS, Config
 from nsptb.bench import Bench
 from nsptb.bringup import (RESET_CHANNELS, RESET_SPAN, bring_up, epoch_of, frame_packet,
                            wait_applied)
+from nsptb.counters import read_counters
 from nsptb.monitors import RowStreamMonitor
 from nsptb.packets import PacketStream
 from nsptb.svpackage import nsp_pkg
@@ -188,7 +189,8 @@ async def settled_counters(bench, run, baseline, tiles):
     previous = None
     start = bench.clock.cycle
     while True:
-        counters = difference(await read_counters(bench, run.config.beams), baseline)
+        readings = await read_counters(bench.registers, INGEST_COUNTERS, range(run.config.beams))
+        counters = difference(readings, baseline)
         released = released_tiles(run, counters)
         if counters == previous and all(done >= want for done, want in zip(released, tiles)):
             break
@@ -202,20 +204,6 @@ async def settled_counters(bench, run, baseline, tiles):
     bench.log.info("counters read at cycle %d, released tiles per beam %s", bench.clock.cycle,
                    released)
     return counters
-
-
-async def read_counters(bench, beams):
-    registers = bench.registers
-    result = {}
-    for beam in range(beams):
-        values = {}
-        for name in INGEST_COUNTERS:
-            select = beam << registers.const("CounterBeamLsb") \
-                | registers.const(name) << registers.const("CounterIndexLsb")
-            await registers.write("COUNTER_SELECT", select)
-            values[name] = await registers.read("COUNTER_DATA")
-        result[beam] = values
-    return result
 
 
 async def read_log(bench):
@@ -321,7 +309,8 @@ async def start(dut, run, seed, registers=(), cycle_limit=CYCLE_LIMIT):
         await bench.registers.write(name, value)
     epoch = await bring_up(bench, run.config, run.faulted_model.plan)
     zero = {beam: dict.fromkeys(INGEST_COUNTERS, 0) for beam in range(run.config.beams)}
-    baseline = difference(await read_counters(bench, run.config.beams), zero)
+    readings = await read_counters(bench.registers, INGEST_COUNTERS, range(run.config.beams))
+    baseline = difference(readings, zero)
     entries, overflow = await read_log(bench)
     for beam, values in baseline.items():
         dut._log.info("bring-up counters of beam %d: %s", beam,
