@@ -165,7 +165,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 8. Three end-to-end cases are strict expected failures. After beam 1 is disabled with an open cluster, beam 0's pulse candidate is never written, because the block's beam-0 cluster ends at time 103 and stays open (`test_beam_disabled_with_open_cluster`). When the ring fills during an RFI burst, 19 written and 208 dropped candidates make one more than the model's 226 (`test_ring_fills_in_rfi_burst`). The model's S/N misses the 5% target from -13.5% to +10.9%, worst at level 2 for S/N 40 and 50 (`test_snr_sweep_model`). The long pulse cases at 256 and 1,024 channels fail on one S/N that differs from the model by one LSB, within the contract of *Search*, because they compare S/N exactly. Busy plan-bank refusal under traffic and ring SLVERR have no top-level test.
 9. The whole reduced block did not finish synthesis in 100 minutes and nsp_fdmt_near alone not in 40. nsp_fdmt_far fails by 109.3 ps at 1,406 endpoints (stage-buffer write data and `plan_read_o`), and nsp_boxcar was not run. Of the full build only nsp_ingest, nsp_ladder, nsp_cluster, nsp_cand and nsp_mem were synthesized, each meeting 600 MHz. nsp_rfi, full nsp_cand and full nsp_cluster pass by less than 2 ps. nsp_mem and nsp_cand gained per-epoch configuration lookups after their timing runs and were not timed again.
 10. Mutant 6 is waived on a written argument, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
-11. CI misses its CPU aim. One `.ci/run` on a fresh clone of this commit took 19.4 minutes on this otherwise idle 8-core machine, within the aim of 20, but used 118 CPU-minutes against 80 (`test` 85, `mutants` 27, `elab` 5.5 and `lint` 1.6). The top-level cases added with fault confinement and the end-to-end tests take most of `test`, because the top model runs at a few hundred cycles a second. The error-limit, write-error and far double-bit cases and the long end-to-end cases run only with `pytest -m long`. The requirements aim at ten minutes.
+11. CI misses its time aims. One `.ci/run` on a fresh clone of this commit took 21.1 minutes on this otherwise idle 8-core machine against the aim of 20, and used 134 CPU-minutes against 80 (`test` 99, `mutants` 26, `elab` 6.3 and `lint` 1.8). The top-level cases added with fault confinement and the end-to-end tests take most of `test`, because the top model runs at a few hundred cycles a second. The error-limit, write-error and far double-bit cases and the long end-to-end cases run only with `pytest -m long`. The requirements aim at ten minutes.
 12. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
 13. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
 14. The full build's open-entry log store takes about 195 register-file macros, whose placement has not been checked. Layout (`make pnr`), formal proofs and coverage are not built.
