@@ -24,13 +24,15 @@ DATA_MASK = (1 << 448) - 1
 class MemoryClient:
     """The far client side of nsp_mem: sparse beats, in-order reads and write responses."""
 
-    def __init__(self, bench, seed, poison_writes=(), fail_writes=(), read_latency=None):
+    def __init__(self, bench, seed, poison_writes=(), fail_writes=(), read_latency=None,
+                 poison_reads=None):
         self.bench = bench
         self.rng = random.Random(seed)
         self.read_latency = read_latency
         self.store = {}
         self.poisoned = set()
         self.poison_writes = set(poison_writes)
+        self.poison_reads = poison_reads or (lambda request, address: False)
         self.fail_writes = set(fail_writes)
         self.failed = set()
         self.failed_responses = 0
@@ -69,7 +71,8 @@ class MemoryClient:
                     stats["stale_beats"] += 1
                 else:
                     data = self.store.get(address)
-                    status = POISON if address in self.poisoned else OKAY
+                    poisoned = address in self.poisoned or self.poison_reads(request, address)
+                    status = POISON if poisoned else OKAY
                     stats["poisoned_beats"] += int(status == POISON)
                     if data is None and address in self.failed:
                         data = self.rng.getrandbits(448)
@@ -100,13 +103,14 @@ class MemoryClient:
 class Bench:
     def __init__(self, dut, scenario, seed=1, out_ready=1.0, req_ready=0.8, poison_writes=(),
                  fail_writes=(), error_ready=1.0, idle_limit=4000, read_latency=None,
-                 throttle=1.0):
+                 throttle=1.0, poison_reads=None):
         self.dut = dut
         self.scenario = scenario
         self.rng = random.Random(seed)
         self.clock = ClockReset(dut)
         self.watchdog = Watchdog(self.clock, idle_limit=idle_limit, cycle_limit=3_000_000)
-        self.memory = MemoryClient(self, seed, poison_writes, fail_writes, read_latency)
+        self.memory = MemoryClient(self, seed, poison_writes, fail_writes, read_latency,
+                                   poison_reads)
         self.throttle = throttle
         self.error_ready = error_ready
         self.header_cycles = []
@@ -648,3 +652,90 @@ async def slow_memory_count_beats(dut):
     """Levels 1 and 2 with a slow memory port, so history writes wait on the port."""
     scenario = FarScenario(256, 256, beams=1, grains=14, levels=(1, 2), seed=31)
     await run_scenario(dut, scenario, req_ready=0.06, idle_limit=40000)
+
+
+
+def differing_items(bench, items):
+    """Keys of the items whose rows differ from the model. A row above the model's count fails,
+    because a poisoned window can only take count away."""
+    groups = []
+    for beat in bench.received:
+        if beat["is_header"]:
+            groups.append([])
+        else:
+            groups[-1].append(beat)
+    assert len(groups) == len(items), f"{len(groups)} items received, {len(items)} expected"
+    differ = []
+    for got, item in zip(groups, items):
+        key = (item["beam"], item["level"], item["grain"])
+        raised = [beat["row"] for beat, want in zip(got, item["far"])
+                  if beat["count"] > want["count"]]
+        assert not raised, f"item {key}: rows {raised} above the model's count"
+        same = [PKG.encode("row_beat_t", beat) for beat in got] \
+            == [PKG.encode("row_beat_t", beat) for beat in item["far"]]
+        if not same:
+            lowered = sum(beat["count"] < want["count"] for beat, want in zip(got, item["far"]))
+            bench.dut._log.info("item %s differs, %d rows lowered in count", key, lowered)
+            differ.append(key)
+    return differ
+
+
+def far_area(plan, beam, stage, level=0):
+    """Beat addresses of one far stage's history at one level, subband 0, in a beam's region."""
+    stride = ((plan.region_beats * 64 + 4095) // 4096) * 4096 // 64
+    base = stride * beam + int(plan.base[level][stage][0])
+    high_max = int(plan.max_row[stage - 1][0])
+    groups = -(-(high_max + 1) // 3)
+    return range(base, base + groups * (1 << int(plan.depth_log2[stage][0])))
+
+
+async def run_poisoned_reads(dut, scenario, poison):
+    bench = Bench(dut, scenario, read_latency=300, throttle=0.5, poison_reads=poison,
+                  idle_limit=40000)
+    await bench.start()
+    dut._log.info("driving %d items", len(scenario.items))
+    await bench.drive(scenario.items)
+    expected = sum(len(item["far"]) + 1 for item in scenario.items)
+    await bench.watchdog.wait_for(lambda: len(bench.received) >= expected, "all beats")
+    await bench.clock.cycles(400)
+    poisoned = bench.total("poisoned_beats")
+    dut._log.info("%d poisoned history beats read", poisoned)
+    assert poisoned > 0, "no history read was poisoned"
+    return differing_items(bench, scenario.items)
+
+
+TAG = (1, 0, 4)
+
+
+def tag_scenario():
+    return FarScenario(256, 256, beams=2, grains=7, levels=(0,), seed=12)
+
+
+def tagged(request):
+    return (request["beam"], request["level"], request["grain"]) == TAG
+
+
+@cocotb.test()
+async def history_read_tag_final(dut):
+    """Poison the final-stage history reads tagged with one item. A final-stage window feeds
+    only the item that read it, so that item alone changes."""
+    scenario = tag_scenario()
+    final = far_area(scenario.plan, TAG[0], scenario.plan.stages)
+    dut._log.info("poisoning final-stage reads tagged %s", TAG)
+    differ = await run_poisoned_reads(dut, scenario,
+                                      lambda request, address: tagged(request)
+                                      and address in final)
+    assert differ == [TAG], f"items {differ} differ from the model, only {TAG} may"
+
+
+@cocotb.test()
+async def history_read_tag_stored(dut):
+    """Poison every history read tagged with one item. An earlier stage's rows are stored as
+    history, so its poisoned windows may also reach later items of the same beam and level,
+    but never an earlier item or another beam."""
+    scenario = tag_scenario()
+    dut._log.info("poisoning every read tagged %s", TAG)
+    differ = await run_poisoned_reads(dut, scenario, lambda request, address: tagged(request))
+    assert TAG in differ, f"item {TAG} kept every count"
+    outside = [key for key in differ if key[:2] != TAG[:2] or key[2] < TAG[2]]
+    assert not outside, f"items {outside} changed by reads tagged {TAG}"

@@ -20,6 +20,8 @@ TESTS = [
     "stage_buffer_ecc",
     "write_error_isolated",
     "slow_memory_count_beats",
+    "history_read_tag_final",
+    "history_read_tag_stored",
 ]
 
 
