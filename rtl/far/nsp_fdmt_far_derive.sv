@@ -31,6 +31,7 @@ module nsp_fdmt_far_derive
 );
 
   typedef enum logic [2:0] {
+    DeriveIndex,
     DeriveRead,
     DeriveWait,
     DeriveMultiply,
@@ -41,6 +42,7 @@ module nsp_fdmt_far_derive
   derive_e derive_q;
   logic [1:0] wait_q;
   logic [PlanIndexW-1:0] entry_index;
+  logic [PlanIndexW-1:0] entry_index_q;
 
   logic [RatioW-1:0] entry_ratio_q;
   logic [NumLevels-1:0][PlanBaseW-1:0] entry_bases_q;
@@ -62,7 +64,7 @@ module nsp_fdmt_far_derive
   assign unused_reserved   = plan_data_i.reserved;
   assign plan_read_o.valid = run_i && derive_q == DeriveRead;
   assign plan_read_o.bank  = plan_bank_i;
-  assign plan_read_o.index = entry_index;
+  assign plan_read_o.index = entry_index_q;
 
   always_comb begin
     unique case (level_i)
@@ -75,10 +77,11 @@ module nsp_fdmt_far_derive
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      derive_q <= DeriveRead;
+      derive_q <= DeriveIndex;
       wait_q   <= '0;
     end else if (run_i) begin
       unique case (derive_q)
+        DeriveIndex: derive_q <= DeriveRead;
         DeriveRead: begin
           if (plan_ready_i) begin
             derive_q <= DeriveWait;
@@ -93,13 +96,18 @@ module nsp_fdmt_far_derive
         end
         DeriveMultiply: derive_q <= DeriveRound;
         DeriveRound: derive_q <= DeriveDone;
-        default: derive_q <= DeriveRead;
+        default: derive_q <= DeriveIndex;
       endcase
     end
   end
 
+  // Register the plan index a cycle ahead of the read, because the variable shift and the two
+  // adds leave no time for the plan port's own budget
   always_ff @(posedge clk_i) begin
     if (run_i) begin
+      if (derive_q == DeriveIndex) begin
+        entry_index_q <= entry_index;
+      end
       if (derive_q == DeriveWait && wait_q == 2'(TableReadLatency - 1)) begin
         entry_ratio_q <= plan_data_i.ratio;
         entry_bases_q <= {
@@ -134,6 +142,6 @@ module nsp_fdmt_far_derive
   assign high_max_o = high_max_q;
 
   `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> plan_read_o.valid)
-  `NSP_ASSERT(DeriveOnlyWhenRun, derive_q != DeriveRead |-> run_i)
+  `NSP_ASSERT(DeriveOnlyWhenRun, derive_q != DeriveIndex |-> run_i)
 
 endmodule

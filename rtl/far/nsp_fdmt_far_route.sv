@@ -130,33 +130,87 @@ module nsp_fdmt_far_route
     end
   end
 
+  // Select the stage buffer write
+  logic write_valid;
+  logic write_buffer;
+  logic write_bank;
+  logic [BufferAddrW-1:0] write_addr;
+  row_word_t write_data;
+  logic write_valid_q;
+  logic write_buffer_q;
+  logic write_bank_q;
+  logic [BufferAddrW-1:0] write_addr_q;
+  row_word_t write_data_q;
+
+  always_comb begin
+    write_valid = 1'b0;
+    write_buffer = !route_head.source;
+    write_bank = route_head.bank;
+    write_addr = write_pointer_q[route_head.bank];
+    write_data.sample = merge_out_i.sample;
+    write_data.count = merge_out_i.count;
+
+    // Write a merged row into the buffer its stage does not read
+    if (merge_take && !route_head.final_stage) begin
+      write_valid = 1'b1;
+    end
+
+    // Write the next item's input into the buffer that the final stage leaves free
+    if (input_phase_i && in_take_i) begin
+      write_valid = 1'b1;
+      write_buffer = input_buffer_i;
+      write_bank = in_data_i.subband[0];
+      write_addr = input_pointer_q[in_data_i.subband[0]];
+      write_data.sample = in_data_i.sample;
+      write_data.count = in_data_i.count;
+    end
+  end
+
+  // Register the write, so that the check-bit encoders and the macro pins start at a flop. The
+  // write lands a cycle late, which no read can see: a stage reads only the other buffer, and its
+  // first row waits until the stage before it has drained (see WriteBeforeRead).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q  <= 1'b0;
+      write_buffer_q <= 1'b0;
+      write_bank_q   <= 1'b0;
+      write_addr_q   <= '0;
+    end else begin
+      write_valid_q <= write_valid;
+      if (write_valid) begin
+        write_buffer_q <= write_buffer;
+        write_bank_q   <= write_bank;
+        write_addr_q   <= write_addr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid) begin
+      write_data_q <= write_data;
+    end
+  end
+
   // Drive the stage buffer ports
   always_comb begin
     ram_req_o = '0;
     ram_write_o = '0;
     ram_addr_o = '0;
-    ram_wdata_o = '0;
 
-    // Read and write for the merges
+    // Give every port the registered data, which only the written port takes
+    ram_wdata_o = {(Buffers * Banks) {write_data_q}};
+
+    // Read both banks for the merges
     ram_req_o[merge_ram_source_i][0] = merge_ram_req_i;
     ram_req_o[merge_ram_source_i][1] = merge_ram_req_i;
     ram_addr_o[merge_ram_source_i][0] = merge_high_addr_i;
     ram_addr_o[merge_ram_source_i][1] = merge_low_addr_i;
-    if (merge_take && !route_head.final_stage) begin
-      ram_req_o[!route_head.source][route_head.bank] = 1'b1;
-      ram_write_o[!route_head.source][route_head.bank] = 1'b1;
-      ram_addr_o[!route_head.source][route_head.bank] = write_pointer_q[route_head.bank];
-      ram_wdata_o[!route_head.source][route_head.bank].sample = merge_out_i.sample;
-      ram_wdata_o[!route_head.source][route_head.bank].count = merge_out_i.count;
-    end
 
-    // Write the next item's input into the buffer that the final stage leaves free
-    if (input_phase_i && in_take_i) begin
-      ram_req_o[input_buffer_i][in_data_i.subband[0]] = 1'b1;
-      ram_write_o[input_buffer_i][in_data_i.subband[0]] = 1'b1;
-      ram_addr_o[input_buffer_i][in_data_i.subband[0]] = input_pointer_q[in_data_i.subband[0]];
-      ram_wdata_o[input_buffer_i][in_data_i.subband[0]].sample = in_data_i.sample;
-      ram_wdata_o[input_buffer_i][in_data_i.subband[0]].count = in_data_i.count;
+    // Write the registered row
+    if (write_valid_q) begin
+      ram_req_o[write_buffer_q][write_bank_q]   = 1'b1;
+      ram_write_o[write_buffer_q][write_bank_q] = 1'b1;
+      ram_addr_o[write_buffer_q][write_bank_q]  = write_addr_q;
     end
   end
 
@@ -167,5 +221,7 @@ module nsp_fdmt_far_route
   `NSP_ASSERT(
       NoReadWriteClash,
       merge_ram_req_i && merge_take && !route_head.final_stage |-> merge_ram_source_i == route_head.source)
+  `NSP_ASSERT(WriteBeforeRead,
+              write_valid_q |-> !(merge_ram_req_i && merge_ram_source_i == write_buffer_q))
 
 endmodule
