@@ -49,7 +49,8 @@ module nsp_fdmt_far_merge
   localparam int unsigned SegmentLevelW = $clog2(SegmentDepth + 1);
   localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
   localparam int unsigned SumW = RowSampleW + 1;
-  localparam int unsigned RamLatency = 3;
+  // Stage buffer reads take the route's request register and the ECC RAM's three cycles
+  localparam int unsigned RamLatency = 4;
 
 
   merge_t merge_q;

@@ -166,9 +166,7 @@ module nsp_fdmt_far_route
     end
   end
 
-  // Register the write, so that the check-bit encoders and the macro pins start at a flop. The
-  // write lands a cycle late, which no read can see: a stage reads only the other buffer, and its
-  // first row waits until the stage before it has drained (see WriteBeforeRead).
+  // Register the write, so that the check-bit encoders and the macro pins start at a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q  <= 1'b0;
@@ -191,6 +189,29 @@ module nsp_fdmt_far_route
     end
   end
 
+  // Register the merge reads as well, so that every stage buffer port starts at a flop and the
+  // reads keep their order against the writes
+  logic read_req_q;
+  logic read_source_q;
+  logic [BufferAddrW-1:0] read_high_addr_q;
+  logic [BufferAddrW-1:0] read_low_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_req_q <= 1'b0;
+      read_source_q <= 1'b0;
+      read_high_addr_q <= '0;
+      read_low_addr_q <= '0;
+    end else begin
+      read_req_q <= merge_ram_req_i;
+      if (merge_ram_req_i) begin
+        read_source_q <= merge_ram_source_i;
+        read_high_addr_q <= merge_high_addr_i;
+        read_low_addr_q <= merge_low_addr_i;
+      end
+    end
+  end
+
   // Drive the stage buffer ports
   always_comb begin
     ram_req_o = '0;
@@ -201,10 +222,10 @@ module nsp_fdmt_far_route
     ram_wdata_o = {(Buffers * Banks) {write_data_q}};
 
     // Read both banks for the merges
-    ram_req_o[merge_ram_source_i][0] = merge_ram_req_i;
-    ram_req_o[merge_ram_source_i][1] = merge_ram_req_i;
-    ram_addr_o[merge_ram_source_i][0] = merge_high_addr_i;
-    ram_addr_o[merge_ram_source_i][1] = merge_low_addr_i;
+    ram_req_o[read_source_q][0] = read_req_q;
+    ram_req_o[read_source_q][1] = read_req_q;
+    ram_addr_o[read_source_q][0] = read_high_addr_q;
+    ram_addr_o[read_source_q][1] = read_low_addr_q;
 
     // Write the registered row
     if (write_valid_q) begin
@@ -221,7 +242,6 @@ module nsp_fdmt_far_route
   `NSP_ASSERT(
       NoReadWriteClash,
       merge_ram_req_i && merge_take && !route_head.final_stage |-> merge_ram_source_i == route_head.source)
-  `NSP_ASSERT(WriteBeforeRead,
-              write_valid_q |-> !(merge_ram_req_i && merge_ram_source_i == write_buffer_q))
+  `NSP_ASSERT(NoRegisteredClash, write_valid_q |-> !(read_req_q && read_source_q == write_buffer_q))
 
 endmodule
