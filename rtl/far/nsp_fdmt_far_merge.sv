@@ -60,16 +60,16 @@ module nsp_fdmt_far_merge
   logic [3:0] rows_per_beat;
   logic [8:0] count_base;
 
+  // Take the merge and decode its level once, off the segment path
   always_ff @(posedge clk_i) begin
     if (merge_take) begin
       merge_q <= merge_i;
+      item_shift <= 3'd3 - 3'(merge_i.level);
+      item_samples <= 4'd8 >> merge_i.level;
+      rows_per_beat <= merge_i.level == 2'd2 ? 4'd8 : merge_i.level == 2'd1 ? 4'd5 : 4'd3;
+      count_base <= merge_i.level == 2'd2 ? 9'd256 : merge_i.level == 2'd1 ? 9'd320 : 9'd384;
     end
   end
-
-  assign item_shift = 3'd3 - 3'(merge_q.level);
-  assign item_samples = 4'd8 >> merge_q.level;
-  assign rows_per_beat = merge_q.level == 2'd2 ? 4'd8 : merge_q.level == 2'd1 ? 4'd5 : 4'd3;
-  assign count_base = merge_q.level == 2'd2 ? 9'd256 : merge_q.level == 2'd1 ? 9'd320 : 9'd384;
 
   // Row walk
 
