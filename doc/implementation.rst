@@ -153,9 +153,9 @@ Units of the reduced build
      - 
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 93,350
-     - -109.3
-     - 1,406
+     - 94,589
+     - 3.1
+     - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
      - 11,959
@@ -191,7 +191,7 @@ commands of the ``synth`` recipe.
 Timing fixes
 ~~~~~~~~~~~~
 
-Three units failed at 600 MHz and were fixed in the RTL. The clock and the
+Four units failed at 600 MHz and were fixed in the RTL. The clock and the
 port budgets are unchanged, and no timing exception was added.
 
 .. list-table:: Paths fixed in the RTL
@@ -225,33 +225,59 @@ port budgets are unchanged, and no timing exception was added.
      - -96.3
      - The lane registers its configuration. The settings change only between
        channel groups, after the lane's pipeline has drained.
+   * - nsp_fdmt_far
+     - ``in_data_i`` through the subband compare with ``block_q``, the input
+       handshake and the stage-buffer request to the scrub grant
+       (``scrub_answer_o``) and to the write-data pins of the stage-buffer
+       macros
+     - -340.4
+     - The stage-buffer write (enable, buffer, bank, address and row) and the
+       merge reads are registered before the RAM wrappers, so the check-bit
+       encoders, the macro pins and the scrub grant start at a flop. Reads and
+       writes move by the same cycle and keep their order, and an assertion
+       checks that no read meets a write to its buffer.
+   * - nsp_fdmt_far
+     - ``stage_q`` through the plan index arithmetic to ``plan_read_o``
+     - -89.4
+     - The plan index is registered in its own derive step, one cycle before
+       the plan read.
 
 Near and far engines
 ~~~~~~~~~~~~~~~~~~~~
 
 The near engine run (``make synth SYNTH_TOP=nsp_fdmt_near``) was stopped by its
-40-minute limit in the generic optimization of fine synthesis. The far engine
-fails, and its paths are listed below with the proposed fix. Neither unit was
-changed for timing here.
+40-minute limit in the generic optimization of fine synthesis, and the near
+engine was not changed for timing.
 
-.. list-table:: Failing paths of the far engine (``make synth SYNTH_TOP=nsp_fdmt_far``)
+The far engine meets 600 MHz. Before the fixes above, ``make synth
+SYNTH_TOP=nsp_fdmt_far`` gave 1,536 failing endpoints and 5 failing output
+ports. Its closest paths after the fixes are listed below. Register the wrap
+limit of the history fetch at its address step before layout, because wires
+and clock skew will take more than the slack of the first path.
+
+.. list-table:: Closest paths of the far engine (``make synth SYNTH_TOP=nsp_fdmt_far``)
    :header-rows: 1
-   :widths: 20 25 15 40
+   :widths: 25 25 15 35
 
    * - Start point
      - End point
      - Slack (ps)
-     - Logic between and proposed fix
-   * - Port ``in_data_i[152]``
-     - Write-data pins of the stage-buffer macros
-     - -109.3
-     - The subband compare with ``block_q``, the write select and the SECDED
-       check-bit encoder. Register the stage-buffer write request after the
-       select, so that the encoder and the macro pins start at a flop.
-   * - ``stage_q[1]``
-     - Port ``plan_read_o[9]``
-     - -86.8
-     - The plan address arithmetic. Register ``plan_read_o``.
+     - Logic between
+   * - Segment depth of the history fetch
+       (``u_history_reads.fetch_segment_q``)
+     - Burst length of the next read (``u_history_reads.fetch_piece_q``)
+     - 3.1
+     - The depth shift, the wrap limit subtract and the three compares that
+       pick the smallest limit
+   * - Port ``scrub_req_i``
+     - Port ``scrub_answer_o[0]``
+     - 28.5
+     - The scrub walk's request, the RAM wrapper's port select and the grant
+       select of the walk
+   * - Row lag (``u_merge.lag_q``)
+     - Segment load queue (``u_merge.u_use``)
+     - 113.2
+     - The rounded-up lag, the run-length compare and the queue's write enable
 
 Full build
 ----------

@@ -419,7 +419,7 @@ history read of every item therefore still waits once for the memory latency.
      - Level 2
    * - 256 channels, memory always ready
      - 0.51
-     - 0.44
+     - 0.43
      - 0.41
    * - 512 channels, 300-cycle reads, port throttled to 50%
      - 0.57
@@ -428,7 +428,7 @@ history read of every item therefore still waits once for the memory latency.
 
 Rows a cycle here counts the rows of every far stage of an item over the
 cycles from its header to the next item's header. Over the final stage alone
-the engine moves 0.96 to 1.00 rows a cycle when the memory is always ready.
+the engine moves 0.95 to 0.99 rows a cycle when the memory is always ready.
 
 Row stream to the boxcar
 ------------------------
