@@ -409,6 +409,14 @@ the next header back from the boxcar stream until the last row of the current
 item has left, and it starts the next item's merges only then. The first
 history read of every item therefore still waits once for the memory latency.
 
+A history read carries the beam, level and grain of the item whose merge
+issues it, and nsp_mem reports an error on the read with that grain. A
+poisoned beat gives value 0 and count 0 to the windows of that merge only.
+If the merge belongs to a stage before the last, its output rows are also
+written to far history, so later items of the same beam and level that read
+those rows get the lowered values and counts as well. The far unit test
+checks both cases.
+
 .. list-table:: Far rows a cycle per item, measured by the far unit test (``make test``)
    :header-rows: 1
    :widths: 40 20 20 20
