@@ -167,6 +167,11 @@ the error is reported. The RTL forms the quotient with a reciprocal of n from a
 table and corrects the last bit with a multiply, so the result is the exact
 rounded quotient and no divide operator is used.
 
+After reset both span buffers are written with zero codewords. The patrol
+scrub walks both buffers in the cycles that their fill and drain leave free,
+and writes a corrected word back unless a fill reaches the word first (see
+*Errors, beam states and configuration*).
+
 State update
 ------------
 

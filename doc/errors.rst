@@ -449,8 +449,9 @@ outstanding, and its next step comes one rotation later.
        half sample first
      - Bank 0 to 7
    * - nsp_rfi
-     - Channel state, one RAM per lane. The two span buffers are not walked.
-     - Lane 0 to 31
+     - Channel state, one RAM per lane, then span buffer 0 and span buffer 1
+     - Lane 0 to 31, then 0 and 1 again for the span buffers, because the
+       field holds 32 numbers
    * - nsp_ladder
      - Level-1 buffer, then level-2 buffer
      - 0 and 1

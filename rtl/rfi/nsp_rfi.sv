@@ -42,7 +42,7 @@ module nsp_rfi
     output error_event_t                  error_o,
     output logic         [EventSpanW-1:0] error_span_o,
 
-    // Patrol scrub of the channel state
+    // Patrol scrub of the channel state and the span buffers
     input  logic          scrub_req_i,
     output scrub_answer_t scrub_answer_o
 );
@@ -53,6 +53,14 @@ module nsp_rfi
   localparam int unsigned CounterWordW = 64;
   localparam int unsigned ErrorDepth = 4;
   localparam int unsigned ErrorLevelW = $clog2(ErrorDepth + 1);
+  localparam int unsigned SpanBuffers = 2;
+  localparam int unsigned ScrubRams = Lanes + SpanBuffers;
+  localparam int unsigned ScrubDepth = (SpanDepth > StateDepth) ? SpanDepth : StateDepth;
+  localparam int unsigned ScrubAddrW = $clog2(ScrubDepth);
+  localparam logic [ScrubRams-1:0][31:0] ScrubDepths = {
+    {SpanBuffers{32'(SpanDepth)}}, {Lanes{32'(StateDepth)}}
+  };
+  localparam int unsigned SpanDataW = SpanGranules * GranuleW;
 
   // Collection side
   logic state_req;
@@ -67,9 +75,9 @@ module nsp_rfi
   logic [Lanes-1:0] state_error_valid;
   logic [Lanes-1:0] state_error_uncorrectable;
   logic [Lanes-1:0][StateAddrW-1:0] state_error_addr;
-  logic [Lanes-1:0] scrub_req;
-  logic [StateAddrW-1:0] scrub_addr;
-  logic [Lanes-1:0] scrub_gnt;
+  logic [ScrubRams-1:0] scrub_req;
+  logic [ScrubAddrW-1:0] scrub_addr;
+  logic [ScrubRams-1:0] scrub_gnt;
   logic state_push_ready;
   logic [ErrorLevelW-1:0] state_level;
   logic buffer_write;
@@ -166,7 +174,7 @@ module nsp_rfi
         .rdata_o              (state_rdata[lane]),
         .rpoison_o            (state_rpoison[lane]),
         .scrub_req_i          (scrub_req[lane]),
-        .scrub_addr_i         (scrub_addr),
+        .scrub_addr_i         (StateAddrW'(scrub_addr)),
         .scrub_gnt_o          (scrub_gnt[lane]),
         .error_valid_o        (state_error_valid[lane]),
         .error_uncorrectable_o(state_error_uncorrectable[lane]),
@@ -174,26 +182,92 @@ module nsp_rfi
     );
   end
 
-  // Walk every state word of every lane in the cycles that the collector leaves free. One scrub
-  // is in flight at a time and starts only with the state error queue empty, so its find and
-  // that of a functional read always fit.
+  // Walk every state word of every lane, then every word of both span buffers, in the cycles
+  // that the collector and the drain leave free. One scrub is in flight at a time and starts only
+  // with the state error queue empty and no span buffer find waiting, so every find fits.
   nsp_scrub_walk #(
-      .NumRams(Lanes),
-      .Depth  (StateDepth),
+      .NumRams(ScrubRams),
+      .Depth  (ScrubDepth),
+      .Depths (ScrubDepths),
       .Spacing(ScrubSpacing)
   ) u_scrub_walk (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .req_i     (scrub_req_i && init_done_o && (state_level == '0)),
+      .req_i     (scrub_req_i && init_done_o && (state_level == '0) && !span_find_valid_q),
       .answer_o  (scrub_answer_o),
       .ram_req_o (scrub_req),
       .ram_addr_o(scrub_addr),
       .ram_gnt_i (scrub_gnt)
   );
 
-  // Encode cleaned words for the span buffers
-  logic [SpanGranules*GranuleW-1:0] buffer_padded;
-  assign buffer_padded = (SpanGranules * GranuleW)'(buffer_wdata);
+  // Write a zero word, a valid codeword, to every span buffer word after reset
+  logic span_init_busy;
+  logic span_init_done;
+  logic [SpanAddrW-1:0] span_init_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // Both buffers have one geometry, so buffer 0 gives the walk its last address.
+  logic [SpanBuffers-1:0][SpanAddrW-1:0] span_row_last;
+  // verilator lint_on UNUSEDSIGNAL
+
+  nsp_init_walk #(
+      .AddrW(SpanAddrW)
+  ) u_span_init (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init_i),
+      .last_i(span_row_last[0]),
+      .busy_o(span_init_busy),
+      .done_o(span_init_done),
+      .addr_o(span_init_addr)
+  );
+
+  // Span buffer scrub reads and their write-back
+  typedef struct packed {
+    logic                 valid;
+    logic                 buffer;
+    logic                 stale;
+    logic [SpanAddrW-1:0] addr;
+  } span_scrub_t;
+
+  logic [SpanBuffers-1:0] filling;
+  logic [SpanBuffers-1:0] draining;
+  logic [SpanBuffers-1:0] port_free;
+  logic [SpanBuffers-1:0] writeback_issue;
+  logic [SpanBuffers-1:0] written;
+  logic check_overwritten;
+  logic writeback_overwritten;
+  span_scrub_t span_read_q;
+  span_scrub_t span_check_q;
+  logic [SpanCodeW-1:0] span_code_q;
+  logic [SpanDataW-1:0] span_scrub_data;
+  logic [SpanGranules-1:0] span_scrub_corrected;
+  logic [SpanGranules-1:0] span_scrub_uncorrectable;
+  logic span_corrected;
+  logic span_uncorrectable;
+  logic writeback_valid_q;
+  logic writeback_buffer_q;
+  logic [SpanAddrW-1:0] writeback_addr_q;
+  logic [SpanDataW-1:0] writeback_data_q;
+  logic span_find_valid_q;
+  error_event_t span_find_q;
+  logic span_find_push;
+
+  for (genvar buffer = 0; buffer < SpanBuffers; buffer++) begin : gen_buffer_port
+    assign filling[buffer] = buffer_write && (fill_buffer_q == 1'(buffer));
+    assign draining[buffer] = drain_read && (drain_buffer_q == 1'(buffer));
+    assign written[buffer] = filling[buffer] || span_init_busy;
+    assign port_free[buffer] = !filling[buffer] && !draining[buffer] && !span_init_busy;
+
+    // A write-back also needs the encoders, which a fill of the other buffer may hold
+    assign writeback_issue[buffer] = writeback_valid_q && (writeback_buffer_q == 1'(buffer))
+        && port_free[buffer] && !buffer_write;
+    assign scrub_gnt[Lanes+buffer] = scrub_req[Lanes+buffer] && port_free[buffer]
+        && !writeback_valid_q;
+  end
+
+  // Encode cleaned words and write-backs for the span buffers
+  logic [SpanDataW-1:0] buffer_padded;
+  assign buffer_padded = buffer_write ? SpanDataW'(buffer_wdata) : writeback_data_q;
 
   for (genvar granule = 0; granule < SpanGranules; granule++) begin : gen_encode
     nsp_secded_72_64_enc u_encode (
@@ -203,12 +277,22 @@ module nsp_rfi
   end
 
   // Two span buffers, one filling while the other drains
-  for (genvar buffer = 0; buffer < 2; buffer++) begin : gen_buffer
-    logic filling;
-    logic draining;
+  for (genvar buffer = 0; buffer < SpanBuffers; buffer++) begin : gen_buffer
+    logic [SpanAddrW-1:0] addr;
 
-    assign filling  = buffer_write && (fill_buffer_q == 1'(buffer));
-    assign draining = drain_read && (drain_buffer_q == 1'(buffer));
+    always_comb begin
+      if (span_init_busy) begin
+        addr = span_init_addr;
+      end else if (filling[buffer]) begin
+        addr = buffer_addr;
+      end else if (draining[buffer]) begin
+        addr = drain_addr;
+      end else if (writeback_issue[buffer]) begin
+        addr = writeback_addr_q;
+      end else begin
+        addr = SpanAddrW'(scrub_addr);
+      end
+    end
 
     nsp_ram_1rw #(
         .Width(SpanCodeW),
@@ -216,14 +300,98 @@ module nsp_rfi
     ) u_buffer (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .req_i(filling || draining),
-        .write_i(filling),
-        .addr_i(filling ? buffer_addr : drain_addr),
-        .wdata_i(buffer_code),
-        .broadcast_i(1'b0),
-        .row_last_o(),
+        .req_i(written[buffer] || draining[buffer] || writeback_issue[buffer]
+               || scrub_gnt[Lanes+buffer]),
+        .write_i(written[buffer] || writeback_issue[buffer]),
+        .addr_i(addr),
+        .wdata_i(span_init_busy ? '0 : buffer_code),
+        .broadcast_i(span_init_busy),
+        .row_last_o(span_row_last[buffer]),
         .rdata_o(buffer_rdata[buffer])
     );
+  end
+
+  // Register the scrubbed word, marking it stale when a fill reaches it after the read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_read_q  <= '0;
+      span_check_q <= '0;
+    end else begin
+      span_read_q.valid <= |scrub_gnt[Lanes+:SpanBuffers];
+      span_read_q.buffer <= scrub_gnt[Lanes+1];
+      span_read_q.stale <= 1'b0;
+      span_read_q.addr <= SpanAddrW'(scrub_addr);
+      span_check_q <= span_read_q;
+      span_check_q.stale <= span_init_busy
+          || (filling[span_read_q.buffer] && (buffer_addr == span_read_q.addr));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (span_read_q.valid) begin
+      span_code_q <= buffer_rdata[span_read_q.buffer];
+    end
+  end
+
+  // Decode the scrubbed word
+  for (genvar granule = 0; granule < SpanGranules; granule++) begin : gen_scrub_decode
+    nsp_secded_72_64_dec u_decode (
+        .code_i         (span_code_q[granule*(GranuleW+CheckW)+:(GranuleW+CheckW)]),
+        .data_o         (span_scrub_data[granule*GranuleW+:GranuleW]),
+        .syndrome_o     (),
+        .corrected_o    (span_scrub_corrected[granule]),
+        .uncorrectable_o(span_scrub_uncorrectable[granule])
+    );
+  end
+
+  assign span_corrected = span_check_q.valid && (|span_scrub_corrected);
+  assign span_uncorrectable = span_check_q.valid && (|span_scrub_uncorrectable);
+
+  // Queue the write-back of a corrected word unless a fill has reached it since the read, and
+  // cancel it when a fill reaches it before it issues
+  assign check_overwritten = span_check_q.stale || span_init_busy
+      || (filling[span_check_q.buffer] && (buffer_addr == span_check_q.addr));
+  assign writeback_overwritten = span_init_busy
+      || (filling[writeback_buffer_q] && (buffer_addr == writeback_addr_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writeback_valid_q  <= 1'b0;
+      writeback_buffer_q <= 1'b0;
+      writeback_addr_q   <= '0;
+    end else if (span_corrected && !span_uncorrectable && !check_overwritten) begin
+      writeback_valid_q  <= 1'b1;
+      writeback_buffer_q <= span_check_q.buffer;
+      writeback_addr_q   <= span_check_q.addr;
+    end else if ((|writeback_issue) || writeback_overwritten) begin
+      writeback_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (span_corrected) begin
+      writeback_data_q <= span_scrub_data;
+    end
+  end
+
+  // Hold the find until the lanes leave the state error queue free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_find_valid_q <= 1'b0;
+      span_find_q <= '0;
+    end else if (span_corrected || span_uncorrectable) begin
+      span_find_valid_q <= 1'b1;
+      span_find_q.kind <= span_uncorrectable ? ErrScrubUncorrectable : ErrScrubCorrectable;
+      span_find_q.unit <= UnitRfi;
+      span_find_q.beam <= '0;
+      span_find_q.grain <= collect_grain;
+      // The RAM field holds lanes 0 to 31, so span buffers 0 and 1 appear as RAM 0 and 1 again
+      span_find_q.detail <= scrub_detail(
+          ScrubDetailRamW'(Lanes + 32'(span_check_q.buffer)), ScrubDetailRamLsb'(span_check_q.addr)
+      );
+    end else if (span_find_push) begin
+      span_find_valid_q <= 1'b0;
+    end
   end
 
   // Compute the zero-DM means of each finished span
@@ -388,7 +556,7 @@ module nsp_rfi
   end
 
   assign counter_data_o = counter_data_q;
-  assign init_done_o = (&state_init_done) && counters_ready_q;
+  assign init_done_o = (&state_init_done) && counters_ready_q && span_init_done;
 
   // Queue state and buffer errors for the error log
   logic state_push;
@@ -404,7 +572,8 @@ module nsp_rfi
   logic [ErrorLevelW-1:0] drain_level;
 
   // A report without read data comes from a scrub read, which reaches one lane at a time
-  assign state_push  = |state_error_valid;
+  assign state_push = |state_error_valid;
+  assign span_find_push = span_find_valid_q && !state_push;
   assign state_scrub = !state_rvalid[0];
 
   always_comb begin
@@ -447,9 +616,9 @@ module nsp_rfi
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (state_push),
+      .in_valid_i (state_push || span_find_push),
       .in_ready_o (state_push_ready),
-      .in_data_i  (state_event),
+      .in_data_i  (state_push ? state_event : span_find_q),
       .out_valid_o(state_out_valid),
       .out_ready_i(error_ready_i),
       .out_data_o (state_out),
@@ -480,10 +649,15 @@ module nsp_rfi
 
   // Check bookkeeping and the error queues
   `NSP_ASSERT(LanesInStep, state_rvalid == {Lanes{state_rvalid[0]}})
-  `NSP_ASSERT(StateErrorsFit, state_push |-> state_push_ready)
+  `NSP_ASSERT(StateErrorsFit, state_push || span_find_push |-> state_push_ready)
   `NSP_ASSERT(OneScrubLane, state_push && state_scrub |-> $onehot(state_error_valid))
   `NSP_ASSERT(DrainErrorsFit, drain_error |-> drain_push_ready)
   `NSP_ASSERT(CountsNotOverrun, counts_valid |-> !counts_pending_q || update_read_q)
   `NSP_ASSERT(FillNeverDrains, buffer_write |-> !(busy_q[fill_buffer_q]))
+
+  // Check the span buffer scrub
+  `NSP_ASSERT(OneSpanScrubInFlight, span_read_q.valid |-> !span_check_q.valid && !span_find_valid_q)
+  `NSP_ASSERT(SpanFindNotOverrun, span_corrected || span_uncorrectable |-> !span_find_valid_q)
+  `NSP_ASSERT(SpanScrubAfterInit, (|scrub_gnt[Lanes+:SpanBuffers]) |-> span_init_done)
 
 endmodule

@@ -19,6 +19,17 @@ REGISTERS = svpackage.nsp_reg_pkg()
 STATE_RUN = 2
 SPAN_CODES = {8: 0, 16: 1, 32: 2}
 
+# Span buffer geometry of the reduced build and the planted errors
+SPAN_CODE_BITS = 5 * 72
+LANES = 32
+STATE_WORDS = 128
+SPAN_WORDS = 1024
+SCRUB_WORDS = LANES * STATE_WORDS + 2 * SPAN_WORDS
+SINGLE_WORD = 901
+SINGLE_BIT = 77
+DOUBLE_WORD = 517
+DOUBLE_BITS = [2 * 72 + 3, 2 * 72 + 40]
+
 
 def settings_for(rng):
     """Draw cleaning settings that let noise pass and outliers be excised."""
@@ -288,6 +299,128 @@ async def rfi_spans_of_16(dut):
 async def rfi_spans_of_32(dut):
     """One beam of 1,024 channels with a span of 32 samples."""
     await run_case(dut, 33, 1024, 32, 1, 2, 1.0, 0.9)
+
+
+class SpanBufferWord:
+    """One code word of a span buffer, read and changed through the macro models."""
+
+    MACROS = {"gen_2048x39": (2048, 39), "gen_256x256": (256, 256), "gen_64x256": (64, 256),
+              "gen_256x32": (256, 32), "gen_128x64": (128, 64)}
+
+    def __init__(self, dut, buffer, address):
+        ram = dut.gen_buffer[buffer].u_buffer
+        first = ram.gen_macro.gen_row[0].gen_column[0]
+        scopes = [scope for scope in self.MACROS if hasattr(first, scope)]
+        assert scopes, f"no macro model found in {ram._path}"
+        depth, width = self.MACROS[scopes[0]]
+        row = ram.gen_macro.gen_row[address // depth]
+        self.columns = [(getattr(row.gen_column[column], scopes[0]).u_macro.mem[address % depth],
+                         width) for column in range(-(-SPAN_CODE_BITS // width))]
+
+    def value(self):
+        word, shift = 0, 0
+        for handle, width in self.columns:
+            word |= int(handle.value) << shift
+            shift += width
+        return word & ((1 << SPAN_CODE_BITS) - 1)
+
+    def flip(self, bits):
+        """Invert code bits, one write per macro column, because a write lands only at the end
+        of the time step and a second read would miss the first write."""
+        shift = 0
+        for handle, width in self.columns:
+            mask = sum(1 << (bit - shift) for bit in bits if shift <= bit < shift + width)
+            if mask:
+                handle.value = int(handle.value) ^ mask
+            shift += width
+
+
+async def watch_errors(dut, events):
+    """Record every error event that nsp_rfi hands over."""
+    while True:
+        await ReadOnly()
+        if int(dut.error_valid_o.value) and int(dut.error_ready_i.value):
+            events.append(PACKAGE.decode("error_event_t", int(dut.error_o.value)))
+        await RisingEdge(dut.clk_i)
+
+
+async def scrub_pass(dut):
+    """Hold the scrub request until the walk wraps and return the number of grants."""
+    grants = 0
+    dut.scrub_req_i.value = 1
+    while True:
+        await ReadOnly()
+        answer = PACKAGE.decode("scrub_answer_t", int(dut.scrub_answer_o.value))
+        grants += answer["gnt"]
+        await RisingEdge(dut.clk_i)
+        if answer["wrapped"]:
+            break
+        assert grants <= SCRUB_WORDS, f"the walk did not wrap after {grants} grants"
+    dut.scrub_req_i.value = 0
+    await ClockCycles(dut.clk_i, 8)
+    return grants
+
+
+def scrub_finds(events):
+    return [(event["kind"], event["unit"], event["beam"], event["detail"]) for event in events]
+
+
+@cocotb.test()
+async def rfi_scrub_span_buffers(dut):
+    """The patrol scrub walks the lanes and then both span buffers. A single-bit error in an
+    idle span buffer word is corrected and written back, a double-bit error is reported on every
+    pass, and spans cleaned while the scrub runs still equal the model."""
+    pyrng = random.Random(36)
+    rng = np.random.default_rng(36)
+    settings = settings_for(pyrng)
+    bench = Bench(dut, pyrng, 256, 8, settings, np.zeros(256, dtype=bool))
+    await bench.start()
+    events = []
+    cocotb.start_soon(watch_errors(dut, events))
+
+    # Plant one single-bit and one double-bit error in words that no span has written
+    single = SpanBufferWord(dut, 0, SINGLE_WORD)
+    double = SpanBufferWord(dut, 1, DOUBLE_WORD)
+    clean = single.value()
+    assert clean == 0 and double.value() == 0, "span buffer words are not zero after init"
+    single.flip([SINGLE_BIT])
+    double.flip(DOUBLE_BITS)
+    dut._log.info("planted bit %d in buffer 0 word %d and bits %s in buffer 1 word %d",
+                  SINGLE_BIT, SINGLE_WORD, DOUBLE_BITS, DOUBLE_WORD)
+
+    # Expect one find of each in the first pass, RAM numbers after the 32 lanes modulo 32
+    corrected = (PACKAGE.constants["ErrScrubCorrectable"], PACKAGE.constants["UnitRfi"], 0,
+                 (0 << 11) | SINGLE_WORD)
+    uncorrectable = (PACKAGE.constants["ErrScrubUncorrectable"], PACKAGE.constants["UnitRfi"], 0,
+                     (1 << 11) | DOUBLE_WORD)
+    grants = await scrub_pass(dut)
+    assert grants == SCRUB_WORDS, f"first pass took {grants} grants, expected {SCRUB_WORDS}"
+    assert scrub_finds(events) == [corrected, uncorrectable], \
+        f"first pass finds {scrub_finds(events)}, expected {[corrected, uncorrectable]}"
+    assert single.value() == clean, "the corrected word was not written back"
+    dut._log.info("first pass: %d words, both finds reported and the single-bit word repaired",
+                  grants)
+
+    # Expect only the uncorrectable word in the second pass
+    events.clear()
+    await scrub_pass(dut)
+    assert scrub_finds(events) == [uncorrectable], f"second pass finds {scrub_finds(events)}"
+    dut._log.info("second pass: only the double-bit word is reported")
+
+    # Clean spans with the scrub running and compare with the model
+    double.flip(DOUBLE_BITS)
+    events.clear()
+    spans = make_spans(rng, 2, 256, 8, 6, prime_start=0)
+    cleaners = [rfi.Cleaner(settings, 256) for _ in range(2)]
+    expected = expected_beats(spans, cleaners, np.zeros(256, dtype=bool), 8, 8)
+    dut.scrub_req_i.value = 1
+    driver = cocotb.start_soon(bench.drive(spans, 1.0))
+    await bench.collect(len(expected), 0.9)
+    await driver
+    dut.scrub_req_i.value = 0
+    check(dut, bench.output, expected)
+    assert not events, f"error events while scrubbing under traffic: {scrub_finds(events)}"
+    dut._log.info("spans cleaned under the scrub match the model with no error event")
 
 
 def test_rfi():
