@@ -19,15 +19,15 @@ def test_trigger_backpressure():
 
 
 @pytest.mark.xfail(strict=True, reason=(
-    "beam 0's pulse candidate is never written (CountCandidates 0 on beam 0 with its trigger "
-    "sent), while the model closes its cluster at grain 13, after beam 1's flush at grain 8"))
+    "the test reads the ring 2,000 cycles after the last row item, while beam 0's last item, "
+    "whose close emits the pulse candidate, still waits in the boxcar"))
 def test_beam_disabled_with_open_cluster():
     run_e2e("beam_disabled_with_open_cluster")
 
 
 @pytest.mark.xfail(strict=True, reason=(
-    "19 candidates written and 208 counted in CountCandOverflow add up to 227, one more than "
-    "the 226 clusters that the model closes"))
+    "one window has S/N 256 in the block and 255 in the model at a candidate threshold of 256, "
+    "which the S/N contract allows, and its extra cluster makes 227 candidates against 226"))
 def test_ring_fills_in_rfi_burst():
     run_e2e("ring_fills_in_rfi_burst")
 
