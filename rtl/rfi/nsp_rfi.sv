@@ -78,6 +78,7 @@ module nsp_rfi
   logic [ScrubRams-1:0] scrub_req;
   logic [ScrubAddrW-1:0] scrub_addr;
   logic [ScrubRams-1:0] scrub_gnt;
+  logic span_find_valid_q;
   logic state_push_ready;
   logic [ErrorLevelW-1:0] state_level;
   logic buffer_write;
@@ -248,7 +249,6 @@ module nsp_rfi
   logic writeback_buffer_q;
   logic [SpanAddrW-1:0] writeback_addr_q;
   logic [SpanDataW-1:0] writeback_data_q;
-  logic span_find_valid_q;
   error_event_t span_find_q;
   logic span_find_push;
 
