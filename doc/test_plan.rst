@@ -151,6 +151,12 @@ Tests
        host and automatic masks, reset in a span
      - Cleaning
      - present
+   * - ``test_rfi[rfi_scrub_span_buffers]``
+     - A single-bit error in an idle span buffer word corrected and written
+       back by the patrol scrub, a double-bit error reported on every pass,
+       and spans cleaned under the scrub equal to the model
+     - Patrol scrub
+     - present
    * - ``test_ladder[ladder_random_items]``, ``[ladder_full_rate]``,
        ``[ladder_reset_mid_item]``
      - Ladder sums, weights and work order under backpressure and reset
