@@ -660,4 +660,68 @@ module nsp_rfi
   `NSP_ASSERT(SpanFindNotOverrun, span_corrected || span_uncorrectable |-> !span_find_valid_q)
   `NSP_ASSERT(SpanScrubAfterInit, (|scrub_gnt[Lanes+:SpanBuffers]) |-> span_init_done)
 
+`ifndef SYNTHESIS
+  // Check that no write-back lands on a word written after its scrub read
+  typedef longint unsigned cycle_t;
+
+  cycle_t cycle_q;
+  cycle_t read_cycle_q[1:2];
+  cycle_t writeback_read_cycle_q;
+  cycle_t init_cycle;
+  cycle_t last_fill_cycle[cycle_t];
+
+  function automatic cycle_t word_key(int unsigned buffer, logic [SpanAddrW-1:0] addr);
+    return (cycle_t'(buffer) << 32) | cycle_t'(addr);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      read_cycle_q[1] <= cycle_q;
+      read_cycle_q[2] <= read_cycle_q[1];
+      if (span_corrected) begin
+        writeback_read_cycle_q <= read_cycle_q[2];
+      end
+    end
+  end
+
+  // Record fills and initialization. The table is simulation-only and updated in place.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      last_fill_cycle.delete();
+      init_cycle = '0;
+    end else begin
+      for (int unsigned buffer = 0; buffer < SpanBuffers; buffer++) begin
+        if (writeback_issue[buffer]) begin
+          SpanWritebackNotStale :
+          assert (!last_fill_cycle.exists(
+              word_key(buffer, writeback_addr_q)
+          ) || last_fill_cycle[word_key(
+              buffer, writeback_addr_q
+          )] < writeback_read_cycle_q)
+          else
+            $error(
+                "write-back to span buffer %0d word %0d after a newer fill",
+                buffer,
+                writeback_addr_q
+            );
+          SpanWritebackAfterInit :
+          assert (init_cycle < writeback_read_cycle_q)
+          else $error("write-back to span buffer %0d from a read before initialization", buffer);
+        end
+        if (filling[buffer]) begin
+          last_fill_cycle[word_key(buffer, buffer_addr)] = cycle_q;
+        end
+      end
+      if (span_init_busy) begin
+        init_cycle = cycle_q;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+`endif
+
 endmodule

@@ -407,20 +407,34 @@ async def rfi_scrub_span_buffers(dut):
     assert scrub_finds(events) == [uncorrectable], f"second pass finds {scrub_finds(events)}"
     dut._log.info("second pass: only the double-bit word is reported")
 
-    # Clean spans with the scrub running and compare with the model
+    # Plant single-bit errors in every word that the spans will use, and start the traffic as
+    # the walk reaches the span buffers, so that scrub reads, write-backs and fills meet
     double.flip(DOUBLE_BITS)
+    live = [SpanBufferWord(dut, buffer, group * 32 + sample)
+            for buffer in range(2) for group in range(8) for sample in range(8)]
+    for index, word in enumerate(live):
+        word.flip([(index * 37) % SPAN_CODE_BITS])
+    dut.scrub_req_i.value = 1
+    while int(dut.u_scrub_walk.ram_q.value) != LANES:
+        await RisingEdge(dut.clk_i)
     events.clear()
-    spans = make_spans(rng, 2, 256, 8, 6, prime_start=0)
+    dut._log.info("planted %d single-bit errors in live words, walk at span buffer 0", len(live))
+
+    # Clean spans with the scrub running and compare with the model
+    spans = make_spans(rng, 2, 256, 8, 12, prime_start=0)
     cleaners = [rfi.Cleaner(settings, 256) for _ in range(2)]
     expected = expected_beats(spans, cleaners, np.zeros(256, dtype=bool), 8, 8)
-    dut.scrub_req_i.value = 1
     driver = cocotb.start_soon(bench.drive(spans, 1.0))
     await bench.collect(len(expected), 0.9)
     await driver
     dut.scrub_req_i.value = 0
     check(dut, bench.output, expected)
-    assert not events, f"error events while scrubbing under traffic: {scrub_finds(events)}"
-    dut._log.info("spans cleaned under the scrub match the model with no error event")
+    kinds = {event["kind"] for event in events}
+    assert events, "the scrub corrected no planted word while the spans ran"
+    assert kinds <= {PACKAGE.constants["ErrScrubCorrectable"]}, \
+        f"error events other than scrub corrections under traffic: {scrub_finds(events)}"
+    dut._log.info("spans cleaned under the scrub match the model, %d scrub corrections on the way",
+                  len(events))
 
 
 def test_rfi():
