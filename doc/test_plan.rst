@@ -151,10 +151,11 @@ Tests
        host and automatic masks, reset in a span
      - Cleaning
      - present
-   * - ``test_rfi[rfi_scrub_span_buffers]``
+   * - ``test_rfi[rfi_scrub_span_buffers]``, ``[rfi_scrub_meets_fill]``
      - A single-bit error in an idle span buffer word corrected and written
        back by the patrol scrub, a double-bit error reported on every pass,
-       and spans cleaned under the scrub equal to the model
+       spans cleaned under the scrub equal to the model, and a write-back
+       that gives way to a fill two cycles after its scrub read
      - Patrol scrub
      - present
    * - ``test_ladder[ladder_random_items]``, ``[ladder_full_rate]``,

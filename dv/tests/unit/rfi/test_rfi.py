@@ -29,6 +29,8 @@ SINGLE_WORD = 901
 SINGLE_BIT = 77
 DOUBLE_WORD = 517
 DOUBLE_BITS = [2 * 72 + 3, 2 * 72 + 40]
+RACE_WORD = 5 * 32 + 7
+COLLECT_WAIT = 4
 
 
 def settings_for(rng):
@@ -435,6 +437,67 @@ async def rfi_scrub_span_buffers(dut):
         f"error events other than scrub corrections under traffic: {scrub_finds(events)}"
     dut._log.info("spans cleaned under the scrub match the model, %d scrub corrections on the way",
                   len(events))
+
+
+@cocotb.test()
+async def rfi_scrub_meets_fill(dut):
+    """A scrub read corrects a span buffer word one to three cycles before a fill writes it.
+    The queued write-back must give way, so the drained span still equals the model."""
+    pyrng = random.Random(37)
+    rng = np.random.default_rng(37)
+    settings = settings_for(pyrng)
+    bench = Bench(dut, pyrng, 256, 8, settings, np.zeros(256, dtype=bool))
+    await bench.start()
+    events = []
+    cocotb.start_soon(watch_errors(dut, events))
+
+    # Park the walk on the last word that the first span writes for one group
+    dut.scrub_req_i.value = 1
+    while not (int(dut.u_scrub_walk.ram_q.value) == LANES
+               and int(dut.u_scrub_walk.addr_q.value) == RACE_WORD):
+        await RisingEdge(dut.clk_i)
+    dut.scrub_req_i.value = 0
+    target = SpanBufferWord(dut, 0, RACE_WORD)
+    target.flip([SINGLE_BIT])
+    events.clear()
+    dut._log.info("walk parked on span buffer 0 word %d with a planted single-bit error",
+                  RACE_WORD)
+
+    # Release one scrub step two cycles before the fill of that group starts
+    spans = make_spans(rng, 1, 256, 8, 1, prime_start=0)
+    cleaners = [rfi.Cleaner(settings, 256)]
+    expected = expected_beats(spans, cleaners, np.zeros(256, dtype=bool), 8, 8)
+    driver = cocotb.start_soon(bench.drive(spans, 1.0))
+    collector = cocotb.start_soon(bench.collect(len(expected), 1.0))
+    collect = dut.u_collect
+    grant_cycle = fill_cycle = None
+    cycle = 0
+    while fill_cycle is None:
+        await ReadOnly()
+        group = int(collect.group_q.value)
+        phase = int(collect.phase_q.value)
+        if PACKAGE.decode("scrub_answer_t", int(dut.scrub_answer_o.value))["gnt"]:
+            grant_cycle = cycle
+        if group == RACE_WORD // 32 and int(dut.buffer_write.value):
+            fill_cycle = cycle
+        release = (group == RACE_WORD // 32 and phase == COLLECT_WAIT
+                   and int(collect.done_q.value) == LANES - 2 and grant_cycle is None)
+        await RisingEdge(dut.clk_i)
+        cycle += 1
+        dut.scrub_req_i.value = int(release)
+        assert cycle < 20000, "the fill of the parked word's group never started"
+    dut.scrub_req_i.value = 0
+    assert grant_cycle is not None and 1 <= fill_cycle - grant_cycle <= 3, \
+        f"scrub read at cycle {grant_cycle} and fill from cycle {fill_cycle} do not meet"
+    dut._log.info("scrub read %d cycles before the group's fill", fill_cycle - grant_cycle)
+
+    await collector
+    await driver
+    check(dut, bench.output, expected)
+    corrected = (PACKAGE.constants["ErrScrubCorrectable"], PACKAGE.constants["UnitRfi"], 0,
+                 RACE_WORD)
+    assert scrub_finds(events) == [corrected], f"finds {scrub_finds(events)}, expected {corrected}"
+    dut._log.info("the write-back gave way to the fill and the span matches the model")
 
 
 def test_rfi():
