@@ -9,6 +9,7 @@ rtl/ctrl/nsp_ctrl_scrub.sv
 rtl/ctrl/nsp_ctrl_plan.sv
 rtl/ctrl/nsp_ctrl_mask.sv
 rtl/ctrl/nsp_ctrl_init.sv
+rtl/ctrl/nsp_ctrl_retire.sv
 rtl/ctrl/nsp_ctrl_log_store.sv
 rtl/ctrl/nsp_ctrl_log.sv
 rtl/ctrl/nsp_ctrl.sv

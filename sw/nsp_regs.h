@@ -74,6 +74,7 @@
 #define NSP_REG_LOG_WORD3          0x00F0u
 #define NSP_REG_LOG_POP            0x00F4u
 #define NSP_REG_LOG_OVERFLOW       0x00F8u
+#define NSP_REG_LOG_CLOSE          0x00FCu
 
 /* Table windows */
 #define NSP_REG_PLAN_ADDRESS       0x0100u
@@ -164,6 +165,9 @@
 #define NSP_IRQ_INIT_DONE          (1u << 5)
 #define NSP_IRQ_COMMIT_DONE        (1u << 6)
 #define NSP_NUM_IRQ                7u
+
+/* LOG_CLOSE: write to start a pass that closes every open entry, reads 1 while it runs */
+#define NSP_LOG_CLOSE_START        (1u << 0)
 
 /* LOG_WORD fields */
 #define NSP_LOG_KIND_LSB           0u

@@ -212,13 +212,12 @@ module nsp_cluster
       .ram_gnt_i (scrub_gnt)
   );
 
-  // Report the first grain of the four-grain group of the latest retired item. Items of a packet
-  // span of 16 or 32 samples step back in grain at each beam change, and the group start does not.
+  // Report the grain of the latest retired item
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_grain_q <= '0;
     end else if (retire_o.valid) begin
-      retire_grain_q <= {grain[GrainW-1:2], 2'b00};
+      retire_grain_q <= grain;
     end
   end
 

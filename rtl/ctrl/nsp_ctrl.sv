@@ -62,9 +62,11 @@ module nsp_ctrl
     input  error_event_t                  error_i,
     input  logic         [EventSpanW-1:0] error_span_i,
 
-    // Span arrival from ingest, and the grain of the items leaving nsp_cluster
+    // Span arrival from ingest, the grain of the latest item leaving nsp_cluster, and the
+    // running count of the events that ingest's holders dropped
     input span_report_t              span_report_i,
     input logic         [GrainW-1:0] retire_grain_i,
+    input logic         [      31:0] event_lost_i,
 
     // Patrol scrub of the units' RAM groups
     output logic          [NumScrubGroups-1:0] scrub_req_o,
@@ -185,6 +187,9 @@ module nsp_ctrl
   logic [31:0] log_overflow_count;
   logic log_pop;
   logic log_overflow_clear;
+  logic log_close;
+  logic log_close_busy;
+  logic [GrainW-1:0] log_retire_grain;
   logic log_overflow;
   logic [NumIrq-1:0] irq_raw;
 
@@ -262,6 +267,8 @@ module nsp_ctrl
       .log_overflow_i(log_overflow_count),
       .log_pop_o(log_pop),
       .log_overflow_clear_o(log_overflow_clear),
+      .log_close_o(log_close),
+      .log_close_busy_i(log_close_busy),
       .ring_config_o(ring_config_o),
       .ring_write_index_i(ring_write_index_i),
       .ring_fault_i(ring_fault_i),
@@ -435,6 +442,18 @@ module nsp_ctrl
 
   assign fault_limits_o = fault_limits;
 
+  // Derive the log's retired grain
+  nsp_ctrl_retire u_retire (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .retire_i(retire_i),
+      .item_grain_i(retire_grain_i),
+      .config_i(configs),
+      .epoch_busy_i(epoch_busy),
+      .grain_i(grain_i),
+      .retire_grain_o(log_retire_grain)
+  );
+
   nsp_ctrl_log #(
       .NumRams(NumRams)
   ) u_log (
@@ -446,7 +465,10 @@ module nsp_ctrl
       .scrub_req_i(scrub_req[ScrubTargetLog]),
       .scrub_answer_o(scrub_answer[ScrubTargetLog]),
       .span_max_i(fault_limits.log_span_max),
-      .retire_grain_i(retire_grain_i),
+      .retire_grain_i(log_retire_grain),
+      .close_all_i(log_close),
+      .close_busy_o(log_close_busy),
+      .event_lost_i(event_lost_i),
       .ready_o(log_ready),
       .error_valid_i(error_take),
       .error_i(error_i),

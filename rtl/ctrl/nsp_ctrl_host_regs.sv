@@ -38,6 +38,8 @@ module nsp_ctrl_host_regs
     input  logic       [         31:0] log_overflow_i,
     output logic                       log_pop_o,
     output logic                       log_overflow_clear_o,
+    output logic                       log_close_o,
+    input  logic                       log_close_busy_i,
 
     // Interrupts
     input  logic [NumIrq-1:0] irq_raw_i,
@@ -102,6 +104,7 @@ module nsp_ctrl_host_regs
       end
       RegLogPop: image = '0;
       RegLogOverflow: image = log_overflow_i;
+      RegLogClose: image[0] = log_close_busy_i;
       default: mapped_o = 1'b0;
     endcase
   end
@@ -121,6 +124,7 @@ module nsp_ctrl_host_regs
     ring_clear_o = 1'b0;
     log_pop_o = 1'b0;
     log_overflow_clear_o = 1'b0;
+    log_close_o = 1'b0;
     if (write_i) begin
       unique case (addr_i)
         RegBeamSelect: beam_select_d = merged[BeamW-1:0];
@@ -146,6 +150,7 @@ module nsp_ctrl_host_regs
         RegIrqEnable: irq_enable_d = merged[NumIrq-1:0];
         RegLogPop: log_pop_o = log_valid_i;
         RegLogOverflow: log_overflow_clear_o = 1'b1;
+        RegLogClose: log_close_o = written_ones[0];
         default: ;
       endcase
     end

@@ -22,6 +22,13 @@ module nsp_ctrl_log
     input logic [LimitW-1:0] span_max_i,
     input logic [GrainW-1:0] retire_grain_i,
 
+    // Host command to close every open entry
+    input  logic close_all_i,
+    output logic close_busy_o,
+
+    // Running count of the events that ingest's holders dropped
+    input logic [31:0] event_lost_i,
+
     // Unit error events, taken in the cycle they are valid
     output logic                          ready_o,
     input  logic                          error_valid_i,
@@ -161,6 +168,8 @@ module nsp_ctrl_log
       .init_done_o(init_done_o),
       .span_max_i(span_max_i),
       .retire_grain_i(retire_grain_i),
+      .close_all_i(close_all_i),
+      .close_busy_o(close_busy_o),
       .ready_o(store_ready),
       .event_valid_i(event_valid),
       .event_i(event_data.event_data),
@@ -198,17 +207,34 @@ module nsp_ctrl_log
       .level_o(level_o)
   );
 
-  // Count lost events, both entries that found the queue full and internal events lost in a
-  // held slot
-  logic [16:0] drops;
-  logic [16:0] drops_q;
+  // Take the new drops of ingest's running count
+  logic [31:0] event_lost_q;
+  logic [31:0] event_lost_new_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_lost_q <= '0;
+      event_lost_new_q <= '0;
+    end else begin
+      event_lost_q <= event_lost_i;
+      event_lost_new_q <= event_lost_i - event_lost_q;
+    end
+  end
+
+  // Count lost events: entries that found the queue full, internal events lost in a held slot
+  // and events that ingest's holders dropped
+  localparam int unsigned DropW = 17;
+
+  logic [DropW-1:0] drops;
+  logic [DropW-1:0] drops_q;
   logic [31:0] overflow_q;
 
   always_comb begin
-    drops = lost_valid ? {1'b0, lost_count} : '0;
+    drops = lost_valid ? DropW'(lost_count) : '0;
     for (int i = 0; i < NumHeld; i++) begin
-      drops = drops + 17'(held_drop[i]);
+      drops = drops + DropW'(held_drop[i]);
     end
+    drops = drops + DropW'(event_lost_new_q);
   end
 
   // Register the drops before the counter. The push decision ends late in the cycle and leaves
@@ -240,5 +266,6 @@ module nsp_ctrl_log
   `NSP_ASSERT(OneDrainAtATime, $onehot0(drain))
   `NSP_ASSERT(NoUnitEventWhileHeld, any_held |-> !error_valid_i)
   `NSP_ASSERT(DrainOnlyIntoStore, drain != '0 |-> store_ready)
+  `NSP_ASSERT(IngestDropsFewPerCycle, event_lost_new_q < 32'd16)
 
 endmodule

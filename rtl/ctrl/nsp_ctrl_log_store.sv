@@ -17,7 +17,11 @@ module nsp_ctrl_log_store
     input logic [LimitW-1:0] span_max_i,
     input logic [GrainW-1:0] retire_grain_i,
 
-    // One event a cycle, except in the cycles left to the scan
+    // Host command to close every open entry
+    input  logic close_all_i,
+    output logic close_busy_o,
+
+    // One event every cycle once initialized
     output logic                          ready_o,
     input  logic                          event_valid_i,
     input  error_event_t                  event_i,
@@ -46,7 +50,10 @@ module nsp_ctrl_log_store
 
   localparam int unsigned WordW = nsp_secded_pkg::DataW;
   localparam int unsigned CodeW = nsp_secded_pkg::CodeW;
-  localparam int unsigned ShareW = $clog2(LogScanShare);
+  localparam int unsigned ClosingW = 1 + GrainW;
+  localparam int unsigned CloseDepth = 8;
+  localparam int unsigned CloseLevelW = $clog2(CloseDepth + 1);
+  localparam int unsigned ScanStages = 3;
   localparam int unsigned BeamPairW = $clog2(LogBeamPairs);
   localparam int unsigned PlainPairW = $clog2(LogPlainPairs);
 
@@ -61,6 +68,7 @@ module nsp_ctrl_log_store
   typedef struct packed {
     logic               valid;
     logic               scan;
+    logic               force_close;
     logic               stored;
     logic [LogKeyW-1:0] key;
     log_pair_t          pair;
@@ -128,23 +136,12 @@ module nsp_ctrl_log_store
     end
   end
 
-  // Leave one cycle in LogScanShare to the scan while events arrive back to back
-  logic [ShareW-1:0] busy_q;
+  // Take an event in every cycle once initialized
   logic event_take;
-  op_t in_q;
+  op_t  in_q;
 
-  assign ready_o = init_done && (busy_q != ShareW'(LogScanShare - 2));
+  assign ready_o = init_done;
   assign event_take = event_valid_i && ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= '0;
-    end else if (in_q.valid) begin
-      busy_q <= busy_q + 1'b1;
-    end else begin
-      busy_q <= '0;
-    end
-  end
 
   // Find the event's key
   log_pair_t event_pair;
@@ -178,6 +175,7 @@ module nsp_ctrl_log_store
       in_q <= '{
           valid: event_take,
           scan: 1'b0,
+          force_close: 1'b0,
           stored: event_found,
           key: event_key,
           pair: event_pair,
@@ -192,48 +190,166 @@ module nsp_ctrl_log_store
     end
   end
 
-  // Scan one entry in every cycle without an event
-  logic scan_issue;
+  // Scan the closing copy on its own read port
+  typedef struct packed {
+    logic               valid;
+    logic               force_close;
+    logic [LogKeyW-1:0] key;
+  } scan_op_t;
+
+  typedef struct packed {
+    logic               force_close;
+    logic [LogKeyW-1:0] key;
+  } visit_t;
+
+  logic scan_go;
   logic [LogKeyW-1:0] scan_q;
   logic scan_last;
-  logic scan_plain;
-  logic [BeamPairW-1:0] scan_beam_pair;
-  logic [PlainPairW-1:0] scan_plain_pair;
-  log_pair_t scan_pair;
-  logic [BeamW-1:0] scan_beam;
+  logic close_all_q;
+  scan_op_t s1_q;
+  scan_op_t s2_q;
+  scan_op_t s3_q;
+  logic [CodeW-1:0] closing_read_code;
+  logic [CodeW-1:0] closing_raw_q;
+  logic [WordW-1:0] closing_decoded;
+  logic closing_corrected;
+  logic closing_uncorrectable;
+  logic closing_open_q;
+  logic [GrainW-1:0] closing_last_q;
+  logic closing_error_q;
+  logic [GrainW-1:0] closing_ahead;
+  logic closing_dead;
+  logic close_room;
+  logic [CloseLevelW-1:0] close_level;
+  logic close_push;
+  visit_t close_visit;
+  logic close_valid;
+  logic close_pop;
+  visit_t close_head;
 
-  assign scan_issue = init_done && !in_q.valid;
-  assign scan_last  = scan_q == LogKeyW'(LogStoreDepth - 1);
+  // Leave room in the close queue for every scan read in flight
+  assign scan_go   = init_done && (32'(close_level) + ScanStages < CloseDepth);
+  assign scan_last = scan_q == LogKeyW'(LogStoreDepth - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_q <= '0;
-    end else if (scan_issue) begin
+      close_all_q <= 1'b0;
+    end else if (close_all_i && !close_all_q) begin
+      scan_q <= '0;
+      close_all_q <= init_done;
+    end else if (scan_go) begin
       scan_q <= scan_last ? '0 : scan_q + 1'b1;
+      if (scan_last) begin
+        close_all_q <= 1'b0;
+      end
     end
   end
 
-  assign scrub_answer_o = '{
-          gnt: scrub_req_i && scan_issue,
-          wrapped: scrub_req_i && scan_issue && scan_last
-      };
+  // Register the closing word and decode it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q <= '0;
+      s2_q <= '0;
+      s3_q <= '0;
+      closing_raw_q <= '0;
+      closing_open_q <= 1'b0;
+      closing_last_q <= '0;
+      closing_error_q <= 1'b0;
+    end else begin
+      s1_q <= '{valid: scan_go, force_close: close_all_q, key: scan_q};
+      s2_q <= s1_q;
+      s3_q <= s2_q;
+      if (s1_q.valid) begin
+        closing_raw_q <= closing_read_code;
+      end
+      closing_open_q  <= closing_decoded[GrainW];
+      closing_last_q  <= closing_decoded[GrainW-1:0];
+      closing_error_q <= closing_corrected || closing_uncorrectable;
+    end
+  end
 
-  // Recover the scanned entry's pair and beam from its key
-  assign scan_plain = 32'(scan_q) >= LogPlainBase;
-  assign scan_beam_pair = BeamPairW'(scan_q >> BeamW);
-  assign scan_plain_pair = PlainPairW'(scan_q - LogKeyW'(LogPlainBase));
+  /* verilator lint_off PINCONNECTEMPTY */
+  nsp_secded_72_64_dec u_closing_dec (
+      .code_i(closing_raw_q),
+      .data_o(closing_decoded),
+      .syndrome_o(),
+      .corrected_o(closing_corrected),
+      .uncorrectable_o(closing_uncorrectable)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Send a dead, forced or damaged key to the pipeline. The visit rereads the whole entry, so a
+  // stale or damaged copy costs one visit and the write-back repairs the copy.
+  assign closing_ahead = retire_before_q - closing_last_q;
+  assign closing_dead = !closing_ahead[GrainW-1] && (closing_ahead != '0);
+  assign close_visit = '{force_close: s3_q.force_close, key: s3_q.key};
+  assign close_push = s3_q.valid
+      && (closing_error_q || (closing_open_q && (closing_dead || s3_q.force_close)));
+
+  nsp_fifo_sync #(
+      .Width($bits(visit_t)),
+      .Depth(CloseDepth)
+  ) u_close_queue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(close_push),
+      .in_ready_o(close_room),
+      .in_data_i(close_visit),
+      .out_valid_o(close_valid),
+      .out_ready_i(close_pop),
+      .out_data_o(close_head),
+      .level_o(close_level)
+  );
+
+  assign close_busy_o = close_all_q || s1_q.force_close || s2_q.force_close
+      || s3_q.force_close || close_valid;
+
+  // Visit a queued key, else the scrub's key, in a cycle without an event
+  logic visit_free;
+  logic scrub_issue;
+  logic [LogKeyW-1:0] scrub_q;
+  logic scrub_last;
+  logic [LogKeyW-1:0] visit_key;
+  log_pair_t visit_pair;
+  logic [BeamW-1:0] visit_beam;
+  logic visit_plain;
+  logic [BeamPairW-1:0] visit_beam_pair;
+  logic [PlainPairW-1:0] visit_plain_pair;
+
+  assign visit_free  = init_done && !in_q.valid;
+  assign close_pop   = visit_free && close_valid;
+  assign scrub_issue = visit_free && !close_valid && scrub_req_i;
+  assign scrub_last  = scrub_q == LogKeyW'(LogStoreDepth - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_q <= '0;
+    end else if (scrub_issue) begin
+      scrub_q <= scrub_last ? '0 : scrub_q + 1'b1;
+    end
+  end
+
+  assign scrub_answer_o = '{gnt: scrub_issue, wrapped: scrub_issue && scrub_last};
+  assign visit_key = close_valid ? close_head.key : scrub_q;
+
+  // Recover the visited entry's pair and beam from its key
+  assign visit_plain = 32'(visit_key) >= LogPlainBase;
+  assign visit_beam_pair = BeamPairW'(visit_key >> BeamW);
+  assign visit_plain_pair = PlainPairW'(visit_key - LogKeyW'(LogPlainBase));
 
   always_comb begin
-    scan_pair = '0;
-    scan_beam = scan_plain ? '0 : scan_q[BeamW-1:0];
+    visit_pair = '0;
+    visit_beam = visit_plain ? '0 : visit_key[BeamW-1:0];
     for (int p = 0; p < LogBeamPairs; p++) begin
-      if (!scan_plain && scan_beam_pair == BeamPairW'(p)) begin
-        scan_pair = LogBeamPairTable[p];
+      if (!visit_plain && visit_beam_pair == BeamPairW'(p)) begin
+        visit_pair = LogBeamPairTable[p];
       end
     end
     for (int p = 0; p < LogPlainPairs; p++) begin
-      if (scan_plain && scan_plain_pair == PlainPairW'(p)) begin
-        scan_pair = LogPlainPairTable[p];
+      if (visit_plain && visit_plain_pair == PlainPairW'(p)) begin
+        visit_pair = LogPlainPairTable[p];
       end
     end
   end
@@ -257,14 +373,15 @@ module nsp_ctrl_log_store
   always_comb begin
     read_op = in_q;
     read_op.fresh_full = in_q.stored && !fresh_past_limit[GrainW-1];
-    if (scan_issue) begin
+    if (close_pop || scrub_issue) begin
       read_op = '0;
       read_op.valid = 1'b1;
       read_op.scan = 1'b1;
+      read_op.force_close = close_pop && close_head.force_close;
       read_op.stored = 1'b1;
-      read_op.key = scan_q;
-      read_op.pair = scan_pair;
-      read_op.beam = scan_beam;
+      read_op.key = visit_key;
+      read_op.pair = visit_pair;
+      read_op.beam = visit_beam;
     end
   end
 
@@ -283,6 +400,36 @@ module nsp_ctrl_log_store
       .read_i(read_op.valid && read_op.stored),
       .read_addr_i(read_op.key),
       .read_data_o(ram_read_code)
+  );
+
+  // Keep each key's open flag and last grain in a copy for the scan
+  logic [WordW-1:0] closing_write_data;
+  logic [CodeW-1:0] closing_write_code;
+
+  always_comb begin
+    closing_write_data = '0;
+    if (!init_busy) begin
+      closing_write_data[ClosingW-1:0] = {w_q.entry.count != '0, w_q.entry.last};
+    end
+  end
+
+  nsp_secded_72_64_enc u_closing_enc (
+      .data_i(closing_write_data),
+      .code_o(closing_write_code)
+  );
+
+  nsp_ram_1r1w #(
+      .Width(CodeW),
+      .Depth(LogStoreDepth)
+  ) u_closing_ram (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .write_i(ram_write),
+      .write_addr_i(ram_write_key),
+      .write_data_i(closing_write_code),
+      .read_i(scan_go),
+      .read_addr_i(scan_q),
+      .read_data_o(closing_read_code)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -442,7 +589,7 @@ module nsp_ctrl_log_store
     result.uncorrectable = read_lost;
 
     if (p3_q.scan) begin
-      if (is_open && (current_full || current_dead) && queue_room_i) begin
+      if (is_open && (current_full || current_dead || p3_q.force_close) && queue_room_i) begin
         result.push  = 1'b1;
         result.entry = '0;
       end
@@ -509,9 +656,13 @@ module nsp_ctrl_log_store
 
   // Pipeline checks
   `NSP_ASSERT(KeyFitsDetail, LogKeyW <= RamDetailAddrW)
+  `NSP_ASSERT(ReadyAfterInit, init_done |-> ready_o)
   `NSP_ASSERT(EventsOnlyWhenReady, event_take |-> init_done && !init_busy)
-  `NSP_ASSERT(ScanServedWithinShare, 32'(busy_q) < LogScanShare)
-  `NSP_ASSERT(ScanOnlyOnFreePort, scan_issue |-> !in_q.valid)
+  `NSP_ASSERT(VisitOnlyOnFreePort, close_pop || scrub_issue |-> !in_q.valid)
+  `NSP_ASSERT(OneVisitSource, !(close_pop && scrub_issue))
+  `NSP_ASSERT(ClosePushHasRoom, close_push |-> close_room)
+  `NSP_ASSERT(CloseHeadHeld, close_valid && !close_pop |=> close_valid && $stable(close_head))
+  `NSP_ASSERT(ScanKeyInRange, scan_go |-> 32'(scan_q) < LogStoreDepth)
   `NSP_ASSERT(KeyInRange, read_op.valid && read_op.stored |-> 32'(read_op.key) < LogStoreDepth)
   `NSP_ASSERT(ForwardOneSource, $onehot0(forward_q))
   `NSP_ASSERT(ForwardFromLastUpdate, forward_q[0] |-> w_q.key == p3_q.key && w_q.stored)
@@ -519,8 +670,10 @@ module nsp_ctrl_log_store
   `NSP_ASSERT(ForwardFromOlderWrite, forward_q[2] |-> w3_q.key == p3_q.key && w3_q.valid)
   `NSP_ASSERT(ForwardFromOldestWrite, forward_q[3] |-> w4_q.key == p3_q.key && w4_q.valid)
   `NSP_ASSERT(ScanPushHasRoom, push_valid_o && w_q.scan |-> push_ready_i)
-  `NSP_ASSERT(NoOperationDuringInit, init_busy |-> !w_q.valid && !in_q.valid)
+  `NSP_ASSERT(NoOperationDuringInit, init_busy |-> !w_q.valid && !in_q.valid && !s1_q.valid)
   `NSP_ASSERT(LostOnlyFromEvents, lost_valid_o |-> !w_q.scan)
+  `NSP_ASSERT(ForcedOnlyFromScan, read_op.force_close |-> read_op.scan)
   `NSP_ASSERT_KNOWN(PushValidKnown, push_valid_o)
+  `NSP_ASSERT_KNOWN(ReadyKnown, ready_o)
 
 endmodule

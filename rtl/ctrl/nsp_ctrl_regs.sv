@@ -70,6 +70,8 @@ module nsp_ctrl_regs
     input  logic       [         31:0] log_overflow_i,
     output logic                       log_pop_o,
     output logic                       log_overflow_clear_o,
+    output logic                       log_close_o,
+    input  logic                       log_close_busy_i,
 
     // Host ring
     output ring_config_t                  ring_config_o,
@@ -217,6 +219,8 @@ module nsp_ctrl_regs
       .log_overflow_i(log_overflow_i),
       .log_pop_o(log_pop_o),
       .log_overflow_clear_o(log_overflow_clear_o),
+      .log_close_o(log_close_o),
+      .log_close_busy_i(log_close_busy_i),
       .irq_raw_i(irq_raw_i),
       .irq_o(irq_o)
   );

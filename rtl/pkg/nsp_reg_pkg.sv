@@ -75,6 +75,7 @@ package nsp_reg_pkg;
   localparam logic [RegAddrW-1:0] RegLogWord3 = 16'h00F0;
   localparam logic [RegAddrW-1:0] RegLogPop = 16'h00F4;
   localparam logic [RegAddrW-1:0] RegLogOverflow = 16'h00F8;
+  localparam logic [RegAddrW-1:0] RegLogClose = 16'h00FC;
 
   // Table windows
   localparam logic [RegAddrW-1:0] RegPlanAddress = 16'h0100;
@@ -171,7 +172,6 @@ package nsp_reg_pkg;
 
   // Open-entry store of the coalescing error log
   localparam int unsigned LogCountMax = 65535;
-  localparam int unsigned LogScanShare = 8;
 
   typedef struct packed {
     error_kind_e kind;

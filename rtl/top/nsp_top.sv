@@ -104,6 +104,7 @@ module nsp_top
   error_event_t error_event;
   logic [EventSpanW-1:0] error_span;
   logic [GrainW-1:0] retire_grain;
+  logic [31:0] ingest_error_lost;
   logic [NumScrubGroups-1:0] scrub_req;
   scrub_answer_t [NumScrubGroups-1:0] scrub_answer;
   epoch_pulse_t issue;
@@ -231,6 +232,7 @@ module nsp_top
     .error_span_i      (error_span),
     .span_report_i     (span_report),
     .retire_grain_i    (retire_grain),
+    .event_lost_i      (ingest_error_lost),
     .scrub_req_o       (scrub_req),
     .scrub_answer_i    (scrub_answer),
     .ring_config_o     (ring_config),
@@ -244,7 +246,6 @@ module nsp_top
 
   // Packet ingest
   logic ingest_tready;
-  logic [31:0] ingest_error_lost;
 
   nsp_ingest u_ingest (
     .clk_i          (clk_i),
@@ -588,7 +589,7 @@ module nsp_top
   // Sink the signals that no unit uses. The far engine takes plan data at its fixed latency without
   // a valid.
   logic unused;
-  assign unused = ^{plan_poison, ingest_error_lost, fault_limits, mem_read_valid[ClientCand],
+  assign unused = ^{plan_poison, fault_limits, mem_read_valid[ClientCand],
                     mem_read[ClientCand], engine_plan_valid[1]};
 
   // Port checks

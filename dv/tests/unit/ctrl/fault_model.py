@@ -207,6 +207,11 @@ class LogModel:
         for key in [key for key, entry in self.open.items() if grain - entry["last"] >= 2]:
             self._close(key)
 
+    def close_all(self):
+        """The host closed every open entry."""
+        for key in list(self.open):
+            self._close(key)
+
     def by_key(self):
         """Closed entries grouped by key, each group in push order."""
         groups = {}

@@ -6,8 +6,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from ctrl_bench import (
-    BEAM_W, IRQ_LOG_NOT_EMPTY, IRQ_LOG_OVERFLOW, IRQ_QUARANTINE, LOG_DEPTH, LOG_SCAN_SHARE,
-    MAX_BEAMS, value,
+    BEAM_W, IRQ_LOG_NOT_EMPTY, IRQ_LOG_OVERFLOW, IRQ_QUARANTINE, LOG_DEPTH, MAX_BEAMS, value,
 )
 from ctrl_tests import Harness, write_entry
 from fault_model import (
@@ -80,10 +79,20 @@ class FaultHarness(Harness):
         self.dut.grain_i.value = grain
 
     async def retire_grain(self, grain, settle=2 * STORE_DEPTH + 16):
-        """Move the grain of the items leaving the cluster and let the scan visit every entry."""
-        await FallingEdge(self.dut.clk_i)
-        self.dut.retire_grain_i.value = grain & MASK32
-        await ClockCycles(self.dut.clk_i, settle)
+        """Retire an item of the grain from the cluster while another item stays in flight, so
+        that the retired grain is exactly the item's, and let the scan visit every entry."""
+        dut = self.dut
+        epoch = value(dut.epoch_o)
+        if not any(self.inflight):
+            await self.issue(epoch)
+        await FallingEdge(dut.clk_i)
+        dut.issue_i.value = 4 | epoch
+        dut.retire_i.value = 4 | epoch
+        await FallingEdge(dut.clk_i)
+        dut.issue_i.value = 0
+        dut.retire_i.value = 0
+        dut.retire_grain_i.value = grain & MASK32
+        await ClockCycles(dut.clk_i, settle)
 
     async def read_log(self, limit=10_000):
         """Pop every queued entry; return them as dictionaries in queue order."""
@@ -500,33 +509,51 @@ async def log_every_key(dut):
 
 @cocotb.test()
 async def log_events_every_cycle(dut):
-    """Entries closed by the retired grain reach the queue while events arrive every cycle."""
+    """The log takes an event in every cycle, and entries that the retired grain closes meanwhile
+    reach the queue in the first cycles without an event."""
     harness = await setup(dut)
     apb = harness.apb
     await apb.reg_write("LOG_SPAN_MAX", 0xFFFF)
+    await harness.retire_grain(0, settle=1)
     dead = [(ERR_CORRECTABLE, UNIT_MEM, beam) for beam in range(MAX_BEAMS)]
     await harness.events([key + (100, 0, 1) for key in dead])
     await ClockCycles(dut.clk_i, 8)
     assert await apb.reg_read("LOG_LEVEL") == 0
 
-    # Keep one other key busy in every cycle while the retired grain closes the first keys
-    busy = [(6, 0, 1, 1000 + n // 64, n & 0xFFFF) for n in range(12 * STORE_DEPTH)]
+    # Count the cycles in which an offered event is refused
+    refused = 0
+
+    async def watch():
+        nonlocal refused
+        while True:
+            await ReadOnly()
+            if value(dut.error_valid_i) and not value(dut.error_ready_o):
+                refused += 1
+            await FallingEdge(dut.clk_i)
+
+    watcher = cocotb.start_soon(watch())
+
+    # Keep one other key busy in every cycle while the retired grain passes the first keys
+    busy = [(6, 0, 1, 1000 + n // 64, n & 0xFFFF) for n in range(6 * STORE_DEPTH)]
     task = cocotb.start_soon(harness.events(busy))
     await ClockCycles(dut.clk_i, 16)
-    await FallingEdge(dut.clk_i)
-    dut.retire_grain_i.value = 200
-    bound = LOG_SCAN_SHARE * STORE_DEPTH + 16
+    await harness.retire_grain(200, settle=2 * STORE_DEPTH)
+    assert not task.done(), "the event burst ended before the scan had passed every key"
+    dut._log.info("%d closed entries queued while events arrive in every cycle",
+                  value(dut.u_log.level_o))
+    await task
+    bound = 16
     for cycle in range(bound):
         await ReadOnly()
         if value(dut.u_log.level_o) == len(dead):
             break
         await FallingEdge(dut.clk_i)
     else:
-        raise AssertionError(f"closed entries not queued within {bound} cycles")
-    assert not task.done(), "the event burst ended before the check"
-    dut._log.info("%d closed entries queued %d cycles after the retired grain passed them",
-                  len(dead), cycle)
-    await task
+        raise AssertionError(f"closed entries not queued within {bound} cycles of the burst")
+    watcher.cancel()
+    assert refused == 0, f"the log refused an event in {refused} cycles"
+    dut._log.info("%d events taken in consecutive cycles, %d closed entries queued %d cycles "
+                  "after the burst", len(busy), len(dead), cycle)
     got = await harness.read_log()
     assert sorted(entry["key"] for entry in got) == sorted(dead)
     assert all(entry["count"] == 1 and entry["last"] == 101 for entry in got), f"{got}"
@@ -539,35 +566,46 @@ async def log_events_every_cycle(dut):
     assert rest == model.closed, f"busy key entries {rest}, model {model.closed}"
 
 
+async def wait_scrub_past(dut, index):
+    """Wait until the store's patrol scrub has visited the key."""
+    position = dut.u_log.u_store.scrub_q
+    while value(position) != index:
+        await FallingEdge(dut.clk_i)
+    while value(position) == index:
+        await FallingEdge(dut.clk_i)
+
+
 @cocotb.test()
 async def log_store_word_errors(dut):
     """A flipped bit in the store is corrected in place, and two flipped bits lose one entry."""
     harness = await setup(dut)
     apb = harness.apb
     await apb.reg_write("LOG_SPAN_MAX", 100)
+    await apb.reg_write("SCRUB_INTERVAL", 1)
     await harness.retire_grain(0, settle=1)
     kept = (ERR_CORRECTABLE, UNIT_FAR, 1)
     lost = (ERR_UNCORRECTABLE, UNIT_FAR, 2)
     await harness.events([kept + (50, 0x1234), lost + (50, 0x5678)])
     await ClockCycles(dut.clk_i, 8)
 
-    # Flip bits of the stored detail and count, which sit in the first macro column, while the
-    # scan is far from the entry so that no write-back in flight restores it
+    # Flip bits of the stored detail and count, which sit in the first macro column, once the
+    # scrub's write-back of the entry has landed, so that its next visit finds them
     for key, bits in ((kept, (3,)), (lost, (4, 20))):
         index = log_key(*key, MAX_BEAMS)
         word = dut.u_log.u_store.u_ram.gen_macro.gen_row[index // 128].gen_column[0].gen_128x64 \
             .u_macro.mem[index % 128]
-        while True:
-            await FallingEdge(dut.clk_i)
-            if 8 <= (value(dut.u_log.u_store.scan_q) - index) % STORE_DEPTH <= 100:
-                break
+        await wait_scrub_past(dut, index)
+        await ClockCycles(dut.clk_i, 8)
+        await FallingEdge(dut.clk_i)
         flipped = value(word)
         for bit in bits:
             flipped ^= 1 << bit
         word.value = flipped
         dut._log.info("flipped bits %s of store entry %d", bits, index)
+    for key in (kept, lost):
+        await wait_scrub_past(dut, log_key(*key, MAX_BEAMS))
+    await ClockCycles(dut.clk_i, 8)
 
-    await ClockCycles(dut.clk_i, 2 * STORE_DEPTH + 16)
     await harness.events([lost + (51, 0x9ABC)])
     await harness.retire_grain(60)
     got = await harness.read_log()
@@ -583,6 +621,128 @@ async def log_store_word_errors(dut):
     ]
     assert sorted(got, key=str) == sorted(want, key=str), f"log {got}"
     dut._log.info("corrected entry kept, poisoned entry reported once and its key reopened")
+
+
+@cocotb.test()
+async def log_close_command(dut):
+    """LOG_CLOSE pushes every open entry once, and later events open new entries."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 100)
+    await harness.retire_grain(0, settle=1)
+    model = LogModel(100)
+    keys = [pair + (beam,) for pair in LOG_BEAM_PAIRS[:6] for beam in range(MAX_BEAMS)]
+    keys += [pair + (0,) for pair in LOG_PLAIN_PAIRS[:4]]
+    events = [random.choice(keys) + (300 + random.randrange(2), random.getrandbits(16))
+              for _ in range(60)]
+    await harness.events(events)
+    for event in events:
+        model.event(*event)
+    await ClockCycles(dut.clk_i, 2 * STORE_DEPTH)
+    assert await apb.reg_read("LOG_LEVEL") == 0, "an open entry was pushed before the command"
+
+    await apb.reg_write("LOG_CLOSE", 1)
+    assert await apb.reg_read("LOG_CLOSE") == 1, "LOG_CLOSE does not show the pass running"
+    for reads in range(1, 200):
+        if not await apb.reg_read("LOG_CLOSE"):
+            break
+    else:
+        raise AssertionError("the close pass never ended")
+    model.close_all()
+    got = await harness.read_log()
+    dut._log.info("close pass ended after %d status reads with %d entries", reads, len(got))
+    compare_logs(dut, got, model)
+
+    # A later event of a closed key opens a new entry that the retired grain closes
+    later = keys[0] + (302, 0x55)
+    await harness.events([later])
+    await harness.retire_grain(400)
+    got = await harness.read_log()
+    assert got == [{"key": keys[0], "first": 302, "last": 302, "count": 1, "detail": 0x55}], \
+        f"log after the pass {got}"
+
+
+@cocotb.test()
+async def log_retired_grain_exact(dut):
+    """The retired grain is the first grain of the packet span of the latest retired item."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 0xFFFF)
+    key = (ERR_CORRECTABLE, UNIT_FAR, 1)
+    for span_code, span_grains in ((0, 1), (1, 2), (2, 4)):
+        if span_code:
+            await harness.retire_all()
+            await apb.reg_write("MODE", 2 | (6 << 4) | (6 << 8) | (span_code << 12))
+            await harness.commit(harness.grain, load_plan=False)
+        base = 1000 * (span_code + 1)
+        await harness.retire_grain(base - 10, settle=1)
+        for last in range(base, base + 4 * span_grains):
+            await harness.events([key + (last, last & 0xFFFF)])
+            for item in range(last + 1, last + 2 + 2 * span_grains):
+                await harness.retire_grain(item, settle=STORE_DEPTH + 16)
+                start = item - item % span_grains
+                level = await apb.reg_read("LOG_LEVEL")
+                assert level == int(start >= last + 2), \
+                    (f"{8 * span_grains}-sample span: entry ending at {last}, item grain {item}, "
+                     f"{level} entries queued")
+                if level:
+                    break
+            got = await harness.read_log()
+            assert [entry["last"] for entry in got] == [last], f"log {got}"
+        dut._log.info("%d-sample span: entries close once the item's span start passes them by "
+                      "two", 8 * span_grains)
+
+
+@cocotb.test()
+async def log_retired_grain_idle(dut):
+    """With no item in flight, ingest's grain closes the entries that it passes by three."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 0xFFFF)
+    assert not any(harness.inflight)
+    keys = [(ERR_REGION, UNIT_MEM, beam) for beam in range(MAX_BEAMS)]
+    await harness.set_grain(40)
+    await harness.events([key + (50 + 2 * n, n) for n, key in enumerate(keys)])
+    closed = 0
+    for grain in range(41, 60):
+        await harness.set_grain(grain)
+        await ClockCycles(dut.clk_i, STORE_DEPTH + 16)
+        want = sum(1 for n in range(len(keys)) if grain - 1 >= 50 + 2 * n + 2)
+        closed += len(await harness.read_log())
+        assert closed == want, f"ingest grain {grain}: {closed} entries closed, expected {want}"
+    dut._log.info("every entry closed by ingest's grain alone")
+
+    # An item in flight holds the retired grain
+    await harness.issue(value(dut.epoch_o))
+    await harness.events([keys[0] + (70, 0)])
+    await harness.set_grain(90)
+    await ClockCycles(dut.clk_i, 2 * STORE_DEPTH)
+    assert await apb.reg_read("LOG_LEVEL") == 0, "an entry closed while an item was in flight"
+    await harness.retire_all()
+    await ClockCycles(dut.clk_i, 2 * STORE_DEPTH)
+    assert await apb.reg_read("LOG_LEVEL") == 1, "the entry stayed open after the last item left"
+
+
+@cocotb.test()
+async def log_ingest_drops_counted(dut):
+    """Events that ingest's holders drop add to LOG_OVERFLOW and raise its interrupt."""
+    harness = await setup(dut)
+    apb = harness.apb
+    total = 0
+    for step in (1, 3, 2, 4):
+        await FallingEdge(dut.clk_i)
+        total += step
+        dut.event_lost_i.value = total
+        await ClockCycles(dut.clk_i, random.randint(1, 5))
+    await ClockCycles(dut.clk_i, 4)
+    assert await apb.reg_read("LOG_OVERFLOW") == total, "LOG_OVERFLOW misses ingest's drops"
+    status = await apb.reg_read("IRQ_STATUS")
+    assert status >> IRQ_LOG_OVERFLOW & 1, f"IRQ_STATUS {status:#x}"
+    await apb.reg_write("LOG_OVERFLOW", 0)
+    await apb.reg_write("IRQ_STATUS", 1 << IRQ_LOG_OVERFLOW)
+    await ClockCycles(dut.clk_i, 4)
+    assert await apb.reg_read("LOG_OVERFLOW") == 0, "a held count came back"
+    dut._log.info("%d dropped events counted", total)
 
 
 @cocotb.test()

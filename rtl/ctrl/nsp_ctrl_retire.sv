@@ -1,0 +1,76 @@
+// Retired grain of the error log
+
+`include "nsp_assert.svh"
+
+module nsp_ctrl_retire
+  import nsp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Items leaving nsp_cluster, with the grain of the latest one a cycle after its pulse
+    input epoch_pulse_t              retire_i,
+    input logic         [GrainW-1:0] item_grain_i,
+    input config_t                   config_i    [NumEpochs],
+
+    // Items in flight, and the first grain of ingest's latest round
+    input logic [NumEpochs-1:0] epoch_busy_i,
+    input logic [   GrainW-1:0] grain_i,
+
+    output logic [GrainW-1:0] retire_grain_o
+);
+
+  logic retired_q;
+  logic [EpochW-1:0] retired_epoch_q;
+  logic [GrainW-1:0] span_mask;
+  logic [GrainW-1:0] span_start;
+  logic idle;
+  logic [GrainW-1:0] idle_grain;
+  logic [GrainW-1:0] idle_ahead;
+  logic [GrainW-1:0] retire_grain_q;
+
+  // Wait a cycle for the cluster's item grain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_q <= 1'b0;
+      retired_epoch_q <= '0;
+    end else begin
+      retired_q <= retire_i.valid;
+      retired_epoch_q <= retire_i.epoch;
+    end
+  end
+
+  // Round the item grain down to its packet span
+  always_comb begin
+    unique case (config_i[retired_epoch_q].span)
+      Span16:  span_mask = ~GrainW'(1);
+      Span32:  span_mask = ~GrainW'(3);
+      default: span_mask = '1;
+    endcase
+  end
+
+  assign span_start = item_grain_i & span_mask;
+
+  // Follow ingest's round while no item is in flight. Round g has started, so every earlier round
+  // has been released, and the grain before it is the oldest one that an item can still carry.
+  assign idle = (epoch_busy_i == '0) && !retire_i.valid && !retired_q;
+  assign idle_grain = grain_i - 1'b1;
+  assign idle_ahead = idle_grain - retire_grain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_grain_q <= '0;
+    end else if (retired_q) begin
+      retire_grain_q <= span_start;
+    end else if (idle && !idle_ahead[GrainW-1] && (idle_ahead != '0)) begin
+      retire_grain_q <= idle_grain;
+    end
+  end
+
+  assign retire_grain_o = retire_grain_q;
+
+  `NSP_ASSERT(RetiredItemTaken, retired_q |=> retire_grain_o == $past(span_start))
+  `NSP_ASSERT(HeldWhileBusy, epoch_busy_i != '0 && !retired_q |=> $stable(retire_grain_o))
+  `NSP_ASSERT_KNOWN(RetireGrainKnown, retire_grain_o)
+
+endmodule
