@@ -15,7 +15,9 @@ reported with beam 0.
 
 The events of every unit reach nsp_ctrl through one merge in ``nsp_top``,
 which takes one event a cycle in round robin and carries each event's span
-with it. Ingest's packet and tile events (``ErrCrc``, ``ErrHeader``,
+with it. Ingest holds one event for each of its five sources ahead of an
+eight-event queue. An event that finds its source's holder still full is
+dropped and added to ``LOG_OVERFLOW``, so no event is lost uncounted. Ingest's packet and tile events (``ErrCrc``, ``ErrHeader``,
 ``ErrLength``, ``ErrSeqJump``, ``ErrDuplicate``, ``ErrLate`` and ``ErrGap``)
 cover every grain of the packet span, so their span is P/8 - 1. Every other
 event covers one grain.
@@ -126,15 +128,20 @@ when:
 * its span, last grain minus first grain plus one, reaches
   ``LOG_SPAN_MAX``,
 * the retired grain passes its last grain by two, so no event can extend it
-  any more.
+  any more,
+* you write ``LOG_CLOSE``, which closes every open entry.
 
-The retired grain is the first grain of the group of four grains (grains 4k
-to 4k + 3) that holds the latest item to leave nsp_cluster. Within a packet
-span of 16 or 32 samples the items go beam by beam, so the grain of the items
-steps back at each beam change. The first grain of the four-grain group does
-not, because a packet span never crosses a group boundary. With a packet span
-of 8 an entry therefore closes up to three grains later than the items alone
-would allow.
+The retired grain is the first grain of the packet span of the latest item to
+leave nsp_cluster, taken with the packet span of that item's epoch. With a
+packet span of 8 it is the item's own grain. Within a packet span of 16 or 32
+samples the items go beam by beam and their grain steps back at each beam
+change, but the first grain of their span does not. While no item is in
+flight between ingest and the end of nsp_cluster, the retired grain follows
+ingest's grain counter instead and is one less than the first grain of
+ingest's latest round, as long as that is later than the retired grain
+already held. So entries keep closing while every beam is quarantined or off,
+and the entries of a run's last grains close once ingest's rounds pass them.
+When input stops altogether, write ``LOG_CLOSE`` to close the rest.
 
 Each detected error therefore lies in exactly one entry, and the entries of
 one key appear in grain order. The order between keys depends on timing.
@@ -205,10 +212,12 @@ Key 0 is the first pair's entry for beam 0.
      - Storage
    * - Reduced (4 beams)
      - 146
-     - 146 words of 144 bits in six fakeregfile_128x64 macros
+     - 146 words of 144 bits in six fakeregfile_128x64 macros, and the scan's
+       copy of 146 words of 72 bits
    * - Full (256 beams)
      - 8,210
-     - 8,210 words of 144 bits, about 1.2 Mbit
+     - 8,210 words of 144 bits, about 1.2 Mbit, and the scan's copy of 8,210
+       words of 72 bits, about 0.6 Mbit
 
 An entry holds its first and last grain, its span limit (the first grain plus
 ``LOG_SPAN_MAX`` minus one, fixed when it opens), its count and its detail,
@@ -220,7 +229,8 @@ An event whose pair is in neither table, or that gives a beam other than 0
 for a pair of the second table, is not kept. It is pushed at once as an entry
 of its own with a count of one.
 
-The store is pipelined for one event a cycle. The event is registered with
+The store takes one event in every cycle once it is initialized, and
+``error_ready_o`` is never held low for the store. The event is registered with
 its key, its last grain and its span limit, the key's entry is read, the word
 is registered and decoded, the entry is updated and the decision is
 registered, and the entry is written back in the next cycle while a closed
@@ -231,21 +241,35 @@ back-to-back events of one key are all counted.
 Closing scan
 ~~~~~~~~~~~~
 
-A scan reads one entry in every cycle that no event uses and pushes the
-entries that the second and third rules close, writing an empty entry in
-their place. It walks the keys in order. While events arrive in consecutive
-cycles, the store leaves one cycle in every eight to the scan and holds
-``error_ready_o`` low in it, so a full pass of the scan takes at most eight
-times the store size in cycles. An entry that the second or third rule closes
-therefore reaches the queue within 1,200 cycles in the reduced build and
-66,000 cycles in the full build, as long as the queue has room. The scan
-keeps an entry open while the queue has no room for it. An event of the key
-that meets a closed entry before the scan does pushes that entry itself and
-opens a new one.
+An event applies the first two rules itself. The closing scan applies the
+third rule and the ``LOG_CLOSE`` command. It reads a copy of every key's open
+flag and last grain, kept in a RAM of its own that the event pipeline writes
+with every entry it writes back. The scan reads one key in every cycle on the
+copy's own read port, in key order, and sends each key whose copy shows a
+closed entry to an eight-key close queue. A close queue entry enters the event
+pipeline in a cycle without an event, reads the whole entry and pushes it if
+it is still closed. So the scan never takes a cycle from the events.
 
-The scan reads are also the patrol scrub of the store. The scrub's store
-target is granted by the next scan read, and every scan read corrects a
-single-bit error and writes the corrected entry back.
+A closed entry waits for one pass of the scan, at most the store size in
+cycles (146 in the reduced build, 8,210 in the full build), and then for the
+keys ahead of it in the close queue and for a cycle without an event. While
+events arrive in every cycle, it waits until they pause. The scan stops while
+the close queue has no room for the keys its reads in flight may send. An
+entry also stays open while the log queue has no room for it, and the next
+pass finds it again. An event of the key that meets a closed entry before the
+scan does pushes that entry itself and opens a new one.
+
+A write to ``LOG_CLOSE`` starts a pass from the first key in which every open
+entry is sent to the close queue. ``LOG_CLOSE`` reads 1 until the pass has
+ended and the close queue is empty. An entry that finds the log queue full in
+that pass stays open, so pop the log and write ``LOG_CLOSE`` again if
+``LOG_LEVEL`` reached 64. Events that arrive during the pass open new entries
+as usual.
+
+The patrol scrub of the store uses the same free cycles. The scrub's store
+target is granted in a cycle without an event and with an empty close queue,
+reads the next key's entry, corrects a single-bit error and writes the entry
+back.
 
 Store word errors
 ~~~~~~~~~~~~~~~~~
@@ -254,19 +278,25 @@ A correctable error in a store word is corrected and the entry written back.
 An uncorrectable error loses the entry. The store writes an empty entry in
 its place, and an event that found it opens a new entry. The loss is never
 silent. It is logged as ``ErrUncorrectable`` when an event found the word and
-as ``ErrScrubUncorrectable`` when the scan did, with unit ``UnitCtrl``, beam
-0, table 3 in detail bits 15:14 and the key in the bits below, so the counts
-of those entries add up to the number of store words lost. Correctable errors are logged
-the same way as ``ErrCorrectable`` and ``ErrScrubCorrectable``.
+as ``ErrScrubUncorrectable`` when the scrub or a close visit did, with unit
+``UnitCtrl``, beam 0, table 3 in detail bits 15:14 and the key in the bits
+below, so the counts of those entries add up to the number of store words
+lost. Correctable errors are logged the same way as ``ErrCorrectable`` and ``ErrScrubCorrectable``. A word error in
+the scan's copy sends the key to the close queue, and the visit rewrites the
+copy from the entry. It is not logged, because the copy holds nothing that
+the entry does not.
 
 Log queue
 ~~~~~~~~~
 
 The queue holds 64 entries and is read through the log registers. An entry
 that an event pushes while the queue is full is lost, its event count is
-added to ``LOG_OVERFLOW`` and the log-overflow interrupt is raised. Both
-follow the lost push by one cycle, so you see the count one cycle after the
-entry would have reached the queue. A clear of ``LOG_OVERFLOW`` in that cycle
+added to ``LOG_OVERFLOW`` and the log-overflow interrupt is raised. Events
+dropped in ingest's holders and internal events lost while one of their own
+kind waits are added and raise the interrupt the same way. The count of a
+lost entry follows the lost push by one cycle, so you see it one cycle after
+the entry would have reached the queue, and a drop in ingest reaches the
+count within four cycles. A clear of ``LOG_OVERFLOW`` in that cycle
 leaves the late count in the register. The log-not-empty interrupt is raised
 while the queue holds an entry.
 

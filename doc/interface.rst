@@ -364,8 +364,14 @@ Requests that meet
        first, then the command, then error events.
    * - A log entry closed while the log queue is full
      - An entry pushed by a new event is lost and its events are added to
-       ``LOG_OVERFLOW``. An entry closed by the scan stays open until there
-       is room.
+       ``LOG_OVERFLOW``. An entry closed by the scan or by ``LOG_CLOSE``
+       stays open until there is room.
+   * - An error event and a close visit of one log key
+     - The event goes first. The visit reads the entry as the event left it
+       and pushes it only if the retired grain still closes it.
+   * - ``LOG_CLOSE`` and error events of a key that it is closing
+     - An event taken before the pass visits the key joins the entry that
+       the pass pushes. A later event opens a new entry.
 
 Reset and initialization
 ************************

@@ -343,7 +343,12 @@ ignore writes.
      - LOG_OVERFLOW
      - WC
      - 0
-     - 31:0 events lost because the queue was full. Saturates at 0xFFFFFFFF.
+     - 31:0 events lost before they reached the queue. Saturates at 0xFFFFFFFF.
+   * - 0x0FC
+     - LOG_CLOSE
+     - W1S
+     - 0
+     - 0 writing a one closes every open log entry. Reads 1 until the closing pass has ended.
    * - 0x100
      - PLAN_ADDRESS
      - RW
@@ -581,7 +586,7 @@ sources set their status bit again after a clear if they are still high.
      - LOG_NOT_EMPTY, the error log queue holds an entry
      - Level
    * - 1
-     - LOG_OVERFLOW, an event was lost to a full queue
+     - LOG_OVERFLOW, an event was lost before it reached the queue
      - Event
    * - 2
      - RING_FAULT, the host ring is marked faulted
@@ -604,7 +609,10 @@ Error log
 
 The error log queue holds 64 coalesced entries, built as *Errors, beam states and configuration*
 describes. LOG_WORD0 to LOG_WORD3 show the oldest entry, and LOG_POP removes it. LOG_OVERFLOW
-counts the events of entries lost to a full queue. Errors found in the control unit's own RAMs are
+counts the events of entries lost to a full queue and the events dropped before they reached the
+log, in ingest's event holders or while an internal event of the same kind waited. Write LOG_CLOSE
+at the end of a run to push the entries that are still open, and read the queue once LOG_CLOSE
+reads 0. Errors found in the control unit's own RAMs are
 logged with unit 9 (ctrl), beam 0 and the grain at which they were found. Their detail holds the
 table in bits 15:14 (0 plan bank 0, 1 plan bank 1, 2 host mask, 3 the log's open-entry store)
 and the word address or store key in the low bits. For the host mask, bits 13:12 name the RAM (0 shadow, 1 bank 0, 2 bank 1). Such an error
@@ -669,18 +677,21 @@ valid to the cycle in which the answer is valid.
        cycle. It is not ready while the control unit initializes, while an event of its own (a RAM
        error or a stall) waits to be logged, in a cycle with a span report or a pending beam
        command, for a confirmed sequence jump while a prime walk runs or an earlier reaction is still
-       on its way to the beam states, and in the cycle that the error log leaves to its closing scan
-       after seven events in a row. A full queue drops and counts entries rather than stalling the
-       units.
+       on its way to the beam states. The error log itself takes an event in every cycle. A full
+       queue drops and counts entries rather than stalling the units.
    * - span_report_i
      - in
      - span_report_t from ingest, one cycle per finished span of a configured beam, with the beam,
        the span's first grain and the all-missing and complete flags.
    * - retire_grain_i
      - in
-     - Retired grain from nsp_cluster, the first grain of the four-grain group of the latest item
-       to leave it, as *Errors, beam states and configuration* defines it. The log closes an entry
-       when this grain passes the entry's last grain by two.
+     - Grain of the latest item to leave nsp_cluster, valid the cycle after its retire_i pulse.
+       The control unit rounds it down to the item's packet span to form the retired grain that
+       *Errors, beam states and configuration* defines.
+   * - event_lost_i
+     - in
+     - Running count of the events that ingest's event holders dropped, saturating at
+       0xFFFFFFFF. Each increase is added to LOG_OVERFLOW.
    * - scrub_req_o, scrub_answer_i
      - out, in
      - Patrol scrub bus, one request and scrub_answer_t per scrub_group_e, as described in *Errors,
