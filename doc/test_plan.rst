@@ -89,10 +89,14 @@ Tests
      - present
    * - ``test_fault[log_coalescing_random]``, ``[log_queue_overflow]``,
        ``[log_every_key]``, ``[log_events_every_cycle]``,
-       ``[log_store_word_errors]``
-     - Coalescing, closing rules, every key of the store open at once, the
-       scan bound under events every cycle, store word errors and a full
-       queue with ``LOG_OVERFLOW``
+       ``[log_store_word_errors]``, ``[log_close_command]``,
+       ``[log_retired_grain_exact]``, ``[log_retired_grain_idle]``,
+       ``[log_ingest_drops_counted]``
+     - Coalescing, closing rules, every key of the store open at once, an
+       event taken in every cycle with closed entries queued once the events
+       pause, store word errors, ``LOG_CLOSE``, the retired grain at packet
+       spans of 8, 16 and 32 and with no item in flight, and a full queue and
+       ingest's dropped events in ``LOG_OVERFLOW``
      - Error log
      - present
    * - ``test_fault[scrub_pacing]``, ``[scrub_repairs_mask_word]``
