@@ -380,9 +380,13 @@ one beam are all counted.
        stall detection off.
    * - Any other span of a searching beam
      - The stall count returns to zero.
-   * - Span of a quarantined beam
+   * - Span of a quarantined beam that ingest looked up in QUARANTINE
      - The grains still to serve drop by the span's grains. Once none are
        left, the first span that arrived whole rejoins the beam.
+   * - Span of a quarantined beam that ingest looked up before the
+       quarantine
+     - Nothing. The span was searched, so it does not count toward
+       ``QUAR_GRAINS``.
    * - ``ErrUncorrectable`` or ``ErrReadResponse`` of a searching beam
      - Counted for the beam in the current frame, which starts at every
        frame boundary. The event that finds ``ERR_LIMIT`` events already
@@ -400,7 +404,11 @@ one beam are all counted.
      - REJOIN, if the beam is quarantined.
 
 Entering quarantine loads ``QUAR_GRAINS`` as the grains to serve and raises
-the QUARANTINE interrupt. A beam that rejoins takes as its prime start the
+the QUARANTINE interrupt. A quarantine that arrives between ingest's lookup
+of a span and the span's report takes effect at the next span, so the
+quarantine lasts ``QUAR_GRAINS`` grains from its first quarantined span.
+Ingest always reports a beam's span before it looks the beam up for the next
+one. A beam that rejoins takes as its prime start the
 grain of the first span that ingest looks up after the rejoin, so its history
 starts exactly where its items start again. An event of a beam that is OFF or
 already quarantined changes nothing.

@@ -424,6 +424,7 @@ module nsp_ctrl
       .span_i(configs[epoch].span),
       .frame_tick_i(frame_tick_i),
       .report_i(span_report_i),
+      .query_i(beam_query_i),
       .command_i(beam_command),
       .event_valid_i(error_valid_i && !init_busy && log_ready && (!jump_event || jump_clear)),
       .event_ready_o(fault_ready),

@@ -20,8 +20,9 @@ module nsp_ctrl_fault
     input span_e              span_i,
     input logic               frame_tick_i,
 
-    // Span reports from ingest
+    // Span reports and beam lookups from ingest
     input span_report_t report_i,
+    input beam_query_t  query_i,
 
     // Host commands
     input beam_command_t command_i,
@@ -77,6 +78,7 @@ module nsp_ctrl_fault
     logic [GrainW-1:0] grain;
     logic              missing;
     logic              complete;
+    logic              served;
   } request_t;
 
   typedef struct packed {
@@ -133,6 +135,18 @@ module nsp_ctrl_fault
       && (event_i.kind == ErrUncorrectable || event_i.kind == ErrReadResponse);
   assign event_immediate = event_i.kind == ErrWriteResponse || event_i.kind == ErrRegion;
 
+  // Note the state that each beam's latest lookup saw. Ingest reports a span before it looks the
+  // beam up for the next span, so at a report this is the state of the span reported.
+  logic [MaxBeams-1:0] looked_quarantined_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      looked_quarantined_q <= '0;
+    end else if (query_i.valid) begin
+      looked_quarantined_q[query_i.beam] <= quarantined_i[query_i.beam];
+    end
+  end
+
   // Pick one request a cycle
   request_t request;
 
@@ -148,6 +162,7 @@ module nsp_ctrl_fault
       request.grain = report_i.grain;
       request.missing = report_i.missing;
       request.complete = report_i.complete;
+      request.served = looked_quarantined_q[report_i.beam];
     end else if (command_take) begin
       request.kind = (command_q.command == BeamCommandRelease) ? RequestRelease :
           (command_q.command == BeamCommandQuarantine) ? RequestQuarantine : RequestNone;
@@ -283,7 +298,9 @@ module nsp_ctrl_fault
       end
 
       RequestSpan: begin
-        if (is_quarantined) begin
+        if (is_quarantined && !s2_q.served) begin
+          next.stall = '0;
+        end else if (is_quarantined) begin
           next.stall  = '0;
           next.remain = remain_left[LimitW] ? '0 : remain_left[LimitW-1:0];
           do_rejoin   = (remain_left[LimitW] || remain_left == '0) && s2_q.complete;

@@ -408,6 +408,36 @@ async def stall_and_rejoin(dut):
 
 
 @cocotb.test()
+async def quarantine_serves_looked_up_spans(dut):
+    """A span that ingest looked up before the quarantine does not count toward QUAR_GRAINS,
+    although its report arrives after the quarantine."""
+    harness = await setup(dut)
+    model = BeamModel(MAX_BEAMS)
+    model.stall_grains, model.quar_grains = 0, 2
+    await configure(harness, model, 0b0011, 2)
+    for grain in range(10, 12):
+        for beam in (0, 1):
+            assert (await harness.query(beam, grain))[0] == PRIME
+            await harness.span(beam, grain, missing=False, complete=True)
+
+    # Beam 1's span of grain 12 is looked up, then a write error quarantines the beam
+    assert (await harness.query(1, 12))[0] == PRIME
+    await harness.events([(ERR_WRITE_RESPONSE, UNIT_MEM, 1, 12, 0)])
+    await ClockCycles(dut.clk_i, 8)
+    await harness.span(1, 12, missing=False, complete=True)
+
+    # It serves grains 13 and 14 and rejoins at 15
+    for grain in (13, 14):
+        assert (await harness.query(1, grain))[0] == QUARANTINE, \
+            f"beam 1 not quarantined at grain {grain}"
+        await harness.span(1, grain, missing=False, complete=True)
+        await ClockCycles(dut.clk_i, 8)
+    assert await harness.query(1, 15) == (REJOIN, 15), "beam 1 did not rejoin at grain 15"
+    assert (await harness.query(0, 15))[0] == PRIME, "beam 0 touched by beam 1's quarantine"
+    dut._log.info("quarantine from grain 13 served two grains and rejoined at grain 15")
+
+
+@cocotb.test()
 async def log_coalescing_random(dut):
     """Random event streams over 24 keys against the log model."""
     harness = await setup(dut)

@@ -30,6 +30,7 @@ FAULT_TESTS = [
     "jump_after_quarantine",
     "error_limit_burst",
     "stall_and_rejoin",
+    "quarantine_serves_looked_up_spans",
     "log_coalescing_random",
     "log_queue_overflow",
     "log_every_key",
