@@ -652,7 +652,8 @@ valid to the cycle in which the answer is valid.
        (beam_reply_t) 3 cycles later. One query can be made every cycle. A lookup port is used
        instead of arrays over all beams because a 256-beam build would otherwise route 9,000
        state and grain wires to ingest and hold the prime starts in flops. The prime starts sit in
-       a 256 x 32 RAM.
+       a 256 x 32 RAM. The fault reactions note whether each beam's latest lookup saw
+       QUARANTINE, to tell the spans that count toward QUAR_GRAINS.
    * - plan_read_i, plan_valid_o, plan_data_o, plan_poison_o
      - in, out
      - The transform engines read one plan entry (plan_read_t) and get it 3 cycles later, with
