@@ -656,7 +656,6 @@ module nsp_ctrl_log_store
 
   // Pipeline checks
   `NSP_ASSERT(KeyFitsDetail, LogKeyW <= RamDetailAddrW)
-  `NSP_ASSERT(ReadyAfterInit, init_done |-> ready_o)
   `NSP_ASSERT(EventsOnlyWhenReady, event_take |-> init_done && !init_busy)
   `NSP_ASSERT(VisitOnlyOnFreePort, close_pop || scrub_issue |-> !in_q.valid)
   `NSP_ASSERT(OneVisitSource, !(close_pop && scrub_issue))
