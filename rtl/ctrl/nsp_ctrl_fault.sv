@@ -20,9 +20,11 @@ module nsp_ctrl_fault
     input span_e              span_i,
     input logic               frame_tick_i,
 
-    // Span reports and beam lookups from ingest
+    // Span reports, and beam lookups of which the grain is not used here
     input span_report_t report_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input beam_query_t  query_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Host commands
     input beam_command_t command_i,
