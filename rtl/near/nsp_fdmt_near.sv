@@ -163,18 +163,32 @@ module nsp_fdmt_near
   logic [1:0][NearChannels-1:0][GrainSamples-1:0][ValueW-1:0] channel_value_q;
   logic [1:0][NearChannels-1:0][CountW-1:0] channel_count_q;
 
+  // Decode the write enable of every channel word. Each word has its own enable so that synthesis
+  // sees small registers instead of one write cell across the whole array.
   always_ff @(posedge clk_i) begin
-    if (beat_accept) begin
-      for (int unsigned lane = 0; lane < GroupChannels; lane++) begin
-        logic [5:0] channel;
-        channel = {in_data_i.group[0], 5'(lane)};
-        channel_value_q[load_half_q][channel][in_data_i.sample] <=
-            ValueW'(signed'(in_data_i.value[lane]));
-        if (in_data_i.sample == '0) begin
-          channel_count_q[load_half_q][channel] <= CountW'(in_data_i.weight[lane]);
-        end else begin
-          channel_count_q[load_half_q][channel] <= channel_count_q[load_half_q][channel]
-              + CountW'(in_data_i.weight[lane]);
+    for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned channel = 0; channel < NearChannels; channel++) begin
+        int unsigned lane;
+        logic write;
+        lane = channel % GroupChannels;
+        write = beat_accept && load_half_q == 1'(half)
+            && in_data_i.group[0] == 1'(channel / GroupChannels);
+
+        // Store the sample
+        for (int unsigned index = 0; index < GrainSamples; index++) begin
+          if (write && in_data_i.sample == LevelSampleW'(index)) begin
+            channel_value_q[half][channel][index] <= ValueW'(signed'(in_data_i.value[lane]));
+          end
+        end
+
+        // Count the valid samples
+        if (write) begin
+          if (in_data_i.sample == '0) begin
+            channel_count_q[half][channel] <= CountW'(in_data_i.weight[lane]);
+          end else begin
+            channel_count_q[half][channel] <= channel_count_q[half][channel]
+                + CountW'(in_data_i.weight[lane]);
+          end
         end
       end
     end
