@@ -53,7 +53,7 @@ module nsp_fdmt_near
   localparam int unsigned ScrubAddrW = $clog2(ScrubDepth);
   localparam int unsigned HistoryAddrW = $clog2(HistoryDepth);
   localparam int unsigned PositionAddrW = $clog2(PositionDepth);
-  localparam int unsigned Flight = 5;
+  localparam int unsigned Flight = 6;
   localparam int unsigned BeatCountW = 5;
 
   typedef struct packed {

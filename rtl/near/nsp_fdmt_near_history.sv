@@ -46,7 +46,7 @@ module nsp_fdmt_near_history
   localparam int unsigned QueueDepth = 32;
   localparam int unsigned QueueIndexW = $clog2(QueueDepth);
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
-  localparam int unsigned WriteStages = 4;
+  localparam int unsigned WriteStages = 5;
 
   // Write queue of single words
   word_write_t queue_q[QueueDepth];
@@ -161,6 +161,11 @@ module nsp_fdmt_near_history
   logic [Banks-1:0][BankAddrW-1:0] bank_addr;
   logic [Banks-1:0][SampleWordW-1:0] bank_wsample;
   logic [Banks-1:0][AuxW-1:0] bank_waux;
+  logic [Banks-1:0] bank_req_q;
+  logic [Banks-1:0] bank_write_q;
+  logic [Banks-1:0][BankAddrW-1:0] bank_addr_q;
+  logic [Banks-1:0][SampleWordW-1:0] bank_wsample_q;
+  logic [Banks-1:0][AuxW-1:0] bank_waux_q;
   logic [Banks-1:0][SampleWordW-1:0] bank_rsample;
   logic [Banks-1:0][AuxW-1:0] bank_raux;
   logic [Banks-1:0] bank_rpoison;
@@ -191,6 +196,25 @@ module nsp_fdmt_near_history
     end
   end
 
+  // Register the bank requests. The issue decision and the write select take most of a cycle, so
+  // the SECDED encoders and the macro pins start at these flops, and every read and write reaches
+  // its bank one cycle after the decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_req_q   <= '0;
+      bank_write_q <= '0;
+    end else begin
+      bank_req_q   <= bank_req;
+      bank_write_q <= bank_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bank_addr_q <= bank_addr;
+    bank_wsample_q <= bank_wsample;
+    bank_waux_q <= bank_waux;
+  end
+
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
     logic sample_poison;
     logic aux_poison;
@@ -212,10 +236,10 @@ module nsp_fdmt_near_history
         .rst_ni(rst_ni),
         .init_i(init_i),
         .init_done_o(bank_init_done[2*bank]),
-        .req_i(bank_req[bank]),
-        .write_i(bank_write[bank]),
-        .addr_i(bank_addr[bank]),
-        .wdata_i(bank_wsample[bank]),
+        .req_i(bank_req_q[bank]),
+        .write_i(bank_write_q[bank]),
+        .addr_i(bank_addr_q[bank]),
+        .wdata_i(bank_wsample_q[bank]),
         .gnt_o(gnt[0]),
         .rvalid_o(bank_rvalid[bank]),
         .rdata_o(bank_rsample[bank]),
@@ -236,10 +260,10 @@ module nsp_fdmt_near_history
         .rst_ni(rst_ni),
         .init_i(init_i),
         .init_done_o(bank_init_done[2*bank+1]),
-        .req_i(bank_req[bank]),
-        .write_i(bank_write[bank]),
-        .addr_i(bank_addr[bank]),
-        .wdata_i(bank_waux[bank]),
+        .req_i(bank_req_q[bank]),
+        .write_i(bank_write_q[bank]),
+        .addr_i(bank_addr_q[bank]),
+        .wdata_i(bank_waux_q[bank]),
         .gnt_o(gnt[1]),
         .rvalid_o(aux_rvalid),
         .rdata_o(bank_raux[bank]),
@@ -269,7 +293,7 @@ module nsp_fdmt_near_history
       end else begin
         inject_pending <= {
           inject_pending[1:0],
-          inject_armed && bank_req[bank] && !bank_write[bank] && bank_addr[bank] == inject_addr
+          inject_armed && bank_req_q[bank] && !bank_write_q[bank] && bank_addr_q[bank] == inject_addr
         };
       end
     end
@@ -288,7 +312,7 @@ module nsp_fdmt_near_history
     assign scrub_error_addr_o[2*bank] = sample_error_addr;
     assign scrub_error_addr_o[2*bank+1] = aux_error_addr;
 
-    `NSP_ASSERT(BankGranted, bank_req[bank] |-> &gnt)
+    `NSP_ASSERT(BankGranted, bank_req_q[bank] |-> &gnt)
     `NSP_ASSERT(CountAnswersWithSample, aux_rvalid == bank_rvalid[bank])
   end
 
@@ -296,13 +320,13 @@ module nsp_fdmt_near_history
 
   // Capture every word when its bank answers. A word issued d cycles before its token left the
   // issue stage answers d cycles early.
-  logic [3:1] capture_valid_q;
-  access_token_t capture_token_q[1:3];
-  logic [WindowWords-1:0][1:0] capture_age_q[1:3];
-  logic [WindowWords-1:0][SampleWordW-1:0] capture_sample_q[1:3];
-  logic [WindowWords-1:0][AuxW-1:0] capture_aux_q[1:3];
-  logic [WindowWords-1:0] capture_poison_q[1:3];
-  logic [WindowWords-1:0] capture_corrected_q[1:3];
+  logic [4:1] capture_valid_q;
+  access_token_t capture_token_q[1:4];
+  logic [WindowWords-1:0][1:0] capture_age_q[1:4];
+  logic [WindowWords-1:0][SampleWordW-1:0] capture_sample_q[2:4];
+  logic [WindowWords-1:0][AuxW-1:0] capture_aux_q[2:4];
+  logic [WindowWords-1:0] capture_poison_q[2:4];
+  logic [WindowWords-1:0] capture_corrected_q[2:4];
   logic [WindowWords-1:0][1:0] final_age;
 
   always_comb begin
@@ -315,61 +339,63 @@ module nsp_fdmt_near_history
     if (!rst_ni) begin
       capture_valid_q <= '0;
     end else begin
-      capture_valid_q <= {capture_valid_q[2:1], head_done};
+      capture_valid_q <= {capture_valid_q[3:1], head_done};
     end
   end
 
   always_ff @(posedge clk_i) begin
     capture_token_q[1] <= in_token_i;
     capture_age_q[1] <= final_age;
-    capture_sample_q[1] <= '0;
-    capture_aux_q[1] <= '0;
-    capture_poison_q[1] <= '0;
-    capture_corrected_q[1] <= '0;
-    for (int unsigned stage = 2; stage <= 3; stage++) begin
+    capture_sample_q[2] <= '0;
+    capture_aux_q[2] <= '0;
+    capture_poison_q[2] <= '0;
+    capture_corrected_q[2] <= '0;
+    for (int unsigned stage = 2; stage <= 4; stage++) begin
       capture_token_q[stage] <= capture_token_q[stage-1];
-      capture_age_q[stage] <= capture_age_q[stage-1];
+      capture_age_q[stage]   <= capture_age_q[stage-1];
+    end
+    for (int unsigned stage = 3; stage <= 4; stage++) begin
       capture_sample_q[stage] <= capture_sample_q[stage-1];
       capture_aux_q[stage] <= capture_aux_q[stage-1];
       capture_poison_q[stage] <= capture_poison_q[stage-1];
       capture_corrected_q[stage] <= capture_corrected_q[stage-1];
     end
 
-    // Words issued two cycles early answer while their token is in stage 1
+    // Words issued two cycles early answer while their token is in stage 2
     for (int unsigned word = 0; word < WindowWords; word++) begin
-      if (capture_age_q[1][word] == 2'd2) begin
-        capture_sample_q[2][word] <= bank_rsample[capture_token_q[1].read[word].bank];
-        capture_aux_q[2][word] <= bank_raux[capture_token_q[1].read[word].bank];
-        capture_poison_q[2][word] <= bank_rpoison[capture_token_q[1].read[word].bank];
-        capture_corrected_q[2][word] <= bank_corrected[capture_token_q[1].read[word].bank];
-      end
-      if (capture_age_q[2][word] == 2'd1) begin
+      if (capture_age_q[2][word] == 2'd2) begin
         capture_sample_q[3][word] <= bank_rsample[capture_token_q[2].read[word].bank];
         capture_aux_q[3][word] <= bank_raux[capture_token_q[2].read[word].bank];
         capture_poison_q[3][word] <= bank_rpoison[capture_token_q[2].read[word].bank];
         capture_corrected_q[3][word] <= bank_corrected[capture_token_q[2].read[word].bank];
       end
+      if (capture_age_q[3][word] == 2'd1) begin
+        capture_sample_q[4][word] <= bank_rsample[capture_token_q[3].read[word].bank];
+        capture_aux_q[4][word] <= bank_raux[capture_token_q[3].read[word].bank];
+        capture_poison_q[4][word] <= bank_rpoison[capture_token_q[3].read[word].bank];
+        capture_corrected_q[4][word] <= bank_corrected[capture_token_q[3].read[word].bank];
+      end
     end
   end
 
-  // Words issued with the token answer in stage 3
-  assign window_valid_o = capture_valid_q[3];
-  assign window_token_o = capture_token_q[3];
+  // Words issued with the token answer in stage 4
+  assign window_valid_o = capture_valid_q[4];
+  assign window_token_o = capture_token_q[4];
 
   always_comb begin
     for (int unsigned word = 0; word < WindowWords; word++) begin
-      if (capture_age_q[3][word] == 2'd0) begin
-        window_sample_o[word] = bank_rsample[capture_token_q[3].read[word].bank];
-        window_aux_o[word] = bank_raux[capture_token_q[3].read[word].bank];
-        window_poison_o[word] = capture_token_q[3].read[word].valid
-            && bank_rpoison[capture_token_q[3].read[word].bank];
-        window_corrected_o[word] = capture_token_q[3].read[word].valid
-            && bank_corrected[capture_token_q[3].read[word].bank];
+      if (capture_age_q[4][word] == 2'd0) begin
+        window_sample_o[word] = bank_rsample[capture_token_q[4].read[word].bank];
+        window_aux_o[word] = bank_raux[capture_token_q[4].read[word].bank];
+        window_poison_o[word] = capture_token_q[4].read[word].valid
+            && bank_rpoison[capture_token_q[4].read[word].bank];
+        window_corrected_o[word] = capture_token_q[4].read[word].valid
+            && bank_corrected[capture_token_q[4].read[word].bank];
       end else begin
-        window_sample_o[word] = capture_sample_q[3][word];
-        window_aux_o[word] = capture_aux_q[3][word];
-        window_poison_o[word] = capture_poison_q[3][word];
-        window_corrected_o[word] = capture_corrected_q[3][word];
+        window_sample_o[word] = capture_sample_q[4][word];
+        window_aux_o[word] = capture_aux_q[4][word];
+        window_poison_o[word] = capture_poison_q[4][word];
+        window_corrected_o[word] = capture_corrected_q[4][word];
       end
     end
   end
@@ -421,7 +447,7 @@ module nsp_fdmt_near_history
   `NSP_ASSERT(OneUserPerBank, (read_banks & write_banks) == '0)
   `NSP_ASSERT(
       WordAnswered,
-      capture_valid_q[3] && capture_token_q[3].read[0].valid && capture_age_q[3][0] == 2'd0 |-> bank_rvalid[capture_token_q[3].read[0].bank])
+      capture_valid_q[4] && capture_token_q[4].read[0].valid && capture_age_q[4][0] == 2'd0 |-> bank_rvalid[capture_token_q[4].read[0].bank])
   `NSP_ASSERT_KNOWN(IssueKnown, issue_o)
 
 endmodule

@@ -32,16 +32,18 @@ module nsp_fdmt_near_merge
   localparam int unsigned WindowSpan = WindowWords * WordSamples;
 
   // Align the current rows with the window
-  row_entry_t high2_q;
-  row_entry_t [PairRows-1:0] low2_q;
-  row_entry_t high3_q;
-  row_entry_t [PairRows-1:0] low3_q;
+  localparam int unsigned AlignStages = 3;
+
+  row_entry_t high_align_q[AlignStages];
+  row_entry_t [PairRows-1:0] low_align_q[AlignStages];
 
   always_ff @(posedge clk_i) begin
-    high2_q <= high_row_i;
-    low2_q  <= low_row_i;
-    high3_q <= high2_q;
-    low3_q  <= low2_q;
+    high_align_q[0] <= high_row_i;
+    low_align_q[0]  <= low_row_i;
+    for (int unsigned stage = 1; stage < AlignStages; stage++) begin
+      high_align_q[stage] <= high_align_q[stage-1];
+      low_align_q[stage]  <= low_align_q[stage-1];
+    end
   end
 
   // Register the window
@@ -66,8 +68,8 @@ module nsp_fdmt_near_merge
 
   always_ff @(posedge clk_i) begin
     token4_q  <= window_token_i;
-    high4_q   <= high3_q;
-    low4_q    <= low3_q;
+    high4_q   <= high_align_q[AlignStages-1];
+    low4_q    <= low_align_q[AlignStages-1];
     sample4_q <= window_sample_i;
     aux4_q    <= window_aux_i;
     poison4_q <= window_poison_i;
