@@ -107,22 +107,70 @@ mutants: venv $(filter test,$(MAKECMDGOALS))
 	@$(call timed,$@) $(PYTHON) dv/mutants/mutate.py run --jobs $(JOBS)
 
 # Synthesis to ASAP7 cells and slow-corner timing. SYNTH_BUILD=full takes the full build and
-# SYNTH_TOP=<module> one unit alone.
+# SYNTH_TOP=<module> one unit alone. nsp_top is synthesized unit by unit, SYNTH_JOBS units at a
+# time, and its top level is timed with the unit netlists linked in.
 SYNTH_BUILD ?= reduced
 SYNTH_TOP ?= nsp_top
+SYNTH_JOBS ?= 2
 SYNTH_OUT := build/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
-SYNTH_ENV := NSP_BUILD=$(SYNTH_BUILD) NSP_TOP=$(SYNTH_TOP) NSP_OUT=$(SYNTH_OUT)
+SYNTH_ENV := NSP_BUILD=$(SYNTH_BUILD) NSP_TOP=$(SYNTH_TOP)
+SYNTH_UNITS := u_near u_boxcar u_rfi u_far u_ctrl u_mem u_ingest u_cluster u_ladder u_cand
+SYNTH_SHARED := $(wildcard rtl/pkg/* rtl/common/*) syn/synth.tcl syn/constraints.sdc
+SYNTH_UNIT_SUMMARIES := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_OUT)/$(unit)/summary.txt)
+SYNTH_UNIT_NETLISTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_OUT)/$(unit)/nsp_top_$(unit)_buffered.v)
 
-.PHONY: synth
+# Synthesize, buffer and time one netlist in the folder given as $(1)
+synth_yosys = TERM=xterm $(SYNTH_ENV) NSP_OUT=$(1) $(2) yosys -q -l $(1)/synth.log -c syn/synth.tcl
+synth_buffer = $(SYNTH_ENV) NSP_OUT=$(1) $(2) openroad -no_splash -exit syn/buffer.tcl > $(1)/buffer.log
+synth_timing = $(SYNTH_ENV) NSP_OUT=$(1) $(2) sta -no_splash -exit syn/timing.tcl > $(1)/timing.log
+
+.PHONY: synth synth-block synth-units
+ifeq ($(SYNTH_TOP),nsp_top)
+synth:
+	@echo "synth: nsp_top unit by unit, $(SYNTH_JOBS) at a time"
+	@$(MAKE) --no-print-directory JOBS=$(SYNTH_JOBS) synth-units
+	@$(MAKE) --no-print-directory JOBS=1 synth-block
+	@cat $(SYNTH_OUT)/summary.txt
+else
 synth:
 	@mkdir -p $(SYNTH_OUT)
 	@echo "synth: yosys on $(SYNTH_TOP) of the $(SYNTH_BUILD) build, log in $(SYNTH_OUT)/synth.log"
-	TERM=xterm $(SYNTH_ENV) yosys -q -l $(SYNTH_OUT)/synth.log -c syn/synth.tcl
+	$(call synth_yosys,$(SYNTH_OUT))
 	@echo "synth: OpenROAD fanout buffering, log in $(SYNTH_OUT)/buffer.log"
-	set -o pipefail; $(SYNTH_ENV) openroad -no_splash -exit syn/buffer.tcl | tee $(SYNTH_OUT)/buffer.log
+	$(call synth_buffer,$(SYNTH_OUT))
 	@echo "synth: OpenSTA at the slow corner, log in $(SYNTH_OUT)/timing.log"
-	set -o pipefail; $(SYNTH_ENV) sta -no_splash -exit syn/timing.tcl | tee $(SYNTH_OUT)/timing.log
+	$(call synth_timing,$(SYNTH_OUT))
 	@cat $(SYNTH_OUT)/summary.txt
+endif
+
+synth-units: $(SYNTH_UNIT_SUMMARIES)
+
+# Rebuild a unit's netlist when its own folder in rtl/, the shared RTL or the synthesis script
+# changes, and its buffering and timing when the netlist or the constraints change
+.SECONDEXPANSION:
+unit_of = $(notdir $(@D))
+
+$(foreach unit,$(SYNTH_UNITS),$(SYNTH_OUT)/$(unit)/nsp_top_$(unit).v): \
+  $$(wildcard rtl/$$(patsubst u_%,%,$$(notdir $$(@D)))/*) $(SYNTH_SHARED)
+	@mkdir -p $(@D)
+	@echo "synth: yosys on unit $(unit_of), log in $(@D)/synth.log"
+	$(call synth_yosys,$(@D),NSP_UNIT=$(unit_of))
+
+$(SYNTH_UNIT_NETLISTS): %_buffered.v: %.v syn/buffer.tcl
+	@echo "synth: OpenROAD fanout buffering of unit $(unit_of), log in $(@D)/buffer.log"
+	$(call synth_buffer,$(@D),NSP_UNIT=$(unit_of))
+
+$(SYNTH_UNIT_SUMMARIES): $$(@D)/nsp_top_$$(notdir $$(@D))_buffered.v syn/timing.tcl
+	@echo "synth: OpenSTA on unit $(unit_of), log in $(@D)/timing.log"
+	$(call synth_timing,$(@D),NSP_UNIT=$(unit_of))
+	@echo "synth: unit $(unit_of) done"
+
+# Synthesize the top level around empty unit shells and time it with every unit netlist linked in
+synth-block:
+	@echo "synth: yosys on the top level of nsp_top, log in $(SYNTH_OUT)/synth.log"
+	$(call synth_yosys,$(SYNTH_OUT),NSP_SHELLS="$(SYNTH_UNITS)")
+	@echo "synth: OpenSTA on nsp_top with the unit netlists, log in $(SYNTH_OUT)/timing.log"
+	$(call synth_timing,$(SYNTH_OUT),NSP_UNIT_NETLISTS="$(SYNTH_UNIT_NETLISTS)")
 
 clean:
 	rm -rf build

@@ -2,6 +2,9 @@
 
 set top $::env(NSP_TOP)
 set out $::env(NSP_OUT)
+if {[info exists ::env(NSP_UNIT)]} {
+  set top ${top}_$::env(NSP_UNIT)
+}
 set platform $::env(FLOW_HOME)/platforms/asap7
 set macros [list fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 \
   fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46]

@@ -2,11 +2,24 @@
 
 set top $::env(NSP_TOP)
 set out $::env(NSP_OUT)
+set own $top
+if {[info exists ::env(NSP_UNIT)]} {
+  set own $::env(NSP_UNIT)
+  set top ${top}_$own
+}
 source syn/libraries.tcl
 
-# Link the netlist and apply the constraints
-puts "timing: linking $out/${top}_buffered.v"
-read_verilog $out/${top}_buffered.v
+# Link the netlist, or the top level with the buffered netlists of its units, and apply the
+# constraints. The top level's own logic is timed as Yosys maps it, because OpenROAD cannot buffer
+# it without loading the units whole.
+set netlists [list $out/${top}_buffered.v]
+if {[info exists ::env(NSP_UNIT_NETLISTS)]} {
+  set netlists [concat $::env(NSP_UNIT_NETLISTS) [list $out/$top.v]]
+}
+foreach netlist $netlists {
+  puts "timing: reading $netlist"
+  read_verilog $netlist
+}
 link_design $top
 read_sdc syn/constraints.sdc
 
@@ -27,22 +40,25 @@ foreach cell [get_cells -hierarchical *] {
   if {![regexp {^(DFF|ASYNC_DFF|fakeram|fakeregfile)} [get_property $cell ref_name]]} {
     continue
   }
-  set unit $top
+  set unit $own
   regexp {^(u_[a-z_]+)/} [get_full_name $cell] -> unit
   dict lappend endpoints $unit $cell
 }
 
-# Take each unit's cell area from the synthesis report
+# Take each unit's cell area from the synthesis reports beside the netlists
 set areas [dict create]
-set area_file [open $out/area.rpt r]
-foreach line [split [read $area_file] "\n"] {
-  if {[regexp {Chip area for module '\\?(\S+)': ([0-9.]+)} $line -> module area]} {
-    set unit $module
-    regexp {\$nsp_top\.(u_[a-z_]+)$} $module -> unit
-    dict set areas $unit [format "%.0f" $area]
+foreach netlist $netlists {
+  set area_file [open [file dirname $netlist]/area.rpt r]
+  foreach line [split [read $area_file] "\n"] {
+    if {[regexp {Chip area for module '\\?(\S+)': ([0-9.]+)} $line -> module area]} {
+      set unit $module
+      regexp {\$nsp_top\.(u_[a-z_]+)$} $module -> unit
+      regexp {^nsp_top_(u_[a-z_]+)$} $module -> unit
+      dict set areas $unit [format "%.0f" $area]
+    }
   }
+  close $area_file
 }
-close $area_file
 
 # Report the worst paths into each unit and count its failing endpoints
 set summary [open $out/summary.txt w]
