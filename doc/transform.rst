@@ -331,8 +331,8 @@ pipeline.
    * - 1,024, 1,024
      - 0
      - 7,146
-     - 4,091
-     - 14.0
+     - 4,116
+     - 13.9
    * - 1,024, 1,024
      - 1
      - 4,074
@@ -354,7 +354,7 @@ pipeline.
      - 327
      - 10.8
 
-Scaled by its 28,602 rows, a top-size level-0 item takes about 16,400
+Scaled by its 28,602 rows, a top-size level-0 item takes about 16,500
 cycles of its 75,000. **The engine misses the target of 16 row-samples a
 cycle.** Pairs form only within one visit, about 1.85 rows a token at level
 0, and at levels 1 and 2 a token's two rows use 8 and 4 of the 16 lanes.
