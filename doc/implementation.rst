@@ -5,8 +5,7 @@ Synthesis flow
 --------------
 
 You synthesize the block with ``make synth``. Yosys reads the RTL with its
-slang front end, keeps one module per unit of ``nsp_top`` and flattens
-everything inside a unit. The RAM wrappers instantiate the ASAP7 fakeram7 and
+slang front end and flattens everything inside a unit. The RAM wrappers instantiate the ASAP7 fakeram7 and
 fakeregfile macros, which synthesis reads as black boxes from the platform's
 Liberty files, so the behavioral models in ``rtl/common_sim.f`` are never
 synthesized. Generic synthesis maps adders to Kogge-Stone prefix trees and
@@ -21,7 +20,20 @@ OpenROAD buffers the netlist by fanout and gain and sizes up cells on failing
 paths, as the flow does before placement. OpenSTA then times the buffered
 netlist at the slow corner and writes its reports beside it. The run needs
 ``FLOW_HOME`` to point at the OpenROAD flow scripts, whose ASAP7 platform
-provides the cells and the macros.
+provides the cells and the macros. Yosys prints the time of every pass as it
+runs.
+
+The whole block is synthesized unit by unit. Each unit of ``nsp_top`` is taken
+with the parameters that it has there, then synthesized, buffered and timed
+alone in its own folder, ``SYNTH_JOBS`` units at a time. Yosys then
+synthesizes the top level's own logic (the reset synchronizer, the plan
+arbiter, the error merge and the configuration select) around empty shells of
+the units, and OpenSTA links the buffered unit netlists into it and times the
+block as one netlist. Paths between units are therefore timed as they are
+connected. The top level's own logic is timed as Yosys maps it, without
+buffering, because OpenROAD would have to load every unit to buffer it.
+A unit's folder is rebuilt only when a file in ``rtl/`` or a synthesis script
+has changed since its last run.
 
 .. list-table:: Make variables of ``make synth``
    :header-rows: 1
@@ -37,8 +49,14 @@ provides the cells and the macros.
      - ``nsp_top``
      - Module to synthesize. Give a unit's module name to synthesize that
        unit alone with the parameters of its package.
+   * - ``SYNTH_JOBS``
+     - ``2``
+     - Units of ``nsp_top`` synthesized at the same time
 
-The results go to ``build/synth/<build>/<top>/``.
+The results go to ``build/synth/<build>/<top>/``, and those of a unit of
+``nsp_top`` to ``build/synth/<build>/nsp_top/<instance>/``, where the unit's
+module is named ``nsp_top_<instance>``. There the top level's netlist is
+``nsp_top.v`` and has no buffered copy.
 
 .. list-table:: Files written by ``make synth``
    :header-rows: 1

@@ -169,20 +169,20 @@ module nsp_fdmt_near
     for (int unsigned half = 0; half < 2; half++) begin
       for (int unsigned channel = 0; channel < NearChannels; channel++) begin
         int unsigned lane;
-        logic write;
+        logic selected;
         lane = channel % GroupChannels;
-        write = beat_accept && load_half_q == 1'(half)
+        selected = beat_accept && load_half_q == 1'(half)
             && in_data_i.group[0] == 1'(channel / GroupChannels);
 
         // Store the sample
         for (int unsigned index = 0; index < GrainSamples; index++) begin
-          if (write && in_data_i.sample == LevelSampleW'(index)) begin
+          if (selected && in_data_i.sample == LevelSampleW'(index)) begin
             channel_value_q[half][channel][index] <= ValueW'(signed'(in_data_i.value[lane]));
           end
         end
 
         // Count the valid samples
-        if (write) begin
+        if (selected) begin
           if (in_data_i.sample == '0) begin
             channel_count_q[half][channel] <= CountW'(in_data_i.weight[lane]);
           end else begin
