@@ -5,15 +5,15 @@ Synthesis flow
 --------------
 
 You synthesize the block with ``make synth``. Yosys reads the RTL with its
-slang front end and flattens everything inside a unit. The RAM wrappers instantiate the ASAP7 fakeram7 and
-fakeregfile macros, which synthesis reads as black boxes from the platform's
-Liberty files, so the behavioral models in ``rtl/common_sim.f`` are never
-synthesized. Generic synthesis maps adders to Kogge-Stone prefix trees and
-skips the generic ABC pass. ABC then maps the logic to the RVT cells of the
-slow corner (SS, 0.63 V, 100 C) with the platform's list of cells not to use.
-Its delay target is 70% of the clock period, because ABC sees neither the flop
-timing nor the port delays, and with the whole period as its target it turns
-increments back into ripple chains.
+slang front end and flattens everything inside a unit. The RAM wrappers
+instantiate the ASAP7 fakeram7 and fakeregfile macros, which synthesis reads
+as black boxes from the platform's Liberty files, so the behavioral models
+in ``rtl/common_sim.f`` are never synthesized. Generic synthesis maps adders
+to Kogge-Stone prefix trees and skips the generic ABC pass. ABC then maps the
+logic to the RVT cells of the slow corner (SS, 0.63 V, 100 C) with the
+platform's list of cells not to use. Its delay target is 70% of the clock
+period, because ABC sees neither the flop timing nor the port delays, and with
+the whole period as its target it turns increments back into ripple chains.
 
 Synthesis leaves single gates that drive dozens of macro pins. Before timing,
 OpenROAD buffers the netlist by fanout and gain and sizes up cells on failing
@@ -32,8 +32,12 @@ the units, and OpenSTA links the buffered unit netlists into it and times the
 block as one netlist. Paths between units are therefore timed as they are
 connected. The top level's own logic is timed as Yosys maps it, without
 buffering, because OpenROAD would have to load every unit to buffer it.
-A unit's folder is rebuilt only when a file in ``rtl/`` or a synthesis script
-has changed since its last run.
+
+Make rebuilds a unit's netlist only when the unit's own folder in ``rtl/``,
+the packages, the common RTL, ``syn/synth.tcl`` or the constraints have
+changed, and its buffering and timing only when the netlist or their script
+has changed. Each step of a unit can also be made alone, for example
+``make build/synth/reduced/nsp_top/u_near/summary.txt``.
 
 .. list-table:: Make variables of ``make synth``
    :header-rows: 1
@@ -131,11 +135,18 @@ no figure.
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` (``SYNTH_TOP=nsp_top``, reduced build) was stopped by its
-100-minute limit. Yosys had finished coarse synthesis and was still in the
-generic optimization after the technology map, before cell mapping, so the
-block has no area or slack yet. You therefore have only the units synthesized
-alone.
+The whole reduced block has no figure yet. A ``make synth`` run
+(``SYNTH_TOP=nsp_top``, reduced build, ``SYNTH_JOBS=2``) was started with a
+100-minute limit and stopped after 31 minutes, because its nsp_boxcar unit was
+still in the generic optimization of fine synthesis and the run could not end
+before the results were due. By then nsp_fdmt_near and nsp_fdmt_far had been
+synthesized and nsp_rfi had been timed.
+
+The nsp_rfi unit of that run fails by 15.4 ps at 49 endpoints, on the
+collector path from ``grain_q`` to the lane's ``carry_q`` that the row below
+passes by 1.1 ps. Its output ``scrub_answer_o`` fails by 136.4 ps from the
+input ``scrub_req_i``, a path through the patrol scrub walk that only the
+whole block times with its real neighbour.
 
 Units of the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -244,13 +255,30 @@ port budgets are unchanged, and no timing exception was added.
      - The lane registers its configuration. The settings change only between
        channel groups, after the lane's pipeline has drained.
 
-Near and far engines
-~~~~~~~~~~~~~~~~~~~~
+Near engine
+~~~~~~~~~~~
 
-The near engine run (``make synth SYNTH_TOP=nsp_fdmt_near``) was stopped by its
-40-minute limit in the generic optimization of fine synthesis. The far engine
-fails, and its paths are listed below with the proposed fix. Neither unit was
-changed for timing here.
+Yosys used to stop short on nsp_fdmt_near because the engine wrote its two
+stage-0 channel buffers with the block half and the sample as indices into
+the whole array. Each of the 32 lanes then became a write cell across all
+16,384 sample bits, and the optimization passes, whose time grows with the
+square of a cell's width, did not finish. Every channel word now has its own
+decoded write enable, which is the same logic, and Yosys takes 20 minutes for
+the engine, half of them in ABC.
+
+The first netlist of the engine was stopped during setup repair, so it has no
+figure, but fanout buffering had already shown where it failed. Its worst
+paths ran from the head of the locate queue through the
+issue decision, the write-queue select, the RAM wrapper's port select and the
+SECDED encoder to the write-data and address pins of the history macros. The
+history now registers its bank requests, so reads and writes reach the banks
+one cycle after the decision. The cost is one more pipeline stage, which the
+*Near engine* section of the transform page accounts for.
+
+NEAR_RESULT
+
+The far engine fails, and its paths are listed below with the proposed fix.
+It was not changed for timing here.
 
 .. list-table:: Failing paths of the far engine (``make synth SYNTH_TOP=nsp_fdmt_far``)
    :header-rows: 1
@@ -325,9 +353,10 @@ Not run
 
 The following runs have no figure:
 
-* The whole reduced block, stopped by its 100-minute limit as described
-  above.
-* nsp_fdmt_near on the reduced build, stopped by its 40-minute limit.
+* The whole reduced block, stopped after 31 minutes as described above. Its
+  stitched timing of the linked unit netlists has therefore not run yet.
+* nsp_fdmt_far as a unit of ``nsp_top``, synthesized by that run but not
+  buffered or timed.
 * nsp_boxcar on either build.
 * The whole full build, and nsp_rfi, nsp_fdmt_near, nsp_fdmt_far and nsp_ctrl
   of the full build.
