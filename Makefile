@@ -164,6 +164,7 @@ $(SYNTH_UNIT_SUMMARIES): $$(@D)/nsp_top_$$(notdir $$(@D))_buffered.v syn/timing.
 	@echo "synth: OpenSTA on unit $(unit_of), log in $(@D)/timing.log"
 	$(call synth_timing,$(@D),NSP_UNIT=$(unit_of))
 	@echo "synth: unit $(unit_of) done"
+	@cat $@
 
 # Synthesize the top level around empty unit shells and time it with every unit netlist linked in
 synth-block:
