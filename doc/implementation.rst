@@ -176,10 +176,10 @@ Units of the reduced build
      - 249.7
      - 0
    * - nsp_fdmt_near
-     - ``make synth SYNTH_TOP=nsp_fdmt_near``
-     - Not finished
-     - 
-     - 
+     - ``make synth``, unit ``u_near``
+     - 715,363
+     - -144.7
+     - 3,388
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
      - 93,350
@@ -207,7 +207,8 @@ Units of the reduced build
      - 0
 
 The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near and nsp_fdmt_far rows
-were taken on the current RTL. nsp_ctrl met 600 MHz after its open-entry
+were taken on the current RTL, the nsp_fdmt_near row as described under
+*Near engine* below. nsp_ctrl met 600 MHz after its open-entry
 store moved to a key-indexed SRAM and its scrub word count took the grants a
 cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows
 were taken before the RAM wrappers took over the scrub walk and were not run
@@ -258,24 +259,55 @@ port budgets are unchanged, and no timing exception was added.
 Near engine
 ~~~~~~~~~~~
 
-Yosys used to stop short on nsp_fdmt_near because the engine wrote its two
-stage-0 channel buffers with the block half and the sample as indices into
-the whole array. Each of the 32 lanes then became a write cell across all
-16,384 sample bits, and the optimization passes, whose time grows with the
+Yosys did not finish nsp_fdmt_near in 40 minutes, because the engine wrote
+its two stage-0 channel buffers with the block half and the sample as indices
+into the whole array. Each of the 32 lanes then became a write cell across
+all 16,384 sample bits, and the optimization passes, whose time grows with the
 square of a cell's width, did not finish. Every channel word now has its own
 decoded write enable, which is the same logic, and Yosys takes 20 minutes for
 the engine, half of them in ABC.
 
 The first netlist of the engine was stopped during setup repair, so it has no
 figure, but fanout buffering had already shown where it failed. Its worst
-paths ran from the head of the locate queue through the
-issue decision, the write-queue select, the RAM wrapper's port select and the
-SECDED encoder to the write-data and address pins of the history macros. The
+paths ran from the head of the locate queue through the issue decision, the
+write-queue select, the RAM wrapper's port select and the SECDED encoder to
+the write-data and address pins of the history macros. The
 history now registers its bank requests, so reads and writes reach the banks
 one cycle after the decision. The cost is one more pipeline stage, which the
 *Near engine* section of the transform page accounts for.
 
-NEAR_RESULT
+After this change the engine still fails, as its row in the table above
+shows, while its outputs meet timing. The row comes from the ``u_near`` unit of a
+``make synth`` run (``SYNTH_TOP=nsp_top``, reduced build), whose folder was
+finished with ``make build/synth/reduced/nsp_top/u_near/summary.txt`` after
+the whole-block run had been stopped. The unit's logic and constraints are
+the same as with ``SYNTH_TOP=nsp_fdmt_near``. Two groups of paths remain, and
+neither has been changed yet.
+
+.. list-table:: Failing paths of the near engine
+   :header-rows: 1
+   :widths: 20 25 15 40
+
+   * - Start point
+     - End point
+     - Slack (ps)
+     - Logic between and proposed fix
+   * - ``flight_q`` of the rows in flight
+     - ``u_history.queue_count_q``, the bank request flops and the locate
+       queue
+     - -144.7
+     - The stage hazard compare of the head token, the start check of the
+       history, the bank choice of its three reads and of two queued writes,
+       and the queue pop. Compare the rows in flight with the token behind
+       the head one cycle early and register the result, so the issue cycle
+       holds only the bank choice.
+   * - ``u_merge.token4_q``
+     - ``u_merge.sum5_q``
+     - -144.3
+     - The lag and slot arithmetic of each row, the gather of the high half
+       from the window and the add to the low half. Form the lags and slot
+       selects from the window token before it is registered, so the stage
+       holds only the gather and the add.
 
 The far engine fails, and its paths are listed below with the proposed fix.
 It was not changed for timing here.
