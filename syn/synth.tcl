@@ -106,6 +106,7 @@ if {$unit ne ""} {
   foreach instance $shells {
     set module [dict get $unit_modules $instance]
     yosys rename $module [unit_name $top $instance]
+    yosys chtype -map $module [unit_name $top $instance]
     yosys blackbox [unit_name $top $instance]
   }
   puts "synth: top level with the shells [lsort $shells]"
