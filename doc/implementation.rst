@@ -143,8 +143,8 @@ before the results were due. By then nsp_fdmt_near and nsp_fdmt_far had been
 synthesized and nsp_rfi had been timed.
 
 The nsp_rfi unit of that run fails by 15.4 ps at 49 endpoints, on the
-collector path from ``grain_q`` to the lane's ``carry_q`` that the row below
-passes by 1.1 ps. Its output ``scrub_answer_o`` fails by 136.4 ps from the
+collector path from ``grain_q`` to the lane's ``carry_q`` that the unit's row
+below passes narrowly. Its output ``scrub_answer_o`` fails by 136.4 ps from the
 input ``scrub_req_i``, a path through the patrol scrub walk that only the
 whole block times with its real neighbour.
 
@@ -267,18 +267,18 @@ square of a cell's width, did not finish. Every channel word now has its own
 decoded write enable, which is the same logic, and Yosys takes 20 minutes for
 the engine, half of them in ABC.
 
-The first netlist of the engine was stopped during setup repair, so it has no
-figure, but fanout buffering had already shown where it failed. Its worst
-paths ran from the head of the locate queue through the issue decision, the
-write-queue select, the RAM wrapper's port select and the SECDED encoder to
-the write-data and address pins of the history macros. The
-history now registers its bank requests, so reads and writes reach the banks
-one cycle after the decision. The cost is one more pipeline stage, which the
-*Near engine* section of the transform page accounts for.
+The run on the engine's first netlist was stopped during setup repair, so it
+has no figure, but fanout buffering had already shown where it failed. Its
+worst paths ran from the head of the locate queue through the issue decision,
+the write-queue select, the RAM wrapper's port select and the SECDED encoder
+to the write-data and address pins of the history macros. The history now
+registers its bank requests, so reads and writes reach the banks one cycle
+after the decision. The cost is one more pipeline stage, which the *Near
+engine* section of the transform page accounts for.
 
 After this change the engine still fails, as its row in the table above
-shows, while its outputs meet timing. The row comes from the ``u_near`` unit of a
-``make synth`` run (``SYNTH_TOP=nsp_top``, reduced build), whose folder was
+shows, while its outputs meet timing. The row comes from the ``u_near`` unit
+of a ``make synth`` run (``SYNTH_TOP=nsp_top``, reduced build), whose folder was
 finished with ``make build/synth/reduced/nsp_top/u_near/summary.txt`` after
 the whole-block run had been stopped. The unit's logic and constraints are
 the same as with ``SYNTH_TOP=nsp_fdmt_near``. Two groups of paths remain, and
