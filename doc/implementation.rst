@@ -5,23 +5,39 @@ Synthesis flow
 --------------
 
 You synthesize the block with ``make synth``. Yosys reads the RTL with its
-slang front end, keeps one module per unit of ``nsp_top`` and flattens
-everything inside a unit. The RAM wrappers instantiate the ASAP7 fakeram7 and
-fakeregfile macros, which synthesis reads as black boxes from the platform's
-Liberty files, so the behavioral models in ``rtl/common_sim.f`` are never
-synthesized. Generic synthesis maps adders to Kogge-Stone prefix trees and
-skips the generic ABC pass. ABC then maps the logic to the RVT cells of the
-slow corner (SS, 0.63 V, 100 C) with the platform's list of cells not to use.
-Its delay target is 70% of the clock period, because ABC sees neither the flop
-timing nor the port delays, and with the whole period as its target it turns
-increments back into ripple chains.
+slang front end and flattens everything inside a unit. The RAM wrappers
+instantiate the ASAP7 fakeram7 and fakeregfile macros, which synthesis reads
+as black boxes from the platform's Liberty files, so the behavioral models
+in ``rtl/common_sim.f`` are never synthesized. Generic synthesis maps adders
+to Kogge-Stone prefix trees and skips the generic ABC pass. ABC then maps the
+logic to the RVT cells of the slow corner (SS, 0.63 V, 100 C) with the
+platform's list of cells not to use. Its delay target is 70% of the clock
+period, because ABC sees neither the flop timing nor the port delays, and with
+the whole period as its target it turns increments back into ripple chains.
 
 Synthesis leaves single gates that drive dozens of macro pins. Before timing,
 OpenROAD buffers the netlist by fanout and gain and sizes up cells on failing
 paths, as the flow does before placement. OpenSTA then times the buffered
 netlist at the slow corner and writes its reports beside it. The run needs
 ``FLOW_HOME`` to point at the OpenROAD flow scripts, whose ASAP7 platform
-provides the cells and the macros.
+provides the cells and the macros. Yosys prints the time of every pass as it
+runs.
+
+The whole block is synthesized unit by unit. Each unit of ``nsp_top`` is taken
+with the parameters that it has there, then synthesized, buffered and timed
+alone in its own folder, ``SYNTH_JOBS`` units at a time. Yosys then
+synthesizes the top level's own logic (the reset synchronizer, the plan
+arbiter, the error merge and the configuration select) around empty shells of
+the units, and OpenSTA links the buffered unit netlists into it and times the
+block as one netlist. Paths between units are therefore timed as they are
+connected. The top level's own logic is timed as Yosys maps it, without
+buffering, because OpenROAD would have to load every unit to buffer it.
+
+Make rebuilds a unit's netlist only when the unit's own folder in ``rtl/``,
+the packages, the common RTL, ``syn/synth.tcl`` or the constraints have
+changed, and its buffering and timing only when the netlist or their script
+has changed. Each step of a unit can also be made alone, for example
+``make build/synth/reduced/nsp_top/u_near/summary.txt``.
 
 .. list-table:: Make variables of ``make synth``
    :header-rows: 1
@@ -37,8 +53,14 @@ provides the cells and the macros.
      - ``nsp_top``
      - Module to synthesize. Give a unit's module name to synthesize that
        unit alone with the parameters of its package.
+   * - ``SYNTH_JOBS``
+     - ``2``
+     - Units of ``nsp_top`` synthesized at the same time
 
-The results go to ``build/synth/<build>/<top>/``.
+The results go to ``build/synth/<build>/<top>/``, and those of a unit of
+``nsp_top`` to ``build/synth/<build>/nsp_top/<instance>/``, where the unit's
+module is named ``nsp_top_<instance>``. There the top level's netlist is
+``nsp_top.v`` and has no buffered copy.
 
 .. list-table:: Files written by ``make synth``
    :header-rows: 1
@@ -113,11 +135,18 @@ no figure.
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` (``SYNTH_TOP=nsp_top``, reduced build) was stopped by its
-100-minute limit. Yosys had finished coarse synthesis and was still in the
-generic optimization after the technology map, before cell mapping, so the
-block has no area or slack yet. You therefore have only the units synthesized
-alone.
+The whole reduced block has no figure yet. A ``make synth`` run
+(``SYNTH_TOP=nsp_top``, reduced build, ``SYNTH_JOBS=2``) was started with a
+100-minute limit and stopped after 31 minutes, because its nsp_boxcar unit was
+still in the generic optimization of fine synthesis and the run could not end
+before the results were due. By then nsp_fdmt_near and nsp_fdmt_far had been
+synthesized and nsp_rfi had been timed.
+
+The nsp_rfi unit of that run fails by 15.4 ps at 49 endpoints, on the
+collector path from ``grain_q`` to the lane's ``carry_q`` that the unit's row
+below passes narrowly. Its output ``scrub_answer_o`` fails by 136.4 ps from the
+input ``scrub_req_i``, a path through the patrol scrub walk that only the
+whole block times with its real neighbour.
 
 Units of the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -147,10 +176,10 @@ Units of the reduced build
      - 249.7
      - 0
    * - nsp_fdmt_near
-     - ``make synth SYNTH_TOP=nsp_fdmt_near``
-     - Not finished
-     - 
-     - 
+     - ``make synth``, unit ``u_near``
+     - 715,363
+     - -144.7
+     - 3,388
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
      - 94,589
@@ -178,7 +207,8 @@ Units of the reduced build
      - 0
 
 The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near and nsp_fdmt_far rows
-were taken on the current RTL. nsp_ctrl met 600 MHz after its open-entry
+were taken on the current RTL, the nsp_fdmt_near row as described under
+*Near engine* below. nsp_ctrl met 600 MHz after its open-entry
 store moved to a key-indexed SRAM and its scrub word count took the grants a
 cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows
 were taken before the RAM wrappers took over the scrub walk and were not run
@@ -242,12 +272,58 @@ port budgets are unchanged, and no timing exception was added.
      - The plan index is registered in its own derive step, one cycle before
        the plan read.
 
-Near and far engines
-~~~~~~~~~~~~~~~~~~~~
+Near engine
+~~~~~~~~~~~
 
-The near engine run (``make synth SYNTH_TOP=nsp_fdmt_near``) was stopped by its
-40-minute limit in the generic optimization of fine synthesis, and the near
-engine was not changed for timing.
+Yosys did not finish nsp_fdmt_near in 40 minutes, because the engine wrote
+its two stage-0 channel buffers with the block half and the sample as indices
+into the whole array. Each of the 32 lanes then became a write cell across
+all 16,384 sample bits, and the optimization passes, whose time grows with the
+square of a cell's width, did not finish. Every channel word now has its own
+decoded write enable, which is the same logic, and Yosys takes 20 minutes for
+the engine, half of them in ABC.
+
+The run on the engine's first netlist was stopped during setup repair, so it
+has no figure, but fanout buffering had already shown where it failed. Its
+worst paths ran from the head of the locate queue through the issue decision,
+the write-queue select, the RAM wrapper's port select and the SECDED encoder
+to the write-data and address pins of the history macros. The history now
+registers its bank requests, so reads and writes reach the banks one cycle
+after the decision. The cost is one more pipeline stage, which the *Near
+engine* section of the transform page accounts for.
+
+After this change the engine still fails, as its row in the table above
+shows, while its outputs meet timing. The row comes from the ``u_near`` unit
+of a ``make synth`` run (``SYNTH_TOP=nsp_top``, reduced build), whose folder was
+finished with ``make build/synth/reduced/nsp_top/u_near/summary.txt`` after
+the whole-block run had been stopped. The unit's logic and constraints are
+the same as with ``SYNTH_TOP=nsp_fdmt_near``. Two groups of paths remain, and
+neither has been changed yet.
+
+.. list-table:: Failing paths of the near engine
+   :header-rows: 1
+   :widths: 20 25 15 40
+
+   * - Start point
+     - End point
+     - Slack (ps)
+     - Logic between and proposed fix
+   * - ``flight_q`` of the rows in flight
+     - ``u_history.queue_count_q``, the bank request flops and the locate
+       queue
+     - -144.7
+     - The stage hazard compare of the head token, the start check of the
+       history, the bank choice of its three reads and of two queued writes,
+       and the queue pop. Compare the rows in flight with the token behind
+       the head one cycle early and register the result, so the issue cycle
+       holds only the bank choice.
+   * - ``u_merge.token4_q``
+     - ``u_merge.sum5_q``
+     - -144.3
+     - The lag and slot arithmetic of each row, the gather of the high half
+       from the window and the add to the low half. Form the lags and slot
+       selects from the window token before it is registered, so the stage
+       holds only the gather and the add.
 
 The far engine meets 600 MHz. Before the fixes above, ``make synth
 SYNTH_TOP=nsp_fdmt_far`` gave 1,536 failing endpoints and 5 failing output
@@ -333,9 +409,10 @@ Not run
 
 The following runs have no figure:
 
-* The whole reduced block, stopped by its 100-minute limit as described
-  above.
-* nsp_fdmt_near on the reduced build, stopped by its 40-minute limit.
+* The whole reduced block, stopped after 31 minutes as described above. Its
+  stitched timing of the linked unit netlists has therefore not run yet.
+* nsp_fdmt_far as a unit of ``nsp_top``, synthesized by that run but not
+  buffered or timed.
 * nsp_boxcar on either build.
 * The whole full build, and nsp_rfi, nsp_fdmt_near, nsp_fdmt_far and nsp_ctrl
   of the full build.
