@@ -2,19 +2,30 @@
 
 import struct
 from collections import Counter
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 DESCRIPTOR_BYTES = 64
 SAMPLE_TIME_BITS = 35
 
 
+class Descriptor(bytes):
+    """A packed descriptor that keeps the floating-point S/N of its peak as snr_value, so a
+    test can hold the S/N field to the contract of *Search* and every other byte exactly."""
+
+    def __new__(cls, data, snr_value=None):
+        packed = super().__new__(cls, data)
+        packed.snr_value = snr_value
+        return packed
+
+
 def descriptor(candidate, sequence):
     """Pack a normal descriptor. Follows "Candidate descriptors" in the Search section."""
     flags = int(candidate.forced) | (int(candidate.flushed) << 1) | ((candidate.epoch & 3) << 4)
-    return struct.pack("<IBBHHBBIQIIQQII8x", sequence & 0xFFFF_FFFF, 0, candidate.level,
-                       candidate.beam, candidate.snr, candidate.width, flags, candidate.sweep,
-                       candidate.sample_time, candidate.sweep_low, candidate.sweep_high,
-                       candidate.time_low, candidate.time_high, candidate.hits, 0)
+    packed = struct.pack("<IBBHHBBIQIIQQII8x", sequence & 0xFFFF_FFFF, 0, candidate.level,
+                         candidate.beam, candidate.snr, candidate.width, flags, candidate.sweep,
+                         candidate.sample_time, candidate.sweep_low, candidate.sweep_high,
+                         candidate.time_low, candidate.time_high, candidate.hits, 0)
+    return Descriptor(packed, candidate.value)
 
 
 def overflow_descriptor(lost, sequence):
@@ -37,6 +48,7 @@ class TriggerRecord:
     snr: int
     dump_start: int
     dump_length: int
+    value: float = field(default=None, compare=False)
 
 
 class CandidateWriter:
@@ -88,7 +100,8 @@ class CandidateWriter:
         record = TriggerRecord(
             peak.beam, peak.level, peak.sweep, peak.time, peak.width, peak.snr,
             (peak.time - peak.sweep - config.dump_pre) % (1 << SAMPLE_TIME_BITS),
-            min(peak.sweep + config.dump_pre + config.dump_post + 1, self.dump_length_max))
+            min(peak.sweep + config.dump_pre + config.dump_post + 1, self.dump_length_max),
+            peak.value)
         self.last_trigger[peak.beam] = peak.time
         self.triggers.append(record)
         self._count(peak.beam, "CountTriggers")

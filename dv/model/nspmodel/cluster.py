@@ -19,6 +19,7 @@ class ClusterHit:
     sample: int
     width: int
     snr: int
+    value: float = field(default=None, compare=False)
 
     @property
     def sweep(self):
@@ -98,6 +99,7 @@ class Candidate:
     hits: int
     forced: bool = False
     flushed: bool = False
+    value: float = field(default=None, compare=False)
 
 
 @dataclass
@@ -194,4 +196,4 @@ class Clusterer:
         return Candidate(header.beam if beam is None else beam, peak.level, header.epoch,
                          peak.sweep, peak.time, peak.width, peak.snr, cluster.sweep_low,
                          cluster.sweep_high, cluster.time_low, cluster.time_high, cluster.hits,
-                         forced, flushed)
+                         forced, flushed, peak.value)

@@ -252,7 +252,7 @@ class Model:
         hits = self.boxcars[(beam, level)].step(grain, rows[first_row:], counts[first_row:])
         self.results.hits.append((header, hits))
         self._cluster(header, [ClusterHit(beam, level, hit.row, grain, hit.sample, hit.width,
-                                          hit.snr) for hit in hits])
+                                          hit.snr, hit.value) for hit in hits])
 
     def _cluster(self, header, hits):
         """Cluster one item's hits and write the candidates and triggers it makes."""

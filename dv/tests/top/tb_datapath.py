@@ -12,6 +12,7 @@ from nsptb.bench import Bench
 from nsptb.bringup import bring_up, wait_applied
 from nsptb.clocking import value_of
 from nsptb.monitors import HostRingReader, RowStreamMonitor
+from nsptb.outputs import descriptor_differences, raw_bytes, trigger_differences
 from nsptb.packets import PacketStream
 
 PLAN_BANK = 0
@@ -23,8 +24,6 @@ LEVELS = 3
 DRAIN_CYCLES = 2000
 PROGRESS_CYCLES = 5000
 HEADER_FIELDS = ("beam", "grain", "level", "epoch", "state", "prime_start", "flush")
-TRIGGER_FIELDS = ("beam", "level", "sweep", "sample_time", "width", "snr", "dump_start",
-                  "dump_length")
 RING_BASE = 0x0080_0000
 RING_SLOTS = 256
 DESCRIPTOR_BYTES = 64
@@ -284,22 +283,23 @@ async def run_case(dut, config, grains, seed, pulses=()):
 
 
 def check_descriptors(log, expected, seen):
-    """Compare the ring's descriptors with the model's, byte for byte."""
+    """Compare the ring's descriptors with the model's, the S/N within its contract and every
+    other field exactly."""
     log.info("host ring: %d descriptors, model %d", len(seen), len(expected))
     for index, (want, got) in enumerate(zip(expected, seen)):
-        got_bytes = got["raw"].to_bytes(DESCRIPTOR_BYTES, "little")
-        assert got_bytes == want, (f"descriptor {index} differs\n model {want.hex()}\n"
-                                   f" ring  {got_bytes.hex()}")
+        differences = descriptor_differences(want, got)
+        assert not differences, (f"descriptor {index} differs: {', '.join(differences)}\n"
+                                 f" model {bytes(want).hex()}\n ring  {raw_bytes(got).hex()}")
     assert len(seen) == len(expected), f"{len(seen)} descriptors, model {len(expected)}"
 
 
 def check_triggers(log, expected, seen):
-    """Compare the trigger port's records with the model's, field by field."""
+    """Compare the trigger port's records with the model's, the S/N within its contract and
+    every other field exactly."""
     log.info("trigger port: %d records, model %d", len(seen), len(expected))
     for index, (want, got) in enumerate(zip(expected, seen)):
-        for field in TRIGGER_FIELDS:
-            assert got[field] == getattr(want, field), \
-                (f"trigger {index} {field}: model {getattr(want, field)}, port {got[field]}")
+        differences = trigger_differences(want, got)
+        assert not differences, f"trigger {index} differs: {', '.join(differences)}"
     assert len(seen) == len(expected), f"{len(seen)} trigger records, model {len(expected)}"
 
 

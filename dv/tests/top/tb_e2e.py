@@ -15,6 +15,7 @@ from nsptb.bringup import (RESET_CHANNELS, RESET_SPAN, bring_up, commit, frame_p
 from nsptb.clocking import value_of
 from nsptb.counters import read_counter, read_counters
 from nsptb.monitors import HostRingReader, RowStreamMonitor
+from nsptb.outputs import descriptor_differences
 from nsptb.packets import PacketStream
 from tb_datapath import (DESCRIPTOR_BYTES, GRAIN_SAMPLES, NOISE_MEAN, NOISE_SIGMA,
                          RING_BASE, RING_SLOTS, ItemChecker, check_descriptors, check_triggers,
@@ -340,10 +341,11 @@ async def ring_fills_in_rfi_burst(dut):
     # Check sequence numbers, then the candidates against the model's in order
     sequences = [int.from_bytes(raw[:4], "little") for raw in written]
     assert sequences == list(range(len(written))), f"descriptor sequence numbers {sequences}"
-    expected = [raw[4:] for raw in results.descriptors]
+    expected = results.descriptors
     position = 0
     for index, raw in enumerate(normal):
-        while position < len(expected) and expected[position] != raw[4:]:
+        while position < len(expected) and descriptor_differences(expected[position], raw,
+                                                                  skip=("sequence",)):
             position += 1
         assert position < len(expected), \
             f"normal descriptor {index} is not among the model's candidates in order"

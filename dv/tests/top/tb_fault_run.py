@@ -1,7 +1,5 @@
 """Faulted runs at the top level"""
 
-import struct
-
 import cocotb
 import numpy as np
 
@@ -13,6 +11,7 @@ from nsptb.bringup import DATA_BASE, beam_stride, bring_up, frame_packet
 from nsptb.faultmemory import FaultMemory
 from nsptb.invariants import check_run, delivered_samples
 from nsptb.monitors import HostRingReader, RowStreamMonitor
+from nsptb.outputs import descriptor_differences, fields_of, trigger_differences
 from nsptb.packets import PacketStream
 from tb_datapath import BAND, NOISE_MEAN, NOISE_SIGMA, expected_items, run_config
 
@@ -27,12 +26,6 @@ REJOIN_BOUND = LARGEST_SWEEP + 64
 RING_BASE = 0x0080_0000
 RING_SLOTS = 256
 DESCRIPTOR_BYTES = 64
-DESCRIPTOR_FORMAT = "<IBBHHBBIQIIQQII8x"
-DESCRIPTOR_FIELDS = ("sequence", "type", "level", "beam", "snr", "width", "flags", "sweep",
-                     "sample_time", "sweep_low", "sweep_high", "time_low", "time_high", "hits",
-                     "lost")
-TRIGGER_FIELDS = ("beam", "level", "sweep", "sample_time", "width", "snr", "dump_start",
-                  "dump_length")
 PROGRESS_CYCLES = 20_000
 DRAIN_CYCLES = 3000
 STATE_POLL = 200
@@ -200,33 +193,40 @@ class FaultRun:
         return problems, entries
 
 
-def descriptors_of(raw_list, beams):
-    """Decode descriptors and keep those of the given beams, sequence numbers left out,
-    because they count every beam's candidates."""
-    result = []
-    for raw in raw_list:
-        fields = dict(zip(DESCRIPTOR_FIELDS, struct.unpack(DESCRIPTOR_FORMAT, raw)))
+def normal_of(descriptors, beams):
+    """Normal descriptors of the given beams, in ring order."""
+    kept = []
+    for descriptor in descriptors:
+        fields = fields_of(descriptor)
         if fields["type"] == 0 and fields["beam"] in beams:
-            fields.pop("sequence")
-            result.append(fields)
-    return result
+            kept.append(descriptor)
+    return kept
 
 
 def compare_outputs(run, results, beams):
-    """Candidates and triggers of the given beams against a model's results."""
+    """Candidates and triggers of the given beams against a model's results, S/N within its
+    contract and every other field exactly. Sequence numbers are left out, because they count
+    every beam's candidates."""
     problems = []
-    want = descriptors_of(results.descriptors, beams)
-    got = descriptors_of([descriptor["raw"].to_bytes(DESCRIPTOR_BYTES, "little")
-                          for descriptor in run.ring.descriptors], beams)
-    if want != got:
-        problems.append(f"candidates of beams {sorted(beams)}: ring {got}, model {want}")
-    want_triggers = [{field: getattr(record, field) for field in TRIGGER_FIELDS}
-                     for record in results.triggers if record.beam in beams]
-    got_triggers = [{field: record[field] for field in TRIGGER_FIELDS}
-                    for record in run.bench.triggers.records if record["beam"] in beams]
-    if want_triggers != got_triggers:
-        problems.append(f"triggers of beams {sorted(beams)}: port {got_triggers}, "
-                        f"model {want_triggers}")
+    want = normal_of(results.descriptors, beams)
+    got = normal_of(run.ring.descriptors, beams)
+    for index, (model, ring) in enumerate(zip(want, got)):
+        differences = descriptor_differences(model, ring, skip=("sequence",))
+        if differences:
+            problems.append(f"candidate {index} of beams {sorted(beams)}: "
+                            f"{', '.join(differences)}")
+    if len(want) != len(got):
+        problems.append(f"{len(got)} candidates of beams {sorted(beams)}, model {len(want)}")
+    want_triggers = [record for record in results.triggers if record.beam in beams]
+    got_triggers = [record for record in run.bench.triggers.records if record["beam"] in beams]
+    for index, (model, port) in enumerate(zip(want_triggers, got_triggers)):
+        differences = trigger_differences(model, port)
+        if differences:
+            problems.append(f"trigger {index} of beams {sorted(beams)}: "
+                            f"{', '.join(differences)}")
+    if len(want_triggers) != len(got_triggers):
+        problems.append(f"{len(got_triggers)} triggers of beams {sorted(beams)}, model "
+                        f"{len(want_triggers)}")
     run.log.info("beams %s: %d candidates and %d triggers, model %d and %d", sorted(beams),
                  len(got), len(got_triggers), len(want), len(want_triggers))
     return problems

@@ -26,18 +26,11 @@ def test_pulses_64_channels():
     run_datapath("pulses_64_channels")
 
 
-
 @pytest.mark.long
-@pytest.mark.xfail(strict=True, reason=(
-    "trigger 8 (beam 0, level 2, sweep 240, sample time 319) has S/N 662 where the model has "
-    "663, with every row, descriptor and other trigger equal"))
 def test_pulses_256_channels():
     run_datapath("pulses_256_channels")
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=True, reason=(
-    "descriptor 6 (beam 2, level 2, sweep 148, sample time 199) has S/N 1054 where the model has "
-    "1053, with every row and every other descriptor byte equal"))
 def test_pulses_1024_channels():
     run_datapath("pulses_1024_channels")
