@@ -287,7 +287,7 @@ Tests
    * - ``test_pulses_256_channels``, ``test_pulses_1024_channels``
      - As ``test_pulses_64_channels`` on four beams at D = 64, with pulses at
        the low end, the middle and the top of every level's sweep range. Long
-       cases and strict expected failures.
+       cases.
      - Review 4, row invariant
      - present
    * - ``test_top_latency``
@@ -394,10 +394,14 @@ Tests
        state and the log are back to their reset values.
      - Reset
      - present
-   * - ``test_top_commit_plan``
-     - Busy bank refusal under traffic
+   * - ``test_plan_bank_busy``
+     - Two beams of 64 channels on plan bank 0. Under traffic and again
+       after it, with the beams still enabled, ``STATUS.PLAN_BUSY`` shows
+       bank 0 only, every ``PLAN_DATA`` write to bank 0 returns PSLVERR and
+       leaves the entry as it was, and bank 1 takes the same writes. Every
+       row follows bank 0's plan.
      - Review 5
-     - planned
+     - present
    * - ``test_beam_disabled_with_open_cluster``,
        ``test_plain_commit_with_open_cluster``
      - A commit at a frame boundary while a pulse's cluster is open, one
@@ -437,10 +441,15 @@ Tests
        once.
      - Review 7, corner case
      - present
-   * - ``test_top_ring_faults``
-     - Ring SLVERR with retries and fault
+   * - ``test_ring_write_retry``
+     - One SLVERR on the first descriptor's slot with ``RING_RETRIES`` of 2,
+       while the host polls ``RING_WRITE_INDEX`` and reads every slot below
+       it at once. Rows, descriptors with their sequence numbers and triggers
+       against the model, no ring fault, no lost candidate, no quarantine, and
+       one ``ErrRingWrite`` entry with the candidate's beam and the slot as
+       detail. ``test_interrupts`` covers the fault after the last retry.
      - Review 8
-     - planned
+     - present
    * - ``test_reset_in_traffic_then_rerun``
      - Reset with items in flight and memory requests outstanding, quiet
        ports during the new initialization, then a new run from bring-up
@@ -457,10 +466,13 @@ Tests
      - Packet loss, duplicates, late packets, CRC and header errors and a
        stalled beam on two beams of 64 channels, brought up as *Geometry
        changes* describes. Accounting of every released sample, ingest
-       counters, the error log and every row grain against the model,
-       untouched beams against a clean run. ``test_startup`` checks the
-       counters that the bring-up packet leaves.
-       ``test_input_faults[bad_headers]`` is a strict expected failure.
+       counters and every row grain against the model, untouched beams
+       against a clean run. Four clean rounds follow the last fault, so
+       that the retired grain closes every entry, and the whole log must
+       then equal the model's coalesced entries. In
+       ``test_stall_quarantine`` the model of the beam states decides the
+       quarantine, the counters of both beams and the ``ErrStall`` entry.
+       ``test_startup`` checks the counters that the bring-up packet leaves.
      - Sample invariant, input faults
      - present
    * - ``test_deep_track_loss``
@@ -468,10 +480,15 @@ Tests
        row, every row grain against the model over 36 rounds. Long case.
      - Input faults
      - present
-   * - ``test_top_log_overflow``
-     - LOG_OVERFLOW count and interrupt at the top
-     - Interrupts
-     - planned
+   * - ``test_log_overflow``
+     - Every packet of two beams sent three times with ``LOG_SPAN_MAX`` of
+       1, so each duplicate is an entry of its own and 88 entries meet a
+       queue of 64 that the host does not read. The queued entries are the
+       first of each key in the model's order, ``LOG_OVERFLOW`` counts the
+       rest, and the LOG_OVERFLOW interrupt drives ``irq_o`` while enabled
+       and clears, as does the count.
+     - Interrupts, log queue full
+     - present
    * - ``test_top_sequence_jump``
      - One beam skips a sequence number, healthy beams see no gap or late
        drop
@@ -545,6 +562,11 @@ given as the window of grains it may be logged in.
        triggers sent plus hold-off and overflow counts equal trigger events.
    * - Ring order
      - The write index never passes a slot whose write was not acknowledged.
+   * - Outputs equal the model
+     - Descriptors and trigger records equal the model's field by field. The
+       S/N field must lie within the contract of *Search*, 0.2% plus one LSB
+       of the model's floating-point value for the same hit, and every other
+       field must be equal.
 
 Cover points
 ------------

@@ -27,6 +27,11 @@ INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountFlaggedReject", "Co
                    "CountFlaggedOff", "CountFlaggedQuar", "CountDuplicate", "CountLate",
                    "CountCrcFail", "CountHeaderFail", "CountDroppedOff")
 OVERFLOW_TYPE = 1
+PLAN_BANK_LSB = 16
+PLAN_INDEX_LSB = 2
+PLAN_WORDS = 4
+PLAN_ENTRY = 5
+PLAN_BUSY_LSB = 8
 RING_POLL_CYCLES = 500
 RING_IDLE_POLLS = 4
 LOST_OFFSET = 52
@@ -292,6 +297,71 @@ async def plan_bank_and_shift_commit(dut):
         prime_starts.append(await run.bench.registers.read("BEAM_PRIME_START"))
     assert prime_starts == [switch] * old.beams, \
         f"BEAM_PRIME_START {prime_starts}, expected grain {switch} for every beam"
+
+
+async def plan_writes_refused(registers, bank, entry, words):
+    """Write one plan entry word by word and return which words PSLVERR refused."""
+    await registers.write("PLAN_ADDRESS", bank << PLAN_BANK_LSB | entry << PLAN_INDEX_LSB)
+    refused = []
+    for word in words:
+        result = await registers.write("PLAN_DATA", word, expect_error=None)
+        refused.append(result.error)
+    return refused
+
+
+async def plan_entry(registers, bank, entry):
+    """Read the four words of one plan entry."""
+    await registers.write("PLAN_ADDRESS", bank << PLAN_BANK_LSB | entry << PLAN_INDEX_LSB)
+    return [await registers.read("PLAN_DATA") for _ in range(PLAN_WORDS)]
+
+
+async def plan_busy(registers):
+    return (await registers.read("STATUS")) >> PLAN_BUSY_LSB & 0x3
+
+
+@cocotb.test()
+async def plan_bank_busy(dut):
+    """Under traffic on plan bank 0, PLAN_DATA writes to bank 0 return PSLVERR and change
+    nothing, while bank 1 takes them. STATUS.PLAN_BUSY shows bank 0 busy during the traffic
+    and after it while the beams stay enabled, and every row follows bank 0's plan."""
+    config = run_config(2, 64, 64, seed=57)
+    grains = 6
+    run = Run(dut, config, grains, 57)
+    await run.bring_up()
+    run.model()
+    registers = run.bench.registers
+    problems = []
+
+    # Write both banks while the items of the first grains are in flight
+    await run.send(0, 3)
+    await run.wait_grain(1, 1)
+    for round_number, phase in enumerate(("under traffic", "after the traffic")):
+        busy = await plan_busy(registers)
+        stored = await plan_entry(registers, 0, PLAN_ENTRY)
+        refused = await plan_writes_refused(registers, 0, PLAN_ENTRY,
+                                            [~word & 0xFFFF_FFFF for word in stored])
+        kept = await plan_entry(registers, 0, PLAN_ENTRY)
+        pattern = [0x5A00_0000 | round_number << 8 | word for word in range(PLAN_WORDS)]
+        taken = await plan_writes_refused(registers, 1, PLAN_ENTRY, pattern)
+        loaded = await plan_entry(registers, 1, PLAN_ENTRY)
+        dut._log.info("%s: PLAN_BUSY 0b%02b, bank 0 writes refused %s, bank 1 writes refused "
+                      "%s", phase, busy, refused, taken)
+        if busy != 0b01:
+            problems.append(f"{phase}: STATUS.PLAN_BUSY 0b{busy:02b}, expected bank 0 only")
+        if refused != [True] * PLAN_WORDS:
+            problems.append(f"{phase}: bank 0 writes answered with PSLVERR {refused}")
+        if kept != stored:
+            problems.append(f"{phase}: bank 0 entry {PLAN_ENTRY} {kept}, before the writes "
+                            f"{stored}")
+        if taken != [False] * PLAN_WORDS or loaded != pattern:
+            problems.append(f"{phase}: bank 1 writes answered with PSLVERR {taken}, entry "
+                            f"{loaded}, written {pattern}")
+        if phase == "under traffic":
+            await run.send(3)
+            await run.check_rows()
+    for problem in problems:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
 @cocotb.test()

@@ -6,18 +6,23 @@ import cocotb
 
 from nspmodel import Model
 from nspmodel.config import GRAIN_SAMPLES, GROUP_CHANNELS, Config
+from nspmodel.errlog import LOG_SPAN_MAX, LogEvent, coalesce, ingest_events
+from nspmodel.faults import SpanReport, react
 from nsptb.bench import Bench
+from nsptb.clocking import value_of
 from nsptb.bringup import (RESET_CHANNELS, RESET_SPAN, bring_up, epoch_of, frame_packet,
                            wait_applied)
 from nsptb.counters import read_counters
+from nsptb.invariants import drain_log
 from nsptb.monitors import RowStreamMonitor
 from nsptb.packets import PacketStream
-from nsptb.svpackage import nsp_pkg
 from tb_datapath import ItemChecker, expected_items, run_config
 
 CHANNELS = 64
 DELAY = 64
 ROUNDS = 7
+CLOSE_ROUNDS = 4
+CLOSE_SCAN_CYCLES = 1200
 DEEP_ROUNDS = 36
 DEEP_SEQUENCE = 2
 FLUSH_TIMEOUT = 3000
@@ -29,9 +34,13 @@ INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountFlaggedReject", "Co
                    "CountFlaggedOff", "CountFlaggedQuar", "CountDuplicate", "CountLate",
                    "CountCrcFail", "CountHeaderFail", "CountDroppedOff")
 FLAGGED = ("CountFlaggedShort", "CountFlaggedOff", "CountFlaggedQuar")
-INGEST_UNIT = "UnitIngest"
 QUARANTINE_STATE = 3
 STALL_GRAINS = 4
+RESET_STALL_GRAINS = 8
+RESET_QUAR_GRAINS = 64
+LOG_QUEUE_ENTRIES = 64
+LOG_OVERFLOW_IRQ = 1
+IRQ_LAG = 4
 
 
 def find(packets, beam, group, sequence):
@@ -99,6 +108,17 @@ def stall_beam(first, last):
     return apply
 
 
+def repeat_packets(copies):
+    """Send every packet `copies` more times right after itself."""
+    def apply(stream, packets):
+        repeated = []
+        for packet in packets:
+            repeated.append(packet)
+            repeated += [stream._copy(packet, "duplicate") for _ in range(copies)]
+        return repeated
+    return apply
+
+
 def no_fault(stream, packets):
     """Send the clean packets as they are."""
     return packets
@@ -120,35 +140,52 @@ FAULTS = {
     "stalled_beam": stall_beam(2, 3),
     "stall_quarantine": stall_beam(1, 5),
     "deep_track_loss": lose_deep_packet,
+    "duplicate_burst": repeat_packets(2),
 }
 
 # Beams whose counters a fault changes; a header with a beam out of range is counted on beam 0
-COUNTED_ON = {"bad_headers": {0, 1}}
+COUNTED_ON = {"bad_headers": {0, 1}, "duplicate_burst": {0, 1}}
 
 
 class Run:
-    """One faulted run: its packets, the model of the faulted and of the clean run."""
+    """One faulted run: its packets, the model of the faulted and of the clean run.
 
-    def __init__(self, name, seed, rounds=ROUNDS):
+    Every run sends CLOSE_ROUNDS clean rounds after the last fault, so that nsp_cluster's
+    retired grain passes every error entry by two and the log holds all of them when the test
+    reads it."""
+
+    def __init__(self, name, seed, rounds=ROUNDS, stall_grains=RESET_STALL_GRAINS):
         self.name = name
-        self.rounds = rounds
+        self.rounds = rounds + CLOSE_ROUNDS
         self.config = run_config(2, CHANNELS, DELAY, seed)
         stream = PacketStream(beams=self.config.beams, channels=CHANNELS, span=self.config.span,
                               seed=seed)
-        clean = stream.ordered(rounds)
+        clean = stream.ordered(self.rounds)
         self.clean_packets = len(clean)
         self.clean_results = Model(self.config).run([words(packet) for packet in clean])
 
-        # Apply the fault, which changes some packets in place, and model the result
+        # Apply the fault, which changes some packets in place
         self.stream = stream
         self.packets = FAULTS[name](stream, list(clean))
         self.faults = Counter(fault for packet in clean for fault in packet.faults)
         self.faults.update(fault for packet in self.packets for fault in packet.faults
                            if fault == "duplicate")
-        self.faulted_model = Model(self.config)
+
+        # Model the beam states that the faulted spans cause, then the faulted run in them
+        searching = Model(self.config).run([words(packet) for packet in self.packets])
+        self.reactions = react(self.config, span_reports(searching.tiles), stall_grains,
+                               RESET_QUAR_GRAINS)
+        self.faulted_model = Model(self.config, state_changes=self.reactions.changes)
         self.faulted = self.faulted_model.run([words(packet) for packet in self.packets])
         self.touched = {1}
         self.counted = self.touched | COUNTED_ON.get(name, set())
+
+    def log_entries(self, span_max=LOG_SPAN_MAX):
+        """The model's log entries of the run: ingest's events and the stalls."""
+        events = ingest_events(self.faulted.events, self.config.grains_per_span)
+        events += [LogEvent("ErrStall", "UnitCtrl", beam, first, span, grains)
+                   for beam, first, span, grains in self.reactions.events]
+        return coalesce(events, span_max)
 
     def expected(self, beam):
         """Ingest counters of one beam in the faulted run."""
@@ -168,6 +205,16 @@ class Run:
 
 def words(packet):
     return [word for word, _ in packet.beats()]
+
+
+def span_reports(tiles):
+    """What ingest reports for each span of a run in which every beam searches: every tile
+    missing, or every tile arrived."""
+    present = {}
+    for tile in tiles:
+        present.setdefault((tile.sequence, tile.beam), []).append(bool(tile.present.any()))
+    return [SpanReport(beam, sequence, not any(arrived), all(arrived))
+            for (sequence, beam), arrived in sorted(present.items())]
 
 
 def released_tiles(run, counters):
@@ -279,20 +326,39 @@ def check_untouched_rows(run):
 
 
 def check_log(run, entries, overflow, log):
-    """The ingest entries of the log name the same kinds and beams as the model's events."""
-    package = nsp_pkg()
-    names = {value: name for name, value in package.enums["error_kind_e"].items()}
-    unit = package.constants[INGEST_UNIT]
-    seen = {(names.get(kind, kind), beam) for kind, source, beam, _, _ in entries
-            if source == unit}
-    expected = {(event.kind, event.beam) for event in run.faulted.events}
-    log.info("log: %d entries, overflow %d, ingest keys %s", len(entries), overflow, sorted(seen))
-    for kind, source, beam, detail, grain in entries:
-        log.info("log entry: kind %s unit %d beam %d grain %d detail 0x%x", names.get(kind, kind),
-                 source, beam, grain, detail)
-    if seen != expected and (overflow == 0 or not seen <= expected):
-        return [f"ingest log keys {sorted(seen)}, model {sorted(expected)}"]
-    return []
+    """The log holds exactly the model's entries, each key's entries in grain order."""
+    problems = []
+    if overflow:
+        problems.append(f"LOG_OVERFLOW is {overflow}")
+    expected = run.log_entries()
+    for entry in expected:
+        log.info("model log entry: %s", entry)
+    seen = [(entry.kind, entry.unit, entry.beam, entry.first, entry.last, entry.count,
+             entry.detail) for entry in entries]
+    wanted = [(entry.kind, entry.unit, entry.beam, entry.first, entry.last, entry.count,
+               entry.detail) for entry in expected]
+    missing = Counter(wanted) - Counter(seen)
+    extra = Counter(seen) - Counter(wanted)
+    for fields in sorted(missing, key=str):
+        problems.append(f"model entry not in the log: {fields}")
+    for fields in sorted(extra, key=str):
+        problems.append(f"log entry not in the model: {fields}")
+    by_key = {}
+    for fields in seen:
+        by_key.setdefault(fields[:3], []).append(fields[3])
+    for key, firsts in by_key.items():
+        if firsts != sorted(firsts):
+            problems.append(f"entries of {key} out of grain order: first grains {firsts}")
+    log.info("error log: %d entries, model %d, %d problems", len(entries), len(expected),
+             len(problems))
+    return problems
+
+
+async def closed_log(bench, run):
+    """Wait for the closing scan to push every entry that the retired grain closed, then
+    drain the log."""
+    await bench.clock.cycles(CLOSE_SCAN_CYCLES)
+    return await drain_log(bench)
 
 
 async def start(dut, run, seed, registers=(), cycle_limit=CYCLE_LIMIT):
@@ -361,7 +427,7 @@ async def fault_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT,
         values = await settled_counters(bench, run, baseline, tiles)
         problems += check_accounting(run, values, dut._log)
         problems += check_counters(run, values, dut._log)
-        entries, overflow = await read_log(bench)
+        entries, overflow = await closed_log(bench, run)
         problems += check_log(run, entries, overflow, dut._log)
     for problem in problems:
         dut._log.error("%s", problem)
@@ -436,16 +502,20 @@ async def stalled_beam(dut):
 
 @cocotb.test()
 async def stall_quarantine(dut):
-    """A stall of STALL_GRAINS grains quarantines the beam and is logged once, and the
-    released tiles are still all counted."""
+    """A stall of STALL_GRAINS grains quarantines the beam and is logged once, the counters
+    of both beams follow the model of the quarantine, and the released tiles are still all
+    counted."""
     seed = 21
-    run = Run("stall_quarantine", seed)
+    run = Run("stall_quarantine", seed, stall_grains=STALL_GRAINS)
+    assert run.reactions.events, "the model finds no stall, so the case tests nothing"
+    dut._log.info("model reactions: state changes %s, stalls %s", run.reactions.changes,
+                  run.reactions.events)
     bench, _, epoch, baseline, _ = await start(dut, run, seed,
                                                registers=[("STALL_GRAINS", STALL_GRAINS)])
     await send(bench, run, epoch)
     tiles = [run.tiles(beam) for beam in range(run.config.beams)]
     counters = await settled_counters(bench, run, baseline, tiles)
-    problems = []
+    problems = check_counters(run, counters, dut._log)
     tile = GROUP_CHANNELS * run.config.span
     for beam, values in counters.items():
         released = tile * values["CountReceived"] + values["CountFlaggedGap"] \
@@ -453,20 +523,16 @@ async def stall_quarantine(dut):
         if released != tile * tiles[beam]:
             problems.append(f"beam {beam}: {released} channel-samples received or flagged, "
                             f"{tile * tiles[beam]} released")
-    if counters[0] != run.expected(0):
-        problems.append(f"beam 0 counters {counters[0]} differ from a clean run")
 
-    # Check the quarantine and its log entry
+    # Check the quarantine and the whole log
     await bench.registers.write("BEAM_SELECT", 1)
     state = await bench.registers.read("BEAM_STATE")
-    entries, _ = await read_log(bench)
-    stalls = [entry for entry in entries if entry[0] == nsp_pkg().constants["ErrStall"]]
-    dut._log.info("beam 1 state %d after a stall of 5 grains against STALL_GRAINS %d, "
-                  "%d stall entries", state, STALL_GRAINS, len(stalls))
+    dut._log.info("beam 1 state %d after a stall of 5 grains against STALL_GRAINS %d", state,
+                  STALL_GRAINS)
     if state != QUARANTINE_STATE:
         problems.append(f"beam 1 state {state}, expected QUARANTINE")
-    if [entry[2] for entry in stalls] != [1]:
-        problems.append(f"stall entries {stalls}, expected one of beam 1")
+    entries, overflow = await closed_log(bench, run)
+    problems += check_log(run, entries, overflow, dut._log)
     for problem in problems:
         dut._log.error("%s", problem)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
@@ -485,3 +551,79 @@ async def deep_track_loss(dut):
         "the deepest level-2 row does not read the lost top-channel packet at its largest lag"
     await fault_case(dut, "deep_track_loss", rounds=DEEP_ROUNDS, cycle_limit=DEEP_CYCLE_LIMIT,
                      counters=False)
+
+
+@cocotb.test()
+async def log_overflow(dut):
+    """With LOG_SPAN_MAX of 1 every duplicate packet is an entry of its own, and more of them
+    arrive than the log queue holds while the host reads nothing. The queue keeps the first 64
+    entries of each key in order, LOG_OVERFLOW counts the events of the rest, and the
+    LOG_OVERFLOW interrupt is raised, drives irq_o while enabled and clears."""
+    seed = 21
+    run = Run("duplicate_burst", seed)
+    expected = run.log_entries(span_max=1)
+    lost = sum(entry.count for entry in expected) - LOG_QUEUE_ENTRIES
+    dut._log.info("model: %d entries of one event each, %d beyond the queue", len(expected),
+                  lost)
+    assert lost > 0, "the model's entries fit in the queue, so nothing overflows"
+    bench, _, epoch, baseline, _ = await start(dut, run, seed, registers=[("LOG_SPAN_MAX", 1)])
+    registers = bench.registers
+    await registers.write("IRQ_STATUS", 1 << LOG_OVERFLOW_IRQ)
+    await send(bench, run, epoch)
+    tiles = [run.tiles(beam) for beam in range(run.config.beams)]
+    counters = await settled_counters(bench, run, baseline, tiles)
+    problems = check_counters(run, counters, dut._log)
+
+    # Check the interrupt before the host touches the log
+    await bench.clock.cycles(CLOSE_SCAN_CYCLES)
+    for enabled in (False, True):
+        await registers.write("IRQ_ENABLE", int(enabled) << LOG_OVERFLOW_IRQ)
+        await bench.clock.cycles(IRQ_LAG)
+        status = await registers.read("IRQ_STATUS")
+        line = value_of(bench.dut.irq_o)
+        dut._log.info("IRQ_ENABLE.LOG_OVERFLOW %d: IRQ_STATUS 0x%02x, irq_o %s", enabled,
+                      status, line)
+        if not status >> LOG_OVERFLOW_IRQ & 1:
+            problems.append(f"IRQ_STATUS 0x{status:02x} without LOG_OVERFLOW after the overflow")
+        if line != int(enabled):
+            problems.append(f"irq_o {line} with LOG_OVERFLOW set and enable {int(enabled)}")
+
+    # Check the queue against the model, key by key in order
+    entries, overflow = await drain_log(bench)
+    dut._log.info("log queue: %d entries, LOG_OVERFLOW %d, model %d and %d", len(entries),
+                  overflow, LOG_QUEUE_ENTRIES, lost)
+    if len(entries) != LOG_QUEUE_ENTRIES:
+        problems.append(f"{len(entries)} entries queued, the queue holds {LOG_QUEUE_ENTRIES}")
+    if overflow != lost:
+        problems.append(f"LOG_OVERFLOW {overflow}, model {lost}")
+    model_keys, queued_keys = {}, {}
+    for entry in expected:
+        model_keys.setdefault(entry.key(), []).append(fields_of_entry(entry))
+    for entry in entries:
+        queued_keys.setdefault((entry.kind, entry.unit, entry.beam), []).append(
+            fields_of_entry(entry))
+    for key, queued in queued_keys.items():
+        if queued != model_keys.get(key, [])[:len(queued)]:
+            problems.append(f"entries of {key} {queued} are not the first of the model's "
+                            f"{model_keys.get(key, [])[:len(queued)]}")
+
+    # Clear the count and the interrupt
+    await registers.write("LOG_OVERFLOW", 0)
+    cleared = await registers.read("LOG_OVERFLOW")
+    await registers.write("IRQ_STATUS", 1 << LOG_OVERFLOW_IRQ)
+    await bench.clock.cycles(IRQ_LAG)
+    status = await registers.read("IRQ_STATUS")
+    line = value_of(bench.dut.irq_o)
+    dut._log.info("after the clears: LOG_OVERFLOW %d, IRQ_STATUS 0x%02x, irq_o %s", cleared,
+                  status, line)
+    if cleared:
+        problems.append(f"LOG_OVERFLOW {cleared} after a write")
+    if status >> LOG_OVERFLOW_IRQ & 1 or line:
+        problems.append(f"IRQ_STATUS 0x{status:02x} and irq_o {line} after the clear")
+    for problem in problems:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+def fields_of_entry(entry):
+    return (entry.first, entry.last, entry.count, entry.detail)

@@ -52,6 +52,10 @@ def test_plan_bank_and_shift_commit():
     run_e2e("plan_bank_and_shift_commit")
 
 
+def test_plan_bank_busy():
+    run_e2e("plan_bank_busy")
+
+
 def test_mode_change_while_draining():
     print(f"building nsp_top in {BUILD} and running tb_mode_change", flush=True)
     sources = file_list() + file_list("rtl/common_sim.f")

@@ -66,5 +66,9 @@ def test_interrupts():
     run_fault("tb_fault_irq", "interrupt_sources")
 
 
+def test_ring_write_retry():
+    run_fault("tb_fault_ring", "ring_write_retry")
+
+
 def test_reset_with_quarantine():
     run_fault("tb_fault_reset", "reset_with_quarantine")

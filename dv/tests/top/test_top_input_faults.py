@@ -8,20 +8,7 @@ from topbuild import HERE, file_list
 BUILD = "top_faults"
 
 # Cases that fail today, with the reason the check reports
-FAILURES = {
-    "bad_headers": ("the log is read as soon as the counters settle, while the ErrLength and "
-                    "ErrGap entries of beam 1 are still open, because a log entry closes only "
-                    "when the grain leaving nsp_cluster passes its last grain by two and the run "
-                    "sends no further grains"),
-    "stalled_beam": ("the log is read as soon as the counters settle, while the stalled beam's "
-                     "ErrGap entry is still open, because a log entry closes only when the grain "
-                     "leaving nsp_cluster passes its last grain by two and the run sends no "
-                     "further grains"),
-}
-
-STALL_LOG = ("the log is read as soon as the counters settle, while the ErrStall entry is still "
-             "open, because a log entry closes only when the grain leaving nsp_cluster passes its "
-             "last grain by two and the run sends no further grains")
+FAILURES = {}
 
 
 def run_faults(testcase):
@@ -49,9 +36,12 @@ def test_input_faults(fault):
     run_faults(fault)
 
 
-@pytest.mark.xfail(strict=True, reason=STALL_LOG)
 def test_stall_quarantine():
     run_faults("stall_quarantine")
+
+
+def test_log_overflow():
+    run_faults("log_overflow")
 
 
 # The deepest level-2 track spans 4D input samples, so the run needs 36 rounds

@@ -1,0 +1,79 @@
+"""Error log coalescing"""
+
+from dataclasses import dataclass
+
+COUNT_MAX = 0xFFFF
+LOG_SPAN_MAX = 16
+
+
+@dataclass(frozen=True)
+class LogEvent:
+    """One error event as a unit reports it to nsp_ctrl."""
+
+    kind: str
+    unit: str
+    beam: int
+    grain: int
+    span: int = 0
+    detail: int = 0
+
+
+@dataclass
+class Entry:
+    """One coalesced log entry as the log registers show it."""
+
+    kind: str
+    unit: str
+    beam: int
+    first: int
+    last: int
+    count: int
+    detail: int
+
+    def key(self):
+        return (self.kind, self.unit, self.beam)
+
+    def __str__(self):
+        return (f"{self.kind} {self.unit} beam {self.beam} grains {self.first} to {self.last} "
+                f"count {self.count} detail 0x{self.detail:04x}")
+
+
+def coalesce(events, span_max=LOG_SPAN_MAX):
+    """Entries of a run once every entry has closed, in the order they close.
+
+    Follows "Error log" in the Errors, beam states and configuration section. events are in
+    the order nsp_ctrl takes them. An event joins its key's open entry while its grain is at
+    most one past the entry's last grain, and an entry closes when its span reaches span_max
+    or a later event of its key opens a new entry. Entries still open at the end close as the
+    retired grain passes them, which orders keys only by timing, so compare the result as a
+    multiset."""
+    open_entries = {}
+    closed = []
+    for event in events:
+        key = (event.kind, event.unit, event.beam)
+        entry = open_entries.get(key)
+
+        # Push the open entry when the event lies past it
+        if entry is not None and event.grain > entry.last + 1:
+            closed.append(open_entries.pop(key))
+            entry = None
+
+        # Open or extend the key's entry
+        end = event.grain + event.span
+        if entry is None:
+            entry = Entry(event.kind, event.unit, event.beam, event.grain, end, 1, event.detail)
+            open_entries[key] = entry
+        else:
+            entry.last = max(entry.last, end)
+            entry.count = min(entry.count + 1, COUNT_MAX)
+
+        # Push an entry whose span reached the limit
+        if span_max and entry.last - entry.first + 1 >= span_max:
+            closed.append(open_entries.pop(key))
+    return closed + list(open_entries.values())
+
+
+def ingest_events(events, grains_per_span):
+    """LogEvents of the model's ingest events. A packet or tile event covers the packet span."""
+    return [LogEvent(event.kind, "UnitIngest", event.beam, event.grain, grains_per_span - 1,
+                     event.detail) for event in events]
