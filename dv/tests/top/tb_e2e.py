@@ -344,8 +344,8 @@ async def plan_bank_busy(dut):
         pattern = [0x5A00_0000 | round_number << 8 | word for word in range(PLAN_WORDS)]
         taken = await plan_writes_refused(registers, 1, PLAN_ENTRY, pattern)
         loaded = await plan_entry(registers, 1, PLAN_ENTRY)
-        dut._log.info("%s: PLAN_BUSY 0b%02b, bank 0 writes refused %s, bank 1 writes refused "
-                      "%s", phase, busy, refused, taken)
+        dut._log.info("%s: PLAN_BUSY 0b%s, bank 0 writes refused %s, bank 1 writes refused "
+                      "%s", phase, format(busy, "02b"), refused, taken)
         if busy != 0b01:
             problems.append(f"{phase}: STATUS.PLAN_BUSY 0b{busy:02b}, expected bank 0 only")
         if refused != [True] * PLAN_WORDS:

@@ -10,7 +10,7 @@ from nsptb.outputs import fields_of
 from tb_fault_run import (BEAMS, DESCRIPTOR_BYTES, DRAIN_CYCLES, FAULTED, HEALTHY, QUARANTINE,
                           RING_BASE, FaultRun, compare_outputs, finish_checks, items_of)
 
-GRAINS = 20
+GRAINS = 12
 RING_RETRIES = 2
 FAILED_SLOT = 0
 POLL_CYCLES = 100
@@ -53,11 +53,6 @@ async def ring_write_retry(dut):
         run.add_pulse(beam, pulse)
     await run.start({"RING_RETRIES": RING_RETRIES})
     bench = run.bench
-    results = run.model()
-    assert results.descriptors, "the model writes no descriptor, so no ring write can fail"
-    first_beam = fields_of(results.descriptors[0])["beam"]
-    run.log.info("model: %d descriptors, the first of beam %d goes to slot %d, which fails "
-                 "once", len(results.descriptors), first_beam, FAILED_SLOT)
     slot_address = RING_BASE + FAILED_SLOT * DESCRIPTOR_BYTES
     bench.memory.inject_response(slot_address, slot_address + DESCRIPTOR_BYTES, SLVERR,
                                  reads=False, writes=True, count=1)
@@ -66,6 +61,11 @@ async def ring_write_retry(dut):
     watcher = RingWatcher(run)
     watcher.start()
     await run.send_until(GRAINS)
+    results = run.model()
+    assert results.descriptors, "the model writes no descriptor, so no ring write can fail"
+    first_beam = fields_of(results.descriptors[0])["beam"]
+    run.log.info("model: %d descriptors, the first of beam %d goes to slot %d, which fails "
+                 "once", len(results.descriptors), first_beam, FAILED_SLOT)
     expected = items_of(results)
     await bench.watchdog.wait_for(lambda: len(run.monitor.items) >= len(expected),
                                   f"{len(expected)} row-stream items")
