@@ -407,7 +407,8 @@ Tests
      - A commit at a frame boundary while a pulse's cluster is open, one
        disabling the beam and one changing nothing but the epoch. Rows with
        the flush item, descriptors with the flushed candidate, and triggers
-       against the model. The disable case is a strict expected failure.
+       against the model, read once ``STATUS.EPOCH_BUSY`` shows no item in
+       flight.
      - Review 7
      - present
    * - ``test_mode_change_while_draining``
@@ -426,11 +427,13 @@ Tests
      - Nothing lost
      - present
    * - ``test_ring_fills_in_rfi_burst``
-     - A broadband burst at a low candidate threshold fills a ring of four
-       slots that the host reads only after the run. Consecutive sequence
-       numbers, normal descriptors in the model's order, written plus
-       ``CountCandOverflow`` equal to the model's candidates, at least one
-       dropped. A strict expected failure.
+     - A broadband burst fills a ring of four slots that the host reads
+       only after the run. Consecutive sequence numbers, normal descriptors
+       in the model's order, written plus ``CountCandOverflow`` equal to the
+       model's candidates, at least one dropped. The block may report a
+       window inside the S/N band of ``CAND_THRESHOLD`` or not, so the seed
+       and threshold are chosen so that the model finds no window in the
+       band, and the test checks this first.
      - Overflow, nothing lost
      - present
    * - ``test_quarantine_mode_change``
@@ -467,9 +470,9 @@ Tests
        stalled beam on two beams of 64 channels, brought up as *Geometry
        changes* describes. Accounting of every released sample, ingest
        counters and every row grain against the model, untouched beams
-       against a clean run. Four clean rounds follow the last fault, so
-       that the retired grain closes every entry, and the whole log must
-       then equal the model's coalesced entries. In
+       against a clean run. Every run ends at least three clean rounds
+       after its last fault, so that the retired grain closes every entry,
+       and the whole log must then equal the model's coalesced entries. In
        ``test_stall_quarantine`` the model of the beam states decides the
        quarantine, the counters of both beams and the ``ErrStall`` entry.
        ``test_startup`` checks the counters that the bring-up packet leaves.
@@ -482,7 +485,7 @@ Tests
      - present
    * - ``test_log_overflow``
      - Every packet of two beams sent three times with ``LOG_SPAN_MAX`` of
-       1, so each duplicate is an entry of its own and 88 entries meet a
+       1, so each duplicate is an entry of its own and 72 entries meet a
        queue of 64 that the host does not read. The queued entries are the
        first of each key in the model's order, ``LOG_OVERFLOW`` counts the
        rest, and the LOG_OVERFLOW interrupt drives ``irq_o`` while enabled

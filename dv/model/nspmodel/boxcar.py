@@ -54,6 +54,16 @@ def near_threshold(value, threshold_code):
     return low < threshold_code <= high
 
 
+def near_threshold_codes(value, threshold_code):
+    """near_threshold over an array of window values."""
+    lsb = 1.0 / (1 << SNR_FRACTION_BITS)
+    low = np.clip(np.floor((value * 0.998 - lsb) * (1 << SNR_FRACTION_BITS) + 0.5), 0,
+                  SNR_MAX_CODE)
+    high = np.clip(np.floor((value * 1.002 + lsb) * (1 << SNR_FRACTION_BITS) + 0.5), 0,
+                   SNR_MAX_CODE)
+    return (low < threshold_code) & (threshold_code <= high)
+
+
 def shift_round(value, shift):
     """(value + 2^(shift-1)) >>> shift, or value itself for a shift of 0."""
     if shift == 0:
@@ -79,11 +89,14 @@ class Boxcar:
     "Eligibility" and "Hits" in the Search section of the Novara-SPS
     specification. Rows are the level's searched rows, first_row to D - 1.
     Memory errors and the lost-prefix restart are not modelled, so every
-    read is good.
+    read is good. With inclusive set, a window whose S/N lies inside the
+    contract band around CAND_THRESHOLD is taken as reaching it, which is
+    the other outcome that the contract allows the RTL.
     """
 
-    def __init__(self, config, level, first_row, rows):
+    def __init__(self, config, level, first_row, rows, inclusive=False):
         self.config = config
+        self.inclusive = inclusive
         self.level = level
         self.samples = GRAIN_SAMPLES >> level
         self.first_row = first_row
@@ -161,7 +174,10 @@ class Boxcar:
                 value = (box - width * mean) / np.sqrt(np.where(scale > 0, scale, 1.0)) \
                     / np.sqrt(width)
                 code = np.clip(np.floor(value * (1 << SNR_FRACTION_BITS) + 0.5), 0, SNR_MAX_CODE)
-                better = searched & (code >= config.cand_threshold) & (code > best_code)
+                reached = code >= config.cand_threshold
+                if self.inclusive:
+                    reached |= near_threshold_codes(value, config.cand_threshold)
+                better = searched & reached & (code > best_code)
                 best_code = np.where(better, code, best_code)
                 best_width = np.where(better, index, best_width)
                 best_value = np.where(better, value, best_value)

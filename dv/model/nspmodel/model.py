@@ -52,10 +52,12 @@ class Model:
     the epoch slot given as epoch, or from a grain in epoch_changes on, the
     slot that it maps that grain to, as after a commit that changes only
     beam enables or thresholds that the model's configuration does not use.
+    With inclusive_threshold set, the boxcars take every window inside the
+    S/N contract band around CAND_THRESHOLD as a hit.
     """
 
     def __init__(self, config, plan=None, host_mask=None, prime_start=0, state_changes=None,
-                 epoch=0, epoch_changes=None):
+                 epoch=0, epoch_changes=None, inclusive_threshold=False):
         self.config = config
         self.epoch = epoch
         self.epoch_changes = sorted((epoch_changes or {}).items())
@@ -80,7 +82,8 @@ class Model:
             for level in range(NUM_LEVELS):
                 first_row = self.plan.level_low_row(level) if level else 0
                 self.boxcars[(beam, level)] = Boxcar(config, level, first_row,
-                                                     config.delay - first_row)
+                                                     config.delay - first_row,
+                                                     inclusive_threshold)
         self.clusterer = Clusterer(config)
         self.writer = CandidateWriter(config)
         self.results = Results()

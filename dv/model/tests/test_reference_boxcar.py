@@ -109,6 +109,29 @@ def test_hits_match_brute_force(level):
     assert len(found) > 10
 
 
+def test_inclusive_threshold_adds_only_band_hits():
+    rng = np.random.default_rng(30)
+    config = boxcar_config(cand_threshold=2 * 64)
+    rows, items = 12, 40
+    values = np.round(rng.normal(0, 8 * math.sqrt(8), size=(rows, items * 8))).astype(np.int64)
+    counts = np.full((rows, items), 64)
+    strict = Boxcar(config, 0, 0, rows)
+    inclusive = Boxcar(config, 0, 0, rows, inclusive=True)
+    added = 0
+    for item in range(items):
+        window = slice(item * 8, (item + 1) * 8)
+        exact = {(hit.row, hit.sample): hit for hit in
+                 strict.step(item, values[:, window], counts[:, item])}
+        wide = {(hit.row, hit.sample): hit for hit in
+                inclusive.step(item, values[:, window], counts[:, item])}
+        assert exact.keys() <= wide.keys()
+        for key in wide.keys() - exact.keys():
+            assert near_threshold(wide[key].value, config.cand_threshold)
+            added += 1
+    print(f"{added} windows inside the band added as hits")
+    assert added
+
+
 def test_noise_estimate_converges():
     rng = np.random.default_rng(20)
     config = boxcar_config(noise_shift=5, noise_var_seed=1 << 16, noise_mean_seed=0)

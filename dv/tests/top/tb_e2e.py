@@ -27,6 +27,7 @@ INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountFlaggedReject", "Co
                    "CountFlaggedOff", "CountFlaggedQuar", "CountDuplicate", "CountLate",
                    "CountCrcFail", "CountHeaderFail", "CountDroppedOff")
 OVERFLOW_TYPE = 1
+RING_SEED = 56
 PLAN_BANK_LSB = 16
 PLAN_INDEX_LSB = 2
 PLAN_WORDS = 4
@@ -34,6 +35,9 @@ PLAN_ENTRY = 5
 PLAN_BUSY_LSB = 8
 RING_POLL_CYCLES = 500
 RING_IDLE_POLLS = 4
+EPOCH_BUSY_LSB = 12
+EPOCH_BUSY_MASK = 0xF
+SETTLE_LIMIT = 200_000
 LOST_OFFSET = 52
 
 
@@ -123,6 +127,25 @@ class Run:
         self.dut._log.info("%d items match the model", checker.items)
         for line in self.bench.memory.report():
             self.dut._log.info("memory %s", line)
+
+    async def settle(self):
+        """Wait until no epoch has items in flight, then read the ring until it stays idle.
+
+        The boxcar and the cluster unit still hold items after the last row beat has passed
+        the monitor, so the ring and the candidate counters are read only once STATUS.EPOCH_BUSY
+        is clear."""
+        registers = self.bench.registers
+        start = self.bench.clock.cycle
+        while (await registers.read("STATUS")) >> EPOCH_BUSY_LSB & EPOCH_BUSY_MASK:
+            assert self.bench.clock.cycle - start < SETTLE_LIMIT, \
+                f"STATUS.EPOCH_BUSY still set {SETTLE_LIMIT} cycles after the last row"
+            await self.bench.clock.cycles(RING_POLL_CYCLES)
+        idle = 0
+        while idle < RING_IDLE_POLLS:
+            await self.bench.clock.cycles(RING_POLL_CYCLES)
+            idle = 0 if await self.ring.drain() else idle + 1
+        self.dut._log.info("no item in flight and the ring idle at cycle %d",
+                           self.bench.clock.cycle)
 
     async def ingest_counters(self):
         return await read_counters(self.bench.registers, INGEST_COUNTERS,
@@ -224,7 +247,7 @@ async def commit_with_open_clusters(dut, disable):
     await commit(run.bench)
     await run.send(switch - 2)
     await run.check_rows()
-    await run.ring.drain()
+    await run.settle()
     counts = await read_counters(run.bench.registers, ("CountCandidates", "CountTriggers"),
                                  range(config.beams))
     dut._log.info("candidate and trigger counters %s", counts)
@@ -364,33 +387,65 @@ async def plan_bank_busy(dut):
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
+def ring_order_problem(results, normal, dropped):
+    """Why the ring's normal descriptors and the dropped count do not fit a model run: the
+    descriptors must be the model's candidates in order, and written plus dropped must equal
+    the candidates closed. None when they fit."""
+    expected = results.descriptors
+    position = 0
+    for index, raw in enumerate(normal):
+        while position < len(expected) and descriptor_differences(expected[position], raw,
+                                                                  skip=("sequence",)):
+            position += 1
+        if position == len(expected):
+            return f"normal descriptor {index} is not among the model's candidates in order"
+        position += 1
+    if len(normal) + dropped != len(results.candidates):
+        return (f"{len(normal)} written and {dropped} dropped candidates, model "
+                f"{len(results.candidates)}")
+    return None
+
+
 @cocotb.test()
 async def ring_fills_in_rfi_burst(dut):
-    """A broadband RFI burst at a low candidate threshold fills a ring of four slots that
-    the host does not read. Every candidate is written in order or counted as dropped, and
-    the overflow descriptors carry the counts."""
-    config = search_config(2, 64, 64, seed=53, cand_threshold=4 * 64, link_sweep=1,
+    """A broadband RFI burst fills a ring of four slots that the host does not read. Every
+    candidate is written in order or counted as dropped, and the overflow descriptors carry
+    the counts.
+
+    The S/N contract lets the block report a window inside its band around CAND_THRESHOLD or
+    not, and the candidate count of a burst depends on every such window. The seed and the
+    threshold are therefore chosen so that no window of the run lies inside the band, which
+    the model checks before the run."""
+    config = search_config(2, 64, 64, seed=RING_SEED, cand_threshold=6 * 64, link_sweep=1,
                            link_time=1, link_width=0)
     grains = 16
     samples = grains * GRAIN_SAMPLES
-    rng = np.random.default_rng(53)
+    rng = np.random.default_rng(RING_SEED)
     sigma_units = rng.normal(0.0, 1.0, size=(config.beams, config.channels, samples))
     for start in range(36, samples - 16, 4):
         sigma_units[:, :24, start:start + 2] += 6.0
     power = np.clip(np.round(NOISE_MEAN + NOISE_SIGMA * sigma_units), 0, 65535)
-    run = Run(dut, config, grains, 53, power.astype(np.uint16), ring_slots=4)
+    run = Run(dut, config, grains, RING_SEED, power.astype(np.uint16), ring_slots=4)
     await run.bring_up()
     results = run.model()
-    dut._log.info("model: %d candidates in the burst, ring of %d slots", len(results.candidates),
-                  run.ring.slots)
+
+    # Check that no window lies inside the threshold band
+    packets = [build_packet(packet.beam, packet.first_channel, packet.sequence, packet.power)
+               for packet in run.packets]
+    inclusive = Model(config, plan=run.plan, epoch=run.epoch,
+                      inclusive_threshold=True).run(packets)
+    exact_hits = sum(len(hits) for _, hits in results.hits)
+    band_hits = sum(len(hits) for _, hits in inclusive.hits) - exact_hits
+    dut._log.info("model: %d hits and %d candidates in the burst, %d windows inside the "
+                  "threshold band, ring of %d slots", exact_hits, len(results.candidates),
+                  band_hits, run.ring.slots)
+    assert band_hits == 0, \
+        f"{band_hits} windows lie inside the S/N band of CAND_THRESHOLD, so the count is open"
     await run.send()
     await run.check_rows()
 
-    # Read the ring as the host would until nothing new arrives for several polls
-    idle = 0
-    while idle < RING_IDLE_POLLS:
-        await run.bench.clock.cycles(RING_POLL_CYCLES)
-        idle = 0 if await run.ring.drain() else idle + 1
+    # Read the ring as the host would once no item is in flight
+    await run.settle()
     dropped = await read_counter(run.bench.registers, "CountCandOverflow")
     written = [d["raw"].to_bytes(DESCRIPTOR_BYTES, "little") for d in run.ring.descriptors]
     normal = [raw for raw in written if raw[4] != OVERFLOW_TYPE]
@@ -411,19 +466,11 @@ async def ring_fills_in_rfi_burst(dut):
     # Check sequence numbers, then the candidates against the model's in order
     sequences = [int.from_bytes(raw[:4], "little") for raw in written]
     assert sequences == list(range(len(written))), f"descriptor sequence numbers {sequences}"
-    expected = results.descriptors
-    position = 0
-    for index, raw in enumerate(normal):
-        while position < len(expected) and descriptor_differences(expected[position], raw,
-                                                                  skip=("sequence",)):
-            position += 1
-        assert position < len(expected), \
-            f"normal descriptor {index} is not among the model's candidates in order"
-        position += 1
     assert dropped > 0, "no candidate was dropped, so the ring never filled"
-    assert len(normal) + dropped == len(results.candidates), \
-        (f"{len(normal)} written and {dropped} dropped candidates, model "
-         f"{len(results.candidates)}")
+    problem = ring_order_problem(results, normal, dropped)
+    assert problem is None, problem
+    dut._log.info("%d written and %d dropped candidates, as the model's %d in order",
+                  len(normal), dropped, len(results.candidates))
     assert reported <= dropped, f"overflow descriptors report {reported}, counter {dropped}"
 
 

@@ -21,7 +21,7 @@ from tb_datapath import ItemChecker, expected_items, run_config
 CHANNELS = 64
 DELAY = 64
 ROUNDS = 7
-CLOSE_ROUNDS = 4
+CLOSE_ROUNDS = 2
 CLOSE_SCAN_CYCLES = 1200
 DEEP_ROUNDS = 36
 DEEP_SEQUENCE = 2
@@ -150,9 +150,9 @@ COUNTED_ON = {"bad_headers": {0, 1}, "duplicate_burst": {0, 1}}
 class Run:
     """One faulted run: its packets, the model of the faulted and of the clean run.
 
-    Every run sends CLOSE_ROUNDS clean rounds after the last fault, so that nsp_cluster's
-    retired grain passes every error entry by two and the log holds all of them when the test
-    reads it."""
+    Every run sends CLOSE_ROUNDS further clean rounds, so that it ends at least three rounds
+    after its last fault. nsp_cluster's retired grain then passes every error entry by two,
+    and the log holds all of them when the test reads it."""
 
     def __init__(self, name, seed, rounds=ROUNDS, stall_grains=RESET_STALL_GRAINS):
         self.name = name

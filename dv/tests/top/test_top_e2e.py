@@ -1,7 +1,5 @@
 """nsp_top end to end under traffic"""
 
-import pytest
-
 import nsp_sim
 from topbuild import HERE, file_list
 
@@ -18,16 +16,10 @@ def test_trigger_backpressure():
     run_e2e("trigger_backpressure")
 
 
-@pytest.mark.xfail(strict=True, reason=(
-    "beam 0's pulse candidate is never written (CountCandidates 0 on beam 0 with its trigger "
-    "sent), while the model closes its cluster at grain 13, after beam 1's flush at grain 8"))
 def test_beam_disabled_with_open_cluster():
     run_e2e("beam_disabled_with_open_cluster")
 
 
-@pytest.mark.xfail(strict=True, reason=(
-    "19 candidates written and 208 counted in CountCandOverflow add up to 227, one more than "
-    "the 226 clusters that the model closes"))
 def test_ring_fills_in_rfi_burst():
     run_e2e("ring_fills_in_rfi_burst")
 
