@@ -369,8 +369,11 @@ Tests
    * - ``test_far_word_double_bit``
      - Two beams of 256 channels at D = 128. Two bits of one far-history
        beat of beam 1 are flipped on the read data channel. Beam 0's rows
-       equal the model, the error is logged once with beam 1, and only items
-       in the logged span lose count.
+       equal the model, the error is logged once with beam 1, an item in the
+       logged span loses count and no earlier item of beam 1 changes. The far
+       stages store their rows as history, so later items may change, but
+       only at a level that lost count in the span and never above the
+       model's count.
      - Corner case, poisoned beat
      - present
    * - ``test_scrub``

@@ -14,39 +14,58 @@ BEAT_BYTES = 64
 
 
 def poisoned_item_problems(expected, items, entry, log):
-    """Items of the faulted beam equal the model outside the logged grain span. Inside it,
-    no row count exceeds the model's, because a poisoned window contributes count 0, and at
-    least one row is lower."""
+    """Items of the faulted beam before the logged grain span equal the model, and inside it
+    at least one row has a lower count, because a poisoned window contributes count 0. An
+    earlier far stage's rows are stored as history, so later items of a level that lost count
+    in the span may lose count too. No row count ever exceeds the model's."""
     want = [item for item in expected if item["header"]["beam"] == FAULTED]
     got = [item for item in items if item["header"]["beam"] == FAULTED]
-    problems = []
-    lowered = 0
     if len(want) != len(got):
         return [f"{len(got)} items of beam {FAULTED}, model {len(want)}"]
-    outside = ([], [])
+    if entry is None:
+        return [f"no ErrUncorrectable entry of beam {FAULTED}"]
+    problems = []
+    before = ([], [])
+    lowered_levels = set()
+    later = []
     for model, design in zip(want, got):
-        grain = model["header"]["grain"]
-        if entry is not None and entry.covers(grain):
-            for row_want, row_got in zip(model["rows"], design["rows"]):
-                if row_got["count"] > row_want["count"]:
-                    problems.append(f"grain {grain} row {row_want['row']}: count "
-                                    f"{row_got['count']} above the model's {row_want['count']}")
-                lowered += row_got["count"] < row_want["count"]
-        else:
-            outside[0].append(model)
-            outside[1].append(design)
-    problems += compare_rows(outside[0], outside[1], {FAULTED}, log)
-    log.info("beam %d: %d rows with a lowered count inside the logged span", FAULTED, lowered)
-    if not lowered:
-        problems.append("no row of the faulted beam lost count to the poisoned word")
+        header = model["header"]
+        grain = header["grain"]
+        if grain < entry.first:
+            before[0].append(model)
+            before[1].append(design)
+            continue
+        lowered = 0
+        for row_want, row_got in zip(model["rows"], design["rows"]):
+            if row_got["count"] > row_want["count"]:
+                problems.append(f"grain {grain} level {header['level']} row {row_want['row']}: "
+                                f"count {row_got['count']} above the model's "
+                                f"{row_want['count']}")
+            lowered += row_got["count"] < row_want["count"]
+        if entry.covers(grain):
+            if lowered:
+                lowered_levels.add(header["level"])
+        elif compare_rows([model], [design], {FAULTED}, log):
+            later.append((grain, header["level"]))
+    problems += compare_rows(before[0], before[1], {FAULTED}, log)
+    log.info("beam %d: levels %s lost count inside the logged grains %d to %d, later items "
+             "that differ %s", FAULTED, sorted(lowered_levels), entry.first, entry.last, later)
+    if not lowered_levels:
+        problems.append(f"no item of beam {FAULTED} inside the logged grains {entry.first} to "
+                        f"{entry.last} lost count to the poisoned word")
+    for grain, level in later:
+        if level not in lowered_levels:
+            problems.append(f"beam {FAULTED} grain {grain} level {level} differs from the model "
+                            f"after the logged grains, at a level that lost no count in them")
     return problems
 
 
 @cocotb.test()
 async def far_word_double_bit(dut):
     """Flip two bits of one far-history beat of beam 1 on its way back from memory. The
-    healthy beam's rows stay those of the model, the error is logged once with beam 1 and its
-    grain, and only the items that read the word lose count."""
+    healthy beam's rows stay those of the model, the error is logged once with beam 1 and the
+    grain of the item that read the word, that item loses count, and no earlier item
+    changes."""
     run = FaultRun(dut, seed=91, grains=GRAINS, channels=CHANNELS, delay=DELAY, search=False)
     await run.start()
     low, high = run.region(FAULTED)
