@@ -23,6 +23,8 @@ DELAY = 64
 ROUNDS = 7
 CLOSE_ROUNDS = 2
 CLOSE_SCAN_CYCLES = 1200
+EPOCH_BUSY_LSB = 12
+EPOCH_BUSY_MASK = 0xF
 DEEP_ROUNDS = 36
 DEEP_SEQUENCE = 2
 FLUSH_TIMEOUT = 3000
@@ -355,9 +357,16 @@ def check_log(run, entries, overflow, log):
 
 
 async def closed_log(bench, run):
-    """Wait for the closing scan to push every entry that the retired grain closed, then
-    drain the log."""
+    """Wait until no item is in flight, so that the retired grain has reached the run's last
+    grain, and for the closing scan to push every entry it closed, then drain the log."""
+    start = bench.clock.cycle
+    while (await bench.registers.read("STATUS")) >> EPOCH_BUSY_LSB & EPOCH_BUSY_MASK:
+        assert bench.clock.cycle - start < SETTLE_LIMIT, \
+            f"STATUS.EPOCH_BUSY still set {SETTLE_LIMIT} cycles after the counters settled"
+        bench.watchdog.progress("items in flight")
+        await bench.clock.cycles(SETTLE_POLL)
     await bench.clock.cycles(CLOSE_SCAN_CYCLES)
+    bench.log.info("no item in flight at cycle %d, reading the log", bench.clock.cycle)
     return await drain_log(bench)
 
 
