@@ -7,7 +7,8 @@ from tb_fault_run import FAULTED, HEALTHY, FaultRun, finish_checks, items_of
 
 CHANNELS = 256
 DELAY = 128
-GRAINS = 6
+# The run goes on past the poisoned grain until nsp_cluster's retired grain closes its entry
+GRAINS = 10
 ARM_GRAIN = 2
 DOUBLE_BIT = (0, 1)
 BEAT_BYTES = 64
