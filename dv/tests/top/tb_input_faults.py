@@ -356,7 +356,7 @@ def check_log(run, entries, overflow, log):
     return problems
 
 
-async def closed_log(bench, run):
+async def closed_log(bench):
     """Wait until no item is in flight, so that the retired grain has reached the run's last
     grain, and for the closing scan to push every entry it closed, then drain the log."""
     start = bench.clock.cycle
@@ -436,7 +436,7 @@ async def fault_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT,
         values = await settled_counters(bench, run, baseline, tiles)
         problems += check_accounting(run, values, dut._log)
         problems += check_counters(run, values, dut._log)
-        entries, overflow = await closed_log(bench, run)
+        entries, overflow = await closed_log(bench)
         problems += check_log(run, entries, overflow, dut._log)
     for problem in problems:
         dut._log.error("%s", problem)
@@ -540,7 +540,7 @@ async def stall_quarantine(dut):
                   STALL_GRAINS)
     if state != QUARANTINE_STATE:
         problems.append(f"beam 1 state {state}, expected QUARANTINE")
-    entries, overflow = await closed_log(bench, run)
+    entries, overflow = await closed_log(bench)
     problems += check_log(run, entries, overflow, dut._log)
     for problem in problems:
         dut._log.error("%s", problem)
