@@ -15,6 +15,7 @@ from nsptb.bringup import (RESET_CHANNELS, RESET_SPAN, bring_up, commit, frame_p
 from nsptb.clocking import value_of
 from nsptb.counters import read_counter, read_counters
 from nsptb.monitors import HostRingReader, RowStreamMonitor
+from nsptb.outputs import descriptor_differences
 from nsptb.packets import PacketStream
 from tb_datapath import (DESCRIPTOR_BYTES, GRAIN_SAMPLES, NOISE_MEAN, NOISE_SIGMA,
                          RING_BASE, RING_SLOTS, ItemChecker, check_descriptors, check_triggers,
@@ -26,8 +27,17 @@ INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountFlaggedReject", "Co
                    "CountFlaggedOff", "CountFlaggedQuar", "CountDuplicate", "CountLate",
                    "CountCrcFail", "CountHeaderFail", "CountDroppedOff")
 OVERFLOW_TYPE = 1
+RING_SEED = 56
+PLAN_BANK_LSB = 16
+PLAN_INDEX_LSB = 2
+PLAN_WORDS = 4
+PLAN_ENTRY = 5
+PLAN_BUSY_LSB = 8
 RING_POLL_CYCLES = 500
 RING_IDLE_POLLS = 4
+EPOCH_BUSY_LSB = 12
+EPOCH_BUSY_MASK = 0xF
+SETTLE_LIMIT = 200_000
 LOST_OFFSET = 52
 
 
@@ -117,6 +127,25 @@ class Run:
         self.dut._log.info("%d items match the model", checker.items)
         for line in self.bench.memory.report():
             self.dut._log.info("memory %s", line)
+
+    async def settle(self):
+        """Wait until no epoch has items in flight, then read the ring until it stays idle.
+
+        The boxcar and the cluster unit still hold items after the last row beat has passed
+        the monitor, so the ring and the candidate counters are read only once STATUS.EPOCH_BUSY
+        is clear."""
+        registers = self.bench.registers
+        start = self.bench.clock.cycle
+        while (await registers.read("STATUS")) >> EPOCH_BUSY_LSB & EPOCH_BUSY_MASK:
+            assert self.bench.clock.cycle - start < SETTLE_LIMIT, \
+                f"STATUS.EPOCH_BUSY still set {SETTLE_LIMIT} cycles after the last row"
+            await self.bench.clock.cycles(RING_POLL_CYCLES)
+        idle = 0
+        while idle < RING_IDLE_POLLS:
+            await self.bench.clock.cycles(RING_POLL_CYCLES)
+            idle = 0 if await self.ring.drain() else idle + 1
+        self.dut._log.info("no item in flight and the ring idle at cycle %d",
+                           self.bench.clock.cycle)
 
     async def ingest_counters(self):
         return await read_counters(self.bench.registers, INGEST_COUNTERS,
@@ -218,7 +247,7 @@ async def commit_with_open_clusters(dut, disable):
     await commit(run.bench)
     await run.send(switch - 2)
     await run.check_rows()
-    await run.ring.drain()
+    await run.settle()
     counts = await read_counters(run.bench.registers, ("CountCandidates", "CountTriggers"),
                                  range(config.beams))
     dut._log.info("candidate and trigger counters %s", counts)
@@ -293,33 +322,130 @@ async def plan_bank_and_shift_commit(dut):
         f"BEAM_PRIME_START {prime_starts}, expected grain {switch} for every beam"
 
 
+async def plan_writes_refused(registers, bank, entry, words):
+    """Write one plan entry word by word and return which words PSLVERR refused."""
+    await registers.write("PLAN_ADDRESS", bank << PLAN_BANK_LSB | entry << PLAN_INDEX_LSB)
+    refused = []
+    for word in words:
+        result = await registers.write("PLAN_DATA", word, expect_error=None)
+        refused.append(result.error)
+    return refused
+
+
+async def plan_entry(registers, bank, entry):
+    """Read the four words of one plan entry."""
+    await registers.write("PLAN_ADDRESS", bank << PLAN_BANK_LSB | entry << PLAN_INDEX_LSB)
+    return [await registers.read("PLAN_DATA") for _ in range(PLAN_WORDS)]
+
+
+async def plan_busy(registers):
+    return (await registers.read("STATUS")) >> PLAN_BUSY_LSB & 0x3
+
+
+@cocotb.test()
+async def plan_bank_busy(dut):
+    """Under traffic on plan bank 0, PLAN_DATA writes to bank 0 return PSLVERR and change
+    nothing, while bank 1 takes them. STATUS.PLAN_BUSY shows bank 0 busy during the traffic
+    and after it while the beams stay enabled, and every row follows bank 0's plan."""
+    config = run_config(2, 64, 64, seed=57)
+    grains = 6
+    run = Run(dut, config, grains, 57)
+    await run.bring_up()
+    run.model()
+    registers = run.bench.registers
+    problems = []
+
+    # Write both banks while the items of the first grains are in flight
+    await run.send(0, 3)
+    await run.wait_grain(1, 1)
+    for round_number, phase in enumerate(("under traffic", "after the traffic")):
+        busy = await plan_busy(registers)
+        stored = await plan_entry(registers, 0, PLAN_ENTRY)
+        refused = await plan_writes_refused(registers, 0, PLAN_ENTRY,
+                                            [~word & 0xFFFF_FFFF for word in stored])
+        kept = await plan_entry(registers, 0, PLAN_ENTRY)
+        pattern = [0x5A00_0000 | round_number << 8 | word for word in range(PLAN_WORDS)]
+        taken = await plan_writes_refused(registers, 1, PLAN_ENTRY, pattern)
+        loaded = await plan_entry(registers, 1, PLAN_ENTRY)
+        dut._log.info("%s: PLAN_BUSY 0b%s, bank 0 writes refused %s, bank 1 writes refused "
+                      "%s", phase, format(busy, "02b"), refused, taken)
+        if busy != 0b01:
+            problems.append(f"{phase}: STATUS.PLAN_BUSY 0b{busy:02b}, expected bank 0 only")
+        if refused != [True] * PLAN_WORDS:
+            problems.append(f"{phase}: bank 0 writes answered with PSLVERR {refused}")
+        if kept != stored:
+            problems.append(f"{phase}: bank 0 entry {PLAN_ENTRY} {kept}, before the writes "
+                            f"{stored}")
+        if taken != [False] * PLAN_WORDS or loaded != pattern:
+            problems.append(f"{phase}: bank 1 writes answered with PSLVERR {taken}, entry "
+                            f"{loaded}, written {pattern}")
+        if phase == "under traffic":
+            await run.send(3)
+            await run.check_rows()
+    for problem in problems:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+def ring_order_problem(results, normal, dropped):
+    """Why the ring's normal descriptors and the dropped count do not fit a model run: the
+    descriptors must be the model's candidates in order, and written plus dropped must equal
+    the candidates closed. None when they fit."""
+    expected = results.descriptors
+    position = 0
+    for index, raw in enumerate(normal):
+        while position < len(expected) and descriptor_differences(expected[position], raw,
+                                                                  skip=("sequence",)):
+            position += 1
+        if position == len(expected):
+            return f"normal descriptor {index} is not among the model's candidates in order"
+        position += 1
+    if len(normal) + dropped != len(results.candidates):
+        return (f"{len(normal)} written and {dropped} dropped candidates, model "
+                f"{len(results.candidates)}")
+    return None
+
+
 @cocotb.test()
 async def ring_fills_in_rfi_burst(dut):
-    """A broadband RFI burst at a low candidate threshold fills a ring of four slots that
-    the host does not read. Every candidate is written in order or counted as dropped, and
-    the overflow descriptors carry the counts."""
-    config = search_config(2, 64, 64, seed=53, cand_threshold=4 * 64, link_sweep=1,
+    """A broadband RFI burst fills a ring of four slots that the host does not read. Every
+    candidate is written in order or counted as dropped, and the overflow descriptors carry
+    the counts.
+
+    The S/N contract lets the block report a window inside its band around CAND_THRESHOLD or
+    not, and the candidate count of a burst depends on every such window. The seed and the
+    threshold are therefore chosen so that no window of the run lies inside the band, which
+    the model checks before the run."""
+    config = search_config(2, 64, 64, seed=RING_SEED, cand_threshold=6 * 64, link_sweep=1,
                            link_time=1, link_width=0)
     grains = 16
     samples = grains * GRAIN_SAMPLES
-    rng = np.random.default_rng(53)
+    rng = np.random.default_rng(RING_SEED)
     sigma_units = rng.normal(0.0, 1.0, size=(config.beams, config.channels, samples))
     for start in range(36, samples - 16, 4):
         sigma_units[:, :24, start:start + 2] += 6.0
     power = np.clip(np.round(NOISE_MEAN + NOISE_SIGMA * sigma_units), 0, 65535)
-    run = Run(dut, config, grains, 53, power.astype(np.uint16), ring_slots=4)
+    run = Run(dut, config, grains, RING_SEED, power.astype(np.uint16), ring_slots=4)
     await run.bring_up()
     results = run.model()
-    dut._log.info("model: %d candidates in the burst, ring of %d slots", len(results.candidates),
-                  run.ring.slots)
+
+    # Check that no window lies inside the threshold band
+    packets = [build_packet(packet.beam, packet.first_channel, packet.sequence, packet.power)
+               for packet in run.packets]
+    inclusive = Model(config, plan=run.plan, epoch=run.epoch,
+                      inclusive_threshold=True).run(packets)
+    exact_hits = sum(len(hits) for _, hits in results.hits)
+    band_hits = sum(len(hits) for _, hits in inclusive.hits) - exact_hits
+    dut._log.info("model: %d hits and %d candidates in the burst, %d windows inside the "
+                  "threshold band, ring of %d slots", exact_hits, len(results.candidates),
+                  band_hits, run.ring.slots)
+    assert band_hits == 0, \
+        f"{band_hits} windows lie inside the S/N band of CAND_THRESHOLD, so the count is open"
     await run.send()
     await run.check_rows()
 
-    # Read the ring as the host would until nothing new arrives for several polls
-    idle = 0
-    while idle < RING_IDLE_POLLS:
-        await run.bench.clock.cycles(RING_POLL_CYCLES)
-        idle = 0 if await run.ring.drain() else idle + 1
+    # Read the ring as the host would once no item is in flight
+    await run.settle()
     dropped = await read_counter(run.bench.registers, "CountCandOverflow")
     written = [d["raw"].to_bytes(DESCRIPTOR_BYTES, "little") for d in run.ring.descriptors]
     normal = [raw for raw in written if raw[4] != OVERFLOW_TYPE]
@@ -340,18 +466,11 @@ async def ring_fills_in_rfi_burst(dut):
     # Check sequence numbers, then the candidates against the model's in order
     sequences = [int.from_bytes(raw[:4], "little") for raw in written]
     assert sequences == list(range(len(written))), f"descriptor sequence numbers {sequences}"
-    expected = [raw[4:] for raw in results.descriptors]
-    position = 0
-    for index, raw in enumerate(normal):
-        while position < len(expected) and expected[position] != raw[4:]:
-            position += 1
-        assert position < len(expected), \
-            f"normal descriptor {index} is not among the model's candidates in order"
-        position += 1
     assert dropped > 0, "no candidate was dropped, so the ring never filled"
-    assert len(normal) + dropped == len(results.candidates), \
-        (f"{len(normal)} written and {dropped} dropped candidates, model "
-         f"{len(results.candidates)}")
+    problem = ring_order_problem(results, normal, dropped)
+    assert problem is None, problem
+    dut._log.info("%d written and %d dropped candidates, as the model's %d in order",
+                  len(normal), dropped, len(results.candidates))
     assert reported <= dropped, f"overflow descriptors report {reported}, counter {dropped}"
 
 

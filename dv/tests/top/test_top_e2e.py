@@ -1,7 +1,5 @@
 """nsp_top end to end under traffic"""
 
-import pytest
-
 import nsp_sim
 from topbuild import HERE, file_list
 
@@ -18,16 +16,10 @@ def test_trigger_backpressure():
     run_e2e("trigger_backpressure")
 
 
-@pytest.mark.xfail(strict=True, reason=(
-    "the test reads the ring 2,000 cycles after the last row item, while beam 0's last item, "
-    "whose close emits the pulse candidate, still waits in the boxcar"))
 def test_beam_disabled_with_open_cluster():
     run_e2e("beam_disabled_with_open_cluster")
 
 
-@pytest.mark.xfail(strict=True, reason=(
-    "one window has S/N 256 in the block and 255 in the model at a candidate threshold of 256, "
-    "which the S/N contract allows, and its extra cluster makes 227 candidates against 226"))
 def test_ring_fills_in_rfi_burst():
     run_e2e("ring_fills_in_rfi_burst")
 
@@ -50,6 +42,10 @@ def test_plain_commit_with_open_cluster():
 
 def test_plan_bank_and_shift_commit():
     run_e2e("plan_bank_and_shift_commit")
+
+
+def test_plan_bank_busy():
+    run_e2e("plan_bank_busy")
 
 
 def test_mode_change_while_draining():
