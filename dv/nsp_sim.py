@@ -19,6 +19,13 @@ SHARED = [pathlib.Path(path) for path in os.environ.get("NSP_SIM_SHARED", "").sp
           if path]
 PACKAGES = [ROOT / "rtl" / "pkg" / "nsp_pkg.sv", ROOT / "rtl" / "pkg" / "nsp_reg_pkg.sv"]
 INCLUDES = [ROOT / "rtl" / "common"]
+
+# Signals that the benches of a top level reach, in a control file, and the options its build
+# needs. A top level without an entry gets every signal readable and writable, which is simple
+# but slow for a large model. Verilator's expansion of wide expressions took over 11 GB on
+# nsp_top once most signals were read-only, so that build turns it off.
+VISIBILITY = {"nsp_top": ("dv/nsp_top_public.vlt", ["-fno-expand"])}
+
 VERILATOR_ARGS = [
     "--assert",
     "--x-assign", "unique",
@@ -136,6 +143,7 @@ def verilator_command(model_dir, toplevel, sources, parameters, defines):
 
     The sources are named relative to the root so that the generated C++ is the same in every
     copy of the tree, which lets ccache reuse objects between the product and mutant copies.
+    A top level in VISIBILITY gets its control file and options instead of --public-flat-rw.
     """
     libs = cocotb_tools.config.libs_dir
     main = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
@@ -144,7 +152,6 @@ def verilator_command(model_dir, toplevel, sources, parameters, defines):
         "-Mdir", str(model_dir),
         "--top-module", toplevel,
         "--vpi",
-        "--public-flat-rw",
         "--prefix", "Vtop",
         "-o", toplevel,
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
@@ -153,6 +160,8 @@ def verilator_command(model_dir, toplevel, sources, parameters, defines):
     command += [f"-D{name}={value}" for name, value in sorted(defines.items())]
     command += [f"-I{relative(path)}" for path in INCLUDES]
     command += [f"-G{name}={value}" for name, value in sorted(parameters.items())]
+    control, options = VISIBILITY.get(toplevel, (None, ["--public-flat-rw"]))
+    command += options + ([control] if control else [])
     command += [str(main)] + sources
     return command
 
@@ -216,8 +225,12 @@ def build(toplevel, sources, parameters=None, reduced=True):
     config = {"toplevel": toplevel, "sources": names, "headers": headers(),
               "parameters": parameters, "defines": defines,
               "verilator": VERILATOR_ARGS, "make": MAKE_ARGS}
+    control = []
+    if toplevel in VISIBILITY:
+        config["visibility"] = VISIBILITY[toplevel]
+        control = [VISIBILITY[toplevel][0]]
     key = hashlib.sha256(json.dumps(config, sort_keys=True).encode())
-    key.update(digest_files(names + config["headers"]).encode())
+    key.update(digest_files(names + config["headers"] + control).encode())
     key = key.hexdigest()
     folder_name = f"{toplevel}_{key[:16]}"
 
@@ -257,7 +270,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
 
     Every run starts from random initial register and RAM state with assertions on.
     A failing cocotb test makes the runner raise, which fails the calling pytest case.
-    Every model has every signal visible, as cocotb's own Verilator build gives, so `name` and
+    The signals that a model shows depend on its top level alone (VISIBILITY), so `name` and
     `public` no longer select a build and are kept for the existing callers.
     """
     model_dir = build(toplevel, sources, parameters, reduced)

@@ -14,6 +14,10 @@ BEAT_BYTES = 64
 PAGE_BYTES = 4096
 INCR = 1
 MASK512 = (1 << 512) - 1
+HANDSHAKE_OUTPUTS = ("awvalid_o", "wvalid_o", "arvalid_o", "rready_o", "bready_o")
+PAYLOADS = (("aw", ("id", "addr", "len", "size", "burst")),
+            ("w", ("data", "strb", "last")),
+            ("ar", ("id", "addr", "len", "size", "burst")))
 
 
 class AxiProtocolError(AssertionError):
@@ -92,11 +96,23 @@ class AxiMemory:
         self.max_outstanding_reads = 0
         self.tokens = float(bucket)
         self.enabled = True
+        self._handles = {}
+        self._driven = {}
         self._reset_state()
         self._drive_idle()
 
     def signal(self, name):
-        return getattr(self.dut, self.prefix + name)
+        handle = self._handles.get(name)
+        if handle is None:
+            handle = self._handles[name] = getattr(self.dut, self.prefix + name)
+        return handle
+
+    # Write an input only when its value changes, because a write through the simulator
+    # interface costs as much as a cycle of the model
+    def _drive(self, name, value):
+        if self._driven.get(name) != value:
+            self.signal(name).value = value
+            self._driven[name] = value
 
     # Configuration
     def add_client(self, name, low, high):
@@ -140,9 +156,9 @@ class AxiMemory:
 
     def _drive_idle(self):
         for name in ("awready_i", "wready_i", "arready_i", "rvalid_i", "bvalid_i", "rlast_i"):
-            self.signal(name).value = 0
+            self._drive(name, 0)
         for name in ("rid_i", "rdata_i", "rresp_i", "bid_i", "bresp_i"):
-            self.signal(name).value = 0
+            self._drive(name, 0)
 
     def _sample(self, name):
         return value_of(self.signal(name))
@@ -182,36 +198,38 @@ class AxiMemory:
             offers["aw"] = self.enabled and self.random.random() < self.ready_probability
             offers["w"] = self.enabled and self.tokens >= 1 + spend \
                 and self.random.random() < self.ready_probability
-            self.signal("arready_i").value = int(offers["ar"])
-            self.signal("awready_i").value = int(offers["aw"])
-            self.signal("wready_i").value = int(offers["w"])
+            self._drive("arready_i", int(offers["ar"]))
+            self._drive("awready_i", int(offers["aw"]))
+            self._drive("wready_i", int(offers["w"]))
             self._drive_read(read_beat)
             self._drive_response()
 
+            # Sample each handshake signal once
             await ReadOnly()
-            self._check_known()
-            self._check_stable()
+            levels = {name: self._sample(name) for name in HANDSHAKE_OUTPUTS}
+            self._check_known(levels)
+            self._check_stable(levels, offers)
             if self.ready_after_reset is not None and \
                     self.cycles_out_of_reset > self.ready_after_reset:
                 for name in ("rready_o", "bready_o"):
-                    if self._sample(name) != 1:
+                    if levels[name] != 1:
                         self._violation(f"{self.prefix}{name} low at cycle {self.clock.cycle}, "
                                         "out of reset")
             cycle = self.clock.cycle
-            if self._sample("arvalid_o") and offers["ar"]:
+            if levels["arvalid_o"] and offers["ar"]:
                 self._accept_read(cycle)
-            if self._sample("awvalid_o") and offers["aw"]:
+            if levels["awvalid_o"] and offers["aw"]:
                 self._accept_write_address(cycle)
-            self._write_waiting = bool(self._sample("wvalid_o"))
-            if self._sample("wvalid_o") and offers["w"]:
+            self._write_waiting = bool(levels["wvalid_o"])
+            if levels["wvalid_o"] and offers["w"]:
                 self._accept_write_data()
                 self._favor_write = False
                 self._write_waiting = False
-            if read_beat is not None and self._sample("rready_o"):
+            if read_beat is not None and levels["rready_o"]:
                 self._complete_read_beat()
                 self._offered_read = None
                 self._favor_write = True
-            if self.current_response is not None and self._sample("bready_o"):
+            if self.current_response is not None and levels["bready_o"]:
                 self._complete_response()
             self._match_writes(cycle)
 
@@ -222,6 +240,8 @@ class AxiMemory:
     def _next_read_beat(self):
         if self.current_read is None:
             now = self.clock.cycle
+            if not self.reads or min(burst.due for burst in self.reads) > now:
+                return None
             oldest = {}
             for burst in self.reads:
                 oldest.setdefault(burst.id, burst)
@@ -243,8 +263,8 @@ class AxiMemory:
 
     def _drive_read(self, beat):
         if beat is None:
-            self.signal("rvalid_i").value = 0
-            self.signal("rlast_i").value = 0
+            self._drive("rvalid_i", 0)
+            self._drive("rlast_i", 0)
             self._offered_read = None
             return
         burst, data, response, last, errors = beat
@@ -252,11 +272,11 @@ class AxiMemory:
             for entry in errors:
                 if entry[1] > 0:
                     data ^= entry[0]
-        self.signal("rvalid_i").value = 1
-        self.signal("rid_i").value = burst.id
-        self.signal("rdata_i").value = data
-        self.signal("rresp_i").value = response
-        self.signal("rlast_i").value = int(last)
+        self._drive("rvalid_i", 1)
+        self._drive("rid_i", burst.id)
+        self._drive("rdata_i", data)
+        self._drive("rresp_i", response)
+        self._drive("rlast_i", int(last))
         self._offered_read = beat
 
     def _complete_read_beat(self):
@@ -343,7 +363,7 @@ class AxiMemory:
                 stats.write_errors += int(max(burst.responses) != OKAY)
 
     def _drive_response(self):
-        if self.current_response is None:
+        if self.current_response is None and self.responses:
             now = self.clock.cycle
             oldest = {}
             for burst in self.responses:
@@ -353,11 +373,11 @@ class AxiMemory:
                 self.current_response = self.random.choice(ready) if self.reorder else ready[0]
                 self.responses.remove(self.current_response)
         if self.current_response is None:
-            self.signal("bvalid_i").value = 0
+            self._drive("bvalid_i", 0)
             return
-        self.signal("bvalid_i").value = 1
-        self.signal("bid_i").value = self.current_response.id
-        self.signal("bresp_i").value = max(self.current_response.responses)
+        self._drive("bvalid_i", 1)
+        self._drive("bid_i", self.current_response.id)
+        self._drive("bresp_i", max(self.current_response.responses))
 
     def _complete_response(self):
         self.current_response = None
@@ -402,20 +422,23 @@ class AxiMemory:
         if self.raise_on_violation:
             raise AxiProtocolError(text)
 
-    def _check_known(self):
-        for name in ("awvalid_o", "wvalid_o", "arvalid_o", "rready_o", "bready_o"):
-            if self._sample(name) is None:
+    def _check_known(self, levels):
+        for name in HANDSHAKE_OUTPUTS:
+            if levels[name] is None:
                 self._violation(f"{self.prefix}{name} is X or Z at cycle {self.clock.cycle} "
                                        "outside reset")
 
-    def _check_stable(self):
+    # Read a payload only while its valid is high or a held transfer waits on it, because the
+    # write data alone is 512 bits and costs more to read than the rest of the cycle
+    def _check_stable(self, levels, offers):
         now = {}
-        for channel, fields in (("aw", ("id", "addr", "len", "size", "burst")),
-                                ("w", ("data", "strb", "last")),
-                                ("ar", ("id", "addr", "len", "size", "burst"))):
-            valid = self._sample(f"{channel}valid_o")
-            payload = tuple(self._sample(f"{channel}{name}_o") for name in fields)
+        for channel, fields in PAYLOADS:
+            valid = levels[f"{channel}valid_o"]
             previous = self.pending.get(channel)
+            if not valid and previous is None:
+                now[channel] = None
+                continue
+            payload = tuple(self._sample(f"{channel}{name}_o") for name in fields)
             if previous is not None:
                 if not valid:
                     self._violation(f"{channel}valid dropped before its handshake at cycle "
@@ -425,10 +448,8 @@ class AxiMemory:
                                            f"cycle {self.clock.cycle}")
             now[channel] = payload if valid else None
         self._waiting = now
-        ready = {"aw": value_of(self.signal("awready_i")), "w": value_of(self.signal("wready_i")),
-                 "ar": value_of(self.signal("arready_i"))}
         self.pending = {channel: payload for channel, payload in now.items()
-                        if payload is not None and not ready[channel]}
+                        if payload is not None and not offers[channel]}
 
     def _log_request(self, kind, burst):
         if self.first_request_cycle is None:

@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
+from cocotb.simtime import get_sim_time
 from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
 
 CLOCK_PERIOD_PS = 1666
@@ -23,16 +24,19 @@ class ClockReset:
     Every testbench component drives its inputs at the falling edge and samples at the read-only
     phase after it. A handshake seen there completes at the next rising edge, so no component
     depends on the order in which the simulator runs callbacks at a rising edge.
+
+    The clock toggles inside the simulator interface, and the cycle count follows from the
+    simulation time, so neither wakes Python at every edge.
     """
 
     def __init__(self, dut, clock="clk_i", reset="rst_ni"):
         self.dut = dut
         self.clk = getattr(dut, clock)
         self.rst_n = getattr(dut, reset)
-        self.cycle = 0
         self.in_reset = True
         self.reset_released = Event()
-        self._clock = Clock(self.clk, CLOCK_PERIOD_PS, unit="ps")
+        self._clock = Clock(self.clk, CLOCK_PERIOD_PS, unit="ps", impl="gpi")
+        self._first_rise = None
 
     def start(self):
         self.clk.value = Immediate(0)
@@ -45,12 +49,26 @@ class ClockReset:
         await Timer(1, unit="ps")
         self.rst_n.value = Immediate(0)
         self._clock.start(start_high=False)
-        await self._count()
+        self._first_rise = int(get_sim_time("ps")) + CLOCK_PERIOD_PS // 2
 
-    async def _count(self):
-        while True:
+    @property
+    def cycle(self):
+        """Rising edges of clk_i so far, the edge of the current time step included."""
+        if self._first_rise is None:
+            return 0
+        elapsed = int(get_sim_time("ps")) - self._first_rise
+        return elapsed // CLOCK_PERIOD_PS + 1 if elapsed >= 0 else 0
+
+    async def rising(self, cycle):
+        """Wait until the rising edge that starts `cycle`, or the next edge once it has passed."""
+        if self._first_rise is None:
             await RisingEdge(self.clk)
-            self.cycle += 1
+            return
+        wait = self._first_rise + (cycle - 1) * CLOCK_PERIOD_PS - int(get_sim_time("ps"))
+        if wait > 0:
+            await Timer(wait, unit="ps")
+        else:
+            await RisingEdge(self.clk)
 
     async def falling(self):
         await FallingEdge(self.clk)
@@ -111,10 +129,16 @@ class Watchdog:
         self.last_progress = self.clock.cycle
         self.last_reason = reason
 
+    # Sleep until the first cycle at which a limit can be reached, and step cycle by cycle only
+    # while paused
     async def _run(self):
         self.last_progress = self.clock.cycle
         while True:
-            await RisingEdge(self.clock.clk)
+            if self.paused:
+                target = self.clock.cycle + 1
+            else:
+                target = min(self.last_progress + self.idle_limit + 1, self.cycle_limit)
+            await self.clock.rising(max(target, self.clock.cycle + 1))
             cycle = self.clock.cycle
             if cycle >= self.cycle_limit:
                 raise AssertionError(f"{self.name}: cycle limit {self.cycle_limit} reached")
