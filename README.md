@@ -72,18 +72,21 @@ The C++ is compiled at `-O1`, and the one-time set-up code at `-O0`, through cca
 in `build/ccache`.
 
 The benches of `nsp_top` reach its signals through the Verilator control file
-`dv/nsp_top_public.vlt`. Every signal can be read, but only the top-level inputs and the RAM arrays
-in which the fault benches plant bit errors can be written. Verilator evaluates the logic that
-reads a writable signal again on every call into the model, and with every signal writable that
-evaluation was the largest cost of a top-level case. A bench that writes a further signal needs
-it added to the control file. Verilator's expansion of wide expressions is turned off for this
-model, because it runs out of memory once most signals are read-only. The unit models keep every
-signal readable and writable.
+`dv/nsp_top_public.vlt`. Every port and register and the row stream between the far engine and the
+boxcar can be read, but only the top-level inputs and the RAM arrays in which the fault benches
+plant bit errors can be written. Verilator evaluates the logic that reads a writable signal again on
+every call into the model, and with every signal writable that evaluation was the largest cost of a
+top-level case. The file names signals by their suffix, because a pattern that matches every name
+also makes genvars visible, and cocotb then no longer indexes the blocks of a generate loop. A bench
+that reads or writes a further signal needs it added to the control file. Verilator's expansion of
+wide expressions is turned off for this model, because it runs out of memory once most signals are
+no longer writable. The unit models keep every signal readable and writable.
 
 The clock of the shared bench components in `dv/tb/nsptb` toggles inside cocotb's simulator
-interface, the cycle count follows from the simulation time, and the watchdog sleeps until the
-first cycle at which one of its limits can be reached. The memory model writes an input only when its value changes and reads
-a channel's payload only while the channel's valid is high or a transfer waits on it.
+interface, the cycle count follows from the simulation time, and the watchdog sleeps until the first
+cycle at which one of its limits can be reached. The memory model writes an input only when its
+value changes and reads a channel's payload only while the channel's valid is high or a transfer
+waits on it.
 
 A test run records the outcome and duration of every case in `build/test/results.json`, together
 with a digest of the files that the tests read (`rtl/`, `dv/`, `doc/`, `sw/` and `pytest.ini`).
