@@ -71,6 +71,18 @@ async def read_counters(bench, beams, names=INGEST_COUNTERS + RFI_COUNTERS):
             for beam in range(beams)}
 
 
+async def close_log(bench, poll=16, limit=20000):
+    """Write LOG_CLOSE and wait until its pass has pushed every open entry."""
+    registers = bench.registers
+    await registers.write("LOG_CLOSE", 1)
+    start = bench.clock.cycle
+    while await registers.read("LOG_CLOSE"):
+        if bench.clock.cycle - start > limit:
+            raise AssertionError(f"LOG_CLOSE still reads 1 after {limit} cycles")
+        await bench.clock.cycles(poll)
+    bench.log.info("LOG_CLOSE pass ended at cycle %d", bench.clock.cycle)
+
+
 async def drain_log(bench):
     """Pop every error log entry and return them with LOG_OVERFLOW."""
     registers = bench.registers

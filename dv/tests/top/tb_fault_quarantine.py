@@ -6,7 +6,7 @@ from nspmodel.dedisperse import Pulse
 from nspmodel.faults import SpanReport, react, rejoin_grain
 from nsptb.axi_memory import SLVERR
 from nsptb.bringup import PAGE_BYTES, commit
-from nsptb.invariants import Injected, compare_rows
+from nsptb.invariants import Injected, close_log, compare_rows
 from tb_datapath import run_config
 from tb_fault_run import (BEAMS, CHANNELS, DELAY, FAULTED, HEALTHY, LARGEST_SWEEP, QUARANTINE,
                           REJOIN_BOUND, FaultRun, compare_outputs, finish_checks, items_of,
@@ -270,5 +270,8 @@ async def region_violation(dut):
     problems = compare_rows(expected, items, {HEALTHY, FAULTED}, run.log)
     injected = [Injected("ErrRegion", "UnitMem", beam, REGION_FRAME, leave[beam] - 1)
                 for beam in (HEALTHY, FAULTED)]
+
+    # Close the entries by command, because no later grain retires them once the input stops
+    await close_log(run.bench)
     more, _ = await run.invariants(items, injected, ignore=POISON_FOLLOWERS)
     finish_checks(run, problems + more)

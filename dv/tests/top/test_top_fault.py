@@ -5,9 +5,6 @@ import pytest
 import nsp_sim
 from topbuild import HERE, file_list
 
-REGION_EPOCH = ("both beams leave the search by region violations, so no item leaves nsp_cluster "
-                "and the retired grain stops, which leaves their ErrRegion entries open and the "
-                "log read by the test empty")
 FAR_GRAIN = ("the double-bit error in the far-history beat read for beam 1's grain-4 item is logged "
              "with grain 3, and the grain-4 item is the one that loses count (rows 16 to 19 at "
              "1,536 against 2,048), so the entry does not cover the item whose windows read the "
@@ -39,7 +36,6 @@ def test_quarantine_error_limit():
     run_fault("tb_fault_quarantine", "error_limit")
 
 
-@pytest.mark.xfail(strict=True, reason=REGION_EPOCH)
 def test_quarantine_region():
     run_fault("tb_fault_quarantine", "region_violation")
 
