@@ -46,9 +46,12 @@ module nsp_cand_trigger
   localparam int unsigned LengthSumW = (SweepW > MarginW ? SweepW : MarginW) + 1;
   localparam int unsigned FillW = $clog2(Depth + 1);
 
-  // Accepted event
+  // Accepted event with its epoch's settings
   logic p0_valid_q;
   candidate_t p0_event_q;
+  logic [15:0] p0_holdoff_q;
+  logic [15:0] p0_dump_pre_q;
+  logic [15:0] p0_dump_post_q;
   logic [TimeW-1:0] p0_release;
   logic [SampleTimeW-1:0] p0_start_part;
   logic [MarginW-1:0] p0_length_part;
@@ -62,6 +65,7 @@ module nsp_cand_trigger
   logic [TimeW-1:0] p1_release_q;
   logic [SampleTimeW-1:0] p1_start_part_q;
   logic [MarginW-1:0] p1_length_part_q;
+  logic [15:0] p1_dump_pre_q;
   holdoff_t ram_read_data;
   logic [SampleTimeW-1:0] p1_start;
   logic [LengthSumW-1:0] p1_length_sum;
@@ -109,20 +113,24 @@ module nsp_cand_trigger
   end
 
   // Compute the release time and the dump window margins
-  // Each stage reads the settings of its own event's epoch, because events of two epochs can
-  // be in flight together after a commit.
-  assign p0_release = TimeW'(p0_event_q.sample_time) + TimeW'(config_i[p0_event_q.epoch].trigger_holdoff);
+  assign p0_release = TimeW'(p0_event_q.sample_time) + TimeW'(p0_holdoff_q);
   assign p0_start_part = p0_event_q.sample_time - SampleTimeW'(p0_event_q.sweep);
-  assign p0_length_part = MarginW'(config_i[p0_event_q.epoch].dump_pre) + MarginW'(config_i[p0_event_q.epoch].dump_post) + 1'b1;
+  assign p0_length_part = MarginW'(p0_dump_pre_q) + MarginW'(p0_dump_post_q) + 1'b1;
 
   // Finish the dump window
-  assign p1_start = p1_start_part_q - SampleTimeW'(config_i[p1_event_q.epoch].dump_pre);
+  assign p1_start = p1_start_part_q - SampleTimeW'(p1_dump_pre_q);
   assign p1_length_sum = LengthSumW'(p1_event_q.sweep) + LengthSumW'(p1_length_part_q);
   assign p1_length = (p1_length_sum > LengthSumW'({LengthW{1'b1}})) ? '1 : LengthW'(p1_length_sum);
 
+  // Take the settings of the event's own epoch as it enters. Events of two epochs can be in flight
+  // together after a commit, and the port lookup has no room for the adds behind it.
   always_ff @(posedge clk_i) begin
     p0_event_q <= event_i;
+    p0_holdoff_q <= config_i[event_i.epoch].trigger_holdoff;
+    p0_dump_pre_q <= config_i[event_i.epoch].dump_pre;
+    p0_dump_post_q <= config_i[event_i.epoch].dump_post;
     p1_event_q <= p0_event_q;
+    p1_dump_pre_q <= p0_dump_pre_q;
     p1_release_q <= p0_release;
     p1_start_part_q <= p0_start_part;
     p1_length_part_q <= p0_length_part;
