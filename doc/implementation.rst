@@ -163,26 +163,32 @@ Units of the reduced build
      - 0
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
-     - 6,612
-     - 41.1
+     - 6,651
+     - 139.1
      - 0
    * - nsp_mem
      - ``make synth SYNTH_TOP=nsp_mem``
-     - 43,518
-     - 124.7
+     - 44,009
+     - 32.0
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_TOP=nsp_ctrl``
      - 30,254
      - 5.9
      - 0
+   * - nsp_boxcar
+     - ``make synth SYNTH_TOP=nsp_boxcar``
+     - Not finished
+     - 
+     - 
 
-The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near and nsp_fdmt_far rows
-were taken on the current RTL. nsp_ctrl met 600 MHz after its open-entry
-store moved to a key-indexed SRAM and its scrub word count took the grants a
-cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows
-were taken before the RAM wrappers took over the scrub walk and were not run
-again. The nsp_boxcar unit has not been run.
+The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near, nsp_fdmt_far and
+nsp_boxcar rows were taken on the current RTL. The nsp_mem and nsp_cand rows
+include their lookups of the configuration by epoch. nsp_ctrl met 600 MHz
+after its open-entry store moved to a key-indexed SRAM and its scrub word
+count took the grants a cycle late. The nsp_ingest, nsp_ladder and
+nsp_cluster rows were taken before the RAM wrappers took over the scrub walk
+and were not run again. The boxcar run is described under *Boxcar* below.
 The nsp_rfi figure before its fix comes from the netlist of an earlier
 ``make synth SYNTH_TOP=nsp_rfi`` run whose 40-minute limit ended during setup
 repair. Its buffering and timing were then run on that netlist with the two
@@ -191,7 +197,7 @@ commands of the ``synth`` recipe.
 Timing fixes
 ~~~~~~~~~~~~
 
-Three units failed at 600 MHz and were fixed in the RTL. The clock and the
+Three units failed at 600 MHz and were fixed in the RTL, nsp_cand twice. The clock and the
 port budgets are unchanged, and no timing exception was added.
 
 .. list-table:: Paths fixed in the RTL
@@ -225,6 +231,13 @@ port budgets are unchanged, and no timing exception was added.
      - -96.3
      - The lane registers its configuration. The settings change only between
        channel groups, after the lane's pipeline has drained.
+   * - nsp_cand
+     - ``config_i`` through the select by the event's epoch to the dump
+       start subtract of the trigger unit (``u_trigger.p2_record_q``)
+     - -21.9
+     - The trigger unit registers the hold-off and dump settings of the
+       event's epoch as it takes the event, so its adds and the subtract start
+       at flops.
 
 Near and far engines
 ~~~~~~~~~~~~~~~~~~~~
@@ -270,8 +283,8 @@ with a 40-minute limit.
      - Failing endpoints
    * - nsp_cand
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cand``
-     - 8,895
-     - 0.6
+     - 8,949
+     - 107.4
      - 0
    * - nsp_mem
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_mem``
@@ -293,14 +306,31 @@ with a 40-minute limit.
      - 67,635
      - 224.7
      - 0
+   * - nsp_rfi
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
+     - 1,431,148
+     - -30.2
+     - 50
 
-Several units meet timing by less than 2 ps. They are nsp_rfi on the
-reduced build, where the grain index add and the prime-start compare of the
-collector select the state that enters the lane, nsp_cluster on both builds
-and nsp_cand on the full build, where the trigger's dump settings come from
-the configuration port straight into the record subtract. Wires and clock skew
-in layout will turn these paths into failures. Register the prime-start match
-in the collector and the dump settings in the trigger unit before layout.
+The nsp_cand row includes the trigger fix above. The nsp_mem row was taken
+before nsp_mem gained its lookups by epoch. The nsp_rfi run reached its
+40-minute limit during timing, after buffering had written its netlist. Its
+timing was then run on that netlist with the last command of the ``synth``
+recipe, ``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
+``NSP_TOP=nsp_rfi`` and ``NSP_OUT=build/synth/full/nsp_rfi``.
+
+nsp_rfi fails on the full build at two places. The first is the path that
+passes by 1.1 ps on the reduced build. The collector's grain index
+(``u_collect.grain_q``) goes through an add that ABC mapped as a ripple chain,
+then through the prime-start compare, and the result selects the state that
+enters the lane (``u_collect.u_lane.carry_q``). Register the prime-start match
+in the collector. The second is the port ``scrub_req_i``, which reaches
+``scrub_answer_o`` through logic alone and misses the output budget by 75.6
+ps. Register the scrub answer.
+
+nsp_cluster meets timing on both builds by less than 2 ps. Wires and clock
+skew in layout will turn its paths and those of nsp_rfi on the reduced build
+into failures.
 
 Not run
 -------
