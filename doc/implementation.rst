@@ -266,6 +266,57 @@ changed for timing here.
      - -86.8
      - The plan address arithmetic. Register ``plan_read_o``.
 
+Boxcar
+~~~~~~
+
+The boxcar run (``make synth SYNTH_TOP=nsp_boxcar``) was stopped by its
+60-minute limit while ABC was mapping cells, so the unit has no area or
+slack yet. After the technology map of fine synthesis the unit held 1.34
+million generic cells. The optimization that follows the map then ran 21
+rounds of about a minute each, because every round found only one or a few
+flops whose input had just become constant. Fine synthesis ended about 37
+minutes into the run, and ABC started at about 50 minutes.
+
+Its parts were therefore synthesized alone. nsp_boxcar_core, the search
+pipeline with the nine S/N lanes and the noise update, holds 0.66 million of
+the generic cells and needed only four rounds of that optimization.
+
+.. list-table:: Parts of the boxcar synthesized alone, reduced build
+   :header-rows: 1
+   :widths: 18 37 15 15 15
+
+   * - Module
+     - Command
+     - Area (um2)
+     - Worst slack (ps)
+     - Failing endpoints
+   * - nsp_boxcar_core
+     - ``make synth SYNTH_TOP=nsp_boxcar_core``
+     - 14,749
+     - 141.6
+     - 0
+   * - nsp_rsqrt
+     - ``make synth SYNTH_TOP=nsp_rsqrt``
+     - 678
+     - 263.2
+     - 0
+
+The worst path of nsp_boxcar_core is a 16 by 16 multiply of the count
+reciprocal in the noise update, and the S/N lanes' partial products follow
+within 11 ps of it.
+
+The boxcar's two reciprocal square root units take about 1,410 um2, which is
+estimated from the cell report of the nsp_rsqrt run. One unit synthesized
+alone with its default 8-bit tag takes 678 um2, of which its 451 flops take
+165 um2. The boxcar gives each unit a 15-bit tag, which adds 70 flops of
+0.36 um2 to each.
+
+The boxcar's own top level and its read, gather, write and record units are
+not timed in these runs. Among their paths, the region base of an item is a
+multiply of the beam by the beam stride behind the select of the item's epoch
+in the configuration, which leaves the full build, with 8-bit beams, less
+room than the reduced build.
+
 Full build
 ----------
 
@@ -306,6 +357,11 @@ with a 40-minute limit.
      - 67,635
      - 224.7
      - 0
+   * - nsp_ctrl
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl``
+     - 286,697
+     - 4.0
+     - 0
    * - nsp_rfi
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
      - 1,431,148
@@ -328,9 +384,10 @@ in the collector. The second is the port ``scrub_req_i``, which reaches
 ``scrub_answer_o`` through logic alone and misses the output budget by 75.6
 ps. Register the scrub answer.
 
-nsp_cluster meets timing on both builds by less than 2 ps. Wires and clock
-skew in layout will turn its paths and those of nsp_rfi on the reduced build
-into failures.
+nsp_cluster meets timing on both builds by less than 2 ps, and nsp_ctrl on
+the full build by 4.0 ps, where ``frame_tick_i`` enables the frame counter of
+the fault unit (``u_fault.frame_q``). Wires and clock skew in layout will turn
+these paths and that of nsp_rfi on the reduced build into failures.
 
 Not run
 -------
@@ -340,6 +397,8 @@ The following runs have no figure:
 * The whole reduced block, stopped by its 100-minute limit as described
   above.
 * nsp_fdmt_near on the reduced build, stopped by its 40-minute limit.
-* nsp_boxcar on either build.
-* The whole full build, and nsp_rfi, nsp_fdmt_near, nsp_fdmt_far and nsp_ctrl
-  of the full build.
+* nsp_boxcar on the reduced build, stopped by its 60-minute limit as
+  described above.
+* The whole full build, and nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far of the
+  full build. The full nsp_boxcar was not started, because the reduced run
+  did not finish in 60 minutes.
