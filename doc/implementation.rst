@@ -197,8 +197,8 @@ commands of the ``synth`` recipe.
 Timing fixes
 ~~~~~~~~~~~~
 
-Three units failed at 600 MHz and were fixed in the RTL, nsp_cand twice. The clock and the
-port budgets are unchanged, and no timing exception was added.
+Four paths in three units failed at 600 MHz and were fixed in the RTL. The
+clock and the port budgets are unchanged, and no timing exception was added.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -376,7 +376,7 @@ recipe, ``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
 ``NSP_TOP=nsp_rfi`` and ``NSP_OUT=build/synth/full/nsp_rfi``.
 
 nsp_rfi fails on the full build at two places. The first is the path that
-passes by 1.1 ps on the reduced build. The collector's grain index
+passes narrowly on the reduced build. The collector's grain index
 (``u_collect.grain_q``) goes through an add that ABC mapped as a ripple chain,
 then through the prime-start compare, and the result selects the state that
 enters the lane (``u_collect.u_lane.carry_q``). Register the prime-start match
@@ -385,8 +385,8 @@ in the collector. The second is the port ``scrub_req_i``, which reaches
 ps. Register the scrub answer.
 
 nsp_cluster meets timing on both builds by less than 2 ps, and nsp_ctrl on
-the full build by 4.0 ps, where ``frame_tick_i`` enables the frame counter of
-the fault unit (``u_fault.frame_q``). Wires and clock skew in layout will turn
+the full build by less than 5 ps, where ``frame_tick_i`` enables the frame
+counter of the fault unit (``u_fault.frame_q``). Wires and clock skew in layout will turn
 these paths and that of nsp_rfi on the reduced build into failures.
 
 Not run
