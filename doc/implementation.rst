@@ -295,6 +295,11 @@ the generic cells and needed only four rounds of that optimization.
      - 14,749
      - 141.6
      - 0
+   * - nsp_boxcar_gain
+     - ``make synth SYNTH_TOP=nsp_boxcar_gain``
+     - 11,077
+     - 108.8
+     - 0
    * - nsp_rsqrt
      - ``make synth SYNTH_TOP=nsp_rsqrt``
      - 678
@@ -303,7 +308,9 @@ the generic cells and needed only four rounds of that optimization.
 
 The worst path of nsp_boxcar_core is a 16 by 16 multiply of the count
 reciprocal in the noise update, and the S/N lanes' partial products follow
-within 11 ps of it.
+within 11 ps of it. In nsp_boxcar_gain the worst path is the multiply of the
+normalized operand by the squared seed in one of the two reciprocal square
+root units, which has less slack there than in nsp_rsqrt alone.
 
 The boxcar's two reciprocal square root units take about 1,410 um2, which is
 estimated from the cell report of the nsp_rsqrt run. One unit synthesized
