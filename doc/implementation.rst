@@ -346,8 +346,8 @@ with a 40-minute limit.
      - 0
    * - nsp_mem
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_mem``
-     - 45,255
-     - 89.6
+     - 45,658
+     - 6.7
      - 0
    * - nsp_ingest
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ingest``
@@ -375,8 +375,10 @@ with a 40-minute limit.
      - -30.2
      - 50
 
-The nsp_cand row includes the trigger fix above. The nsp_mem row was taken
-before nsp_mem gained its lookups by epoch. The nsp_rfi run reached its
+The nsp_cand row includes the trigger fix above, and the nsp_mem row the
+lookups by epoch. The worst path of nsp_mem is now an add of two partial
+products of beam times stride (``u_request.quad_q``), which is about 100 bits
+wide on the full build. The nsp_rfi run reached its
 40-minute limit during timing, after buffering had written its netlist. Its
 timing was then run on that netlist with the last command of the ``synth``
 recipe, ``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
