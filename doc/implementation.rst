@@ -277,7 +277,7 @@ rounds of about a minute each, because every round found only one or a few
 flops whose input had just become constant. Fine synthesis ended about 37
 minutes into the run, and ABC started at about 50 minutes.
 
-Its parts were therefore synthesized alone. nsp_boxcar_core, the search
+Its parts were therefore synthesized alone, each with a 30-minute limit. nsp_boxcar_core, the search
 pipeline with the nine S/N lanes and the noise update, holds 0.66 million of
 the generic cells and needed only four rounds of that optimization.
 
@@ -300,6 +300,16 @@ the generic cells and needed only four rounds of that optimization.
      - 11,077
      - 108.8
      - 0
+   * - nsp_boxcar_read
+     - ``make synth SYNTH_TOP=nsp_boxcar_read``
+     - 20,439
+     - -224.1
+     - 279
+   * - nsp_boxcar_gather
+     - ``make synth SYNTH_TOP=nsp_boxcar_gather``
+     - Not finished
+     - 
+     - 
    * - nsp_rsqrt
      - ``make synth SYNTH_TOP=nsp_rsqrt``
      - 678
@@ -318,11 +328,28 @@ alone with its default 8-bit tag takes 678 um2, of which its 451 flops take
 165 um2. The boxcar gives each unit a 15-bit tag, which adds 70 flops of
 0.36 um2 to each.
 
-The boxcar's own top level and its read, gather, write and record units are
-not timed in these runs. Among their paths, the region base of an item is a
-multiply of the beam by the beam stride behind the select of the item's epoch
-in the configuration, which leaves the full build, with 8-bit beams, less
-room than the reduced build.
+nsp_boxcar_read fails. In one cycle, the remaining beats of every read kind
+(``remaining_q``) are clamped to the burst limit and the page, added to the
+kind's buffer level and outstanding count and compared with its buffer depth.
+The lowest kind that passes is granted, and the grant selects the burst that
+is written to the order queue (``u_order.gen_flops.mem_q``) and the address
+that is added to the region base for ``req_o``. The path to ``req_o`` also
+misses the output budget, by about a whole cycle. Register each kind's burst
+size and its credit check, so that the grant starts from flops, and register
+the request behind the grant. The mutants of this unit must then be run again.
+
+The nsp_boxcar_gather run was stopped by its 30-minute limit in setup repair.
+Before repair its failing endpoints were the ports ``out_row_o``, the row
+context, which the gather assembles from the history beats and the record
+without a register. Inside the boxcar those ports reach the gain unit's
+queue and first stage, so the path is only an estimate until the boxcar is
+timed whole.
+
+The boxcar's own top level and its write and record units are not timed in
+these runs. Among their paths, the region base of an item is a multiply of
+the beam by the beam stride behind the select of the item's epoch in the
+configuration, which leaves the full build, with 8-bit beams, less room than
+the reduced build.
 
 Full build
 ----------
