@@ -273,11 +273,11 @@ The boxcar run (``make synth SYNTH_TOP=nsp_boxcar``) was stopped by its
 60-minute limit while ABC was mapping cells, so the unit has no area or
 slack yet. After the technology map of fine synthesis the unit held 1.34
 million generic cells. The optimization that follows the map then ran 21
-rounds of about a minute each, because every round found only one or a few
-flops whose input had just become constant. Fine synthesis ended about 37
+rounds of about a minute each, because after the first every round found
+only one or a few flops whose input had just become constant. Fine synthesis ended about 37
 minutes into the run, and ABC started at about 50 minutes.
 
-Its parts were therefore synthesized alone, each with a 30-minute limit. nsp_boxcar_core, the search
+Its parts were therefore synthesized alone. nsp_boxcar_core, the search
 pipeline with the nine S/N lanes and the noise update, holds 0.66 million of
 the generic cells and needed only four rounds of that optimization.
 
@@ -331,17 +331,17 @@ alone with its default 8-bit tag takes 678 um2, of which its 451 flops take
 nsp_boxcar_read fails. In one cycle, the remaining beats of every read kind
 (``remaining_q``) are clamped to the burst limit and the page, added to the
 kind's buffer level and outstanding count and compared with its buffer depth.
-The lowest kind that passes is granted, and the grant selects the burst that
-is written to the order queue (``u_order.gen_flops.mem_q``) and the address
+The lowest kind that passes is granted. Its kind is written to the order
+queue (``u_order.gen_flops.mem_q``), and it selects the burst and the address
 that is added to the region base for ``req_o``. The path to ``req_o`` also
-misses the output budget, by about a whole cycle. Register each kind's burst
+misses the output budget, by about 1 ns. Register each kind's burst
 size and its credit check, so that the grant starts from flops, and register
-the request behind the grant. The mutants of this unit must then be run again.
+the request behind the grant.
 
 The nsp_boxcar_gather run was stopped by its 30-minute limit in setup repair.
-Before repair its failing endpoints were the ports ``out_row_o``, the row
+Before repair its worst endpoint was the port ``out_row_o``, the row
 context, which the gather assembles from the history beats and the record
-without a register. Inside the boxcar those ports reach the gain unit's
+without a register. Inside the boxcar that port reaches the gain unit's
 queue and first stage, so the path is only an estimate until the boxcar is
 timed whole.
 
