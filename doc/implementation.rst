@@ -192,27 +192,33 @@ Units of the reduced build
      - 0
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
-     - 6,612
-     - 41.1
+     - 6,651
+     - 139.1
      - 0
    * - nsp_mem
      - ``make synth SYNTH_TOP=nsp_mem``
-     - 43,518
-     - 124.7
+     - 44,009
+     - 32.0
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_TOP=nsp_ctrl``
      - 30,254
      - 5.9
      - 0
+   * - nsp_boxcar
+     - ``make synth SYNTH_TOP=nsp_boxcar``
+     - Not finished
+     - 
+     - 
 
-The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near and nsp_fdmt_far rows
-were taken on the current RTL, the nsp_fdmt_near row as described under
-*Near engine* below. nsp_ctrl met 600 MHz after its open-entry
-store moved to a key-indexed SRAM and its scrub word count took the grants a
-cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows
-were taken before the RAM wrappers took over the scrub walk and were not run
-again. The nsp_boxcar unit has not been run.
+The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near, nsp_fdmt_far and
+nsp_boxcar rows were taken on the current RTL, the nsp_fdmt_near row as
+described under *Near engine* below. The nsp_mem and nsp_cand rows include
+their lookups of the configuration by epoch. nsp_ctrl met 600 MHz after its
+open-entry store moved to a key-indexed SRAM and its scrub word count took the
+grants a cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows were
+taken before the RAM wrappers took over the scrub walk and were not run
+again. The boxcar run is described under *Boxcar* below.
 The nsp_rfi figure before its fix comes from the netlist of an earlier
 ``make synth SYNTH_TOP=nsp_rfi`` run whose 40-minute limit ended during setup
 repair. Its buffering and timing were then run on that netlist with the two
@@ -221,8 +227,8 @@ commands of the ``synth`` recipe.
 Timing fixes
 ~~~~~~~~~~~~
 
-Four units failed at 600 MHz and were fixed in the RTL. The clock and the
-port budgets are unchanged, and no timing exception was added.
+Six paths in four units failed at 600 MHz and were fixed in the RTL. The
+clock and the port budgets are unchanged, and no timing exception was added.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -271,6 +277,13 @@ port budgets are unchanged, and no timing exception was added.
      - -89.4
      - The plan index is registered in its own derive step, one cycle before
        the plan read.
+   * - nsp_cand
+     - ``config_i`` through the select by the event's epoch to the dump
+       start subtract of the trigger unit (``u_trigger.p2_record_q``)
+     - -21.9
+     - The trigger unit registers the hold-off and dump settings of the
+       event's epoch as it takes the event, so its adds and the subtract start
+       at flops.
 
 Near engine
 ~~~~~~~~~~~
@@ -355,6 +368,91 @@ and clock skew will take more than the slack of the first path.
      - 113.2
      - The rounded-up lag, the run-length compare and the queue's write enable
 
+Boxcar
+~~~~~~
+
+The boxcar run (``make synth SYNTH_TOP=nsp_boxcar``) was stopped by its
+60-minute limit while ABC was mapping cells, so the unit has no area or
+slack yet. After the technology map of fine synthesis the unit held 1.34
+million generic cells. The optimization that follows the map then ran 21
+rounds of about a minute each, because after the first every round found
+only one or a few flops whose input had just become constant. Fine synthesis ended about 37
+minutes into the run, and ABC started at about 50 minutes.
+
+Its parts were therefore synthesized alone. nsp_boxcar_core, the search
+pipeline with the nine S/N lanes and the noise update, holds 0.66 million of
+the generic cells and needed only four rounds of that optimization.
+
+.. list-table:: Parts of the boxcar synthesized alone, reduced build
+   :header-rows: 1
+   :widths: 18 37 15 15 15
+
+   * - Module
+     - Command
+     - Area (um2)
+     - Worst slack (ps)
+     - Failing endpoints
+   * - nsp_boxcar_core
+     - ``make synth SYNTH_TOP=nsp_boxcar_core``
+     - 14,749
+     - 141.6
+     - 0
+   * - nsp_boxcar_gain
+     - ``make synth SYNTH_TOP=nsp_boxcar_gain``
+     - 11,077
+     - 108.8
+     - 0
+   * - nsp_boxcar_read
+     - ``make synth SYNTH_TOP=nsp_boxcar_read``
+     - 20,439
+     - -224.1
+     - 279
+   * - nsp_boxcar_gather
+     - ``make synth SYNTH_TOP=nsp_boxcar_gather``
+     - Not finished
+     - 
+     - 
+   * - nsp_rsqrt
+     - ``make synth SYNTH_TOP=nsp_rsqrt``
+     - 678
+     - 263.2
+     - 0
+
+The worst path of nsp_boxcar_core is a 16 by 16 multiply of the count
+reciprocal in the noise update, and the S/N lanes' partial products follow
+within 11 ps of it. In nsp_boxcar_gain the worst path is the multiply of the
+normalized operand by the squared seed in one of the two reciprocal square
+root units, which has less slack there than in nsp_rsqrt alone.
+
+The boxcar's two reciprocal square root units take about 1,410 um2, which is
+estimated from the cell report of the nsp_rsqrt run. One unit synthesized
+alone with its default 8-bit tag takes 678 um2, of which its 451 flops take
+165 um2. The boxcar gives each unit a 15-bit tag, which adds 70 flops of
+0.36 um2 to each.
+
+nsp_boxcar_read fails. In one cycle, the remaining beats of every read kind
+(``remaining_q``) are clamped to the burst limit and the page, added to the
+kind's buffer level and outstanding count and compared with its buffer depth.
+The lowest kind that passes is granted. Its kind is written to the order
+queue (``u_order.gen_flops.mem_q``), and it selects the burst and the address
+that is added to the region base for ``req_o``. The path to ``req_o`` also
+misses the output budget, by about 1 ns. Register each kind's burst
+size and its credit check, so that the grant starts from flops, and register
+the request behind the grant.
+
+The nsp_boxcar_gather run was stopped by its 30-minute limit in setup repair.
+Before repair its worst endpoint was the port ``out_row_o``, the row
+context, which the gather assembles from the history beats and the record
+without a register. Inside the boxcar that port reaches the gain unit's
+queue and first stage, so the path is only an estimate until the boxcar is
+timed whole.
+
+The boxcar's own top level and its write and record units are not timed in
+these runs. Among their paths, the region base of an item is a multiply of
+the beam by the beam stride behind the select of the item's epoch in the
+configuration, which leaves the full build, with 8-bit beams, less room than
+the reduced build.
+
 Full build
 ----------
 
@@ -372,13 +470,13 @@ with a 40-minute limit.
      - Failing endpoints
    * - nsp_cand
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cand``
-     - 8,895
-     - 0.6
+     - 8,949
+     - 107.4
      - 0
    * - nsp_mem
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_mem``
-     - 45,255
-     - 89.6
+     - 45,658
+     - 6.7
      - 0
    * - nsp_ingest
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ingest``
@@ -395,14 +493,39 @@ with a 40-minute limit.
      - 67,635
      - 224.7
      - 0
+   * - nsp_ctrl
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl``
+     - 286,697
+     - 4.0
+     - 0
+   * - nsp_rfi
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
+     - 1,431,148
+     - -30.2
+     - 50
 
-Several units meet timing by less than 2 ps. They are nsp_rfi on the
-reduced build, where the grain index add and the prime-start compare of the
-collector select the state that enters the lane, nsp_cluster on both builds
-and nsp_cand on the full build, where the trigger's dump settings come from
-the configuration port straight into the record subtract. Wires and clock skew
-in layout will turn these paths into failures. Register the prime-start match
-in the collector and the dump settings in the trigger unit before layout.
+The nsp_cand row includes the trigger fix above, and the nsp_mem row the
+lookups by epoch. The worst path of nsp_mem is now an add of two partial
+products of beam times stride (``u_request.quad_q``), which is about 100 bits
+wide on the full build. The nsp_rfi run reached its
+40-minute limit during timing, after buffering had written its netlist. Its
+timing was then run on that netlist with the last command of the ``synth``
+recipe, ``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
+``NSP_TOP=nsp_rfi`` and ``NSP_OUT=build/synth/full/nsp_rfi``.
+
+nsp_rfi fails on the full build at two places. The first is the path that
+passes narrowly on the reduced build. The collector's grain index
+(``u_collect.grain_q``) goes through an add that ABC mapped as a ripple chain,
+then through the prime-start compare, and the result selects the state that
+enters the lane (``u_collect.u_lane.carry_q``). Register the prime-start match
+in the collector. The second is the port ``scrub_req_i``, which reaches
+``scrub_answer_o`` through logic alone and misses the output budget by 75.6
+ps. Register the scrub answer.
+
+nsp_cluster meets timing on both builds by less than 2 ps, and nsp_ctrl on
+the full build by less than 5 ps, where ``frame_tick_i`` enables the frame
+counter of the fault unit (``u_fault.frame_q``). Wires and clock skew in layout will turn
+these paths and that of nsp_rfi on the reduced build into failures.
 
 Not run
 -------
@@ -413,6 +536,8 @@ The following runs have no figure:
   stitched timing of the linked unit netlists has therefore not run yet.
 * nsp_fdmt_far as a unit of ``nsp_top``, synthesized by that run but not
   buffered or timed.
-* nsp_boxcar on either build.
-* The whole full build, and nsp_rfi, nsp_fdmt_near, nsp_fdmt_far and nsp_ctrl
-  of the full build.
+* nsp_boxcar on the reduced build, stopped by its 60-minute limit as
+  described above.
+* The whole full build, and nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far of the
+  full build. The full nsp_boxcar was not started, because the reduced run
+  did not finish in 60 minutes.
