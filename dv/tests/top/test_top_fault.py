@@ -10,10 +10,6 @@ FAR_GRAIN = ("the double-bit error in the far-history beat read for beam 1's gra
              "1,536 against 2,048), so the entry does not cover the item whose windows read the "
              "word, against the request tag of the External memory section")
 
-WRITE_GRAIN = ("beam 1 leaves the search at grain 9 after the write-response error and rejoins "
-               "at grain 10 with prime start 10 (item 28 of its row stream), where the model "
-               "rejoins at grain 11, once QUARANTINE has lasted QUAR_GRAINS of 2 grains")
-
 
 def run_fault(module, testcase):
     print(f"building nsp_top and running {module}.{testcase}", flush=True)
@@ -26,7 +22,6 @@ def test_quarantine_stall():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=True, reason=WRITE_GRAIN)
 def test_quarantine_write_response():
     run_fault("tb_fault_quarantine", "write_response")
 
