@@ -54,6 +54,9 @@ class ReferenceClusters:
         made, fired = self.clusterer.item(model_header, model_hits, settings)
         for candidate in made:
             fields = asdict(candidate)
+
+            # Drop the floating-point S/N, which the unit's port does not carry
+            del fields["value"]
             fields["forced"] = int(fields["forced"])
             fields["flushed"] = int(fields["flushed"])
             self.candidates.append(fields)

@@ -118,7 +118,7 @@ specification.
 | Unit | What it does today | Unit test |
 |---|---|---|
 | nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps and the flush timer, tiles in global order, one issue pulse per work item, per-beam counters | 16 cases against a Python model of the window |
-| nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters | Bit-exact against the reference model |
+| nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters, patrol scrub of the channel state and both span buffers | Bit-exact against the reference model |
 | nsp_ladder | Levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model |
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks, prime start and poisoned words | Bit-exact against the reference model with random stalls, below its rate target |
 | nsp_fdmt_far | Far stages on the reworked history beats, reads issued ahead, the barrier, stale and poisoned reads, the next item's input beside the current item's last merge | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, below its rate target |
@@ -126,18 +126,20 @@ specification.
 | nsp_boxcar | Nine widths, S/N on two shared reciprocal-square-root units, noise estimate, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at levels 1 and 2, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
 | nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with hold-off | Against a Python model of the ring |
-| nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry check at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log with one open entry for every key in a SECDED SRAM, interrupts, patrol scrub of every unit's RAM group | Against an independent register table and models of the beam states, log and scrub written from the specification |
+| nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry check at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, a closing scan on its own copy, an exact retired grain and the LOG_CLOSE command, interrupts, patrol scrub of every unit's RAM group | Against an independent register table and models of the beam states, log and scrub written from the specification |
 
 Every unit is instantiated in `nsp_top`, and the main path works end to end. The top-level
 datapath tests compare every row grain on the far-to-boxcar stream with the integer model on two
 beams at 64 channels and at 256 channels (D = 128), and the pulse case at 64 channels also
 compares every host-ring descriptor and trigger record with the model. Every unit reports its
 errors with their beam and grain span, walks its SECDED RAMs for the patrol scrub, and the
-cluster's retired grain closes the log entries. Further top-level tests cover register access,
+grain of the items leaving nsp_cluster, or ingest's grain while no
+item is in flight, closes the log entries. Further top-level tests cover register access,
 initialization, commits under traffic, input faults, trigger back-pressure, the ring filling,
 memory at half bandwidth, resets, the trigger latency, quarantine and rejoin by stall, error
-limit and write error, the patrol scrub and the interrupts. Their failures are known issues 6 to
-8. Cases marked `long` in `dv/tests/top` run outside CI (`pytest -m long`).
+limit, write error and region violation, the patrol scrub, the interrupts, log overflow, the
+busy plan bank and ring write retries. Their failures are known issues 6 and 8. Cases marked
+`long` in `dv/tests/top` run outside CI (`pytest -m long`).
 
 ## Measured results
 
@@ -151,8 +153,8 @@ not been run.
 | Row stream, descriptors and triggers against the model | 24 items bit-exact at 64 and at 256 channels, 156 items and 3 descriptors and 3 triggers equal at 64 channels with pulses | Bit-exact | `test` |
 | Cleaned samples against the model | 1,800 channel grains and four spans of 64 to 1,024 channels bit-exact | Bit-exact | `test` |
 | Ladder output at full rate | 1,353 beats in 1,366 cycles | One beat a cycle | `test` |
-| Near engine, 1,024 channels, D = 1,024 | 4,091 cycles per level-0 item (14.0 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
-| Far engine rows a cycle per item, levels 0, 1 and 2 | 0.51, 0.44 and 0.41 at 256 channels; 0.57, 0.64 and 0.63 at 512 channels with 300-cycle latency and a 50% throttle | 1 | `test` |
+| Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
+| Far engine rows a cycle per item, levels 0, 1 and 2 | 0.51, 0.43 and 0.41 at 256 channels; 0.57, 0.64 and 0.63 at 512 channels with 300-cycle latency and a 50% throttle | 1 | `test` |
 | Boxcar cycles per row-sample at 300-cycle latency, level 0 | 1.002 | 1 | `test` |
 | Boxcar beats per item against the estimator, D = 64 | Equal at every level | Within 5% | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
@@ -164,7 +166,7 @@ not been run.
 | Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 15.8, 14.8 and 12.9 input intervals, 16.4 at level 0 with the ring's writes | 16 | `budget` |
 | Memory beats per beam in the first grain period at the top size, without assertions | 36,356 (far 22,728, boxcar 13,628), equal to the estimate at every level, and 6,661 read requests, 2.1% below it | Within 5% | `perf` |
 | Busy cycles per beam in the second grain period at the top size | rfi 67,574, ladder and near 74,473, far 73,102, boxcar 37,523 | 75,000, with the input taken at its rate | `perf` |
-| Units meeting 600 MHz synthesized alone at the slow corner | nsp_ingest, nsp_rfi, nsp_ladder, nsp_cluster, nsp_cand, nsp_mem and nsp_ctrl; nsp_fdmt_far fails by 109.3 ps | Every unit | `synth` |
+| Units meeting 600 MHz synthesized alone at the slow corner, reduced build | nsp_ingest, nsp_ladder, nsp_fdmt_far, nsp_cluster, nsp_cand, nsp_mem and nsp_ctrl; nsp_fdmt_near fails by 144.7 ps, nsp_rfi by 15.4 ps, nsp_boxcar did not finish | Every unit | `synth` |
 | Mutants | 32 killed, 3 proved equivalent, 1 waived with a reason, of 36 | Every survivor killed or proved | `mutants` |
 
 ## Known issues
@@ -172,16 +174,16 @@ not been run.
 Each line is a missed target, a failing or missing check, or a feature not yet built. The strict
 expected failures named here stay in the suite and fail if they start to pass.
 
-1. nsp_fdmt_near reaches 14.0 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure.
+1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure.
 2. The near history is 2.15 times the exact tails at the top size (517 Mbit) against the bound of 1.25, because of whole-word rounding and the count and pointer words. The built RAMs hold 764 Mbit, because every level gets the size of level 0.
-3. nsp_fdmt_far runs its final stage at 0.80 to 1.00 rows a cycle but each item waits once for its first history read, so an item reaches only 0.41 to 0.64 rows a cycle against 1.
-4. The boxcar's read requests per item are 2 to 5% below the estimator's figure, which averages over page alignments, while its beats equal it. Rows at levels 1 and 2 take more than one cycle per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units. The boxcar has not been synthesized.
+3. nsp_fdmt_far runs its final stage at 0.79 to 0.99 rows a cycle but each item waits once for its first history read, so an item reaches only 0.41 to 0.64 rows a cycle against 1.
+4. The boxcar's read requests per item are 2 to 5% below the estimator's figure, which averages over page alignments, while its beats equal it. Rows at levels 1 and 2 take more than one cycle per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units.
 5. The memory estimate of the search clients is within the allowance but above the aim of 34,000 beats. While the candidate queue is full, the ring's writes take the port to 39,353 beats against 37,500 and the level-0 latency estimate to 16.4 intervals (design review row k, `test_top_size_estimate_with_ring_writes` a strict expected failure). A whole lost grain can still raise a level-0 S/N (row l, not fixed). `make perf` was run without assertions, and only its first two grain periods are reported. In them the far engine and the boxcar match the estimate, but nsp_rfi, the ladder and the near engine are busy in 99% of the cycles, every grain's packets wait past their delivery interval, and the block falls further behind each grain, so the top-size rate is not sustained. The far engine's request-hold fault that stopped `make perf` with assertions on is fixed and checked in the far unit test, but `make perf` has not been rerun with assertions.
-6. Fault confinement has these gaps. The open-entry log store takes one cycle in eight for its closing scan while events arrive back to back, so nsp_ctrl does not accept one event every cycle then. Events that ingest's event holders drop are counted in a port that no register shows. A log entry closes only when the grain leaving nsp_cluster passes its last grain by two, given as the first grain of a four-grain group, so entries close up to three grains late, the errors of a run's last grains stay open while no further grains arrive, and when every beam is quarantined no entry closes at all (`test_quarantine_region` a strict expected failure for this). A far-history double-bit error is logged with grain 3 while the grain-4 item loses count (`test_far_word_double_bit`). After a write-response error the quarantine takes effect one grain earlier than the model (`test_quarantine_write_response`). A scrub find in a RAM deeper than 2,048 words gives its word address modulo 2,048, and nsp_rfi's two span buffers are not scrubbed. A region violation cannot be put on one beam alone, because every beam has the same layout. The LOG_OVERFLOW interrupt has no top-level test.
-7. `test_stall_quarantine`, `test_input_faults[stalled_beam]` and `test_input_faults[bad_headers]` are strict expected failures because they read the error log as soon as the counters settle, while entries of their last grains are still open (known issue 6). Their rows and counters match the model. They need to send further grains before they read the log.
-8. Three end-to-end cases are strict expected failures. After beam 1 is disabled with an open cluster, beam 0's pulse candidate is never written, because the block's beam-0 cluster ends at time 103 and stays open (`test_beam_disabled_with_open_cluster`). When the ring fills during an RFI burst, 19 written and 208 dropped candidates make one more than the model's 226 (`test_ring_fills_in_rfi_burst`). The model's S/N misses the 5% target from -13.5% to +10.9%, worst at level 2 for S/N 40 and 50 (`test_snr_sweep_model`). The long pulse cases at 256 and 1,024 channels fail on one S/N that differs from the model by one LSB, within the contract of *Search*, because they compare S/N exactly. Busy plan-bank refusal under traffic and ring SLVERR have no top-level test.
-9. The whole reduced block did not finish synthesis in 100 minutes and nsp_fdmt_near alone not in 40. nsp_fdmt_far fails by 109.3 ps at 1,406 endpoints (stage-buffer write data and `plan_read_o`), and nsp_boxcar was not run. Of the full build only nsp_ingest, nsp_ladder, nsp_cluster, nsp_cand and nsp_mem were synthesized, each meeting 600 MHz. nsp_rfi, full nsp_cand and full nsp_cluster pass by less than 2 ps. nsp_mem and nsp_cand gained per-epoch configuration lookups after their timing runs and were not timed again.
-10. Mutant 6 is waived on a written argument, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
+6. Fault confinement has these gaps. The open-entry log store takes an event every cycle, but while events arrive in every cycle the entries that its scan finds closed wait until the events pause. A bit error in the scan's own copy of the closing grains is repaired from the entry but not logged, so that detected error never appears in the log. While no item is in flight the retired grain follows ingest's grain and relies on ingest's descriptor queue lagging by at most one round, otherwise an entry can be split in two. LOG_CLOSE leaves an entry open while the log queue is full. The far stages store their merged rows as history, so a far-history double-bit error read for one item also lowers counts in later items of its beam and level, while nsp_mem logs every memory error with a span of one grain, so the entry does not cover those items (`test_far_word_double_bit`, long, a strict expected failure). A scrub find in a RAM deeper than 2,048 words gives its word address modulo 2,048, and a find in nsp_rfi's span buffers carries RAM number 0 or 1 like lanes 0 and 1. A region violation cannot be put on one beam alone, because every beam has the same layout. The full build's copy of the closing grains adds a 0.6 Mbit RAM whose timing and placement are untested.
+7. `test_pulses_256_channels` (long, a strict expected failure) stops at about cycle 167,390 on the `OutputStable` assertion of `nsp_boxcar_gain`, where a valid S/N output held against back-pressure changes before it is taken. Every row beat before it equals the model. The cause is not found.
+8. The model's S/N misses the 5% target from -13.5% to +10.9%, worst at level 2 for S/N 40 and 50 (`test_snr_sweep_model`, a strict expected failure). `test_ring_fills_in_rfi_burst` runs at a seed and threshold where the model finds no window within the S/N contract's band of the threshold, because a window in that band may be reported or not and the ring's counts then have two answers.
+9. Synthesis at 600 MHz still fails on these units. After one round of fixes nsp_fdmt_near fails by 144.7 ps at 3,388 endpoints (from the rows in flight through the issue decision to the history queue, and the merge's gather and add), nsp_rfi by 15.4 ps at 49 endpoints with its scrub answer output by 136.4 ps, and the full build's nsp_rfi by 30.2 ps. nsp_boxcar did not finish synthesis in 60 minutes, and of its parts nsp_boxcar_read fails by 224.1 ps (the burst clamp, credit check, grant and region add in one cycle) and nsp_boxcar_gather did not finish. `make synth` on nsp_top now synthesizes unit by unit and times the linked netlists, but its one run was stopped after 31 minutes, so the whole block has no figure. Of the full build nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far were not run. nsp_fdmt_far (3.1 ps), full nsp_ctrl (4.0), full nsp_mem (6.7) and nsp_cluster (under 2) pass by margins that wires will take.
+10. Mutants 6 and 51 are waived on written arguments, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
 11. CI misses its time aims. One `.ci/run` on a fresh clone of this commit took 21.1 minutes on this otherwise idle 8-core machine against the aim of 20, and used 134 CPU-minutes against 80 (`test` 99, `mutants` 26, `elab` 6.3 and `lint` 1.8). The top-level cases added with fault confinement and the end-to-end tests take most of `test`, because the top model runs at a few hundred cycles a second. The error-limit, write-error and far double-bit cases and the long end-to-end cases run only with `pytest -m long`. The requirements aim at ten minutes.
 12. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
 13. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
