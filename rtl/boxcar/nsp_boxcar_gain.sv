@@ -70,6 +70,7 @@ module nsp_boxcar_gain
   logic gains_ready;
   logic gains_push;
   row_gains_t gains_in;
+  row_gains_t gains_head;
 
   nsp_fifo_sync #(
       .Width(EntryW),
@@ -99,13 +100,17 @@ module nsp_boxcar_gain
       .in_data_i(gains_in),
       .out_valid_o(gains_valid),
       .out_ready_i(entry_pop && !out_marker_o),
-      .out_data_o(out_gains_o),
+      .out_data_o(gains_head),
       .level_o()
   );
 
   assign {out_marker_o, out_item_o, out_row_o} = entry;
   assign out_valid_o = entry_valid && (out_marker_o || gains_valid);
   assign entry_pop = out_valid_o && out_ready_i;
+
+  // Zero the gains beside a marker, because a push into the empty gains queue would
+  // otherwise change them while the marker waits
+  assign out_gains_o = out_marker_o ? '0 : gains_head;
 
   // Stage 1: register the counts of the row
   logic [7:1] valid_q;
