@@ -298,7 +298,7 @@ Tests
    * - ``test_pulses_256_channels``, ``test_pulses_1024_channels``
      - As ``test_pulses_64_channels`` on four beams at D = 64, with pulses at
        the low end, the middle and the top of every level's sweep range. Long
-       cases. The 256-channel case is a strict expected failure.
+       cases.
      - Review 4, row invariant
      - present
    * - ``test_top_latency``

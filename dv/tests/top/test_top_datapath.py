@@ -27,9 +27,6 @@ def test_pulses_64_channels():
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=True, reason=(
-    "the OutputStable assertion of nsp_boxcar_gain fires at about cycle 167,390, with 12,118 of "
-    "the 23,056 row-stream beats seen and all of them equal to the model"))
 def test_pulses_256_channels():
     run_datapath("pulses_256_channels")
 

@@ -138,7 +138,7 @@ item is in flight, closes the log entries. Further top-level tests cover registe
 initialization, commits under traffic, input faults, trigger back-pressure, the ring filling,
 memory at half bandwidth, resets, the trigger latency, quarantine and rejoin by stall, error
 limit, write error and region violation, the patrol scrub, the interrupts, log overflow, the
-busy plan bank and ring write retries. Their failures are known issues 6 and 8. Cases marked
+busy plan bank and ring write retries. Their failures are known issues 6 and 7. Cases marked
 `long` in `dv/tests/top` run outside CI (`pytest -m long`).
 
 ## Measured results
@@ -180,11 +180,10 @@ expected failures named here stay in the suite and fail if they start to pass.
 4. The boxcar's read requests per item are 2 to 5% below the estimator's figure, which averages over page alignments, while its beats equal it. Rows at levels 1 and 2 take more than one cycle per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units.
 5. The memory estimate of the search clients is within the allowance but above the aim of 34,000 beats. While the candidate queue is full, the ring's writes take the port to 39,353 beats against 37,500 and the level-0 latency estimate to 16.4 intervals (design review row k, `test_top_size_estimate_with_ring_writes` a strict expected failure). A whole lost grain can still raise a level-0 S/N (row l, not fixed). `make perf` was run without assertions, and only its first two grain periods are reported. In them the far engine and the boxcar match the estimate, but nsp_rfi, the ladder and the near engine are busy in 99% of the cycles, every grain's packets wait past their delivery interval, and the block falls further behind each grain, so the top-size rate is not sustained. The far engine's request-hold fault that stopped `make perf` with assertions on is fixed and checked in the far unit test, but `make perf` has not been rerun with assertions.
 6. Fault confinement has these gaps. The open-entry log store takes an event every cycle, but while events arrive in every cycle the entries that its scan finds closed wait until the events pause. A bit error in the scan's own copy of the closing grains is repaired from the entry but not logged, so that detected error never appears in the log. While no item is in flight the retired grain follows ingest's grain and relies on ingest's descriptor queue lagging by at most one round, otherwise an entry can be split in two. LOG_CLOSE leaves an entry open while the log queue is full. The far stages store their merged rows as history, so a far-history double-bit error read for one item also lowers counts in later items of its beam and level, while nsp_mem logs every memory error with a span of one grain, so the entry does not cover those items (`test_far_word_double_bit`, long, a strict expected failure). A scrub find in a RAM deeper than 2,048 words gives its word address modulo 2,048, and a find in nsp_rfi's span buffers carries RAM number 0 or 1 like lanes 0 and 1. A region violation cannot be put on one beam alone, because every beam has the same layout. The full build's copy of the closing grains adds a 0.6 Mbit RAM whose timing and placement are untested.
-7. `test_pulses_256_channels` (long, a strict expected failure) stops at about cycle 167,390 on the `OutputStable` assertion of `nsp_boxcar_gain`, where a valid S/N output held against back-pressure changes before it is taken. Every row beat before it equals the model. The cause is not found.
-8. The model's S/N misses the 5% target from -13.5% to +10.9%, worst at level 2 for S/N 40 and 50 (`test_snr_sweep_model`, a strict expected failure). `test_ring_fills_in_rfi_burst` runs at a seed and threshold where the model finds no window within the S/N contract's band of the threshold, because a window in that band may be reported or not and the ring's counts then have two answers.
-9. Synthesis at 600 MHz still fails on these units. After one round of fixes nsp_fdmt_near fails by 144.7 ps at 3,388 endpoints (from the rows in flight through the issue decision to the history queue, and the merge's gather and add), nsp_rfi by 15.4 ps at 49 endpoints with its scrub answer output by 136.4 ps, and the full build's nsp_rfi by 30.2 ps. nsp_boxcar did not finish synthesis in 60 minutes, and of its parts nsp_boxcar_read fails by 224.1 ps (the burst clamp, credit check, grant and region add in one cycle) and nsp_boxcar_gather did not finish. `make synth` on nsp_top now synthesizes unit by unit and times the linked netlists, but its one run was stopped after 31 minutes, so the whole block has no figure. Of the full build nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far were not run. nsp_fdmt_far (3.1 ps), full nsp_ctrl (4.0), full nsp_mem (6.7) and nsp_cluster (under 2) pass by margins that wires will take.
-10. Mutants 6 and 51 are waived on written arguments, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
-11. CI misses its time aims. One `.ci/run` on a fresh clone of this commit took 21.1 minutes on this otherwise idle 8-core machine against the aim of 20, and used 134 CPU-minutes against 80 (`test` 99, `mutants` 26, `elab` 6.3 and `lint` 1.8). The top-level cases added with fault confinement and the end-to-end tests take most of `test`, because the top model runs at a few hundred cycles a second. The error-limit, write-error and far double-bit cases and the long end-to-end cases run only with `pytest -m long`. The requirements aim at ten minutes.
-12. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
-13. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
-14. The full build's open-entry log store takes about 195 register-file macros, whose placement has not been checked. Layout (`make pnr`), formal proofs and coverage are not built.
+7. The model's S/N misses the 5% target from -13.5% to +10.9%, worst at level 2 for S/N 40 and 50 (`test_snr_sweep_model`, a strict expected failure). `test_ring_fills_in_rfi_burst` runs at a seed and threshold where the model finds no window within the S/N contract's band of the threshold, because a window in that band may be reported or not and the ring's counts then have two answers.
+8. Synthesis at 600 MHz still fails on these units. After one round of fixes nsp_fdmt_near fails by 144.7 ps at 3,388 endpoints (from the rows in flight through the issue decision to the history queue, and the merge's gather and add), nsp_rfi by 15.4 ps at 49 endpoints with its scrub answer output by 136.4 ps, and the full build's nsp_rfi by 30.2 ps. nsp_boxcar did not finish synthesis in 60 minutes, and of its parts nsp_boxcar_read fails by 224.1 ps (the burst clamp, credit check, grant and region add in one cycle) and nsp_boxcar_gather did not finish. `make synth` on nsp_top now synthesizes unit by unit and times the linked netlists, but its one run was stopped after 31 minutes, so the whole block has no figure. Of the full build nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far were not run. nsp_fdmt_far (3.1 ps), full nsp_ctrl (4.0), full nsp_mem (6.7) and nsp_cluster (under 2) pass by margins that wires will take.
+9. Mutants 6 and 51 are waived on written arguments, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
+10. CI misses its time aims. One `.ci/run` on a fresh clone of this commit took 21.1 minutes on this otherwise idle 8-core machine against the aim of 20, and used 134 CPU-minutes against 80 (`test` 99, `mutants` 26, `elab` 6.3 and `lint` 1.8). The top-level cases added with fault confinement and the end-to-end tests take most of `test`, because the top model runs at a few hundred cycles a second. The error-limit, write-error and far double-bit cases and the long end-to-end cases run only with `pytest -m long`. The requirements aim at ten minutes.
+11. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
+12. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
+13. The full build's open-entry log store takes about 195 register-file macros, whose placement has not been checked. Layout (`make pnr`), formal proofs and coverage are not built.
