@@ -183,7 +183,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 7. The model's S/N misses the 5% target from -13.5% to +10.9%, worst at level 2 for S/N 40 and 50 (`test_snr_sweep_model`, a strict expected failure). `test_ring_fills_in_rfi_burst` runs at a seed and threshold where the model finds no window within the S/N contract's band of the threshold, because a window in that band may be reported or not and the ring's counts then have two answers.
 8. Synthesis at 600 MHz still fails on these units. After one round of fixes nsp_fdmt_near fails by 144.7 ps at 3,388 endpoints (from the rows in flight through the issue decision to the history queue, and the merge's gather and add), nsp_rfi by 15.4 ps at 49 endpoints with its scrub answer output by 136.4 ps, and the full build's nsp_rfi by 30.2 ps. nsp_boxcar did not finish synthesis in 60 minutes, and of its parts nsp_boxcar_read fails by 224.1 ps (the burst clamp, credit check, grant and region add in one cycle) and nsp_boxcar_gather did not finish. `make synth` on nsp_top now synthesizes unit by unit and times the linked netlists, but its one run was stopped after 31 minutes, so the whole block has no figure. Of the full build nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far were not run. nsp_fdmt_far (3.1 ps), full nsp_ctrl (4.0), full nsp_mem (6.7) and nsp_cluster (under 2) pass by margins that wires will take.
 9. Mutants 6 and 51 are waived on written arguments, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
-10. CI misses its CPU aim. One `.ci/run` on a fresh clone of a commit that differs from this one only in the expected-failure mark of a long case and in documents took 18.9 minutes on this 8-core machine, within the aim of 20, and used 105 CPU-minutes against 80 (`test` 67, `mutants` 31.5, `elab` 4.1 and `lint` 1.7). The top model now runs a case on about half the CPU it took before, and the cases added with fault confinement and the end-to-end tests take most of `test`. On 2 cores the same work would take at least 53 minutes by its CPU time alone. The error-limit, write-error and far double-bit cases and the long end-to-end cases run only with `pytest -m long`. The requirements aim at ten minutes.
+10. CI misses its CPU aim. One `.ci/run` on a fresh clone of this commit, apart from this README line, took 13.1 minutes on this otherwise idle 8-core machine, within the aim of 20, and used 84 CPU-minutes against 80 (`test` 55, `mutants` 23, `elab` 3.9 and `lint` 1.6). The top model now runs a case on about half the CPU it took before, and the cases added with fault confinement and the end-to-end tests take most of `test`. On 2 cores the same work would take at least 42 minutes by its CPU time alone. The error-limit, write-error and far double-bit cases and the long end-to-end cases run only with `pytest -m long`. The requirements aim at ten minutes.
 11. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
 12. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
 13. The full build's open-entry log store takes about 195 register-file macros, whose placement has not been checked. Layout (`make pnr`), formal proofs and coverage are not built.
