@@ -246,48 +246,97 @@ module nsp_fdmt_near
       .scrub_error_addr_o(position_error_addr)
   );
 
-  // Decide whether the head token may start
+  // Decide whether the head token may start. Every check is formed a cycle ahead and registered,
+  // for the head that stays or for the token that replaces it, so the issue cycle holds only the
+  // bank choice.
   flight_t [Flight:1] flight_q;
   logic [OutputLevelW-1:0] output_level;
-  logic [3:0] rows_in_flight;
+  logic [3:0] rows_next;
   logic error_issue_room;
   logic issue_allowed;
   logic issue;
+  logic head_valid;
+  logic stage_busy_q;
+  logic output_room_q;
+  logic output_taken;
   // The issue stage reads the head's stage, addresses and flags only
   /* verilator lint_off UNUSEDSIGNAL */
+  access_token_t head_access;
   row_token_t head;
+  row_token_t next;
   /* verilator lint_on UNUSEDSIGNAL */
+  flight_t head_flight;
 
-  assign head = access_token.row;
+  assign head = head_access.row;
+  assign next = access_token.row;
+  assign head_flight = '{
+          row: !head.is_header,
+          output_beat: head.is_header || head.stage == 3'(NearStages),
+          stage: head.stage,
+          pair: head.pair,
+          write_addr: head.write_addr
+      };
 
-  always_comb begin
-    logic [OutputLevelW:0] output_pending;
-    logic stage_busy;
+  // A row still in flight blocks only a token of the next stage that reads it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic reads_flight(flight_t entry, row_token_t token);
     logic [BufferAddrW-1:0] written_addr;
-
-    // A row still in flight blocks only a head token that reads it
-    output_pending = (OutputLevelW + 1)'(output_level);
-    rows_in_flight = '0;
-    stage_busy = 1'b0;
-    written_addr = '0;
-    for (int unsigned stage = 1; stage <= Flight; stage++) begin
-      output_pending = output_pending + (OutputLevelW + 1)'(flight_q[stage].output_beat);
-      rows_in_flight = rows_in_flight + 4'(flight_q[stage].row);
-      if (flight_q[stage].row && flight_q[stage].stage + 1'b1 == head.stage) begin
-        for (int unsigned written = 0; written < PairRows; written++) begin
-          written_addr = flight_q[stage].write_addr + BufferAddrW'(written);
-          if ((written == 0 || flight_q[stage].pair)
-              && (written_addr == head.high_addr || written_addr == head.low_addr
-                  || (head.pair && written_addr == head.low_addr + 1'b1))) begin
-            stage_busy = 1'b1;
-          end
-        end
+    logic hit;
+    hit = 1'b0;
+    for (int unsigned written = 0; written < PairRows; written++) begin
+      written_addr = entry.write_addr + BufferAddrW'(written);
+      if ((written == 0 || entry.pair)
+          && (written_addr == token.high_addr || written_addr == token.low_addr
+              || (token.pair && written_addr == token.low_addr + 1'b1))) begin
+        hit = 1'b1;
       end
     end
-    issue_allowed = output_pending < (OutputLevelW + 1)'(OutputDepth)
-        && error_issue_room
-        && (head.is_header || head.stage == 3'd1 || !stage_busy);
+    return entry.row && entry.stage + 1'b1 == token.stage && hit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic busy_stay;
+  logic busy_next;
+  logic [OutputLevelW:0] output_pending;
+  logic [2:0] output_fits;
+  logic issue_output;
+
+  always_comb begin
+    busy_stay = 1'b0;
+    busy_next = head_valid && reads_flight(head_flight, next);
+    output_pending = (OutputLevelW + 1)'(output_level);
+    rows_next = 4'd1;
+    for (int unsigned stage = 1; stage < Flight; stage++) begin
+      busy_stay = busy_stay || reads_flight(flight_q[stage], head);
+      busy_next = busy_next || reads_flight(flight_q[stage], next);
+      rows_next = rows_next + 4'(flight_q[stage].row);
+    end
+    for (int unsigned stage = 1; stage <= Flight; stage++) begin
+      output_pending = output_pending + (OutputLevelW + 1)'(flight_q[stage].output_beat);
+    end
   end
+
+  // Count the output beats pending next cycle: one fewer for a beat taken, one more for an issue
+  assign issue_output = issue && head_flight.output_beat;
+
+  always_comb begin
+    for (int unsigned step = 0; step < 3; step++) begin
+      output_fits[step] = output_pending + (OutputLevelW + 1)'(step) <= (OutputLevelW + 1)'(OutputDepth);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_busy_q  <= 1'b0;
+      output_room_q <= 1'b0;
+    end else begin
+      stage_busy_q  <= (issue || !head_valid) ? busy_next : busy_stay;
+      output_room_q <= output_fits[2'(issue_output)+2'(!output_taken)];
+    end
+  end
+
+  assign issue_allowed = output_room_q && error_issue_room
+      && (head.is_header || head.stage == 3'd1 || !stage_busy_q);
 
   // History banks
   logic window_valid;
@@ -311,6 +360,8 @@ module nsp_fdmt_near
       .in_ready_o(access_ready),
       .in_token_i(access_token),
       .issue_allowed_i(issue_allowed),
+      .head_valid_o(head_valid),
+      .head_token_o(head_access),
       .issue_o(issue),
       .window_valid_o(window_valid),
       .window_token_o(window_token),
@@ -334,11 +385,9 @@ module nsp_fdmt_near
     if (!rst_ni) begin
       flight_q <= '0;
     end else begin
-      flight_q[1].row <= issue && !head.is_header;
-      flight_q[1].output_beat <= issue && (head.is_header || head.stage == 3'(NearStages));
-      flight_q[1].stage <= head.stage;
-      flight_q[1].pair <= head.pair;
-      flight_q[1].write_addr <= head.write_addr;
+      flight_q[1] <= head_flight;
+      flight_q[1].row <= issue && head_flight.row;
+      flight_q[1].output_beat <= issue_output;
       for (int unsigned stage = 2; stage <= Flight; stage++) begin
         flight_q[stage] <= flight_q[stage-1];
       end
@@ -546,6 +595,7 @@ module nsp_fdmt_near
       .level_o(output_level)
   );
 
+  assign output_taken = output_head_valid && output_pop;
   assign out_valid_o = output_head_valid;
   assign out_data_o  = output_head.beat[output_second_q];
   assign output_pop  = out_ready_i && (output_second_q || !output_head.mask[1]);
@@ -590,7 +640,7 @@ module nsp_fdmt_near
   ) u_errors (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .rows_in_flight_i(rows_in_flight),
+      .rows_next_i(rows_next),
       .issue_room_o(error_issue_room),
       .result_valid_i(result_rows),
       .result_pair_i(result_token.pair),

@@ -12,8 +12,8 @@ module nsp_fdmt_near_errors
     input logic clk_i,
     input logic rst_ni,
 
-    // Rows issued and not yet at the result stage
-    input  logic [3:0] rows_in_flight_i,
+    // Rows that can be in flight next cycle, a new issue included
+    input  logic [3:0] rows_next_i,
     output logic       issue_room_o,
 
     // Zeroed windows of a result pair
@@ -75,8 +75,10 @@ module nsp_fdmt_near_errors
   logic error_second_q;
   logic [PairRows-1:0] error_mask;
   logic [ErrorLevelW-1:0] error_level;
+  logic error_push;
 
   assign error_mask = result_error_i & {result_pair_i, 1'b1};
+  assign error_push = result_valid_i && error_mask != '0;
 
   always_comb begin
     error_pair = '0;
@@ -104,7 +106,7 @@ module nsp_fdmt_near_errors
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
-      .in_valid_i(result_valid_i && error_mask != '0),
+      .in_valid_i(error_push),
       .in_ready_o(error_room),
       .in_data_i(error_pair),
       .out_valid_o(error_head_valid),
@@ -120,6 +122,9 @@ module nsp_fdmt_near_errors
   logic corrected_head_valid;
   logic corrected_pop;
   logic [CorrectedLevelW-1:0] corrected_level;
+  logic corrected_push;
+
+  assign corrected_push = window_valid_i && window_corrected_i;
 
   assign corrected_event = '{
           kind: ErrCorrectable,
@@ -136,7 +141,7 @@ module nsp_fdmt_near_errors
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .flush_i(1'b0),
-      .in_valid_i(window_valid_i && window_corrected_i),
+      .in_valid_i(corrected_push),
       .in_ready_o(corrected_room),
       .in_data_i(corrected_event),
       .out_valid_o(corrected_head_valid),
@@ -145,9 +150,20 @@ module nsp_fdmt_near_errors
       .level_o(corrected_level)
   );
 
-  // Issue a row only while both queues can take the reports of every row in flight
-  assign issue_room_o = 32'(error_level) + 32'(rows_in_flight_i) < ErrorDepth
-      && 32'(corrected_level) + 32'(rows_in_flight_i) < CorrectedDepth;
+  // Issue a row only while both queues can take the reports of every row in flight. The check is
+  // registered for the next cycle and counts this cycle's pushes but not its pops.
+  logic issue_room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_room_q <= 1'b0;
+    end else begin
+      issue_room_q <= 32'(error_level) + 32'(error_push) + 32'(rows_next_i) < ErrorDepth
+          && 32'(corrected_level) + 32'(corrected_push) + 32'(rows_next_i) < CorrectedDepth;
+    end
+  end
+
+  assign issue_room_o = issue_room_q;
 
   // Scrub finds. The walk keeps one scrub in flight and waits for an empty queue.
   scrub_find_t scrub_find;

@@ -22,6 +22,8 @@ module nsp_fdmt_near_history
     input  access_token_t in_token_i,
     input  logic          issue_allowed_i,
 
+    output logic                                             head_valid_o,
+    output access_token_t                                    head_token_o,
     output logic                                             issue_o,
     output logic                                             window_valid_o,
     output access_token_t                                    window_token_o,
@@ -65,6 +67,31 @@ module nsp_fdmt_near_history
   assign head_present[0] = queue_count_q != '0;
   assign head_present[1] = queue_count_q > QueueCountW'(1);
 
+  // Hold the head token in a register of its own, so that its start checks can be formed a cycle
+  // ahead from the token behind it
+  logic head_valid_q;
+  access_token_t head_q;
+  logic head_load;
+
+  assign head_load = !head_valid_q || head_done;
+  assign in_ready_o = head_load;
+  assign head_valid_o = head_valid_q;
+  assign head_token_o = head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load) begin
+      head_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= in_token_i;
+    end
+  end
+
   // Issue state of the head token
   logic partial_q;
   logic [WindowWords-1:0] issued_q;
@@ -76,6 +103,7 @@ module nsp_fdmt_near_history
   logic [WindowWords-1:0] read_now;
   logic head_done;
   logic head_start_ok;
+  logic write_room_q;
   logic [QueueCountW:0] pending_writes;
 
   // Issue the head's reads in order while their banks are free
@@ -83,14 +111,14 @@ module nsp_fdmt_near_history
     logic blocked;
     read_banks = '0;
     read_now = '0;
-    blocked = !in_valid_i || (!partial_q && !head_start_ok);
+    blocked = !head_valid_q || (!partial_q && !head_start_ok);
     for (int unsigned word = 0; word < WindowWords; word++) begin
-      if (in_token_i.read[word].valid && !issued_q[word]) begin
-        if (blocked || read_banks[in_token_i.read[word].bank]) begin
+      if (head_q.read[word].valid && !issued_q[word]) begin
+        if (blocked || read_banks[head_q.read[word].bank]) begin
           blocked = 1'b1;
         end else begin
           read_now[word] = 1'b1;
-          read_banks[in_token_i.read[word].bank] = 1'b1;
+          read_banks[head_q.read[word].bank] = 1'b1;
         end
       end
     end
@@ -112,27 +140,57 @@ module nsp_fdmt_near_history
     end
   end
 
-  // Reserve queue room for every word write that tokens in flight will push
+  // Reserve queue room for every word write that tokens in flight will push. The check for the
+  // next head is registered: the words pending next cycle are those pending now, less the writes
+  // issued now, plus the head's writes if it issues now.
   logic [WriteStages:1][1:0] flight_writes_q;
   logic [1:0] head_writes;
+  logic [1:0] next_writes;
+  logic [1:0] next_pops;
+  logic [2:0][2:0] write_fits;
 
-  assign head_writes = {in_token_i.write[1].valid, in_token_i.write[0].valid};
+  assign head_writes = {head_q.write[1].valid, head_q.write[0].valid};
+  assign next_writes = {in_token_i.write[1].valid, in_token_i.write[0].valid};
+  assign next_pops = 2'(write_issue[0]) + 2'(write_issue[1]);
 
   always_comb begin
+    logic [QueueCountW:0] head_need;
+    logic [QueueCountW:0] next_need;
+    logic [QueueCountW:0] both_need;
     pending_writes = (QueueCountW + 1)'(queue_count_q);
     for (int unsigned stage = 1; stage <= WriteStages; stage++) begin
       pending_writes = pending_writes + (QueueCountW + 1)'(flight_writes_q[stage][0])
           + (QueueCountW + 1)'(flight_writes_q[stage][1]);
     end
+    head_need = pending_writes + (QueueCountW + 1)'(head_writes[0])
+        + (QueueCountW + 1)'(head_writes[1]);
+    next_need = pending_writes + (QueueCountW + 1)'(next_writes[0])
+        + (QueueCountW + 1)'(next_writes[1]);
+    both_need = head_need + (QueueCountW + 1)'(next_writes[0])
+        + (QueueCountW + 1)'(next_writes[1]);
+    for (int unsigned popped = 0; popped < 3; popped++) begin
+      write_fits[0][popped] = head_need <= (QueueCountW + 1)'(QueueDepth + popped);
+      write_fits[1][popped] = next_need <= (QueueCountW + 1)'(QueueDepth + popped);
+      write_fits[2][popped] = both_need <= (QueueCountW + 1)'(QueueDepth + popped);
+    end
   end
 
-  assign head_start_ok = issue_allowed_i && init_done_o
-      && pending_writes + (QueueCountW + 1)'(head_writes[0]) + (QueueCountW + 1)'(head_writes[1])
-         <= (QueueCountW + 1)'(QueueDepth);
-  assign head_done = in_valid_i && (partial_q || head_start_ok)
-      && ((read_now | issued_q) == {in_token_i.read[2].valid, in_token_i.read[1].valid,
-                                    in_token_i.read[0].valid});
-  assign in_ready_o = head_done;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_room_q <= 1'b0;
+    end else if (head_done) begin
+      write_room_q <= write_fits[2][next_pops];
+    end else if (head_valid_q) begin
+      write_room_q <= write_fits[0][next_pops];
+    end else begin
+      write_room_q <= write_fits[1][next_pops];
+    end
+  end
+
+  assign head_start_ok = issue_allowed_i && init_done_o && write_room_q;
+  assign head_done = head_valid_q && (partial_q || head_start_ok)
+      && ((read_now | issued_q) == {head_q.read[2].valid, head_q.read[1].valid,
+                                    head_q.read[0].valid});
   assign issue_o = head_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,8 +248,8 @@ module nsp_fdmt_near_history
     end
     for (int unsigned word = 0; word < WindowWords; word++) begin
       if (read_now[word]) begin
-        bank_req[in_token_i.read[word].bank]  = 1'b1;
-        bank_addr[in_token_i.read[word].bank] = BankAddrW'(in_token_i.read[word].addr);
+        bank_req[head_q.read[word].bank]  = 1'b1;
+        bank_addr[head_q.read[word].bank] = BankAddrW'(head_q.read[word].addr);
       end
     end
   end
@@ -344,7 +402,7 @@ module nsp_fdmt_near_history
   end
 
   always_ff @(posedge clk_i) begin
-    capture_token_q[1] <= in_token_i;
+    capture_token_q[1] <= head_q;
     capture_age_q[1] <= final_age;
     capture_sample_q[2] <= '0;
     capture_aux_q[2] <= '0;
@@ -440,6 +498,10 @@ module nsp_fdmt_near_history
     end
   end
 
+  `NSP_ASSERT(WriteRoomHeld, head_done && !partial_q |-> pending_writes
+                                + (QueueCountW + 1)'(head_writes[0])
+                                + (QueueCountW + 1)'(head_writes[1])
+                                <= (QueueCountW + 1)'(QueueDepth))
   `NSP_ASSERT(QueueNeverOverflows,
               32'(queue_count_q) + 32'(write_pushes) - 32'(write_pops) <= QueueDepth)
   `NSP_ASSERT(WriteMatchesFlight, write_valid_i |-> write_mask_i == flight_writes_q[WriteStages])

@@ -29,8 +29,6 @@ module nsp_fdmt_near_merge
     output error_kind_e [PairRows-1:0] result_kind_o
 );
 
-  localparam int unsigned WindowSpan = WindowWords * WordSamples;
-
   // Align the current rows with the window
   localparam int unsigned AlignStages = 3;
 
@@ -45,6 +43,88 @@ module nsp_fdmt_near_merge
       low_align_q[stage]  <= low_align_q[stage-1];
     end
   end
+
+  // Resolve every row's gather, count and poison selects from the window token, so that the
+  // stage after the window register holds only the gathers and the adds.
+  typedef enum logic [1:0] {
+    SourceZero,
+    SourceWindow,
+    SourceCurrent
+  } source_e;
+
+  typedef struct packed {
+    source_e [GrainSamples-1:0]        source;
+    logic [GrainSamples-1:0][1:0]      word;
+    logic [GrainSamples-1:0][1:0]      lane;
+    logic [GrainSamples-1:0][2:0]      current;
+    logic [WindowWords-1:0]            poison_words;
+    logic                              position_poison;
+    logic                              region;
+    logic                              count_current;
+    logic                              count_used;
+    logic [1:0]                        count_word;
+    logic                              count_upper;
+  } select_t;
+
+  select_t [PairRows-1:0] select;
+  select_t [PairRows-1:0] select4_q;
+
+  // The selects read the row's level, lag and pairing only
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    row_token_t row;
+    logic [1:0] samples_log2;
+    logic [3:0] samples;
+    row = window_token_i.row;
+    samples_log2 = 2'(3 - row.header.level);
+    samples = 4'(GrainSamples >> row.header.level);
+    for (int unsigned pair_row = 0; pair_row < PairRows; pair_row++) begin
+      logic [PlanRowW-1:0] lag;
+      logic [PlanRowW-1:0] items_back;
+      logic [PlanRowW-1:0] newer_back;
+      logic [3:0] start;
+      logic [3:0] slot;
+      logic history_usable;
+      select[pair_row] = '0;
+      lag = row.dt_low + PlanRowW'(pair_row);
+      start = 4'(window_token_i.window_offset) + ((pair_row == 0 && row.pair) ? 4'd1 : 4'd0);
+      history_usable = !window_token_i.history_absent;
+      select[pair_row].position_poison = window_token_i.position_poison && lag != '0;
+      select[pair_row].region = window_token_i.region_error && lag != '0;
+
+      // Gather sample k from the tail before the lag and from the current item after it
+      for (int unsigned k = 0; k < GrainSamples; k++) begin
+        items_back = (lag - PlanRowW'(k) + PlanRowW'(samples) - 1'b1) >> samples_log2;
+        slot = start + 4'(k);
+        select[pair_row].word[k] = window_token_i.window_source[slot[3:2]];
+        select[pair_row].lane[k] = slot[1:0];
+        select[pair_row].current[k] = 3'(PlanRowW'(k) - lag);
+        if (PlanRowW'(k) >= lag) begin
+          select[pair_row].source[k] = SourceCurrent;
+        end else if ((AgeW + 1)'(items_back) <= (AgeW + 1)'(window_token_i.history_age)
+            && history_usable) begin
+          select[pair_row].source[k] = SourceWindow;
+          if (k < 32'(samples)) begin
+            select[pair_row].poison_words[select[pair_row].word[k]] = 1'b1;
+          end
+        end
+      end
+
+      // Take the count of the item nearest the lag
+      items_back = ((lag << 1) + PlanRowW'(samples)) >> (3'(samples_log2) + 3'd1);
+      newer_back = (lag + PlanRowW'(samples) - 1'b1) >> samples_log2;
+      slot = start + ((items_back == newer_back) ? 4'd0 : samples - 4'd1);
+      select[pair_row].count_word = window_token_i.window_source[slot[3:2]];
+      select[pair_row].count_upper = row.header.level == 2'd2 && slot[1];
+      select[pair_row].count_current = items_back == '0;
+      select[pair_row].count_used = items_back == '0 || (history_usable
+          && (AgeW + 1)'(items_back) <= (AgeW + 1)'(window_token_i.history_age));
+      if (select[pair_row].count_used && !select[pair_row].count_current) begin
+        select[pair_row].poison_words[select[pair_row].count_word] = 1'b1;
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register the window
   logic valid4_q;
@@ -68,6 +148,7 @@ module nsp_fdmt_near_merge
 
   always_ff @(posedge clk_i) begin
     token4_q  <= window_token_i;
+    select4_q <= select;
     high4_q   <= high_align_q[AlignStages-1];
     low4_q    <= low_align_q[AlignStages-1];
     sample4_q <= window_sample_i;
@@ -77,79 +158,41 @@ module nsp_fdmt_near_merge
 
   // Gather the high half along each row's lag
   row_token_t row4;
-  logic [1:0] samples_log2;
   logic [3:0] samples;
-  logic [WindowSpan-1:0][ValueW-1:0] slot_value;
-  logic [WindowSpan-1:0] slot_poison;
-  logic [WindowSpan-1:0][TailCountW-1:0] slot_count;
   logic [PairRows-1:0][GrainSamples-1:0][ValueW-1:0] high_value;
-  logic [PairRows-1:0][CountW-1:0] high_count;
+  logic [PairRows-1:0][TailCountW-1:0] high_count;
   logic [PairRows-1:0] window_poisoned;
   logic [PairRows-1:0] window_zero;
 
   assign row4 = token4_q.row;
-  assign samples_log2 = 2'(3 - row4.header.level);
   assign samples = 4'(GrainSamples >> row4.header.level);
 
   always_comb begin
-    for (int unsigned slot = 0; slot < WindowSpan; slot++) begin
-      logic [1:0] word;
-      word = token4_q.window_source[slot/WordSamples];
-      slot_value[slot] = sample4_q[word][(slot%WordSamples)*ValueW+:ValueW];
-      slot_poison[slot] = poison4_q[word];
-      slot_count[slot] = (row4.header.level == 2'd2 && slot % WordSamples >= 2)
-          ? aux4_q[word][TailCountW+:TailCountW] : aux4_q[word][0+:TailCountW];
-    end
-  end
-
-  // The window starts at the deeper row's lag, so the first row of a pair starts one slot later
-  always_comb begin
-    for (int unsigned row = 0; row < PairRows; row++) begin
-      logic [PlanRowW-1:0] lag;
-      logic [PlanRowW-1:0] distance;
-      logic [PlanRowW-1:0] items_back;
-      logic [PlanRowW-1:0] item_lag;
-      logic [PlanRowW-1:0] item_lag_ceiling;
-      logic [3:0] start;
-      logic [3:0] window_slot;
-      logic [3:0] count_slot;
-      lag = row4.dt_low + PlanRowW'(row);
-      start = 4'(token4_q.window_offset) + ((row == 0 && row4.pair) ? 4'd1 : 4'd0);
-      item_lag = ((lag << 1) + PlanRowW'(samples)) >> (3'(samples_log2) + 3'd1);
-      item_lag_ceiling = (lag + PlanRowW'(samples) - 1'b1) >> samples_log2;
-      window_poisoned[row] = token4_q.position_poison && lag != '0;
+    for (int unsigned pair_row = 0; pair_row < PairRows; pair_row++) begin
+      select_t chosen;
+      chosen = select4_q[pair_row];
       for (int unsigned k = 0; k < GrainSamples; k++) begin
-        distance = lag - PlanRowW'(k);
-        items_back = (distance + PlanRowW'(samples) - 1'b1) >> samples_log2;
-        window_slot = start + 4'(k);
-        high_value[row][k] = '0;
-        if (PlanRowW'(k) < lag) begin
-          if ((AgeW + 1)'(items_back) <= (AgeW + 1)'(token4_q.history_age)
-              && !token4_q.history_absent) begin
-            high_value[row][k] = slot_value[window_slot];
-            if (k < 32'(samples) && slot_poison[window_slot]) begin
-              window_poisoned[row] = 1'b1;
-            end
-          end
-        end else begin
-          high_value[row][k] = high4_q.value[3'(PlanRowW'(k)-lag)];
-        end
+        unique case (chosen.source[k])
+          SourceWindow:
+          high_value[pair_row][k] = sample4_q[chosen.word[k]][chosen.lane[k]*ValueW+:ValueW];
+          SourceCurrent: high_value[pair_row][k] = high4_q.value[chosen.current[k]];
+          default: high_value[pair_row][k] = '0;
+        endcase
       end
 
-      // Take the count of the item nearest the lag
-      count_slot = start + ((item_lag == item_lag_ceiling) ? 4'd0 : samples - 4'd1);
-      if (item_lag == '0) begin
-        high_count[row] = high4_q.count;
-      end else if ((AgeW + 1)'(item_lag) > (AgeW + 1)'(token4_q.history_age)
-          || token4_q.history_absent) begin
-        high_count[row] = '0;
+      // Take the count of the chosen item
+      if (!chosen.count_used) begin
+        high_count[pair_row] = '0;
+      end else if (chosen.count_current) begin
+        high_count[pair_row] = TailCountW'(high4_q.count);
+      end else if (chosen.count_upper) begin
+        high_count[pair_row] = aux4_q[chosen.count_word][TailCountW+:TailCountW];
       end else begin
-        high_count[row] = CountW'(slot_count[count_slot]);
-        if (slot_poison[count_slot]) begin
-          window_poisoned[row] = 1'b1;
-        end
+        high_count[pair_row] = aux4_q[chosen.count_word][0+:TailCountW];
       end
-      window_zero[row] = window_poisoned[row] || (token4_q.region_error && lag != '0);
+
+      window_poisoned[pair_row] = chosen.position_poison || |(chosen.poison_words & poison4_q);
+      window_zero[pair_row] = window_poisoned[pair_row] || chosen.region;
     end
   end
 
@@ -218,7 +261,8 @@ module nsp_fdmt_near_merge
           sum5_q[row].value[k] <= '0;
         end
       end
-      sum5_q[row].count <= low4_q[row].count + (window_zero[row] ? '0 : high_count[row]);
+      sum5_q[row].count <= low4_q[row].count
+          + (window_zero[row] ? '0 : CountW'(high_count[row]));
       error5_q[row] <= window_zero[row] && !row4.is_header && (row == 0 || row4.pair);
       kind5_q[row] <= window_poisoned[row] ? ErrUncorrectable : ErrRegion;
     end
