@@ -8,11 +8,19 @@ module nsp_fdmt_near
   import nsp_fdmt_near_pkg::*;
 #(
 `ifdef NSP_REDUCED
-    parameter int unsigned LevelWordsLog2 = 15,
-    parameter int unsigned LevelSlotsLog2 = 14
+    parameter int unsigned Level0Words = 1 << 15,
+    parameter int unsigned Level1Words = 3 << 13,
+    parameter int unsigned Level2Words = 3 << 13,
+    parameter int unsigned Level0Slots = 1 << 14,
+    parameter int unsigned Level1Slots = 3 << 12,
+    parameter int unsigned Level2Slots = 3 << 12
 `else
-    parameter int unsigned LevelWordsLog2 = 21,
-    parameter int unsigned LevelSlotsLog2 = 20
+    parameter int unsigned Level0Words = 1 << 21,
+    parameter int unsigned Level1Words = 3 << 19,
+    parameter int unsigned Level2Words = 3 << 19,
+    parameter int unsigned Level0Slots = 1 << 20,
+    parameter int unsigned Level1Slots = 3 << 18,
+    parameter int unsigned Level2Slots = 3 << 18
 `endif
 ) (
     input logic                    clk_i,
@@ -46,8 +54,10 @@ module nsp_fdmt_near
 
   localparam int unsigned OutputDepth = 16;
   localparam int unsigned OutputLevelW = $clog2(OutputDepth + 1);
-  localparam int unsigned HistoryDepth = NumLevels << (LevelWordsLog2 - BankSelectW);
-  localparam int unsigned PositionDepth = NumLevels << (LevelSlotsLog2 - 1);
+  localparam level_sizes_t LevelWords = {32'(Level2Words), 32'(Level1Words), 32'(Level0Words)};
+  localparam level_sizes_t LevelSlots = {32'(Level2Slots), 32'(Level1Slots), 32'(Level0Slots)};
+  localparam int unsigned HistoryDepth = level_total(LevelWords) / Banks;
+  localparam int unsigned PositionDepth = level_total(LevelSlots) / 2;
   localparam int unsigned ScrubRams = 2 * Banks + 2;
   localparam int unsigned ScrubDepth = (HistoryDepth > PositionDepth) ? HistoryDepth : PositionDepth;
   localparam int unsigned ScrubAddrW = $clog2(ScrubDepth);
@@ -225,8 +235,8 @@ module nsp_fdmt_near
   access_token_t access_token;
 
   nsp_fdmt_near_locate #(
-      .LevelWordsLog2(LevelWordsLog2),
-      .LevelSlotsLog2(LevelSlotsLog2)
+      .LevelWords(LevelWords),
+      .LevelSlots(LevelSlots)
   ) u_locate (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -350,7 +360,7 @@ module nsp_fdmt_near
   logic [1:0] write_mask;
 
   nsp_fdmt_near_history #(
-      .LevelWordsLog2(LevelWordsLog2)
+      .LevelWords(LevelWords)
   ) u_history (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

@@ -8,9 +8,9 @@ module nsp_fdmt_near_history
   import nsp_pkg::*;
   import nsp_fdmt_near_pkg::*;
 #(
-    parameter  int unsigned LevelWordsLog2 = 13,
-    localparam int unsigned BankDepth      = NumLevels << (LevelWordsLog2 - BankSelectW),
-    localparam int unsigned BankAddrW      = $clog2(BankDepth)
+    parameter  level_sizes_t LevelWords = {32'(3 << 11), 32'(3 << 11), 32'(1 << 13)},
+    localparam int unsigned  BankDepth  = level_total(LevelWords) / Banks,
+    localparam int unsigned  BankAddrW  = $clog2(BankDepth)
 ) (
     input  logic clk_i,
     input  logic rst_ni,

@@ -8,11 +8,10 @@ module nsp_fdmt_near_locate
   import nsp_pkg::*;
   import nsp_fdmt_near_pkg::*;
 #(
-    parameter  int unsigned LevelWordsLog2 = 13,
-    parameter  int unsigned LevelSlotsLog2 = 12,
-    localparam int unsigned BankSlotsLog2  = LevelSlotsLog2 - 1,
-    localparam int unsigned PositionDepth  = NumLevels << BankSlotsLog2,
-    localparam int unsigned PositionAddrW  = $clog2(PositionDepth)
+    parameter  level_sizes_t LevelWords    = {32'(3 << 11), 32'(3 << 11), 32'(1 << 13)},
+    parameter  level_sizes_t LevelSlots    = {32'(3 << 10), 32'(3 << 10), 32'(1 << 12)},
+    localparam int unsigned  PositionDepth = level_total(LevelSlots) / 2,
+    localparam int unsigned  PositionAddrW = $clog2(PositionDepth)
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -74,12 +73,16 @@ module nsp_fdmt_near_locate
   logic [1:0] position_rpoison;
   logic [1:0] position_corrected;
 
+  // Each level's share of a bank follows the share of the level below
+  localparam level_sizes_t SlotStarts = level_starts(LevelSlots, 2);
+  localparam level_sizes_t WordStarts = level_starts(LevelWords, Banks);
+
   // The address uses the token's level, beam, slot and beam count only
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PositionAddrW-1:0] slot_address(row_token_t token);
     logic [PlanBaseW-1:0] spread;
     spread = ((token.slot >> 1) << token.beams_log2) | PlanBaseW'(token.header.beam);
-    return {token.header.level, spread[BankSlotsLog2-1:0]};
+    return PositionAddrW'(SlotStarts[token.header.level]) + PositionAddrW'(spread);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -362,8 +365,8 @@ module nsp_fdmt_near_locate
     position_next5_q.fill <= fill_next4_q;
     poison5_q <= poison4_q;
     corrected5_q <= corrected4_q;
-    region_ok5_q <= span_end <= (PlanBaseW + 1)'(1) << (LevelWordsLog2 - 32'(token4.beams_log2))
-        && token4.slot < PlanBaseW'(1) << (LevelSlotsLog2 - 32'(token4.beams_log2));
+    region_ok5_q <= span_end <= (PlanBaseW + 1)'(LevelWords[token4.header.level] >> token4.beams_log2)
+        && token4.slot < PlanBaseW'(LevelSlots[token4.header.level] >> token4.beams_log2);
     position_next5_q.words <= token4.words_new;
     position_next5_q.position <= PositionW'(next_position);
   end
@@ -385,7 +388,7 @@ module nsp_fdmt_near_locate
     spread = ((offset >> BankSelectW) << token.beams_log2) | PlanBaseW'(token.header.beam);
     request.valid = valid;
     request.bank = offset[BankSelectW-1:0];
-    request.addr = PlanBaseW'({token.header.level, spread[LevelWordsLog2-BankSelectW-1:0]});
+    request.addr = PlanBaseW'(WordStarts[token.header.level]) + spread;
     return request;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

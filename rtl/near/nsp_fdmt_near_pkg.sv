@@ -29,6 +29,28 @@ package nsp_fdmt_near_pkg;
   localparam int unsigned SampleWordW = WordSamples * ValueW;
   localparam int unsigned PairRows = 2;
 
+  // Words of every level's share of a history RAM, level 0 lowest
+  typedef logic [NumLevels-1:0][31:0] level_sizes_t;
+
+  // First word of each level's share of one of several banks, the levels following one another
+  function automatic level_sizes_t level_starts(level_sizes_t sizes, int unsigned banks);
+    level_sizes_t starts;
+    starts[0] = '0;
+    for (int unsigned level = 1; level < NumLevels; level++) begin
+      starts[level] = starts[level-1] + sizes[level-1] / 32'(banks);
+    end
+    return starts;
+  endfunction
+
+  function automatic int unsigned level_total(level_sizes_t sizes);
+    int unsigned total;
+    total = 0;
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      total += int'(sizes[level]);
+    end
+    return total;
+  endfunction
+
   // One row of one stage for the current item
   typedef struct packed {
     logic [CountW-1:0]                   count;

@@ -21,6 +21,10 @@ def sources():
     return files
 
 
+# History words and pointer words per level, a quarter of the reduced build's
+HISTORY_SIZES = {"Level0Words": 1 << 13, "Level1Words": 3 << 11, "Level2Words": 3 << 11,
+                 "Level0Slots": 1 << 12, "Level1Slots": 3 << 10, "Level2Slots": 3 << 10}
+
 CASES = ["level0_small", "levels_two_beams", "deep_lags", "wide_band", "reduced_sizes",
          "header_only", "reset_mid_item", "uncorrectable_history",
          pytest.param("full_rate", marks=pytest.mark.xfail(
@@ -32,7 +36,7 @@ def run_case(case):
     public = case == "uncorrectable_history"
     print(f"running near_tests.{case}", flush=True)
     nsp_sim.run("near_public" if public else "near_reduced", "nsp_fdmt_near", sources(),
-                "near_tests", HERE, parameters={"LevelWordsLog2": 13, "LevelSlotsLog2": 12},
+                "near_tests", HERE, parameters=HISTORY_SIZES,
                 reduced=True, testcase=case, public=public)
 
 
