@@ -45,7 +45,7 @@ module nsp_fdmt_near_merge
   end
 
   // Resolve every row's gather, count and poison selects from the window token, so that the
-  // stage after the window register holds only the gathers and the adds.
+  // stage after the window register holds only the gathers, the count compare and the adds.
   typedef enum logic [1:0] {
     SourceZero,
     SourceWindow,
@@ -60,10 +60,13 @@ module nsp_fdmt_near_merge
     logic [WindowWords-1:0]            poison_words;
     logic                              position_poison;
     logic                              region;
-    logic                              count_current;
-    logic                              count_used;
-    logic [1:0]                        count_word;
-    logic                              count_upper;
+    logic                              older_used;
+    logic [1:0]                        older_word;
+    logic                              older_upper;
+    logic                              newer_current;
+    logic                              newer_used;
+    logic [1:0]                        newer_word;
+    logic                              newer_upper;
   } select_t;
 
   select_t [PairRows-1:0] select;
@@ -84,6 +87,7 @@ module nsp_fdmt_near_merge
       logic [PlanRowW-1:0] newer_back;
       logic [3:0] start;
       logic [3:0] slot;
+      logic [3:0] remainder;
       logic history_usable;
       select[pair_row] = '0;
       lag = row.dt_low + PlanRowW'(pair_row);
@@ -110,17 +114,26 @@ module nsp_fdmt_near_merge
         end
       end
 
-      // Take the count of the item nearest the lag
-      items_back = ((lag << 1) + PlanRowW'(samples)) >> (3'(samples_log2) + 3'd1);
-      newer_back = (lag + PlanRowW'(samples) - 1'b1) >> samples_log2;
-      slot = start + ((items_back == newer_back) ? 4'd0 : samples - 4'd1);
-      select[pair_row].count_word = window_token_i.window_source[slot[3:2]];
-      select[pair_row].count_upper = row.header.level == 2'd2 && slot[1];
-      select[pair_row].count_current = items_back == '0;
-      select[pair_row].count_used = items_back == '0 || (history_usable
+      // Find the two items that the window reads, one item when the lag is a whole number of items
+      items_back = lag >> samples_log2;
+      remainder = 4'(lag) & (samples - 4'd1);
+      newer_back = items_back + PlanRowW'(remainder != '0);
+      slot = start;
+      select[pair_row].older_word = window_token_i.window_source[slot[3:2]];
+      select[pair_row].older_upper = row.header.level == 2'd2 && slot[1];
+      select[pair_row].older_used = remainder != '0 && history_usable
+          && (AgeW + 1)'(newer_back) <= (AgeW + 1)'(window_token_i.history_age);
+      slot = start + remainder;
+      select[pair_row].newer_word = window_token_i.window_source[slot[3:2]];
+      select[pair_row].newer_upper = row.header.level == 2'd2 && slot[1];
+      select[pair_row].newer_current = items_back == '0;
+      select[pair_row].newer_used = items_back == '0 || (history_usable
           && (AgeW + 1)'(items_back) <= (AgeW + 1)'(window_token_i.history_age));
-      if (select[pair_row].count_used && !select[pair_row].count_current) begin
-        select[pair_row].poison_words[select[pair_row].count_word] = 1'b1;
+      if (select[pair_row].older_used) begin
+        select[pair_row].poison_words[select[pair_row].older_word] = 1'b1;
+      end
+      if (select[pair_row].newer_used && !select[pair_row].newer_current) begin
+        select[pair_row].poison_words[select[pair_row].newer_word] = 1'b1;
       end
     end
   end
@@ -170,6 +183,8 @@ module nsp_fdmt_near_merge
   always_comb begin
     for (int unsigned pair_row = 0; pair_row < PairRows; pair_row++) begin
       select_t chosen;
+      logic [TailCountW-1:0] older_count;
+      logic [TailCountW-1:0] newer_count;
       chosen = select4_q[pair_row];
       for (int unsigned k = 0; k < GrainSamples; k++) begin
         unique case (chosen.source[k])
@@ -180,16 +195,21 @@ module nsp_fdmt_near_merge
         endcase
       end
 
-      // Take the count of the chosen item
-      if (!chosen.count_used) begin
-        high_count[pair_row] = '0;
-      end else if (chosen.count_current) begin
-        high_count[pair_row] = TailCountW'(high4_q.count);
-      end else if (chosen.count_upper) begin
-        high_count[pair_row] = aux4_q[chosen.count_word][TailCountW+:TailCountW];
-      end else begin
-        high_count[pair_row] = aux4_q[chosen.count_word][0+:TailCountW];
+      // Take the larger of the two items' counts
+      older_count = chosen.older_upper ? aux4_q[chosen.older_word][TailCountW+:TailCountW]
+          : aux4_q[chosen.older_word][0+:TailCountW];
+      newer_count = chosen.newer_upper ? aux4_q[chosen.newer_word][TailCountW+:TailCountW]
+          : aux4_q[chosen.newer_word][0+:TailCountW];
+      if (chosen.newer_current) begin
+        newer_count = TailCountW'(high4_q.count);
       end
+      if (!chosen.older_used) begin
+        older_count = '0;
+      end
+      if (!chosen.newer_used) begin
+        newer_count = '0;
+      end
+      high_count[pair_row] = (older_count > newer_count) ? older_count : newer_count;
 
       window_poisoned[pair_row] = chosen.position_poison || |(chosen.poison_words & poison4_q);
       window_zero[pair_row] = window_poisoned[pair_row] || chosen.region;
