@@ -72,6 +72,7 @@ module nsp_fdmt_near_history
   logic head_valid_q;
   access_token_t head_q;
   logic head_load;
+  logic head_done;
 
   assign head_load = !head_valid_q || head_done;
   assign in_ready_o = head_load;
@@ -101,7 +102,6 @@ module nsp_fdmt_near_history
   logic [Banks-1:0] write_banks;
   logic [Banks-1:0] read_banks;
   logic [WindowWords-1:0] read_now;
-  logic head_done;
   logic head_start_ok;
   logic write_room_q;
   logic [QueueCountW:0] pending_writes;

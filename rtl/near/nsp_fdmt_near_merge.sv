@@ -77,10 +77,10 @@ module nsp_fdmt_near_merge
   always_comb begin
     row_token_t row;
     logic [1:0] samples_log2;
-    logic [3:0] samples;
+    logic [3:0] window_samples;
     row = window_token_i.row;
     samples_log2 = 2'(3 - row.header.level);
-    samples = 4'(GrainSamples >> row.header.level);
+    window_samples = 4'(GrainSamples >> row.header.level);
     for (int unsigned pair_row = 0; pair_row < PairRows; pair_row++) begin
       logic [PlanRowW-1:0] lag;
       logic [PlanRowW-1:0] items_back;
@@ -98,7 +98,7 @@ module nsp_fdmt_near_merge
 
       // Gather sample k from the tail before the lag and from the current item after it
       for (int unsigned k = 0; k < GrainSamples; k++) begin
-        items_back = (lag - PlanRowW'(k) + PlanRowW'(samples) - 1'b1) >> samples_log2;
+        items_back = (lag - PlanRowW'(k) + PlanRowW'(window_samples) - 1'b1) >> samples_log2;
         slot = start + 4'(k);
         select[pair_row].word[k] = window_token_i.window_source[slot[3:2]];
         select[pair_row].lane[k] = slot[1:0];
@@ -108,7 +108,7 @@ module nsp_fdmt_near_merge
         end else if ((AgeW + 1)'(items_back) <= (AgeW + 1)'(window_token_i.history_age)
             && history_usable) begin
           select[pair_row].source[k] = SourceWindow;
-          if (k < 32'(samples)) begin
+          if (k < 32'(window_samples)) begin
             select[pair_row].poison_words[select[pair_row].word[k]] = 1'b1;
           end
         end
@@ -116,7 +116,7 @@ module nsp_fdmt_near_merge
 
       // Find the two items that the window reads, one item when the lag is a whole number of items
       items_back = lag >> samples_log2;
-      remainder = 4'(lag) & (samples - 4'd1);
+      remainder = 4'(lag) & (window_samples - 4'd1);
       newer_back = items_back + PlanRowW'(remainder != '0);
       slot = start;
       select[pair_row].older_word = window_token_i.window_source[slot[3:2]];
