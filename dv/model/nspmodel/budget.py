@@ -6,7 +6,7 @@ from functools import lru_cache
 import numpy as np
 
 from .config import GRAIN_SAMPLES, NEAR_STAGES, WIDTHS
-from .plan import compute_plan, round_ratio
+from .plan import compute_plan, high_half_lags, round_ratio
 
 BEAT_DATA_BITS = 448
 PAGE_BEATS = 64
@@ -385,6 +385,66 @@ def top_plan():
     return compute_plan(TOP_CHANNELS, TOP_DELAY, *TOP_BAND)
 
 
+# Near history of the full build per level: tail words (with their count words) and pointer
+# words, and the stored bits of each with its check bits
+NEAR_LEVEL_WORDS = (1 << 21, 3 << 19, 3 << 19)
+NEAR_LEVEL_SLOTS = (1 << 20, 3 << 18, 3 << 18)
+NEAR_TAIL_WORD_BITS = 72 + 26
+NEAR_POINTER_WORD_BITS = 47
+NEAR_STAGE_BUFFER_BITS = 8 * 2080 * 146
+
+# RAM arrays on macros in the full build outside the near engine, as (width, depth, count) with
+# check bits, from the RAM wrappers that each unit instantiates
+UNIT_RAMS = {
+    "nsp_ingest": [(72, 1024, 8), (32, 4096, 1)],
+    "nsp_rfi": [(72, 8192, 32), (360, 16384, 2), (64, 256, 1)],
+    "nsp_ladder": [(432, 2048, 1), (504, 1024, 1)],
+    "nsp_fdmt_far": [(72, 4352, 8), (26, 4352, 4), (59, 512, 1), (70, 128, 1), (450, 256, 1)],
+    "nsp_boxcar": [(254, 256, 1), (449, 64, 4), (449, 32, 6), (1866, 8, 1), (65, 262144, 2),
+                   (57, 131072, 4), (63, 131072, 3), (578, 32, 2), (117, 48, 1), (32, 256, 2)],
+    "nsp_cluster": [(72, 4096, 4)],
+    "nsp_cand": [(37, 256, 1), (32, 256, 3)],
+    "nsp_mem": [(514, 1024, 1), (515, 8, 3)],
+    "nsp_ctrl": [(32, 256, 1), (72, 16384, 4), (72, 512, 3), (80, 256, 1), (144, 8210, 1),
+                 (72, 8210, 1), (113, 64, 1)],
+}
+
+
+def near_history_need(plan, level):
+    """Tail words and pointer words of one beam and level for a plan (W_L and V_L)."""
+    visits = 0
+    for stage in range(1, min(plan.stages, NEAR_STAGES) + 1):
+        for subband in range(plan.channels >> stage):
+            visits += len(high_half_lags(plan, level, stage, subband))
+    return plan.near_words[level], visits
+
+
+def near_history_bits(words=NEAR_LEVEL_WORDS, slots=NEAR_LEVEL_SLOTS):
+    """Stored bits of the near history RAMs, per level."""
+    return [words[level] * NEAR_TAIL_WORD_BITS + slots[level] * NEAR_POINTER_WORD_BITS
+            for level in range(LEVELS)]
+
+
+def unit_sram_bits():
+    """Stored bits of every unit's RAMs on macros in the full build, check bits included."""
+    bits = {unit: sum(width * depth * count for width, depth, count in rams)
+            for unit, rams in UNIT_RAMS.items()}
+    bits["nsp_fdmt_near"] = sum(near_history_bits()) + NEAR_STAGE_BUFFER_BITS
+    return bits
+
+
+def near_history_table(plan, beams):
+    """Rows of the near history per level: the plan's need for every beam against the build."""
+    rows = []
+    for level in range(LEVELS):
+        words, visits = near_history_need(plan, level)
+        rows.append([level, number(words * beams), number(NEAR_LEVEL_WORDS[level]),
+                     share(words * beams, NEAR_LEVEL_WORDS[level]), number(visits * beams),
+                     number(NEAR_LEVEL_SLOTS[level]), share(visits * beams, NEAR_LEVEL_SLOTS[level]),
+                     f"{near_history_bits()[level] / 1e6:.1f}"])
+    return rows
+
+
 def list_table(title, header, rows, widths=None):
     """Format one reStructuredText list table."""
     lines = [f".. list-table:: {title}", "   :header-rows: 1"]
@@ -505,6 +565,17 @@ def report(result, beams=64, alternatives=None):
              f"{boxcar_external * 64 / 2**20:.1f} MB"]]
     tables.append(list_table("Storage of the layouts at full size", ["Store", "Size"], rows,
                              (70, 30)))
+    # Near history and on-chip SRAM of the full build
+    rows = near_history_table(plan, beams)
+    tables.append(list_table(f"Near history per level, {beams} beams, full build",
+                             ["Level", "Tail words needed", "Tail words built", "Used",
+                              "Pointer words needed", "Pointer words built", "Used",
+                              "Mbit"], rows))
+    bits = unit_sram_bits()
+    rows = [[unit, f"{bits[unit] / 1e6:.2f}"] for unit in sorted(bits, key=bits.get, reverse=True)]
+    rows.append(["All units", f"{sum(bits.values()) / 1e6:.2f}"])
+    tables.append(list_table("On-chip SRAM per unit, full build", ["Unit", "Mbit with check bits"],
+                             rows, (60, 40)))
     return tables
 
 
@@ -525,6 +596,7 @@ def main():
                          (2, FAR_SHAPES[2]), (2, FarShape(4, 2))):
         traffic = far_traffic(plan, level, shape)
         alternatives.append((level, shape, traffic, traffic["pair_bits"]))
+    progress("sizing the near history and the on-chip SRAM of the full build")
     for table in report(result, alternatives=alternatives):
         print(table)
     verdict = "within" if result.total_beats <= ALLOWANCE_BEATS else "above"
