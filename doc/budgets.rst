@@ -449,8 +449,88 @@ Storage
 The near history is 2.15 times the exact tails, so **it exceeds the 1.25
 bound**. Per-row rounding of the tails to whole words gives 1.32, 1.26 and
 1.26 at levels 0, 1 and 2, and the count and pointer words add the rest (see
-*Near history* in *Transform*). The full build's near RAMs hold
-3 x 2^21 tail and count words and 3 x 2^20 pointer words, 764 Mbit.
+*Near history* in *Transform*).
+
+Each level's near history is built for its own tails. The table below sets
+the words that the plan of this section needs for 64 beams against the
+words of the full build. Levels 1 and 2 take three quarters of level 0's
+words, so the near RAMs hold 637 Mbit, where a copy of level 0's size at
+every level held 764 Mbit.
+
+.. list-table:: Near history per level, 64 beams, full build
+   :header-rows: 1
+
+   * - Level
+     - Tail words needed
+     - Tail words built
+     - Used
+     - Pointer words needed
+     - Pointer words built
+     - Used
+     - Mbit
+   * - 0
+     - 1,725,184
+     - 2,097,152
+     - 82%
+     - 879,552
+     - 1,048,576
+     - 84%
+     - 254.8
+   * - 1
+     - 1,284,672
+     - 1,572,864
+     - 82%
+     - 579,008
+     - 786,432
+     - 74%
+     - 191.1
+   * - 2
+     - 1,284,672
+     - 1,572,864
+     - 82%
+     - 579,008
+     - 786,432
+     - 74%
+     - 191.1
+
+.. list-table:: On-chip SRAM per unit, full build
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Unit
+     - Mbit with check bits
+   * - nsp_fdmt_near
+     - 639.44
+   * - nsp_boxcar
+     - 89.08
+   * - nsp_rfi
+     - 30.69
+   * - nsp_ctrl
+     - 6.64
+   * - nsp_fdmt_far
+     - 3.11
+   * - nsp_ladder
+     - 1.40
+   * - nsp_cluster
+     - 1.18
+   * - nsp_ingest
+     - 0.72
+   * - nsp_mem
+     - 0.54
+   * - nsp_cand
+     - 0.03
+   * - All units
+     - 772.83
+
+budget: 36,356 search beats and 2,997 ring writes per beam and grain period, 39,353 in all, above the allowance of 37,500
+
+The table counts the stored bits of every RAM that sits on macros, with its
+check bits, and leaves out the arrays of 4,096 bits or less that the RAM
+wrappers keep in flops. The unit figures were checked against every RAM
+wrapper instance of the full build in the design that slang elaborates
+(``slang --ast-json`` on the full build's file list), and they match. The whole block holds 773 Mbit, 127 Mbit less
+than with the near history sized for level 0 at every level. The far
+history and the boxcar tails and ring are in external memory.
 
 .. list-table:: Storage of the layouts at full size
    :header-rows: 1

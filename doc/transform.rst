@@ -213,7 +213,7 @@ restarts at position 0 with one item written.
      - 64
      - 72
      - Offset o = base + word within the tail. Bank o mod 8, and within the
-       bank word (L, (o / 8) x beams + beam).
+       bank the start of level L plus (o / 8) x beams + beam.
    * - Count word
      - 18
      - 26
@@ -221,14 +221,43 @@ restarts at position 0 with one item written.
    * - Pointer word
      - 39
      - 47
-     - Visit number v. Bank v mod 2, and within the bank word
-       (L, (v / 2) x beams + beam).
+     - Visit number v. Bank v mod 2, and within the bank the start of level
+       L plus (v / 2) x beams + beam.
 
-Each level has 2^``LevelWordsLog2`` tail words and 2^``LevelSlotsLog2``
-pointer words, shared evenly by the configured beams. A tail or pointer
-that falls outside its beam's share is neither read nor written. Its rows
-then contribute value 0 and count 0 from the high half and each raises a
-region error.
+Each level has its own number of tail words and pointer words, set by the
+near engine's parameters and shared evenly by the configured beams. A level
+takes an eighth of its tail words in every tail bank and half of its pointer
+words in each pointer bank, and its share of a bank starts where the share
+of the level below ends. A tail or pointer that falls outside its beam's
+share is neither read nor written. Its rows then contribute value 0 and
+count 0 from the high half and each raises a region error.
+
+.. list-table:: Near history built per level
+   :header-rows: 1
+
+   * - Level
+     - Parameters
+     - Full build, tail and pointer words
+     - Reduced build, tail and pointer words
+   * - 0
+     - ``Level0Words``, ``Level0Slots``
+     - 2^21 and 2^20
+     - 2^15 and 2^14
+   * - 1
+     - ``Level1Words``, ``Level1Slots``
+     - 3 x 2^19 and 3 x 2^18
+     - 3 x 2^13 and 3 x 2^12
+   * - 2
+     - ``Level2Words``, ``Level2Slots``
+     - 3 x 2^19 and 3 x 2^18
+     - 3 x 2^13 and 3 x 2^12
+
+Levels 1 and 2 search only the upper half of the final rows, so their tails
+are about three quarters of level 0's and their visits two thirds. Each
+level is sized to hold its own tails for the band of *Budgets* with about a
+fifth to spare (see *Storage* in *Budgets*). A level's tail words must be a
+multiple of 8 x 256 and its pointer words a multiple of 2 x 256, so that
+every power-of-two beam count divides them evenly.
 
 The history of a beam and level takes 98 W_L + 47 V_L bits. The table gives
 the figures for the band of *Budgets*. They were computed from the reference
@@ -317,19 +346,24 @@ to 6 of a block before the next block, and merges and rows in plan order.
      - Reads the visit's pointer word and resolves the tail words of the
        token's window, at most three, and the words its visit writes.
    * - Banks
-     - Issues the window reads to the eight tail banks. Queued writes take
-       the banks that the reads leave free, and a full write queue holds
-       new tokens back. A token whose words share a bank issues over up to
-       three cycles.
+     - Holds the next token in an issue register and issues its window reads
+       to the eight tail banks. Queued writes take the banks that the reads
+       leave free, and a full write queue holds new tokens back. A token
+       whose words share a bank issues over up to three cycles.
    * - Merge
-     - Gathers both rows' high halves, adds them to the low halves in 16
+     - Gathers both rows' high halves, takes the larger of the two high-half
+       counts that each window reads, adds them to the low halves in 16
        lanes and writes the rows to the stage buffer, or at stage 6 to the
        row stream.
 
 The stage buffers hold the rows of the current item, in two banks by row
 address so that a pair reads and writes in one cycle. A token of stage s
 waits only while a row of stage s - 1 that it reads is still in the
-pipeline.
+pipeline. The engine decides this, and whether the output, error and write
+queues have room, one cycle ahead for the token that will be in the issue
+register, so the issue cycle holds only the bank choice. The merge likewise
+resolves each row's gather and count selects from the window token before
+the window data are registered.
 
 .. list-table:: Measured cycles per item (``make test``, unit test of the near engine, items back to back)
    :header-rows: 1
