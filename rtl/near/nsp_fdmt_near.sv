@@ -672,6 +672,20 @@ module nsp_fdmt_near
   // Every near error covers the grain of its item
   assign error_span_o = '0;
 
+`ifndef SYNTHESIS
+  // Recheck the stage hazard of an issued token against every row in flight
+  logic head_hazard;
+
+  always_comb begin
+    head_hazard = 1'b0;
+    for (int unsigned stage = 1; stage <= Flight; stage++) begin
+      head_hazard = head_hazard || reads_flight(flight_q[stage], head);
+    end
+  end
+
+  `NSP_ASSERT(IssueClearOfFlight, issue && !head.is_header && head.stage != 3'd1 |-> !head_hazard)
+`endif
+
   `NSP_ASSERT(InputBeatAfterHeader, beat_accept |-> !in_data_i.is_header)
   `NSP_ASSERT(InputHeaderFirst, header_accept |-> in_data_i.is_header)
   `NSP_ASSERT(OutputHasRoom, result_output |-> output_room)
