@@ -81,8 +81,6 @@ module nsp_fdmt_near_rows
   logic [StageW-1:0] stage_q;
   logic [SubbandW-1:0] sub_q;
   logic [PlanRowW-1:0] dt_q;
-  // The second row's dt has a register of its own, so that its multiply starts at a flop
-  logic [PlanRowW-1:0] dt_next_q;
   logic merge_started_q;
   cache_entry_t merge_q;
   cache_entry_t high_q;
@@ -182,7 +180,7 @@ module nsp_fdmt_near_rows
   logic seq_block_last;
 
   assign second_row = dt_q != merge_q.max_row;
-  assign merge_ends = !second_row || dt_next_q == merge_q.max_row;
+  assign merge_ends = !second_row || dt_q + 1'b1 == merge_q.max_row;
   assign merge_last_of_stage = sub_q == stage_merges(stage_q) - 1'b1;
   assign seq_valid = state_q == GenRows && merge_started_q;
   assign seq_block_last = seq_valid && merge_ends && merge_last_of_stage
@@ -233,7 +231,6 @@ module nsp_fdmt_near_rows
       stage_q <= 3'd1;
       sub_q <= '0;
       dt_q <= '0;
-      dt_next_q <= PlanRowW'(1);
       merge_started_q <= 1'b0;
       merge_q <= '0;
       high_q <= '0;
@@ -274,10 +271,8 @@ module nsp_fdmt_near_rows
               high_q <= high_entry;
               low_q <= low_entry;
               dt_q <= merge_entry.low_row;
-              dt_next_q <= merge_entry.low_row + 1'b1;
             end else begin
               dt_q <= dt_q + PlanRowW'(PairRows);
-              dt_next_q <= dt_next_q + PlanRowW'(PairRows);
             end
             if (seq_block_last) begin
               merge_started_q <= 1'b0;
@@ -312,7 +307,7 @@ module nsp_fdmt_near_rows
     for (int unsigned row = 0; row < PairRows; row++) begin
       logic [PlanRowW-1:0] dt;
       logic last;
-      dt   = (row == 0) ? dt_q : dt_next_q;
+      dt   = dt_q + PlanRowW'(row);
       last = (row == 0) ? !second_row : 1'b1;
       product_q[row] <= ProductW'(dt) * ProductW'(merge_q.ratio);
       product_row_q[row].stage <= stage_q;
@@ -495,7 +490,6 @@ module nsp_fdmt_near_rows
     end
   end
 
-  `NSP_ASSERT(SecondRowFollows, dt_next_q == dt_q + 1'b1)
   `NSP_ASSERT(HeaderAfterRows, header_step |-> !form_single && !form_pair)
   `NSP_ASSERT(QueueNeverOverflows, 32'(queue_count_q) <= QueueDepth)
   `NSP_ASSERT(PairInOneVisit,
