@@ -176,10 +176,10 @@ Units of the reduced build
      - 249.7
      - 0
    * - nsp_fdmt_near
-     - ``make synth``, unit ``u_near``
-     - 715,363
-     - -144.7
-     - 3,388
+     - ``make synth SYNTH_TOP=nsp_fdmt_near``
+     - 608,090
+     - 76.5
+     - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
      - 94,589
@@ -305,38 +305,101 @@ registers its bank requests, so reads and writes reach the banks one cycle
 after the decision. The cost is one more pipeline stage, which the *Near
 engine* section of the transform page accounts for.
 
-After this change the engine still fails, as its row in the table above
-shows, while its outputs meet timing. The row comes from the ``u_near`` unit
-of a ``make synth`` run (``SYNTH_TOP=nsp_top``, reduced build), whose folder was
-finished with ``make build/synth/reduced/nsp_top/u_near/summary.txt`` after
-the whole-block run had been stopped. The unit's logic and constraints are
-the same as with ``SYNTH_TOP=nsp_fdmt_near``. Two groups of paths remain, and
-neither has been changed yet.
+After this change the engine still failed by 144.7 ps at 3,388 endpoints in
+the ``u_near`` unit of a ``make synth`` run (``SYNTH_TOP=nsp_top``, reduced
+build). The two groups of paths below were then fixed in the RTL. The engine
+keeps its rate of 4,116 cycles per level-0 item and 2,774 per level-1 or
+level-2 item at 1,024 channels and D = 1,024 (see *Near engine* in
+*Transform*).
 
-.. list-table:: Failing paths of the near engine
+.. list-table:: Paths of the near engine fixed in the RTL
    :header-rows: 1
-   :widths: 20 25 15 40
+   :widths: 20 22 13 45
+
+   * - Start point
+     - End point
+     - Slack before (ps)
+     - Change
+   * - ``flight_q`` of the rows in flight
+     - ``u_history.queue_count_q``, the bank request flops and the locate
+       queue
+     - -144.7
+     - The history holds the head token in an issue register of its own.
+       The stage hazard and the room in the output, error and write queues
+       are formed a cycle ahead from flops and registered, for the head that
+       stays or for the token that replaces it, so the issue cycle holds
+       only the bank choice.
+   * - ``u_merge.token4_q``
+     - ``u_merge.sum5_q``
+     - -144.3
+     - The merge forms every row's gather, count and poison selects from the
+       window token before the window register, so the stage holds only the
+       gathers, the count compare and the adds.
+
+The engine then met 600 MHz with 76.5 ps to spare, short of the target of
+100 ps. A second round gave the second
+row's dt in the row generator a register of its own, so that its multiply no
+longer follows an increment. That run's worst path moved to the plan cache
+index at 5.8 ps, so the change was taken back and the committed RTL is the
+one of the first run. Synthesis alone moves these paths by tens of
+picoseconds between runs, as the unchanged scrub path shows, so a fix must
+leave more margin than the target.
+
+.. list-table:: Near engine alone, reduced build (``make synth SYNTH_TOP=nsp_fdmt_near``)
+   :header-rows: 1
+
+   * - RTL
+     - Area (um2)
+     - Worst slack into flops (ps)
+     - Worst slack at outputs (ps)
+     - Failing endpoints
+   * - Both fixes above (committed)
+     - 608,090
+     - 76.5
+     - 30.5
+     - 0
+   * - Both fixes and the dt register
+     - 608,102
+     - 5.8
+     - 7.1
+     - 0
+
+The area fell from 715,363 um2 because levels 1 and 2 of the history now
+take three quarters of level 0's words, which leaves 160 history macros
+where there were 192.
+
+.. list-table:: Closest paths of the near engine
+   :header-rows: 1
+   :widths: 20 20 15 45
 
    * - Start point
      - End point
      - Slack (ps)
      - Logic between and proposed fix
-   * - ``flight_q`` of the rows in flight
-     - ``u_history.queue_count_q``, the bank request flops and the locate
-       queue
-     - -144.7
-     - The stage hazard compare of the head token, the start check of the
-       history, the bank choice of its three reads and of two queued writes,
-       and the queue pop. Compare the rows in flight with the token behind
-       the head one cycle early and register the result, so the issue cycle
-       holds only the bank choice.
-   * - ``u_merge.token4_q``
-     - ``u_merge.sum5_q``
-     - -144.3
-     - The lag and slot arithmetic of each row, the gather of the high half
-       from the window and the add to the low half. Form the lags and slot
-       selects from the window token before it is registered, so the stage
-       holds only the gather and the add.
+   * - Port ``scrub_req_i``
+     - Port ``scrub_answer_o[0]``
+     - 30.5
+     - The scrub walk's request, the RAM wrapper's port select and the grant
+       select of the walk, as in the far engine. The path lies in the common
+       scrub walk and RAM wrapper.
+   * - ``u_rows.dt_q``
+     - ``u_rows.product_q``
+     - 76.5
+     - The increment of the second row's dt and the multiply by the ratio.
+       Give that dt a register of its own, together with the fix below.
+   * - ``u_rows.stage_q``
+     - ``u_rows.merge_q``
+     - 5.8 in the second run, over 100 in the first
+     - The next merge's stage and subband, the cache index add and the
+       buffer tree of the plan cache select. Count the cache indices in
+       registers instead. The merges of a block take consecutive entries,
+       and from stage 2 on their halves take consecutive pairs.
+   * - Port ``scrub_req_i``
+     - Pins of the history macros
+     - 102.5
+     - The scrub walk's request and the RAM wrapper's port select.
+
+The engine was not synthesized on the full build.
 
 The far engine meets 600 MHz. Before the fixes above, ``make synth
 SYNTH_TOP=nsp_fdmt_far`` gave 1,536 failing endpoints and 5 failing output
