@@ -254,8 +254,8 @@ count 0 from the high half and each raises a region error.
 
 Levels 1 and 2 search only the upper half of the final rows, so their tails
 are about three quarters of level 0's and their visits two thirds. Each
-level is sized to hold its own tails for the band of *Budgets* with about a
-fifth to spare (see *Storage* in *Budgets*). A level's tail words must be a
+level holds its own tails for the band of *Budgets* with about a fifth of its
+tail words to spare (see *Storage* in *Budgets*). A level's tail words must be a
 multiple of 8 x 256 and its pointer words a multiple of 2 x 256, so that
 every power-of-two beam count divides them evenly.
 
