@@ -279,9 +279,9 @@ read back as uncorrectable.
      - yes
    * - 1
      - 6 rows by 4 samples, count beats of 24 rows
-     - 5,272
+     - 5,475
      - 1,280
-     - 1,359
+     - 1,363
      - none
      - no
    * - 1
@@ -293,16 +293,16 @@ read back as uncorrectable.
      - yes
    * - 2
      - 12 rows by 2 samples, count beats of 24 rows
-     - 7,530
+     - 7,669
      - 793
-     - 928
+     - 931
      - none
      - no
    * - 2
      - 6 rows by 4 samples (2 items), count beats of 24 rows
-     - 6,392
+     - 6,531
      - 778
-     - 1,399
+     - 1,401
      - 18.8 Mbit
      - no
    * - 2

@@ -50,8 +50,8 @@ row above the high half's max_row.
      - 256
 
 Every beat holds one item, so a beat is always written whole. Counts travel in the same beat as their samples,
-because the count that the weight plane reads for an output row belongs to
-one of the items that the row's sample window touches.
+because the counts that the weight plane reads for an output row belong to
+the items that the row's sample window touches.
 
 Descriptors for the host ring are written raw: 512 bits of data and no check
 bytes.
@@ -243,7 +243,7 @@ items is therefore one run of beats, cut only where the buffer wraps, at a
 For item g, a group reads every stored item that the windows and counts of
 its output rows touch. Output row dt reads samples n_s g - dt_l to
 n_s g + n_s - 1 - dt_l of high row dt_h, which lie in items g - ceil(dt_l /
-n_s) to g - floor(dt_l / n_s), and the count of item g - round(dt_l / n_s).
+n_s) to g - floor(dt_l / n_s), and the counts of the same items.
 The current item comes from the stage buffer and is never read.
 
 The depth must exceed the largest lag in items plus one, so that the items a

@@ -47,15 +47,26 @@ Weight plane
 ------------
 
 Every row carries one count per item, the number of valid input samples along
-the row during the item. With n_s = 8 >> L samples per item, the count of row
-dt of subband j for item g is
+the row during the item. With n_s = 8 >> L samples per item, the high half's
+window for item g reads items g - k_0 and g - k_1, where k_0 is dt_l / n_s
+rounded down and k_1 is dt_l / n_s rounded up. Both are the same item when
+dt_l is a whole number of items. The count of row dt of subband j for item g
+takes the larger of the two high-half counts,
 
 .. math::
 
-   c(dt, g) = c_{lo}(dt_l, g) + c_{hi}(dt_h, g - \lfloor (2\,dt_l + n_s) / (2 n_s) \rfloor)
+   c(dt, g) = c_{lo}(dt_l, g) + \max\big(c_{hi}(dt_h, g - k_0),\;
+   c_{hi}(dt_h, g - k_1)\big)
 
-which takes the high half's count from the item nearest its lag (dt_l / n_s
-rounded half up). Counts are exact 18-bit sums.
+Counts are exact 18-bit sums.
+
+Ingest loses samples by whole packets, so with every channel's samples of an
+item either all valid or all flagged, a row's count for an item is at least
+n_s times the valid input samples behind any one of its level samples. The
+counts of *Search* then never fall below the samples that a window reads, so
+a lost grain or packet can lower an S/N but never raise it. A sample that
+nsp_rfi excises or masks alone lowers its channel's count for the item by
+one, so the bound then holds less the samples removed in the item.
 
 History before prime start
 --------------------------
@@ -176,9 +187,9 @@ of a beam and level number
 
 Beside every tail word sits a count word with the count of the item whose
 samples the word holds. At level 2 a tail word holds two items and its count
-word holds both counts. The window of a row that takes its high count from
-item g - k always covers at least one sample of that item, so the count
-arrives with the samples and costs no extra read.
+word holds both counts. The two items whose counts a row compares are the
+items its window reads, so the counts arrive with the samples and cost no
+extra read.
 
 Every high-half row also has a pointer word, with the next write position in
 the tail, the tail length in words and the number of items written since the

@@ -6,7 +6,6 @@ from functools import lru_cache
 import numpy as np
 
 from .config import GRAIN_SAMPLES, NEAR_STAGES, WIDTHS
-from .fdmt import item_lag
 from .plan import compute_plan, round_ratio
 
 BEAT_DATA_BITS = 448
@@ -192,7 +191,6 @@ def far_traffic(plan, level, shape):
             stored = int(plan.max_row[stage - 1][2 * subband]) - high_low + 1
             first = lag // samples
             last = -(-lag // samples)
-            count_lag = item_lag(lag, samples)
             traffic["rows"] += len(rows)
             traffic["stored"] += stored
             traffic["pair_bits"] += stored * (shape.items - 1) * tail_entry_bits(level)
@@ -211,8 +209,8 @@ def far_traffic(plan, level, shape):
             # Count beats of their own
             if not shape.counts_inside:
                 count_groups = ceil_div(stored, shape.count_rows)
-                count_depth = far_depth(int(count_lag.max()), 1)
-                _add_reads(traffic, (high - high_low) // shape.count_rows, count_lag, count_lag,
+                count_depth = far_depth(int(last.max()), 1)
+                _add_reads(traffic, (high - high_low) // shape.count_rows, first, last,
                            count_groups, count_depth, 1)
                 traffic["write"] += count_groups
                 traffic["write_requests"] += count_groups

@@ -13,13 +13,13 @@ def item_samples(level):
     return GRAIN_SAMPLES >> level
 
 
-def item_lag(dt_low, samples):
-    """Weight-plane lag in items, round(dt_low / samples) with halves up.
+def item_lags(dt_low, samples):
+    """Items that the high half's window touches, as lags (floor and ceiling of dt_low / samples).
 
     Follows "Weight plane" in the Transform section of the Novara-SPS
-    specification.
+    specification. The two lags are equal when dt_low is a whole number of items.
     """
-    return (2 * dt_low + samples) // (2 * samples)
+    return dt_low // samples, -(-dt_low // samples)
 
 
 def shift_round_even(value, shift):
@@ -90,7 +90,8 @@ class Transform:
                 "high_row": read_high,
                 "low_row": read_low_row,
                 "lag": read_low,
-                "item_lag": item_lag(read_low, self.samples),
+                "near_item": item_lags(read_low, self.samples)[0],
+                "far_item": item_lags(read_low, self.samples)[1],
             })
         self.reset()
 
@@ -107,7 +108,7 @@ class Transform:
             rows = 1 if stage == 0 else self.tables[stage]["valid"].shape[1]
             subbands = self.plan.channels >> stage
             depth = int(table["lag"].max())
-            item_depth = int(table["item_lag"].max())
+            item_depth = int(table["far_item"].max())
             self.history.append(np.zeros((subbands, rows, depth), dtype=np.int64))
             self.count_history.append(np.zeros((subbands, rows, item_depth), dtype=np.int64))
 
@@ -143,10 +144,12 @@ class Transform:
                          times - table["lag"][:, :, None]]
         merged = low_part + high_part
 
-        # Add counts, high half from the item nearest its lag
+        # Add counts, high half the larger of the two items its window touches
         full_counts = np.concatenate([current_counts[:, :, None], count_history], axis=2)
         low_count = current_counts[table["low_subband"], table["low_row"]]
-        high_count = full_counts[table["high_subband"], table["high_row"], table["item_lag"]]
+        high_subband, high_row = table["high_subband"], table["high_row"]
+        high_count = np.maximum(full_counts[high_subband, high_row, table["near_item"]],
+                                full_counts[high_subband, high_row, table["far_item"]])
         merged_counts = low_count + high_count
 
         # Shift and saturate far stages

@@ -232,15 +232,13 @@ def _child_rows(parent_rows, parent_ratio):
     return children
 
 
-def unroll_tracks(plan, rows=None, items_of=None):
+def unroll_tracks(plan, rows=None):
     """Unroll the recursion into per-channel sample offsets, shape [rows, channels].
 
-    Follows "Recursion" and "Weight plane" in the Transform section of the
-    Novara-SPS specification: row dt of a subband reads row dt_low of its low half at t and row dt_high
+    Follows "Recursion" in the Transform section of the Novara-SPS
+    specification: row dt of a subband reads row dt_low of its low half at t and row dt_high
     of its high half at t - dt_low. A channel's offset is the sum of the
-    dt_low lags on its path. With items_of = n the lags are instead rounded to
-    whole items of n samples, round(dt_low / n) with halves up, which is the
-    weight plane's lag.
+    dt_low lags on its path.
     """
     stages = plan.stages
     if rows is None:
@@ -252,15 +250,11 @@ def unroll_tracks(plan, rows=None, items_of=None):
         ratio = np.asarray(plan.ratio[stage])[None, :]
         high = round_ratio(current_rows, ratio)
         low = current_rows - high
-        if items_of is None:
-            lag = low
-        else:
-            lag = (2 * low + items_of) // (2 * items_of)
         next_rows = np.empty((len(rows), current_rows.shape[1] * 2), dtype=np.int64)
         next_offsets = np.empty_like(next_rows)
         next_rows[:, 0::2] = high
         next_rows[:, 1::2] = low
-        next_offsets[:, 0::2] = offsets + lag
+        next_offsets[:, 0::2] = offsets + low
         next_offsets[:, 1::2] = offsets
         current_rows, offsets = next_rows, next_offsets
     return offsets

@@ -5,6 +5,7 @@ import pytest
 
 from nspmodel.fdmt import Transform, item_samples
 from nspmodel.plan import compute_plan, round_ratio, unroll_tracks
+from weight_plane import nearest_item, row_counts, valid_along_tracks
 
 BAND = (1500.0, 1200.0)
 
@@ -31,25 +32,17 @@ def run_items(transform, values, weights):
 
 
 def direct_sums(plan, values, weights, samples):
-    """Sum every final row along its unrolled track, samples and item counts."""
+    """Sum every final row along its unrolled track, and run the weight plane row by row."""
     channels, length = values.shape
     offsets = unroll_tracks(plan)
-    item_offsets = unroll_tracks(plan, items_of=samples)
     pad = int(offsets.max()) + 1
     padded = np.concatenate([np.zeros((channels, pad), dtype=np.int64), values], axis=1)
-    item_counts = weights.reshape(channels, -1, samples).sum(axis=2)
-    items = item_counts.shape[1]
-    item_pad = int(item_offsets.max()) + 1
-    padded_counts = np.concatenate([np.zeros((channels, item_pad), dtype=np.int64), item_counts],
-                                   axis=1)
     channel = np.arange(channels)[None, :]
     time = np.arange(length)[:, None]
-    grain = np.arange(items)[:, None]
     rows = np.stack([padded[channel, pad + time - offsets[dt][None, :]].sum(axis=1)
                      for dt in range(plan.delay)])
-    counts = np.stack([padded_counts[channel, item_pad + grain - item_offsets[dt][None, :]]
-                       .sum(axis=1) for dt in range(plan.delay)])
-    return rows, counts
+    item_counts = weights.reshape(channels, -1, samples).sum(axis=2)
+    return rows, row_counts(plan, item_counts, samples)
 
 
 @pytest.mark.parametrize("channels", [64, 256, 1024])
@@ -79,6 +72,51 @@ def test_rows_equal_track_sums(channels, delay, level):
     assert np.array_equal(rows, expected_rows)
     assert np.array_equal(counts, expected_counts)
     print(f"{channels} channels, D {delay}, level {level}: {items} items match their tracks")
+
+
+def lost_grain_weights(rng, channels, grains, lost_grain, lost_packets):
+    """Input weights [channels, samples] with one whole grain lost on every channel and some
+    single packets (32 channels by one grain) lost elsewhere, as packet loss gives them."""
+    weights = np.ones((channels, grains * 8), dtype=np.int64)
+    weights[:, lost_grain * 8:(lost_grain + 1) * 8] = 0
+    for _ in range(lost_packets):
+        group = rng.integers(channels // 32)
+        grain = rng.integers(grains)
+        weights[32 * group:32 * (group + 1), grain * 8:(grain + 1) * 8] = 0
+    return weights
+
+
+@pytest.mark.parametrize("level", [0, 1, 2])
+def test_lost_grain_never_raises_count(level):
+    """A row's count for an item is never below 8 >> L times the valid samples of any of the
+    item's level samples, so no width's count is below the samples its window reads. The
+    level-0 case checks rows 0 to 64 and the upper levels their searched rows."""
+    channels, delay, grains, lost_grain = 256, 128, 40, 20
+    rng = np.random.default_rng(40 + level)
+    plan = compute_plan(channels, delay, *BAND)
+    samples = item_samples(level)
+    weights = lost_grain_weights(rng, channels, grains, lost_grain, lost_packets=6)
+    level_weights = weights.reshape(channels, -1, 1 << level).sum(axis=2)
+    values = np.where(level_weights > 0, rng.integers(-20, 21, size=level_weights.shape), 0)
+    rows = range(65) if level == 0 else range(delay // 2, delay)
+    print(f"level {level}: grain {lost_grain} lost on every channel, 6 packets lost, "
+          f"rows {rows.start} to {rows.stop - 1}")
+
+    transform = Transform(plan, level)
+    _, counts = run_items(transform, values, level_weights)
+    valid = valid_along_tracks(unroll_tracks(plan), level_weights, rows)
+    peak = valid.reshape(len(rows), grains, samples).max(axis=2)
+    short = np.argwhere(counts[list(rows)] < samples * peak)
+    assert not len(short), (f"{len(short)} row items count fewer samples than they read, first "
+                            f"row {rows[short[0][0]]} item {short[0][1]}")
+
+    # Check that the nearest-item rule fails the same bound, so the case reaches the hazard
+    item_counts = weights.reshape(channels, grains, 8).sum(axis=2)
+    nearest = row_counts(plan, item_counts, samples, nearest_item)[list(rows)]
+    raised = np.count_nonzero(nearest < samples * peak)
+    print(f"{raised} row items would count too few samples with the nearest item's count")
+    if level == 0:
+        assert raised, "the nearest-item rule meets the bound too, so the case tests nothing"
 
 
 def test_prime_start_clears_history():
@@ -135,10 +173,12 @@ def shifted_record(plan, values, weights, samples, level, far_shift):
                         clipped += int((limited != total).sum())
                     total = limited
                 rows[dt] = total
-                item_delay = int(np.floor(dt_low / samples + 0.5))
-                counts[dt] = low_counts[key_low] + np.concatenate(
-                    [np.zeros(item_delay, dtype=np.int64), high_counts[key_high]])[:len(
-                        high_counts[key_high])]
+                high_count = high_counts[key_high]
+                near = np.concatenate([np.zeros(dt_low // samples, dtype=np.int64),
+                                       high_count])[:len(high_count)]
+                far = np.concatenate([np.zeros(-(-dt_low // samples), dtype=np.int64),
+                                      high_count])[:len(high_count)]
+                counts[dt] = low_counts[key_low] + np.maximum(near, far)
             merged_rows.append(rows)
             merged_counts.append(counts)
         stage_rows, stage_counts = merged_rows, merged_counts

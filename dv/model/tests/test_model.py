@@ -6,6 +6,7 @@ from nspmodel import Config, Model
 from nspmodel.dedisperse import Pulse, inject
 from nspmodel.packets import packet_stream, shuffle_within
 from nspmodel.plan import unroll_tracks
+from weight_plane import row_counts
 
 
 def noise_power(rng, beams, channels, samples):
@@ -73,7 +74,7 @@ def test_rows_are_track_sums_of_cleaned_samples():
             level_values = values.reshape(512, -1, 1 << level).sum(axis=2)
             item_counts = weights.reshape(512, grains, 8).sum(axis=2)
             offsets = unroll_tracks(model.plan)
-            item_offsets = unroll_tracks(model.plan, items_of=samples)
+            expected_counts = row_counts(model.plan, item_counts, samples)
             first = 0 if level == 0 else 32
             beats = iter(results.row_beats)
             got_rows = np.zeros((64, grains * samples), dtype=np.int64)
@@ -91,9 +92,7 @@ def test_rows_are_track_sums_of_cleaned_samples():
                 source = np.arange(grains * samples)[:, None] - offsets[dt][None, :]
                 taken = np.where(source >= 0, level_values[channel, np.maximum(source, 0)], 0)
                 assert np.array_equal(got_rows[dt], taken.sum(axis=1))
-                source = np.arange(grains)[:, None] - item_offsets[dt][None, :]
-                taken = np.where(source >= 0, item_counts[channel, np.maximum(source, 0)], 0)
-                assert np.array_equal(got_counts[dt], taken.sum(axis=1))
+                assert np.array_equal(got_counts[dt], expected_counts[dt])
     print(f"{len(results.row_beats)} row-stream beats match direct track sums")
 
 
