@@ -297,8 +297,11 @@ Each beam has 16 cluster slots. Hits are taken in work order, one per cycle.
   Merged clusters have triggered if any part had.
 
 The better of two hits is the one with the higher S/N, then the smaller
-width code lambda, then the smaller sweep, then the earlier time. These
-rules order any two hits of a beam, so the peak does not depend on timing.
+width code lambda, then the smaller sweep, then the earlier time, then the
+lower level. A plan gives each level its own sweeps, but the unit does not
+rely on it, so two hits of different levels with equal S/N, width code,
+sweep and time go to the lower level. These rules order any two hits of a
+beam, so the peak depends neither on timing nor on the order of merges.
 
 A beam's progress at level L is 8g + 7 for the latest item at that level
 whose hits have all been taken. A level that has had no item yet counts as
@@ -306,6 +309,12 @@ reached and does not hold the others back. After each item, every open
 cluster of the beam whose latest time plus ``LINK_TIME`` is strictly less
 than the smallest progress over the levels closes, because no later hit can
 reach it.
+
+A flush, and an epoch that no longer configures the beam, close its
+clusters but leave its progress as it was. When the beam searches again,
+each level keeps the progress of its last item until its first new item, so
+the level-0 hits of the first grain wait for that grain's level-1 and
+level-2 items before they can close.
 
 An item with the flush flag closes every open cluster of its beam with the
 flushed mark, in slot order, before it takes any hit. At the first item of a
@@ -326,12 +335,29 @@ box in sweep and time, the hit count, the epoch of the item being processed
 when the candidate leaves, and the forced and flushed marks.
 
 The cluster tables are protected by SECDED. An error found in them is
-reported with the slot in detail bits 3:0, the banks that had an error in
-bits 7:4 and the banks that were uncorrectable in bits 11:8.
+reported with the beam and grain of the item being processed, the slot in
+detail bits 3:0, the banks that had an error in bits 7:4 and the banks that
+were uncorrectable in bits 11:8. A correctable error is corrected and
+written back. An uncorrectable word loses the cluster of its slot. The slot
+is freed without a candidate, and the ``ErrUncorrectable`` entry in the
+error log is the record of the lost candidate. Later hits of the same event
+open a new cluster, which can trigger again.
+
+Times are 35-bit values, because the grain index has 32 bits, and they wrap
+to 0 with the grain index. nsp_cluster compares two times by their
+difference modulo 2^35 read as a signed number, in the match, the box
+union, the peak order, the progress and the close. A cluster open across the
+wrap therefore behaves like any other, and the earliest time of its box can
+be above the latest.
 
 The first time a cluster's peak reaches ``TRIGGER_THRESHOLD``, the cluster
 sends a trigger event for that peak and is marked triggered. Merging never
-sends a second trigger for a cluster that has already sent one.
+sends a second trigger for a cluster that has already sent one. The trigger
+event is a ``candidate_t`` like a candidate. Its peak fields hold the peak
+that reached the threshold, its box and hit count are those of the cluster
+after the hit that fired it, its epoch is that of the hit's item, and its
+forced and flushed marks are clear. nsp_cand builds the trigger record from
+the peak fields alone.
 
 Candidate descriptors
 ---------------------
@@ -476,7 +502,8 @@ less the margin, to the margin after its end at the bottom.
 
 Each beam has a hold-off. A trigger whose sample time is below the sample
 time of the beam's last queued trigger plus ``TRIGGER_HOLDOFF`` is not sent
-and is counted in ``CountTriggerHoldoff``. A hold-off starts only when a
+and is counted in ``CountTriggerHoldoff``. The two sample times are compared
+by their difference modulo 2^35, as in *Clustering*. A hold-off starts only when a
 record enters the trigger queue, so a trigger lost to a full queue starts
 none. A trigger that passes the hold-off but finds the trigger queue full is
 counted in ``CountTriggerOverflow`` and logged as ``ErrTriggerOverflow``

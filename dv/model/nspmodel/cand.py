@@ -4,6 +4,8 @@ import struct
 from collections import Counter
 from dataclasses import dataclass, field
 
+from .cluster import time_difference
+
 DESCRIPTOR_BYTES = 64
 SAMPLE_TIME_BITS = 35
 
@@ -90,19 +92,20 @@ class CandidateWriter:
         self.lost += 1
         self._count(candidate.beam, "CountCandOverflow")
 
-    def trigger(self, peak):
-        """Send a trigger record unless the beam's hold-off blocks it."""
+    def trigger(self, event):
+        """Send a trigger record for a cluster's trigger event unless the beam's hold-off
+        blocks it. Sample times are compared modulo 2^35, as nsp_cluster compares them."""
         config = self.config
-        last = self.last_trigger.get(peak.beam)
-        if last is not None and peak.time < last + config.trigger_holdoff:
-            self._count(peak.beam, "CountTriggerHoldoff")
+        last = self.last_trigger.get(event.beam)
+        if last is not None and time_difference(event.sample_time, last) < config.trigger_holdoff:
+            self._count(event.beam, "CountTriggerHoldoff")
             return None
         record = TriggerRecord(
-            peak.beam, peak.level, peak.sweep, peak.time, peak.width, peak.snr,
-            (peak.time - peak.sweep - config.dump_pre) % (1 << SAMPLE_TIME_BITS),
-            min(peak.sweep + config.dump_pre + config.dump_post + 1, self.dump_length_max),
-            peak.value)
-        self.last_trigger[peak.beam] = peak.time
+            event.beam, event.level, event.sweep, event.sample_time, event.width, event.snr,
+            (event.sample_time - event.sweep - config.dump_pre) % (1 << SAMPLE_TIME_BITS),
+            min(event.sweep + config.dump_pre + config.dump_post + 1, self.dump_length_max),
+            event.value)
+        self.last_trigger[event.beam] = event.sample_time
         self.triggers.append(record)
-        self._count(peak.beam, "CountTriggers")
+        self._count(event.beam, "CountTriggers")
         return record

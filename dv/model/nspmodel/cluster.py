@@ -6,6 +6,21 @@ from .config import GRAIN_SAMPLES, NUM_LEVELS
 
 SLOTS = 16
 HIT_COUNT_MAX = 0xFFFF
+TIME_BITS = 35
+
+
+def time_difference(first, second):
+    """first - second modulo 2^35, read as a signed 35-bit number."""
+    half = 1 << (TIME_BITS - 1)
+    return (first - second + half) % (1 << TIME_BITS) - half
+
+
+def earlier(first, second):
+    return first if time_difference(first, second) <= 0 else second
+
+
+def later(first, second):
+    return first if time_difference(first, second) >= 0 else second
 
 
 @dataclass
@@ -27,7 +42,8 @@ class ClusterHit:
 
     @property
     def time(self):
-        return GRAIN_SAMPLES * self.grain + ((self.sample + 1) << self.level) - 1
+        return (GRAIN_SAMPLES * self.grain + ((self.sample + 1) << self.level) - 1) \
+            % (1 << TIME_BITS)
 
     @property
     def log_width(self):
@@ -35,9 +51,16 @@ class ClusterHit:
 
 
 def better(first, second):
-    """True when first is the better peak: S/N, then narrower, smaller sweep, earlier."""
-    return ((-first.snr, first.log_width, first.sweep, first.time)
-            < (-second.snr, second.log_width, second.sweep, second.time))
+    """True when first is the better peak: S/N, then narrower, smaller sweep, earlier, lower
+    level."""
+    first_key = (-first.snr, first.log_width, first.sweep)
+    second_key = (-second.snr, second.log_width, second.sweep)
+    if first_key != second_key:
+        return first_key < second_key
+    step = time_difference(first.time, second.time)
+    if step:
+        return step < 0
+    return first.level < second.level
 
 
 @dataclass
@@ -62,7 +85,8 @@ class Cluster:
 
     def matches(self, hit, config):
         return (self.sweep_low - config.link_sweep <= hit.sweep <= self.sweep_high + config.link_sweep
-                and self.time_low - config.link_time <= hit.time <= self.time_high + config.link_time
+                and time_difference(hit.time, self.time_low) >= -config.link_time
+                and time_difference(hit.time, self.time_high) <= config.link_time
                 and self.width_low - config.link_width <= hit.log_width
                 <= self.width_high + config.link_width)
 
@@ -70,8 +94,8 @@ class Cluster:
         """Merge another cluster or a lone hit's cluster into this one."""
         self.sweep_low = min(self.sweep_low, other.sweep_low)
         self.sweep_high = max(self.sweep_high, other.sweep_high)
-        self.time_low = min(self.time_low, other.time_low)
-        self.time_high = max(self.time_high, other.time_high)
+        self.time_low = earlier(self.time_low, other.time_low)
+        self.time_high = later(self.time_high, other.time_high)
         self.width_low = min(self.width_low, other.width_low)
         self.width_high = max(self.width_high, other.width_high)
         self.hits = min(self.hits + other.hits, HIT_COUNT_MAX)
@@ -110,9 +134,12 @@ class BeamClusters:
     progress: list = field(default_factory=lambda: [None] * NUM_LEVELS)
 
     def horizon(self):
-        """Smallest progress over the levels that have had an item, or None before any."""
-        reached = [progress for progress in self.progress if progress is not None]
-        return min(reached) if reached else None
+        """Earliest progress over the levels that have had an item, or None before any."""
+        horizon = None
+        for progress in self.progress:
+            if progress is not None:
+                horizon = progress if horizon is None else earlier(horizon, progress)
+        return horizon
 
 
 class Clusterer:
@@ -121,7 +148,8 @@ class Clusterer:
     Follows "Clustering" in the Search section of the Novara-SPS
     specification. item() takes the configuration of the item's epoch, or
     the one given here, and returns the candidates and trigger events that
-    the item produced, in the order they are made.
+    the item produced, in the order they are made. A trigger event is a
+    Candidate of the cluster as it stands after the hit that fired it.
     """
 
     def __init__(self, config):
@@ -171,16 +199,27 @@ class Clusterer:
             # Trigger the first time the peak reaches the threshold
             if not cluster.triggered and cluster.peak.snr >= config.trigger_threshold:
                 cluster.triggered = True
-                triggers.append(cluster.peak)
+                triggers.append(self._candidate(cluster, header))
 
         # Close clusters that no later hit can reach, counting unseen levels as reached
-        beam.progress[header.level] = GRAIN_SAMPLES * header.grain + GRAIN_SAMPLES - 1
+        beam.progress[header.level] = (GRAIN_SAMPLES * header.grain + GRAIN_SAMPLES - 1) \
+            % (1 << TIME_BITS)
         horizon = beam.horizon()
         for index, cluster in enumerate(beam.slots):
-            if cluster is not None and cluster.time_high + config.link_time < horizon:
+            if cluster is not None and time_difference(horizon, cluster.time_high) > config.link_time:
                 candidates.append(self._candidate(cluster, header))
                 beam.slots[index] = None
         return candidates, triggers
+
+    def lose(self, beam, slot):
+        """Free a slot whose table word came back uncorrectable. Its cluster is gone without a
+        candidate, and later hits of its event open a new cluster. Returns the lost cluster."""
+        clusters = self.beams.get(beam)
+        if clusters is None:
+            return None
+        lost = clusters.slots[slot]
+        clusters.slots[slot] = None
+        return lost
 
     def _close_all(self, number, header, beam):
         """Close every open cluster of one beam as flushed, in slot order."""

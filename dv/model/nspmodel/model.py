@@ -127,10 +127,11 @@ class Model:
                   if start <= grain and state in ("prime", "rejoin")]
         return starts[-1] if starts else 0
 
-    def run(self, packets, input_stopped=True):
-        """Take packets in arrival order and produce every item they complete."""
+    def run(self, packets, input_stopped=True, poisoned=()):
+        """Take packets in arrival order and produce every item they complete. poisoned holds
+        (sequence, beam, group, sample) of stored samples whose payload word is uncorrectable."""
         config = self.config
-        ingest = Ingest(config, self.beam_state)
+        ingest = Ingest(config, self.beam_state, poisoned)
         for packet in packets:
             resyncs = len(ingest.resyncs)
             ingest.accept(packet)
@@ -263,5 +264,5 @@ class Model:
         for candidate in candidates:
             self.results.candidates.append(candidate)
             self.writer.candidate(candidate)
-        for peak in triggers:
-            self.writer.trigger(peak)
+        for event in triggers:
+            self.writer.trigger(event)

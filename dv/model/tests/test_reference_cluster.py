@@ -123,3 +123,80 @@ def test_item_epoch_sets_links_and_threshold():
     assert len(fired) == 2
     made, _ = clusterer.item(ItemHeader(0, 5, 0, epoch=1, flush=True), [], strict)
     assert [candidate.hits for candidate in made] == [1, 1]
+
+
+def test_equal_hits_of_two_levels_take_the_lower_level():
+    clusterer = Clusterer(cluster_config())
+    level1 = ClusterHit(0, 1, 10, 0, 0, 0, 400)
+    level0 = ClusterHit(0, 0, 20, 0, 1, 1, 400)
+    assert (level1.sweep, level1.time, level1.log_width) == (level0.sweep, level0.time,
+                                                             level0.log_width)
+    clusterer.item(ItemHeader(0, 0, 1), [level1])
+    clusterer.item(ItemHeader(0, 0, 0), [level0])
+    made, _ = clusterer.item(ItemHeader(0, 2, 0, flush=True), [])
+    assert [(candidate.level, candidate.width, candidate.hits) for candidate in made] == [(0, 1, 2)]
+
+
+def test_progress_survives_a_flush():
+    clusterer = Clusterer(cluster_config(link_time=1, link_sweep=0, link_width=0))
+    for level in range(3):
+        clusterer.item(ItemHeader(0, 0, level), [])
+    clusterer.item(ItemHeader(0, 1, 0, flush=True), [])
+
+    # Return at grain 5, where levels 1 and 2 still hold their grain-0 progress
+    made, _ = clusterer.item(ItemHeader(0, 5, 0, flush=True), [ClusterHit(0, 0, 20, 5, 0, 1, 300)])
+    assert made == []
+    made, _ = clusterer.item(ItemHeader(0, 5, 1), [ClusterHit(0, 1, 10, 5, 0, 0, 350)])
+    assert made == []
+    made, _ = clusterer.item(ItemHeader(0, 5, 2), [])
+    assert [(candidate.level, candidate.hits) for candidate in made] == [(1, 2)]
+
+
+def test_cluster_across_the_time_wrap():
+    clusterer = Clusterer(cluster_config(link_time=8, link_sweep=2, link_width=0))
+    last = (1 << 32) - 1
+    for grain in (last - 1, last, 0, 1):
+        clusterer.item(ItemHeader(0, grain, 0), [ClusterHit(0, 0, 30, grain, 4, 0, 300 + grain % 7)])
+    made = []
+    for grain in range(2, 5):
+        made += clusterer.item(ItemHeader(0, grain, 0), [])[0]
+    assert len(made) == 1
+    candidate = made[0]
+    assert candidate.hits == 4
+    assert (candidate.time_low, candidate.time_high) == ((1 << 35) - 12, 12)
+
+
+def test_trigger_event_carries_the_cluster():
+    clusterer = Clusterer(cluster_config(trigger_threshold=500))
+    _, fired = clusterer.item(ItemHeader(0, 3, 0, epoch=2),
+                              [ClusterHit(0, 0, 10, 3, 1, 0, 300), ClusterHit(0, 0, 11, 3, 2, 0, 520),
+                               ClusterHit(0, 0, 12, 3, 3, 0, 700)])
+    assert len(fired) == 1
+    event = fired[0]
+    assert (event.sweep, event.snr, event.hits, event.epoch) == (11, 520, 2, 2)
+    assert (event.sweep_low, event.sweep_high, event.time_low, event.time_high) == (10, 11, 25, 26)
+    assert not event.forced and not event.flushed
+
+
+def test_holdoff_across_the_time_wrap():
+    config = cluster_config(trigger_holdoff=100)
+    writer = CandidateWriter(config)
+    clusterer = Clusterer(config)
+    last = (1 << 32) - 1
+    _, before = clusterer.item(ItemHeader(0, last - 5, 0), [ClusterHit(0, 0, 5, last - 5, 0, 0, 900)])
+    _, inside = clusterer.item(ItemHeader(0, last, 0), [ClusterHit(0, 0, 60, last, 0, 0, 900)])
+    _, after = clusterer.item(ItemHeader(0, 20, 0), [ClusterHit(0, 0, 90, 20, 0, 0, 900)])
+    assert writer.trigger(before[0]) is not None
+    assert writer.trigger(inside[0]) is None
+    assert writer.trigger(after[0]) is not None
+
+
+def test_lost_slot_gives_no_candidate():
+    clusterer = Clusterer(cluster_config(trigger_threshold=500))
+    _, fired = clusterer.item(ItemHeader(0, 0, 0), [ClusterHit(0, 0, 10, 0, 7, 0, 600)])
+    assert len(fired) == 1
+    assert clusterer.lose(0, 0).peak.sweep == 10
+    _, fired = clusterer.item(ItemHeader(0, 1, 0), [ClusterHit(0, 0, 10, 1, 0, 0, 550)])
+    assert len(fired) == 1 and fired[0].hits == 1
+    made, _ = clusterer.item(ItemHeader(0, 3, 0, flush=True), [])
+    assert [(candidate.sample_time, candidate.hits) for candidate in made] == [(8, 1)]
