@@ -235,7 +235,8 @@ channel-samples.
    * - ``CountFlaggedGap``
      - Channel-samples of an empty slot not marked rejected.
    * - ``CountFlaggedReject``
-     - Channel-samples of an empty slot marked rejected.
+     - Channel-samples of an empty slot marked rejected, and of stored
+       samples lost to an uncorrectable payload word.
    * - ``CountFlaggedShort``
      - Samples n to P - 1 of a stored packet, 32 channels each.
    * - ``CountFlaggedOff``
@@ -243,13 +244,21 @@ channel-samples.
    * - ``CountFlaggedQuar``
      - Channel-samples of a stored packet while the beam is QUARANTINE.
 
+The payload store keeps each time sample of a packet in eight SECDED words.
+When a searching beam's tile is released and one of a sample's words reads
+back uncorrectable, the sample's 32 channels are flagged and counted in
+``CountFlaggedReject``, and one ``ErrUncorrectable`` event of ingest is
+logged for the sample (see *Errors, beam states and configuration*). These
+channel-samples U were also received, so they appear once in each equation
+below, with 32 in U for every such event.
+
 For every beam, with T released tiles and passed-on channel-samples N,
 
 .. math::
 
-   32 P \cdot T = 32 P \cdot \text{Received} + \text{FlaggedGap} + \text{FlaggedReject}
+   32 P \cdot T = 32 P \cdot \text{Received} + \text{FlaggedGap} + \text{FlaggedReject} - U
 
-   32 P \cdot \text{Received} = N + \text{FlaggedShort} + \text{FlaggedOff} + \text{FlaggedQuar}
+   32 P \cdot \text{Received} = N + \text{FlaggedShort} + \text{FlaggedOff} + \text{FlaggedQuar} + U
 
 Empty slots of a beam in OFF or QUARANTINE are counted as gaps but not
 logged, and stored packets of an OFF beam are also counted once each in

@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 COUNT_MAX = 0xFFFF
 LOG_SPAN_MAX = 16
+WORD_ERRORS = ("ErrCorrectable", "ErrUncorrectable")
 
 
 @dataclass(frozen=True)
@@ -74,6 +75,8 @@ def coalesce(events, span_max=LOG_SPAN_MAX):
 
 
 def ingest_events(events, grains_per_span):
-    """LogEvents of the model's ingest events. A packet or tile event covers the packet span."""
-    return [LogEvent(event.kind, "UnitIngest", event.beam, event.grain, grains_per_span - 1,
-                     event.detail) for event in events]
+    """LogEvents of the model's ingest events. A packet or tile event covers the packet span,
+    and a payload word error the grain of its sample."""
+    return [LogEvent(event.kind, "UnitIngest", event.beam, event.grain,
+                     0 if event.kind in WORD_ERRORS else grains_per_span - 1, event.detail)
+            for event in events]

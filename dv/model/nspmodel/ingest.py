@@ -106,11 +106,14 @@ class Ingest:
     "off", "prime", "run", "quarantine" or "rejoin" and defaults to "run",
     or is a function of (beam, grain) that returns the state.
     input_stopped stands for FLUSH_TIMEOUT cycles without a stored packet.
+    poisoned holds (sequence, beam, group, sample) of stored samples whose payload word reads
+    back uncorrectable.
     """
 
-    def __init__(self, config, beam_state=None):
+    def __init__(self, config, beam_state=None, poisoned=()):
         self.config = config
         self.beam_state = beam_state if beam_state is not None else {}
+        self.poisoned = set(poisoned)
         self.jump_distance = max(config.beams * config.groups, MIN_JUMP)
         self.passed = Counter()
         self.head = 0
@@ -226,6 +229,22 @@ class Ingest:
         self.jump = None
         self.resyncs.append(self.first_grain(sequence))
 
+    def _flag_poisoned(self, sequence, beam, group, samples, power, present):
+        """Flag the stored samples of a tile whose payload word is uncorrectable.
+
+        Follows "Flagged samples and accounting" in the Packet input section: each such
+        sample flags its 32 channels as rejected and is reported once as ErrUncorrectable.
+        """
+        for sample in range(samples):
+            if (sequence, beam, group, sample) not in self.poisoned:
+                continue
+            power[sample] = 0
+            present[sample] = False
+            self.counters[beam]["CountFlaggedReject"] += GROUP_CHANNELS
+            self.events.append(Event("ErrUncorrectable", beam,
+                                     self.first_grain(sequence) + sample // GRAIN_SAMPLES,
+                                     group << 5 | sample))
+
     def _release_head(self):
         """Release the head slot as a tile and count its samples.
 
@@ -248,7 +267,8 @@ class Ingest:
             if searching:
                 power[:samples] = packet_power
                 present[:samples] = True
-                self.passed[beam] += samples * GROUP_CHANNELS
+                self._flag_poisoned(sequence, beam, group, samples, power, present)
+                self.passed[beam] += int(present.sum()) * GROUP_CHANNELS
             elif state == "off":
                 counters["CountFlaggedOff"] += samples * GROUP_CHANNELS
                 counters["CountDroppedOff"] += 1

@@ -121,18 +121,23 @@ def level0_counts(items, beam):
     return total
 
 
-def check_accounting(config, counters, tiles, delivered, items, log):
+def check_accounting(config, counters, tiles, delivered, items, log, lost=None):
     """Every channel-sample of a released tile is passed on or flagged with one cause.
 
     tiles[beam] is the number of tiles the run released and delivered[beam] the
-    channel-samples of the good packets it sent, both from the test's own bookkeeping. The
-    passed-on samples are checked against row 0 of the beam's level-0 items together with the
-    cleaning counters, so a sample that ingest passes on but the transform never sees fails."""
+    channel-samples of the good packets it sent, both from the test's own bookkeeping.
+    lost[beam] is the channel-samples of stored packets that the test made unreadable with an
+    uncorrectable payload word, which ingest counts as rejected. The passed-on samples are
+    checked against row 0 of the beam's level-0 items together with the cleaning counters, so
+    a sample that ingest passes on but the transform never sees fails."""
     problems = []
     tile = GROUP_CHANNELS * config.span
+    lost = lost or {}
     for beam, values in counters.items():
         received = values["CountReceived"]
-        released = tile * received + values["CountFlaggedGap"] + values["CountFlaggedReject"]
+        unreadable = lost.get(beam, 0)
+        released = (tile * received + values["CountFlaggedGap"] + values["CountFlaggedReject"]
+                    - unreadable)
         if released != tile * tiles[beam]:
             problems.append(f"beam {beam}: {released} channel-samples received or flagged, "
                             f"{tile * tiles[beam]} in the {tiles[beam]} tiles released")
@@ -140,16 +145,16 @@ def check_accounting(config, counters, tiles, delivered, items, log):
         if stored != delivered[beam]:
             problems.append(f"beam {beam}: {stored} channel-samples stored by the counters, "
                             f"{delivered[beam]} sent in good packets")
-        passed = stored - values["CountFlaggedOff"] - values["CountFlaggedQuar"]
+        passed = stored - values["CountFlaggedOff"] - values["CountFlaggedQuar"] - unreadable
         seen = level0_counts(items, beam) + values["CountExcised"] + values["CountMasked"]
         if seen != passed:
             problems.append(f"beam {beam}: {passed} channel-samples passed on by ingest, "
                             f"{seen} counted by the transform's row 0 and the cleaning "
                             f"counters")
-        log.info("beam %d accounting: %d tiles, %d received, gap %d, reject %d, short %d, "
-                 "off %d, quarantine %d, passed %d, row 0 plus excised and masked %d", beam,
-                 tiles[beam], received, values["CountFlaggedGap"],
-                 values["CountFlaggedReject"], values["CountFlaggedShort"],
+        log.info("beam %d accounting: %d tiles, %d received, gap %d, reject %d of which %d "
+                 "unreadable, short %d, off %d, quarantine %d, passed %d, row 0 plus excised "
+                 "and masked %d", beam, tiles[beam], received, values["CountFlaggedGap"],
+                 values["CountFlaggedReject"], unreadable, values["CountFlaggedShort"],
                  values["CountFlaggedOff"], values["CountFlaggedQuar"], passed, seen)
     return problems
 
@@ -245,13 +250,13 @@ def delivered_samples(packets):
     return samples
 
 
-async def check_run(bench, config, items, tiles, delivered, injected, ignore=()):
+async def check_run(bench, config, items, tiles, delivered, injected, ignore=(), lost=None):
     """Check the sample accounting, the error log and return every problem found.
 
     The row-stream comparison needs the model's items and is made by the caller with
     compare_rows, because a faulted beam's items are compared separately."""
     counters = await read_counters(bench, config.beams)
-    problems = check_accounting(config, counters, tiles, delivered, items, bench.log)
+    problems = check_accounting(config, counters, tiles, delivered, items, bench.log, lost)
     entries, overflow = await drain_log(bench)
     problems += check_log(entries, overflow, injected, bench.log, ignore)
     return problems, counters, entries

@@ -186,10 +186,10 @@ class FaultRun:
         tiles[0] += 1
         return tiles
 
-    async def invariants(self, items, injected, ignore=()):
+    async def invariants(self, items, injected, ignore=(), lost=None):
         delivered = delivered_samples(self.good_packets() + [frame_packet()])
         problems, _, entries = await check_run(self.bench, self.config, items, self.tiles(),
-                                               delivered, injected, ignore)
+                                               delivered, injected, ignore, lost)
         return problems, entries
 
 
