@@ -5,7 +5,7 @@ import pytest
 
 from nspmodel.fdmt import Transform, item_samples
 from nspmodel.plan import compute_plan, round_ratio, unroll_tracks
-from weight_plane import nearest_item, row_counts, valid_along_tracks
+from nspmodel.tracks import nearest_item, row_counts, sum_along_tracks
 
 BAND = (1500.0, 1200.0)
 
@@ -104,7 +104,7 @@ def test_lost_grain_never_raises_count(level):
 
     transform = Transform(plan, level)
     _, counts = run_items(transform, values, level_weights)
-    valid = valid_along_tracks(unroll_tracks(plan), level_weights, rows)
+    valid = sum_along_tracks(unroll_tracks(plan), level_weights, rows)
     peak = valid.reshape(len(rows), grains, samples).max(axis=2)
     short = np.argwhere(counts[list(rows)] < samples * peak)
     assert not len(short), (f"{len(short)} row items count fewer samples than they read, first "

@@ -6,7 +6,7 @@ from nspmodel import Config, Model
 from nspmodel.dedisperse import Pulse, inject
 from nspmodel.packets import packet_stream, shuffle_within
 from nspmodel.plan import unroll_tracks
-from weight_plane import row_counts
+from nspmodel.tracks import row_counts
 
 
 def noise_power(rng, beams, channels, samples):

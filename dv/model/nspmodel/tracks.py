@@ -1,8 +1,8 @@
-"""Weight plane by rows"""
+"""Integer track sums"""
 
 import numpy as np
 
-from nspmodel.plan import round_ratio
+from .plan import round_ratio, unroll_tracks
 
 
 def delayed(series, items):
@@ -45,17 +45,24 @@ def row_counts(plan, item_counts, samples, high_count=touched_items):
     return np.stack([stage_counts[0][dt] for dt in range(plan.delay)])
 
 
-def valid_along_tracks(offsets, weights, rows):
-    """Valid input samples per level sample along each row's track, shape [rows, time].
+def sum_along_tracks(offsets, data, rows):
+    """Sum of data [channels, time] along each given row's track, shape [rows, time].
 
-    weights is [channels, time] of level-sample weights and offsets the unrolled track of
-    every row. A sample before the record's start counts as not valid."""
-    channels, length = weights.shape
+    offsets is the unrolled track of every row. With level-sample weights as data the sum is
+    the valid input samples behind each level sample of the row. Data before the record's
+    start count as 0."""
+    channels, length = data.shape
     channel = np.arange(channels)[None, :]
     time = np.arange(length)[:, None]
     valid = []
     for dt in rows:
         source = time - offsets[dt][None, :]
-        taken = np.where(source >= 0, weights[channel, np.maximum(source, 0)], 0)
+        taken = np.where(source >= 0, data[channel, np.maximum(source, 0)], 0)
         valid.append(taken.sum(axis=1))
     return np.stack(valid)
+
+
+def track_rows(plan, values):
+    """Final rows [delay, time] as the sum of every channel's samples along its unrolled track,
+    from level samples [channels, time], zero before the record's start."""
+    return sum_along_tracks(unroll_tracks(plan), values, range(plan.delay))
