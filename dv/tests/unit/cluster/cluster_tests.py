@@ -28,14 +28,15 @@ PEAK_FIELDS = ("beam", "level", "sweep", "sample_time", "width", "snr")
 class ReferenceClusters:
     """The reference model's clusterer fed with the unit's beats, its output as port fields.
 
-    A trigger event is compared on its peak fields only, because those are all that the
-    specification defines for it.
+    Trigger events are kept twice, with their peak fields in triggers and with every field in
+    trigger_events.
     """
 
     def __init__(self):
         self.clusterer = None
         self.candidates = []
         self.triggers = []
+        self.trigger_events = []
         self.retired = 0
 
     def item(self, header, hits, config):
@@ -52,23 +53,27 @@ class ReferenceClusters:
         model_hits = [ClusterHit(beam, level, row, grain, sample, width, snr)
                       for row, sample, width, snr in hits]
         made, fired = self.clusterer.item(model_header, model_hits, settings)
-        for candidate in made:
-            fields = asdict(candidate)
-
-            # Drop the floating-point S/N, which the unit's port does not carry
-            del fields["value"]
-            fields["forced"] = int(fields["forced"])
-            fields["flushed"] = int(fields["flushed"])
-            self.candidates.append(fields)
-        for peak in fired:
-            self.triggers.append({"beam": peak.beam, "level": peak.level, "sweep": peak.sweep,
-                                  "sample_time": peak.time, "width": peak.width,
-                                  "snr": peak.snr})
+        self.candidates += [port_fields(candidate) for candidate in made]
+        for event in fired:
+            fields = port_fields(event)
+            self.trigger_events.append(fields)
+            self.triggers.append({name: fields[name] for name in PEAK_FIELDS})
         self.retired += 1
 
     def lose(self, beam, slot):
         """Forget a slot whose stored words were made uncorrectable."""
-        self.clusterer.beams[beam].slots[slot] = None
+        assert self.clusterer.lose(beam, slot) is not None, f"beam {beam} slot {slot} was free"
+
+
+def port_fields(candidate):
+    """A model Candidate as the fields of candidate_t."""
+    fields = asdict(candidate)
+
+    # Drop the floating-point S/N, which the unit's port does not carry
+    del fields["value"]
+    fields["forced"] = int(fields["forced"])
+    fields["flushed"] = int(fields["flushed"])
+    return fields
 
 
 def item(beam, level, grain, hits, epoch=0, flush=0, config=None):
@@ -634,3 +639,102 @@ async def returning_beam(dut):
     bench = await run_items(dut, items)
     joined = [c for c in bench.candidates if c["beam"] >= 2 and c["sweep"] == 20]
     assert [c["hits"] for c in joined] == [2, 2], f"returning beams' clusters {joined}"
+
+
+@cocotb.test()
+async def level_ties(dut):
+    """Hits of levels 0 and 1 with equal S/N, width code, sweep and time take level 0 as the
+    peak, whichever comes first. A time link of 8 keeps the first hit's cluster open for the
+    second."""
+    config = dict(BASE_CONFIG, link_sweep=0, link_time=8, link_width=0)
+    level0 = (20, 1, 1, 900)
+    level1 = (10, 0, 0, 900)
+    items = [item(0, 0, 0, [level0], config=config), item(0, 1, 0, [level1], config=config),
+             item(1, 1, 0, [level1], config=config), item(1, 0, 0, [level0], config=config)]
+    items += [item(beam, level, grain, [], config=config) for grain in range(1, 3)
+              for beam in range(2) for level in range(3)]
+    bench = await run_items(dut, items)
+    peaks = [(c["beam"], c["level"], c["hits"]) for c in bench.candidates]
+    dut._log.info("peaks (beam, level, hits): %s", peaks)
+    assert sorted(peaks) == [(0, 0, 2), (1, 0, 2)], f"tied peaks {peaks}"
+
+
+@cocotb.test()
+async def return_after_flush(dut):
+    """A beam flushed at grain 1 returns at grain 5 with its prime-start flush item. Levels 1
+    and 2 keep their grain-0 progress, so the level-0 hit waits for the level-1 hit of the same
+    grain and the two form one cluster."""
+    config = dict(BASE_CONFIG, link_sweep=0, link_time=1, link_width=0)
+    items = [item(0, level, 0, [], config=config) for level in range(3)]
+    items.append(item(0, 0, 1, [], flush=1, config=config))
+    items.append(item(0, 0, 5, [(20, 0, 1, 300)], flush=1, config=config))
+    items.append(item(0, 1, 5, [(10, 0, 0, 350)], config=config))
+    items += [item(0, level, grain, [], config=config) for grain in (5, 6, 7)
+              for level in range(3)][2:]
+    bench = await run_items(dut, items)
+    assert [c["hits"] for c in bench.candidates] == [2], \
+        f"returning beam's clusters {bench.candidates}"
+
+
+@cocotb.test()
+async def time_wrap(dut):
+    """An event whose items cross the wrap of the grain index forms one cluster, which closes
+    once the progress after the wrap passes it."""
+    config = dict(BASE_CONFIG, link_sweep=2, link_time=8, link_width=0, trigger_threshold=600)
+    last = (1 << 32) - 1
+    items = []
+    for grain in (last - 2, last - 1, last, 0, 1, 2, 3, 4):
+        hits = [(30, 4, 0, 300 + grain % 7 * 60)] if grain in (last - 1, last, 0, 1) else []
+        items += [item(0, level, grain, hits if level == 0 else [], config=config)
+                  for level in range(3)]
+    bench = await run_items(dut, items)
+    boxes = [(c["hits"], c["time_low"], c["time_high"]) for c in bench.candidates]
+    dut._log.info("candidates (hits, earliest, latest): %s", boxes)
+    assert [hits for hits, _, _ in boxes] == [4], f"clusters across the wrap {boxes}"
+
+
+@cocotb.test()
+async def trigger_event_fields(dut):
+    """Every field of a trigger event follows the model: the peak, the box and hit count after
+    the firing hit, the item's epoch and clear marks."""
+    config = dict(BASE_CONFIG, link_sweep=3, link_time=4, link_width=1, trigger_threshold=1000)
+    items = [item(0, 0, 0, [(10, 1, 1, 400), (11, 2, 1, 1200), (12, 3, 2, 1500)], epoch=1,
+                  config=config),
+             item(0, 1, 0, [(6, 1, 0, 600)], epoch=1, config=config),
+             item(1, 0, 0, [(40, 7, 3, 300), (44, 7, 2, 900)], epoch=1, config=config),
+             item(1, 0, 1, [(42, 0, 3, 1100)], epoch=1, config=config)]
+    items += [item(beam, level, grain, [], epoch=1, config=config) for grain in range(2, 4)
+              for beam in range(2) for level in range(3)]
+    bench = Bench(dut, seed=6)
+    await bench.start()
+    await bench.drive(items)
+    await bench.settle(len(items))
+    bench.check()
+    dut._log.info("trigger events: %s", bench.triggers)
+    compare("trigger event", bench.triggers, bench.model.trigger_events, dut._log)
+
+
+@cocotb.test()
+async def lost_triggered_cluster(dut):
+    """A triggered cluster lost to an uncorrectable table word gives no candidate, and the next
+    hit of its event opens a new cluster that triggers again."""
+    config = dict(BASE_CONFIG, link_sweep=2, link_time=8, link_width=0, trigger_threshold=800)
+    bench = Bench(dut, seed=9)
+    await bench.start()
+    await bench.drive([item(0, 0, 0, [(30, 5, 1, 900)], config=config),
+                       item(1, 0, 0, [], config=config)])
+    await bench.settle(2)
+    word = table_word(dut, 0)[0]
+    word.value = int(word.value) ^ 0b11
+    dut._log.info("flipped two bits of beam 0 slot 0 in bank 0")
+    bench.model.lose(0, 0)
+    later = [item(0, 1, 0, [(15, 2, 0, 850)], config=config), item(1, 1, 0, [], config=config)]
+    later += [item(beam, 2, 0, [], config=config) for beam in range(2)]
+    later += [item(beam, level, grain, [], config=config) for grain in range(1, 4)
+              for beam in range(2) for level in range(3)]
+    await bench.drive(later)
+    await bench.settle(bench.model.retired)
+    bench.check(errors=[{"kind": ERR_UNCORRECTABLE, "unit": UNIT_CLUSTER, "beam": 0, "grain": 0,
+                         "detail": (0b0001 << 8) | (0b0001 << 4)}])
+    assert len(bench.triggers) == 2 and len(bench.candidates) == 1, \
+        f"{len(bench.triggers)} triggers and {len(bench.candidates)} candidates"
