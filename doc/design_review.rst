@@ -226,10 +226,11 @@ is kept.
        are valid while the item count covers 1,024, so noise S/N is scaled
        by 1.415 although a dropout must never raise an S/N.
      - Medium
-     - Not yet fixed. At each merge take the high half's count as the larger
-       of the counts of the two items that the window touches. The far
-       beats already carry both counts.
-     - Lost-grain test on rows 0 to 64 at level 0 (planned)
+     - At each merge the high half's count is the larger of the counts of
+       the two items that the window touches (*Transform*, weight plane).
+       The far beats already carry both counts.
+     - ``test_lost_grain_counts`` and ``test_deep_track_loss`` (present),
+       the model's lost-grain check of rows 0 to 64 at level 0
    * - m
      - With the state record on chip, nothing restarted the prefix at a
        prime start. On rejoin the first width-64 window summed the old
@@ -244,7 +245,7 @@ is kept.
        samples. The effect on S/N is at most 0.1%.
      - Low
      - The fix of row l removes the rounded lag.
-     - The row l test at levels 1 and 2 (planned)
+     - The model's lost-grain check at levels 1 and 2 (present)
    * - o
      - *Search* formed wide widths from prefixes modulo 2^32 while *External
        memory* stores them modulo 2^24 and 2^25.

@@ -241,6 +241,17 @@ Tests
      - Reset in traffic, random initial state, SECDED errors in the tables
      - Clustering
      - present
+   * - ``test_cluster[level_ties]``, ``[return_after_flush]``,
+       ``[time_wrap]``, ``[trigger_event_fields]``,
+       ``[lost_triggered_cluster]``
+     - Equal hits of two levels in either order, a beam returning with its
+       prime-start flush while levels 1 and 2 hold their old progress, an
+       event across the wrap of the grain index, every field of a trigger
+       event, and a triggered cluster lost to an uncorrectable table word
+       whose event then opens and triggers a new cluster, all against the
+       model
+     - Clustering
+     - present
    * - ``test_cand[descriptors_random]``, ``test_cand_seeds``
      - Descriptor layout and order on several seeds
      - Candidate descriptors
@@ -378,14 +389,30 @@ Tests
      - Corner case
      - present
    * - ``test_far_word_double_bit``
-     - Two beams of 256 channels at D = 128. Two bits of one far-history
-       beat of beam 1 are flipped on the read data channel. Beam 0's rows
-       equal the model, the error is logged once with beam 1, an item in the
-       logged span loses count and no earlier item of beam 1 changes. The far
-       stages store their rows as history, so later items may change, but
-       only at a level that lost count in the span and never above the
-       model's count.
+     - Two beams of 256 channels at D = 64, so that two far stages run and
+       the first one's rows are stored as history. Two bits of one
+       far-history beat of beam 1 are flipped on the read data channel.
+       Beam 0's rows are bit-exact against the error-free model, the error
+       is logged in one entry of beam 1, every row grain of beam 1 that
+       differs from the error-free model lies inside that entry's grains,
+       and no count rises above the model's.
      - Corner case, poisoned beat
+     - present
+   * - ``test_payload_word_double_bit``
+     - The head packet of grain 3 is held back while two bits of one stored
+       payload word of beam 1 are flipped in the macro model. The sample's
+       32 channels are flagged and counted as rejected, one
+       ``ErrUncorrectable`` entry of ingest carries the grain and the
+       detail, every row grain equals the model, and the accounting holds
+       with the lost channel-samples as its extra term.
+     - Sample invariant, payload store
+     - present
+   * - ``test_lost_grain_counts``
+     - Every packet of beam 1's grain 2 is lost on two beams of 256 channels
+       at D = 128. Every row grain equals the model, every level-0 row grain
+       of both beams equals its track sum, and on rows 0 to 64 no count
+       falls below n_s times the valid samples behind one level sample.
+     - Review l, sample invariants
      - present
    * - ``test_scrub``
      - A single-bit error planted in an idle word of plan bank 1 through the
@@ -494,8 +521,10 @@ Tests
      - present
    * - ``test_deep_track_loss``
      - A lost packet of the top channel group read by the deepest level-2
-       row, every row grain against the model over 36 rounds. Long case.
-     - Input faults
+       row over 36 rounds. Every row grain of every level equals the model
+       and the sum along its own track, and the accounting, the counters and
+       the log equal the model.
+     - Input faults, both sample invariants
      - present
    * - ``test_log_overflow``
      - Every packet of two beams sent three times with ``LOG_SPAN_MAX`` of
@@ -530,9 +559,6 @@ run them with
 
    * - Test
      - Why it is long
-   * - ``test_deep_track_loss``
-     - The deepest level-2 track spans 4D input samples, so the run needs 36
-       rounds.
    * - ``test_pulses_256_channels``, ``test_pulses_1024_channels``
      - Level 2's top sweep needs 44 grains of four beams.
    * - ``test_snr_sweep_block``
@@ -542,8 +568,6 @@ run them with
      - After the rejoin the beam needs one largest sweep before its trigger,
        so each run takes about ten minutes. ``test_quarantine_stall`` checks
        the same rejoin in CI.
-   * - ``test_far_word_double_bit``
-     - Two beams of 256 channels at D = 128 with far history in memory.
 
 Invariants
 ----------
@@ -567,9 +591,10 @@ given as the window of grains it may be logged in.
        channel-sample passed on leaves nsp_rfi with weight 1 or is counted as
        excised or masked.
    * - Row equals direct sum
-     - Every row value and count on the far-to-boxcar stream equals the
-       integer sum along the quantized track that the plan defines, computed
-       by unrolling the recursion.
+     - Every row value on the far-to-boxcar stream equals the integer sum
+       along the quantized track that the plan defines, computed by
+       unrolling the recursion, and every count equals the weight plane of
+       *Transform* run row by row over the whole record.
    * - Each error once
      - Every injected or detected error lies in exactly one log entry with
        its beam and grain, and the counts of a key's entries add up to its

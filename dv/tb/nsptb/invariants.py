@@ -3,6 +3,11 @@
 from collections import Counter, defaultdict
 from dataclasses import dataclass
 
+import numpy as np
+
+from nspmodel.plan import unroll_tracks
+from nspmodel.tracks import row_counts, sum_along_tracks
+
 from .svpackage import nsp_pkg
 
 GROUP_CHANNELS = 32
@@ -260,3 +265,98 @@ async def check_run(bench, config, items, tiles, delivered, injected, ignore=(),
     entries, overflow = await drain_log(bench)
     problems += check_log(entries, overflow, injected, bench.log, ignore)
     return problems, counters, entries
+
+
+def cleaned_record(cleaned, beam):
+    """The cleaned values and weights [channels, samples] of one beam and their first grain."""
+    spans = sorted((first, values, weights) for number, first, values, weights in cleaned
+                   if number == beam)
+    values = np.concatenate([values for _, values, _ in spans], axis=1).astype(np.int64)
+    weights = np.concatenate([weights for _, _, weights in spans], axis=1).astype(np.int64)
+    return spans[0][0], values, weights
+
+
+def level_record(values, weights, level):
+    """Ladder samples and weights of a level from the cleaned level-0 record."""
+    channels = values.shape[0]
+    return (values.reshape(channels, -1, 1 << level).sum(axis=2),
+            weights.reshape(channels, -1, 1 << level).sum(axis=2))
+
+
+def observed_rows(items, beam, level):
+    """{(row, grain): (samples, count)} of the observed items of one beam and level."""
+    rows = {}
+    samples = 8 >> level
+    for item in items:
+        header = item["header"]
+        if header["beam"] == beam and header["level"] == level:
+            for row in item["rows"]:
+                values = [value - (1 << 16) if value >> 15 else value
+                          for value in list(row["sample"])[:samples]]
+                rows[(row["row"], header["grain"])] = (values, row["count"])
+    return rows
+
+
+def check_tracks(plan, cleaned, items, beam, level, log, limit=10):
+    """Each row grain equals the integer sum along its quantized track.
+
+    The expected rows are summed channel by channel along the unrolled tracks of the plan from
+    the model's cleaned samples, and the counts come from the weight plane run row by row, so
+    neither uses the model's transform. The record must start at the beam's prime start, and
+    the far stages must neither shift nor saturate."""
+    first, values, weights = cleaned_record(cleaned, beam)
+    level_values, level_weights = level_record(values, weights, level)
+    samples = 8 >> level
+    seen = observed_rows(items, beam, level)
+    rows = sorted({row for row, _ in seen})
+    offsets = unroll_tracks(plan)
+    sums = sum_along_tracks(offsets, level_values, range(plan.delay))
+    item_counts = level_weights.reshape(level_weights.shape[0], -1, samples).sum(axis=2)
+    counts = row_counts(plan, item_counts, samples)
+    problems = []
+    for (row, grain), (got, count) in sorted(seen.items()):
+        index = grain - first
+        want = [int(value) for value in sums[row, index * samples:(index + 1) * samples]]
+        if got != want or count != int(counts[row, index]):
+            problems.append(f"beam {beam} level {level} row {row} grain {grain}: samples {got} "
+                            f"count {count}, track sums {want} count {int(counts[row, index])}")
+            if len(problems) >= limit:
+                break
+    log.info("beam %d level %d: %d row grains of rows %d to %d against their track sums, "
+             "%d problems", beam, level, len(seen), rows[0] if rows else 0,
+             rows[-1] if rows else 0, len(problems))
+    return problems
+
+
+def check_count_bound(plan, cleaned, items, beam, level, rows, log, limit=10):
+    """No row's count for an item is below n_s times the valid input samples behind any one of
+    its level samples, so no window count undercounts what the window reads.
+
+    The bound of the Transform section holds where every channel's samples of an item are all
+    valid or all flagged, which the check confirms first from the cleaned weights."""
+    first, values, weights = cleaned_record(cleaned, beam)
+    _, level_weights = level_record(values, weights, level)
+    channels = weights.shape[0]
+    per_item = weights.reshape(channels, -1, 8)
+    partial = np.count_nonzero((per_item.sum(axis=2) % 8) != 0)
+    if partial:
+        return [f"beam {beam}: {partial} channel grains are partly flagged, so the count bound "
+                f"does not apply to this run"]
+    samples = 8 >> level
+    offsets = unroll_tracks(plan)
+    valid = dict(zip(rows, sum_along_tracks(offsets, level_weights, rows)))
+    problems = []
+    checked = 0
+    for (row, grain), (_, count) in sorted(observed_rows(items, beam, level).items()):
+        if row not in valid:
+            continue
+        index = grain - first
+        peak = int(valid[row][index * samples:(index + 1) * samples].max())
+        checked += 1
+        if count < samples * peak and len(problems) < limit:
+            problems.append(f"beam {beam} level {level} row {row} grain {grain}: count "
+                            f"{count} below {samples} x {peak} valid samples behind one "
+                            f"level sample")
+    log.info("beam %d level %d: %d row grains of rows %d to %d checked against the count "
+             "bound, %d problems", beam, level, checked, rows[0], rows[-1], len(problems))
+    return problems

@@ -13,7 +13,7 @@ from nsptb.clocking import value_of
 from nsptb.bringup import (RESET_CHANNELS, RESET_SPAN, bring_up, epoch_of, frame_packet,
                            wait_applied)
 from nsptb.counters import read_counters
-from nsptb.invariants import drain_log
+from nsptb.invariants import check_tracks, drain_log
 from nsptb.monitors import RowStreamMonitor
 from nsptb.packets import PacketStream
 from tb_datapath import ItemChecker, expected_items, run_config
@@ -414,9 +414,10 @@ async def send(bench, run, epoch):
 
 
 async def fault_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT,
-                     counters=True):
+                     counters=True, tracks=False):
     """Send a faulted stream, compare every far-to-boxcar item with the model, then check
-    the ingest counters, the accounting and the log."""
+    the ingest counters, the accounting and the log. With tracks set, every row grain of every
+    level is also checked against its track sum."""
     run = Run(name, seed, rounds)
     untouched = check_untouched_rows(run)
     bench, monitor, epoch, baseline, _ = await start(dut, run, seed, cycle_limit=cycle_limit)
@@ -429,6 +430,11 @@ async def fault_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT,
     problems = [f"row stream: {line}" for line in checker.mismatches[:1]]
     if not problems:
         dut._log.info("%d items match the model", checker.items)
+    if tracks:
+        for beam in range(run.config.beams):
+            for level in range(3):
+                problems += check_tracks(run.faulted_model.plan, run.faulted.cleaned,
+                                         monitor.items, beam, level, dut._log)
 
     # Check the counters and the log once the flush timer has released every tile
     if counters:
@@ -443,16 +449,17 @@ async def fault_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT,
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
-def deepest_row_counts_differ(run):
-    """Grains at which the count of beam 1's deepest level-2 row differs between the faulted
-    and the clean model."""
+def deepest_row_differs(run):
+    """Grains at which the samples of beam 1's deepest level-2 row differ between the faulted
+    and the clean model. The samples show where the lost packet enters the track, while the
+    count can keep the neighbouring grain's value."""
     def deepest(results):
-        counts = {}
+        samples = {}
         for item in items_of(results.row_beats, 0):
             header = item["header"]
             if (header["beam"], header["level"]) == (1, 2) and item["rows"]:
-                counts[header["grain"]] = item["rows"][-1]["count"]
-        return counts
+                samples[header["grain"]] = list(item["rows"][-1]["sample"])
+        return samples
 
     faulted, clean = deepest(run.faulted), deepest(run.clean_results)
     return sorted(grain for grain in clean if faulted.get(grain) != clean[grain])
@@ -550,16 +557,17 @@ async def stall_quarantine(dut):
 @cocotb.test()
 async def deep_track_loss(dut):
     """A lost packet of the top channel group reaches the deepest level-2 row, whose track
-    spans the largest sweep, and every row grain still equals the model."""
+    spans the largest sweep. Every row grain equals the model and its own track sum, every
+    input sample is passed on or counted as flagged, and the gap is logged once."""
     run = Run("deep_track_loss", 21, DEEP_ROUNDS)
-    grains = deepest_row_counts_differ(run)
+    grains = deepest_row_differs(run)
     reach = (DEEP_SEQUENCE * run.config.span + 4 * run.config.delay) // GRAIN_SAMPLES
-    dut._log.info("model: the lost packet lowers the deepest level-2 row's count at grains %s, "
-                  "the largest sweep reaches it at grain %d", grains, reach)
+    dut._log.info("model: the lost packet changes the deepest level-2 row at grains %s, the "
+                  "largest sweep reaches it at grain %d", grains, reach)
     assert grains and grains[-1] >= reach, \
         "the deepest level-2 row does not read the lost top-channel packet at its largest lag"
     await fault_case(dut, "deep_track_loss", rounds=DEEP_ROUNDS, cycle_limit=DEEP_CYCLE_LIMIT,
-                     counters=False)
+                     tracks=True)
 
 
 @cocotb.test()

@@ -5,10 +5,15 @@ import pytest
 import nsp_sim
 from topbuild import HERE, file_list
 
-FAR_GRAIN = ("the double-bit error in the far-history beat read for beam 1's grain-4 item is logged "
-             "with grain 3, and the grain-4 item is the one that loses count (rows 16 to 19 at "
-             "1,536 against 2,048), so the entry does not cover the item whose windows read the "
-             "word, against the request tag of the External memory section")
+# Cases that fail today, with the case that shows it
+NEAREST_COUNT = ("row counts take the high half's count from the item nearest its lag, not the "
+                 "larger of the two items the window reads, so at the prime start beam 0 grain 0 "
+                 "level 0 row 6 has count 256 where the model has 512")
+LOST_GRAIN = ("beam 1 level 0 row 1 at the lost grain 2 has count 0, below 8 x 255 valid "
+              "samples behind one of its level samples, because the count comes from the "
+              "nearest item")
+FAR_SPAN = (NEAREST_COUNT + ", and nsp_mem logs the poisoned far read of beam 1 with grains 2 "
+            "to 2 although the far history carries it into later items")
 
 
 def run_fault(module, testcase):
@@ -39,8 +44,7 @@ def test_straddling_pulse():
     run_fault("tb_fault_quarantine", "straddling_pulse")
 
 
-@pytest.mark.long
-@pytest.mark.xfail(strict=True, reason=FAR_GRAIN)
+@pytest.mark.xfail(strict=True, reason=FAR_SPAN)
 def test_far_word_double_bit():
     run_fault("tb_fault_far", "far_word_double_bit")
 
@@ -63,3 +67,13 @@ def test_ring_write_retry():
 
 def test_reset_with_quarantine():
     run_fault("tb_fault_reset", "reset_with_quarantine")
+
+
+@pytest.mark.xfail(strict=True, reason=NEAREST_COUNT)
+def test_payload_word_double_bit():
+    run_fault("tb_fault_payload", "payload_word_double_bit")
+
+
+@pytest.mark.xfail(strict=True, reason=LOST_GRAIN)
+def test_lost_grain_counts():
+    run_fault("tb_fault_lost", "lost_grain_counts")
