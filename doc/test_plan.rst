@@ -407,6 +407,36 @@ Tests
        with the lost channel-samples as its extra term.
      - Sample invariant, payload store
      - present
+   * - ``test_log_copy_word_errors``
+     - While beam 1's gap entry is open, one bit of its word in the closing
+       scan's copy and two bits of an idle key's copy word are flipped.
+       Each damaged word is logged once as a scrub find of RAM 8 with the
+       key as word address, and the gap entry still closes whole.
+     - Each error once, log store
+     - present
+   * - ``test_log_closing_bound``
+     - Every memory read of beam 0 returns with a corrected bit, so nsp_mem
+       reports an event on every read beat, while beam 1's gap entry waits
+       for its closing grain. The entry reaches the log queue within the
+       store depth plus eight cycles of the cycle in which the closing item
+       leaves nsp_cluster, polled through ``LOG_LEVEL``.
+     - Closing bound
+     - present
+   * - ``test_log_close_with_full_queue``
+     - 64 single-grain gap entries fill the log queue and a gap entry of
+       beam 0 stays open. ``LOG_CLOSE`` stays busy while the queue is full,
+       nothing is counted in ``LOG_OVERFLOW``, and after eight pops the open
+       entry arrives and the command completes. Every lost tile is found in
+       the log.
+     - ``LOG_CLOSE``, full queue
+     - present
+   * - ``test_scrub_word_address_and_ram``
+     - Single-bit errors past word 2,048 of the near engine's first history
+       RAM and in nsp_rfi's span buffer 0 of an idle block are each logged
+       once by the scrub, with the whole word address as the entry's grains
+       and RAM numbers 0 and 32 as details, and written back corrected.
+     - Patrol scrub
+     - present
    * - ``test_lost_grain_counts``
      - Every packet of beam 1's grain 2 is lost on two beams of 256 channels
        at D = 128. Every row grain equals the model, every level-0 row grain

@@ -88,13 +88,14 @@ async def close_log(bench, poll=16, limit=20000):
     bench.log.info("LOG_CLOSE pass ended at cycle %d", bench.clock.cycle)
 
 
-async def drain_log(bench):
-    """Pop every error log entry and return them with LOG_OVERFLOW."""
+async def drain_log(bench, limit=None):
+    """Pop every error log entry, or the first limit of them, and return them with
+    LOG_OVERFLOW."""
     registers = bench.registers
     kinds = names_of("error_kind_e")
     units = names_of("unit_e")
     entries = []
-    while await registers.read("LOG_LEVEL"):
+    while (limit is None or len(entries) < limit) and await registers.read("LOG_LEVEL"):
         word0 = await registers.read("LOG_WORD0")
         first = await registers.read("LOG_WORD1")
         last = await registers.read("LOG_WORD2")

@@ -77,3 +77,19 @@ def test_payload_word_double_bit():
 @pytest.mark.xfail(strict=True, reason=LOST_GRAIN)
 def test_lost_grain_counts():
     run_fault("tb_fault_lost", "lost_grain_counts")
+
+
+def test_log_copy_word_errors():
+    run_fault("tb_fault_log", "copy_word_errors")
+
+
+def test_log_close_with_full_queue():
+    run_fault("tb_fault_log", "close_with_full_queue")
+
+
+def test_scrub_word_address_and_ram():
+    run_fault("tb_fault_scrub_address", "scrub_word_address_and_ram")
+
+
+def test_log_closing_bound():
+    run_fault("tb_fault_log", "closing_bound")
