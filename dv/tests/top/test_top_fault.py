@@ -69,7 +69,6 @@ def test_reset_with_quarantine():
     run_fault("tb_fault_reset", "reset_with_quarantine")
 
 
-@pytest.mark.xfail(strict=True, reason=NEAREST_COUNT)
 def test_payload_word_double_bit():
     run_fault("tb_fault_payload", "payload_word_double_bit")
 

@@ -9,10 +9,6 @@ BUILD = "top_faults"
 
 # Cases that fail today, with the reason the check reports
 FAILURES = {}
-NEAREST_COUNT = ("row counts take the high half's count from the item nearest its lag, not the "
-                 "larger of the two items the window reads, so at the prime start beam 0 grain 0 "
-                 "level 0 row 6 has count 256 where the model and the track's weight plane have "
-                 "512")
 
 
 def run_faults(testcase):
@@ -49,6 +45,5 @@ def test_log_overflow():
 
 
 # The deepest level-2 track spans 4D input samples, so the run needs 36 rounds
-@pytest.mark.xfail(strict=True, reason=NEAREST_COUNT)
 def test_deep_track_loss():
     run_faults("deep_track_loss")
