@@ -117,7 +117,10 @@ async def close_with_full_queue(dut):
     await run.bench.clock.cycles(QUIET_CYCLES)
     registers = run.bench.registers
     level = await registers.read("LOG_LEVEL")
-    assert level == LOG_DEPTH, f"LOG_LEVEL {level} after {len(lost)} single-grain gap entries"
+    if level != LOG_DEPTH:
+        entries, overflow = await drain_log(run.bench)
+        raise AssertionError(f"LOG_LEVEL {level} and LOG_OVERFLOW {overflow} after {len(lost)} "
+                             f"single-grain gap entries: {[str(entry) for entry in entries]}")
 
     # Leave one entry open in the last grain sent
     await registers.write("LOG_SPAN_MAX", 16)
@@ -210,8 +213,14 @@ async def closing_bound(dut):
 
     # Send the closing grain and poll the queue from the first item of that grain
     await run.send_until(gap_grain + 3)
-    closing = next(index for index, item in enumerate(run.monitor.items)
-                   if item["header"]["grain"] >= gap_grain + 2)
+
+    def closing_item():
+        return next((index for index, item in enumerate(run.monitor.items)
+                     if item["header"]["grain"] >= gap_grain + 2), None)
+
+    await run.bench.watchdog.wait_for(lambda: closing_item() is not None,
+                                      f"the first item of grain {gap_grain + 2}")
+    closing = closing_item()
     await run.bench.watchdog.wait_for(lambda: len(retired.cycles) > closing,
                                       f"item {closing} leaving nsp_cluster")
     retire = retired.cycles[closing]

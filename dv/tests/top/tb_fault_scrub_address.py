@@ -28,12 +28,27 @@ def ram_below(scope):
     return scope
 
 
+def rams_below(scope, depth=4, path=""):
+    """(path, RAM wrapper) of every nsp_ram_1rw within depth scopes below a scope."""
+    found = []
+    for child in scope:
+        name = child._name
+        if not hasattr(child, "_sub_handles") or name.startswith(("gen_macro", "gen_flops")):
+            continue
+        here = f"{path}.{name}" if path else name
+        if is_ram(child):
+            found.append((here, child))
+        elif depth > 1:
+            found += rams_below(child, depth - 1, here)
+    return found
+
+
 def span_buffer(dut, index):
     """nsp_rfi's span buffer RAM of the given index, found by name below the unit."""
-    found = sorted((child._name, child) for child in dut.u_rfi
-                   if "span" in child._name.lower() and hasattr(child, "u_ram"))
-    assert len(found) > index, f"span buffers below u_rfi: {[name for name, _ in found]}"
-    return found[index][0], ram_below(found[index][1])
+    rams = rams_below(dut.u_rfi)
+    spans = sorted((path, ram) for path, ram in rams if "span" in path.lower())
+    assert len(spans) > index, f"span buffers below u_rfi among {[path for path, _ in rams]}"
+    return spans[index]
 
 
 def macro_word(ram, address):
