@@ -176,14 +176,18 @@ module nsp_ctrl_fault
     end
   end
 
-  // Count frames, so a record's error count restarts in a new frame
+  // Count frames, so a record's error count restarts in a new frame. The next count is kept ready
+  // in its own register, because the late frame tick leaves no time for the increment.
   logic [31:0] frame_q;
+  logic [31:0] frame_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_q <= '0;
+      frame_next_q <= 32'd1;
     end else if (frame_tick_i) begin
-      frame_q <= frame_q + 1'b1;
+      frame_q <= frame_next_q;
+      frame_next_q <= frame_next_q + 1'b1;
     end
   end
 
@@ -392,5 +396,6 @@ module nsp_ctrl_fault
   `NSP_ASSERT(CommandHeld, command_q.valid && !command_take && !command_i.valid |=> command_q.valid)
   `NSP_ASSERT_KNOWN(QuarantineKnown, quarantine_valid_o)
   `NSP_ASSERT_KNOWN(RejoinKnown, rejoin_valid_o)
+  `NSP_ASSERT(FrameNextAhead, frame_next_q == frame_q + 1'b1)
 
 endmodule
