@@ -11,5 +11,6 @@ rtl/ctrl/nsp_ctrl_mask.sv
 rtl/ctrl/nsp_ctrl_init.sv
 rtl/ctrl/nsp_ctrl_retire.sv
 rtl/ctrl/nsp_ctrl_log_store.sv
+rtl/ctrl/nsp_ctrl_log_queue.sv
 rtl/ctrl/nsp_ctrl_log.sv
 rtl/ctrl/nsp_ctrl.sv

@@ -166,7 +166,7 @@
 #define NSP_IRQ_COMMIT_DONE        (1u << 6)
 #define NSP_NUM_IRQ                7u
 
-/* LOG_CLOSE: write to start a pass that closes every open entry, reads 1 while it runs */
+/* LOG_CLOSE: write to close every open entry, reads 1 until all have reached the queue */
 #define NSP_LOG_CLOSE_START        (1u << 0)
 
 /* LOG_WORD fields */
@@ -184,7 +184,7 @@
 
 /* Open-entry store key: pair x beams + beam, then one key per beam-0 pair */
 #define NSP_LOG_BEAM_PAIRS         32u
-#define NSP_LOG_PLAIN_PAIRS        18u
+#define NSP_LOG_PLAIN_PAIRS        2u
 
 /* Detail of errors in the control unit's own RAMs */
 #define NSP_RAM_DETAIL_TABLE_LSB   14u
@@ -193,6 +193,19 @@
 #define NSP_RAM_TABLE_MASK         2u
 #define NSP_RAM_TABLE_LOG          3u
 #define NSP_RAM_DETAIL_MASK_RAM_LSB 12u
+
+/* Scrub finds: word address in LOG_WORD1 and LOG_WORD2, RAM number in the detail */
+#define NSP_SCRUB_RAM_CTRL_PLAN0    0u
+#define NSP_SCRUB_RAM_CTRL_PLAN1    2u
+#define NSP_SCRUB_RAM_CTRL_MASK     4u
+#define NSP_SCRUB_RAM_CTRL_LOG      7u
+#define NSP_SCRUB_RAM_CTRL_LOG_COPY 8u
+#define NSP_SCRUB_RAM_RFI_SPAN0     32u
+
+/* Far-history read errors of nsp_mem: detail fields, span D x 2^level / 8 grains */
+#define NSP_MEM_DETAIL_CLIENT_LSB  12u
+#define NSP_MEM_DETAIL_LEVEL_LSB   14u
+#define NSP_MEM_CLIENT_FAR         0u
 
 /* Error units */
 #define NSP_UNIT_INGEST            0u

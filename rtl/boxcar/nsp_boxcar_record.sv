@@ -285,8 +285,8 @@ module nsp_boxcar_record
       found.grain  = answer.grain;
       found.detail = DetailW'(answer.row);
     end else begin
-      found.kind   = uncorrectable ? ErrScrubUncorrectable : ErrScrubCorrectable;
-      found.detail = DetailW'(answer.addr);
+      found =
+          scrub_find_event(uncorrectable, UnitBoxcar, DetailW'(answer.level), GrainW'(answer.addr));
     end
   end
 

@@ -101,9 +101,8 @@ module nsp_cluster_store
     error_o.unit = UnitCluster;
     error_o.grain = grain_i;
     if (scrub) begin
-      error_o.kind   = (uncorrectable != '0) ? ErrScrubUncorrectable : ErrScrubCorrectable;
-      error_o.beam   = '0;
-      error_o.detail = scrub_detail(ScrubDetailRamW'(bank_index), ScrubDetailRamLsb'(addr));
+      error_o =
+          scrub_find_event(uncorrectable != '0, UnitCluster, DetailW'(bank_index), GrainW'(addr));
     end else begin
       error_o.kind   = (uncorrectable != '0) ? ErrUncorrectable : ErrCorrectable;
       error_o.beam   = BeamW'(addr >> SlotW);

@@ -32,6 +32,10 @@ module nsp_ctrl
     input  epoch_pulse_t              issue_i,
     input  epoch_pulse_t              retire_i,
 
+    // Oldest item that ingest holds and has not issued yet
+    input epoch_pulse_t              pending_i,
+    input logic         [GrainW-1:0] pending_grain_i,
+
     // Beam state lookup
     input  beam_query_t beam_query_i,
     output beam_reply_t beam_reply_o,
@@ -179,6 +183,7 @@ module nsp_ctrl
   logic [NumRams-1:0] ram_error_uncorrectable;
   logic [NumRams-1:0] ram_error_scrub;
   logic [NumRams-1:0][DetailW-1:0] ram_error_detail;
+  logic [NumRams-1:0][GrainW-1:0] ram_error_addr;
   logic log_valid;
   log_entry_t log_head;
   logic log_ready;
@@ -357,6 +362,7 @@ module nsp_ctrl
       .error_valid_o(ram_error_valid[NumPlanRams-1:0]),
       .error_uncorrectable_o(ram_error_uncorrectable[NumPlanRams-1:0]),
       .error_detail_o(ram_error_detail[NumPlanRams-1:0]),
+      .error_addr_o(ram_error_addr[NumPlanRams-1:0]),
       .error_scrub_o(ram_error_scrub[NumPlanRams-1:0]),
       .scrub_req_i(scrub_req[ScrubTargetPlan]),
       .scrub_answer_o(scrub_answer[ScrubTargetPlan])
@@ -386,6 +392,7 @@ module nsp_ctrl
       .error_valid_o(ram_error_valid[NumRams-1:NumPlanRams]),
       .error_uncorrectable_o(ram_error_uncorrectable[NumRams-1:NumPlanRams]),
       .error_detail_o(ram_error_detail[NumRams-1:NumPlanRams]),
+      .error_addr_o(ram_error_addr[NumRams-1:NumPlanRams]),
       .error_scrub_o(ram_error_scrub[NumRams-1:NumPlanRams]),
       .scrub_req_i(scrub_req[ScrubTargetMask]),
       .scrub_answer_o(scrub_answer[ScrubTargetMask])
@@ -451,9 +458,32 @@ module nsp_ctrl
       .item_grain_i(retire_grain_i),
       .config_i(configs),
       .epoch_busy_i(epoch_busy),
+      .pending_i(pending_i),
+      .pending_grain_i(pending_grain_i),
       .grain_i(grain_i),
       .retire_grain_o(log_retire_grain)
   );
+
+  // Find the largest base sweep of the live epochs, which bounds the reach of far history
+  logic [3:0] far_delay_log2;
+  logic [3:0] far_delay_log2_q;
+
+  always_comb begin
+    far_delay_log2 = configs[epoch].delay_log2;
+    for (int e = 0; e < NumEpochs; e++) begin
+      if (epoch_busy[e] && configs[e].delay_log2 > far_delay_log2) begin
+        far_delay_log2 = configs[e].delay_log2;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      far_delay_log2_q <= '0;
+    end else begin
+      far_delay_log2_q <= far_delay_log2;
+    end
+  end
 
   nsp_ctrl_log #(
       .NumRams(NumRams)
@@ -466,6 +496,7 @@ module nsp_ctrl
       .scrub_req_i(scrub_req[ScrubTargetLog]),
       .scrub_answer_o(scrub_answer[ScrubTargetLog]),
       .span_max_i(fault_limits.log_span_max),
+      .far_delay_log2_i(far_delay_log2_q),
       .retire_grain_i(log_retire_grain),
       .close_all_i(log_close),
       .close_busy_o(log_close_busy),
@@ -478,6 +509,7 @@ module nsp_ctrl
       .ram_error_uncorrectable_i(ram_error_uncorrectable),
       .ram_error_scrub_i(ram_error_scrub),
       .ram_error_detail_i(ram_error_detail),
+      .ram_error_addr_i(ram_error_addr),
       .stall_valid_i(stall_valid),
       .stall_event_i(stall_event),
       .stall_span_i(stall_span),

@@ -20,6 +20,7 @@ module nsp_ctrl_log
 
     // Settings and progress
     input logic [LimitW-1:0] span_max_i,
+    input logic [       3:0] far_delay_log2_i,
     input logic [GrainW-1:0] retire_grain_i,
 
     // Host command to close every open entry
@@ -40,6 +41,7 @@ module nsp_ctrl_log
     input logic [NumRams-1:0]              ram_error_uncorrectable_i,
     input logic [NumRams-1:0]              ram_error_scrub_i,
     input logic [NumRams-1:0][DetailW-1:0] ram_error_detail_i,
+    input logic [NumRams-1:0][ GrainW-1:0] ram_error_addr_i,
 
     // Stall events
     input logic                          stall_valid_i,
@@ -57,8 +59,14 @@ module nsp_ctrl_log
 );
 
   localparam int unsigned StoreSource = NumRams;
-  localparam int unsigned StallSource = NumRams + 1;
-  localparam int unsigned NumHeld = NumRams + 2;
+  localparam int unsigned CopySource = NumRams + 1;
+  localparam int unsigned StallSource = NumRams + 2;
+  localparam int unsigned NumHeld = NumRams + 3;
+
+  // Fields of nsp_mem's event detail
+  localparam int unsigned MemClientLsb = 12;
+  localparam int unsigned MemLevelLsb = 14;
+  localparam int unsigned GrainShift = $clog2(GrainSamples);
 
   typedef struct packed {
     error_event_t          event_data;
@@ -79,6 +87,10 @@ module nsp_ctrl_log
   logic store_error_uncorrectable;
   logic store_error_scrub;
   logic [DetailW-1:0] store_error_detail;
+  logic [LogKeyW-1:0] store_error_key;
+  logic copy_error_valid;
+  logic copy_error_uncorrectable;
+  logic [LogKeyW-1:0] copy_error_key;
 
   // Form the kind of a RAM error
   function automatic error_kind_e ram_kind(logic scrub, logic uncorrectable);
@@ -88,35 +100,85 @@ module nsp_ctrl_log
     return uncorrectable ? ErrUncorrectable : ErrCorrectable;
   endfunction
 
+  // Form an event of one of the control unit's RAMs. A scrub find carries the word address in the
+  // grain field and the RAM number in the detail, like the scrub finds of the other units.
+  function automatic held_t ram_event(logic scrub, logic uncorrectable, logic [DetailW-1:0] detail,
+                                      logic [GrainW-1:0] addr, logic [DetailW-1:0] ram,
+                                      logic [GrainW-1:0] grain);
+    held_t held;
+    held.span = '0;
+    if (scrub) begin
+      held.event_data = scrub_find_event(uncorrectable, UnitCtrl, ram, addr);
+    end else begin
+      held.event_data = '{
+          kind: uncorrectable ? ErrUncorrectable : ErrCorrectable,
+          unit: UnitCtrl,
+          beam: '0,
+          grain: grain,
+          detail: detail
+      };
+    end
+    return held;
+  endfunction
+
   // Form the internal events
   always_comb begin
     for (int i = 0; i < NumRams; i++) begin
       arrive[i] = ram_error_valid_i[i];
-      arrive_data[i].event_data.kind = ram_kind(ram_error_scrub_i[i], ram_error_uncorrectable_i[i]);
-      arrive_data[i].event_data.unit = UnitCtrl;
-      arrive_data[i].event_data.beam = '0;
-      arrive_data[i].event_data.grain = grain_i;
-      arrive_data[i].event_data.detail = ram_error_detail_i[i];
-      arrive_data[i].span = '0;
+      arrive_data[i] = ram_event(
+        ram_error_scrub_i[i],
+        ram_error_uncorrectable_i[i],
+        ram_error_detail_i[i],
+        ram_error_addr_i[i],
+        DetailW'(i),
+        grain_i
+      );
     end
     arrive[StoreSource] = store_error_valid;
-    arrive_data[StoreSource].event_data.kind =
-        ram_kind(store_error_scrub, store_error_uncorrectable);
-    arrive_data[StoreSource].event_data.unit = UnitCtrl;
-    arrive_data[StoreSource].event_data.beam = '0;
-    arrive_data[StoreSource].event_data.grain = grain_i;
-    arrive_data[StoreSource].event_data.detail = store_error_detail;
-    arrive_data[StoreSource].span = '0;
+    arrive_data[StoreSource] = ram_event(
+      store_error_scrub,
+      store_error_uncorrectable,
+      store_error_detail,
+      GrainW'(store_error_key),
+      DetailW'(StoreSource),
+      grain_i
+    );
+    arrive[CopySource] = copy_error_valid;
+    arrive_data[CopySource] = ram_event(1'b1, copy_error_uncorrectable, '0, GrainW'(copy_error_key),
+                                        DetailW'(CopySource), grain_i);
     arrive[StallSource] = stall_valid_i;
     arrive_data[StallSource] = '{event_data: stall_event_i, span: stall_span_i};
   end
+
+  // Widen the span of a far-engine read error in nsp_mem to the largest lag of the far stages,
+  // D x 2^level input samples, because the far stages store merged rows as history
+  logic [NumLevels-1:0][EventSpanW-1:0] far_span_q;
+  logic far_read;
+  logic [LevelW-1:0] event_level;
+  logic [EventSpanW-1:0] unit_span;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      far_span_q <= '0;
+    end else begin
+      for (int level = 0; level < NumLevels; level++) begin
+        far_span_q[level] <= EventSpanW'((32'd1 << (32'(far_delay_log2_i) + level)) >> GrainShift);
+      end
+    end
+  end
+
+  assign event_level = error_i.detail[MemLevelLsb+:LevelW];
+  assign far_read = error_i.unit == UnitMem
+      && (error_i.kind == ErrUncorrectable || error_i.kind == ErrReadResponse)
+      && error_i.detail[MemClientLsb+:2] == ClientFar && 32'(event_level) < NumLevels;
+  assign unit_span = far_read ? far_span_q[event_level] : error_span_i;
 
   // Pick the lowest held internal event, else the unit event
   assign any_held = |held_q;
 
   always_comb begin
     drain = '0;
-    event_data = '{event_data: error_i, span: error_span_i};
+    event_data = '{event_data: error_i, span: unit_span};
     for (int i = NumHeld - 1; i >= 0; i--) begin
       if (held_q[i]) begin
         drain = '0;
@@ -157,6 +219,8 @@ module nsp_ctrl_log
   logic push_valid;
   logic push_ready;
   log_entry_t push_entry;
+  logic scan_push_valid;
+  log_entry_t scan_push_entry;
   logic lost_valid;
   logic [15:0] lost_count;
   logic queue_room;
@@ -178,6 +242,8 @@ module nsp_ctrl_log
       .push_valid_o(push_valid),
       .push_ready_i(push_ready),
       .push_entry_o(push_entry),
+      .scan_push_valid_o(scan_push_valid),
+      .scan_push_entry_o(scan_push_entry),
       .lost_valid_o(lost_valid),
       .lost_count_o(lost_count),
       .scrub_req_i(scrub_req_i),
@@ -185,25 +251,27 @@ module nsp_ctrl_log
       .error_valid_o(store_error_valid),
       .error_uncorrectable_o(store_error_uncorrectable),
       .error_scrub_o(store_error_scrub),
-      .error_detail_o(store_error_detail)
+      .error_detail_o(store_error_detail),
+      .error_key_o(store_error_key),
+      .copy_error_valid_o(copy_error_valid),
+      .copy_error_uncorrectable_o(copy_error_uncorrectable),
+      .copy_error_key_o(copy_error_key)
   );
 
-  // Leave room for the push already on its way
-  assign queue_room = 32'(level_o) + 2 <= LogDepth;
+  // Leave room for the pushes of the next four cycles, from the events and from the scan
+  assign queue_room = 32'(level_o) + 4 <= LogDepth;
 
-  nsp_fifo_sync #(
-      .Width($bits(log_entry_t)),
-      .Depth(LogDepth)
-  ) u_queue (
+  nsp_ctrl_log_queue u_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(push_valid),
-      .in_ready_o(push_ready),
-      .in_data_i(push_entry),
-      .out_valid_o(head_valid_o),
-      .out_ready_i(pop_i),
-      .out_data_o(head_o),
+      .first_valid_i(scan_push_valid),
+      .first_i(scan_push_entry),
+      .second_valid_i(push_valid),
+      .second_ready_o(push_ready),
+      .second_i(push_entry),
+      .head_valid_o(head_valid_o),
+      .head_o(head_o),
+      .pop_i(pop_i),
       .level_o(level_o)
   );
 
@@ -262,7 +330,6 @@ module nsp_ctrl_log
   assign overflow_o = drops_q != '0;
 
   // Queue checks
-  `NSP_ASSERT(PopOnlyWhenValid, pop_i |-> head_valid_o)
   `NSP_ASSERT(OneDrainAtATime, $onehot0(drain))
   `NSP_ASSERT(NoUnitEventWhileHeld, any_held |-> !error_valid_i)
   `NSP_ASSERT(DrainOnlyIntoStore, drain != '0 |-> store_ready)

@@ -27,11 +27,14 @@ module nsp_ctrl_log_store
     input  error_event_t                  event_i,
     input  logic         [EventSpanW-1:0] event_span_i,
 
-    // Closed entries to the queue, which has room for a push in the next cycle
+    // Closed entries to the queue, one from the events and one from the scan in a cycle. The queue
+    // has room for every push of the next four cycles while queue_room_i is high.
     input  logic       queue_room_i,
     output logic       push_valid_o,
     input  logic       push_ready_i,
     output log_entry_t push_entry_o,
+    output logic       scan_push_valid_o,
+    output log_entry_t scan_push_entry_o,
 
     // Events lost with an entry that found the queue full
     output logic        lost_valid_o,
@@ -45,15 +48,19 @@ module nsp_ctrl_log_store
     output logic               error_valid_o,
     output logic               error_uncorrectable_o,
     output logic               error_scrub_o,
-    output logic [DetailW-1:0] error_detail_o
+    output logic [DetailW-1:0] error_detail_o,
+    output logic [LogKeyW-1:0] error_key_o,
+
+    // Word errors of the scan's copy
+    output logic               copy_error_valid_o,
+    output logic               copy_error_uncorrectable_o,
+    output logic [LogKeyW-1:0] copy_error_key_o
 );
 
   localparam int unsigned WordW = nsp_secded_pkg::DataW;
   localparam int unsigned CodeW = nsp_secded_pkg::CodeW;
-  localparam int unsigned ClosingW = 1 + GrainW;
-  localparam int unsigned CloseDepth = 8;
-  localparam int unsigned CloseLevelW = $clog2(CloseDepth + 1);
-  localparam int unsigned ScanStages = 3;
+  localparam int unsigned RepairSlots = 4;
+  localparam int unsigned SlotW = $clog2(RepairSlots);
   localparam int unsigned BeamPairW = $clog2(LogBeamPairs);
   localparam int unsigned PlainPairW = $clog2(LogPlainPairs);
 
@@ -69,6 +76,8 @@ module nsp_ctrl_log_store
     logic               valid;
     logic               scan;
     logic               force_close;
+    logic               repair;
+    logic [SlotW-1:0]   slot;
     logic               stored;
     logic [LogKeyW-1:0] key;
     log_pair_t          pair;
@@ -84,6 +93,8 @@ module nsp_ctrl_log_store
   typedef struct packed {
     logic               valid;
     logic               scan;
+    logic               repair;
+    logic [SlotW-1:0]   slot;
     logic               stored;
     logic [LogKeyW-1:0] key;
     entry_t             entry;
@@ -99,9 +110,61 @@ module nsp_ctrl_log_store
     entry_t             entry;
   } written_t;
 
+  typedef struct packed {
+    log_pair_t        pair;
+    logic [BeamW-1:0] beam;
+  } key_owner_t;
+
   if ($bits(entry_t) != 2 * WordW) begin : gen_width_check
     $fatal(1, "a store entry must fill two SECDED words");
   end
+
+  // Recover the pair and beam that own a key
+  function automatic key_owner_t key_owner(logic [LogKeyW-1:0] key);
+    key_owner_t owner;
+    logic plain;
+    logic [BeamPairW-1:0] beam_pair;
+    logic [PlainPairW-1:0] plain_pair;
+    plain = 32'(key) >= LogPlainBase;
+    beam_pair = BeamPairW'(key >> BeamW);
+    plain_pair = PlainPairW'(key - LogKeyW'(LogPlainBase));
+    owner.pair = '0;
+    owner.beam = plain ? '0 : key[BeamW-1:0];
+    for (int p = 0; p < LogBeamPairs; p++) begin
+      if (!plain && beam_pair == BeamPairW'(p)) begin
+        owner.pair = LogBeamPairTable[p];
+      end
+    end
+    for (int p = 0; p < LogPlainPairs; p++) begin
+      if (plain && plain_pair == PlainPairW'(p)) begin
+        owner.pair = LogPlainPairTable[p];
+      end
+    end
+    return owner;
+  endfunction
+
+  // Form a queue entry. The limit stays behind in the store.
+  function automatic log_entry_t closed(key_owner_t owner, logic [GrainW-1:0] first,
+                                        logic [GrainW-1:0] last, logic [15:0] count,
+                                        logic [DetailW-1:0] detail);
+    log_entry_t out;
+    out.kind   = owner.pair.kind;
+    out.unit   = owner.pair.unit;
+    out.beam   = owner.beam;
+    out.first  = first;
+    out.last   = last;
+    out.count  = count;
+    out.detail = detail;
+    return out;
+  endfunction
+
+  // Tell whether the retired grain has passed a last grain by two. Differences are taken modulo
+  // 2^32 and read as signed.
+  function automatic logic passed(logic [GrainW-1:0] retire_before, logic [GrainW-1:0] last);
+    logic [GrainW-1:0] distance;
+    distance = retire_before - last;
+    return !distance[GrainW-1] && (distance != '0);
+  endfunction
 
   // Initialization walk
   logic init_busy;
@@ -176,6 +239,8 @@ module nsp_ctrl_log_store
           valid: event_take,
           scan: 1'b0,
           force_close: 1'b0,
+          repair: 1'b0,
+          slot: '0,
           stored: event_found,
           key: event_key,
           pair: event_pair,
@@ -190,55 +255,58 @@ module nsp_ctrl_log_store
     end
   end
 
-  // Scan the closing copy on its own read port
+  // Event pipeline registers, declared ahead of the scan that checks them
+  op_t read_op;
+  op_t p1_q;
+  op_t p2_q;
+  op_t p3_q;
+  result_t w_q;
+  written_t w2_q;
+  written_t w3_q;
+  written_t w4_q;
+  logic [LogStoreDepth-1:0] closed_q;
+  logic scan_close;
+
+  // Scan the copy on its own read port, one key in every cycle
   typedef struct packed {
     logic               valid;
     logic               force_close;
     logic [LogKeyW-1:0] key;
   } scan_op_t;
 
-  typedef struct packed {
-    logic               force_close;
-    logic [LogKeyW-1:0] key;
-  } visit_t;
-
-  logic scan_go;
   logic [LogKeyW-1:0] scan_q;
   logic scan_last;
   logic close_all_q;
+  logic close_retry_q;
+  logic close_missed;
+  logic close_restart;
+  logic forced_in_flight;
   scan_op_t s1_q;
   scan_op_t s2_q;
   scan_op_t s3_q;
-  logic [CodeW-1:0] closing_read_code;
-  logic [CodeW-1:0] closing_raw_q;
-  logic [WordW-1:0] closing_decoded;
-  logic closing_corrected;
-  logic closing_uncorrectable;
-  logic closing_open_q;
-  logic [GrainW-1:0] closing_last_q;
-  logic closing_error_q;
-  logic [GrainW-1:0] closing_ahead;
-  logic closing_dead;
-  logic close_room;
-  logic [CloseLevelW-1:0] close_level;
-  logic close_push;
-  visit_t close_visit;
-  logic close_valid;
-  logic close_pop;
-  visit_t close_head;
+  logic [1:0][CodeW-1:0] copy_read_code;
+  logic [1:0][CodeW-1:0] copy_raw_q;
+  logic [1:0][WordW-1:0] copy_decoded;
+  logic [1:0] copy_corrected;
+  logic [1:0] copy_uncorrectable;
+  entry_t copy_q;
+  logic copy_closed_q;
+  logic copy_error_q;
+  logic copy_lost_q;
 
-  // Leave room in the close queue for every scan read in flight
-  assign scan_go   = init_done && (32'(close_level) + ScanStages < CloseDepth);
   assign scan_last = scan_q == LogKeyW'(LogStoreDepth - 1);
+
+  // Start the close pass again once the log queue has room, when it left an open entry behind
+  assign close_restart = close_retry_q && !close_all_q && !forced_in_flight && queue_room_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_q <= '0;
       close_all_q <= 1'b0;
-    end else if (close_all_i && !close_all_q) begin
+    end else if ((close_all_i && !close_all_q) || close_restart) begin
       scan_q <= '0;
       close_all_q <= init_done;
-    end else if (scan_go) begin
+    end else if (init_done) begin
       scan_q <= scan_last ? '0 : scan_q + 1'b1;
       if (scan_last) begin
         close_all_q <= 1'b0;
@@ -246,81 +314,200 @@ module nsp_ctrl_log_store
     end
   end
 
-  // Register the closing word and decode it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_retry_q <= 1'b0;
+    end else if (close_missed) begin
+      close_retry_q <= 1'b1;
+    end else if ((close_all_i && !close_all_q) || close_restart) begin
+      close_retry_q <= 1'b0;
+    end
+  end
+
+  // Register the copy, decode it and read the key's closed flag
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
       s2_q <= '0;
       s3_q <= '0;
-      closing_raw_q <= '0;
-      closing_open_q <= 1'b0;
-      closing_last_q <= '0;
-      closing_error_q <= 1'b0;
+      copy_raw_q <= '0;
+      copy_q <= '0;
+      copy_closed_q <= 1'b0;
+      copy_error_q <= 1'b0;
+      copy_lost_q <= 1'b0;
     end else begin
-      s1_q <= '{valid: scan_go, force_close: close_all_q, key: scan_q};
+      s1_q <= '{valid: init_done, force_close: close_all_q, key: scan_q};
       s2_q <= s1_q;
       s3_q <= s2_q;
       if (s1_q.valid) begin
-        closing_raw_q <= closing_read_code;
+        copy_raw_q <= copy_read_code;
       end
-      closing_open_q  <= closing_decoded[GrainW];
-      closing_last_q  <= closing_decoded[GrainW-1:0];
-      closing_error_q <= closing_corrected || closing_uncorrectable;
+      copy_q <= entry_t'({copy_decoded[1], copy_decoded[0]});
+      copy_closed_q <= closed_q[s2_q.key];
+      copy_error_q <= (copy_corrected != '0) || (copy_uncorrectable != '0);
+      copy_lost_q <= copy_uncorrectable != '0;
     end
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  nsp_secded_72_64_dec u_closing_dec (
-      .code_i(closing_raw_q),
-      .data_o(closing_decoded),
-      .syndrome_o(),
-      .corrected_o(closing_corrected),
-      .uncorrectable_o(closing_uncorrectable)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  for (genvar w = 0; w < 2; w++) begin : gen_copy_decode
+    /* verilator lint_off PINCONNECTEMPTY */
+    nsp_secded_72_64_dec u_dec (
+        .code_i(copy_raw_q[w]),
+        .data_o(copy_decoded[w]),
+        .syndrome_o(),
+        .corrected_o(copy_corrected[w]),
+        .uncorrectable_o(copy_uncorrectable[w])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
 
-  // Send a dead, forced or damaged key to the pipeline. The visit rereads the whole entry, so a
-  // stale or damaged copy costs one visit and the write-back repairs the copy.
-  assign closing_ahead = retire_before_q - closing_last_q;
-  assign closing_dead = !closing_ahead[GrainW-1] && (closing_ahead != '0);
-  assign close_visit = '{force_close: s3_q.force_close, key: s3_q.key};
-  assign close_push = s3_q.valid
-      && (closing_error_q || (closing_open_q && (closing_dead || s3_q.force_close)));
+  // Keep a closed flag per key in flops. The scan sets it when it pushes an entry from its copy,
+  // and every write-back of the key clears it, so the scan closes an entry without a write to the
+  // entry RAM, whose write port the events use in every cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < LogStoreDepth; k++) begin
+        closed_q[k] <= 1'b0;
+      end
+    end else begin
+      if (w_q.valid && w_q.stored) begin
+        closed_q[w_q.key] <= 1'b0;
+      end
+      if (scan_close) begin
+        closed_q[s3_q.key] <= 1'b1;
+      end
+    end
+  end
 
-  nsp_fifo_sync #(
-      .Width($bits(visit_t)),
-      .Depth(CloseDepth)
-  ) u_close_queue (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(close_push),
-      .in_ready_o(close_room),
-      .in_data_i(close_visit),
-      .out_valid_o(close_valid),
-      .out_ready_i(close_pop),
-      .out_data_o(close_head),
-      .level_o(close_level)
-  );
+  // Hold off a key that the event pipeline is updating or has written since the copy was read
+  logic scan_conflict;
 
-  assign close_busy_o = close_all_q || s1_q.force_close || s2_q.force_close
-      || s3_q.force_close || close_valid;
+  assign scan_conflict = (p2_q.valid && p2_q.stored && p2_q.key == s3_q.key)
+      || (p3_q.valid && p3_q.stored && p3_q.key == s3_q.key)
+      || (w_q.valid && w_q.stored && w_q.key == s3_q.key)
+      || (w2_q.valid && w2_q.key == s3_q.key)
+      || (w3_q.valid && w3_q.key == s3_q.key)
+      || (w4_q.valid && w4_q.key == s3_q.key);
 
-  // Visit a queued key, else the scrub's key, in a cycle without an event
+  // Close a dead or forced entry straight from the copy
+  logic copy_open;
+  logic [GrainW-1:0] copy_past_limit;
+  logic scan_wants;
+  key_owner_t scan_owner;
+  logic scan_push_q;
+  logic scan_forced_q;
+  log_entry_t scan_entry_q;
+
+  assign copy_open = s3_q.valid && !copy_lost_q && !copy_closed_q && (copy_q.count != '0);
+  assign copy_past_limit = copy_q.last - copy_q.limit;
+  assign scan_wants = copy_open && (s3_q.force_close || !copy_past_limit[GrainW-1] || passed(
+      retire_before_q, copy_q.last
+  ));
+  assign scan_close = scan_wants && !scan_conflict && queue_room_i;
+  assign scan_owner = key_owner(s3_q.key);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_push_q   <= 1'b0;
+      scan_forced_q <= 1'b0;
+      scan_entry_q  <= '0;
+    end else begin
+      scan_push_q   <= scan_close;
+      scan_forced_q <= scan_close && s3_q.force_close;
+      scan_entry_q  <= closed(scan_owner, copy_q.first, copy_q.last, copy_q.count, copy_q.detail);
+    end
+  end
+
+  assign scan_push_valid_o = scan_push_q;
+  assign scan_push_entry_o = scan_entry_q;
+
+  // Keep the keys of damaged copy words until a visit has rewritten them. A key already kept is
+  // not reported again, so each damaged word is reported once.
+  logic [RepairSlots-1:0] repair_valid_q;
+  logic [RepairSlots-1:0] repair_sent_q;
+  logic [RepairSlots-1:0] repair_force_q;
+  logic [LogKeyW-1:0] repair_key_q[RepairSlots];
+  logic repair_known;
+  logic repair_free;
+  logic [SlotW-1:0] repair_free_slot;
+  logic repair_found;
+  logic repair_ready;
+  logic [SlotW-1:0] repair_slot;
+  logic repair_pop;
+  logic repair_done;
+
+  always_comb begin
+    repair_known = 1'b0;
+    repair_free = 1'b0;
+    repair_free_slot = '0;
+    repair_ready = 1'b0;
+    repair_slot = '0;
+    for (int s = RepairSlots - 1; s >= 0; s--) begin
+      if (repair_valid_q[s] && repair_key_q[s] == s3_q.key) begin
+        repair_known = 1'b1;
+      end
+      if (!repair_valid_q[s]) begin
+        repair_free = 1'b1;
+        repair_free_slot = SlotW'(s);
+      end
+      if (repair_valid_q[s] && !repair_sent_q[s]) begin
+        repair_ready = 1'b1;
+        repair_slot  = SlotW'(s);
+      end
+    end
+  end
+
+  assign repair_found = s3_q.valid && copy_error_q && !repair_known && repair_free;
+  assign repair_done  = w_q.valid && w_q.repair;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_valid_q <= '0;
+      repair_sent_q  <= '0;
+      repair_force_q <= '0;
+    end else begin
+      if (repair_done) begin
+        repair_valid_q[w_q.slot] <= 1'b0;
+      end
+      if (repair_pop) begin
+        repair_sent_q[repair_slot] <= 1'b1;
+      end
+      if (repair_found) begin
+        repair_valid_q[repair_free_slot] <= 1'b1;
+        repair_sent_q[repair_free_slot]  <= 1'b0;
+        repair_force_q[repair_free_slot] <= s3_q.force_close;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (repair_found) begin
+      repair_key_q[repair_free_slot] <= s3_q.key;
+    end
+  end
+
+  // Report a damaged copy word once, when the scan keeps its key
+  assign copy_error_valid_o = repair_found;
+  assign copy_error_uncorrectable_o = copy_lost_q;
+  assign copy_error_key_o = s3_q.key;
+
+  // Note a forced close that the pass could not make, so that the pass runs again
+  logic visit_blocked;
+
+  assign close_missed = (s3_q.valid && s3_q.force_close
+      && ((scan_wants && !scan_close) || (copy_lost_q && !repair_found))) || visit_blocked;
+
+  // Visit a damaged key, else the scrub's key, in a cycle without an event
   logic visit_free;
   logic scrub_issue;
   logic [LogKeyW-1:0] scrub_q;
   logic scrub_last;
   logic [LogKeyW-1:0] visit_key;
-  log_pair_t visit_pair;
-  logic [BeamW-1:0] visit_beam;
-  logic visit_plain;
-  logic [BeamPairW-1:0] visit_beam_pair;
-  logic [PlainPairW-1:0] visit_plain_pair;
+  key_owner_t visit_owner;
 
   assign visit_free  = init_done && !in_q.valid;
-  assign close_pop   = visit_free && close_valid;
-  assign scrub_issue = visit_free && !close_valid && scrub_req_i;
+  assign repair_pop  = visit_free && repair_ready;
+  assign scrub_issue = visit_free && !repair_ready && scrub_req_i;
   assign scrub_last  = scrub_q == LogKeyW'(LogStoreDepth - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -332,40 +519,15 @@ module nsp_ctrl_log_store
   end
 
   assign scrub_answer_o = '{gnt: scrub_issue, wrapped: scrub_issue && scrub_last};
-  assign visit_key = close_valid ? close_head.key : scrub_q;
-
-  // Recover the visited entry's pair and beam from its key
-  assign visit_plain = 32'(visit_key) >= LogPlainBase;
-  assign visit_beam_pair = BeamPairW'(visit_key >> BeamW);
-  assign visit_plain_pair = PlainPairW'(visit_key - LogKeyW'(LogPlainBase));
-
-  always_comb begin
-    visit_pair = '0;
-    visit_beam = visit_plain ? '0 : visit_key[BeamW-1:0];
-    for (int p = 0; p < LogBeamPairs; p++) begin
-      if (!visit_plain && visit_beam_pair == BeamPairW'(p)) begin
-        visit_pair = LogBeamPairTable[p];
-      end
-    end
-    for (int p = 0; p < LogPlainPairs; p++) begin
-      if (visit_plain && visit_plain_pair == PlainPairW'(p)) begin
-        visit_pair = LogPlainPairTable[p];
-      end
-    end
-  end
+  assign visit_key = repair_ready ? repair_key_q[repair_slot] : scrub_q;
+  assign visit_owner = key_owner(visit_key);
 
   // Read the key's entry
-  op_t read_op;
-  op_t p1_q;
-  op_t p2_q;
-  op_t p3_q;
   logic ram_write;
   logic [LogKeyW-1:0] ram_write_key;
-  logic [2*CodeW-1:0] ram_write_code;
-  logic [2*CodeW-1:0] ram_read_code;
-  logic [2*CodeW-1:0] raw_q;
-  result_t w_q;
-
+  logic [1:0][CodeW-1:0] ram_write_code;
+  logic [1:0][CodeW-1:0] ram_read_code;
+  logic [1:0][CodeW-1:0] raw_q;
   logic [GrainW-1:0] fresh_past_limit;
 
   assign fresh_past_limit = in_q.last - in_q.limit;
@@ -373,15 +535,17 @@ module nsp_ctrl_log_store
   always_comb begin
     read_op = in_q;
     read_op.fresh_full = in_q.stored && !fresh_past_limit[GrainW-1];
-    if (close_pop || scrub_issue) begin
+    if (repair_pop || scrub_issue) begin
       read_op = '0;
       read_op.valid = 1'b1;
       read_op.scan = 1'b1;
-      read_op.force_close = close_pop && close_head.force_close;
+      read_op.force_close = repair_pop && repair_force_q[repair_slot];
+      read_op.repair = repair_pop;
+      read_op.slot = repair_slot;
       read_op.stored = 1'b1;
       read_op.key = visit_key;
-      read_op.pair = visit_pair;
-      read_op.beam = visit_beam;
+      read_op.pair = visit_owner.pair;
+      read_op.beam = visit_owner.beam;
     end
   end
 
@@ -402,34 +566,19 @@ module nsp_ctrl_log_store
       .read_data_o(ram_read_code)
   );
 
-  // Keep each key's open flag and last grain in a copy for the scan
-  logic [WordW-1:0] closing_write_data;
-  logic [CodeW-1:0] closing_write_code;
-
-  always_comb begin
-    closing_write_data = '0;
-    if (!init_busy) begin
-      closing_write_data[ClosingW-1:0] = {w_q.entry.count != '0, w_q.entry.last};
-    end
-  end
-
-  nsp_secded_72_64_enc u_closing_enc (
-      .data_i(closing_write_data),
-      .code_o(closing_write_code)
-  );
-
+  // Keep a copy of every entry for the scan, written with every write-back
   nsp_ram_1r1w #(
-      .Width(CodeW),
+      .Width(2 * CodeW),
       .Depth(LogStoreDepth)
-  ) u_closing_ram (
+  ) u_copy_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .write_i(ram_write),
       .write_addr_i(ram_write_key),
-      .write_data_i(closing_write_code),
-      .read_i(scan_go),
+      .write_data_i(ram_write_code),
+      .read_i(init_done),
       .read_addr_i(scan_q),
-      .read_data_o(closing_read_code)
+      .read_data_o(copy_read_code)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -456,7 +605,7 @@ module nsp_ctrl_log_store
   for (genvar w = 0; w < 2; w++) begin : gen_decode
     /* verilator lint_off PINCONNECTEMPTY */
     nsp_secded_72_64_dec u_dec (
-        .code_i(raw_q[w*CodeW+:CodeW]),
+        .code_i(raw_q[w]),
         .data_o(decoded[w]),
         .syndrome_o(),
         .corrected_o(corrected[w]),
@@ -465,15 +614,13 @@ module nsp_ctrl_log_store
     /* verilator lint_on PINCONNECTEMPTY */
   end
 
-  // Pick the newest write of the key that the RAM read missed
-  written_t w2_q;
-  written_t w3_q;
-  written_t w4_q;
+  // Pick the newest write of the key that the RAM read missed, and read the key's closed flag
   logic [3:0] forward;
   logic [3:0] forward_q;
   entry_t read_entry_q;
   logic read_corrected_q;
   logic read_uncorrectable_q;
+  logic read_closed_q;
 
   always_comb begin
     forward = '0;
@@ -494,21 +641,26 @@ module nsp_ctrl_log_store
       read_entry_q <= '0;
       read_corrected_q <= 1'b0;
       read_uncorrectable_q <= 1'b0;
+      read_closed_q <= 1'b0;
     end else begin
       forward_q <= (p2_q.valid && p2_q.stored) ? forward : '0;
       read_entry_q <= entry_t'({decoded[1], decoded[0]});
       read_corrected_q <= p2_q.valid && p2_q.stored && (|corrected);
       read_uncorrectable_q <= p2_q.valid && p2_q.stored && (|uncorrectable);
+      read_closed_q <= closed_q[p2_q.key];
     end
   end
 
-  // Take the forwarded entry, else the read entry. A poisoned entry reads as empty.
+  // Take the forwarded entry, else the read entry. A poisoned entry and an entry that the scan
+  // has pushed read as empty. A forwarded entry is newer than any push of the scan.
   entry_t current;
   logic   read_error;
   logic   read_lost;
+  logic   read_pushed;
 
-  assign read_error = (forward_q == '0) && (read_corrected_q || read_uncorrectable_q);
-  assign read_lost  = (forward_q == '0) && read_uncorrectable_q;
+  assign read_error  = (forward_q == '0) && (read_corrected_q || read_uncorrectable_q);
+  assign read_lost   = (forward_q == '0) && read_uncorrectable_q;
+  assign read_pushed = (forward_q == '0) && read_closed_q;
 
   always_comb begin
     current = read_entry_q;
@@ -516,7 +668,7 @@ module nsp_ctrl_log_store
     if (forward_q[1]) current = w2_q.entry;
     if (forward_q[2]) current = w3_q.entry;
     if (forward_q[3]) current = w4_q.entry;
-    if (read_lost) current = '0;
+    if (read_lost || read_pushed) current = '0;
   end
 
   // Compare the event and the retired grain with the entry. Differences are taken modulo 2^32
@@ -526,7 +678,6 @@ module nsp_ctrl_log_store
   logic [GrainW-1:0] end_ahead;
   logic [GrainW-1:0] end_past_limit;
   logic [GrainW-1:0] last_past_limit;
-  logic [GrainW-1:0] retire_ahead;
   logic after_gap;
   logic reaches_past;
   logic grown_full;
@@ -538,33 +689,20 @@ module nsp_ctrl_log_store
   assign end_ahead = p3_q.last - current.last;
   assign end_past_limit = p3_q.last - current.limit;
   assign last_past_limit = current.last - current.limit;
-  assign retire_ahead = retire_before_q - current.last;
 
   assign after_gap = !ahead[GrainW-1] && (ahead != '0);
   assign reaches_past = !end_ahead[GrainW-1] && (end_ahead != '0);
   assign grown_full = reaches_past && !end_past_limit[GrainW-1];
   assign current_full = !last_past_limit[GrainW-1];
-  assign current_dead = !retire_ahead[GrainW-1] && (retire_ahead != '0);
-
-  // The limit stays behind in the store
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic log_entry_t closed(entry_t entry, op_t op);
-    log_entry_t out;
-    out.kind   = op.pair.kind;
-    out.unit   = op.pair.unit;
-    out.beam   = op.beam;
-    out.first  = entry.first;
-    out.last   = entry.last;
-    out.count  = entry.count;
-    out.detail = entry.detail;
-    return out;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign current_dead = passed(retire_before_q, current.last);
 
   // Update the entry and decide the push
-  entry_t  fresh;
-  entry_t  grown;
+  entry_t fresh;
+  entry_t grown;
   result_t result;
+  key_owner_t p3_owner;
+
+  assign p3_owner = '{pair: p3_q.pair, beam: p3_q.beam};
 
   always_comb begin
     fresh = '{
@@ -581,10 +719,13 @@ module nsp_ctrl_log_store
     result = '0;
     result.valid = p3_q.valid;
     result.scan = p3_q.scan;
+    result.repair = p3_q.repair;
+    result.slot = p3_q.slot;
     result.stored = p3_q.stored;
     result.key = p3_q.key;
     result.entry = current;
-    result.push_entry = closed(current, p3_q);
+    result.push_entry =
+        closed(p3_owner, current.first, current.last, current.count, current.detail);
     result.error = p3_q.valid && read_error;
     result.uncorrectable = read_lost;
 
@@ -595,7 +736,7 @@ module nsp_ctrl_log_store
       end
     end else if (!p3_q.stored) begin
       result.push = p3_q.valid;
-      result.push_entry = closed(fresh, p3_q);
+      result.push_entry = closed(p3_owner, fresh.first, fresh.last, fresh.count, fresh.detail);
     end else if (is_open && (after_gap || current_full || current_dead)) begin
       result.push  = 1'b1;
       result.entry = fresh;
@@ -603,14 +744,14 @@ module nsp_ctrl_log_store
       result.entry = grown;
       if (grown_full) begin
         result.push = 1'b1;
-        result.push_entry = closed(grown, p3_q);
+        result.push_entry = closed(p3_owner, grown.first, grown.last, grown.count, grown.detail);
         result.entry = '0;
       end
     end else begin
       result.entry = fresh;
       if (p3_q.fresh_full) begin
         result.push = 1'b1;
-        result.push_entry = closed(fresh, p3_q);
+        result.push_entry = closed(p3_owner, fresh.first, fresh.last, fresh.count, fresh.detail);
         result.entry = '0;
       end
     end
@@ -634,7 +775,7 @@ module nsp_ctrl_log_store
   for (genvar w = 0; w < 2; w++) begin : gen_encode
     nsp_secded_72_64_enc u_enc (
         .data_i(init_busy ? '0 : w_q.entry[w*WordW+:WordW]),
-        .code_o(ram_write_code[w*CodeW+:CodeW])
+        .code_o(ram_write_code[w])
     );
   end
 
@@ -643,6 +784,13 @@ module nsp_ctrl_log_store
   assign lost_valid_o = push_valid_o && !push_ready_i;
   assign lost_count_o = w_q.push_entry.count;
 
+  // Keep LOG_CLOSE busy until every forced close has reached the queue
+  assign forced_in_flight = s1_q.force_close || s2_q.force_close || s3_q.force_close
+      || scan_forced_q || ((repair_valid_q & repair_force_q) != '0)
+      || p1_q.force_close || p2_q.force_close || p3_q.force_close;
+  assign close_busy_o = close_all_q || forced_in_flight || close_retry_q;
+  assign visit_blocked = p3_q.valid && p3_q.scan && p3_q.force_close && is_open && !queue_room_i;
+
   // Report a word error with the store's table and the key
   always_comb begin
     error_detail_o = '0;
@@ -650,6 +798,7 @@ module nsp_ctrl_log_store
     error_detail_o[LogKeyW-1:0] = w_q.key;
   end
 
+  assign error_key_o = w_q.key;
   assign error_valid_o = w_q.valid && w_q.error;
   assign error_uncorrectable_o = w_q.uncorrectable;
   assign error_scrub_o = w_q.scan;
@@ -657,22 +806,33 @@ module nsp_ctrl_log_store
   // Pipeline checks
   `NSP_ASSERT(KeyFitsDetail, LogKeyW <= RamDetailAddrW)
   `NSP_ASSERT(EventsOnlyWhenReady, event_take |-> init_done && !init_busy)
-  `NSP_ASSERT(VisitOnlyOnFreePort, close_pop || scrub_issue |-> !in_q.valid)
-  `NSP_ASSERT(OneVisitSource, !(close_pop && scrub_issue))
-  `NSP_ASSERT(ClosePushHasRoom, close_push |-> close_room)
-  `NSP_ASSERT(CloseHeadHeld, close_valid && !close_pop |=> close_valid && $stable(close_head))
-  `NSP_ASSERT(ScanKeyInRange, scan_go |-> 32'(scan_q) < LogStoreDepth)
+  `NSP_ASSERT(VisitOnlyOnFreePort, repair_pop || scrub_issue |-> !in_q.valid)
+  `NSP_ASSERT(OneVisitSource, !(repair_pop && scrub_issue))
   `NSP_ASSERT(KeyInRange, read_op.valid && read_op.stored |-> 32'(read_op.key) < LogStoreDepth)
+  `NSP_ASSERT(ScanKeyInRange, 32'(scan_q) < LogStoreDepth)
   `NSP_ASSERT(ForwardOneSource, $onehot0(forward_q))
   `NSP_ASSERT(ForwardFromLastUpdate, forward_q[0] |-> w_q.key == p3_q.key && w_q.stored)
   `NSP_ASSERT(ForwardFromWrite, forward_q[1] |-> w2_q.key == p3_q.key && w2_q.valid)
   `NSP_ASSERT(ForwardFromOlderWrite, forward_q[2] |-> w3_q.key == p3_q.key && w3_q.valid)
   `NSP_ASSERT(ForwardFromOldestWrite, forward_q[3] |-> w4_q.key == p3_q.key && w4_q.valid)
-  `NSP_ASSERT(ScanPushHasRoom, push_valid_o && w_q.scan |-> push_ready_i)
+  `NSP_ASSERT(VisitPushHasRoom, push_valid_o && w_q.scan |-> push_ready_i)
   `NSP_ASSERT(NoOperationDuringInit, init_busy |-> !w_q.valid && !in_q.valid && !s1_q.valid)
   `NSP_ASSERT(LostOnlyFromEvents, lost_valid_o |-> !w_q.scan)
-  `NSP_ASSERT(ForcedOnlyFromScan, read_op.force_close |-> read_op.scan)
+  `NSP_ASSERT(ForcedOnlyFromVisits, read_op.force_close |-> read_op.scan)
+  `NSP_ASSERT(RepairSlotBusy, repair_done |-> repair_valid_q[w_q.slot] && repair_sent_q[w_q.slot])
+  `NSP_ASSERT(CloseNeverMeetsWrite,
+              scan_close |-> !(w_q.valid && w_q.stored && w_q.key == s3_q.key))
+  `NSP_ASSERT(PushedKeyHasNoOperation, scan_close |-> !scan_conflict)
   `NSP_ASSERT_KNOWN(PushValidKnown, push_valid_o)
+  `NSP_ASSERT_KNOWN(ScanPushValidKnown, scan_push_valid_o)
   `NSP_ASSERT_KNOWN(ReadyKnown, ready_o)
+
+  // The scan reads one key in every cycle once the store is initialized, so it comes back to every
+  // key within LogStoreDepth cycles. A dead or forced entry that it finds clean and untouched is
+  // pushed in the next cycle while the queue has room.
+  `NSP_ASSERT(ScanEveryCycle, init_done |=> s1_q.valid)
+  `NSP_ASSERT(ScanSteps, init_done && $past(init_done) && !$past(close_all_i) && !$past
+                         (close_restart) |-> scan_q == ($past(scan_last) ? '0 : $past(scan_q)
+                         + 1'b1))
 
 endmodule

@@ -37,6 +37,7 @@ module nsp_ctrl_mask
     output logic [2:0]              error_valid_o,
     output logic [2:0]              error_uncorrectable_o,
     output logic [2:0][DetailW-1:0] error_detail_o,
+    output logic [2:0][ GrainW-1:0] error_addr_o,
     output logic [2:0]              error_scrub_o,
 
     // Patrol scrub
@@ -282,6 +283,7 @@ module nsp_ctrl_mask
       error_detail_o[r][RamDetailTableLsb+:2] = RamTableMask;
       error_detail_o[r][RamIdLsb+:2] = 2'(r);
       error_detail_o[r][MaskWordW-1:0] = ram_error_addr[r];
+      error_addr_o[r] = GrainW'(ram_error_addr[r]);
     end
   end
 

@@ -32,6 +32,7 @@ module nsp_ctrl_plan
     output logic [3:0]              error_valid_o,
     output logic [3:0]              error_uncorrectable_o,
     output logic [3:0][DetailW-1:0] error_detail_o,
+    output logic [3:0][ GrainW-1:0] error_addr_o,
     output logic [3:0]              error_scrub_o,
 
     // Patrol scrub
@@ -236,6 +237,7 @@ module nsp_ctrl_plan
         error_detail_o[2*b+h] = '0;
         error_detail_o[2*b+h][RamDetailTableLsb+:2] = b == 0 ? RamTablePlan0 : RamTablePlan1;
         error_detail_o[2*b+h][PlanIndexW-1:0] = ram_error_addr[b][h];
+        error_addr_o[2*b+h] = GrainW'(ram_error_addr[b][h]);
       end
     end
   end

@@ -13,48 +13,58 @@ module nsp_ctrl_retire
     input logic         [GrainW-1:0] item_grain_i,
     input config_t                   config_i    [NumEpochs],
 
-    // Items in flight, and the first grain of ingest's latest round
-    input logic [NumEpochs-1:0] epoch_busy_i,
-    input logic [   GrainW-1:0] grain_i,
+    // Items in flight, the oldest item that ingest holds, and the first grain of ingest's latest
+    // round
+    input logic         [NumEpochs-1:0] epoch_busy_i,
+    input epoch_pulse_t                 pending_i,
+    input logic         [   GrainW-1:0] pending_grain_i,
+    input logic         [   GrainW-1:0] grain_i,
 
     output logic [GrainW-1:0] retire_grain_o
 );
 
   logic retired_q;
   logic [EpochW-1:0] retired_epoch_q;
-  logic [GrainW-1:0] span_mask;
+  logic pending_q;
+  logic [GrainW-1:0] pending_start_q;
   logic [GrainW-1:0] span_start;
   logic idle;
   logic [GrainW-1:0] idle_grain;
   logic [GrainW-1:0] idle_ahead;
   logic [GrainW-1:0] retire_grain_q;
 
-  // Wait a cycle for the cluster's item grain
+  // Round a grain down to the first grain of its packet span
+  function automatic logic [GrainW-1:0] span_first(logic [GrainW-1:0] grain, span_e span);
+    unique case (span)
+      Span16:  return grain & ~GrainW'(1);
+      Span32:  return grain & ~GrainW'(3);
+      default: return grain;
+    endcase
+  endfunction
+
+  // Wait a cycle for the cluster's item grain, and register ingest's oldest item
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retired_q <= 1'b0;
       retired_epoch_q <= '0;
+      pending_q <= 1'b0;
+      pending_start_q <= '0;
     end else begin
       retired_q <= retire_i.valid;
       retired_epoch_q <= retire_i.epoch;
+      pending_q <= pending_i.valid;
+      pending_start_q <= span_first(pending_grain_i, config_i[pending_i.epoch].span);
     end
   end
 
-  // Round the item grain down to its packet span
-  always_comb begin
-    unique case (config_i[retired_epoch_q].span)
-      Span16:  span_mask = ~GrainW'(1);
-      Span32:  span_mask = ~GrainW'(3);
-      default: span_mask = '1;
-    endcase
-  end
+  assign span_start = span_first(item_grain_i, config_i[retired_epoch_q].span);
 
-  assign span_start = item_grain_i & span_mask;
-
-  // Follow ingest's round while no item is in flight. Round g has started, so every earlier round
-  // has been released, and the grain before it is the oldest one that an item can still carry.
+  // Follow ingest while no item is in flight. The oldest item that ingest still holds carries no
+  // grain before the first grain of its packet span. With none held, round g has started, so
+  // every earlier round has been issued and the grain before g is the oldest that an item can
+  // still carry.
   assign idle = (epoch_busy_i == '0) && !retire_i.valid && !retired_q;
-  assign idle_grain = grain_i - 1'b1;
+  assign idle_grain = pending_q ? pending_start_q : grain_i - 1'b1;
   assign idle_ahead = idle_grain - retire_grain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

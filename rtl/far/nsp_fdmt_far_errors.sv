@@ -159,9 +159,8 @@ module nsp_fdmt_far_errors
     error_o.beam = error_head.beam;
     error_o.grain = error_head.grain;
     if (error_head.scrub) begin
-      error_o.kind = error_head.uncorrectable[0] ? ErrScrubUncorrectable : ErrScrubCorrectable;
-      error_o.detail =
-          scrub_detail(ScrubDetailRamW'(error_head.ram), ScrubDetailRamLsb'(error_head.addr[0]));
+      error_o = scrub_find_event(error_head.uncorrectable[0], UnitFar, DetailW'(error_head.ram),
+                                 GrainW'(error_head.addr[0]));
     end else begin
       error_o.kind = error_head.uncorrectable[error_bank] ? ErrUncorrectable : ErrCorrectable;
       error_o.detail = DetailW'(error_head.addr[error_bank]);

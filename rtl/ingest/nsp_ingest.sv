@@ -48,8 +48,10 @@ module nsp_ingest
     input counter_read_t counter_read_i,
     output logic [CounterW-1:0] counter_data_o,
 
-    // Issue pulses, grain count and frame boundaries
+    // Issue pulses, the oldest item not yet issued, grain count and frame boundaries
     output epoch_pulse_t issue_o,
+    output epoch_pulse_t pending_o,
+    output logic [GrainW-1:0] pending_grain_o,
     output logic [GrainW-1:0] grain_o,
     output logic frame_tick_o,
 
@@ -283,7 +285,6 @@ module nsp_ingest
       .scrub_req_i(scrub_req_i),
       .scrub_room_i(events_empty),
       .scrub_answer_o(scrub_answer_o),
-      .grain_i(grain_o),
       .event_valid_o(event_valid[3]),
       .event_o(events[3])
   );
@@ -309,7 +310,9 @@ module nsp_ingest
       .event_o(events[2]),
       .corrected_valid_o(event_valid[4]),
       .corrected_o(events[4]),
-      .issue_o(issue_o)
+      .issue_o(issue_o),
+      .pending_o(pending_o),
+      .pending_grain_o(pending_grain_o)
   );
 
   nsp_ingest_counters #(

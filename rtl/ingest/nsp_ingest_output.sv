@@ -40,8 +40,10 @@ module nsp_ingest_output
     output logic         corrected_valid_o,
     output error_event_t corrected_o,
 
-    // Issue pulses
-    output epoch_pulse_t issue_o
+    // Issue pulses, and the epoch and grain of the oldest descriptor not yet taken
+    output epoch_pulse_t              issue_o,
+    output epoch_pulse_t              pending_o,
+    output logic         [GrainW-1:0] pending_grain_o
 );
 
   logic head_valid;
@@ -177,6 +179,9 @@ module nsp_ingest_output
       issue_pending_q <= issue_pending;
     end
   end
+
+  assign pending_o = '{valid: head_valid, epoch: head.header.epoch};
+  assign pending_grain_o = head.header.grain;
 
   assign issue_o.valid = issue_pending_q != '0;
   assign issue_o.epoch = issue_epoch_q;

@@ -31,10 +31,9 @@ module nsp_ingest_store
     output half_data_t [1:0] data_o,
 
     // Patrol scrub
-    input  logic                       scrub_req_i,
-    input  logic                       scrub_room_i,
-    output scrub_answer_t              scrub_answer_o,
-    input  logic          [GrainW-1:0] grain_i,
+    input  logic          scrub_req_i,
+    input  logic          scrub_room_i,
+    output scrub_answer_t scrub_answer_o,
 
     // Errors found by scrub reads
     output logic         event_valid_o,
@@ -179,16 +178,13 @@ module nsp_ingest_store
       .ram_gnt_i (scrub_gnt)
   );
 
-  // Report a scrub find with beam 0, the bank and the word. Only one bank is scrubbed at a time.
+  // Report a scrub find with the bank and the word. Only one bank is scrubbed at a time.
   always_comb begin
-    event_o = '0;
-    event_o.unit = UnitIngest;
-    event_o.grain = grain_i;
+    event_o = scrub_find_event(1'b0, UnitIngest, '0, '0);
     for (int bank = Banks - 1; bank >= 0; bank--) begin
       if (scrub_error[bank]) begin
-        event_o.kind = scrub_uncorrectable[bank] ? ErrScrubUncorrectable : ErrScrubCorrectable;
-        event_o.detail =
-            scrub_detail(ScrubDetailRamW'(bank), ScrubDetailRamLsb'(scrub_error_addr[bank]));
+        event_o = scrub_find_event(scrub_uncorrectable[bank], UnitIngest, DetailW'(bank),
+                                   GrainW'(scrub_error_addr[bank]));
       end
     end
   end

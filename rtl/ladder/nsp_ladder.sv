@@ -544,10 +544,8 @@ module nsp_ladder
     error_event.detail = DetailW'(decode_group_q);
     if (|scrub_read_q) begin
       error_push = scrub_corrected || scrub_uncorrectable;
-      error_event.kind = scrub_uncorrectable ? ErrScrubUncorrectable : ErrScrubCorrectable;
-      error_event.beam = '0;
-      error_event.detail =
-          scrub_detail(ScrubDetailRamW'(scrub_read_q[1]), ScrubDetailRamLsb'(scrub_addr_q));
+      error_event = scrub_find_event(scrub_uncorrectable, UnitLadder, DetailW'(scrub_read_q[1]),
+                                     GrainW'(scrub_addr_q));
     end
   end
 

@@ -63,7 +63,6 @@ module nsp_fdmt_near_errors
     logic                  uncorrectable;
     logic [RamW-1:0]       ram;
     logic [ScrubAddrW-1:0] addr;
-    logic [GrainW-1:0]     grain;
   } scrub_find_t;
 
   // Zeroed windows, one event for each
@@ -155,11 +154,9 @@ module nsp_fdmt_near_errors
   logic scrub_head_valid;
   logic scrub_pop;
   logic [ScrubLevelW-1:0] scrub_level;
-  logic [GrainW-1:0] grain_q;
 
   always_comb begin
     scrub_find = '0;
-    scrub_find.grain = grain_q;
     for (int unsigned ram = 0; ram < ScrubRams; ram++) begin
       if (scrub_error_i[ram]) begin
         scrub_find.uncorrectable = scrub_uncorrectable_i[ram];
@@ -187,29 +184,12 @@ module nsp_fdmt_near_errors
 
   assign scrub_room_o = scrub_level == '0;
 
-  // Log scrub finds at the grain of the latest row
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grain_q <= '0;
-    end else if (window_valid_i) begin
-      grain_q <= window_header_i.grain;
-    end
-  end
-
   // Send zeroed windows first, then corrected words, then scrub finds
   error_event_t scrub_event;
-  logic [DetailW-1:0] scrub_find_detail;
 
-  assign scrub_find_detail = scrub_detail(
-      ScrubDetailRamW'(scrub_head.ram), ScrubDetailRamLsb'(scrub_head.addr)
+  assign scrub_event = scrub_find_event(
+      scrub_head.uncorrectable, UnitNear, DetailW'(scrub_head.ram), GrainW'(scrub_head.addr)
   );
-  assign scrub_event = '{
-          kind: scrub_head.uncorrectable ? ErrScrubUncorrectable : ErrScrubCorrectable,
-          unit: UnitNear,
-          beam: '0,
-          grain: scrub_head.grain,
-          detail: scrub_find_detail
-      };
 
   // Keep an offered event on the port until it is taken
   source_e source;

@@ -378,13 +378,17 @@ package nsp_pkg;
     logic wrapped;
   } scrub_answer_t;
 
-  // Detail of a scrub find, the RAM in the upper bits and the word address's low bits below
-  localparam int unsigned ScrubDetailRamLsb = 11;
-  localparam int unsigned ScrubDetailRamW = DetailW - ScrubDetailRamLsb;
-
-  function automatic logic [DetailW-1:0] scrub_detail(logic [ScrubDetailRamW-1:0] ram,
-                                                      logic [ScrubDetailRamLsb-1:0] addr);
-    return {ram, addr};
+  // Event of a scrub find, with the word address in the grain field and the RAM in the detail
+  function automatic error_event_t scrub_find_event(logic uncorrectable, unit_e unit,
+                                                    logic [DetailW-1:0] ram,
+                                                    logic [GrainW-1:0] addr);
+    error_event_t found;
+    found.kind = uncorrectable ? ErrScrubUncorrectable : ErrScrubCorrectable;
+    found.unit = unit;
+    found.beam = '0;
+    found.grain = addr;
+    found.detail = ram;
+    return found;
   endfunction
 
 endpackage

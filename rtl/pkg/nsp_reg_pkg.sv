@@ -216,27 +216,12 @@ package nsp_reg_pkg;
       '{ErrStall, UnitCtrl}
   };
 
-  // Pairs that report with beam 0 only, one store entry each after the beam pairs
-  localparam int unsigned LogPlainPairs = 18;
+  // Pairs that report with beam 0 only, one store entry each after the beam pairs. Scrub finds
+  // are never kept, because each carries its own word address.
+  localparam int unsigned LogPlainPairs = 2;
   localparam log_pair_t LogPlainPairTable[LogPlainPairs] = '{
       '{ErrCorrectable, UnitCtrl},
-      '{ErrUncorrectable, UnitCtrl},
-      '{ErrScrubCorrectable, UnitCtrl},
-      '{ErrScrubUncorrectable, UnitCtrl},
-      '{ErrScrubCorrectable, UnitIngest},
-      '{ErrScrubUncorrectable, UnitIngest},
-      '{ErrScrubCorrectable, UnitRfi},
-      '{ErrScrubUncorrectable, UnitRfi},
-      '{ErrScrubCorrectable, UnitLadder},
-      '{ErrScrubUncorrectable, UnitLadder},
-      '{ErrScrubCorrectable, UnitNear},
-      '{ErrScrubUncorrectable, UnitNear},
-      '{ErrScrubCorrectable, UnitFar},
-      '{ErrScrubUncorrectable, UnitFar},
-      '{ErrScrubCorrectable, UnitCluster},
-      '{ErrScrubUncorrectable, UnitCluster},
-      '{ErrScrubCorrectable, UnitBoxcar},
-      '{ErrScrubUncorrectable, UnitBoxcar}
+      '{ErrUncorrectable, UnitCtrl}
   };
 
   localparam int unsigned LogPlainBase = LogBeamPairs * MaxBeams;

@@ -381,13 +381,11 @@ module nsp_rfi
       span_find_q <= '0;
     end else if (span_corrected || span_uncorrectable) begin
       span_find_valid_q <= 1'b1;
-      span_find_q.kind <= span_uncorrectable ? ErrScrubUncorrectable : ErrScrubCorrectable;
-      span_find_q.unit <= UnitRfi;
-      span_find_q.beam <= '0;
-      span_find_q.grain <= collect_grain;
-      // The RAM field holds lanes 0 to 31, so span buffers 0 and 1 appear as RAM 0 and 1 again
-      span_find_q.detail <= scrub_detail(
-          ScrubDetailRamW'(Lanes + 32'(span_check_q.buffer)), ScrubDetailRamLsb'(span_check_q.addr)
+      span_find_q <= scrub_find_event(
+          span_uncorrectable,
+          UnitRfi,
+          DetailW'(Lanes + 32'(span_check_q.buffer)),
+          GrainW'(span_check_q.addr)
       );
     end else if (span_find_push) begin
       span_find_valid_q <= 1'b0;
@@ -588,12 +586,12 @@ module nsp_rfi
   always_comb begin
     state_event.unit = UnitRfi;
     if (state_scrub) begin
-      state_event.kind = state_error_uncorrectable[scrub_lane] ? ErrScrubUncorrectable
-          : ErrScrubCorrectable;
-      state_event.beam = '0;
-      state_event.grain = collect_grain;
-      state_event.detail = scrub_detail(ScrubDetailRamW'(scrub_lane),
-                                        ScrubDetailRamLsb'(state_error_addr[scrub_lane]));
+      state_event = scrub_find_event(
+        state_error_uncorrectable[scrub_lane],
+        UnitRfi,
+        DetailW'(scrub_lane),
+        GrainW'(state_error_addr[scrub_lane])
+      );
     end else begin
       state_event.kind = (|(state_error_valid & state_error_uncorrectable)) ? ErrUncorrectable
           : ErrCorrectable;

@@ -108,6 +108,8 @@ module nsp_top
   logic [NumScrubGroups-1:0] scrub_req;
   scrub_answer_t [NumScrubGroups-1:0] scrub_answer;
   epoch_pulse_t issue;
+  epoch_pulse_t ingest_pending;
+  logic [GrainW-1:0] ingest_pending_grain;
   epoch_pulse_t retire;
   logic [GrainW-1:0] grain;
   logic frame_tick;
@@ -211,6 +213,8 @@ module nsp_top
     .epoch_o           (epoch),
     .frame_grains_o    (frame_grains),
     .issue_i           (issue),
+    .pending_i         (ingest_pending),
+    .pending_grain_i   (ingest_pending_grain),
     .retire_i          (retire),
     .beam_query_i      (beam_query),
     .beam_reply_o      (beam_reply),
@@ -275,6 +279,8 @@ module nsp_top
     .counter_read_i (counter_read),
     .counter_data_o (ingest_counter),
     .issue_o        (issue),
+    .pending_o      (ingest_pending),
+    .pending_grain_o(ingest_pending_grain),
     .grain_o        (grain),
     .frame_tick_o   (frame_tick),
     .span_valid_o   (span_report.valid),

@@ -29,8 +29,9 @@ SINGLE_BIT = (3,)
 DOUBLE_BITS = (3, 4)
 
 
-def detail(entry):
-    return SPARE_BANK << 14 | entry
+# A scrub find gives the word address as its grain and the RAM number as its detail. Plan bank b
+# half h is RAM 2b + h of the control unit.
+PLAN_RAM = 2 * SPARE_BANK
 
 
 @cocotb.test()
@@ -100,16 +101,15 @@ async def scrub_repairs_and_reports(dut):
                                   f"the items of grain {GRAINS - 1}")
     await bench.clock.cycles(CLOSE_CYCLES)
     entries, overflow = await drain_log(bench)
-    injected = [Injected("ErrScrubCorrectable", "UnitCtrl", 0, 0, GRAINS, 1),
-                Injected("ErrScrubUncorrectable", "UnitCtrl", 0, 0, GRAINS, passes)]
-    problems += check_log(entries, overflow, injected, dut._log)
+    injected = [Injected("ErrScrubCorrectable", "UnitCtrl", 0, SINGLE_ENTRY, SINGLE_ENTRY, 1),
+                Injected("ErrScrubUncorrectable", "UnitCtrl", 0, DOUBLE_ENTRY, DOUBLE_ENTRY,
+                         passes)]
+    problems += check_log(entries, overflow, injected, dut._log, coalesced=False)
     for entry in (entry for entry in entries if entry.unit == "UnitCtrl"):
-        if entry.kind == "ErrScrubCorrectable" and entry.detail != detail(SINGLE_ENTRY):
-            problems.append(f"correctable entry detail 0x{entry.detail:04x}, expected "
-                            f"0x{detail(SINGLE_ENTRY):04x}")
-        if entry.kind == "ErrScrubUncorrectable" and entry.detail != detail(DOUBLE_ENTRY):
-            problems.append(f"uncorrectable entry detail 0x{entry.detail:04x}, expected "
-                            f"0x{detail(DOUBLE_ENTRY):04x}")
+        if entry.kind in ("ErrScrubCorrectable", "ErrScrubUncorrectable") \
+                and (entry.detail, entry.count) != (PLAN_RAM, 1):
+            problems.append(f"scrub find entry with detail {entry.detail} and count "
+                            f"{entry.count}, expected RAM {PLAN_RAM} and one find per entry")
     for problem in problems:
         dut._log.error("%s", problem)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"

@@ -998,8 +998,9 @@ async def scrub_walk(dut):
     """The patrol scrub walks every record once per pass and reports what it finds.
 
     A double-bit error in a level-1 record and a single-bit error in a level-2 record are
-    reported as scrub events with beam 0 and the word in the detail. The corrected word is
-    written back, so the second pass finds only the uncorrectable one.
+    reported as scrub events with beam 0, the word address in the grain and the level's RAM in
+    the detail. The corrected word is written back, so the second pass finds only the
+    uncorrectable one.
     """
     await start(dut, make_config(3 * 64))
     record = dut.u_record
@@ -1035,15 +1036,16 @@ async def scrub_walk(dut):
         if int(dut.error_valid_o.value):
             events.append((len(passes), PKG.decode("error_event_t", int(dut.error_o.value))))
         await RisingEdge(dut.clk_i)
-    found = [(number, event["kind"], event["beam"], event["detail"]) for number, event in events]
+    found = [(number, event["kind"], event["beam"], event["grain"], event["detail"])
+             for number, event in events]
     dut._log.info("scrub events %s", found)
     assert passes[1] == records, f"second pass took {passes[1]} grants for {records} records"
     uncorrectable = PKG.enums["error_kind_e"]["ErrScrubUncorrectable"]
     correctable = PKG.enums["error_kind_e"]["ErrScrubCorrectable"]
-    first = sorted((kind, beam, detail) for number, kind, beam, detail in found if number == 0)
-    second = sorted((kind, beam, detail) for number, kind, beam, detail in found if number == 1)
-    assert first == sorted([(correctable, 0, weak_word), (uncorrectable, 0, bad_word)])
-    assert second == [(uncorrectable, 0, bad_word)], "corrected word not written back"
+    first = sorted(find[1:] for find in found if find[0] == 0)
+    second = sorted(find[1:] for find in found if find[0] == 1)
+    assert first == sorted([(correctable, 0, weak_word, 2), (uncorrectable, 0, bad_word, 1)])
+    assert second == [(uncorrectable, 0, bad_word, 1)], "corrected word not written back"
 
 
 @cocotb.test()

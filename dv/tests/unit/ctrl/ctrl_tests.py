@@ -40,6 +40,8 @@ class Harness:
         dut.frame_tick_i.value = 0
         dut.issue_i.value = 0
         dut.retire_i.value = 0
+        dut.pending_i.value = 0
+        dut.pending_grain_i.value = 0
         dut.beam_query_i.value = 0
         dut.plan_read_i.value = 0
         dut.mask_read_i.value = 0

@@ -9,12 +9,14 @@ ERR_SEQ_JUMP, ERR_STALL = 3, 7
 ERR_CORRECTABLE, ERR_UNCORRECTABLE, ERR_READ_RESPONSE = 8, 9, 10
 ERR_WRITE_RESPONSE, ERR_REGION = 11, 12
 ERR_SCRUB_CORRECTABLE, ERR_SCRUB_UNCORRECTABLE = 18, 19
-UNIT_CTRL = 9
+UNIT_MEM, UNIT_CTRL = 5, 9
+CLIENT_FAR = 0
 
 COMMAND_QUARANTINE, COMMAND_RELEASE = 1, 2
 
 # Pairs of kind and unit in the order of the specification's open-entry store table. Each pair
-# of the first list has one entry per beam, and each of the second one entry for beam 0.
+# of the first list has one entry per beam, and each of the second one entry for beam 0. Scrub
+# finds are never kept.
 INGEST, RFI, LADDER, NEAR, FAR, MEM, BOXCAR, CLUSTER, CAND, CTRL = range(10)
 LOG_BEAM_PAIRS = [(0, INGEST), (1, INGEST), (2, INGEST), (3, INGEST), (4, INGEST), (5, INGEST),
                   (6, INGEST), (8, INGEST), (9, INGEST), (8, RFI), (9, RFI), (8, LADDER),
@@ -22,8 +24,7 @@ LOG_BEAM_PAIRS = [(0, INGEST), (1, INGEST), (2, INGEST), (3, INGEST), (4, INGEST
                   (9, MEM), (10, MEM), (11, MEM), (12, MEM), (8, BOXCAR), (9, BOXCAR),
                   (17, BOXCAR), (8, CLUSTER), (9, CLUSTER), (13, CAND), (14, CAND), (15, CAND),
                   (7, CTRL)]
-LOG_PLAIN_PAIRS = [(8, CTRL), (9, CTRL), (18, CTRL), (19, CTRL)] + [
-    (kind, unit) for unit in (INGEST, RFI, LADDER, NEAR, FAR, CLUSTER, BOXCAR) for kind in (18, 19)]
+LOG_PLAIN_PAIRS = [(8, CTRL), (9, CTRL)]
 
 
 def log_key(kind, unit, beam, beams):
@@ -167,11 +168,22 @@ class BeamModel:
         return (REJOIN if self.rejoined[beam] else PRIME), prime
 
 
+def far_span(kind, unit, detail, delay_log2):
+    """Span of a far-engine read error in nsp_mem, D x 2^level input samples in grains of 8,
+    or None for any other event."""
+    level = detail >> 14
+    if unit == UNIT_MEM and kind in (ERR_UNCORRECTABLE, ERR_READ_RESPONSE) \
+            and (detail >> 12) & 3 == CLIENT_FAR and level < 3:
+        return (1 << (delay_log2 + level)) // 8
+    return None
+
+
 class LogModel:
     """The coalescing error log with unlimited open entries and an unlimited queue."""
 
-    def __init__(self, span_max=16):
+    def __init__(self, span_max=16, delay_log2=6):
         self.span_max = span_max
+        self.delay_log2 = delay_log2
         self.open = {}
         self.closed = []
 
@@ -184,7 +196,8 @@ class LogModel:
 
     def event(self, kind, unit, beam, grain, detail, span=0):
         key = (kind, unit, beam)
-        last = grain + span
+        widened = far_span(kind, unit, detail, self.delay_log2)
+        last = grain + (span if widened is None else widened)
         if log_key(kind, unit, beam, 1 << 16) is None:
             self.closed.append({"key": key, "first": grain, "last": last, "count": 1,
                                 "detail": detail})

@@ -13,13 +13,13 @@ from fault_model import (
     COMMAND_QUARANTINE, COMMAND_RELEASE, ERR_CORRECTABLE, ERR_READ_RESPONSE, ERR_REGION,
     ERR_SCRUB_CORRECTABLE, ERR_SCRUB_UNCORRECTABLE, ERR_SEQ_JUMP, ERR_STALL, ERR_UNCORRECTABLE,
     ERR_WRITE_RESPONSE, LOG_BEAM_PAIRS, LOG_PLAIN_PAIRS, MASK32, OFF, PRIME, QUARANTINE, REJOIN,
-    RUN, UNIT_CTRL, BeamModel, LogModel, log_key,
+    RUN, UNIT_CTRL, BeamModel, LogModel, far_span, log_key,
 )
 
 NUM_SCRUB_GROUPS = 7
 NUM_SCRUB_TARGETS = NUM_SCRUB_GROUPS + 3
 STORE_DEPTH = len(LOG_BEAM_PAIRS) * MAX_BEAMS + len(LOG_PLAIN_PAIRS)
-RAM_TABLE_LOG = 3
+RAM_MASK, RAM_STORE, RAM_COPY = 4, 7, 8
 UNIT_INGEST, UNIT_FAR, UNIT_MEM, UNIT_BOXCAR = 0, 4, 5, 6
 STATE_NAMES = {OFF: "OFF", PRIME: "PRIME", RUN: "RUN", QUARANTINE: "QUARANTINE",
                REJOIN: "REJOIN"}
@@ -531,8 +531,8 @@ async def log_every_key(dut):
     await harness.retire_grain(300)
     got = await harness.read_log()
     assert await apb.reg_read("LOG_OVERFLOW") == 0, "entries lost although the host kept up"
-    want = sorted([{"key": key, "first": 200, "last": 201, "count": 3, "detail": 200}
-                   for key in keys], key=str)
+    want = sorted([{"key": key, "first": 200, "last": 201 + (far_span(*key[:2], 200, 6) or 0),
+                    "count": 3, "detail": 200} for key in keys], key=str)
     assert sorted(got, key=str) == want, "entries differ from one per key"
     dut._log.info("%d keys held open together and closed once each", len(keys))
 
@@ -540,7 +540,7 @@ async def log_every_key(dut):
 @cocotb.test()
 async def log_events_every_cycle(dut):
     """The log takes an event in every cycle, and entries that the retired grain closes meanwhile
-    reach the queue in the first cycles without an event."""
+    reach the queue within the store depth plus eight cycles."""
     harness = await setup(dut)
     apb = harness.apb
     await apb.reg_write("LOG_SPAN_MAX", 0xFFFF)
@@ -563,27 +563,27 @@ async def log_events_every_cycle(dut):
 
     watcher = cocotb.start_soon(watch())
 
-    # Keep one other key busy in every cycle while the retired grain passes the first keys
+    # Keep one other key busy in every cycle while the retired grain passes the first keys. The
+    # bound counts from the cycle in which the item leaves nsp_cluster.
     busy = [(6, 0, 1, 1000 + n // 64, n & 0xFFFF) for n in range(6 * STORE_DEPTH)]
     task = cocotb.start_soon(harness.events(busy))
     await ClockCycles(dut.clk_i, 16)
-    await harness.retire_grain(200, settle=2 * STORE_DEPTH)
-    assert not task.done(), "the event burst ended before the scan had passed every key"
-    dut._log.info("%d closed entries queued while events arrive in every cycle",
-                  value(dut.u_log.level_o))
-    await task
-    bound = 16
-    for cycle in range(bound):
+    bound = STORE_DEPTH + 8
+    await harness.retire_grain(200, settle=1)
+    for cycle in range(2, bound + 1):
         await ReadOnly()
         if value(dut.u_log.level_o) == len(dead):
             break
         await FallingEdge(dut.clk_i)
     else:
-        raise AssertionError(f"closed entries not queued within {bound} cycles of the burst")
+        raise AssertionError(f"closed entries not queued within {bound} cycles")
+    assert not task.done(), "the event burst ended before the closed entries were queued"
+    dut._log.info("%d closed entries queued %d cycles after their item left, bound %d, while "
+                  "events arrive in every cycle", len(dead), cycle, bound)
+    await task
     watcher.cancel()
     assert refused == 0, f"the log refused an event in {refused} cycles"
-    dut._log.info("%d events taken in consecutive cycles, %d closed entries queued %d cycles "
-                  "after the burst", len(busy), len(dead), cycle)
+    dut._log.info("%d events taken in consecutive cycles", len(busy))
     got = await harness.read_log()
     assert sorted(entry["key"] for entry in got) == sorted(dead)
     assert all(entry["count"] == 1 and entry["last"] == 101 for entry in got), f"{got}"
@@ -639,18 +639,151 @@ async def log_store_word_errors(dut):
     await harness.events([lost + (51, 0x9ABC)])
     await harness.retire_grain(60)
     got = await harness.read_log()
-    detail = {name: (RAM_TABLE_LOG << 14) | log_key(*key, MAX_BEAMS)
-              for name, key in (("kept", kept), ("lost", lost))}
+    index = {name: log_key(*key, MAX_BEAMS) for name, key in (("kept", kept), ("lost", lost))}
     want = [
         {"key": kept, "first": 50, "last": 50, "count": 1, "detail": 0x1234},
         {"key": lost, "first": 51, "last": 51, "count": 1, "detail": 0x9ABC},
-        {"key": (ERR_SCRUB_CORRECTABLE, UNIT_CTRL, 0), "first": 0, "last": 0, "count": 1,
-         "detail": detail["kept"]},
-        {"key": (ERR_SCRUB_UNCORRECTABLE, UNIT_CTRL, 0), "first": 0, "last": 0, "count": 1,
-         "detail": detail["lost"]},
+        {"key": (ERR_SCRUB_CORRECTABLE, UNIT_CTRL, 0), "first": index["kept"],
+         "last": index["kept"], "count": 1, "detail": RAM_STORE},
+        {"key": (ERR_SCRUB_UNCORRECTABLE, UNIT_CTRL, 0), "first": index["lost"],
+         "last": index["lost"], "count": 1, "detail": RAM_STORE},
     ]
     assert sorted(got, key=str) == sorted(want, key=str), f"log {got}"
     dut._log.info("corrected entry kept, poisoned entry reported once and its key reopened")
+
+
+async def wait_scan_past(dut, index):
+    """Wait until the closing scan has read the key's copy."""
+    position = dut.u_log.u_store.scan_q
+    while value(position) != index:
+        await FallingEdge(dut.clk_i)
+    while value(position) == index:
+        await FallingEdge(dut.clk_i)
+
+
+def copy_word(dut, index):
+    """The macro word of the scan's copy that holds the key's low 64 code bits."""
+    ram = dut.u_log.u_store.u_copy_ram
+    if hasattr(ram, "gen_flops"):
+        return ram.gen_flops.mem_q[index]
+    return ram.gen_macro.gen_row[index // 128].gen_column[0].gen_128x64.u_macro.mem[index % 128]
+
+
+@cocotb.test()
+async def log_copy_word_errors(dut):
+    """A flipped bit in the scan's copy is reported once with the key, and the entry still
+    closes with its own count and grains."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 100)
+    await harness.retire_grain(0, settle=1)
+    keys = [(ERR_CORRECTABLE, UNIT_FAR, 1), (ERR_UNCORRECTABLE, UNIT_FAR, 2)]
+    await harness.events([keys[0] + (50, 0x1111), keys[1] + (50, 0x2222),
+                          keys[1] + (51, 0x3333)])
+    await ClockCycles(dut.clk_i, 8)
+
+    # Flip one bit of the first key's copy and two bits of the second's, just after the scan
+    # has read them, so that the next pass finds them
+    for key, bits in zip(keys, ((3,), (4, 20))):
+        index = log_key(*key, MAX_BEAMS)
+        await wait_scan_past(dut, index)
+        await FallingEdge(dut.clk_i)
+        word = copy_word(dut, index)
+        flipped = value(word)
+        for bit in bits:
+            flipped ^= 1 << bit
+        word.value = flipped
+        dut._log.info("flipped bits %s of the copy of store entry %d", bits, index)
+
+    # Let the scan pass every key three more times before reading the log
+    await ClockCycles(dut.clk_i, 3 * STORE_DEPTH + 64)
+    got = await harness.read_log()
+    index = [log_key(*key, MAX_BEAMS) for key in keys]
+    want = [{"key": (ERR_SCRUB_CORRECTABLE, UNIT_CTRL, 0), "first": index[0], "last": index[0],
+             "count": 1, "detail": RAM_COPY},
+            {"key": (ERR_SCRUB_UNCORRECTABLE, UNIT_CTRL, 0), "first": index[1],
+             "last": index[1], "count": 1, "detail": RAM_COPY}]
+    assert sorted(got, key=str) == sorted(want, key=str), f"copy reports {got}"
+    dut._log.info("each damaged copy word reported once after three passes")
+
+    await harness.retire_grain(60)
+    got = await harness.read_log()
+    want = [{"key": keys[0], "first": 50, "last": 50, "count": 1, "detail": 0x1111},
+            {"key": keys[1], "first": 50, "last": 51, "count": 2, "detail": 0x2222}]
+    assert sorted(got, key=str) == sorted(want, key=str), f"entries after repair {got}"
+    assert await apb.reg_read("LOG_OVERFLOW") == 0
+    dut._log.info("both entries closed whole after their copies were rewritten")
+
+
+@cocotb.test()
+async def log_close_waits_for_room(dut):
+    """LOG_CLOSE with the log queue full stays busy, loses nothing and completes once you pop."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 100)
+    await harness.retire_grain(0, settle=1)
+    kept = [(ERR_CORRECTABLE, UNIT_MEM, beam) for beam in range(MAX_BEAMS)]
+    await harness.events([key + (20, beam) for beam, key in enumerate(kept)])
+
+    # Fill the queue with entries of a pair that the store does not keep
+    single = (13, UNIT_FAR, 1)
+    await harness.events([single + (30 + n, n) for n in range(LOG_DEPTH)])
+    await ClockCycles(dut.clk_i, 8)
+    assert await apb.reg_read("LOG_LEVEL") == LOG_DEPTH
+
+    await apb.reg_write("LOG_CLOSE", 1)
+    for check in range(4):
+        await ClockCycles(dut.clk_i, 2 * STORE_DEPTH)
+        assert await apb.reg_read("LOG_CLOSE") == 1, "LOG_CLOSE ended with the queue full"
+    assert await apb.reg_read("LOG_LEVEL") == LOG_DEPTH
+    assert await apb.reg_read("LOG_OVERFLOW") == 0, "an entry was lost while the queue was full"
+    dut._log.info("LOG_CLOSE held for %d cycles with the queue full", 8 * STORE_DEPTH)
+
+    # Pop a few entries and poll until the command completes
+    for _ in range(8):
+        await apb.reg_write("LOG_POP", 0)
+    for reads in range(1, 200):
+        if not await apb.reg_read("LOG_CLOSE"):
+            break
+    else:
+        raise AssertionError("LOG_CLOSE never completed after room appeared")
+    got = await harness.read_log()
+    closed = [entry for entry in got if entry["key"] != single]
+    assert sorted(closed, key=str) == sorted(
+        [{"key": key, "first": 20, "last": 20, "count": 1, "detail": beam}
+         for beam, key in enumerate(kept)], key=str), f"closed entries {closed}"
+    assert len(got) == LOG_DEPTH - 8 + len(kept)
+    assert await apb.reg_read("LOG_OVERFLOW") == 0
+    dut._log.info("LOG_CLOSE completed %d status reads after room appeared", reads)
+
+
+@cocotb.test()
+async def log_far_history_span(dut):
+    """A far-engine read error in nsp_mem is logged with a span of D x 2^level / 8 grains."""
+    harness = await setup(dut)
+    apb = harness.apb
+    model = BeamModel(MAX_BEAMS)
+    await apb.reg_write("LOG_SPAN_MAX", 0xFFFF)
+    client_far, client_boxcar = 0, 1
+    for delay_log2, grain in ((6, 16), (7, 32)):
+        await configure(harness, model, 0, grain, delay_log2)
+        await harness.retire_grain(grain, settle=1)
+        base = 100 * delay_log2
+        events = [(ERR_UNCORRECTABLE, UNIT_MEM, 1, base, 1 | client_far << 12 | 0 << 14),
+                  (ERR_READ_RESPONSE, UNIT_MEM, 2, base, 2 << 7 | client_far << 12 | 1 << 14),
+                  (ERR_UNCORRECTABLE, UNIT_MEM, 3, base, 4 | client_far << 12 | 2 << 14),
+                  (ERR_UNCORRECTABLE, UNIT_MEM, 0, base, 1 | client_boxcar << 12 | 2 << 14),
+                  (ERR_CORRECTABLE, UNIT_MEM, 3, base, 1 | client_far << 12 | 2 << 14)]
+        await harness.events(events)
+        await harness.retire_grain(base + 1000)
+        got = await harness.read_log()
+        delay = 1 << delay_log2
+        want = [{"key": event[:3], "first": base, "count": 1, "detail": event[4],
+                 "last": base + (delay << (event[4] >> 14)) // 8 if n < 3 else base}
+                for n, event in enumerate(events)]
+        assert sorted(got, key=str) == sorted(want, key=str), f"D = {delay}: log {got}"
+        dut._log.info("D = %d: far read errors span %s grains", delay,
+                      [entry["last"] - entry["first"] for entry in want[:3]])
 
 
 @cocotb.test()
@@ -754,6 +887,52 @@ async def log_retired_grain_idle(dut):
 
 
 @cocotb.test()
+async def log_retired_grain_pending(dut):
+    """With no item in flight, an item that ingest still holds keeps open every entry that its
+    events can extend, here one round behind ingest's grain counter."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 0xFFFF)
+    assert not any(harness.inflight)
+    epoch = value(dut.epoch_o)
+    for span_code, span_grains in ((0, 1), (1, 2)):
+        if span_code:
+            await apb.reg_write("MODE", 2 | (6 << 4) | (6 << 8) | (span_code << 12))
+            await harness.commit(harness.grain, load_plan=False)
+            epoch = value(dut.epoch_o)
+        base = 100 * (span_code + 1)
+        held = base + span_grains - 1
+        start = base
+        reach = (ERR_CORRECTABLE, UNIT_BOXCAR, 1)
+        behind = (ERR_CORRECTABLE, UNIT_BOXCAR, 2)
+        await harness.set_grain(start - 20)
+        await harness.events([reach + (start - 1, 1), behind + (start - 2, 2)])
+
+        # Ingest's counter moves a round on while the item of grain `held` waits in its queue
+        await FallingEdge(dut.clk_i)
+        dut.pending_i.value = 4 | epoch
+        dut.pending_grain_i.value = held
+        await harness.set_grain(start + span_grains)
+        await ClockCycles(dut.clk_i, 2 * STORE_DEPTH)
+        got = await harness.read_log()
+        assert [entry["key"] for entry in got] == [behind], \
+            f"{8 * span_grains}-sample span, item of grain {held} held: log {got}"
+
+        # An event at the first grain of the held item's span extends the entry that ends one
+        # grain before it
+        await harness.events([reach + (start, 3)])
+        await FallingEdge(dut.clk_i)
+        dut.pending_i.value = 0
+        await harness.set_grain(start + 3)
+        await ClockCycles(dut.clk_i, 2 * STORE_DEPTH)
+        got = await harness.read_log()
+        assert got == [{"key": reach, "first": start - 1, "last": start, "count": 2, "detail": 1}], \
+            f"{8 * span_grains}-sample span: log after the held item {got}"
+        dut._log.info("%d-sample span: the held item of grain %d kept its entry open",
+                      8 * span_grains, held)
+
+
+@cocotb.test()
 async def log_ingest_drops_counted(dut):
     """Events that ingest's holders drop add to LOG_OVERFLOW and raise its interrupt."""
     harness = await setup(dut)
@@ -848,9 +1027,8 @@ async def scrub_repairs_mask_word(dut):
     await ClockCycles(dut.clk_i, 2 * NUM_SCRUB_TARGETS * 3 * 32 + 200)
     await harness.retire_grain(10)
     entries = await harness.read_log()
-    detail = (2 << 14) | (ram << 12) | word
-    assert entries == [{"key": (ERR_SCRUB_CORRECTABLE, UNIT_CTRL, 0), "first": 0, "last": 0,
-                        "count": 1, "detail": detail}], f"log {entries}"
+    assert entries == [{"key": (ERR_SCRUB_CORRECTABLE, UNIT_CTRL, 0), "first": word,
+                        "last": word, "count": 1, "detail": RAM_MASK + ram}], f"log {entries}"
 
     # The next pass finds the word clean
     await harness.retire_grain(0, settle=1)

@@ -364,7 +364,9 @@ async def scrub_pass(dut):
 
 
 def scrub_finds(events):
-    return [(event["kind"], event["unit"], event["beam"], event["detail"]) for event in events]
+    """Scrub finds as (kind, unit, beam, word address, RAM number)."""
+    return [(event["kind"], event["unit"], event["beam"], event["grain"], event["detail"])
+            for event in events]
 
 
 @cocotb.test()
@@ -390,11 +392,11 @@ async def rfi_scrub_span_buffers(dut):
     dut._log.info("planted bit %d in buffer 0 word %d and bits %s in buffer 1 word %d",
                   SINGLE_BIT, SINGLE_WORD, DOUBLE_BITS, DOUBLE_WORD)
 
-    # Expect one find of each in the first pass, RAM numbers after the 32 lanes modulo 32
+    # Expect one find of each in the first pass, with the span buffers numbered after the lanes
     corrected = (PACKAGE.constants["ErrScrubCorrectable"], PACKAGE.constants["UnitRfi"], 0,
-                 (0 << 11) | SINGLE_WORD)
+                 SINGLE_WORD, LANES)
     uncorrectable = (PACKAGE.constants["ErrScrubUncorrectable"], PACKAGE.constants["UnitRfi"], 0,
-                     (1 << 11) | DOUBLE_WORD)
+                     DOUBLE_WORD, LANES + 1)
     grants = await scrub_pass(dut)
     assert grants == SCRUB_WORDS, f"first pass took {grants} grants, expected {SCRUB_WORDS}"
     assert scrub_finds(events) == [corrected, uncorrectable], \
@@ -495,7 +497,7 @@ async def rfi_scrub_meets_fill(dut):
     await driver
     check(dut, bench.output, expected)
     corrected = (PACKAGE.constants["ErrScrubCorrectable"], PACKAGE.constants["UnitRfi"], 0,
-                 RACE_WORD)
+                 RACE_WORD, LANES)
     assert scrub_finds(events) == [corrected], f"finds {scrub_finds(events)}, expected {corrected}"
     dut._log.info("the write-back gave way to the fill and the span matches the model")
 
