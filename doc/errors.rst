@@ -20,11 +20,50 @@ eight-event queue. An event that finds its source's holder still full is
 dropped and added to ``LOG_OVERFLOW``, so no event is lost uncounted. Ingest's packet and tile events (``ErrCrc``, ``ErrHeader``,
 ``ErrLength``, ``ErrSeqJump``, ``ErrDuplicate``, ``ErrLate`` and ``ErrGap``)
 cover every grain of the packet span, so their span is P/8 - 1. Every other
-event covers one grain.
+event covers one grain, except the far-history read errors below.
 
 A RAM error that a functional read finds is logged with the beam and grain of
-the work item that read the word. An error that a scrub read finds is logged
-with beam 0 and the grain of the item that the unit was handling.
+the work item that read the word. An error that a scrub read finds belongs to
+no item. It is reported with beam 0, the word address in the grain field and
+the RAM number in the detail, as *On-chip memories* describes.
+
+Far-history read errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The far stages store merged rows in external memory as history, and later
+items of the same beam and level read them back at lags of up to the largest
+row. A far-history word that reads as poisoned therefore changes the item that
+read it and every later item of its beam and level whose rows reach back to
+it. nsp_ctrl widens the span of such an event as it takes it, so the log entry
+covers every grain whose output the word can change.
+
+The widening applies to ``ErrUncorrectable`` and ``ErrReadResponse`` events of
+nsp_mem whose detail names the far engine (client 0 in bits 13:12). With
+level L in detail bits 15:14 and D the largest base sweep among the
+configurations of the current epoch and every epoch with items in flight, the
+span is D x 2^L / 8 grains, which is the largest lag of the final rows at
+that level counted in grains of 8 input samples. The entry therefore covers
+grains g to g + D x 2^L / 8 for an event of grain g. nsp_mem itself reports a
+span of zero, and every other event of nsp_mem keeps its span.
+
+.. list-table:: Span of a far-history read error
+   :header-rows: 1
+   :widths: 30 23 23 24
+
+   * - D
+     - Level 0
+     - Level 1
+     - Level 2
+   * - 64 (smallest)
+     - 8 grains
+     - 16 grains
+     - 32 grains
+   * - 4,096 (top size)
+     - 512 grains
+     - 1,024 grains
+     - 2,048 grains
+
+Corrected far-history words change no output and keep a span of zero.
 
 .. list-table:: Details of SRAM errors found by functional reads
    :header-rows: 1
@@ -100,13 +139,13 @@ with beam 0 and the grain of the item that the unit was handling.
      - Counted in ``LOG_OVERFLOW`` with an interrupt. Never queued.
    * - ``ErrScrubCorrectable``
      - scrub
-     - Word corrected and written back. Logged with beam 0 and the RAM and
-       word in the detail.
+     - Word corrected and written back. Logged with beam 0, the word address
+       as grain and the RAM number as detail.
    * - ``ErrScrubUncorrectable``
      - scrub
-     - Word stays poisoned until it is next written. Logged with beam 0. It
-       counts toward no beam, because the scrub does not know whose data
-       the word holds.
+     - Word stays poisoned until it is next written. Logged like
+       ``ErrScrubCorrectable``. It counts toward no beam, because the scrub
+       does not know whose data the word holds.
 
 Errors of the control unit's own RAMs are logged with unit ``UnitCtrl`` and
 never count toward a beam's ``ERR_LIMIT``.
@@ -131,17 +170,26 @@ when:
   any more,
 * you write ``LOG_CLOSE``, which closes every open entry.
 
+Scrub finds are not coalesced. Each one is pushed at once as an entry of its
+own with a count of one, because it carries its own word address.
+
 The retired grain is the first grain of the packet span of the latest item to
 leave nsp_cluster, taken with the packet span of that item's epoch. With a
 packet span of 8 it is the item's own grain. Within a packet span of 16 or 32
 samples the items go beam by beam and their grain steps back at each beam
-change, but the first grain of their span does not. While no item is in
-flight between ingest and the end of nsp_cluster, the retired grain follows
-ingest's grain counter instead and is one less than the first grain of
-ingest's latest round, as long as that is later than the retired grain
-already held. So entries keep closing while every beam is quarantined or off,
-and the entries of a run's last grains close once ingest's rounds pass them.
-When input stops altogether, write ``LOG_CLOSE`` to close the rest.
+change, but the first grain of their span does not.
+
+While no item is in flight between ingest and the end of nsp_cluster, the
+retired grain follows ingest instead, as long as that moves it forward.
+Ingest gives the epoch and grain of the oldest item that it holds and has not
+yet issued. The retired grain is then the first grain of that item's packet
+span. When ingest holds no item, every round before its latest one has been
+issued, and the retired grain is one less than the first grain of the latest
+round. No event can therefore extend an entry that the retired grain has
+closed, however far ingest's grain counter runs ahead of the items it still
+holds. Entries keep closing while every beam is quarantined or off, and the
+entries of a run's last grains close once ingest's rounds pass them. When
+input stops altogether, write ``LOG_CLOSE`` to close the rest.
 
 Each detected error therefore lies in exactly one entry, and the entries of
 one key appear in grain order. The order between keys depends on timing.
@@ -153,9 +201,9 @@ The open entries sit in an SRAM with SECDED that holds one entry for every key
 that can be open at once, so an event finds its entry by address and no
 search is needed. The pairs of kind and unit that report against a beam each
 own one entry per beam of the build, at key p x MaxBeams + beam for pair p of
-the first table below. The pairs that report with beam 0 only own one entry
-each after them, at key 32 x MaxBeams + q for pair q of the second table.
-Key 0 is the first pair's entry for beam 0.
+the first table below. The two pairs that report with beam 0 only own one
+entry each after them, at key 32 x MaxBeams + q for pair q of the second
+table. Key 0 is the first pair's entry for beam 0.
 
 .. list-table:: Pairs with one entry per beam
    :header-rows: 1
@@ -195,13 +243,8 @@ Key 0 is the first pair's entry for beam 0.
 
    * - Pair
      - Kind and unit
-   * - 0 to 3
-     - ``ErrCorrectable``, ``ErrUncorrectable``, ``ErrScrubCorrectable`` and
-       ``ErrScrubUncorrectable`` of nsp_ctrl
-   * - 4 to 17
-     - ``ErrScrubCorrectable`` then ``ErrScrubUncorrectable`` of ingest,
-       nsp_rfi, nsp_ladder, nsp_fdmt_near, nsp_fdmt_far, nsp_cluster and
-       nsp_boxcar, in that order
+   * - 0 and 1
+     - ``ErrCorrectable`` and ``ErrUncorrectable`` of nsp_ctrl
 
 .. list-table:: Store size
    :header-rows: 1
@@ -211,19 +254,20 @@ Key 0 is the first pair's entry for beam 0.
      - Entries
      - Storage
    * - Reduced (4 beams)
-     - 146
-     - 146 words of 144 bits in six fakeregfile_128x64 macros, and the scan's
-       copy of 146 words of 72 bits
+     - 130
+     - 130 words of 144 bits in six fakeregfile_128x64 macros, the same again
+       for the scan's copy, and 130 closed flags
    * - Full (256 beams)
-     - 8,210
-     - 8,210 words of 144 bits, about 1.2 Mbit, and the scan's copy of 8,210
-       words of 72 bits, about 0.6 Mbit
+     - 8,194
+     - 8,194 words of 144 bits, about 1.2 Mbit, the same again for the scan's
+       copy, and 8,194 closed flags
 
 An entry holds its first and last grain, its span limit (the first grain plus
 ``LOG_SPAN_MAX`` minus one, fixed when it opens), its count and its detail,
-128 bits in two SECDED words. A count of zero marks the entry empty. The key
-gives the kind, unit and beam. Because every key has its own entry, nothing
-is pushed early and a key never has two open entries.
+128 bits in two SECDED words. A count of zero marks the entry empty, and so
+does a set closed flag (see *Closing scan*). The key gives the kind, unit and
+beam. Because every key has its own entry, nothing is pushed early and a key
+never has two open entries.
 
 An event whose pair is in neither table, or that gives a beam other than 0
 for a pair of the second table, is not kept. It is pushed at once as an entry
@@ -242,63 +286,114 @@ Closing scan
 ~~~~~~~~~~~~
 
 An event applies the first two rules itself. The closing scan applies the
-third rule and the ``LOG_CLOSE`` command. It reads a copy of every key's open
-flag and last grain, kept in a RAM of its own that the event pipeline writes
-with every entry it writes back. The scan reads one key in every cycle on the
-copy's own read port, in key order, and sends each key whose copy shows a
-closed entry to an eight-key close queue. A close queue entry enters the event
-pipeline in a cycle without an event, reads the whole entry and pushes it if
-it is still closed. So the scan never takes a cycle from the events.
+third rule and the ``LOG_CLOSE`` command, and it does so beside the events.
+It reads a copy of every entry, kept in a RAM of its own that the event
+pipeline writes with every entry it writes back, on the copy's own read port.
+The scan reads one key in every cycle, in key order, and never stops once the
+store is initialized, so it comes back to every key once per pass of
+``LogStoreDepth`` cycles (130 in the reduced build, 8,194 in the full build).
 
-A closed entry waits for one pass of the scan, at most the store size in
-cycles (146 in the reduced build, 8,210 in the full build), and then for the
-keys ahead of it in the close queue and for a cycle without an event. While
-events arrive in every cycle, it waits until they pause. The scan stops while
-the close queue has no room for the keys its reads in flight may send. An
-entry also stays open while the log queue has no room for it, and the next
-pass finds it again. An event of the key that meets a closed entry before the
-scan does pushes that entry itself and opens a new one.
+A key whose copy shows an open entry that the retired grain has passed by two
+(or that is full, or that ``LOG_CLOSE`` is closing) is pushed from the copy
+straight to the log queue, and the key's closed flag is set. The closed flags
+are flops, one per key. An event or visit that reads a key whose flag is set
+takes the entry as empty, and every write-back of the key clears the flag. So
+the scan closes an entry without a write to the entry RAM, whose write port
+the events may use in every cycle.
 
-A write to ``LOG_CLOSE`` starts a pass from the first key in which every open
-entry is sent to the close queue. ``LOG_CLOSE`` reads 1 until the pass has
-ended and the close queue is empty. An entry that finds the log queue full in
-that pass stays open, so pop the log and write ``LOG_CLOSE`` again if
-``LOG_LEVEL`` reached 64. Events that arrive during the pass open new entries
-as usual.
+The scan leaves a key alone in a pass when the event pipeline is updating it
+or has written it since the copy was read, because the copy may then be
+stale. An event that meets an entry that the retired grain has closed pushes
+that entry itself, and the next pass finds the rest.
+The scan also leaves a key alone while the log queue has room for fewer than
+four entries, and finds it again in a later pass.
 
-The patrol scrub of the store uses the same free cycles. The scrub's store
-target is granted in a cycle without an event and with an empty close queue,
-reads the next key's entry, corrects a single-bit error and writes the entry
-back.
+This gives the bound below. It holds while events arrive in every cycle,
+because the scan uses neither the entry RAM nor a cycle of the events.
+
+.. list-table:: Closing bound
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Bound
+   * - An entry that the retired grain has closed
+     - Reaches the log queue within ``LogStoreDepth`` + 8 cycles of the cycle
+       in which the item that closes it leaves nsp_cluster (138 cycles in the
+       reduced build, 8,202 in the full build).
+   * - Exceptions
+     - The bound starts again at an event of the entry's key (that event
+       pushes a closed entry itself), while the log queue has room for fewer
+       than four entries, and while the entry's copy word holds an
+       uncorrectable error (see *Store word errors*).
+
+Assertions check in every cycle that the scan has read the next key in order,
+and that it never sets a closed flag for a key that the event pipeline is
+writing.
+
+Closing every entry
+~~~~~~~~~~~~~~~~~~~
+
+A write to ``LOG_CLOSE`` starts a pass from the first key in which every
+open entry is pushed, and ``LOG_CLOSE`` reads 1 until the command is
+complete. Events that arrive during the pass open new entries as usual. An
+event of a key that the pass has not reached yet joins the entry that the pass
+pushes.
+
+When the pass leaves an open entry behind, because the log queue had room for
+fewer than four entries or because an event was updating the key, the
+command stays busy and starts another pass once the queue has room. It
+completes with the first pass that leaves nothing behind. So the command
+never loses an entry to a full queue. It waits until you pop the queue, and
+``LOG_CLOSE`` reads 1 until then. Poll ``LOG_CLOSE`` and pop the log while it
+reads 1. A key that receives an event in every cycle is closed once its
+events pause.
+
+Store visits
+~~~~~~~~~~~~
+
+The patrol scrub of the store and the repair of damaged copy words use
+visits. A visit enters the event pipeline in a cycle without an event, reads
+the whole entry, corrects a single-bit error, pushes the entry if it is
+closed and the queue has room, and writes the entry back, which also rewrites
+its copy. Repairs go first, and the scrub's store target is granted only in a
+cycle without an event and without a repair waiting.
 
 Store word errors
 ~~~~~~~~~~~~~~~~~
 
-A correctable error in a store word is corrected and the entry written back.
-An uncorrectable error loses the entry. The store writes an empty entry in
-its place, and an event that found it opens a new entry. The loss is never
-silent. It is logged as ``ErrUncorrectable`` when an event found the word and
-as ``ErrScrubUncorrectable`` when the scrub or a close visit did, with unit
-``UnitCtrl``, beam 0, table 3 in detail bits 15:14 and the key in the bits
-below, so the counts of those entries add up to the number of store words
-lost. Correctable errors are logged the same way as ``ErrCorrectable`` and ``ErrScrubCorrectable``. A word error in
-the scan's copy sends the key to the close queue, and the visit rewrites the
-copy from the entry. It is not logged, because the copy holds nothing that
-the entry does not.
+A correctable error in an entry word is corrected and the entry written back.
+An uncorrectable error loses the entry. The store writes an empty entry in its
+place, and an event that found it opens a new entry. The loss is never
+silent. It is logged as ``ErrUncorrectable`` when an event found the word,
+with unit ``UnitCtrl``, beam 0, table 3 in detail bits 15:14 and the key in
+the bits below, so the counts of those entries add up to the number of store
+words lost. A visit that finds it logs a scrub find (``ErrScrubUncorrectable``)
+of RAM 7 with the key as word address. Correctable errors are logged the same
+way as ``ErrCorrectable`` and ``ErrScrubCorrectable``.
+
+A word error in the scan's copy is logged once, as a scrub find of RAM 8 with
+the key as word address. The scan keeps the keys of up to four damaged copy
+words until a visit has rewritten them, and a key that it already keeps is not
+logged again. A damaged word found while four keys are kept is logged in a
+later pass. A correctable copy word still closes its entry on time, from the
+corrected data. An entry whose copy word is uncorrectable closes only after its
+visit, which needs a cycle without an event.
 
 Log queue
 ~~~~~~~~~
 
-The queue holds 64 entries and is read through the log registers. An entry
+The queue holds 64 entries and is read through the log registers. It takes a
+push from the scan and one from the event pipeline in the same cycle. An entry
 that an event pushes while the queue is full is lost, its event count is
 added to ``LOG_OVERFLOW`` and the log-overflow interrupt is raised. Events
 dropped in ingest's holders and internal events lost while one of their own
 kind waits are added and raise the interrupt the same way. The count of a
 lost entry follows the lost push by one cycle, so you see it one cycle after
 the entry would have reached the queue, and a drop in ingest reaches the
-count within four cycles. A clear of ``LOG_OVERFLOW`` in that cycle
-leaves the late count in the register. The log-not-empty interrupt is raised
-while the queue holds an entry.
+count within four cycles. A clear of ``LOG_OVERFLOW`` in that cycle leaves
+the late count in the register. The log-not-empty interrupt is raised while
+the queue holds an entry.
 
 Beam states
 -----------
@@ -475,21 +570,20 @@ word of every SECDED RAM it owns, one word per grant. A request left waiting
 does not hold back the other targets. Each target has at most one step
 outstanding, and its next step comes one rotation later.
 
-.. list-table:: Scrub groups of the units
+.. list-table:: Scrub groups and RAM numbers
    :header-rows: 1
    :widths: 18 52 30
 
    * - Group
      - RAMs in walk order
-     - RAM number in the detail
+     - RAM number
    * - ingest
      - Payload store, 8 banks of 64-bit words, the four banks of the lower
        half sample first
      - Bank 0 to 7
    * - nsp_rfi
      - Channel state, one RAM per lane, then span buffer 0 and span buffer 1
-     - Lane 0 to 31, then 0 and 1 again for the span buffers, because the
-       field holds 32 numbers
+     - Lane 0 to 31, then 32 and 33
    * - nsp_ladder
      - Level-1 buffer, then level-2 buffer
      - 0 and 1
@@ -504,10 +598,21 @@ outstanding, and its next step comes one rotation later.
    * - nsp_cluster
      - Table banks 0 to 3
      - Bank 0 to 3
+   * - nsp_boxcar
+     - State records of levels 0, 1 and 2
+     - Level 0 to 2
+   * - nsp_ctrl
+     - Plan bank 0 halves 0 and 1, plan bank 1 halves 0 and 1, host mask
+       RAMs (shadow, bank 0, bank 1), the log's open-entry store, then the
+       scan's copy of it
+     - 0 to 3, 4 to 6, 7, 8
 
-The detail of a scrub find holds the RAM number in bits 15:11 and the low 11
-bits of the word address in bits 10:0, so for a RAM deeper than 2,048 words
-it gives the word address modulo 2,048.
+A scrub find gives the whole word address of the word in the event's grain
+field, and the RAM number in the detail, so every RAM of a unit has its own
+number and every word its own address. The log entry of a find therefore
+shows the word address as both its first and its last grain, and the RAM
+number as its detail. nsp_ctrl reports the scan's copy errors of
+*Store word errors* in the same form.
 
 A unit keeps one scrub read in flight and takes a scrub step only while it
 has room to queue what the read may find, so a scrub find is never lost.
@@ -520,8 +625,9 @@ scrub, so a scrub read takes only a cycle that no functional access wanted. A
 RAM whose port is busy in every cycle is therefore not scrubbed while it is
 busy. The group reports an error that a scrub read finds (the wrapper reports
 it without read data) as ``ErrScrubCorrectable`` or
-``ErrScrubUncorrectable`` with beam 0. An uncorrectable word is reported
-once per read that finds it and stays poisoned until it is next written.
+``ErrScrubUncorrectable`` with beam 0, the word address and the RAM number.
+An uncorrectable word is reported once per read that finds it and stays
+poisoned until it is next written.
 
 After reset, the initialization sequencer writes a valid codeword to every
 SRAM word, because power-up contents would read as errors.

@@ -365,13 +365,21 @@ Requests that meet
    * - A log entry closed while the log queue is full
      - An entry pushed by a new event is lost and its events are added to
        ``LOG_OVERFLOW``. An entry closed by the scan or by ``LOG_CLOSE``
-       stays open until there is room.
-   * - An error event and a close visit of one log key
-     - The event goes first. The visit reads the entry as the event left it
-       and pushes it only if the retired grain still closes it.
+       stays open until the queue has room for four entries.
+   * - An error event and the closing scan on one log key
+     - The event goes first. The scan skips a key that the event pipeline
+       is updating or has written since the scan read its copy, and the
+       event pushes the entry itself if the retired grain has closed it.
+   * - A push from the scan and a push from an event in one cycle
+     - Both are queued, the scan's entry first.
    * - ``LOG_CLOSE`` and error events of a key that it is closing
-     - An event taken before the pass visits the key joins the entry that
+     - An event taken before the pass reaches the key joins the entry that
        the pass pushes. A later event opens a new entry.
+   * - ``LOG_CLOSE`` with the log queue full
+     - The command waits, ``LOG_CLOSE`` reads 1, and every open entry
+       reaches the queue once you pop it. No entry is lost.
+   * - A scrub find and another scrub find of the same word
+     - Each find is logged as an entry of its own.
 
 Reset and initialization
 ************************

@@ -323,17 +323,17 @@ ignore writes.
      - LOG_WORD1
      - RO
      - 0
-     - Head entry. 31:0 first grain.
+     - Head entry. 31:0 first grain, or the word address of a scrub find.
    * - 0x0EC
      - LOG_WORD2
      - RO
      - 0
-     - Head entry. 31:0 last grain.
+     - Head entry. 31:0 last grain, or the word address of a scrub find.
    * - 0x0F0
      - LOG_WORD3
      - RO
      - 0
-     - Head entry. 15:0 detail, 31:16 event count.
+     - Head entry. 15:0 detail (the RAM number of a scrub find), 31:16 event count.
    * - 0x0F4
      - LOG_POP
      - WO
@@ -348,7 +348,8 @@ ignore writes.
      - LOG_CLOSE
      - W1S
      - 0
-     - 0 writing a one closes every open log entry. Reads 1 until the closing pass has ended.
+     - 0 writing a one closes every open log entry. Reads 1 until every entry has reached the
+       queue, which waits while the queue is full.
    * - 0x100
      - PLAN_ADDRESS
      - RW
@@ -611,12 +612,25 @@ The error log queue holds 64 coalesced entries, built as *Errors, beam states an
 describes. LOG_WORD0 to LOG_WORD3 show the oldest entry, and LOG_POP removes it. LOG_OVERFLOW
 counts the events of entries lost to a full queue and the events dropped before they reached the
 log, in ingest's event holders or while an internal event of the same kind waited. Write LOG_CLOSE
-at the end of a run to push the entries that are still open, and read the queue once LOG_CLOSE
-reads 0. Errors found in the control unit's own RAMs are
-logged with unit 9 (ctrl), beam 0 and the grain at which they were found. Their detail holds the
-table in bits 15:14 (0 plan bank 0, 1 plan bank 1, 2 host mask, 3 the log's open-entry store)
-and the word address or store key in the low bits. For the host mask, bits 13:12 name the RAM (0 shadow, 1 bank 0, 2 bank 1). Such an error
-found by the patrol scrub has kind 18 or 19 instead of 8 or 9.
+at the end of a run to push the entries that are still open, and pop the queue while LOG_CLOSE
+reads 1. The command completes once every open entry has reached the queue, so with a full queue it
+waits for your pops and loses nothing.
+
+A scrub find (kind 18 or 19) is never coalesced. Its entry gives the word address in LOG_WORD1 and
+LOG_WORD2 and the RAM number in the detail, with the numbers of *Errors, beam states and
+configuration*. The control unit's own RAMs are numbered 0 to 3 for the plan bank halves, 4 to 6
+for the host mask RAMs (shadow, bank 0, bank 1), 7 for the log's open-entry store and 8 for the
+closing scan's copy of it.
+
+An error that a functional read finds in the control unit's own RAMs is logged with unit 9 (ctrl),
+beam 0, kind 8 or 9 and the grain at which it was found. Its detail holds the table in bits 15:14
+(0 plan bank 0, 1 plan bank 1, 2 host mask, 3 the log's open-entry store) and the word address or
+store key in the low bits. For the host mask, bits 13:12 name the RAM (0 shadow, 1 bank 0, 2 bank
+1).
+
+A read error of the far engine's history in nsp_mem (kind 9 or 10, unit 5, client 0 in detail bits
+13:12) is logged with a span of D x 2^level / 8 grains, as *Errors, beam states and configuration*
+describes.
 
 Unit ports of the control unit
 ------------------------------
@@ -689,6 +703,11 @@ valid to the cycle in which the answer is valid.
      - Grain of the latest item to leave nsp_cluster, valid the cycle after its retire_i pulse.
        The control unit rounds it down to the item's packet span to form the retired grain that
        *Errors, beam states and configuration* defines.
+   * - pending_i, pending_grain_i
+     - in
+     - epoch_pulse_t and grain of the oldest item that ingest holds and has not issued, with valid
+       low when it holds none. While no item is in flight the control unit takes the first grain
+       of that item's packet span as the retired grain.
    * - event_lost_i
      - in
      - Running count of the events that ingest's event holders dropped, saturating at

@@ -89,14 +89,19 @@ Tests
      - present
    * - ``test_fault[log_coalescing_random]``, ``[log_queue_overflow]``,
        ``[log_every_key]``, ``[log_events_every_cycle]``,
-       ``[log_store_word_errors]``, ``[log_close_command]``,
-       ``[log_retired_grain_exact]``, ``[log_retired_grain_idle]``,
+       ``[log_store_word_errors]``, ``[log_copy_word_errors]``,
+       ``[log_close_command]``, ``[log_close_waits_for_room]``,
+       ``[log_far_history_span]``, ``[log_retired_grain_exact]``,
+       ``[log_retired_grain_idle]``, ``[log_retired_grain_pending]``,
        ``[log_ingest_drops_counted]``
      - Coalescing, closing rules, every key of the store open at once, an
-       event taken in every cycle with closed entries queued once the events
-       pause, store word errors, ``LOG_CLOSE``, the retired grain at packet
-       spans of 8, 16 and 32 and with no item in flight, and a full queue and
-       ingest's dropped events in ``LOG_OVERFLOW``
+       event taken in every cycle with closed entries queued within the
+       closing bound meanwhile, store and copy word errors each logged once,
+       ``LOG_CLOSE`` and ``LOG_CLOSE`` with a full queue, the far-history
+       span at two values of D, the retired grain at packet spans of 8, 16
+       and 32, with no item in flight and with an item that ingest still
+       holds one round behind, and a full queue and ingest's dropped events in
+       ``LOG_OVERFLOW``
      - Error log
      - present
    * - ``test_fault[scrub_pacing]``, ``[scrub_repairs_mask_word]``
