@@ -28,7 +28,7 @@ CLOSE_LIMIT = 20_000
 
 def copy_word(dut, key):
     """The word of the closing scan's copy that holds a key's low 64 code bits."""
-    ram = dut.u_ctrl.u_log.u_store.u_closing_ram
+    ram = dut.u_ctrl.u_log.u_store.u_copy_ram
     try:
         return ram.gen_flops.mem_q[key]
     except AttributeError:
@@ -39,6 +39,19 @@ def copy_word(dut, key):
 def flip(word, bits):
     before = int(word.value)
     word.value = before ^ sum(1 << bit for bit in bits)
+
+
+async def wait_items(run, grain):
+    """Wait until the items of every beam and level of a grain are on the row stream, then for
+    the log to settle."""
+    want = run.config.beams * 3
+
+    def done():
+        return sum(item["header"]["grain"] == grain for item in run.monitor.items) >= want
+
+    await run.bench.watchdog.wait_for(done, f"the items of grain {grain}")
+    await run.bench.clock.cycles(QUIET_CYCLES)
+    run.log.info("items of grain %d seen by cycle %d", grain, run.bench.clock.cycle)
 
 
 async def send_losing(run, sequences, lost_tiles):
@@ -114,7 +127,7 @@ async def close_with_full_queue(dut):
         lost |= {(FAULTED, 0, sequence), (FAULTED, 1, sequence), (HEALTHY, 1, sequence)}
     lost = set(sorted(lost, key=lambda tile: (tile[2], tile[0], tile[1]))[:LOG_DEPTH])
     await send_losing(run, 22, lost)
-    await run.bench.clock.cycles(QUIET_CYCLES)
+    await wait_items(run, 22)
     registers = run.bench.registers
     level = await registers.read("LOG_LEVEL")
     if level != LOG_DEPTH:
@@ -126,7 +139,7 @@ async def close_with_full_queue(dut):
     await registers.write("LOG_SPAN_MAX", 16)
     open_grain = run.sent
     await send_losing(run, 1, {(HEALTHY, 0, open_grain)})
-    await run.bench.clock.cycles(QUIET_CYCLES)
+    await wait_items(run, open_grain)
     problems = []
     overflow = await registers.read("LOG_OVERFLOW")
     if overflow:

@@ -46,7 +46,7 @@ def rams_below(scope, depth=4, path=""):
 def span_buffer(dut, index):
     """nsp_rfi's span buffer RAM of the given index, found by name below the unit."""
     rams = rams_below(dut.u_rfi)
-    spans = sorted((path, ram) for path, ram in rams if "span" in path.lower())
+    spans = sorted((path, ram) for path, ram in rams if path.startswith("gen_buffer"))
     assert len(spans) > index, f"span buffers below u_rfi among {[path for path, _ in rams]}"
     return spans[index]
 
