@@ -25,6 +25,10 @@ POPPED = 8
 CLOSE_POLL = 16
 CLOSE_LIMIT = 20_000
 
+# Release the window soon after the last packet, because a lost tile at its head holds the
+# rounds behind it until later packets or the flush timer move the head on
+FLUSH_TIMEOUT = 3000
+
 
 def copy_word(dut, key):
     """The word of the closing scan's copy that holds a key's low 64 code bits."""
@@ -77,7 +81,7 @@ async def copy_word_errors(dut):
     and two bits of an idle key's copy word. Each damaged copy word is logged once as a scrub
     find of RAM 8 with the key as word address, and the gap entry still closes whole."""
     run = FaultRun(dut, seed=71, grains=8, search=False)
-    await run.start(registers={"SCRUB_INTERVAL": 0})
+    await run.start(registers={"SCRUB_INTERVAL": 0, "FLUSH_TIMEOUT": FLUSH_TIMEOUT})
     gap_grain = 3
     await run.send_until(gap_grain + 2, lose={(FAULTED, gap_grain)})
     await run.bench.clock.cycles(QUIET_CYCLES)
@@ -118,7 +122,8 @@ async def close_with_full_queue(dut):
     lost. Once eight entries are popped, the open entry reaches the queue and the command
     completes."""
     run = FaultRun(dut, seed=73, grains=24, search=False)
-    await run.start(registers={"SCRUB_INTERVAL": 0, "STALL_GRAINS": 0, "LOG_SPAN_MAX": 1})
+    await run.start(registers={"SCRUB_INTERVAL": 0, "STALL_GRAINS": 0, "LOG_SPAN_MAX": 1,
+                               "FLUSH_TIMEOUT": FLUSH_TIMEOUT})
     await run.send_until(1)
 
     # Lose 64 tiles, each an entry of its own with a span limit of one grain
@@ -212,7 +217,8 @@ async def closing_bound(dut):
     within the store depth plus eight cycles (138 in the reduced build) of the cycle in which
     the item that closes it leaves nsp_cluster."""
     run = FaultRun(dut, seed=75, grains=9, search=False)
-    await run.start(registers={"SCRUB_INTERVAL": 0, "LOG_SPAN_MAX": 0xFFFF})
+    await run.start(registers={"SCRUB_INTERVAL": 0, "LOG_SPAN_MAX": 0xFFFF,
+                               "FLUSH_TIMEOUT": FLUSH_TIMEOUT})
     retired = RetireCounter(dut, run.bench.clock)
     retired.start()
     low, high = run.region(HEALTHY)

@@ -12,10 +12,6 @@ NEAREST_COUNT = ("row counts take the high half's count from the item nearest it
 LOST_GRAIN = ("beam 1 level 0 row 1 at the lost grain 2 has count 0, below 8 x 255 valid "
               "samples behind one of its level samples, because the count comes from the "
               "nearest item")
-EVENT_STALL = ("with a single-bit error on every memory read beat of beam 0, the block stops: "
-               "the row stream holds 27 items, the last memory transfer is at cycle 13,528 and the "
-               "watchdog fires at cycle 33,529, before the closing item of grain 6 leaves "
-               "nsp_cluster, so the closing bound cannot be measured")
 FAR_SPAN = (NEAREST_COUNT + ", and nsp_mem logs the poisoned far read of beam 1 with grains 2 "
             "to 2 although the far history carries it into later items")
 
@@ -94,6 +90,5 @@ def test_scrub_word_address_and_ram():
     run_fault("tb_fault_scrub_address", "scrub_word_address_and_ram")
 
 
-@pytest.mark.xfail(strict=True, reason=EVENT_STALL)
 def test_log_closing_bound():
     run_fault("tb_fault_log", "closing_bound")
