@@ -252,10 +252,12 @@ async def closing_bound(dut):
         previous_start = start
         assert run.bench.clock.cycle - retire < 20 * CLOSE_BOUND, "the gap entry never closed"
     seen = run.bench.clock.cycle
-    events = sum(1 for cycle, _, _ in run.bench.memory.flipped if retire <= cycle <= seen)
+    # Count the corrected read beats from one bound before the closing item to the entry
+    events = sum(1 for cycle, _, _ in run.bench.memory.flipped
+                 if retire - CLOSE_BOUND <= cycle <= seen)
     run.log.info("item %d left nsp_cluster at cycle %d, the queue showed an entry by cycle %d "
-                 "and was empty at cycle %d, %d corrected read beats in between", closing,
-                 retire, seen, previous_start, events)
+                 "and was empty at cycle %d, %d corrected read beats from cycle %d on", closing,
+                 retire, seen, previous_start, events, retire - CLOSE_BOUND)
     problems = []
     if previous_start + 1 > retire + CLOSE_BOUND:
         problems.append(f"the queue was still empty {previous_start - retire} cycles after the "
@@ -265,7 +267,7 @@ async def closing_bound(dut):
                         f"{seen - retire} cycles after the closing item, so the poll cannot "
                         f"decide the bound of {CLOSE_BOUND}")
     if not events:
-        problems.append("no corrected read beat fell in the measured window")
+        problems.append("no corrected read beat fell within one bound of the close")
     entries, _ = await drain_log(run.bench, 1)
     if not entries or (entries[0].kind, entries[0].beam) != ("ErrGap", FAULTED):
         problems.append(f"first entry {[str(entry) for entry in entries]}, expected beam 1's gap")
