@@ -424,9 +424,9 @@ Tests
        reports an event on every read beat, while beam 1's gap entry waits
        for its closing grain. The entry reaches the log queue within the
        store depth plus eight cycles of the cycle in which the closing item
-       leaves nsp_cluster, polled through ``LOG_LEVEL``, and corrected beats
-       are read within that bound before the close. Events in every cycle
-       are checked by the control unit's own test.
+       leaves nsp_cluster, polled through ``LOG_LEVEL``. The corrected beats
+       do not reach the cycles just before the close in this run, so events
+       in every cycle are checked by the control unit's own test.
      - Closing bound
      - present
    * - ``test_log_close_with_full_queue``
