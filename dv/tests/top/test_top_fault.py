@@ -6,14 +6,14 @@ import nsp_sim
 from topbuild import HERE, file_list
 
 # Cases that fail today, with the case that shows it
-NEAREST_COUNT = ("row counts take the high half's count from the item nearest its lag, not the "
-                 "larger of the two items the window reads, so at the prime start beam 0 grain 0 "
-                 "level 0 row 6 has count 256 where the model has 512")
-LOST_GRAIN = ("beam 1 level 0 row 1 at the lost grain 2 has count 0, below 8 x 255 valid "
-              "samples behind one of its level samples, because the count comes from the "
-              "nearest item")
-FAR_SPAN = (NEAREST_COUNT + ", and nsp_mem logs the poisoned far read of beam 1 with grains 2 "
-            "to 2 although the far history carries it into later items")
+FAR_COUNT = ("the far stages take the high half's count from the item nearest its lag, not the "
+             "larger of the two items the window reads, so at the prime start beam 0 grain 0 "
+             "level 0 row 6 has count 1024 where the model has 2048")
+LOST_GRAIN = ("beam 1 level 0 row 1 at the lost grain 2 has count 504, below 8 x 255 valid "
+              "samples behind one of its level samples, because the far stages take the high "
+              "half's count from the item nearest its lag")
+FAR_SPAN = (FAR_COUNT + ", so every item of beam 1 differs from the error-free model, also "
+            "before the poisoned read, although its entry covers grains 2 to 18")
 
 
 def run_fault(module, testcase):
