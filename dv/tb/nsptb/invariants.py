@@ -3,6 +3,11 @@
 from collections import Counter, defaultdict
 from dataclasses import dataclass
 
+import numpy as np
+
+from nspmodel.plan import unroll_tracks
+from nspmodel.tracks import row_counts, sum_along_tracks
+
 from .svpackage import nsp_pkg
 
 GROUP_CHANNELS = 32
@@ -83,13 +88,14 @@ async def close_log(bench, poll=16, limit=20000):
     bench.log.info("LOG_CLOSE pass ended at cycle %d", bench.clock.cycle)
 
 
-async def drain_log(bench):
-    """Pop every error log entry and return them with LOG_OVERFLOW."""
+async def drain_log(bench, limit=None):
+    """Pop every error log entry, or the first limit of them, and return them with
+    LOG_OVERFLOW."""
     registers = bench.registers
     kinds = names_of("error_kind_e")
     units = names_of("unit_e")
     entries = []
-    while await registers.read("LOG_LEVEL"):
+    while (limit is None or len(entries) < limit) and await registers.read("LOG_LEVEL"):
         word0 = await registers.read("LOG_WORD0")
         first = await registers.read("LOG_WORD1")
         last = await registers.read("LOG_WORD2")
@@ -121,18 +127,23 @@ def level0_counts(items, beam):
     return total
 
 
-def check_accounting(config, counters, tiles, delivered, items, log):
+def check_accounting(config, counters, tiles, delivered, items, log, lost=None):
     """Every channel-sample of a released tile is passed on or flagged with one cause.
 
     tiles[beam] is the number of tiles the run released and delivered[beam] the
-    channel-samples of the good packets it sent, both from the test's own bookkeeping. The
-    passed-on samples are checked against row 0 of the beam's level-0 items together with the
-    cleaning counters, so a sample that ingest passes on but the transform never sees fails."""
+    channel-samples of the good packets it sent, both from the test's own bookkeeping.
+    lost[beam] is the channel-samples of stored packets that the test made unreadable with an
+    uncorrectable payload word, which ingest counts as rejected. The passed-on samples are
+    checked against row 0 of the beam's level-0 items together with the cleaning counters, so
+    a sample that ingest passes on but the transform never sees fails."""
     problems = []
     tile = GROUP_CHANNELS * config.span
+    lost = lost or {}
     for beam, values in counters.items():
         received = values["CountReceived"]
-        released = tile * received + values["CountFlaggedGap"] + values["CountFlaggedReject"]
+        unreadable = lost.get(beam, 0)
+        released = (tile * received + values["CountFlaggedGap"] + values["CountFlaggedReject"]
+                    - unreadable)
         if released != tile * tiles[beam]:
             problems.append(f"beam {beam}: {released} channel-samples received or flagged, "
                             f"{tile * tiles[beam]} in the {tiles[beam]} tiles released")
@@ -140,16 +151,16 @@ def check_accounting(config, counters, tiles, delivered, items, log):
         if stored != delivered[beam]:
             problems.append(f"beam {beam}: {stored} channel-samples stored by the counters, "
                             f"{delivered[beam]} sent in good packets")
-        passed = stored - values["CountFlaggedOff"] - values["CountFlaggedQuar"]
+        passed = stored - values["CountFlaggedOff"] - values["CountFlaggedQuar"] - unreadable
         seen = level0_counts(items, beam) + values["CountExcised"] + values["CountMasked"]
         if seen != passed:
             problems.append(f"beam {beam}: {passed} channel-samples passed on by ingest, "
                             f"{seen} counted by the transform's row 0 and the cleaning "
                             f"counters")
-        log.info("beam %d accounting: %d tiles, %d received, gap %d, reject %d, short %d, "
-                 "off %d, quarantine %d, passed %d, row 0 plus excised and masked %d", beam,
-                 tiles[beam], received, values["CountFlaggedGap"],
-                 values["CountFlaggedReject"], values["CountFlaggedShort"],
+        log.info("beam %d accounting: %d tiles, %d received, gap %d, reject %d of which %d "
+                 "unreadable, short %d, off %d, quarantine %d, passed %d, row 0 plus excised "
+                 "and masked %d", beam, tiles[beam], received, values["CountFlaggedGap"],
+                 values["CountFlaggedReject"], unreadable, values["CountFlaggedShort"],
                  values["CountFlaggedOff"], values["CountFlaggedQuar"], passed, seen)
     return problems
 
@@ -245,13 +256,108 @@ def delivered_samples(packets):
     return samples
 
 
-async def check_run(bench, config, items, tiles, delivered, injected, ignore=()):
+async def check_run(bench, config, items, tiles, delivered, injected, ignore=(), lost=None):
     """Check the sample accounting, the error log and return every problem found.
 
     The row-stream comparison needs the model's items and is made by the caller with
     compare_rows, because a faulted beam's items are compared separately."""
     counters = await read_counters(bench, config.beams)
-    problems = check_accounting(config, counters, tiles, delivered, items, bench.log)
+    problems = check_accounting(config, counters, tiles, delivered, items, bench.log, lost)
     entries, overflow = await drain_log(bench)
     problems += check_log(entries, overflow, injected, bench.log, ignore)
     return problems, counters, entries
+
+
+def cleaned_record(cleaned, beam):
+    """The cleaned values and weights [channels, samples] of one beam and their first grain."""
+    spans = sorted((first, values, weights) for number, first, values, weights in cleaned
+                   if number == beam)
+    values = np.concatenate([values for _, values, _ in spans], axis=1).astype(np.int64)
+    weights = np.concatenate([weights for _, _, weights in spans], axis=1).astype(np.int64)
+    return spans[0][0], values, weights
+
+
+def level_record(values, weights, level):
+    """Ladder samples and weights of a level from the cleaned level-0 record."""
+    channels = values.shape[0]
+    return (values.reshape(channels, -1, 1 << level).sum(axis=2),
+            weights.reshape(channels, -1, 1 << level).sum(axis=2))
+
+
+def observed_rows(items, beam, level):
+    """{(row, grain): (samples, count)} of the observed items of one beam and level."""
+    rows = {}
+    samples = 8 >> level
+    for item in items:
+        header = item["header"]
+        if header["beam"] == beam and header["level"] == level:
+            for row in item["rows"]:
+                values = [value - (1 << 16) if value >> 15 else value
+                          for value in list(row["sample"])[:samples]]
+                rows[(row["row"], header["grain"])] = (values, row["count"])
+    return rows
+
+
+def check_tracks(plan, cleaned, items, beam, level, log, limit=10):
+    """Each row grain equals the integer sum along its quantized track.
+
+    The expected rows are summed channel by channel along the unrolled tracks of the plan from
+    the model's cleaned samples, and the counts come from the weight plane run row by row, so
+    neither uses the model's transform. The record must start at the beam's prime start, and
+    the far stages must neither shift nor saturate."""
+    first, values, weights = cleaned_record(cleaned, beam)
+    level_values, level_weights = level_record(values, weights, level)
+    samples = 8 >> level
+    seen = observed_rows(items, beam, level)
+    rows = sorted({row for row, _ in seen})
+    offsets = unroll_tracks(plan)
+    sums = sum_along_tracks(offsets, level_values, range(plan.delay))
+    item_counts = level_weights.reshape(level_weights.shape[0], -1, samples).sum(axis=2)
+    counts = row_counts(plan, item_counts, samples)
+    problems = []
+    for (row, grain), (got, count) in sorted(seen.items()):
+        index = grain - first
+        want = [int(value) for value in sums[row, index * samples:(index + 1) * samples]]
+        if got != want or count != int(counts[row, index]):
+            problems.append(f"beam {beam} level {level} row {row} grain {grain}: samples {got} "
+                            f"count {count}, track sums {want} count {int(counts[row, index])}")
+            if len(problems) >= limit:
+                break
+    log.info("beam %d level %d: %d row grains of rows %d to %d against their track sums, "
+             "%d problems", beam, level, len(seen), rows[0] if rows else 0,
+             rows[-1] if rows else 0, len(problems))
+    return problems
+
+
+def check_count_bound(plan, cleaned, items, beam, level, rows, log, limit=10):
+    """No row's count for an item is below n_s times the valid input samples behind any one of
+    its level samples, so no window count undercounts what the window reads.
+
+    The bound of the Transform section holds where every channel's samples of an item are all
+    valid or all flagged, which the check confirms first from the cleaned weights."""
+    first, values, weights = cleaned_record(cleaned, beam)
+    _, level_weights = level_record(values, weights, level)
+    channels = weights.shape[0]
+    per_item = weights.reshape(channels, -1, 8)
+    partial = np.count_nonzero((per_item.sum(axis=2) % 8) != 0)
+    if partial:
+        return [f"beam {beam}: {partial} channel grains are partly flagged, so the count bound "
+                f"does not apply to this run"]
+    samples = 8 >> level
+    offsets = unroll_tracks(plan)
+    valid = dict(zip(rows, sum_along_tracks(offsets, level_weights, rows)))
+    problems = []
+    checked = 0
+    for (row, grain), (_, count) in sorted(observed_rows(items, beam, level).items()):
+        if row not in valid:
+            continue
+        index = grain - first
+        peak = int(valid[row][index * samples:(index + 1) * samples].max())
+        checked += 1
+        if count < samples * peak and len(problems) < limit:
+            problems.append(f"beam {beam} level {level} row {row} grain {grain}: count "
+                            f"{count} below {samples} x {peak} valid samples behind one "
+                            f"level sample")
+    log.info("beam %d level %d: %d row grains of rows %d to %d checked against the count "
+             "bound, %d problems", beam, level, checked, rows[0], rows[-1], len(problems))
+    return problems

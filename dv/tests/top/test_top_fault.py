@@ -5,10 +5,15 @@ import pytest
 import nsp_sim
 from topbuild import HERE, file_list
 
-FAR_GRAIN = ("the double-bit error in the far-history beat read for beam 1's grain-4 item is logged "
-             "with grain 3, and the grain-4 item is the one that loses count (rows 16 to 19 at "
-             "1,536 against 2,048), so the entry does not cover the item whose windows read the "
-             "word, against the request tag of the External memory section")
+# Cases that fail today, with the case that shows it
+FAR_COUNT = ("the far stages take the high half's count from the item nearest its lag, not the "
+             "larger of the two items the window reads, so at the prime start beam 0 grain 0 "
+             "level 0 row 6 has count 1024 where the model has 2048")
+LOST_GRAIN = ("beam 1 level 0 row 1 at the lost grain 2 has count 504, below 8 x 255 valid "
+              "samples behind one of its level samples, because the far stages take the high "
+              "half's count from the item nearest its lag")
+FAR_SPAN = (FAR_COUNT + ", so every item of beam 1 differs from the error-free model, also "
+            "before the poisoned read, although its entry covers grains 2 to 18")
 
 
 def run_fault(module, testcase):
@@ -39,8 +44,7 @@ def test_straddling_pulse():
     run_fault("tb_fault_quarantine", "straddling_pulse")
 
 
-@pytest.mark.long
-@pytest.mark.xfail(strict=True, reason=FAR_GRAIN)
+@pytest.mark.xfail(strict=True, reason=FAR_SPAN)
 def test_far_word_double_bit():
     run_fault("tb_fault_far", "far_word_double_bit")
 
@@ -63,3 +67,28 @@ def test_ring_write_retry():
 
 def test_reset_with_quarantine():
     run_fault("tb_fault_reset", "reset_with_quarantine")
+
+
+def test_payload_word_double_bit():
+    run_fault("tb_fault_payload", "payload_word_double_bit")
+
+
+@pytest.mark.xfail(strict=True, reason=LOST_GRAIN)
+def test_lost_grain_counts():
+    run_fault("tb_fault_lost", "lost_grain_counts")
+
+
+def test_log_copy_word_errors():
+    run_fault("tb_fault_log", "copy_word_errors")
+
+
+def test_log_close_with_full_queue():
+    run_fault("tb_fault_log", "close_with_full_queue")
+
+
+def test_scrub_word_address_and_ram():
+    run_fault("tb_fault_scrub_address", "scrub_word_address_and_ram")
+
+
+def test_log_closing_bound():
+    run_fault("tb_fault_log", "closing_bound")
