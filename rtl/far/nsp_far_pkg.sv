@@ -26,6 +26,7 @@ package nsp_far_pkg;
   localparam int unsigned DepthShiftW = 5;
   localparam int unsigned MaxRowsPerBeat = 8;
   localparam int unsigned LoadBuffers = 2;
+  localparam int unsigned MarkW = 16;
 
   typedef logic [GrainSamples-1:0][RowSampleW-1:0] samples_t;
   typedef logic [BeatDataW-1:0] beat_t;
@@ -36,8 +37,22 @@ package nsp_far_pkg;
     logic [CountW-1:0] count;
   } row_word_t;
 
+  // Fields that every merge of one item shares
+  typedef struct packed {
+    logic [BeamW-1:0]  beam;
+    logic [LevelW-1:0] level;
+    logic [GrainW-1:0] grain;
+    logic [EpochW-1:0] epoch;
+    logic [GrainW-1:0] prime_start;
+    logic [MarkW-1:0]  barrier_mark;
+  } item_context_t;
+
   // One merge of one subband, from the sequencer to the merge unit
   typedef struct packed {
+    logic                   item;
+    logic                   item_first;
+    logic [BeamW-1:0]       beam;
+    logic [MarkW-1:0]       barrier_mark;
     logic [LevelW-1:0]      level;
     logic [GrainW-1:0]      grain;
     logic [EpochW-1:0]      epoch;
@@ -58,6 +73,9 @@ package nsp_far_pkg;
 
   // One row walked by the generator, in output order
   typedef struct packed {
+    logic                   item;
+    logic [LevelW-1:0]      level;
+    logic                   input_wait;
     logic [RowW-1:0]        row;
     logic [BufferAddrW-1:0] high_addr;
     logic [BufferAddrW-1:0] low_addr;
@@ -72,6 +90,7 @@ package nsp_far_pkg;
 
   // One segment of rows that share one history read
   typedef struct packed {
+    logic                     item;
     logic [HistoryGroupW-1:0] group;
     logic [BeatAddrW-1:0]     history_base;
     logic [DepthShiftW-1:0]   depth_shift;
@@ -81,12 +100,14 @@ package nsp_far_pkg;
 
   // The part of a segment that its load needs
   typedef struct packed {
+    logic             item;
     logic [BackW-1:0] oldest;
     logic [RunW-1:0]  beats;
   } load_t;
 
   // One merged output row
   typedef struct packed {
+    logic                   item;
     logic [RowW-1:0]        row;
     samples_t sample;
     logic [CountW-1:0]      count;
@@ -96,6 +117,10 @@ package nsp_far_pkg;
 
   // One history beat to write
   typedef struct packed {
+    logic [BeamW-1:0]     beam;
+    logic [LevelW-1:0]    level;
+    logic [GrainW-1:0]    grain;
+    logic [EpochW-1:0]    epoch;
     logic [BeatAddrW-1:0] beat_addr;
     logic [BeatDataW-1:0] data;
   } history_write_t;
@@ -103,19 +128,23 @@ package nsp_far_pkg;
   // History write target of one subband
   typedef struct packed {
     logic                   enable;
+    logic [BeamW-1:0]       beam;
     logic [LevelW-1:0]      level;
     logic [GrainW-1:0]      grain;
+    logic [EpochW-1:0]      epoch;
     logic [BeatAddrW-1:0]   base;
     logic [DepthShiftW-1:0] depth_shift;
   } history_target_t;
 
   // Where the rows of one merge go, in merge order
   typedef struct packed {
-    history_target_t target;
-    logic            source;
-    logic            bank;
-    logic            final_stage;
-    logic            last_subband;
+    history_target_t  target;
+    logic             item;
+    logic [BeamW-1:0] beam;
+    logic             source;
+    logic             bank;
+    logic             final_stage;
+    logic             last_subband;
   } route_t;
 
 endpackage

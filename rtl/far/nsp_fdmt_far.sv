@@ -52,27 +52,27 @@ module nsp_fdmt_far
 
   localparam int unsigned RegionStepW = BeamW > 1 ? $clog2(BeamW) : 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     StateIdle,
     StateConfig,
     StateRegion,
     StatePass,
     StateInput,
-    StateDerive,
-    StateNext,
-    StatePush,
     StateDrain,
     StateFinish
   } state_e;
 
-  typedef enum logic [1:0] {
-    ForInput,
-    ForMerge,
-    ForTarget
-  } derive_for_e;
+  typedef enum logic [2:0] {
+    MergeWait,
+    MergeDerive,
+    MergeNext,
+    MergeTarget,
+    MergePush,
+    MergeDone
+  } merge_state_e;
 
   state_e state_q;
-  derive_for_e derive_for_q;
+  merge_state_e merge_state_q;
   item_header_t header_q;
   logic [3:0] channels_log2_q;
   logic plan_bank_q;
@@ -88,11 +88,15 @@ module nsp_fdmt_far
   logic first_row_q;
   logic out_room;
   logic input_buffer_q;
+  logic input_done_q;
+  logic item_q;
+  logic item_first_q;
   logic header_pending;
   logic draining;
   logic header_take;
-  item_header_t run_header_q;
-  logic [BeatAddrW-1:0] run_region_q;
+  logic merge_start;
+  logic [BeamW-1:0] issue_beam;
+  logic [GrainW-1:0] issue_grain;
 
   // Stage buffers
 
@@ -119,8 +123,8 @@ module nsp_fdmt_far
       .rpoison_o     (ram_rpoison),
       .scrub_req_i   (scrub_req_i),
       .scrub_answer_o(scrub_answer_o),
-      .beam_i        (run_header_q.beam),
-      .grain_i       (run_header_q.grain),
+      .beam_i        (issue_beam),
+      .grain_i       (issue_grain),
       .hold_o        (error_hold),
       .error_valid_o (error_valid_o),
       .error_ready_i (error_ready_i),
@@ -132,10 +136,19 @@ module nsp_fdmt_far
 
   // Plan entries and their derived rows
 
-  logic derive_done;
-  logic [SubbandW-1:0] entry_subband;
-  logic [StageW-1:0] entry_stage;
   logic [ChannelW:0] channels;
+  plan_read_t input_plan_read;
+  plan_read_t merge_plan_read;
+  logic input_derive_run;
+  logic input_derive_done;
+  logic [BeatAddrW-1:0] input_entry_base;
+  logic [DepthShiftW-1:0] input_entry_depth_shift;
+  logic [RowW-1:0] input_high_max;
+  logic merge_derive_run;
+  logic derive_target;
+  logic [StageW-1:0] merge_entry_stage;
+  logic [SubbandW-1:0] merge_entry_subband;
+  logic derive_done;
   logic [RatioW-1:0] entry_ratio;
   logic [BeatAddrW-1:0] entry_base;
   logic [DepthShiftW-1:0] entry_depth_shift;
@@ -143,24 +156,66 @@ module nsp_fdmt_far
   logic [RowW-1:0] derive_max;
   logic [RowW-1:0] high_low;
   logic [RowW-1:0] high_max;
+  logic [RatioW-1:0] unused_input_ratio;
+  logic [RowW-1:0] unused_input_low;
+  logic [RowW-1:0] unused_input_max;
+  logic [RowW-1:0] unused_input_high_low;
 
   assign channels = (ChannelW + 1)'(1) << channels_log2_q;
-  assign entry_stage = derive_for_q == ForInput ? StageW'(NearStages + 1)
-      : derive_for_q == ForTarget ? stage_q + 1'b1 : stage_q;
-  assign entry_subband = derive_for_q == ForInput ? SubbandW'(block_q >> 1)
-      : derive_for_q == ForTarget ? subband_q >> 1 : subband_q;
 
-  nsp_fdmt_far_derive u_derive (
+  // Give the input's entries the plan port first, because the input stalls on them
+  assign plan_read_o = input_plan_read.valid ? input_plan_read : merge_plan_read;
+
+  // Read the first far stage's entry for the history of each input block pair, one pair ahead
+  // of the input
+  logic [SubbandW-1:0] pair_q;
+  logic pairs_done_q;
+  logic next_valid_q;
+  history_target_t next_target_q;
+  logic [RowW-1:0] next_high_max_q;
+  logic [RowW-1:0] input_high_max_q;
+
+  assign input_derive_run = state_q == StateInput && !next_valid_q && !pairs_done_q;
+
+  nsp_fdmt_far_derive u_input_derive (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .run_i        (state_q == StateDerive),
+      .run_i        (input_derive_run),
       .level_i      (header_q.level),
       .channels_i   (channels),
-      .stage_i      (entry_stage),
-      .subband_i    (entry_subband),
+      .stage_i      (StageW'(NearStages + 1)),
+      .subband_i    (pair_q),
       .plan_bank_i  (plan_bank_q),
-      .plan_read_o  (plan_read_o),
+      .plan_read_o  (input_plan_read),
       .plan_ready_i (plan_ready_i),
+      .plan_data_i  (plan_data_i),
+      .done_o       (input_derive_done),
+      .ratio_o      (unused_input_ratio),
+      .base_o       (input_entry_base),
+      .depth_shift_o(input_entry_depth_shift),
+      .low_row_o    (unused_input_low),
+      .max_row_o    (unused_input_max),
+      .high_low_o   (unused_input_high_low),
+      .high_max_o   (input_high_max)
+  );
+
+  // Read each merge's entry, then the entry of the merge that its rows feed
+  assign merge_derive_run = merge_state_q == MergeDerive || merge_state_q == MergeTarget;
+  assign derive_target = merge_state_q == MergeTarget;
+  assign merge_entry_stage = derive_target ? stage_q + 1'b1 : stage_q;
+  assign merge_entry_subband = derive_target ? subband_q >> 1 : subband_q;
+
+  nsp_fdmt_far_derive u_merge_derive (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (merge_derive_run),
+      .level_i      (header_q.level),
+      .channels_i   (channels),
+      .stage_i      (merge_entry_stage),
+      .subband_i    (merge_entry_subband),
+      .plan_bank_i  (plan_bank_q),
+      .plan_read_o  (merge_plan_read),
+      .plan_ready_i (plan_ready_i && !input_plan_read.valid),
       .plan_data_i  (plan_data_i),
       .done_o       (derive_done),
       .ratio_o      (entry_ratio),
@@ -172,16 +227,19 @@ module nsp_fdmt_far
       .high_max_o   (high_max)
   );
 
-  // History writes, barrier and request port
+  // History writes, barrier marks and request port
 
-  history_target_t target_q;
+  history_target_t input_target_q;
+  history_target_t merge_target_q;
   history_target_t history_target;
   logic history_valid;
   logic history_ready;
   row_word_t history_row;
   logic history_last;
   logic history_idle;
-  logic barrier_ok;
+  logic [MarkW-1:0] item_mark;
+  logic [MarkW-1:0] written;
+  logic [MarkW-1:0] answered;
   logic merge_req_valid;
   logic merge_req_ready;
   mem_request_t merge_req;
@@ -197,7 +255,9 @@ module nsp_fdmt_far
       .row_i           (history_row),
       .row_last_i      (history_last),
       .idle_o          (history_idle),
-      .barrier_ok_o    (barrier_ok),
+      .item_mark_o     (item_mark),
+      .written_o       (written),
+      .answered_o      (answered),
       .read_valid_i    (merge_req_valid),
       .read_ready_o    (merge_req_ready),
       .read_i          (merge_req),
@@ -214,7 +274,6 @@ module nsp_fdmt_far
   // Merge unit
 
   merge_t merge;
-  merge_t merge_start_fields;
   logic merge_valid;
   logic merge_ready;
   logic merge_idle;
@@ -228,27 +287,39 @@ module nsp_fdmt_far
   row_result_t merge_out;
   logic source_q;
   logic final_stage;
+  logic last_subband;
   logic [BufferAddrW-1:0] high_base_q;
   logic [BufferAddrW-1:0] low_base_q;
   logic [RowW-1:0] merge_high_rows_q;
   logic [RowW-1:0] merge_low_rows_q;
+  logic [RowW-1:0] saved_low_q;
+  logic [RowW-1:0] saved_max_q;
+  logic [RowW-1:0] saved_high_low_q;
+  logic [BeatAddrW-1:0] saved_base_q;
+  logic [DepthShiftW-1:0] saved_depth_shift_q;
+  logic [RatioW-1:0] saved_ratio_q;
 
-  assign final_stage = stage_q == StageW'(stages_q);
+  assign final_stage  = stage_q == StageW'(stages_q);
+  assign last_subband = subband_q == SubbandW'((channels >> stage_q) - 1'b1);
 
   always_comb begin
+    merge.item = item_q;
+    merge.item_first = item_first_q;
+    merge.beam = header_q.beam;
+    merge.barrier_mark = item_mark;
     merge.level = header_q.level;
     merge.grain = header_q.grain;
     merge.epoch = header_q.epoch;
     merge.prime_start = header_q.prime_start;
-    merge.ratio = entry_ratio;
-    merge.low_row = derive_low;
-    merge.max_row = derive_max;
-    merge.high_low_row = high_low;
-    merge.low_low_row = derive_low - high_low;
+    merge.ratio = saved_ratio_q;
+    merge.low_row = saved_low_q;
+    merge.max_row = saved_max_q;
+    merge.high_low_row = saved_high_low_q;
+    merge.low_low_row = saved_low_q - saved_high_low_q;
     merge.high_base = high_base_q;
     merge.low_base = low_base_q;
-    merge.history_base = entry_base;
-    merge.depth_shift = entry_depth_shift;
+    merge.history_base = saved_base_q;
+    merge.depth_shift = saved_depth_shift_q;
     merge.source = source_q;
     merge.stage_first = subband_q == '0;
     merge.shift = far_shift_q[5'(header_q.level)*8+5'(stage_q-StageW'(NearStages+1))];
@@ -259,12 +330,14 @@ module nsp_fdmt_far
       .rst_ni         (rst_ni),
       .merge_valid_i  (merge_valid),
       .merge_ready_o  (merge_ready),
-      .merge_i        (merge_start_fields),
-      .beam_i         (run_header_q.beam),
-      .region_i       (run_region_q),
-      .barrier_ok_i   (barrier_ok),
+      .merge_i        (merge),
+      .written_i      (written),
+      .answered_i     (answered),
+      .input_done_i   (input_done_q),
       .hold_i         (error_hold),
       .idle_o         (merge_idle),
+      .issue_beam_o   (issue_beam),
+      .issue_grain_o  (issue_grain),
       .ram_req_o      (merge_ram_req),
       .high_addr_o    (merge_high_addr),
       .low_addr_o     (merge_low_addr),
@@ -286,72 +359,77 @@ module nsp_fdmt_far
       .out_o          (merge_out)
   );
 
-  // Sequencer
+  // Routes of the merges in flight
 
   logic in_take;
   logic new_block;
   logic even_block;
   logic merge_take;
-  logic last_subband;
+  route_t route;
+  logic route_room;
+  logic route_valid;
+  logic route_final_stage;
+  logic route_last_subband;
+  logic route_item;
+  logic [BeamW-1:0] route_beam;
+  logic stage_rows_routed;
+  logic merge_push;
+  logic final_hold;
 
   assign new_block = first_row_q || in_data_i.subband != block_q;
   assign even_block = !in_data_i.subband[0];
-  assign last_subband = subband_q == SubbandW'((channels >> stage_q) - 1'b1);
 
-  // Routes of the merges in flight
-  route_t route;
-  logic   route_room;
-  logic   route_valid;
-  logic   route_final_stage;
-  logic   route_last_subband;
-  logic   merge_push;
-
-  assign route.target = target_q;
+  assign route.target = merge_target_q;
+  assign route.item = item_q;
+  assign route.beam = header_q.beam;
   assign route.source = source_q;
   assign route.bank = subband_q[0];
   assign route.final_stage = final_stage;
   assign route.last_subband = last_subband;
 
   nsp_fdmt_far_route u_route (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .restart_i         (state_q == StateRegion),
-      .input_phase_i     (state_q == StateInput),
-      .input_buffer_i    (input_buffer_q),
-      .in_valid_i        (in_valid_i),
-      .in_take_i         (in_take),
-      .in_data_i         (in_data_i),
-      .new_block_i       (new_block),
-      .high_max_i        (high_max),
-      .input_target_i    (target_q),
-      .route_valid_i     (merge_push),
-      .route_ready_o     (route_room),
-      .route_i           (route),
-      .busy_o            (route_valid),
-      .merge_ram_req_i   (merge_ram_req),
-      .merge_ram_source_i(merge_ram_source),
-      .merge_high_addr_i (merge_high_addr),
-      .merge_low_addr_i  (merge_low_addr),
-      .merge_out_valid_i (merge_out_valid),
-      .merge_out_ready_o (merge_out_ready),
-      .merge_out_i       (merge_out),
-      .merge_take_o      (merge_take),
-      .out_room_i        (out_room),
-      .final_stage_o     (route_final_stage),
-      .last_subband_o    (route_last_subband),
-      .history_target_o  (history_target),
-      .history_valid_o   (history_valid),
-      .history_ready_i   (history_ready),
-      .history_row_o     (history_row),
-      .history_last_o    (history_last),
-      .ram_req_o         (ram_req),
-      .ram_write_o       (ram_write),
-      .ram_addr_o        (ram_addr),
-      .ram_wdata_o       (ram_wdata)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .restart_i          (state_q == StateRegion),
+      .input_phase_i      (state_q == StateInput),
+      .input_buffer_i     (input_buffer_q),
+      .in_valid_i         (in_valid_i),
+      .in_take_i          (in_take),
+      .in_data_i          (in_data_i),
+      .new_block_i        (new_block),
+      .high_max_i         (input_high_max_q),
+      .input_target_i     (input_target_q),
+      .route_valid_i      (merge_push),
+      .route_ready_o      (route_room),
+      .route_i            (route),
+      .busy_o             (route_valid),
+      .stage_rows_routed_o(stage_rows_routed),
+      .final_hold_i       (final_hold),
+      .merge_ram_req_i    (merge_ram_req),
+      .merge_ram_source_i (merge_ram_source),
+      .merge_high_addr_i  (merge_high_addr),
+      .merge_low_addr_i   (merge_low_addr),
+      .merge_out_valid_i  (merge_out_valid),
+      .merge_out_ready_o  (merge_out_ready),
+      .merge_out_i        (merge_out),
+      .merge_take_o       (merge_take),
+      .out_room_i         (out_room),
+      .final_stage_o      (route_final_stage),
+      .last_subband_o     (route_last_subband),
+      .item_o             (route_item),
+      .beam_o             (route_beam),
+      .history_target_o   (history_target),
+      .history_valid_o    (history_valid),
+      .history_ready_i    (history_ready),
+      .history_row_o      (history_row),
+      .history_last_o     (history_last),
+      .ram_req_o          (ram_req),
+      .ram_write_o        (ram_write),
+      .ram_addr_o         (ram_addr),
+      .ram_wdata_o        (ram_wdata)
   );
 
-  assign merge_valid = state_q == StatePush && route_room && !header_pending;
-  assign merge_push  = merge_valid && merge_ready;
+  // Input sequencer
 
   // Accept input beats
   always_comb begin
@@ -367,21 +445,30 @@ module nsp_fdmt_far
     endcase
   end
   assign in_take = in_valid_i && in_ready_o;
+  assign header_take = state_q == StateIdle && in_take && in_data_i.is_header;
+  assign merge_start = state_q == StateRegion && 32'(region_step_q) == BeamW - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StateIdle;
-      derive_for_q <= ForInput;
       stages_q <= '0;
-      stage_q <= '0;
-      subband_q <= '0;
       block_q <= '0;
       first_row_q <= 1'b0;
       region_step_q <= '0;
-      source_q <= 1'b1;
       input_buffer_q <= 1'b0;
-      target_q <= '0;
+      input_done_q <= 1'b1;
+      input_target_q <= '0;
+      input_high_max_q <= '0;
+      item_q <= 1'b0;
+      pair_q <= '0;
+      pairs_done_q <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_target_q <= '0;
+      next_high_max_q <= '0;
     end else begin
+      if (header_take) begin
+        item_q <= !item_q;
+      end
       unique case (state_q)
         StateIdle: begin
           if (in_take && in_data_i.is_header && !in_data_i.last) begin
@@ -393,6 +480,7 @@ module nsp_fdmt_far
           region_step_q <= '0;
           input_buffer_q <= !source_q;
           if (channels_log2_q != 4'(NearStages)) begin
+            input_done_q <= 1'b0;
             state_q <= StateRegion;
           end else if (!header_pending) begin
             state_q <= StatePass;
@@ -400,10 +488,13 @@ module nsp_fdmt_far
         end
         StateRegion: begin
           region_step_q <= region_step_q + 1'b1;
-          if (32'(region_step_q) == BeamW - 1) begin
+          if (merge_start) begin
             state_q <= StateInput;
             first_row_q <= 1'b1;
-            target_q <= '0;
+            input_target_q <= '0;
+            pair_q <= '0;
+            pairs_done_q <= 1'b0;
+            next_valid_q <= 1'b0;
           end
         end
         StatePass: begin
@@ -413,74 +504,38 @@ module nsp_fdmt_far
         end
         StateInput: begin
           if (in_valid_i && new_block) begin
-            block_q <= in_data_i.subband;
-            first_row_q <= 1'b0;
-            target_q.enable <= 1'b0;
-            if (even_block) begin
-              derive_for_q <= ForInput;
-              state_q <= StateDerive;
+            if (!even_block || next_valid_q) begin
+              block_q <= in_data_i.subband;
+              first_row_q <= 1'b0;
+              input_target_q.enable <= 1'b0;
+              if (even_block) begin
+                input_target_q <= next_target_q;
+                input_high_max_q <= next_high_max_q;
+                next_valid_q <= 1'b0;
+              end
             end
           end else if (in_take && in_data_i.last) begin
-            stage_q <= StageW'(NearStages + 1);
-            subband_q <= '0;
-            source_q <= input_buffer_q;
-            derive_for_q <= ForMerge;
-            state_q <= StateDerive;
+            input_done_q <= 1'b1;
+            state_q <= StateDrain;
           end
-        end
-        StateDerive: begin
-          if (derive_done) begin
-            unique case (derive_for_q)
-              ForInput: begin
-                target_q.enable <= 1'b1;
-                target_q.level <= header_q.level;
-                target_q.grain <= header_q.grain;
-                target_q.base <= region_q + entry_base;
-                target_q.depth_shift <= entry_depth_shift;
-                state_q <= StateInput;
-              end
-              ForTarget: begin
-                target_q.enable <= 1'b1;
-                target_q.level <= header_q.level;
-                target_q.grain <= header_q.grain;
-                target_q.base <= region_q + entry_base;
-                target_q.depth_shift <= entry_depth_shift;
-                state_q <= StatePush;
-              end
-              default: begin
-                target_q.enable <= 1'b0;
-                state_q <= StateNext;
-              end
-            endcase
-          end
-        end
-        StateNext: begin
-          if (!final_stage && !subband_q[0]) begin
-            derive_for_q <= ForTarget;
-            state_q <= StateDerive;
-          end else begin
-            state_q <= StatePush;
-          end
-        end
-        StatePush: begin
-          if (merge_push) begin
-            if (!last_subband) begin
-              subband_q <= subband_q + 1'b1;
-              derive_for_q <= ForMerge;
-              state_q <= StateDerive;
-            end else if (!final_stage) begin
-              stage_q <= stage_q + 1'b1;
-              subband_q <= '0;
-              source_q <= !source_q;
-              derive_for_q <= ForMerge;
-              state_q <= StateDerive;
-            end else begin
-              state_q <= StateDrain;
-            end
+
+          // Keep the next pair's target ready
+          if (input_derive_run && input_derive_done) begin
+            next_target_q.enable <= 1'b1;
+            next_target_q.beam <= header_q.beam;
+            next_target_q.level <= header_q.level;
+            next_target_q.grain <= header_q.grain;
+            next_target_q.epoch <= header_q.epoch;
+            next_target_q.base <= region_q + input_entry_base;
+            next_target_q.depth_shift <= input_entry_depth_shift;
+            next_high_max_q <= input_high_max;
+            next_valid_q <= 1'b1;
+            pair_q <= pair_q + 1'b1;
+            pairs_done_q <= pair_q == SubbandW'((channels >> (NearStages + 1)) - 1'b1);
           end
         end
         StateDrain: begin
-          if (history_idle && (!route_valid || route_final_stage)) begin
+          if (merge_state_q == MergeDone && stage_rows_routed && history_idle) begin
             state_q <= StateFinish;
           end
         end
@@ -490,16 +545,8 @@ module nsp_fdmt_far
     end
   end
 
-  // Derive the merge's own geometry before its target replaces the entry
-  logic [RowW-1:0] saved_low_q;
-  logic [RowW-1:0] saved_max_q;
-  logic [RowW-1:0] saved_high_low;
-  logic [BeatAddrW-1:0] saved_base_q;
-  logic [DepthShiftW-1:0] saved_depth_shift_q;
-  logic [RatioW-1:0] saved_ratio_q;
-
   always_ff @(posedge clk_i) begin
-    if (state_q == StateIdle && in_take && in_data_i.is_header) begin
+    if (header_take) begin
       header_q <= in_data_i.header;
       channels_log2_q <= config_i[in_data_i.header.epoch].channels_log2;
       plan_bank_q <= config_i[in_data_i.header.epoch].plan_bank;
@@ -515,11 +562,90 @@ module nsp_fdmt_far
         region_q <= region_q + (stride_q << region_step_q);
       end
     end
-    if (state_q == StateDerive && derive_done && derive_for_q == ForMerge) begin
+  end
+
+  // Merge sequencer, which runs ahead of the item's input so that its history reads go out early
+
+  assign merge_valid = merge_state_q == MergePush && route_room;
+  assign merge_push  = merge_valid && merge_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_state_q <= MergeWait;
+      stage_q <= '0;
+      subband_q <= '0;
+      source_q <= 1'b1;
+      item_first_q <= 1'b0;
+      merge_target_q <= '0;
+    end else begin
+      unique case (merge_state_q)
+        MergeWait: begin
+          if (merge_start) begin
+            stage_q <= StageW'(NearStages + 1);
+            subband_q <= '0;
+            source_q <= input_buffer_q;
+            item_first_q <= 1'b1;
+            merge_state_q <= MergeDerive;
+          end
+        end
+        MergeDerive: begin
+          if (derive_done) begin
+            merge_target_q.enable <= 1'b0;
+            merge_state_q <= MergeNext;
+          end
+        end
+        MergeNext: begin
+          if (!final_stage && !subband_q[0]) begin
+            merge_state_q <= MergeTarget;
+          end else begin
+            merge_state_q <= MergePush;
+          end
+        end
+        MergeTarget: begin
+          if (derive_done) begin
+            merge_target_q.enable <= 1'b1;
+            merge_target_q.beam <= header_q.beam;
+            merge_target_q.level <= header_q.level;
+            merge_target_q.grain <= header_q.grain;
+            merge_target_q.epoch <= header_q.epoch;
+            merge_target_q.base <= region_q + entry_base;
+            merge_target_q.depth_shift <= entry_depth_shift;
+            merge_state_q <= MergePush;
+          end
+        end
+        MergePush: begin
+          if (merge_push) begin
+            item_first_q <= 1'b0;
+            if (!last_subband) begin
+              subband_q <= subband_q + 1'b1;
+              merge_state_q <= MergeDerive;
+            end else if (!final_stage) begin
+              stage_q <= stage_q + 1'b1;
+              subband_q <= '0;
+              source_q <= !source_q;
+              merge_state_q <= MergeDerive;
+            end else begin
+              merge_state_q <= MergeDone;
+            end
+          end
+        end
+        MergeDone: begin
+          if (state_q == StateFinish) begin
+            merge_state_q <= MergeWait;
+          end
+        end
+        default: merge_state_q <= MergeWait;
+      endcase
+    end
+  end
+
+  // Keep the merge's own geometry, because its target's entry replaces the derived fields
+  always_ff @(posedge clk_i) begin
+    if (merge_state_q == MergeDerive && derive_done) begin
       saved_low_q <= derive_low;
       saved_max_q <= derive_max;
-      saved_high_low <= high_low;
-      saved_base_q <= entry_base;
+      saved_high_low_q <= high_low;
+      saved_base_q <= region_q + entry_base;
       saved_depth_shift_q <= entry_depth_shift;
       saved_ratio_q <= entry_ratio;
       merge_high_rows_q <= high_max - high_low + 1'b1;
@@ -527,24 +653,12 @@ module nsp_fdmt_far
     end
   end
 
-  // Restore the merge fields for the start
-  always_comb begin
-    merge_start_fields = merge;
-    merge_start_fields.ratio = saved_ratio_q;
-    merge_start_fields.low_row = saved_low_q;
-    merge_start_fields.max_row = saved_max_q;
-    merge_start_fields.high_low_row = saved_high_low;
-    merge_start_fields.low_low_row = saved_low_q - saved_high_low;
-    merge_start_fields.history_base = saved_base_q;
-    merge_start_fields.depth_shift = saved_depth_shift_q;
-  end
-
   // Advance the merge bases
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       high_base_q <= '0;
       low_base_q  <= '0;
-    end else if (state_q == StateRegion || (merge_push && last_subband)) begin
+    end else if (merge_start || (merge_push && last_subband)) begin
       high_base_q <= '0;
       low_base_q  <= '0;
     end else if (merge_push) begin
@@ -553,27 +667,22 @@ module nsp_fdmt_far
     end
   end
 
-  // Overlap the next item's input with the final merge
   assign draining = !merge_idle || route_valid;
-  assign header_take = state_q == StateIdle && in_take && in_data_i.is_header;
-
-  // Follow the sequencer's item only while no merge is in flight
-  always_ff @(posedge clk_i) begin
-    if (!draining) begin
-      run_header_q <= header_q;
-      run_region_q <= region_q;
-    end
-  end
 
   // Output queue and saturation counters
 
   nsp_fdmt_far_output u_output (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .header_i        (run_header_q),
+      .header_i        (header_q),
       .header_take_i   (header_take),
+      .header_item_i   (!item_q),
       .rows_in_flight_i(draining),
       .header_pending_o(header_pending),
+      .route_busy_i    (route_valid),
+      .route_item_i    (route_item),
+      .route_beam_i    (route_beam),
+      .final_hold_o    (final_hold),
       .pass_take_i     (state_q == StatePass && in_take),
       .in_data_i       (in_data_i),
       .merge_take_i    (merge_take),
@@ -592,8 +701,11 @@ module nsp_fdmt_far
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
   `NSP_ASSERT(NoInputBeforeInit, in_ready_o |-> init_done_o)
-  `NSP_ASSERT(InputOnlyBesideFinalMerge,
-              state_q == StateInput |-> !route_valid || route_final_stage)
+  `NSP_ASSERT(MergeHeld, merge_valid && !merge_ready |=> merge_valid && $stable(merge))
+  `NSP_ASSERT(MergesOnlyOfTheInputItem, merge_push |-> state_q inside {StateInput, StateDrain})
+  `NSP_ASSERT(FinishAfterEveryMerge, state_q == StateFinish |-> merge_state_q == MergeDone)
+  `NSP_ASSERT(TargetForEveryPair,
+              state_q == StateInput && in_take && !in_data_i.subband[0] |-> input_target_q.enable)
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
 

@@ -10,13 +10,9 @@ module nsp_fdmt_far_fetch
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic [LevelW-1:0] level_i,
-    input logic [GrainW-1:0] grain_i,
-    input logic [EpochW-1:0] epoch_i,
-    input logic [GrainW-1:0] prime_start_i,
-    input logic [BeamW-1:0] beam_i,
-    input logic [BeatAddrW-1:0] region_i,
-    input logic barrier_ok_i,
+    input item_context_t [1:0] context_i,
+    input logic [MarkW-1:0] written_i,
+    input logic [MarkW-1:0] answered_i,
     // Segments to fetch
     input logic fetch_valid_i,
     output logic fetch_ready_o,
@@ -49,48 +45,117 @@ module nsp_fdmt_far_fetch
     mem_status_e status;
   } read_word_t;
 
+  // Barrier of each item in flight
+
+  logic [1:0] barrier_ok_q;
+
+  // Pass an item once every history write before its mark has its response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      barrier_ok_q <= '0;
+    end else begin
+      for (int unsigned item = 0; item < 2; item++) begin
+        barrier_ok_q[item] <= written_i - context_i[item].barrier_mark >= written_i - answered_i;
+      end
+    end
+  end
+
+  // Segment stages ahead of the reads
+
+  logic segment_valid_q;
+  segment_t segment_q;
+  item_context_t segment_context_q;
+  logic segment_take;
+  logic prepared_valid_q;
+  logic prepared_take;
+  item_context_t prepared_context_q;
+  logic [ExtendW-1:0] prepared_item_q;
+  logic [RunW-1:0] prepared_beats_q;
+  logic [BeatAddrW-1:0] prepared_base_q;
+  logic [BeatAddrW-1:0] prepared_depth_q;
+
+  assign fetch_ready_o = fetch_valid_i && barrier_ok_q[fetch_i.item]
+      && (!segment_valid_q || segment_take);
+
+  // Drop a segment without beats, because nothing is read for it
+  assign segment_take = segment_valid_q
+      && (segment_q.beats == '0 || !prepared_valid_q || prepared_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      segment_valid_q  <= 1'b0;
+      prepared_valid_q <= 1'b0;
+    end else begin
+      if (fetch_ready_o) begin
+        segment_valid_q <= 1'b1;
+      end else if (segment_take) begin
+        segment_valid_q <= 1'b0;
+      end
+      if (segment_take && segment_q.beats != '0) begin
+        prepared_valid_q <= 1'b1;
+      end else if (prepared_take) begin
+        prepared_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Register the segment with its item, then form its first item and group base
+  always_ff @(posedge clk_i) begin
+    if (fetch_ready_o) begin
+      segment_q <= fetch_i;
+      segment_context_q <= context_i[fetch_i.item];
+    end
+    if (segment_take) begin
+      prepared_context_q <= segment_context_q;
+      prepared_item_q <= ExtendW'(segment_context_q.grain) - ExtendW'(segment_q.oldest);
+      prepared_beats_q <= segment_q.beats;
+      prepared_base_q <= segment_q.history_base
+          + (BeatAddrW'(segment_q.group) << segment_q.depth_shift);
+      prepared_depth_q <= BeatAddrW'(1) << segment_q.depth_shift;
+    end
+  end
+
   // History read requests
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     FetchIdle,
-    FetchRun,
     FetchAddress,
     FetchLimit,
     FetchIssue
   } fetch_state_e;
 
   fetch_state_e fetch_state_q;
-  segment_t fetch_segment_q;
+  item_context_t fetch_context_q;
   logic [ExtendW-1:0] fetch_item_q;
   logic [RunW-1:0] fetch_left_q;
   logic [BeatAddrW-1:0] fetch_group_base_q;
+  logic [BeatAddrW-1:0] fetch_depth_q;
   logic [BeatAddrW-1:0] fetch_addr_q;
-  logic [BeatAddrW-1:0] fetch_slot_q;
+  logic [BeatAddrW-1:0] wrap_limit_q;
   logic fetch_stale_q;
   logic [ExtendW-1:0] fetch_to_prime_q;
   logic [RunW-1:0] fetch_piece_q;
   logic [ReadLevelW-1:0] credit_q;
-  logic [BeatAddrW-1:0] depth_beats;
   logic [BeatAddrW-1:0] slot;
-  logic [BeatAddrW-1:0] wrap_limit;
   logic [BeatAddrW-1:0] page_limit;
   logic [BeatAddrW-1:0] piece;
   logic [ExtendW-1:0] prime_extended;
   logic issue;
+  logic last_piece;
+  logic unused_fetch_mark;
+
+  assign unused_fetch_mark = ^fetch_context_q.barrier_mark;
   logic read_pop;
 
-  assign depth_beats = BeatAddrW'(1) << fetch_segment_q.depth_shift;
-  assign prime_extended = ExtendW'(prime_start_i);
-  assign fetch_ready_o = fetch_state_q == FetchIdle && fetch_valid_i && barrier_ok_i;
-  assign slot = BeatAddrW'(fetch_item_q) & (depth_beats - 1'b1);
-  assign wrap_limit = depth_beats - fetch_slot_q;
+  assign prime_extended = ExtendW'(fetch_context_q.prime_start);
+  assign slot = BeatAddrW'(fetch_item_q) & (fetch_depth_q - 1'b1);
   assign page_limit = BeatAddrW'(PageBeats) - BeatAddrW'(fetch_addr_q[$clog2(PageBeats)-1:0]);
 
   // Take the smallest limit
   always_comb begin
     piece = BeatAddrW'(fetch_left_q);
-    if (wrap_limit < piece) begin
-      piece = wrap_limit;
+    if (wrap_limit_q < piece) begin
+      piece = wrap_limit_q;
     end
     if (page_limit < piece) begin
       piece = page_limit;
@@ -102,20 +167,19 @@ module nsp_fdmt_far_fetch
 
   assign issue = req_valid_o && req_ready_i;
 
+  assign last_piece = fetch_left_q == fetch_piece_q;
+
+  // Start the next segment in the cycle that the last piece of this one issues
+  assign prepared_take = prepared_valid_q
+      && (fetch_state_q == FetchIdle || (fetch_state_q == FetchIssue && issue && last_piece));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_state_q <= FetchIdle;
     end else begin
       unique case (fetch_state_q)
         FetchIdle: begin
-          if (fetch_ready_o) begin
-            fetch_state_q <= FetchRun;
-          end
-        end
-        FetchRun: begin
-          if (fetch_segment_q.beats == '0) begin
-            fetch_state_q <= FetchIdle;
-          end else begin
+          if (prepared_take) begin
             fetch_state_q <= FetchAddress;
           end
         end
@@ -123,10 +187,10 @@ module nsp_fdmt_far_fetch
         FetchLimit: fetch_state_q <= FetchIssue;
         FetchIssue: begin
           if (issue) begin
-            if (fetch_left_q == fetch_piece_q) begin
-              fetch_state_q <= FetchIdle;
-            end else begin
+            if (!last_piece || prepared_take) begin
               fetch_state_q <= FetchAddress;
+            end else begin
+              fetch_state_q <= FetchIdle;
             end
           end
         end
@@ -135,29 +199,26 @@ module nsp_fdmt_far_fetch
     end
   end
 
-  // Track the run
+  // Track the run, with the wrap limit registered at the address step
   always_ff @(posedge clk_i) begin
-    if (fetch_ready_o) begin
-      fetch_segment_q <= fetch_i;
-    end
-    if (fetch_state_q == FetchRun) begin
-      fetch_item_q <= ExtendW'(grain_i) - ExtendW'(fetch_segment_q.oldest);
-      fetch_left_q <= fetch_segment_q.beats;
-      fetch_group_base_q <= region_i + fetch_segment_q.history_base
-          + (BeatAddrW'(fetch_segment_q.group) << fetch_segment_q.depth_shift);
+    if (prepared_take) begin
+      fetch_context_q <= prepared_context_q;
+      fetch_item_q <= prepared_item_q;
+      fetch_left_q <= prepared_beats_q;
+      fetch_group_base_q <= prepared_base_q;
+      fetch_depth_q <= prepared_depth_q;
+    end else if (issue) begin
+      fetch_left_q <= fetch_left_q - fetch_piece_q;
+      fetch_item_q <= fetch_item_q + ExtendW'(fetch_piece_q);
     end
     if (fetch_state_q == FetchAddress) begin
-      fetch_slot_q <= slot;
       fetch_addr_q <= fetch_group_base_q + slot;
+      wrap_limit_q <= fetch_depth_q - slot;
       fetch_stale_q <= $signed(fetch_item_q - prime_extended) < 0;
       fetch_to_prime_q <= prime_extended - fetch_item_q;
     end
     if (fetch_state_q == FetchLimit) begin
       fetch_piece_q <= RunW'(piece);
-    end
-    if (issue) begin
-      fetch_left_q <= fetch_left_q - fetch_piece_q;
-      fetch_item_q <= fetch_item_q + ExtendW'(fetch_piece_q);
     end
   end
 
@@ -180,10 +241,10 @@ module nsp_fdmt_far_fetch
     req_o.stale = fetch_stale_q;
     req_o.beat_addr = fetch_addr_q;
     req_o.beats = BurstW'(fetch_piece_q);
-    req_o.beam = beam_i;
-    req_o.level = level_i;
-    req_o.grain = grain_i;
-    req_o.epoch = epoch_i;
+    req_o.beam = fetch_context_q.beam;
+    req_o.level = fetch_context_q.level;
+    req_o.grain = fetch_context_q.grain;
+    req_o.epoch = fetch_context_q.epoch;
   end
 
   logic read_word_valid;
@@ -219,16 +280,18 @@ module nsp_fdmt_far_fetch
   logic [LoadBuffers-1:0] full_q;
   logic fill_q;
   logic current_q;
+  logic started_q;
   logic [RunW-1:0] load_beats_q;
   logic loading_q;
   logic [RunW-1:0] load_index_q;
   logic [ExtendW-1:0] load_item_q;
+  logic [ExtendW-1:0] load_prime_q;
   logic load_done;
   logic load_zero;
 
   assign use_ready_o = !loading_q && !full_q[fill_q] && use_valid_i;
   assign read_pop = loading_q && read_word_valid && load_index_q < load_beats_q;
-  assign load_zero = read_word.status == MemPoison || $signed(load_item_q - prime_extended) < 0;
+  assign load_zero = read_word.status == MemPoison || $signed(load_item_q - load_prime_q) < 0;
   assign load_done = loading_q && load_index_q == load_beats_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,6 +301,7 @@ module nsp_fdmt_far_fetch
       full_q <= '0;
       fill_q <= 1'b0;
       current_q <= 1'b1;
+      started_q <= 1'b0;
     end else begin
       if (use_ready_o) begin
         loading_q <= 1'b1;
@@ -249,14 +313,16 @@ module nsp_fdmt_far_fetch
         load_index_q <= load_index_q + 1'b1;
       end
 
-      // Release the finished segment's buffer when the next segment starts
+      // Release the finished segment's buffer when the next segment starts. Before the first
+      // start the other buffer holds no segment and may already be loaded.
       if (row_start_pop_i) begin
         current_q <= !current_q;
+        started_q <= 1'b1;
       end
       for (int unsigned buffer = 0; buffer < LoadBuffers; buffer++) begin
         if (load_done && fill_q == 1'(buffer)) begin
           full_q[buffer] <= 1'b1;
-        end else if (row_start_pop_i && current_q == 1'(buffer)) begin
+        end else if (row_start_pop_i && started_q && current_q == 1'(buffer)) begin
           full_q[buffer] <= 1'b0;
         end
       end
@@ -268,7 +334,8 @@ module nsp_fdmt_far_fetch
     if (use_ready_o) begin
       load_beats_q <= use_i.beats;
       oldest_q[fill_q] <= use_i.oldest;
-      load_item_q <= ExtendW'(grain_i) - ExtendW'(use_i.oldest);
+      load_item_q <= ExtendW'(context_i[use_i.item].grain) - ExtendW'(use_i.oldest);
+      load_prime_q <= ExtendW'(context_i[use_i.item].prime_start);
     end else if (read_pop) begin
       load_item_q <= load_item_q + 1'b1;
       sample_beats_q[fill_q][load_index_q[RunIndexW-1:0]] <= load_zero ? '0 : read_word.data;
@@ -279,11 +346,13 @@ module nsp_fdmt_far_fetch
   assign current_o = current_q;
   assign oldest_o = oldest_q;
   assign sample_beats_o = sample_beats_q;
-  assign idle_o = fetch_state_q == FetchIdle && !loading_q;
+  assign idle_o = fetch_state_q == FetchIdle && !segment_valid_q && !prepared_valid_q && !loading_q;
 
   `NSP_ASSERT(ReadsNeverOverflow, read_valid_i |-> read_ready_o)
   `NSP_ASSERT(RequestHeld, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(RunFitsBuffer, use_ready_o |-> use_i.beats <= RunW'(RunBeats))
   `NSP_ASSERT(CreditsNeverExceeded, credit_q <= ReadLevelW'(ReadDepth))
+  `NSP_ASSERT(SegmentHeld, segment_valid_q && !segment_take |=> $stable(segment_q))
+  `NSP_ASSERT(PieceWithinSegment, issue |-> fetch_piece_q != '0 && fetch_piece_q <= fetch_left_q)
 
 endmodule

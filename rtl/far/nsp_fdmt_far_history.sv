@@ -70,6 +70,10 @@ module nsp_fdmt_far_history
 
   assign beat_full = position_q == rows_per_beat - 1'b1 || row_last_i;
 
+  assign write_o.beam = target_i.beam;
+  assign write_o.level = target_i.level;
+  assign write_o.grain = target_i.grain;
+  assign write_o.epoch = target_i.epoch;
   assign write_o.beat_addr = target_i.base + (BeatAddrW'(group_q) << target_i.depth_shift) + slot;
   assign write_o.data = sample_beat_d;
 

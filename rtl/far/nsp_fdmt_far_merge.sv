@@ -14,11 +14,13 @@ module nsp_fdmt_far_merge
     input  logic                           merge_valid_i,
     output logic                           merge_ready_o,
     input  merge_t                         merge_i,
-    input  logic         [      BeamW-1:0] beam_i,
-    input  logic         [  BeatAddrW-1:0] region_i,
-    input  logic                           barrier_ok_i,
+    input  logic         [      MarkW-1:0] written_i,
+    input  logic         [      MarkW-1:0] answered_i,
+    input  logic                           input_done_i,
     input  logic                           hold_i,
     output logic                           idle_o,
+    output logic         [      BeamW-1:0] issue_beam_o,
+    output logic         [     GrainW-1:0] issue_grain_o,
     // Stage buffer reads
     output logic                           ram_req_o,
     output logic                           ram_source_o,
@@ -55,19 +57,35 @@ module nsp_fdmt_far_merge
 
   merge_t merge_q;
   logic merge_take;
-  logic [2:0] item_shift;
-  logic [3:0] item_samples;
+  logic [2:0] walk_shift;
+  logic [3:0] walk_samples;
   logic [3:0] rows_per_beat;
-  logic [8:0] count_base;
+  item_context_t [1:0] context_q;
+  logic unused_merge_fields;
+
+  // Leave the item's shared fields to the contexts
+  assign unused_merge_fields = ^{merge_q.beam, merge_q.barrier_mark, merge_q.grain, merge_q.epoch,
+                                 merge_q.prime_start};
 
   // Take the merge and decode its level once, off the segment path
   always_ff @(posedge clk_i) begin
     if (merge_take) begin
       merge_q <= merge_i;
-      item_shift <= 3'd3 - 3'(merge_i.level);
-      item_samples <= 4'd8 >> merge_i.level;
+      walk_shift <= 3'd3 - 3'(merge_i.level);
+      walk_samples <= 4'd8 >> merge_i.level;
       rows_per_beat <= merge_i.level == 2'd2 ? 4'd8 : merge_i.level == 2'd1 ? 4'd5 : 4'd3;
-      count_base <= merge_i.level == 2'd2 ? 9'd256 : merge_i.level == 2'd1 ? 9'd320 : 9'd384;
+    end
+  end
+
+  // Keep the shared fields of the two items that can be in flight
+  always_ff @(posedge clk_i) begin
+    if (merge_take) begin
+      context_q[merge_i.item].beam <= merge_i.beam;
+      context_q[merge_i.item].level <= merge_i.level;
+      context_q[merge_i.item].grain <= merge_i.grain;
+      context_q[merge_i.item].epoch <= merge_i.epoch;
+      context_q[merge_i.item].prime_start <= merge_i.prime_start;
+      context_q[merge_i.item].barrier_mark <= merge_i.barrier_mark;
     end
   end
 
@@ -168,8 +186,8 @@ module nsp_fdmt_far_merge
   logic walk_token;
 
   assign walk_token = walk_valid_q[1];
-  assign lag_floor = BackW'(lag_q) >> item_shift;
-  assign lag_ceil = (BackW'(lag_q) + BackW'(item_samples) - 1'b1) >> item_shift;
+  assign lag_floor = BackW'(lag_q) >> walk_shift;
+  assign lag_ceil = (BackW'(lag_q) + BackW'(walk_samples) - 1'b1) >> walk_shift;
   assign first_newest = lag_floor == '0 ? BackW'(1) : lag_floor;
 
   assign high_step = !walk_firsts_q[1] && high_row_q != previous_high_q;
@@ -199,6 +217,7 @@ module nsp_fdmt_far_merge
   assign row_push = walk_token && !walk_flushes_q[1];
 
   always_comb begin
+    segment.item = merge_q.item;
     segment.group = segment_group_q;
     segment.history_base = merge_q.history_base;
     segment.depth_shift = merge_q.depth_shift;
@@ -219,6 +238,9 @@ module nsp_fdmt_far_merge
     end
   end
 
+  assign step.item = merge_q.item;
+  assign step.level = merge_q.level;
+  assign step.input_wait = merge_q.item_first && walk_firsts_q[1];
   assign step.row = walk_rows_q[1];
   assign step.high_addr = merge_q.high_base + BufferAddrW'(high_row_q - merge_q.high_low_row);
   assign step.low_addr = merge_q.low_base + BufferAddrW'(lag_q - merge_q.low_low_row);
@@ -276,6 +298,7 @@ module nsp_fdmt_far_merge
   load_t segment_load;
   load_t use_head;
 
+  assign segment_load.item   = segment.item;
   assign segment_load.oldest = segment.oldest;
   assign segment_load.beats  = segment.beats;
 
@@ -308,13 +331,9 @@ module nsp_fdmt_far_merge
   ) u_history_reads (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .level_i        (merge_q.level),
-      .grain_i        (merge_q.grain),
-      .epoch_i        (merge_q.epoch),
-      .prime_start_i  (merge_q.prime_start),
-      .beam_i         (beam_i),
-      .region_i       (region_i),
-      .barrier_ok_i   (barrier_ok_i),
+      .context_i      (context_q),
+      .written_i      (written_i),
+      .answered_i     (answered_i),
       .fetch_valid_i  (fetch_valid),
       .fetch_ready_o  (fetch_pop),
       .fetch_i        (fetch_head),
@@ -355,8 +374,34 @@ module nsp_fdmt_far_merge
   logic [BackW-1:0] load_oldest;
   beat_t [RunBeats-1:0] sample_beats;
   logic drained_q;
+  logic [2:0] item_shift;
+  logic [3:0] item_samples;
+  logic [8:0] count_base;
 
-  // Hold the first row of a stage until every row of the stage before it is in the stage buffer
+  // Decode the level of the row at the head
+  always_comb begin
+    unique case (row_head.level)
+      2'd1: begin
+        item_shift   = 3'd2;
+        item_samples = 4'd4;
+        count_base   = 9'd320;
+      end
+      2'd2: begin
+        item_shift   = 3'd1;
+        item_samples = 4'd2;
+        count_base   = 9'd256;
+      end
+      default: begin
+        item_shift   = 3'd3;
+        item_samples = 4'd8;
+        count_base   = 9'd384;
+      end
+    endcase
+  end
+
+  // Hold the first row of a stage until every row of the stage before it is in the stage buffer.
+  // The first row of an item waits only for the item's input, because the item before it writes
+  // no stage buffer in its final stage and has issued every read of it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drained_q <= 1'b0;
@@ -367,7 +412,7 @@ module nsp_fdmt_far_merge
 
   assign row_start_pop = row_pop && row_head.segment_start;
   assign row_pop = row_valid && !hold_i && (!row_head.segment_start || next_loaded)
-      && (!row_head.stage_first || drained_q)
+      && (row_head.input_wait ? input_done_i : !row_head.stage_first || drained_q)
       && 32'(out_level) + 32'(pending_q) + 1 < OutDepth;
 
   // Read the segment's buffer, which is the next one on a segment's first row
@@ -407,6 +452,8 @@ module nsp_fdmt_far_merge
   end
 
   typedef struct packed {
+    logic              item;
+    logic [3:0]        samples;
     logic [RowW-1:0]   row;
     logic              last;
     samples_t          older;
@@ -431,6 +478,8 @@ module nsp_fdmt_far_merge
   end
 
   always_ff @(posedge clk_i) begin
+    issue_q[1].item <= row_head.item;
+    issue_q[1].samples <= item_samples;
     issue_q[1].row <= row_head.row;
     issue_q[1].last <= row_head.last;
     issue_q[1].older <= older_samples;
@@ -465,10 +514,15 @@ module nsp_fdmt_far_merge
   logic sum_last_q;
   logic sum_shift_q;
   logic sum_valid_q;
+  logic sum_item_q;
   issue_t arrived;
 
   assign arrived = issue_q[RamLatency];
   assign arrive_source_o = arrived.source;
+
+  // Name the item whose read arrives, for its stage buffer error events
+  assign issue_beam_o = context_q[arrived.item].beam;
+  assign issue_grain_o = context_q[arrived.item].grain;
   assign high_current = high_poison_i ? '0 : high_data_i.sample;
   assign high_count = high_poison_i ? '0 : high_data_i.count;
   assign low_current = low_poison_i ? '0 : low_data_i.sample;
@@ -480,9 +534,9 @@ module nsp_fdmt_far_merge
     high_window = '0;
     for (int unsigned t = 0; t < GrainSamples; t++) begin
       for (int unsigned b = 0; b < GrainSamples; b++) begin
-        if (32'(arrived.offset) == b && t < 32'(item_samples)) begin
+        if (32'(arrived.offset) == b && t < 32'(arrived.samples)) begin
           if (t < b) begin
-            high_window[t] = arrived.older[(32'(item_samples)-b+t)%GrainSamples];
+            high_window[t] = arrived.older[(32'(arrived.samples)-b+t)%GrainSamples];
           end else begin
             high_window[t] = newer_window[(t-b)%GrainSamples];
           end
@@ -501,10 +555,11 @@ module nsp_fdmt_far_merge
 
   always_ff @(posedge clk_i) begin
     for (int unsigned t = 0; t < GrainSamples; t++) begin
-      sum_q[t] <= t < 32'(item_samples) ?
+      sum_q[t] <= t < 32'(arrived.samples) ?
           SumW'($signed(low_current[t])) + SumW'($signed(high_window[t])) : '0;
     end
     count_q <= low_count + (arrived.count_current ? high_count : arrived.count);
+    sum_item_q <= arrived.item;
     sum_row_q <= arrived.row;
     sum_last_q <= arrived.last;
     sum_shift_q <= arrived.shift;
@@ -517,6 +572,7 @@ module nsp_fdmt_far_merge
   logic signed [SumW-1:0] shifted;
 
   always_comb begin
+    result.item = sum_item_q;
     result.row = sum_row_q;
     result.count = count_q;
     result.last = sum_last_q;
@@ -567,11 +623,37 @@ module nsp_fdmt_far_merge
   assign idle_o = !walk_q && walk_valid_q == '0 && !row_valid && !fetch_valid && !use_valid
       && fetch_idle && pending_q == '0 && !out_valid_o;
 
+`ifndef SYNTHESIS
+  // Count the merges of each item in flight, so that an item's context is never replaced while
+  // it is in use
+  logic [1:0][PlanIndexW-1:0] merges_in_flight_q;
+  logic result_last;
+
+  assign result_last = out_valid_o && out_ready_i && out_o.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merges_in_flight_q <= '0;
+    end else begin
+      for (int unsigned item = 0; item < 2; item++) begin
+        merges_in_flight_q[item] <= merges_in_flight_q[item]
+            + PlanIndexW'(merge_take && merge_i.item == 1'(item))
+            - PlanIndexW'(result_last && out_o.item == 1'(item));
+      end
+    end
+  end
+
+  `NSP_ASSERT(ContextFreeAtItemStart,
+              merge_take && merge_i.item_first |-> merges_in_flight_q[merge_i.item] == '0)
+`endif
+
   `NSP_ASSERT(RowsNeverOverflow, row_push |-> 32'(row_level) < RowDepth)
   `NSP_ASSERT(SegmentsNeverOverflow, segment_push |-> 32'(fetch_level) < SegmentDepth)
   `NSP_ASSERT(OutNeverOverflow, sum_valid_q |-> 32'(out_level) < OutDepth)
   `NSP_ASSERT(WalkWithinRows, walk_issue && !walk_flush_q |-> walk_row_q >= merge_q.low_row)
   `NSP_ASSERT(SegmentLoadedBeforeRow, row_pop && row_head.segment_start |-> next_loaded)
   `NSP_ASSERT(RamInStep, ram_valid_i == issue_valid_q[RamLatency])
+  `NSP_ASSERT(ContextKeptInFlight,
+              merge_take && !merge_i.item_first |-> merge_i.item == merge_q.item)
 
 endmodule

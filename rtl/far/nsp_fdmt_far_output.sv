@@ -7,28 +7,34 @@ module nsp_fdmt_far_output
   import nsp_reg_pkg::*;
   import nsp_far_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  item_header_t         header_i,
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  item_header_t              header_i,
     // Beats that leave as they arrive
-    input  logic                 header_take_i,
-    input  logic                 rows_in_flight_i,
-    output logic                 header_pending_o,
-    input  logic                 pass_take_i,
-    input  row_beat_t            in_data_i,
+    input  logic                      header_take_i,
+    input  logic                      header_item_i,
+    input  logic                      rows_in_flight_i,
+    output logic                      header_pending_o,
+    // Head of the routes, which names the item of the rows leaving the merge unit
+    input  logic                      route_busy_i,
+    input  logic                      route_item_i,
+    input  logic          [BeamW-1:0] route_beam_i,
+    output logic                      final_hold_o,
+    input  logic                      pass_take_i,
+    input  row_beat_t                 in_data_i,
     // Merged rows
-    input  logic                 merge_take_i,
-    input  row_result_t          merge_out_i,
-    input  logic                 final_stage_i,
-    input  logic                 last_subband_i,
+    input  logic                      merge_take_i,
+    input  row_result_t               merge_out_i,
+    input  logic                      final_stage_i,
+    input  logic                      last_subband_i,
     // Rows to the boxcar
-    output logic                 out_room_o,
-    output logic                 out_valid_o,
-    input  logic                 out_ready_i,
-    output row_beat_t            out_data_o,
+    output logic                      out_room_o,
+    output logic                      out_valid_o,
+    input  logic                      out_ready_i,
+    output row_beat_t                 out_data_o,
     // Counters
-    input  counter_read_t        counter_read_i,
-    output logic          [31:0] counter_data_o
+    input  counter_read_t             counter_read_i,
+    output logic          [     31:0] counter_data_o
 );
 
   localparam int unsigned OutDepth = 4;
@@ -37,15 +43,21 @@ module nsp_fdmt_far_output
   row_beat_t out_beat;
   logic header_pending_q;
   logic header_emit;
+  logic pending_item_q;
+  logic predecessor_rows;
   item_header_t pending_header_q;
   logic unused_in_fields;
 
-  // Drop the subband and the header flag, because the take signals tell headers from rows
-  assign unused_in_fields = ^{in_data_i.is_header, in_data_i.subband};
+  // Drop the subband, the header flag and the item, because the take signals and the routes tell
+  // them apart
+  assign unused_in_fields = ^{in_data_i.is_header, in_data_i.subband, merge_out_i.item};
 
-  // Hold a header that arrives while the rows of the item before it are in flight
-  assign header_emit = header_pending_q && !rows_in_flight_i && out_room_o;
+  // Hold a header that arrives while the rows of the item before it are in flight, and send it
+  // once the routes reach its own item, ahead of its first final row
+  assign predecessor_rows = route_busy_i && route_item_i != pending_item_q;
+  assign header_emit = header_pending_q && !predecessor_rows && out_room_o;
   assign header_pending_o = header_pending_q;
+  assign final_hold_o = header_pending_q && route_item_i == pending_item_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -60,6 +72,7 @@ module nsp_fdmt_far_output
   always_ff @(posedge clk_i) begin
     if (header_take_i) begin
       pending_header_q <= in_data_i.header;
+      pending_item_q   <= header_item_i;
     end
   end
 
@@ -125,7 +138,7 @@ module nsp_fdmt_far_output
       counter_data_o <= '0;
     end else begin
       if (merge_take_i) begin
-        saturated_q[header_i.beam] <= saturated_q[header_i.beam]
+        saturated_q[route_beam_i] <= saturated_q[route_beam_i]
             + SaturationCountW'(merge_out_i.saturated);
       end
       counter_hit_q  <= counter_read_i.valid && counter_read_i.index == CountSaturated;
@@ -139,5 +152,8 @@ module nsp_fdmt_far_output
                                           pass_take_i, merge_take_i && final_stage_i}))
   `NSP_ASSERT(OneHeaderAhead, header_pending_q |-> !header_take_i)
   `NSP_ASSERT(DeferOnlyItems, header_take_i && rows_in_flight_i |-> !in_data_i.last)
+  `NSP_ASSERT(
+      HeaderBeforeItsRows,
+      merge_take_i && final_stage_i |-> !(header_pending_q && route_item_i == pending_item_q))
 
 endmodule

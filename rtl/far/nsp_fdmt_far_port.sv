@@ -6,35 +6,37 @@ module nsp_fdmt_far_port
   import nsp_pkg::*;
   import nsp_far_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  item_header_t        header_i,
-    input  logic                finish_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  item_header_t                    header_i,
+    input  logic                            finish_i,
     // Rows to store
-    input  history_target_t     target_i,
-    input  logic                row_valid_i,
-    output logic                row_ready_o,
-    input  row_word_t           row_i,
-    input  logic                row_last_i,
-    output logic                idle_o,
-    output logic                barrier_ok_o,
+    input  history_target_t                 target_i,
+    input  logic                            row_valid_i,
+    output logic                            row_ready_o,
+    input  row_word_t                       row_i,
+    input  logic                            row_last_i,
+    output logic                            idle_o,
+    output logic                [MarkW-1:0] item_mark_o,
+    output logic                [MarkW-1:0] written_o,
+    output logic                [MarkW-1:0] answered_o,
     // History reads of the merge unit
-    input  logic                read_valid_i,
-    output logic                read_ready_o,
-    input  mem_request_t        read_i,
+    input  logic                            read_valid_i,
+    output logic                            read_ready_o,
+    input  mem_request_t                    read_i,
     // Memory client
-    output logic                req_valid_o,
-    input  logic                req_ready_i,
-    output mem_request_t        req_o,
-    output logic                write_valid_o,
-    input  logic                write_ready_i,
-    output mem_write_t          write_o,
-    input  logic                response_valid_i,
-    input  mem_write_response_t response_i
+    output logic                            req_valid_o,
+    input  logic                            req_ready_i,
+    output mem_request_t                    req_o,
+    output logic                            write_valid_o,
+    input  logic                            write_ready_i,
+    output mem_write_t                      write_o,
+    input  logic                            response_valid_i,
+    input  mem_write_response_t             response_i
 );
 
-  localparam int unsigned MarkW = 16;
   localparam int unsigned WriteDepth = 4;
+  localparam int unsigned QueueDepth = 64;
 
   logic history_write_valid;
   logic history_write_ready;
@@ -64,7 +66,7 @@ module nsp_fdmt_far_port
 
   nsp_fifo_sync #(
       .Width($bits(history_write_t)),
-      .Depth(WriteDepth)
+      .Depth(QueueDepth)
   ) u_write_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -78,8 +80,9 @@ module nsp_fdmt_far_port
       .level_o    ()
   );
 
-  // Report idle only once every beat has taken its request, which carries the item's header
-  assign idle_o = history_idle && !history_write_valid && !write_queue_valid;
+  // Report idle once every beat of the item is queued. The queue carries each beat's own tags, so
+  // the next item starts while the port still drains it.
+  assign idle_o = history_idle && !history_write_valid;
 
   mem_write_t write_beat;
 
@@ -102,17 +105,13 @@ module nsp_fdmt_far_port
       .level_o    ()
   );
 
-  // Barrier per beam and level
+  // Barrier marks per beam and level
 
   logic [MarkW-1:0] written_q;
   logic [MarkW-1:0] answered_q;
   logic [MaxBeams-1:0][NumLevels-1:0][MarkW-1:0] mark_q;
-  logic barrier_ok_q;
-  logic [MarkW-1:0] item_mark;
-
+  logic [MarkW-1:0] item_mark_q;
   logic unused_response_okay;
-
-  assign item_mark = mark_q[header_i.beam][header_i.level];
 
   // Count every write response toward the barrier, failed or not. nsp_mem reports a failed write
   // and nsp_ctrl quarantines its beam, so the status needs no action here, and a second event
@@ -121,23 +120,25 @@ module nsp_fdmt_far_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      written_q  <= '0;
-      answered_q <= '0;
+      written_q   <= '0;
+      answered_q  <= '0;
+      item_mark_q <= '0;
       for (int unsigned beam = 0; beam < MaxBeams; beam++) begin
         mark_q[beam] <= '0;
       end
-      barrier_ok_q <= 1'b0;
     end else begin
-      written_q <= written_q + MarkW'(history_write_valid && history_write_ready);
-      answered_q <= answered_q + MarkW'(response_valid_i);
-      barrier_ok_q <= written_q - item_mark >= written_q - answered_q;
+      written_q   <= written_q + MarkW'(history_write_valid && history_write_ready);
+      answered_q  <= answered_q + MarkW'(response_valid_i);
+      item_mark_q <= mark_q[header_i.beam][header_i.level];
       if (finish_i) begin
         mark_q[header_i.beam][header_i.level] <= written_q;
       end
     end
   end
 
-  assign barrier_ok_o = barrier_ok_q;
+  assign item_mark_o = item_mark_q;
+  assign written_o   = written_q;
+  assign answered_o  = answered_q;
 
   // Alternate reads and writes on the request port
 
@@ -163,10 +164,10 @@ module nsp_fdmt_far_port
       req_o.search = 1'b1;
       req_o.beat_addr = write_queue_head.beat_addr;
       req_o.beats = BurstW'(1);
-      req_o.beam = header_i.beam;
-      req_o.level = header_i.level;
-      req_o.grain = header_i.grain;
-      req_o.epoch = header_i.epoch;
+      req_o.beam = write_queue_head.beam;
+      req_o.level = write_queue_head.level;
+      req_o.grain = write_queue_head.grain;
+      req_o.epoch = write_queue_head.epoch;
     end
   end
 
@@ -188,6 +189,53 @@ module nsp_fdmt_far_port
       waiting_write_q <= write_request;
     end
   end
+
+`ifndef SYNTHESIS
+  // Barrier check on the request stream alone. Per beam and level it keeps the newest grain
+  // written, the request count after that grain's last write and after the last write of an
+  // older grain. Responses return in request order, so a read is safe once the count answered
+  // reaches the writes of every older grain of its beam and level. A read of an item older than
+  // the newest grain written is not checked, because that item's own writes are then counted
+  // among the older ones.
+  logic [MarkW-1:0] requested_q;
+  logic [MarkW-1:0] responded_q;
+  logic [MaxBeams-1:0][NumLevels-1:0][GrainW-1:0] check_grain_q;
+  logic [MaxBeams-1:0][NumLevels-1:0][MarkW-1:0] check_newest_q;
+  logic [MaxBeams-1:0][NumLevels-1:0][MarkW-1:0] check_older_q;
+  logic [MarkW-1:0] check_needed;
+  logic read_take;
+
+  assign read_take = read_valid_i && read_ready_o;
+  assign check_needed = check_grain_q[read_i.beam][read_i.level] == read_i.grain
+      ? check_older_q[read_i.beam][read_i.level] : check_newest_q[read_i.beam][read_i.level];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requested_q <= '0;
+      responded_q <= '0;
+      for (int unsigned beam = 0; beam < MaxBeams; beam++) begin
+        check_grain_q[beam]  <= '0;
+        check_newest_q[beam] <= '0;
+        check_older_q[beam]  <= '0;
+      end
+    end else begin
+      responded_q <= responded_q + MarkW'(response_valid_i);
+      if (write_queue_pop) begin
+        requested_q <= requested_q + 1'b1;
+        check_newest_q[write_queue_head.beam][write_queue_head.level] <= requested_q + 1'b1;
+        if (check_grain_q[write_queue_head.beam][write_queue_head.level] != write_queue_head.grain) begin
+          check_grain_q[write_queue_head.beam][write_queue_head.level] <= write_queue_head.grain;
+          check_older_q[write_queue_head.beam][write_queue_head.level]
+              <= check_newest_q[write_queue_head.beam][write_queue_head.level];
+        end
+      end
+    end
+  end
+
+  `NSP_ASSERT(
+      ReadAfterOlderWritesAnswered,
+      read_take && read_i.grain >= check_grain_q[read_i.beam][read_i.level] |-> requested_q - check_needed >= requested_q - responded_q)
+`endif
 
   `NSP_ASSERT(WaitingWriteHeld, waiting_q && waiting_write_q |-> write_queue_valid && data_room)
   `NSP_ASSERT(WaitingReadHeld, waiting_q && !waiting_write_q |-> read_valid_i)

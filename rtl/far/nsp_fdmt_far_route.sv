@@ -23,6 +23,8 @@ module nsp_fdmt_far_route
     output logic                                                          route_ready_o,
     input  route_t                                                        route_i,
     output logic                                                          busy_o,
+    output logic                                                          stage_rows_routed_o,
+    input  logic                                                          final_hold_i,
     // Merge unit
     input  logic                                                          merge_ram_req_i,
     input  logic                                                          merge_ram_source_i,
@@ -36,6 +38,8 @@ module nsp_fdmt_far_route
     input  logic                                                          out_room_i,
     output logic                                                          final_stage_o,
     output logic                                                          last_subband_o,
+    output logic                                                          item_o,
+    output logic            [      BeamW-1:0]                             beam_o,
     output history_target_t                                               history_target_o,
     output logic                                                          history_valid_o,
     input  logic                                                          history_ready_i,
@@ -49,6 +53,7 @@ module nsp_fdmt_far_route
 );
 
   localparam int unsigned RouteDepth = 16;
+  localparam int unsigned RouteLevelW = $clog2(RouteDepth + 1);
 
   route_t route_head;
   logic route_pop;
@@ -59,7 +64,7 @@ module nsp_fdmt_far_route
 
   // Drop the fields that the sequencer and the output queue use
   assign unused_fields = ^{in_data_i.is_header, in_data_i.header, in_data_i.subband[SubbandW-1:1],
-                           merge_out_i.row, merge_out_i.saturated};
+                           merge_out_i.row, merge_out_i.saturated, merge_out_i.item};
 
   // Hold one route per merge in merge order
   nsp_fifo_sync #(
@@ -78,13 +83,30 @@ module nsp_fdmt_far_route
       .level_o    ()
   );
 
-  assign merge_out_ready_o = busy_o
-      && (route_head.final_stage ? out_room_i : (!route_head.target.enable || history_ready_i));
+  assign merge_out_ready_o = busy_o && (route_head.final_stage ? out_room_i && !final_hold_i
+      : (!route_head.target.enable || history_ready_i));
   assign merge_take = merge_out_valid_i && merge_out_ready_o;
   assign merge_take_o = merge_take;
   assign route_pop = merge_take && merge_out_i.last;
   assign final_stage_o = route_head.final_stage;
   assign last_subband_o = route_head.last_subband;
+  assign item_o = route_head.item;
+  assign beam_o = route_head.beam;
+
+  // Count the routes of merges before the final stage, whose rows feed the stage buffers
+  logic [RouteLevelW-1:0] stage_routes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_routes_q <= '0;
+    end else begin
+      stage_routes_q <= stage_routes_q
+          + RouteLevelW'(route_valid_i && route_ready_o && !route_i.final_stage)
+          - RouteLevelW'(route_pop && !route_head.final_stage);
+    end
+  end
+
+  assign stage_rows_routed_o = stage_routes_q == '0;
 
   // Advance the write pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,6 +261,8 @@ module nsp_fdmt_far_route
       InputClearOfMerges,
       input_phase_i && in_take_i |-> !(merge_ram_req_i && merge_ram_source_i == input_buffer_i) && !(merge_take && !route_head.final_stage))
   `NSP_ASSERT(RouteForEveryRow, merge_out_valid_i |-> busy_o)
+  `NSP_ASSERT(RowOfTheRouteItem, merge_out_valid_i |-> merge_out_i.item == route_head.item)
+  `NSP_ASSERT(StageRoutesCounted, 32'(stage_routes_q) <= RouteDepth)
   `NSP_ASSERT(
       NoReadWriteClash,
       merge_ram_req_i && merge_take && !route_head.final_stage |-> merge_ram_source_i == route_head.source)

@@ -433,8 +433,7 @@ async def all_levels_prime_poison(dut):
 
 MACRO_DEPTH = {"gen_2048x39": 2048, "gen_256x256": 256, "gen_64x256": 64, "gen_256x32": 256,
                "gen_128x64": 128}
-STATE_DERIVE = 5
-DERIVE_FOR_MERGE = 1
+STATE_INPUT = 4
 UNIT_FAR = PKG.constants["UnitFar"]
 ERR_CORRECTABLE = PKG.constants["ErrCorrectable"]
 ERR_UNCORRECTABLE = PKG.constants["ErrUncorrectable"]
@@ -595,15 +594,15 @@ async def stage_buffer_ecc(dut):
     bench = Bench(dut, scenario, error_ready=0.3)
     await bench.start()
 
-    # Flip stored bits once the item's rows are in the stage buffer, before its first merge
+    # Flip stored bits once the first block pair of the item is in the stage buffer, which is
+    # before the item's first merge reads it
     async def inject(beam, grain, mask):
         while True:
             await FallingEdge(dut.clk_i)
             header = PKG.decode("item_header_t", int(dut.header_q.value))
             if (header["beam"], header["grain"]) == (beam, grain) \
-                    and int(dut.state_q.value) == STATE_DERIVE \
-                    and int(dut.derive_for_q.value) == DERIVE_FOR_MERGE \
-                    and int(dut.stage_q.value) == NEAR_STAGES + 1:
+                    and int(dut.state_q.value) == STATE_INPUT \
+                    and int(dut.first_row_q.value) == 0 and int(dut.block_q.value) >= 2:
                 break
         word = stored_word(dut.u_buffers.gen_buffer[0].gen_bank[0].u_ram.u_low, row)
         word.value = int(word.value) ^ mask
@@ -739,3 +738,56 @@ async def history_read_tag_stored(dut):
     assert TAG in differ, f"item {TAG} kept every count"
     outside = [key for key in differ if key[:2] != TAG[:2] or key[2] < TAG[2]]
     assert not outside, f"items {outside} changed by reads tagged {TAG}"
+
+
+STREAM_TARGET = 0.9
+STREAM_CHANNELS = 1024
+
+
+async def measure_streaming(dut, **options):
+    """Drive items back to back at three levels and measure far rows a cycle.
+
+    The boxcar side is always ready. Rows a cycle counts every far-stage row of the items from
+    the second grain on, over the cycles from each item's header to the next item's header.
+    Beats per item must equal the budget estimator's.
+    """
+    scenario = FarScenario(STREAM_CHANNELS, STREAM_CHANNELS, beams=2, grains=5,
+                           far_shift=0x07050301, seed=51)
+    bench = await run_scenario(dut, scenario, far_shift=0x07050301, out_ready=1.0, req_ready=1.0,
+                               idle_limit=40000, **options)
+    plan = scenario.plan
+    headers = bench.header_cycles
+    rows_total = 0
+    cycles_total = 0
+    for level in range(3):
+        estimate = far_traffic(plan, level, FAR_SHAPES[level])
+        rows = estimate["rows"]
+        for (beam, item_level, grain), stats in sorted(bench.memory.stats.items()):
+            if item_level == level and grain >= 1:
+                assert (stats["read_beats"], stats["write_beats"]) \
+                    == (estimate["read"], estimate["write"]), \
+                    f"beam {beam} level {level} grain {grain}: beats {stats} against {estimate}"
+        spans = [later - earlier for earlier, later, item
+                 in zip(headers, headers[1:], scenario.items) if item["level"] == level
+                 and item["grain"] >= 1]
+        rows_total += rows * len(spans)
+        cycles_total += sum(spans)
+        dut._log.info("level %d: %d far rows an item in %.0f cycles (%.3f rows a cycle)", level,
+                      rows, sum(spans) / len(spans), rows * len(spans) / sum(spans))
+    rate = rows_total / cycles_total
+    dut._log.info("%d channels, all levels: %d far rows in %d cycles (%.3f rows a cycle, "
+                  "target %.1f)", STREAM_CHANNELS, rows_total, cycles_total, rate, STREAM_TARGET)
+    assert rate >= STREAM_TARGET, f"far engine streams {rate:.3f} rows a cycle"
+    return bench
+
+
+@cocotb.test()
+async def streaming_rate_ready(dut):
+    """Items back to back with the memory port always ready and reads of 50 to 300 cycles."""
+    await measure_streaming(dut)
+
+
+@cocotb.test()
+async def streaming_rate_throttled(dut):
+    """Items back to back with 300-cycle reads and the port throttled to 50%."""
+    await measure_streaming(dut, read_latency=300, throttle=0.5)

@@ -22,6 +22,8 @@ TESTS = [
     "slow_memory_count_beats",
     "history_read_tag_final",
     "history_read_tag_stored",
+    "streaming_rate_ready",
+    "streaming_rate_throttled",
 ]
 
 
