@@ -28,7 +28,6 @@ PIPELINE_INTERVALS = 0.1
 TOP_CHANNELS = 4096
 TOP_DELAY = 4096
 TOP_BAND = (1500.0, 1200.0)
-FAR_FIRST_READ = 300
 FAR_STAGE_DRAIN = 12
 
 # Request weights of the memory arbiter
@@ -277,6 +276,7 @@ class Estimate:
     near: list
     searched: list
     far_input: list
+    far_final: list
 
     @property
     def level_beats(self):
@@ -331,14 +331,17 @@ class Estimate:
         }
 
     def far_item_cycles(self, level):
-        """Far engine cycles of one item: its input rows, then its merges one row a cycle.
+        """Far engine cycles of one item in beam-major order, its merges at one row a cycle.
 
-        The first history read of an item waits for the memory latency, and each stage drains
-        its pipeline before the next stage reads the stage buffer.
+        An item's input goes into the stage buffer that the item before it leaves free during
+        its final stage, so only the input rows beyond that stage's rows add cycles. History
+        reads go out ahead of the rows, and each stage after the first waits for its pipeline
+        to drain.
         """
         stages = self.plan.stages - NEAR_STAGES
-        return (self.far_input[level] + self.far[level]["rows"] + FAR_FIRST_READ
-                + stages * FAR_STAGE_DRAIN)
+        previous = (level - 1) % LEVELS
+        uncovered = max(0, self.far_input[level] - self.far_final[previous])
+        return uncovered + self.far[level]["rows"] + (stages - 1) * FAR_STAGE_DRAIN
 
     def item_cycles(self, level):
         """Cycles of one item at the slowest of its units."""
@@ -379,6 +382,7 @@ def estimate(plan, shapes=FAR_SHAPES):
         near=[near_rows(plan, level) for level in range(LEVELS)],
         searched=[searched_rows(plan, level) for level in range(LEVELS)],
         far_input=[stage_rows(plan, level, NEAR_STAGES) for level in range(LEVELS)],
+        far_final=[stage_rows(plan, level, plan.stages) for level in range(LEVELS)],
     )
 
 
@@ -425,7 +429,7 @@ def report(result, beams=64, alternatives=None):
     # Cycles per unit
     cycles = result.unit_cycles()
     names = (("near", "Near adds on 16 lanes"), ("far", "Far rows, one row beat a cycle"),
-             ("far_items", "Far engine items, with input rows, first read and stage drains"),
+             ("far_items", "Far engine items back to back, with uncovered input and stage drains"),
              ("boxcar", "Boxcar row-samples, one a cycle"),
              ("rsqrt", "Boxcar reciprocal square roots on two units"),
              ("memory", "Memory beats at one every two cycles"))
