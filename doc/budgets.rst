@@ -59,9 +59,9 @@ Work per beam and grain period
    * - Far rows, one row beat a cycle
      - 49,323
      - 66%
-   * - Far engine items, with input rows, first read and stage drains
-     - 58,820
-     - 78%
+   * - Far engine items back to back, with uncovered input and stage drains
+     - 51,677
+     - 69%
    * - Boxcar row-samples, one a cycle
      - 45,056
      - 60%
@@ -77,11 +77,10 @@ each narrow width and one for each wide width, 11, 13 and 15 per row and
 item at levels 0, 1 and 2, so it shares two reciprocal square root units.
 The memory port is the busiest resource, and it sets the pace of a beam's
 three items. The far engine's figure assumes that its merges run at one row
-a cycle once their reads are ahead. The engine reaches that rate over an
-item's final stage, but the far unit test measures only 0.41 to 0.64 rows a
-cycle over a whole item (``make test``), because each item still waits for
-its first history read and overlaps only its final merge with the next item's
-input. *Far engine* under *Transform* gives the rate of each level.
+a cycle with their reads ahead, and that an item's input overlaps the final
+stage of the item before it. The far unit test measures 0.906 rows a cycle
+over items back to back at 1,024 channels with the memory throttled to 50%
+(``make test``). *Far engine* under *Transform* gives the rate of each level.
 
 Memory beats
 ------------

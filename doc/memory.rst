@@ -307,6 +307,14 @@ previous item of a beam and level finished a whole grain period earlier, so
 the barrier costs nothing at the top size. Every location is written by one
 client only.
 
+The far engine counts the history beats it queues and the write responses it
+receives. When an item has queued its last beat, the count becomes the mark
+of its beam and level. The next item of that beam and level takes the mark
+with its header, and none of its reads is issued before as many responses
+have arrived. Reads of any other item are not held back, so the far engine
+issues the reads of the next item while the current one still runs and
+while the current item's writes still wait in its write queue.
+
 Reads of history older than the beam's prime start are still issued, so
 memory traffic does not depend on beam state. The client replaces their data
 with value 0 and count 0, and nsp_mem discards their ECC results because the

@@ -195,6 +195,12 @@ Tests
        estimator, write errors, stage buffer errors, rows a cycle
      - Review (g), budgets
      - present
+   * - ``test_far[streaming_rate_ready]``, ``[streaming_rate_throttled]``
+     - Items back to back at 1,024 channels, with the memory always ready
+       and at 300-cycle latency with a 50% throttle. At least 0.9 far rows a
+       cycle over the items, and beats per item equal to the estimator's
+     - Budgets
+     - present
    * - ``test_boxcar[levels_and_widths]``
      - Every width at every level against the model, including width 256 at
        level 2

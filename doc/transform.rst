@@ -393,21 +393,58 @@ Far engine
 ----------
 
 nsp_fdmt_far takes an item's stage-6 rows into one stage buffer and writes
-the high halves that stage 7 reads in later items to external memory. It then
-runs the merges of stages 7 to N in plan order, one output row a cycle, each
-stage into the other stage buffer. The history reads of a merge are issued as
-its rows are walked, up to 512 rows ahead of the arithmetic, so a merge never
-waits for the memory latency of the one after it. The first row of a stage
-waits until every row of the stage before it is in the stage buffer.
+the high halves that stage 7 reads in later items to external memory. It runs
+the merges of stages 7 to N in plan order, one output row a cycle, each stage
+into the other stage buffer. Items follow one another without a gap in the
+row pipeline, so the engine moves about one far row a cycle over whole items.
 
-The engine overlaps the next item's input with the current item's final
-merge. Once that merge has started and every history write of the item has
-gone to the memory port, the engine records the item's barrier mark and takes
-the next header. The next item's stage-6 rows and their history writes then
-go into the stage buffer that the final stage does not read. The engine holds
-the next header back from the boxcar stream until the last row of the current
-item has left, and it starts the next item's merges only then. The first
-history read of every item therefore still waits once for the memory latency.
+Two sequencers share the plan port. The input sequencer takes the header,
+works out the beam's region and writes the stage-6 rows into the stage
+buffer. It reads the stage-7 entry of each block pair one pair ahead of the
+input, so the input stalls only for the history writes. The merge sequencer
+starts on the same item as soon as the region is known, reads each merge's
+entry and the entry of the merge that its rows feed, and hands the merges to
+the merge unit while the input is still arriving.
+
+The merge unit walks every merge's rows up to 512 rows ahead of the
+arithmetic, groups them into history segments and issues the segments'
+reads at once. The walk does not depend on the stage buffer, so the reads of
+an item go out while the item before it is still running its final stage.
+The read data wait in the read queue, and the rows use them when their turn
+comes. The engine keeps the header, prime start and barrier mark of the two
+items that can be in flight, and every segment and row carries the item it
+belongs to.
+
+A row waits in these cases only.
+
+.. list-table:: Row waits
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Row
+     - Waits for
+   * - First row of an item
+     - The item's last stage-6 row. Its stage-7 output goes into the buffer
+       that the item before it read in its final stage, and that stage has
+       issued every read by then.
+   * - First row of a later stage
+     - Every row of the stage before it in the stage buffer, about 12
+       cycles of pipeline drain.
+   * - First row of a segment
+     - The segment's history beats in one of the two load buffers.
+
+The next item's input goes into the stage buffer that the final stage of
+the current item does not read. The input sequencer takes the next header
+once the current item's merges are all handed over, its rows before the
+final stage have left the merge unit and every history beat of the item is
+in the write queue. It records the item's barrier mark at that point. The
+header reaches the boxcar stream behind the last row of the item before it.
+
+History writes wait in a 64-beat queue, and each queued beat carries the
+beam, level and grain of its item, so the port still drains an item's
+writes while the next item runs. The read barrier of an item is the write
+count that its predecessor of the same beam and level reached, and the
+item's reads go out once that many write responses have arrived.
 
 A history read carries the beam, level and grain of the item whose merge
 issues it, and nsp_mem reports an error on the read with that grain. A
@@ -417,26 +454,71 @@ written to far history, so later items of the same beam and level that read
 those rows get the lowered values and counts as well. The far unit test
 checks both cases.
 
-.. list-table:: Far rows a cycle per item, measured by the far unit test (``make test``)
-   :header-rows: 1
-   :widths: 40 20 20 20
+A far merge takes the high half's count from the item nearest its lag,
+while a window with a nonzero offset reads samples from two items. When the
+item that gives the count was lost and the other one was not, the count is
+smaller than the valid samples that the window reads. The far merges do not
+yet apply the rule of *Grain counts at a lost grain* of the near engine.
 
-   * - Run
+.. list-table:: Far rows a cycle over items back to back, far unit test (``make test``), 1,024 channels, D = 1,024, two beams
+   :header-rows: 1
+   :widths: 36 16 16 16 16
+
+   * - Memory
      - Level 0
      - Level 1
      - Level 2
-   * - 256 channels, memory always ready
-     - 0.51
-     - 0.43
-     - 0.41
-   * - 512 channels, 300-cycle reads, port throttled to 50%
-     - 0.57
-     - 0.64
-     - 0.63
+     - All items
+   * - Always ready, reads of 50 to 300 cycles
+     - 0.876
+     - 0.979
+     - 0.958
+     - 0.919
+   * - Reads of 300 cycles, port throttled to 50%
+     - 0.854
+     - 0.979
+     - 0.958
+     - 0.906
 
-Rows a cycle here counts the rows of every far stage of an item over the
-cycles from its header to the next item's header. Over the final stage alone
-the engine moves 0.95 to 0.99 rows a cycle when the memory is always ready.
+Rows a cycle counts the rows of every far stage of an item over the cycles
+from its header to the next item's header, with the boxcar always ready, and
+the target is 0.9 over all items. Items run in beam-major order, so a
+level-0 item follows a level-2 item, whose final stage has half the rows of
+the level-0 input. The input rows beyond it cost about 530 cycles, which is
+most of the gap at level 0.
+
+The table below scales the throttled rate of each level to the top size
+(64 beams of 4,096 channels, D = 4,096, P = 8). Each level's far rows come
+from the budget estimator, and each is divided by that level's measured rate.
+At the top size the level-0 input exceeds the level-2 final stage by a
+smaller share of the item than at 1,024 channels, so these figures are on
+the high side.
+
+.. list-table:: Far engine cycles per beam and grain period at the top size, from the throttled rates above
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Grain period
+     - Far rows
+     - Cycles
+     - Share of 56,250
+   * - Level 0 only
+     - 24,633
+     - 28,844
+     - 51%
+   * - Levels 0 and 1
+     - 36,978
+     - 41,454
+     - 74%
+   * - Levels 0, 1 and 2
+     - 49,323
+     - 54,340
+     - 97%
+
+The budget of 56,250 cycles is 75% of the 75,000 cycles of a beam and grain
+period. The budget estimator (``make budget``) gives 51,677 cycles for a
+period with all three levels from its row counts, the input rows that the
+previous final stage does not cover and 12 cycles of drain between stages.
 
 Row stream to the boxcar
 ------------------------
