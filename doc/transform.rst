@@ -395,8 +395,8 @@ Far engine
 nsp_fdmt_far takes an item's stage-6 rows into one stage buffer and writes
 the high halves that stage 7 reads in later items to external memory. It runs
 the merges of stages 7 to N in plan order, one output row a cycle, each stage
-into the other stage buffer. Items follow one another without a gap in the
-row pipeline, so the engine moves about one far row a cycle over whole items.
+into the other stage buffer. The history reads of an item go out while the
+item before it still runs, so no item waits for its first read.
 
 Two sequencers share the plan port. The input sequencer takes the header,
 works out the beam's region and writes the stage-6 rows into the stage
@@ -455,10 +455,11 @@ those rows get the lowered values and counts as well. The far unit test
 checks both cases.
 
 A far merge takes the high half's count from the item nearest its lag,
-while a window with a nonzero offset reads samples from two items. When the
-item that gives the count was lost and the other one was not, the count is
-smaller than the valid samples that the window reads. The far merges do not
-yet apply the rule of *Grain counts at a lost grain* of the near engine.
+while a window with a nonzero offset reads samples from two items. If the
+item that gives the count was lost and the other was not, the count is
+smaller than the valid samples that the window reads, so a lost grain can
+raise the S/N of a far row. At level 0 a lag of 5 samples takes the count of
+the previous item and reads three samples of the current one.
 
 .. list-table:: Far rows a cycle over items back to back, far unit test (``make test``), 1,024 channels, D = 1,024, two beams
    :header-rows: 1
