@@ -431,21 +431,26 @@ module nsp_fdmt_far
 
   // Input sequencer
 
-  // Accept input beats
+  // Accept input beats. Each state forms its own take, so that the output queue's header and
+  // pass-through takes do not wait for the input's block compare.
+  logic idle_ready;
+  logic pass_take;
+
+  assign idle_ready = init_done_o && !header_pending
+      && (draining ? in_data_i.is_header && !in_data_i.last : out_room);
+
   always_comb begin
     in_ready_o = 1'b0;
     unique case (state_q)
-      StateIdle: begin
-        in_ready_o = init_done_o && !header_pending
-            && (draining ? in_data_i.is_header && !in_data_i.last : out_room);
-      end
+      StateIdle: in_ready_o = idle_ready;
       StatePass: in_ready_o = out_room;
       StateInput: in_ready_o = !new_block && (block_q[0] || history_ready);
       default: in_ready_o = 1'b0;
     endcase
   end
   assign in_take = in_valid_i && in_ready_o;
-  assign header_take = state_q == StateIdle && in_take && in_data_i.is_header;
+  assign header_take = state_q == StateIdle && in_valid_i && idle_ready && in_data_i.is_header;
+  assign pass_take = state_q == StatePass && in_valid_i && out_room;
   assign merge_start = state_q == StateRegion && 32'(region_step_q) == BeamW - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -683,7 +688,7 @@ module nsp_fdmt_far
       .route_item_i    (route_item),
       .route_beam_i    (route_beam),
       .final_hold_o    (final_hold),
-      .pass_take_i     (state_q == StatePass && in_take),
+      .pass_take_i     (pass_take),
       .in_data_i       (in_data_i),
       .merge_take_i    (merge_take),
       .merge_out_i     (merge_out),

@@ -73,6 +73,7 @@ module nsp_fdmt_far_fetch
   logic [RunW-1:0] prepared_beats_q;
   logic [BeatAddrW-1:0] prepared_base_q;
   logic [BeatAddrW-1:0] prepared_depth_q;
+  logic [BeatAddrW-1:0] prepared_mask_q;
 
   assign fetch_ready_o = fetch_valid_i && barrier_ok_q[fetch_i.item]
       && (!segment_valid_q || segment_take);
@@ -112,6 +113,7 @@ module nsp_fdmt_far_fetch
       prepared_base_q <= segment_q.history_base
           + (BeatAddrW'(segment_q.group) << segment_q.depth_shift);
       prepared_depth_q <= BeatAddrW'(1) << segment_q.depth_shift;
+      prepared_mask_q <= (BeatAddrW'(1) << segment_q.depth_shift) - 1'b1;
     end
   end
 
@@ -130,6 +132,7 @@ module nsp_fdmt_far_fetch
   logic [RunW-1:0] fetch_left_q;
   logic [BeatAddrW-1:0] fetch_group_base_q;
   logic [BeatAddrW-1:0] fetch_depth_q;
+  logic [BeatAddrW-1:0] fetch_mask_q;
   logic [BeatAddrW-1:0] fetch_addr_q;
   logic [BeatAddrW-1:0] wrap_limit_q;
   logic fetch_stale_q;
@@ -148,7 +151,7 @@ module nsp_fdmt_far_fetch
   logic read_pop;
 
   assign prime_extended = ExtendW'(fetch_context_q.prime_start);
-  assign slot = BeatAddrW'(fetch_item_q) & (fetch_depth_q - 1'b1);
+  assign slot = BeatAddrW'(fetch_item_q) & fetch_mask_q;
   assign page_limit = BeatAddrW'(PageBeats) - BeatAddrW'(fetch_addr_q[$clog2(PageBeats)-1:0]);
 
   // Take the smallest limit
@@ -207,6 +210,7 @@ module nsp_fdmt_far_fetch
       fetch_left_q <= prepared_beats_q;
       fetch_group_base_q <= prepared_base_q;
       fetch_depth_q <= prepared_depth_q;
+      fetch_mask_q <= prepared_mask_q;
     end else if (issue) begin
       fetch_left_q <= fetch_left_q - fetch_piece_q;
       fetch_item_q <= fetch_item_q + ExtendW'(fetch_piece_q);
