@@ -182,8 +182,8 @@ Units of the reduced build
      - 3,388
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 94,589
-     - 3.1
+     - 95,724
+     - 57.8
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
@@ -211,9 +211,10 @@ Units of the reduced build
      - 
      - 
 
-The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near, nsp_fdmt_far and
-nsp_boxcar rows were taken on the current RTL, the nsp_fdmt_near row as
-described under *Near engine* below. The nsp_mem and nsp_cand rows include
+The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near and nsp_boxcar rows
+were taken on the current RTL, the nsp_fdmt_near row as described under
+*Near engine* below. The nsp_fdmt_far row was taken before the engine's last
+timing fix, as described under *Far engine* below. The nsp_mem and nsp_cand rows include
 their lookups of the configuration by epoch. nsp_ctrl met 600 MHz after its
 open-entry store moved to a key-indexed SRAM and its scrub word count took the
 grants a cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows were
@@ -338,11 +339,18 @@ neither has been changed yet.
        selects from the window token before it is registered, so the stage
        holds only the gather and the add.
 
-The far engine meets 600 MHz. Before the fixes above, ``make synth
-SYNTH_TOP=nsp_fdmt_far`` gave 1,536 failing endpoints and 5 failing output
-ports. Its closest paths after the fixes are listed below. Register the wrap
-limit of the history fetch at its address step before layout, because wires
-and clock skew will take more than the slack of the first path.
+Far engine
+~~~~~~~~~~
+
+The far engine meets 600 MHz. The streaming engine registers the wrap limit
+of the history fetch at its address step, which removed the closest path of
+the engine before it. Its first run gave the paths below, and both register
+paths of the table have been changed since. The slot mask of the history
+fetch is now registered beside the depth one step earlier, and the header
+and pass-through takes of the input no longer wait for its block compare.
+That RTL has passed the far unit test but has not been synthesized, so the
+figures still need a run of ``make synth SYNTH_TOP=nsp_fdmt_far``. The target
+is 100 ps of slack.
 
 .. list-table:: Closest paths of the far engine (``make synth SYNTH_TOP=nsp_fdmt_far``)
    :header-rows: 1
@@ -353,20 +361,20 @@ and clock skew will take more than the slack of the first path.
      - Slack (ps)
      - Logic between
    * - Segment depth of the history fetch
-       (``u_history_reads.fetch_segment_q``)
-     - Burst length of the next read (``u_history_reads.fetch_piece_q``)
-     - 3.1
-     - The depth shift, the wrap limit subtract and the three compares that
-       pick the smallest limit
+       (``u_history_reads.fetch_depth_q``)
+     - Beat address of the next read (``u_history_reads.fetch_addr_q``)
+     - 57.8
+     - The decrement that forms the slot mask, the mask and the address add
    * - Port ``scrub_req_i``
      - Port ``scrub_answer_o[0]``
-     - 28.5
+     - 62.8
      - The scrub walk's request, the RAM wrapper's port select and the grant
        select of the walk
-   * - Row lag (``u_merge.lag_q``)
-     - Segment load queue (``u_merge.u_use``)
-     - 113.2
-     - The rounded-up lag, the run-length compare and the queue's write enable
+   * - Port ``in_data_i``
+     - Output queue of the boxcar stream (``u_output.u_out``)
+     - 72.5
+     - The subband compare with ``block_q``, the input handshake and the
+       select of the output beat
 
 Boxcar
 ~~~~~~
@@ -536,6 +544,8 @@ The following runs have no figure:
   stitched timing of the linked unit netlists has therefore not run yet.
 * nsp_fdmt_far as a unit of ``nsp_top``, synthesized by that run but not
   buffered or timed.
+* nsp_fdmt_far of the reduced build after its last timing fix, described
+  under *Far engine* above.
 * nsp_boxcar on the reduced build, stopped by its 60-minute limit as
   described above.
 * The whole full build, and nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far of the
