@@ -91,9 +91,30 @@ module nsp_boxcar
   config_t epoch_config;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign is_header = in_data_i.is_header;
-  assign header_only = in_data_i.last;
-  assign epoch_config = config_i[in_data_i.header.epoch];
+  // Register the input handshake, closed until the record SRAM holds valid codewords
+  logic in_valid;
+  logic in_ready;
+  logic input_ready;
+  row_beat_t in_data;
+
+  assign in_ready_o = input_ready && init_done_o;
+
+  nsp_skid_buffer #(
+      .Width($bits(row_beat_t))
+  ) u_input (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(in_valid_i && init_done_o),
+      .in_ready_o(input_ready),
+      .in_data_i(in_data_i),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready),
+      .out_data_o(in_data)
+  );
+
+  assign is_header = in_data.is_header;
+  assign header_only = in_data.last;
+  assign epoch_config = config_i[in_data.header.epoch];
 
   always_comb begin
     slot_available = 1'b0;
@@ -109,8 +130,8 @@ module nsp_boxcar
   // Look up the item's settings by its epoch
   always_comb begin
     new_item = '0;
-    new_item.header = in_data_i.header;
-    new_item.elapsed = in_data_i.header.grain - in_data_i.header.prime_start;
+    new_item.header = in_data.header;
+    new_item.elapsed = in_data.header.grain - in_data.header.prime_start;
     new_item.header_only = header_only;
     new_item.slot = free_slot;
     new_item.threshold = epoch_config.cand_threshold;
@@ -120,12 +141,12 @@ module nsp_boxcar
     new_item.noise_shift = (epoch_config.noise_shift > 8'(AverageShiftMax)) ?
         AverageShiftW'(AverageShiftMax) : epoch_config.noise_shift[AverageShiftW-1:0];
     // Memory requests count beats from DATA_BASE, so every address adds the beam's region base.
-    new_item.region = BeatAddrW'(in_data_i.header.beam)
+    new_item.region = BeatAddrW'(in_data.header.beam)
         * BeatAddrW'(epoch_config.beam_stride >> $clog2(BeatBytes));
-    new_item.block = Layout[epoch_config.delay_log2][in_data_i.header.level];
-    new_item.record_base = RecordAddrW'(in_data_i.header.beam) <<
-        (epoch_config.delay_log2 - ((in_data_i.header.level == '0) ? 4'd0 : 4'd1));
-    new_item.first_row = (in_data_i.header.level == '0) ? '0 :
+    new_item.block = Layout[epoch_config.delay_log2][in_data.header.level];
+    new_item.record_base = RecordAddrW'(in_data.header.beam) <<
+        (epoch_config.delay_log2 - ((in_data.header.level == '0) ? 4'd0 : 4'd1));
+    new_item.first_row = (in_data.header.level == '0) ? '0 :
         RowW'((32'(1) << epoch_config.delay_log2) >> 1);
   end
 
@@ -133,10 +154,10 @@ module nsp_boxcar
   logic running;
   assign running = init_done_o;
 
-  assign header_accept = running && in_valid_i && is_header && gather_item_ready &&
+  assign header_accept = running && in_valid && is_header && gather_item_ready &&
       header_fifo_ready && (header_only || (slot_available && read_item_ready));
-  assign row_accept = running && in_valid_i && !is_header && row_fifo_ready;
-  assign in_ready_o = is_header ? header_accept : row_accept;
+  assign row_accept = running && in_valid && !is_header && row_fifo_ready;
+  assign in_ready = is_header ? header_accept : row_accept;
 
   // Queue items for the reads, the gather and the output
   logic read_queue_valid;
@@ -191,7 +212,7 @@ module nsp_boxcar
       .flush_i(1'b0),
       .in_valid_i(header_accept),
       .in_ready_o(header_fifo_ready),
-      .in_data_i(in_data_i.header),
+      .in_data_i(in_data.header),
       .out_valid_o(header_queue_valid),
       .out_ready_i(header_queue_pop),
       .out_data_o(header_queue),
@@ -211,7 +232,7 @@ module nsp_boxcar
       .flush_i(1'b0),
       .in_valid_i(row_accept),
       .in_ready_o(row_fifo_ready),
-      .in_data_i(in_data_i),
+      .in_data_i(in_data),
       .out_valid_o(row_valid),
       .out_ready_i(row_ready),
       .out_data_o(row_beat),
@@ -460,6 +481,7 @@ module nsp_boxcar
       .write_valid_o(mem_write_valid_o),
       .write_ready_i(mem_write_ready_i),
       .write_o(mem_write_o),
+      .released_i(mem_req_valid_o && mem_req_ready_i && mem_req_o.write),
       .response_valid_i(mem_response_valid_i)
   );
 
@@ -467,25 +489,26 @@ module nsp_boxcar
   logic unused_response;
   assign unused_response = mem_response_i.okay;
 
-  // Share the request port, keeping a waiting request in place
-  logic owner_write_q;
-  logic owner_hold_q;
-  logic owner_write;
-  assign owner_write = owner_hold_q ? owner_write_q : write_req_valid;
-  assign mem_req_valid_o = owner_write ? write_req_valid : read_req_valid;
-  assign mem_req_o = owner_write ? write_req : read_req;
-  assign write_req_ready = owner_write && mem_req_ready_i;
-  assign read_req_ready = !owner_write && mem_req_ready_i;
+  // Share the request port, writes first, and register the request
+  mem_request_t request;
+  logic request_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_write_q <= 1'b0;
-      owner_hold_q  <= 1'b0;
-    end else begin
-      owner_write_q <= owner_write;
-      owner_hold_q  <= mem_req_valid_o && !mem_req_ready_i;
-    end
-  end
+  assign request = write_req_valid ? write_req : read_req;
+  assign write_req_ready = request_ready;
+  assign read_req_ready = request_ready && !write_req_valid;
+
+  nsp_skid_buffer #(
+      .Width($bits(mem_request_t))
+  ) u_request (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(write_req_valid || read_req_valid),
+      .in_ready_o(request_ready),
+      .in_data_i(request),
+      .out_valid_o(mem_req_valid_o),
+      .out_ready_i(mem_req_ready_i),
+      .out_data_o(mem_req_o)
+  );
 
   // Update the item table
   always_comb begin
@@ -519,8 +542,8 @@ module nsp_boxcar
         done_q[free_slot] <= 1'b0;
         for (int unsigned slot = 0; slot < ItemSlots; slot++) begin
           wait_q[free_slot][slot] <= busy_q[slot] && !free[slot] &&
-              items_q[slot].header.beam == in_data_i.header.beam &&
-              items_q[slot].header.level == in_data_i.header.level;
+              items_q[slot].header.beam == in_data.header.beam &&
+              items_q[slot].header.level == in_data.header.level;
         end
       end
     end
@@ -661,12 +684,26 @@ module nsp_boxcar
       .level_o(event_level)
   );
 
-  // Merge the SRAM's events ahead of the restarts. Every event covers its own grain only.
-  assign error_valid_o = record_error_valid || restart_valid;
-  assign error_o = record_error_valid ? record_error : restart_queued;
-  assign record_error_ready = error_ready_i;
-  assign restart_ready = error_ready_i && !record_error_valid;
+  // Merge the SRAM's events ahead of the restarts and register them. Every event covers its own
+  // grain only.
+  logic event_ready;
+
+  assign record_error_ready = event_ready;
+  assign restart_ready = event_ready && !record_error_valid;
   assign error_span_o = '0;
+
+  nsp_skid_buffer #(
+      .Width($bits(error_event_t))
+  ) u_error (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(record_error_valid || restart_valid),
+      .in_ready_o(event_ready),
+      .in_data_i(record_error_valid ? record_error : restart_queued),
+      .out_valid_o(error_valid_o),
+      .out_ready_i(error_ready_i),
+      .out_data_o(error_o)
+  );
 
   `NSP_ASSERT(OutRoom, out_push |-> out_level < OutLevelW'(OutDepth))
   `NSP_ASSERT(EventRoom, result_valid && result_restart |-> event_level < EventLevelW'(EventDepth))

@@ -162,7 +162,7 @@ module nsp_boxcar_core
       if (back <= sample) begin
         short_1_q[back] <= issue_row_q.current.samples[sample-back];
       end else begin
-        short_1_q[back] <= issue_row_q.tail[0].samples[(samples+sample-back)%GrainSamples];
+        short_1_q[back] <= issue_row_q.tail[0].samples[3'(samples+sample-back)];
       end
     end
 
@@ -281,20 +281,19 @@ module nsp_boxcar_core
   logic [NarrowWidths-1:0][BoxW-1:0] narrow_q[5:7];
 
   always_ff @(posedge clk_i) begin
-    int unsigned level;
-    int unsigned lane;
-    level = 32'(level_q[4]);
     for (int unsigned index = 0; index < NarrowWidths; index++) begin
-      if (index + level < 3) begin
-        narrow_q[5][index] <= short_q[4][index];
-      end else begin
-        lane = index + level - 3;
-        if (lane == 0) begin
-          narrow_q[5][index] <= lane_4_q[0];
-        end else if (lane == 1) begin
-          narrow_q[5][index] <= lane_4_q[1] + previous_4_q;
-        end else begin
-          narrow_q[5][index] <= lane_4_q[lane%TailLanes] + base_q[4][lane%TailLanes];
+      for (int unsigned at = 0; at < NumLevels; at++) begin
+        if (level_q[4] == LevelW'(at)) begin
+          if (index + at < 3) begin
+            narrow_q[5][index] <= short_q[4][index%3];
+          end else if (index + at == 3) begin
+            narrow_q[5][index] <= lane_4_q[0];
+          end else if (index + at == 4) begin
+            narrow_q[5][index] <= lane_4_q[1] + previous_4_q;
+          end else begin
+            narrow_q[5][index] <= lane_4_q[(index+at-3)%TailLanes] +
+                base_q[4][(index+at-3)%TailLanes];
+          end
         end
       end
     end
@@ -344,7 +343,6 @@ module nsp_boxcar_core
 
   always_ff @(posedge clk_i) begin
     int unsigned width;
-    int unsigned level;
     int unsigned samples;
     int unsigned sample;
     int unsigned back;
@@ -358,12 +356,9 @@ module nsp_boxcar_core
     logic [3:0] misses;
     logic [8:0] limit;
     record_t record;
-    level   = 32'(level_q[7]);
-    samples = 8 >> level;
-    sample  = 32'(info_q[7].sample);
-    aligned = sample == samples - 1;
-    record  = row_q[7].record;
-    misses  = '0;
+    sample = 32'(info_q[7].sample);
+    record = row_q[7].record;
+    misses = '0;
     if (row_q[7].restart) begin
       limit = '0;
     end else if (record.restart == NoRestart) begin
@@ -372,24 +367,40 @@ module nsp_boxcar_core
       limit = 9'(record.restart) + 9'd1;
     end
 
-    // A window is poisoned by any tail entry, previous item or prefix that it reads
+    // A window is poisoned by any tail entry, previous item or prefix that it reads. The lanes
+    // and reaches are constants per level, so the level selects among them.
     for (int unsigned index = 0; index < NumWidths; index++) begin
       width = 1 << index;
       if (index < NarrowWidths) begin
-        box  = narrow_q[7][index];
-        back = (width - 1 > sample) ? (width - 1 - sample + samples - 1) >> (3 - level) : 0;
-        if (width < samples) begin
-          poisoned = !aligned && tail_poisoned_q[7][0];
-        end else begin
-          lane = (index + level - 3) % TailLanes;
-          poisoned = (!aligned && tail_poisoned_q[7][lane]) ||
-              (lane == 1 && tail_poisoned_q[7][0]) ||
-              (lane >= 2 && ring_poisoned_q[7][(lane+RingLanes-2)%RingLanes]);
-        end
+        box = narrow_q[7][index%NarrowWidths];
       end else begin
-        box = wide_7_q[index-NarrowWidths];
-        back = (width >> (3 - level)) - 1;
-        poisoned = ring_poisoned_q[7][(index-NarrowWidths+1+level)%RingLanes] || !aligned;
+        box = wide_7_q[(index-NarrowWidths)%WideWidths];
+      end
+      back = 0;
+      poisoned = 1'b0;
+      for (int unsigned at = 0; at < NumLevels; at++) begin
+        if (level_q[7] == LevelW'(at)) begin
+          samples = 8 >> at;
+          aligned = sample == samples - 1;
+          if (index >= NarrowWidths) begin
+            back = (width >> (3 - at)) - 1;
+            poisoned = ring_poisoned_q[7][(index-NarrowWidths+1+at)%RingLanes] || !aligned;
+          end else begin
+            back = (width - 1 > sample) ? (width - 1 - sample + samples - 1) >> (3 - at) : 0;
+            if (width < samples) begin
+              poisoned = !aligned && tail_poisoned_q[7][0];
+            end else begin
+              lane = (index + at - 3) % TailLanes;
+              poisoned = !aligned && tail_poisoned_q[7][lane];
+              if (lane == 1) begin
+                poisoned = poisoned || tail_poisoned_q[7][0];
+              end
+              if (lane >= 2) begin
+                poisoned = poisoned || ring_poisoned_q[7][(lane+RingLanes-2)%RingLanes];
+              end
+            end
+          end
+        end
       end
       passed   = passed_q[7][index];
       withheld = 9'(back) > limit;

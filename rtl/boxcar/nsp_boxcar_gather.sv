@@ -85,8 +85,12 @@ module nsp_boxcar_gather
   assign last_row = row_index_q == item_q.block.rows - OffsetW'(1);
   assign issue_last = issue_index_q == item_q.block.rows - OffsetW'(1);
 
-  // Take a new item when the last one is done
-  assign item_ready_o = !active_q && !marker_pending_q;
+  // Take a new item when the last one is done and its final row has left the output register,
+  // because the output's item comes from item_q
+  logic out_valid_q;
+  logic out_load;
+  assign out_load = !out_valid_q || out_ready_i;
+  assign item_ready_o = !active_q && !marker_pending_q && out_load;
   assign take_item = item_valid_i && item_ready_o;
 
   // Issue record reads in row order, with room for their answers
@@ -158,7 +162,7 @@ module nsp_boxcar_gather
   assign beats_ready = (kind_used & ~beat_valid_i) == '0;
   assign row_ready_all = active_q && !marker_pending_q && pending_valid && stored_valid &&
       beats_ready;
-  assign take_row = row_ready_all && out_ready_i;
+  assign take_row = row_ready_all && out_load;
 
   assign tail_group_end = (tail_entry_q == tail_entries - 4'd1) || last_row;
   assign ring_group_end = (ring_entry_q == 4'(RingEntries - 1)) || last_row;
@@ -197,7 +201,7 @@ module nsp_boxcar_gather
         tail_entry_q <= '0;
         ring_entry_q <= '0;
       end
-      if (marker_pending_q && out_ready_i) begin
+      if (marker_pending_q && out_load) begin
         marker_pending_q <= 1'b0;
       end
       if (issue) begin
@@ -223,15 +227,15 @@ module nsp_boxcar_gather
     end
   end
 
-  // Take one tail entry from a beat at a level
-  function automatic tail_entry_t tail_entry(logic [BeatDataW-1:0] beat, logic [LevelW-1:0] at,
-                                             logic [3:0] entry);
+  // Cut every tail entry of a beat at its level
+  function automatic tail_entry_t tail_slice(logic [BeatDataW-1:0] beat, int unsigned at,
+                                             int unsigned entry);
     tail_entry_t value;
     int unsigned base;
     int unsigned samples;
     value = '0;
     samples = GrainSamples >> at;
-    base = 32'(entry) * tail_entry_bits(32'(at));
+    base = entry * tail_entry_bits(at);
     for (int unsigned k = 0; k < GrainSamples; k++) begin
       if (k < samples) begin
         value.samples[k] = beat[base+RowSampleW*k+:RowSampleW];
@@ -240,6 +244,32 @@ module nsp_boxcar_gather
     value.count = beat[base+RowSampleW*samples+:CountW];
     return value;
   endfunction
+
+  // Pick the row's tail entry of every kind and its ring entry of every lane. The positions are
+  // decoded from the level and entry counters, so each pick is a narrow mux over fixed slices.
+  tail_entry_t [TailKinds-1:0] tail_pick;
+  ring_entry_t [RingKinds-1:0] ring_pick;
+
+  always_comb begin
+    for (int unsigned kind = 0; kind < TailKinds; kind++) begin
+      tail_pick[kind] = '0;
+      for (int unsigned at = 0; at < NumLevels; at++) begin
+        for (int unsigned entry = 0; entry < 32'(level_tail_entries(LevelW'(at))); entry++) begin
+          if (level == LevelW'(at) && tail_entry_q == 4'(entry)) begin
+            tail_pick[kind] = tail_slice(beat_data_i[kind], at, entry);
+          end
+        end
+      end
+    end
+    for (int unsigned ring = 0; ring < RingKinds; ring++) begin
+      ring_pick[ring] = '0;
+      for (int unsigned entry = 0; entry < RingEntries; entry++) begin
+        if (ring_entry_q == 4'(entry)) begin
+          ring_pick[ring] = beat_data_i[TailKinds+ring][RingEntryW*entry+:RingEntryW];
+        end
+      end
+    end
+  end
 
   // Assemble the row context
   always_comb begin
@@ -277,18 +307,15 @@ module nsp_boxcar_gather
     end
     context_d.record = record;
 
-    // Above level 0 the previous item comes from the record
-    if (level != '0) begin
-      context_d.tail[0] = record.previous;
-    end
+    // Take the previous item from the record
+    context_d.tail[0] = record.previous;
 
     // Take tail entries by lag, zero before the prime start
     for (int unsigned kind = 0; kind < TailKinds; kind++) begin
-      lane = tail_kind_lane(level, kind);
+      lane = tail_kind_lane(kind);
       old  = GrainW'(1 << lane) > elapsed;
       if (kind_used[kind] && !old) begin
-        context_d.tail[lane] = beat_poison_i[kind] ? '0 :
-            tail_entry(beat_data_i[kind], level, tail_entry_q);
+        context_d.tail[lane] = beat_poison_i[kind] ? '0 : tail_pick[kind];
         context_d.tail_poisoned[lane] = beat_poison_i[kind];
       end
     end
@@ -300,8 +327,7 @@ module nsp_boxcar_gather
       lost = !prime_item && !stored_poison && stored.restart != NoRestart &&
           9'(stored.restart) + 9'd1 < 9'(4 << ring);
       if (kind_used[TailKinds+ring] && !old && !lost) begin
-        context_d.ring[ring] = beat_poison_i[TailKinds+ring] ? '0 :
-            beat_data_i[TailKinds+ring][RingEntryW*ring_entry_q+:RingEntryW];
+        context_d.ring[ring] = beat_poison_i[TailKinds+ring] ? '0 : ring_pick[ring];
         context_d.ring_poisoned[ring] = beat_poison_i[TailKinds+ring];
       end
     end
@@ -311,10 +337,30 @@ module nsp_boxcar_gather
     context_d.last  = last_row;
   end
 
-  assign out_valid_o = marker_pending_q || row_ready_all;
-  assign out_marker_o = marker_pending_q;
+  // Register the row context and the marker
+  logic out_marker_q;
+  row_context_t out_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_marker_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q  <= marker_pending_q || row_ready_all;
+      out_marker_q <= marker_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_row) begin
+      out_row_q <= context_d;
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_marker_o = out_marker_q;
   assign out_item_o = item_q;
-  assign out_row_o = context_d;
+  assign out_row_o = out_row_q;
 
   `NSP_ASSERT(RowMatchesItem, take_row |-> pending_last == last_row)
   `NSP_ASSERT(IssueMatchesItem, issue |-> row_i.last == issue_last)
@@ -322,6 +368,8 @@ module nsp_boxcar_gather
   `NSP_ASSERT(NoHeaderInItem, issue |-> !row_i.is_header)
   `NSP_ASSERT(RecordsFollowRows, stored_valid |-> pending_valid)
   `NSP_ASSERT(PendingRoom, issue |-> pending_level < PendingLevelW'(PendingDepth))
+  `NSP_ASSERT(OutputStable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_row_o)
+                            && $stable(out_item_o) && $stable(out_marker_o))
   `NSP_ASSERT_KNOWN(OutValidKnown, out_valid_o)
 
 endmodule

@@ -58,7 +58,7 @@ package nsp_boxcar_pkg;
     logic [GrainSamples-1:0][RowSampleW-1:0] samples;
   } tail_entry_t;
 
-  // State record of one row; the previous item is stored at levels 1 and 2 only
+  // State record of one row, with its previous item
   typedef struct packed {
     tail_entry_t             previous;
     logic [RestartW-1:0]     restart;
@@ -177,13 +177,13 @@ package nsp_boxcar_pkg;
     return (GrainSamples >> level) * RowSampleW + CountW;
   endfunction
 
-  // Tail kinds read at a level, and the tail lane of each: lags 1, 2, 4 at level 0 and from 2 up
+  // Tail kinds read at a level, lags 2 to 4 << level, and the tail lane of each kind
   function automatic logic [2:0] level_tail_kinds(logic [LevelW-1:0] level);
-    return (level == 2'd2) ? 3'd4 : 3'd3;
+    return 3'(2 + 32'(level));
   endfunction
 
-  function automatic int unsigned tail_kind_lane(logic [LevelW-1:0] level, int unsigned kind);
-    return (level == '0) ? kind : kind + 1;
+  function automatic int unsigned tail_kind_lane(int unsigned kind);
+    return kind + 1;
   endfunction
 
   // Prefix ring kinds read at a level, lags 4 to 32 << level
@@ -198,7 +198,7 @@ package nsp_boxcar_pkg;
 
   // Record lanes and lane width of a level's SRAM
   function automatic int unsigned record_bits(int unsigned level);
-    return RecordBaseW + ((level == 0) ? 0 : tail_entry_bits(level));
+    return RecordBaseW + tail_entry_bits(level);
   endfunction
 
   function automatic int unsigned record_lanes(int unsigned level);

@@ -39,21 +39,23 @@ module nsp_boxcar_read
   localparam int unsigned CreditW = 10;
   localparam int unsigned OrderDepth = 64;
   localparam int unsigned BeatW = BeatDataW + 1;
+  localparam int unsigned SettleCycles = 2;
 
   function automatic int unsigned kind_depth(int unsigned kind);
     return (kind < TailKinds) ? TailDepth : RingDepth;
   endfunction
 
-  // Requests carry only the header fields of the item
+  // Requests carry only the header fields and the region of the item
   /* verilator lint_off UNUSEDSIGNAL */
   item_t item_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumKinds-1:0] busy_q;
-  logic [NumKinds-1:0][OffsetW-1:0] addr_q;
+  logic [NumKinds-1:0][BeatAddrW-1:0] addr_q;
   logic [NumKinds-1:0][OffsetW-1:0] remaining_q;
   logic [NumKinds-1:0][CreditW-1:0] outstanding_q;
-  logic [NumKinds-1:0][BurstW-1:0] burst;
-  logic [NumKinds-1:0] can_issue;
+  logic [NumKinds-1:0][BurstW-1:0] burst_q;
+  logic [NumKinds-1:0] final_q;
+  logic [NumKinds-1:0] can_issue_q;
   logic [NumKinds-1:0] grant;
   logic [NumKinds-1:0][CreditW-1:0] level;
   logic [NumKinds-1:0] push;
@@ -63,13 +65,16 @@ module nsp_boxcar_read
   logic order_valid;
   logic [KindW-1:0] order_kind;
   logic [KindW-1:0] grant_kind;
+  logic grant_any;
   logic [NumKinds-1:0][8:0] start_slot;
   logic [NumKinds-1:0][OffsetW-1:0] start_beats;
   logic [NumKinds-1:0] start_stale;
   logic [NumKinds-1:0][8:0] slot_q;
   logic [NumKinds-1:0][OffsetW-1:0] product_q;
+  logic [NumKinds-1:0][OffsetW-1:0] offset_q;
   logic [NumKinds-1:0] stale_q;
   logic [1:0] stage_q;
+  logic [1:0] settle_q;
   logic [GrainW-1:0] elapsed;
   logic [LevelW-1:0] item_level;
   logic [5:0] tail_mask;
@@ -85,7 +90,7 @@ module nsp_boxcar_read
     logic [7:0] lag;
     logic [5:0] tail_slot;
     for (int unsigned kind = 0; kind < TailKinds; kind++) begin
-      lag = 8'(1 << tail_kind_lane(item_level, kind));
+      lag = 8'(1 << tail_kind_lane(kind));
       tail_slot = (6'(item_i.header.grain) - 6'(lag)) & tail_mask;
       start_slot[kind] = 9'(tail_slot);
       start_beats[kind] = (3'(kind) < level_tail_kinds(item_level)) ? item_i.block.tail_beats : '0;
@@ -99,7 +104,7 @@ module nsp_boxcar_read
     end
   end
 
-  // Take an item once the last one has issued every run, then place its runs in two stages
+  // Take an item once the last one has issued every run, then place its runs in three stages
   assign item_ready_o = busy_q == '0 && stage_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,16 +113,16 @@ module nsp_boxcar_read
       stage_q <= '0;
     end else begin
       for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-        if (grant[kind] && req_ready_i && remaining_q[kind] == OffsetW'(burst[kind])) begin
+        if (grant[kind] && final_q[kind]) begin
           busy_q[kind] <= 1'b0;
         end
       end
       if (item_valid_i && item_ready_o) begin
         stage_q <= 2'd1;
-      end else if (stage_q == 2'd1) begin
-        stage_q <= 2'd2;
-      end else if (stage_q == 2'd2) begin
-        stage_q <= '0;
+      end else if (stage_q != '0) begin
+        stage_q <= stage_q + 2'd1;
+      end
+      if (stage_q == 2'd3) begin
         for (int unsigned kind = 0; kind < NumKinds; kind++) begin
           busy_q[kind] <= remaining_q[kind] != '0;
         end
@@ -125,6 +130,7 @@ module nsp_boxcar_read
     end
   end
 
+  // The region is page aligned, so the full beat address keeps the page offset of the run
   always_ff @(posedge clk_i) begin
     if (item_valid_i && item_ready_o) begin
       item_q <= item_i;
@@ -138,21 +144,25 @@ module nsp_boxcar_read
       end
     end else if (stage_q == 2'd2) begin
       for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-        addr_q[kind] <= ((kind < TailKinds) ? item_q.block.tail_base : item_q.block.ring_base) +
-            product_q[kind];
+        offset_q[kind] <= ((kind < TailKinds) ? item_q.block.tail_base :
+            item_q.block.ring_base) + product_q[kind];
+      end
+    end else if (stage_q == 2'd3) begin
+      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+        addr_q[kind] <= item_q.region + BeatAddrW'(offset_q[kind]);
       end
     end else begin
       for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-        if (grant[kind] && req_ready_i) begin
-          addr_q[kind] <= addr_q[kind] + OffsetW'(burst[kind]);
-          remaining_q[kind] <= remaining_q[kind] - OffsetW'(burst[kind]);
+        if (grant[kind]) begin
+          addr_q[kind] <= addr_q[kind] + BeatAddrW'(burst_q[kind]);
+          remaining_q[kind] <= remaining_q[kind] - OffsetW'(burst_q[kind]);
         end
       end
     end
   end
 
-  // Size each burst and check its buffer credit
-  always_comb begin
+  // Size each burst: up to 16 beats of the run, within the page
+  always_ff @(posedge clk_i) begin
     logic [OffsetW-1:0] page_room;
     logic [OffsetW-1:0] size;
     for (int unsigned kind = 0; kind < NumKinds; kind++) begin
@@ -164,60 +174,83 @@ module nsp_boxcar_read
       if (size > page_room) begin
         size = page_room;
       end
-      burst[kind] = BurstW'(size);
-      can_issue[kind] = busy_q[kind] &&
-          (32'(level[kind]) + 32'(outstanding_q[kind]) + 32'(burst[kind]) <= kind_depth(kind));
+      burst_q[kind] <= BurstW'(size);
+      final_q[kind] <= size == remaining_q[kind];
     end
   end
 
-  // Grant the lowest kind that can issue, and keep a waiting grant
-  logic hold_q;
-  logic [KindW-1:0] hold_kind_q;
+  // Check each burst against its buffer credit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      can_issue_q <= '0;
+    end else begin
+      for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+        can_issue_q[kind] <= busy_q[kind] &&
+            (32'(level[kind]) + 32'(outstanding_q[kind]) + 32'(burst_q[kind]) <= kind_depth(kind));
+      end
+    end
+  end
+
+  // Grant the lowest kind that can issue into an empty request register. A grant changes the
+  // address, run and credit of its kind, and the burst and credit stages take two cycles to see
+  // the change, so the next grant waits that long. Placing an item's runs waits the same way.
+  logic req_valid_q;
+  mem_request_t req_q;
+
   always_comb begin
     grant = '0;
     grant_kind = '0;
     for (int kind = NumKinds - 1; kind >= 0; kind--) begin
-      if (can_issue[kind]) begin
+      if (can_issue_q[kind]) begin
         grant = '0;
         grant[kind] = 1'b1;
         grant_kind = KindW'(kind);
       end
     end
-    if (hold_q) begin
-      grant = '0;
-      grant[hold_kind_q] = 1'b1;
-      grant_kind = hold_kind_q;
-    end
-    if (!order_ready) begin
+    if (req_valid_q || settle_q != '0 || stage_q != '0 || !order_ready) begin
       grant = '0;
     end
   end
+  assign grant_any = grant != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= 1'b0;
-      hold_kind_q <= '0;
+      settle_q <= '0;
+      req_valid_q <= 1'b0;
     end else begin
-      hold_q <= req_valid_o && !req_ready_i;
-      hold_kind_q <= grant_kind;
+      if (grant_any || stage_q == 2'd3) begin
+        settle_q <= 2'(SettleCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 2'd1;
+      end
+      if (grant_any) begin
+        req_valid_q <= 1'b1;
+      end else if (req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end
     end
   end
 
-  always_comb begin
-    req_o = '0;
-    req_o.client = ClientBoxcar;
-    req_o.write = 1'b0;
-    req_o.search = 1'b1;
-    req_o.stale = stale_q[grant_kind];
-    req_o.beat_addr = item_q.region + BeatAddrW'(addr_q[grant_kind]);
-    req_o.beats = burst[grant_kind];
-    req_o.beam = item_q.header.beam;
-    req_o.level = item_q.header.level;
-    req_o.grain = item_q.header.grain;
-    req_o.epoch = item_q.header.epoch;
+  // Register the granted request
+  always_ff @(posedge clk_i) begin
+    if (grant_any) begin
+      req_q <= '0;
+      req_q.client <= ClientBoxcar;
+      req_q.write <= 1'b0;
+      req_q.search <= 1'b1;
+      req_q.stale <= stale_q[grant_kind];
+      req_q.beat_addr <= addr_q[grant_kind];
+      req_q.beats <= burst_q[grant_kind];
+      req_q.beam <= item_q.header.beam;
+      req_q.level <= item_q.header.level;
+      req_q.grain <= item_q.header.grain;
+      req_q.epoch <= item_q.header.epoch;
+    end
   end
-  assign req_valid_o = grant != '0;
-  assign order_push  = req_valid_o && req_ready_i;
+
+  assign req_valid_o = req_valid_q;
+  assign req_o = req_q;
+  assign order_push = grant_any;
 
   // Count beats requested and not yet arrived
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -226,7 +259,7 @@ module nsp_boxcar_read
     end else begin
       for (int unsigned kind = 0; kind < NumKinds; kind++) begin
         outstanding_q[kind] <= outstanding_q[kind]
-            + ((grant[kind] && req_ready_i) ? CreditW'(burst[kind]) : '0)
+            + (grant[kind] ? CreditW'(burst_q[kind]) : '0)
             - (arrive[kind] ? CreditW'(1) : '0);
       end
     end
@@ -301,7 +334,11 @@ module nsp_boxcar_read
   `NSP_ASSERT(ReadHasOrder, read_valid_i && read_ready_o |-> order_valid)
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(PopHasBeat, (beat_pop_i & ~beat_valid_o) == '0)
-  `NSP_ASSERT(RegionPageAligned, req_valid_o |-> item_q.region[5:0] == '0)
+  `NSP_ASSERT(RegionPageAligned, stage_q == 2'd3 |-> item_q.region[5:0] == '0)
+  `NSP_ASSERT(BurstInPage, req_valid_o |-> 32'(req_o.beat_addr[5:0]) + 32'(req_o.beats) <= PageBeats)
+  `NSP_ASSERT(BurstWithinCredit,
+              grant_any |-> 32'(level[grant_kind]) + 32'(outstanding_q[grant_kind])
+              + 32'(burst_q[grant_kind]) <= kind_depth(32'(grant_kind)))
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
 
 endmodule

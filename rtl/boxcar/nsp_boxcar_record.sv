@@ -151,32 +151,21 @@ module nsp_boxcar_record
       assign scrub_addr = walk_addr;
     end
 
-    // Pack the record, with the previous item above level 0
-    if (level == 0) begin : gen_base
-      assign wdata = (Lanes * LaneW)'(write_record_i[RecordBaseW-1:0]);
-    end else begin : gen_previous
-      assign wdata = (Lanes * LaneW)'({
-        write_record_i.previous.count,
-        write_record_i.previous.samples[Samples-1:0],
-        write_record_i[RecordBaseW-1:0]
-      });
-    end
+    // Pack the record with the previous item
+    assign wdata = (Lanes * LaneW)'({
+      write_record_i.previous.count,
+      write_record_i.previous.samples[Samples-1:0],
+      write_record_i[RecordBaseW-1:0]
+    });
 
-    // Unpack the record, with the previous item above level 0
-    if (level == 0) begin : gen_unpack_base
-      always_comb begin
-        level_record[level] = '0;
-        level_record[level][RecordBaseW-1:0] = rdata[RecordBaseW-1:0];
+    // Unpack the record with the previous item
+    always_comb begin
+      level_record[level] = '0;
+      level_record[level][RecordBaseW-1:0] = rdata[RecordBaseW-1:0];
+      for (int unsigned k = 0; k < Samples; k++) begin
+        level_record[level].previous.samples[k] = rdata[RecordBaseW+RowSampleW*k+:RowSampleW];
       end
-    end else begin : gen_unpack_previous
-      always_comb begin
-        level_record[level] = '0;
-        level_record[level][RecordBaseW-1:0] = rdata[RecordBaseW-1:0];
-        for (int unsigned k = 0; k < Samples; k++) begin
-          level_record[level].previous.samples[k] = rdata[RecordBaseW+RowSampleW*k+:RowSampleW];
-        end
-        level_record[level].previous.count = rdata[RecordBaseW+RowSampleW*Samples+:CountW];
-      end
+      level_record[level].previous.count = rdata[RecordBaseW+RowSampleW*Samples+:CountW];
     end
 
     for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane

@@ -45,6 +45,7 @@ module nsp_boxcar_write
     output logic         write_valid_o,
     input  logic         write_ready_i,
     output mem_write_t   write_o,
+    input  logic         released_i,
     input  logic         response_valid_i
 );
 
@@ -60,8 +61,7 @@ module nsp_boxcar_write
     logic [LevelW-1:0]    level;
     logic [GrainW-1:0]    grain;
     logic [EpochW-1:0]    epoch;
-    logic [BeatAddrW-1:0] region;
-    logic [OffsetW-1:0]   addr;
+    logic [BeatAddrW-1:0] addr;
     logic                 first;
     logic [OffsetW-1:0]   run_beats;
     logic [BeatDataW-1:0] data;
@@ -79,6 +79,8 @@ module nsp_boxcar_write
   logic [3:0] ring_entry_q;
   logic [OffsetW-1:0] tail_group_q;
   logic [OffsetW-1:0] ring_group_q;
+  logic [BeatAddrW-1:0] tail_addr_q;
+  logic [BeatAddrW-1:0] ring_addr_q;
   logic [BeatDataW-1:0] tail_beat_q;
   logic [BeatDataW-1:0] ring_beat_q;
 
@@ -86,8 +88,8 @@ module nsp_boxcar_write
   logic [3:0] ring_entry;
   logic [OffsetW-1:0] tail_group;
   logic [OffsetW-1:0] ring_group;
-  logic [OffsetW-1:0] tail_start;
-  logic [OffsetW-1:0] ring_start;
+  logic [BeatAddrW-1:0] tail_addr;
+  logic [BeatAddrW-1:0] ring_addr;
   logic [BeatDataW-1:0] tail_beat;
   logic [BeatDataW-1:0] ring_beat;
   logic [NumWriteKinds-1:0] emit;
@@ -104,58 +106,79 @@ module nsp_boxcar_write
   assign tail_group = first ? '0 : tail_group_q;
   assign ring_group = first ? '0 : ring_group_q;
 
-  // Place each item's write runs in three stages, long before its first row result
-  logic [1:0] place_q;
-  logic [ItemSlotW-1:0] place_slot_q[1:2];
+  // Place each item's write runs in four stages, long before its first row result. The region
+  // is added here, so the beats carry their full address.
+  logic [2:0] place_q;
+  logic [ItemSlotW-1:0] place_slot_q[1:3];
+  logic [BeatAddrW-1:0] place_region_q[1:3];
   logic [5:0] place_tail_slot_q;
   logic [8:0] place_ring_slot_q;
   block_t place_block_q[1:2];
   logic [OffsetW-1:0] tail_product_q;
   logic [OffsetW-1:0] ring_product_q;
-  logic [ItemSlots-1:0][OffsetW-1:0] tail_start_q;
-  logic [ItemSlots-1:0][OffsetW-1:0] ring_start_q;
+  logic [OffsetW-1:0] tail_offset_q;
+  logic [OffsetW-1:0] ring_offset_q;
+  logic [ItemSlots-1:0][BeatAddrW-1:0] tail_start_q;
+  logic [ItemSlots-1:0][BeatAddrW-1:0] ring_start_q;
 
-  assign tail_start = tail_start_q[result_i.slot];
-  assign ring_start = ring_start_q[result_i.slot];
+  assign tail_addr = first ? tail_start_q[result_i.slot] : tail_addr_q;
+  assign ring_addr = first ? ring_start_q[result_i.slot] : ring_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       place_q <= '0;
     end else begin
-      place_q <= {place_q[0], item_valid_i};
+      place_q <= {place_q[1:0], item_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
     place_slot_q[1] <= item_slot_i;
+    place_region_q[1] <= item_i.region;
     place_block_q[1] <= item_i.block;
     place_tail_slot_q <= 6'(item_i.header.grain) & 6'(level_tail_slots(item_i.header.level) - 6'd1);
     place_ring_slot_q <= 9'(item_i.header.grain) & 9'(level_ring_slots(item_i.header.level) - 9'd1);
     place_slot_q[2] <= place_slot_q[1];
+    place_region_q[2] <= place_region_q[1];
     place_block_q[2] <= place_block_q[1];
     tail_product_q <= place_block_q[1].tail_beats * OffsetW'(place_tail_slot_q);
     ring_product_q <= place_block_q[1].ring_beats * OffsetW'(place_ring_slot_q);
-    if (place_q[1]) begin
-      tail_start_q[place_slot_q[2]] <= place_block_q[2].tail_base + tail_product_q;
-      ring_start_q[place_slot_q[2]] <= place_block_q[2].ring_base + ring_product_q;
+    place_slot_q[3] <= place_slot_q[2];
+    place_region_q[3] <= place_region_q[2];
+    tail_offset_q <= place_block_q[2].tail_base + tail_product_q;
+    ring_offset_q <= place_block_q[2].ring_base + ring_product_q;
+    if (place_q[2]) begin
+      tail_start_q[place_slot_q[3]] <= place_region_q[3] + BeatAddrW'(tail_offset_q);
+      ring_start_q[place_slot_q[3]] <= place_region_q[3] + BeatAddrW'(ring_offset_q);
     end
   end
 
-  // Place the row's entries in their beats
+  // Place the row's entries in their beats. Every position is decoded from the level and the
+  // entry counter, so each beat bit takes one of a few fixed sources.
   always_comb begin
     int unsigned base;
     int unsigned samples;
-    samples = GrainSamples >> level;
-    base = 32'(tail_entry) * tail_entry_bits(32'(level));
     tail_beat = (tail_entry == '0) ? '0 : tail_beat_q;
-    for (int unsigned k = 0; k < GrainSamples; k++) begin
-      if (k < samples) begin
-        tail_beat[base+RowSampleW*k+:RowSampleW] = result_i.current.samples[k];
+    for (int unsigned at = 0; at < NumLevels; at++) begin
+      samples = GrainSamples >> at;
+      for (int unsigned entry = 0; entry < 32'(level_tail_entries(LevelW'(at))); entry++) begin
+        base = entry * tail_entry_bits(at);
+        if (level == LevelW'(at) && tail_entry == 4'(entry)) begin
+          for (int unsigned k = 0; k < GrainSamples; k++) begin
+            if (k < samples) begin
+              tail_beat[base+RowSampleW*k+:RowSampleW] = result_i.current.samples[k];
+            end
+          end
+          tail_beat[base+RowSampleW*samples+:CountW] = result_i.current.count;
+        end
       end
     end
-    tail_beat[base+RowSampleW*samples+:CountW] = result_i.current.count;
     ring_beat = (ring_entry == '0) ? '0 : ring_beat_q;
-    ring_beat[RingEntryW*ring_entry+:RingEntryW] = result_i.ring;
+    for (int unsigned entry = 0; entry < RingEntries; entry++) begin
+      if (ring_entry == 4'(entry)) begin
+        ring_beat[RingEntryW*entry+:RingEntryW] = result_i.ring;
+      end
+    end
   end
 
   // Emit each beat when its entries are full or the item ends
@@ -168,13 +191,12 @@ module nsp_boxcar_write
       emit_beat[kind].level  = level;
       emit_beat[kind].grain  = item.header.grain;
       emit_beat[kind].epoch  = item.header.epoch;
-      emit_beat[kind].region = item.region;
     end
-    emit_beat[WriteTail].addr = tail_start + tail_group;
+    emit_beat[WriteTail].addr = tail_addr;
     emit_beat[WriteTail].first = tail_group == '0;
     emit_beat[WriteTail].run_beats = item.block.tail_beats;
     emit_beat[WriteTail].data = tail_beat;
-    emit_beat[WriteRing].addr = ring_start + ring_group;
+    emit_beat[WriteRing].addr = ring_addr;
     emit_beat[WriteRing].first = ring_group == '0;
     emit_beat[WriteRing].run_beats = item.block.ring_beats;
     emit_beat[WriteRing].data = ring_beat;
@@ -193,7 +215,11 @@ module nsp_boxcar_write
       ring_entry_q <= '0;
       tail_group_q <= '0;
       ring_group_q <= '0;
+      tail_addr_q <= '0;
+      ring_addr_q <= '0;
     end else if (result_valid_i) begin
+      tail_addr_q <= tail_addr + BeatAddrW'(emit[WriteTail]);
+      ring_addr_q <= ring_addr + BeatAddrW'(emit[WriteRing]);
       tail_entry_q <= emit[WriteTail] ? '0 : tail_entry + 4'd1;
       ring_entry_q <= emit[WriteRing] ? '0 : ring_entry + 4'd1;
       tail_group_q <= tail_group + OffsetW'(emit[WriteTail]);
@@ -291,7 +317,7 @@ module nsp_boxcar_write
     req_o.client = ClientBoxcar;
     req_o.write = 1'b1;
     req_o.search = 1'b1;
-    req_o.beat_addr = head.region + BeatAddrW'(head.addr);
+    req_o.beat_addr = head.addr;
     req_o.beats = burst[issue_kind];
     req_o.beam = head.beam;
     req_o.level = head.level;
@@ -324,10 +350,23 @@ module nsp_boxcar_write
     end
   end
 
-  // Stream the burst's beats behind its request
+  // Stream the burst's beats behind its request. The request waits in a register before the port,
+  // so the beats start only once the port has taken it (released_i), because no write beat may
+  // reach the port ahead of its request.
+  logic released_q;
   logic [BeatDataW-1:0] data;
   logic data_last;
-  assign send = sending_q && data_ready;
+  assign send = sending_q && released_q && data_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= 1'b0;
+    end else if (released_i) begin
+      released_q <= 1'b1;
+    end else if (send && send_left_q == BurstW'(1)) begin
+      released_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     queue_pop = '0;
@@ -376,9 +415,10 @@ module nsp_boxcar_write
 
   `NSP_ASSERT(NoLostBeat, (emit & ~queue_ready) == '0)
   `NSP_ASSERT(SendHasBeat, send |-> queue_valid[send_kind_q])
+  `NSP_ASSERT(ReleaseOnePending, released_i |-> sending_q && !released_q)
   `NSP_ASSERT(ResponseExpected, response_valid_i |-> u_ack.out_valid_o)
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
-  `NSP_ASSERT(RegionPageAligned, req_valid_o |-> head.region[5:0] == '0)
+  `NSP_ASSERT(RegionPageAligned, place_q[2] |-> place_region_q[3][5:0] == '0)
   `NSP_ASSERT(BurstInPage, req_valid_o |-> 32'(head.addr[5:0]) + 32'(req_o.beats) <= PageBeats)
 
 endmodule

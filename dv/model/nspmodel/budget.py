@@ -88,10 +88,10 @@ def item_samples(level):
 
 
 def tail_lags(level):
-    """Tail items read per item: x(t - w) of the narrow widths, lag 1 from the record above level 0."""
+    """Tail items read per item: x(t - w) of the narrow widths, lag 1 from the record."""
     samples = item_samples(level)
     lags = {max(1, width // samples) for width in WIDTHS if width <= NARROW_LIMIT}
-    return sorted(lag for lag in lags if level == 0 or lag > 1)
+    return sorted(lag for lag in lags if lag > 1)
 
 
 def ring_lags(level):
@@ -107,8 +107,8 @@ def tail_entry_bits(level):
 
 
 def record_bits(level):
-    """On-chip state record, with the previous item above level 0."""
-    return RECORD_BITS + (tail_entry_bits(level) if level else 0)
+    """On-chip state record, with the previous item."""
+    return RECORD_BITS + tail_entry_bits(level)
 
 
 def per_beat(bits):

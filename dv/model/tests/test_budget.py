@@ -79,7 +79,7 @@ def test_run_requests_match_address_walk(length, block):
 def test_narrow_widths_find_their_lags(level):
     """Every x(t - w) and window prefix that a narrow width needs is read or at hand."""
     samples = GRAIN_SAMPLES >> level
-    at_hand = {0} | ({1} if level else set())
+    at_hand = {0, 1}
     tails = set(tail_lags(level)) | at_hand
     ring = set(ring_lags(level))
     for width in WIDTHS:

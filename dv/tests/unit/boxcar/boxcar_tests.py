@@ -767,7 +767,7 @@ async def poisoned_beats(dut):
     assert got == expected
 
 
-TAIL_LAGS = {0: (1, 2, 4), 1: (2, 4, 8), 2: (2, 4, 8, 16)}
+TAIL_LAGS = {0: (2, 4), 1: (2, 4, 8), 2: (2, 4, 8, 16)}
 RING_LAGS = {0: (4, 8, 16, 32), 1: (4, 8, 16, 32, 64), 2: (4, 8, 16, 32, 64, 128)}
 TAIL_ENTRIES = {0: 3, 1: 5, 2: 8}
 PAGE_BEATS = 64
