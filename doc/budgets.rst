@@ -69,8 +69,8 @@ Work per beam and grain period
      - 51,200
      - 68%
    * - Memory beats at one every two cycles
-     - 78,706
-     - 105%
+     - 75,974
+     - 101%
 
 The boxcar needs a distinct g_w for the aligned and the unaligned count of
 each narrow width and one for each wide width, 11, 13 and 15 per row and
@@ -106,10 +106,10 @@ Memory beats
      - 760
      - 5,872
    * - Boxcar tail reads
-     - 4,098
+     - 2,732
      - 1,230
      - 1,024
-     - 6,352
+     - 4,986
    * - Boxcar tail writes
      - 1,366
      - 410
@@ -126,10 +126,10 @@ Memory beats
      - 228
      - 912
    * - Search clients
-     - 20,417
+     - 19,051
      - 7,918
      - 8,021
-     - 36,356
+     - 34,990
    * - Candidate ring writes, queue full
      -
      -
@@ -139,13 +139,11 @@ Memory beats
      -
      -
      -
-     - 39,353
+     - 37,987
 
-The search clients alone take 97% of the allowance, within it but above the
-aim of about 34,000 beats that leaves room for the engines' own bubbles.
-Two further changes would reach about 34,100 search beats, each at a cost in
-SRAM that was not taken: the pair buffer below, and the previous item of
-every level-0 row on chip, which saves 1,366 beats for 38 Mbit.
+The search clients alone take 93% of the allowance, within it but above the
+aim of about 34,100 beats that leaves room for the engines' own bubbles. The
+pair buffer below would reach that aim at a cost in SRAM that was not taken.
 
 The candidate ring writes one beat per descriptor. While a burst of
 candidates keeps the candidate queue full, the ring holds a request at the
@@ -153,8 +151,8 @@ arbiter all the time and wins one grant in every round of the weights 4, 3
 and 1. The far engine needs the most rounds, a quarter of its read and write
 requests, so the ring then takes one beat for every four far requests.
 **With the queue full the port needs more than the allowance**, and the
-memory pace of a beam rises to 105% of its cycle budget. Without candidates
-the search beats alone set the pace at 97%.
+memory pace of a beam rises to 101% of its cycle budget. Without candidates
+the search beats alone set the pace at 93%.
 
 The estimate comes from four changes to the layouts, each kept because the
 count shows that it pays:
@@ -164,8 +162,9 @@ count shows that it pays:
 #. The boxcar's state records move on chip. Read and written once per row
    and item, they cost 5,464 beats in external memory, the largest single
    saving for the storage it takes.
-#. At levels 1 and 2 the on-chip record also keeps the row's previous item,
-   which removes the tail read at lag 1. In external memory the wider record
+#. The on-chip record also keeps the row's previous item at every level,
+   which removes the tail read at lag 1. At level 0 this saves 1,366 beats
+   for 38 Mbit of record SRAM. In external memory the wider record would
    cost more than the read it saves, so this pays only on chip.
 #. Far history at levels 1 and 2 uses beats of 5 and 8 rows that carry their
    counts, instead of 6 and 12 rows with count beats of their own. A count
@@ -214,7 +213,10 @@ grain period give the same counts, and so does beam 0 of the second.
      - 6,806
      - -2.1%
 
-Both clients match the estimate at every level. The input was held back
+Both clients match the estimate at every level. The run predates the move
+of the level-0 previous item into the boxcar's state record, so its boxcar
+row and the estimate beside it still hold the tail read at lag 1, and
+``make perf`` has not been run since. The input was held back
 past its delivery interval in every grain period, and nsp_rfi, the ladder
 and the near engine were busy in 99% of the cycles of the second grain
 period, so the block does not sustain the top-size rate. The counts of a
@@ -329,15 +331,15 @@ read back as uncorrectable.
    * - Far read requests
      - 6,115
    * - Boxcar read requests
-     - 691
+     - 605
    * - All read requests
-     - 6,806
+     - 6,720
    * - Average read burst
-     - 4.0 beats
+     - 3.9 beats
    * - Sustainable with 64 tags at about 350 cycles
      - 13,714
    * - Share of the tag pool
-     - 50%
+     - 49%
 
 Trigger latency
 ---------------
@@ -365,31 +367,31 @@ pace of their slowest unit, and one item crosses the pipeline in about
    * - 0
      - 7
      - 1
-     - 8.26
-     - 0.07
+     - 7.98
+     - 0.06
      - 0.1
-     - 16.4
+     - 16.1
    * - 1
      - 6
      - 1
-     - 8.26
+     - 7.98
      - 0.09
      - 0.1
-     - 15.5
+     - 15.2
    * - 2
      - 4
      - 1
-     - 8.26
+     - 7.98
      - 0.12
      - 0.1
-     - 13.5
+     - 13.2
 
 A level-1 sample is complete after 2 input samples and a level-2 sample
 after 4, so they wait 6 and 4 intervals for the grain. The table takes the
 memory pace with the ring writes of a full candidate queue, because a burst
 of candidates is when triggers matter. **At level 0 it exceeds the target by
-0.4 intervals.** With no candidate traffic the level-0 figure is 15.8
-intervals, which leaves 0.2 intervals of margin, so the target holds only
+0.1 intervals.** With no candidate traffic the level-0 figure is 15.5
+intervals, which leaves 0.5 intervals of margin, so the target holds only
 while the memory port keeps the pace of the search estimate and the ring
 writes stay few.
 
@@ -459,7 +461,7 @@ bound**. Per-row rounding of the tails to whole words gives 1.32, 1.26 and
    * - Store
      - Size
    * - Boxcar state records, on chip
-     - 76.5 Mbit before check bits
+     - 114.8 Mbit before check bits
    * - Far read-ahead queues and load buffers, on chip
      - 0.17 Mbit
    * - Far history, external, per beam

@@ -129,7 +129,8 @@ and its window sum at the end of the previous item is the prefix at the end
 of item g - 1 less the prefix at the end of item g - m, plus the sum of item
 g - m from the tail entry at lag m. Up to m = 2 the items
 between are already at hand, so only lags of 4 items or more read the ring.
-Widths below one item read x(t - w) from item g - 1.
+Widths below one item read x(t - w) from item g - 1, which the state record
+holds, so no level reads the tail at lag 1.
 
 .. list-table:: Lags read per item
    :header-rows: 1
@@ -139,7 +140,7 @@ Widths below one item read x(t - w) from item g - 1.
      - Tail entries at item lags
      - Prefix ring entries at item lags
    * - 0
-     - 1, 2, 4
+     - 2, 4
      - 4, 8, 16, 32
    * - 1
      - 2, 4, 8
@@ -159,9 +160,9 @@ budget estimator at every level, and its read and write requests equal the
 bursts of this layout (``test_boxcar[long_latency]``, ``make test``).
 
 The state record of every row is kept on chip in an SRAM with SECDED, one
-per searched row of every beam and level, and causes no memory traffic. At
-levels 1 and 2 the record also holds the row's previous item, its n_s
-samples and its count, which replaces the tail read at lag 1.
+per searched row of every beam and level, and causes no memory traffic. The
+record also holds the row's previous item, its n_s samples and its count,
+which replaces the tail read at lag 1.
 
 .. list-table:: State record
    :header-rows: 1
@@ -186,14 +187,14 @@ samples and its count, which replaces the tail read at lag 1.
      - 8
      - Items since the restart grain, held at 255 when no restart applies
    * - Previous item
-     - 82 or 50
-     - Levels 1 and 2 only, in the layout of a tail entry
+     - 146, 82 or 50
+     - In the layout of a tail entry at the record's level
 
-The record is 113 bits at level 0, 195 at level 1 and 163 at level 2.
+The record is 259 bits at level 0, 195 at level 1 and 163 at level 2.
 
 Each level has its own record SRAM, with the record of row r of beam b at
 word b D + r at level 0 and b D / 2 + r - D / 2 at levels 1 and 2. A record
-is split into 2, 4 and 3 SECDED words of 57, 49 and 55 bits at levels 0, 1
+is split into 5, 4 and 3 SECDED words of 52, 49 and 55 bits at levels 0, 1
 and 2, which are read and written together. The boxcar reads a row's record
 when the row enters its pipeline and writes it back when the row leaves, and
 it holds a row back while 31 rows are between the two, so a read never

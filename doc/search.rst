@@ -211,8 +211,8 @@ A window takes part in the search only when all of these hold:
 
 The entries that a window reads follow from *Boxcar reads per item* in
 *External memory*. In the table, m = w / n_s is the window's length in
-items, and the previous item is the tail entry at lag 1 (at level 0) or the
-one in the record (at levels 1 and 2). A window that ends at the last sample
+items, and the previous item is the one that the row's state record holds
+at every level. A window that ends at the last sample
 of the item reads neither the tail entry at lag m nor the count of the item
 g - m, because its count is the aligned one.
 
