@@ -207,9 +207,9 @@ Units of the reduced build
      - 0
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
-     - Not finished
-     - 
-     - 
+     - 178,437
+     - 0.4
+     - 0
 
 The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near, nsp_fdmt_far and
 nsp_boxcar rows were taken on the current RTL, the nsp_fdmt_near row as
@@ -371,87 +371,168 @@ and clock skew will take more than the slack of the first path.
 Boxcar
 ~~~~~~
 
-The boxcar run (``make synth SYNTH_TOP=nsp_boxcar``) was stopped by its
-60-minute limit while ABC was mapping cells, so the unit has no area or
-slack yet. After the technology map of fine synthesis the unit held 1.34
-million generic cells. The optimization that follows the map then ran 21
-rounds of about a minute each, because after the first every round found
-only one or a few flops whose input had just become constant. Fine synthesis ended about 37
-minutes into the run, and ABC started at about 50 minutes.
+An earlier ``make synth SYNTH_TOP=nsp_boxcar`` run did not finish in 60
+minutes. It held 1.34 million generic cells after the technology map, the
+optimization after the map ran 21 rounds of about a minute each, and
+nsp_boxcar_gather alone did not finish in 30 minutes. Two constructs were
+rewritten with the same function, and the gather's output was registered.
 
-Its parts were therefore synthesized alone. nsp_boxcar_core, the search
-pipeline with the nine S/N lanes and the noise update, holds 0.66 million of
-the generic cells and needed only four rounds of that optimization.
+* The gather cut each tail entry out of a 448-bit history beat at a bit
+  offset computed as the entry number times the entry width of the level.
+  Yosys built a 32-bit product and a 448-bit shifter with a 32-bit shift
+  amount for every field of every read kind. The write unit placed the
+  entries of its beats the same way. Both now decode the level and the entry
+  counter and take fixed slices, so each pick is a mux over at most 16
+  positions.
+* The core chose the tail and ring lane of each width with modulo operators
+  on an expression of the item's level, which Yosys maps as dividers. It now
+  compares the level with each of the three levels and takes constant lanes.
+* The gather handed its row context to the gain unit without a register. It
+  now registers the context and the item marker.
 
-.. list-table:: Parts of the boxcar synthesized alone, reduced build
+The read unit's request path ran in one cycle through the burst clamp of
+every read kind, its credit check, the grant, the address select and the
+add of the region base, and ``req_o`` left through all of it. It now runs in
+three registered stages. The first sizes each kind's next burst to the run,
+16 beats and the page, the second checks the burst against the kind's buffer
+credit, and the third grants the lowest kind that passes into the request
+register. The region base is added to each kind's address when the item's
+runs are placed, so the grant only selects. A grant changes the address, run
+and credit of its kind, and the first two stages see the change two cycles
+later, so the next grant waits two cycles. A read request can therefore
+leave every third cycle. At the top size the boxcar needs one read request
+per 113, 86 and 97 of its cycles at levels 0, 1 and 2 (from the request
+counts of ``make budget``), and ``test_boxcar[sustained_level0]`` still
+measures 1.0020 cycles per row-sample (``make test``).
+
+The boxcar's input handshake, its memory request and its error events now
+pass through skid buffers, so ``mem_req_o`` and ``error_o`` leave from
+registers and ``in_ready_o`` from a register gated by ``init_done_o``. The request register holds a write request for a cycle
+or more before the port takes it, and no write beat may reach the port ahead
+of its request, so the write unit sends a burst's beats only after the port
+has taken the request. The write unit adds the region base to each item's
+write runs when it places them, so its requests carry the full address
+without an add.
+
+After these changes the boxcar and each of its parts finish ``make synth``
+within 20 minutes. The whole boxcar holds about 0.36 million generic cells
+after the technology map, a quarter of the earlier count, and Yosys takes
+13 minutes for it, of which fine synthesis takes 6 and ABC 5. The time in the
+table is the wall-clock time of the whole ``make synth`` run, with buffering
+and timing.
+
+.. list-table:: Boxcar and its parts, reduced build
    :header-rows: 1
-   :widths: 18 37 15 15 15
+   :widths: 18 30 11 11 10 10 10
 
    * - Module
      - Command
+     - Time (min)
      - Area (um2)
      - Worst slack (ps)
      - Failing endpoints
-   * - nsp_boxcar_core
-     - ``make synth SYNTH_TOP=nsp_boxcar_core``
-     - 14,749
-     - 141.6
+     - Worst output slack (ps)
+   * - nsp_boxcar
+     - ``make synth SYNTH_TOP=nsp_boxcar``
+     - 18.7
+     - 178,437
+     - 0.4
      - 0
-   * - nsp_boxcar_gain
-     - ``make synth SYNTH_TOP=nsp_boxcar_gain``
-     - 11,077
-     - 108.8
-     - 0
+     - -97.2
    * - nsp_boxcar_read
      - ``make synth SYNTH_TOP=nsp_boxcar_read``
-     - 20,439
-     - -224.1
-     - 279
+     - 2.1
+     - 20,839
+     - 341.9
+     - 0
+     - 703.0
    * - nsp_boxcar_gather
      - ``make synth SYNTH_TOP=nsp_boxcar_gather``
-     - Not finished
-     - 
-     - 
-   * - nsp_rsqrt
-     - ``make synth SYNTH_TOP=nsp_rsqrt``
-     - 678
-     - 263.2
+     - 1.7
+     - 2,596
+     - 509.4
      - 0
+     - 165.5
+   * - nsp_boxcar_core
+     - ``make synth SYNTH_TOP=nsp_boxcar_core``
+     - 6.4
+     - 14,713
+     - 114.8
+     - 0
+     - 465.8
+   * - nsp_boxcar_gain
+     - ``make synth SYNTH_TOP=nsp_boxcar_gain``
+     - 3.0
+     - 11,121
+     - 185.4
+     - 0
+     - 564.4
+   * - nsp_boxcar_write
+     - ``make synth SYNTH_TOP=nsp_boxcar_write``
+     - 1.6
+     - 6,303
+     - -96.9
+     - 7
+     - 0.4
+   * - nsp_boxcar_record
+     - ``make synth SYNTH_TOP=nsp_boxcar_record``
+     - 1.2
+     - 117,327
+     - 287.6
+     - 0
+     - -108.2
 
-The worst path of nsp_boxcar_core is a 16 by 16 multiply of the count
-reciprocal in the noise update, and the S/N lanes' partial products follow
-within 11 ps of it. In nsp_boxcar_gain the worst path is the multiply of the
-normalized operand by the squared seed in one of the two reciprocal square
-root units, which has less slack there than in nsp_rsqrt alone.
+The read unit now passes where it failed by 224.1 ps, and its worst path is
+the product of the slot and the run length when an item's runs are placed.
+Its ``req_o`` leaves from the request register. The gather's worst output is ``beat_pop_o``, which pops the read
+unit's beat buffers in the cycle that a row is taken. The worst path of the
+core is the multiply of the count reciprocal in the noise update, and that of
+the gain unit a multiply of the two roots. The write unit fails alone from
+its ``result_i`` port, through the decision to close a beat, to the beat
+counters (``tail_group_q``). Inside the boxcar that path starts at the
+core's result stage without the port's input delay and passes, so the
+figure is an estimate. Its ``req_o`` passes narrowly, because the request
+leaves the write unit through the burst size of the queue heads and goes to
+the boxcar's request register. The record unit
+fails only at ``scrub_answer_o``, the path in the first row of the table
+below.
 
-The boxcar's two reciprocal square root units take about 1,410 um2, which is
-estimated from the cell report of the nsp_rsqrt run. One unit synthesized
-alone with its default 8-bit tag takes 678 um2, of which its 451 flops take
-165 um2. The boxcar gives each unit a 15-bit tag, which adds 70 flops of
-0.36 um2 to each.
+The whole boxcar meets timing inside, short of the 100 ps margin, and one
+output fails. Its closest inside path starts at the port ``config_i``, so it
+carries the port's input delay and is an estimate until the block is timed
+whole. Three groups of paths remain, and none has been changed yet.
 
-nsp_boxcar_read fails. In one cycle, the remaining beats of every read kind
-(``remaining_q``) are clamped to the burst limit and the page, added to the
-kind's buffer level and outstanding count and compared with its buffer depth.
-The lowest kind that passes is granted. Its kind is written to the order
-queue (``u_order.gen_flops.mem_q``), and it selects the burst and the address
-that is added to the region base for ``req_o``. The path to ``req_o`` also
-misses the output budget, by about 1 ns. Register each kind's burst
-size and its credit check, so that the grant starts from flops, and register
-the request behind the grant.
+.. list-table:: Closest and failing paths of nsp_boxcar
+   :header-rows: 1
+   :widths: 22 22 12 44
 
-The nsp_boxcar_gather run was stopped by its 30-minute limit in setup repair.
-Before repair its worst endpoint was the port ``out_row_o``, the row
-context, which the gather assembles from the history beats and the record
-without a register. Inside the boxcar that port reaches the gain unit's
-queue and first stage, so the path is only an estimate until the boxcar is
-timed whole.
-
-The boxcar's own top level and its write and record units are not timed in
-these runs. Among their paths, the region base of an item is a multiply of
-the beam by the beam stride behind the select of the item's epoch in the
-configuration, which leaves the full build, with 8-bit beams, less room than
-the reduced build.
+   * - Start point
+     - End point
+     - Slack (ps)
+     - Logic between and proposed fix
+   * - Port ``scrub_req_i``
+     - Port ``scrub_answer_o[0]``
+     - -97.2
+     - The scrub walk's request, the record SRAM's hold-back in cycles with
+       a functional access and the grants of every lane of the SECDED RAM
+       wrappers. The path runs from port to port, as in nsp_rfi. Register the
+       scrub answer, which moves the grant a cycle later for every unit that
+       uses the scrub walk.
+   * - Port ``config_i``
+     - Item queues of the read and gather units (``u_read_items``,
+       ``u_gather_items``)
+     - 0.4
+     - The select of the header's epoch in the configuration and the
+       multiply of the beam by the beam stride that gives the item's region
+       base. Register the boxcar's fields of every epoch's configuration, as
+       nsp_rfi and nsp_cand do, so the path starts at a flop.
+   * - Result stage of the core (``u_core.row_q``)
+     - Write-data pins of the write queues' macros (``u_write.gen_queue``)
+     - 5.3
+     - The level of the row result fans out to every entry position of the
+       tail and ring beats, and before placement the buffering builds that
+       fanout as a chain of 30 buffers. Register the row result in the write
+       unit together with the decoded entry position.
 
 Full build
 ----------
@@ -536,8 +617,5 @@ The following runs have no figure:
   stitched timing of the linked unit netlists has therefore not run yet.
 * nsp_fdmt_far as a unit of ``nsp_top``, synthesized by that run but not
   buffered or timed.
-* nsp_boxcar on the reduced build, stopped by its 60-minute limit as
-  described above.
 * The whole full build, and nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far of the
-  full build. The full nsp_boxcar was not started, because the reduced run
-  did not finish in 60 minutes.
+  full build.
