@@ -305,7 +305,7 @@ module nsp_boxcar_gather
       record.mean = MeanW'({{(MeanW - 16) {item_q.mean_seed[15]}}, item_q.mean_seed});
       record.variance = item_q.variance_seed;
     end
-    context_d.record = record;
+    context_d.record  = record;
 
     // Take the previous item from the record
     context_d.tail[0] = record.previous;

@@ -282,6 +282,15 @@ module nsp_boxcar_read
       .level_o()
   );
 
+  // Check a granted burst against the credit of the same cycle
+  logic [NumKinds-1:0] fits_now;
+  always_comb begin
+    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
+      fits_now[kind] = 32'(level[kind]) + 32'(outstanding_q[kind]) + 32'(burst_q[kind])
+          <= kind_depth(kind);
+    end
+  end
+
   // Steer each beat to its kind's buffer
   // Take read data whenever out of reset, because buffer space is reserved at issue
   logic running_q;
@@ -335,10 +344,9 @@ module nsp_boxcar_read
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(PopHasBeat, (beat_pop_i & ~beat_valid_o) == '0)
   `NSP_ASSERT(RegionPageAligned, stage_q == 2'd3 |-> item_q.region[5:0] == '0)
-  `NSP_ASSERT(BurstInPage, req_valid_o |-> 32'(req_o.beat_addr[5:0]) + 32'(req_o.beats) <= PageBeats)
-  `NSP_ASSERT(BurstWithinCredit,
-              grant_any |-> 32'(level[grant_kind]) + 32'(outstanding_q[grant_kind])
-              + 32'(burst_q[grant_kind]) <= kind_depth(32'(grant_kind)))
+  `NSP_ASSERT(BurstInPage,
+              req_valid_o |-> 32'(req_o.beat_addr[5:0]) + 32'(req_o.beats) <= PageBeats)
+  `NSP_ASSERT(BurstWithinCredit, grant_any |-> (grant & ~fits_now) == '0)
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
 
 endmodule

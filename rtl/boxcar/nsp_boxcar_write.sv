@@ -186,11 +186,11 @@ module nsp_boxcar_write
     emit[WriteTail] = result_valid_i && (tail_entry == tail_entries - 4'd1 || result_i.last);
     emit[WriteRing] = result_valid_i && (ring_entry == 4'(RingEntries - 1) || result_i.last);
     for (int unsigned kind = 0; kind < NumWriteKinds; kind++) begin
-      emit_beat[kind].slot   = result_i.slot;
-      emit_beat[kind].beam   = item.header.beam;
-      emit_beat[kind].level  = level;
-      emit_beat[kind].grain  = item.header.grain;
-      emit_beat[kind].epoch  = item.header.epoch;
+      emit_beat[kind].slot  = result_i.slot;
+      emit_beat[kind].beam  = item.header.beam;
+      emit_beat[kind].level = level;
+      emit_beat[kind].grain = item.header.grain;
+      emit_beat[kind].epoch = item.header.epoch;
     end
     emit_beat[WriteTail].addr = tail_addr;
     emit_beat[WriteTail].first = tail_group == '0;
@@ -215,11 +215,11 @@ module nsp_boxcar_write
       ring_entry_q <= '0;
       tail_group_q <= '0;
       ring_group_q <= '0;
-      tail_addr_q <= '0;
-      ring_addr_q <= '0;
+      tail_addr_q  <= '0;
+      ring_addr_q  <= '0;
     end else if (result_valid_i) begin
-      tail_addr_q <= tail_addr + BeatAddrW'(emit[WriteTail]);
-      ring_addr_q <= ring_addr + BeatAddrW'(emit[WriteRing]);
+      tail_addr_q  <= tail_addr + BeatAddrW'(emit[WriteTail]);
+      ring_addr_q  <= ring_addr + BeatAddrW'(emit[WriteRing]);
       tail_entry_q <= emit[WriteTail] ? '0 : tail_entry + 4'd1;
       ring_entry_q <= emit[WriteRing] ? '0 : ring_entry + 4'd1;
       tail_group_q <= tail_group + OffsetW'(emit[WriteTail]);
