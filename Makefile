@@ -29,7 +29,7 @@ LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 ELAB := $(addprefix elab-,$(BUILDS))
 
 .PHONY: all lint lint-verilator lint-slang $(LINT_VERILATOR) $(LINT_SLANG) elab $(ELAB) test \
-	test-model test-unit test-top budget perf mutants venv clean
+	test-model test-unit test-top budget perf mutants formal venv clean
 
 all: lint elab test
 
@@ -105,6 +105,10 @@ perf: venv
 # their models and compiled objects.
 mutants: venv $(filter test,$(MAKECMDGOALS))
 	@$(call timed,$@) $(PYTHON) dv/mutants/mutate.py run --jobs $(JOBS)
+
+# SymbiYosys proofs of the units' checkers at small sizes, two at a time
+formal:
+	@$(call timed,$@) python3 dv/formal/run.py
 
 # Synthesis to ASAP7 cells and slow-corner timing. SYNTH_BUILD=full takes the full build and
 # SYNTH_TOP=<module> one unit alone. nsp_top is synthesized unit by unit, SYNTH_JOBS units at a

@@ -1,0 +1,175 @@
+"""Run the SymbiYosys proofs, two at a time, and print a table of the results."""
+
+import concurrent.futures
+import os
+import pathlib
+import re
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+WORK = ROOT / "build" / "formal"
+INCLUDES = [ROOT / "rtl" / "common", ROOT / "dv" / "formal"]
+PACKAGES = ["rtl/pkg/nsp_pkg.sv", "rtl/pkg/nsp_reg_pkg.sv"]
+PROOF_SECONDS = int(os.environ.get("NSP_PROOF_SECONDS", "240"))
+WORKERS = 2
+
+
+class Proof:
+    """One proof: a unit at small parameters with its checker bound in."""
+
+    def __init__(self, name, top, sources, engine, depth=None, parameters=None, cut=None):
+        self.name = name
+        self.cut = cut
+        self.top = top
+        self.sources = [path for entry in sources for path in expand(entry)]
+        self.engine = engine
+        self.depth = depth
+        self.parameters = parameters or {}
+
+    def mode(self):
+        """Return the SymbiYosys mode, bounded when the proof gives a depth."""
+        return "bmc" if self.depth else "prove"
+
+    def reach(self):
+        """Return the depth as the table states it."""
+        return f"{self.depth} cycles" if self.mode() == "bmc" else "unbounded"
+
+
+def expand(entry):
+    """Return the sources of a file list, or the file itself."""
+    if not entry.endswith(".f"):
+        return [entry]
+    sources = []
+    for line in (ROOT / entry).read_text().splitlines():
+        words = line.split("//")[0].split()
+        if words and words[0] == "-f":
+            sources += expand(words[1])
+        elif words and not words[0].startswith("+") and words[0] not in PACKAGES:
+            sources.append(words[0])
+    return sources
+
+
+COMMON = ["rtl/common/nsp_ram_pkg.sv", "rtl/common/nsp_ram_1r1w.sv",
+          "rtl/common/nsp_fifo_sync.sv", "rtl/common/nsp_rr_arbiter.sv"]
+MACROS = expand("rtl/common_sim.f")
+
+# Longest first, so that two workers finish together
+PROOFS = [
+    Proof("mem_reorder", "nsp_mem_reorder",
+          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_reorder_check.sv"], "abc pdr",
+          cut="c:u_store.*"),
+    Proof("mem_tag_pool", "nsp_mem_read_issue",
+          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr"),
+    Proof("cand_ring", "nsp_cand_ring",
+          COMMON + ["rtl/cand/nsp_cand_pkg.sv", "rtl/cand/nsp_cand_descriptor.sv",
+                    "rtl/cand/nsp_cand_ring.sv", "dv/formal/nsp_cand_ring_check.sv"],
+          "abc pdr", parameters={"InflightDepth": 2}),
+    Proof("ctrl_beam", "nsp_ctrl_beam",
+          COMMON + ["rtl/ctrl/nsp_ctrl_beam.sv", "dv/formal/nsp_ctrl_beam_check.sv"], "abc pdr"),
+    Proof("fifo_depth5", "nsp_fifo_sync", COMMON + ["dv/formal/nsp_fifo_sync_check.sv"],
+          "abc pdr", parameters={"Width": 4, "Depth": 5}),
+    Proof("fifo_depth2", "nsp_fifo_sync", COMMON + ["dv/formal/nsp_fifo_sync_check.sv"],
+          "abc pdr", parameters={"Width": 4, "Depth": 2}),
+    Proof("skid_buffer", "nsp_skid_buffer",
+          ["rtl/common/nsp_skid_buffer.sv", "dv/formal/nsp_skid_buffer_check.sv"],
+          "abc pdr", parameters={"Width": 4}),
+]
+
+SBY_CONFIG = """\
+[options]
+mode {mode}
+{depth}
+
+[engines]
+{engine}
+
+[script]
+{read}
+prep -top {top}
+"""
+
+
+def read_command(proof):
+    """Return the Yosys commands that read the unit and its checker.
+
+    The RAM macro models are read first, so that the design keeps them as instances. The
+    instances that a proof cuts become free outputs and unused inputs, which spares the solver
+    arrays that its properties never read.
+    """
+    macros = "read_verilog -sv " + " ".join(str(ROOT / path) for path in MACROS)
+    words = ["read_slang", "-DFORMAL", "-DSYNTHESIS", "-DNSP_REDUCED"]
+    for folder in INCLUDES:
+        words += ["-I", str(folder)]
+    words += ["--top", proof.top]
+    words += [f"-G{name}={value}" for name, value in proof.parameters.items()]
+    words += [str(ROOT / path) for path in PACKAGES + proof.sources]
+    commands = [macros, " ".join(words), f"hierarchy -top {proof.top}"]
+    if proof.cut:
+        commands.append(f"expose -evert {proof.cut}")
+    return "\n".join(commands)
+
+
+def run_proof(proof):
+    """Run one proof. Return (proof, result, seconds)."""
+    folder = WORK / proof.name
+    folder.mkdir(parents=True, exist_ok=True)
+    config = folder / f"{proof.name}.sby"
+    depth = f"depth {proof.depth}" if proof.depth else ""
+    config.write_text(SBY_CONFIG.format(mode=proof.mode(), depth=depth, engine=proof.engine,
+                                        read=read_command(proof), top=proof.top))
+    log_path = folder / "sby.log"
+    print(f"formal: start {proof.name} ({proof.top}, {proof.engine})", flush=True)
+    started = time.monotonic()
+    command = ["sby", "-f", "-d", str(folder / "work"), str(config)]
+
+    # Run each proof in its own session so that a time-out also stops its solvers
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
+        try:
+            process.wait(timeout=PROOF_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return proof, "TIMEOUT", time.monotonic() - started
+    seconds = time.monotonic() - started
+
+    # An engine may find a counterexample and then fail to write its trace
+    log = log_path.read_text()
+    status = re.search(r"DONE \((\w+), rc=", log)
+    if "returned FAIL" in log:
+        return proof, "FAIL", seconds
+    return proof, status.group(1) if status else "ERROR", seconds
+
+
+def main(names):
+    """Run the selected proofs, or all. Return 0 when every one passes."""
+    proofs = [proof for proof in PROOFS if not names or proof.name in names]
+    print(f"formal: {len(proofs)} proofs on {WORKERS} workers, logs in "
+          f"{WORK.relative_to(ROOT)}", flush=True)
+    started = time.monotonic()
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=WORKERS) as pool:
+        for job in concurrent.futures.as_completed([pool.submit(run_proof, p) for p in proofs]):
+            proof, result, seconds = job.result()
+            results[proof.name] = (result, seconds)
+            print(f"formal: {proof.name} {result} in {seconds:.0f} s", flush=True)
+
+    # Print the closing table in proof order
+    print(f"\n{'proof':<16} {'unit':<20} {'engine':<16} {'depth':<12} {'seconds':>7}  result")
+    failures = 0
+    for proof in proofs:
+        result, seconds = results[proof.name]
+        print(f"{proof.name:<16} {proof.top:<20} {proof.engine:<16} {proof.reach():<12} "
+              f"{seconds:>7.0f}  {result}")
+        failures += result != "PASS"
+    minutes = (time.monotonic() - started) / 60
+    print(f"formal: {len(proofs) - failures} passed, {failures} failed in {minutes:.1f} minutes")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
