@@ -18,7 +18,18 @@ BUILD = pathlib.Path(os.environ.get("NSP_SIM_MODELS", ROOT / "build" / "sim"))
 SHARED = [pathlib.Path(path) for path in os.environ.get("NSP_SIM_SHARED", "").split(os.pathsep)
           if path]
 PACKAGES = [ROOT / "rtl" / "pkg" / "nsp_pkg.sv", ROOT / "rtl" / "pkg" / "nsp_reg_pkg.sv"]
-INCLUDES = [ROOT / "rtl" / "common"]
+INCLUDES = [ROOT / "rtl" / "common", ROOT / "dv" / "formal"]
+
+# Checkers of the formal proofs, bound into every unit build that holds their module, so that the
+# unit tests run each property's concurrent twin. The top level runs without them.
+CHECKERS = {
+    "rtl/common/nsp_fifo_sync.sv": "dv/formal/nsp_fifo_sync_check.sv",
+    "rtl/common/nsp_skid_buffer.sv": "dv/formal/nsp_skid_buffer_check.sv",
+    "rtl/ctrl/nsp_ctrl_beam.sv": "dv/formal/nsp_ctrl_beam_check.sv",
+    "rtl/cand/nsp_cand_ring.sv": "dv/formal/nsp_cand_ring_check.sv",
+    "rtl/mem/nsp_mem_read_issue.sv": "dv/formal/nsp_mem_read_issue_check.sv",
+    "rtl/mem/nsp_mem_reorder.sv": "dv/formal/nsp_mem_reorder_check.sv",
+}
 
 # Signals that the benches of a top level reach, in a control file, and the options its build
 # needs. A top level without an entry gets every signal readable and writable, which is simple
@@ -222,6 +233,8 @@ def build(toplevel, sources, parameters=None, reduced=True):
     parameters = {name: str(value) for name, value in (parameters or {}).items()}
     defines = {"NSP_REDUCED": "1"} if reduced else {}
     names = list(dict.fromkeys(relative(path) for path in PACKAGES + list(sources)))
+    if toplevel not in VISIBILITY:
+        names += [CHECKERS[name] for name in names if name in CHECKERS]
     config = {"toplevel": toplevel, "sources": names, "headers": headers(),
               "parameters": parameters, "defines": defines,
               "verilator": VERILATOR_ARGS, "make": MAKE_ARGS}
