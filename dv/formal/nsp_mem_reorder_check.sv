@@ -46,6 +46,8 @@ module nsp_mem_reorder_check
   logic [BurstW-1:0] delivered_q;
   logic [BurstW:0] arrived_q;
   logic watched_beat;
+  logic released_q;
+  logic watched_tag;
 
   assign r_fire = m_axi_rvalid_i && m_axi_rready_o;
   assign r_tag  = TagW'(m_axi_rid_i);
@@ -110,7 +112,9 @@ module nsp_mem_reorder_check
                     order_i.beats != '0 && order_i.beats <= BurstW'(MaxBurstBeats))
   `NSP_CHECK_ASSUME(BeatWithinBurst, r_fire, busy_q[r_tag] && remaining_q[r_tag] != '0)
 
-  // Follow the watched read
+  // Follow the watched read. Once its tag is released, the tag's beats belong to a later read.
+  assign watched_tag = watching_q && !watched_q.poison && !released_q;
+
   assign watched_beat = watching_q && ahead_q == '0 && read_valid_o[client_q]
       && read_ready_i[client_q];
 
@@ -122,6 +126,7 @@ module nsp_mem_reorder_check
       ahead_q <= '0;
       delivered_q <= '0;
       arrived_q <= '0;
+      released_q <= 1'b0;
     end else if (watching_q) begin
       if (watched_beat && read_o[client_q].last) begin
         watching_q <= 1'b0;
@@ -132,8 +137,11 @@ module nsp_mem_reorder_check
       if (watched_beat) begin
         delivered_q <= delivered_q + 1'b1;
       end
-      if (r_fire && r_tag == watched_q.tag) begin
+      if (watched_tag && r_fire && r_tag == watched_q.tag) begin
         arrived_q <= arrived_q + 1'b1;
+      end
+      if (watched_tag && release_valid_o && release_tag_o == watched_q.tag) begin
+        released_q <= 1'b1;
       end
     end else if (order_push_i && watch) begin
       watching_q <= 1'b1;
@@ -142,13 +150,14 @@ module nsp_mem_reorder_check
       ahead_q <= outstanding_q[order_client_i] - OutstandingW'(done[order_client_i]);
       delivered_q <= '0;
       arrived_q <= '0;
+      released_q <= 1'b0;
     end
   end
 
   // Tags leave once
   `NSP_CHECK(ReleaseBusyTag, release_valid_o, busy_q[release_tag_o])
   `NSP_CHECK(ReleaseWatchedWhenArrived,
-             release_valid_o && watching_q && !watched_q.poison && release_tag_o == watched_q.tag,
+             release_valid_o && watched_tag && release_tag_o == watched_q.tag,
              arrived_q == (BurstW + 1)'(watched_q.beats))
 
   // The watched read is answered in order, whole and after its data

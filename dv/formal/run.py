@@ -58,9 +58,12 @@ MACROS = expand("rtl/common_sim.f")
 
 # Longest first, so that two workers finish together
 PROOFS = [
+    # Cut the store and every column of the client output RAMs but the first, which holds each
+    # beat's last flag and status
     Proof("mem_reorder", "nsp_mem_reorder",
           ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_reorder_check.sv"], "abc pdr",
-          cut="c:u_store.*"),
+          cut=" ".join(["c:u_store.*"]
+                       + [f"c:*u_out*gen_column?{digit}*" for digit in range(1, 10)])),
     Proof("mem_tag_pool", "nsp_mem_read_issue",
           ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr"),
     Proof("cand_ring", "nsp_cand_ring",
