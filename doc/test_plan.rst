@@ -617,3 +617,212 @@ Cover points
    * - Control
      - Each beam transition, commit waiting for an epoch, log queue full,
        PSLVERR cases
+
+Verification
+------------
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` proves with SymbiYosys the properties that simulation
+misses most easily, which are order, exclusive ownership of a tag or slot,
+and items that are neither lost nor duplicated. The properties sit in
+checker modules in ``dv/formal/``, one per unit, which are attached to the
+unit with ``bind``. A checker names only its unit's ports, except that the
+ring checker also reads the ring's internal ``retire`` signal, because a
+retired overflow descriptor shows at no port.
+
+Each property is written once with the ``NSP_CHECK`` macro of
+``dv/formal/nsp_check.svh``, which gives it two forms. In the proof it is an
+immediate assertion checked in every cycle out of reset. In simulation it is
+a concurrent assertion, and ``dv/nsp_sim.py`` binds every checker into each
+unit build that holds its module, so the unit tests run the same
+properties. The nsp_top build runs without the checkers.
+
+Most checkers follow one item from its entry to its exit and count the items
+ahead of it. The solver chooses the item freely, so the proof covers every
+item, and in simulation the choice is random. What a unit's neighbors
+guarantee is stated with ``NSP_CHECK_ASSUME``, which exists only in the
+proof. Every proof holds reset in its first cycle and then lets reset come
+at any time.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Proof
+     - Unit and size
+     - Properties
+   * - ``fifo_depth2``, ``fifo_depth5``
+     - nsp_fifo_sync with flops, depth 2 and 5, 4 bits wide
+     - The level counts pushes less pops, the FIFO is ready exactly below
+       its depth, the output is valid only when an entry is held, and every
+       entry leaves in order with its data within one cycle of reaching the
+       head.
+   * - ``skid_buffer``
+     - nsp_skid_buffer, 4 bits wide
+     - The same order, contents and room properties for two entries.
+   * - ``ctrl_beam``
+     - nsp_ctrl_beam, 4 beams
+     - A beam's enable changes only at a commit. Quarantine is entered only
+       by a fault action for a searching beam and only where ``entered_o``
+       says so, and it ends only by a rejoin or a commit. A lookup reports
+       OFF, QUARANTINE or a searching state as the flags were at the lookup.
+       The first lookup after a rejoin reports REJOIN, unless a commit is
+       still stamping prime starts, in which case the beam keeps the
+       commit's prime start.
+   * - ``cand_ring``
+     - nsp_cand_ring, 2 slots in flight
+     - The table never holds more than its depth, and an entry leaves it
+       once, in order, either written (retired after an acknowledged write
+       of it or of a younger entry) or counted lost, never both.
+   * - ``mem_tag_pool``
+     - nsp_mem_read_issue, 64 tags
+     - A tag is handed out only when free, and its read address leaves once
+       and only while the tag is in use.
+   * - ``mem_reorder``
+     - nsp_mem_reorder, 64 tags
+     - Every tag is released once, and only after all its beats arrived.
+       Every read is answered with exactly its beat count, in request order
+       for its client, each beat after its data arrived and the last marked,
+       and a poisoned read returns poisoned beats. No client sees a beat it
+       did not ask for.
+
+Tag count, order queue depth and burst length are package constants, so the
+two memory proofs keep them. Their environment holds at most four reads in
+flight, so the tag pool hands out only its four lowest tags. The reorder
+proof checks no data, so it cuts out the store's RAM macros and every column
+of the client output RAMs except the one that holds each beat's last flag
+and status. The beam proof assumes that a commit arrives only while no
+prime-start walk runs, which nsp_ctrl guarantees.
+
+.. list-table:: Results of ``make formal``
+   :header-rows: 1
+   :widths: 20 18 18 14 30
+
+   * - Proof
+     - Engine
+     - Depth
+     - Seconds
+     - Result
+   * - ``mem_reorder``
+     - abc pdr
+     - unbounded
+     - 240
+     - Time-out, so the target fails
+   * - ``mem_tag_pool``
+     - abc pdr
+     - unbounded
+     - 76
+     - Pass
+   * - ``cand_ring``
+     - abc pdr
+     - unbounded
+     - 11
+     - Pass
+   * - ``ctrl_beam``
+     - abc pdr
+     - unbounded
+     - 2
+     - Pass
+   * - ``fifo_depth5``
+     - abc pdr
+     - unbounded
+     - 3
+     - Pass
+   * - ``fifo_depth2``
+     - abc pdr
+     - unbounded
+     - 1
+     - Pass
+   * - ``skid_buffer``
+     - abc pdr
+     - unbounded
+     - 1
+     - Pass
+
+The seconds are wall time of one ``make formal`` run with two proofs at a
+time on a shared, heavily loaded machine, where the whole target took four
+minutes. Yosys alone needs about three minutes to build the reorder
+buffer's model. The reorder proof did not close within 420 seconds either, so the
+reorder properties are checked only by their concurrent twins in the nsp_mem
+unit tests for now. The ingest reorder window and the error log have no
+checker yet, and the nsp_fifo_sync proofs cover only the flop variant,
+because the RAM variant needs more than 4,096 bits. The RAM variant runs
+the same checker in the unit tests.
+
+Each proof was shown once to fail on a copy of its unit with a fault
+planted in it. No planted copy is kept in the repository.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Proof
+     - Fault
+     - Failing property
+   * - ``fifo_depth5``
+     - The output register loads the entry at the write pointer instead of
+       the read pointer.
+     - ``WatchedInOrder``
+   * - ``fifo_depth2``
+     - ``in_ready_o`` stays high at the full depth.
+     - ``ReadyBelowDepth``
+   * - ``skid_buffer``
+     - The output register always loads the input, skipping the skid entry.
+     - ``WatchedInOrder``
+   * - ``ctrl_beam``
+     - A rejoin no longer sets the beam's rejoin flag.
+     - ``ReplyRejoinAfterRelease``
+   * - ``cand_ring``
+     - A slot retires without its acknowledgement.
+     - ``WatchedWrittenAfterAck``
+   * - ``mem_tag_pool``
+     - An allocated tag is never taken out of the free set.
+     - ``TagFreeAtIssue``
+   * - ``mem_reorder``
+     - A beat is offered once as many beats have arrived as its index,
+       rather than one more.
+     - ``ReleaseWatchedWhenArrived``
+
+Mutant proofs
+~~~~~~~~~~~~~
+
+``make mutants`` runs each row of ``dv/mutants/mutants.tsv`` against its
+test. A row that no test can kill carries a proof that the mutant equals the
+product, or at most two rows carry a written waiver. ``dv/mutants/prove.py``
+builds a miter of the product and the mutant with Yosys and proves it with
+SymbiYosys (abc pdr) on the full and the reduced build. The registers of both
+copies keep no initial value, and an assumption at the first cycle makes
+every register of one copy equal its namesake in the other, so the proof
+covers every pair of equal starting states. A register without a namesake
+starts free, which can make a proof fail but never pass wrongly. The RAM
+macros are cut out of both copies. Their inputs become outputs that the
+miter compares, and their outputs become inputs that the copies share, so
+equal macro inputs stand for equal macro contents.
+
+.. list-table:: Rows closed by proof or waiver
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Row
+     - Unit
+     - Outcome
+   * - 6
+     - nsp_mem_reorder
+     - Waived. The mutant also reads the store on idle and poisoned picks,
+       whose read data no beat ever takes. The proof cuts the store's
+       macros, so it sees different macro inputs and cannot close.
+   * - 10
+     - nsp_rfi_lane
+     - Proved equal. Yosys reduces both copies to the same logic.
+   * - 12
+     - nsp_cluster_convert
+     - Proved equal with 53 register pairs.
+   * - 13
+     - nsp_cluster_convert
+     - Proved equal with 53 register pairs.
+   * - 51
+     - nsp_ctrl_plan
+     - Proved equal with every plan macro input compared. Eight registers
+       have no namesake and start free.
