@@ -826,3 +826,8 @@ equal macro inputs stand for equal macro contents.
      - nsp_ctrl_plan
      - Proved equal with every plan macro input compared. Eight registers
        have no namesake and start free.
+
+These five rows were run with ``dv/mutants/mutate.py run``. Every one
+survived its test, rows 10, 12, 13 and 51 closed their proofs on both builds,
+and row 6 stands on its waiver, the only one in the table. The proof of row
+51 takes about ten minutes per build, the others about a minute.
