@@ -29,7 +29,7 @@ LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 ELAB := $(addprefix elab-,$(BUILDS))
 
 .PHONY: all lint lint-verilator lint-slang $(LINT_VERILATOR) $(LINT_SLANG) elab $(ELAB) test \
-	test-model test-unit test-top budget perf mutants venv clean
+	test-model test-unit test-top coverage budget perf mutants venv clean
 
 all: lint elab test
 
@@ -79,6 +79,7 @@ $(ELAB): elab-%:
 BUILD_JOBS := $(shell expr \( $(JOBS) + 1 \) / 2)
 
 test: venv
+	@rm -rf build/coverage
 	@$(call timed,$@) env NSP_SIM_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest -n $(JOBS) --dist load \
 	  --maxschedchunk 1 -q --durations=15 dv/model/tests dv/tests
 
@@ -90,6 +91,11 @@ test-unit: venv
 
 test-top: venv
 	$(PYTHON) -m pytest -n $(JOBS) --dist load -q dv/tests/top
+
+# Line, branch and cover point figures of the shipped RTL, from the models that the last test run
+# instrumented. When the same call also runs the tests, the figures follow them.
+coverage: venv $(filter test,$(MAKECMDGOALS))
+	@$(call timed,$@) $(PYTHON) dv/coverage/report.py
 
 # Memory and cycle estimate of the top-size mode, the tables of the Budgets section
 budget: venv

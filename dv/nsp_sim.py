@@ -34,6 +34,8 @@ VERILATOR_ARGS = [
     "-Wno-lint",
     "-Wno-style",
     "-O2",
+    "--coverage-line",
+    "--coverage-user",
 ]
 
 # Compile the evaluation code at -O1 and the one-time set-up code without optimization. Against
@@ -41,6 +43,9 @@ VERILATOR_ARGS = [
 # slower.
 MAKE_ARGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", "VM_TRACE=0"]
 STAMP = "model.json"
+
+# Line, branch and cover-property counts of every run, which make coverage merges
+COVERAGE = pathlib.Path(os.environ.get("NSP_COVERAGE_DIR", ROOT / "build" / "coverage"))
 
 # Test results of the last run on each tree, which the mutant runner takes as its baseline
 RESULTS = ROOT / "build" / "test" / "results.json"
@@ -274,6 +279,8 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
     `public` no longer select a build and are kept for the existing callers.
     """
     model_dir = build(toplevel, sources, parameters, reduced)
+    COVERAGE.mkdir(parents=True, exist_ok=True)
+    coverage_file = COVERAGE / f"{toplevel}_{os.getpid()}_{time.time_ns()}.dat"
     runner = get_runner("verilator")
     runner.test(
         hdl_toplevel=toplevel,
@@ -283,7 +290,8 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         build_dir=str(model_dir),
         seed=seed,
         testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                  f"+verilator+coverage+file+{coverage_file}"],
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir),
                                                   os.environ.get("PYTHONPATH", "")])},
     )
