@@ -70,7 +70,7 @@ def parse_info(info):
 
 
 def user_points(data):
-    """Return {cover point label: hits} summed over the run files."""
+    """Return {module.label: hits} of the cover properties, summed over the run files."""
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     points = collections.Counter()
     for path in data:
@@ -80,8 +80,9 @@ def user_points(data):
                 continue
             fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01")
                           if "\x02" in part)
-            if fields.get("page", "").startswith("v_user"):
-                points[fields.get("o", "")] += int(match.group(2))
+            page = fields.get("page", "")
+            if page.startswith("v_user/"):
+                points[page.split("/", 1)[1] + "." + fields.get("o", "")] += int(match.group(2))
     return points
 
 
@@ -119,11 +120,12 @@ def main():
                 continue
             units[unit][2] += 1
             units[unit][3] += hits > 0
-    absent = sorted(shipped - set(files))
-    if absent:
-        print("coverage: shipped files that no test instrumented:", flush=True)
-        for path in absent:
-            print(f"  {path}")
+    # A file without procedural code has no points, but every unit must have some
+    for path in sorted(shipped - set(files)):
+        print(f"coverage: no points in {path}")
+    absent = sorted({pathlib.Path(path).parts[1] for path in shipped} - set(units))
+    for unit in absent:
+        print(f"coverage: no test instrumented unit {unit}")
 
     # Print the table
     print(f"{'Unit':<10} {'Lines':>14} {'Line %':>7} {'Branches':>14} {'Branch %':>9}")

@@ -271,4 +271,8 @@ module nsp_cand
   `NSP_ASSERT_KNOWN(TriggerReadyKnown, trigger_ready_o)
   `NSP_ASSERT_KNOWN(OverflowKnown, cand_overflow_o)
 
+
+  // Hold a trigger off
+  `NSP_COVER(CoverHoldoff, holdoff)
+
 endmodule

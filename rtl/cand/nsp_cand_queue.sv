@@ -136,4 +136,8 @@ module nsp_cand_queue
   `NSP_ASSERT_KNOWN(ReadyKnown, cand_ready_o)
   `NSP_ASSERT_KNOWN(OutValidKnown, out_valid_o)
 
+
+  // Send an overflow descriptor
+  `NSP_COVER(CoverOverflowDescriptor, take_overflow)
+
 endmodule

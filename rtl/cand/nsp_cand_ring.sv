@@ -381,4 +381,11 @@ module nsp_cand_ring
   `NSP_ASSERT_KNOWN(WriteValidKnown, write_valid_o)
   `NSP_ASSERT_KNOWN(FaultKnown, faulted_o)
 
+
+  // Ring full, retries and fault
+  `NSP_COVER(CoverRingFull, can_issue && !retry_valid && entry_valid_i && !ring_space)
+  `NSP_COVER(CoverRetrySuccess,
+             response_valid_i && response_i.okay && tag_valid && tries_q[tag_index] != '0)
+  `NSP_COVER(CoverRingFault, fault_set)
+
 endmodule

@@ -603,4 +603,12 @@ module nsp_cluster_table
   `NSP_ASSERT_KNOWN(StateKnown, state_q)
   `NSP_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
 
+
+  // Merges, closes and triggers
+  `NSP_COVER(CoverThreeWayMerge, apply && $countones(stage_match_i) >= 3)
+  `NSP_COVER(CoverForceClose, apply && need_force)
+  `NSP_COVER(CoverFlushOpen,
+             cand_valid_o && cand_ready_i && state_q == StateEmit && (flushed_q & close_pick) != '0)
+  `NSP_COVER(CoverTriggerOnMerge, apply && trigger_fire && $countones(stage_match_i) >= 2)
+
 endmodule

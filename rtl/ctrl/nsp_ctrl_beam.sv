@@ -342,4 +342,17 @@ module nsp_ctrl_beam
               reply_o.valid && reply_o.state == BeamOff |-> reply_o.prime_start == '0)
   `NSP_ASSERT_KNOWN(ReplyValidKnown, reply_o.valid)
 
+
+  // Beam states and the flag changes between them
+  `NSP_COVER(CoverReplyOff, reply_o.valid && reply_o.state == BeamOff)
+  `NSP_COVER(CoverReplyPrime, reply_o.valid && reply_o.state == BeamPrime)
+  `NSP_COVER(CoverReplyRun, reply_o.valid && reply_o.state == BeamRun)
+  `NSP_COVER(CoverReplyQuarantine, reply_o.valid && reply_o.state == BeamQuarantine)
+  `NSP_COVER(CoverReplyRejoin, reply_o.valid && reply_o.state == BeamRejoin)
+  `NSP_COVER(CoverEnable, (enabled_q & ~$past(enabled_q)) != '0)
+  `NSP_COVER(CoverDisable, (~enabled_q & $past(enabled_q)) != '0)
+  `NSP_COVER(CoverQuarantineEnter, (quarantined_q & ~$past(quarantined_q)) != '0)
+  `NSP_COVER(CoverQuarantineLeave, (~quarantined_q & $past(quarantined_q) & enabled_q) != '0)
+  `NSP_COVER(CoverRejoinLeave, (~rejoin_q & $past(rejoin_q) & enabled_q) != '0)
+
 endmodule

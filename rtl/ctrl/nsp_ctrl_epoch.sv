@@ -145,4 +145,8 @@ module nsp_ctrl_epoch
   `NSP_ASSERT(ApplyOnFrameTick, apply |-> frame_tick_i)
   `NSP_ASSERT_KNOWN(EpochKnown, epoch_o)
 
+
+  // Hold a commit while its epoch slot is busy
+  `NSP_COVER(CoverCommitWaits, pending_q && frame_tick_i && !slot_free)
+
 endmodule

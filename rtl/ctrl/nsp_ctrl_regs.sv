@@ -565,4 +565,16 @@ module nsp_ctrl_regs
   `NSP_ASSERT(OneOwnerPerAddress, $onehot0({local_mapped, shadow_mapped, host_mapped}))
   `NSP_ASSERT_KNOWN(ResponseValidKnown, response_valid_o)
 
+
+  // Refused accesses
+  `NSP_COVER(CoverErrorUnmapped, state_q == StateIdle && request_valid_i && !mapped)
+  `NSP_COVER(CoverErrorShadowPending, state_q == StateIdle && request_valid_i && mapped
+             && shadow_mapped && request_write_i && commit_pending_i)
+  `NSP_COVER(CoverErrorPlanBusy, state_q == StateIdle && request_valid_i && request_write_i
+             && request_addr_i == RegPlanData && plan_busy_i[plan_bank_q])
+  `NSP_COVER(CoverErrorMode, state_q == StateIdle && request_valid_i && request_write_i
+             && request_addr_i == RegControl && written_ones[ControlCommitBit]
+             && !commit_pending_i && !mode_legal)
+  `NSP_COVER(CoverErrorPlanCheck, state_q == StateCheckHigh && plan_done_i && response_error_o)
+
 endmodule

@@ -362,4 +362,13 @@ module nsp_mem
   `NSP_ASSERT_KNOWN(ResponseValidKnown, response_valid_o)
   // verilator lint_on SYNCASYNCNET
 
+
+  // Every response code on both channels
+  `NSP_COVER(CoverReadOkay, m_axi_rvalid_i && m_axi_rready_o && m_axi_rresp_i == 2'b00)
+  `NSP_COVER(CoverReadSlverr, m_axi_rvalid_i && m_axi_rready_o && m_axi_rresp_i == 2'b10)
+  `NSP_COVER(CoverReadDecerr, m_axi_rvalid_i && m_axi_rready_o && m_axi_rresp_i == 2'b11)
+  `NSP_COVER(CoverWriteOkay, m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i == 2'b00)
+  `NSP_COVER(CoverWriteSlverr, m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i == 2'b10)
+  `NSP_COVER(CoverWriteDecerr, m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i == 2'b11)
+
 endmodule

@@ -146,4 +146,8 @@ module nsp_mem_read_issue
               m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(queue_out))
   `NSP_ASSERT_KNOWN(ArValidKnown, m_axi_arvalid_o)
 
+
+  // Fill the tag pool
+  `NSP_COVER(CoverAllTagsInUse, free_count_q == '0)
+
 endmodule

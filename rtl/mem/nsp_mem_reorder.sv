@@ -212,6 +212,9 @@ module nsp_mem_reorder
 
     assign out_room[client] = out_level < OutLevelW'(ReadOutDepth - ReturnStages);
 
+    // Hold a beat while the client's buffer is full
+    `NSP_COVER(CoverReorderFull, head_valid[client] && !out_room[client])
+
     `NSP_ASSERT(OrderNeverFull,
                 order_push_i && order_client_i == mem_client_e'(client) |-> order_ready)
     `NSP_ASSERT(OutNeverFull,

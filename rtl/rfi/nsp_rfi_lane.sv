@@ -637,4 +637,22 @@ module nsp_rfi_lane
   `NSP_ASSERT(RecipAligned, recip_valid == carry_q[StageScale-1].valid)
   `NSP_ASSERT(StateStageInRange, StageState <= Latency)
 
+
+  // Seed grains, sample outcomes and mask trips
+  `NSP_COVER(CoverSeedEmpty,
+             carry_q[StageState-1].valid && seeding && present_count_q[StageState-1] == 4'd0)
+  `NSP_COVER(CoverSeedFull,
+             carry_q[StageState-1].valid && seeding && present_count_q[StageState-1] == 4'd8)
+  `NSP_COVER(CoverSamplePassed, carry_q[StageOutcome].valid && passed_q != '0)
+  `NSP_COVER(CoverSampleExcised, carry_q[StageOutcome].valid && excised_q != '0)
+  `NSP_COVER(CoverSampleMasked, carry_q[StageOutcome].valid && masked_count_q != '0)
+  `NSP_COVER(CoverSampleAbsent, carry_q[StageOutcome].valid && carry_q[StageOutcome].present != '1)
+  `NSP_COVER(CoverTripSpreadLow, carry_q[StageState-1].valid && new_seeded
+             && (new_spread >> 8) < MeanW'(config_q.spread_low))
+  `NSP_COVER(CoverTripSpreadHigh, carry_q[StageState-1].valid && new_seeded
+             && (new_spread >> 8) > MeanW'(config_q.spread_high))
+  `NSP_COVER(CoverTripExcisions, carry_q[StageState-1].valid
+             && excised_total_q[StageState-1] > config_q.excision_limit[3:0]
+             && config_q.excision_limit < 8'd8)
+
 endmodule

@@ -239,4 +239,9 @@ module nsp_rfi_zero_dm
       OneCorrectionEnough,
       carry_q[RecipLatency+2].valid && !carry_q[RecipLatency+2].empty |-> (fixed_remainder >= 0) && (fixed_remainder < (MagnitudeW + 2)'(carry_q[RecipLatency+2].count)))
 
+
+  // Round a mean that lies half way between two values
+  `NSP_COVER(CoverZeroDmTie, carry_q[RecipLatency+2].valid && !carry_q[RecipLatency+2].empty
+             && (fixed_remainder <<< 1) == (MagnitudeW + 2)'(carry_q[RecipLatency+2].count))
+
 endmodule
