@@ -22,17 +22,38 @@ def shipped_files():
     return {nsp_sim.relative(path) for path in nsp_sim.file_list("rtl/nsp.f")}
 
 
+def function_lines(path, name):
+    """Return the first and last line of a function in an RTL file."""
+    lines = (ROOT / path).read_text().splitlines()
+    pattern = re.compile(rf"^\s*function\b.*\b{re.escape(name)}\s*\(")
+    for number, text in enumerate(lines, 1):
+        if pattern.match(text):
+            for last, closing in enumerate(lines[number:], number + 1):
+                if closing.strip().startswith("endfunction"):
+                    return number, last
+    sys.exit(f"coverage: no function {name} in {path}")
+
+
 def read_exclusions():
-    """Return (file, first line, last line, reason) rows; every row needs a reason."""
+    """Return (file, first line, last line, reason) rows; every row needs a reason.
+
+    The lines column is a range (10-20), a function (function name) or the whole file (*).
+    """
     rows = []
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) != 3 or not fields[2].strip():
+        if len(fields) != 3 or not fields[2].strip() or not (ROOT / fields[0]).is_file():
             sys.exit(f"coverage: {EXCLUSIONS.name} line {number} is not file, lines, reason")
-        first, _, last = fields[1].partition("-")
-        rows.append((fields[0], int(first), int(last or first), fields[2]))
+        if fields[1] == "*":
+            first, last = 1, 1 << 30
+        elif fields[1].startswith("function "):
+            first, last = function_lines(fields[0], fields[1].split()[1])
+        else:
+            first, _, last = fields[1].partition("-")
+            first, last = int(first), int(last or first)
+        rows.append((fields[0], first, last, fields[2]))
     return rows
 
 
