@@ -89,14 +89,19 @@ Tests
      - present
    * - ``test_fault[log_coalescing_random]``, ``[log_queue_overflow]``,
        ``[log_every_key]``, ``[log_events_every_cycle]``,
-       ``[log_store_word_errors]``, ``[log_close_command]``,
-       ``[log_retired_grain_exact]``, ``[log_retired_grain_idle]``,
+       ``[log_store_word_errors]``, ``[log_copy_word_errors]``,
+       ``[log_close_command]``, ``[log_close_waits_for_room]``,
+       ``[log_far_history_span]``, ``[log_retired_grain_exact]``,
+       ``[log_retired_grain_idle]``, ``[log_retired_grain_pending]``,
        ``[log_ingest_drops_counted]``
      - Coalescing, closing rules, every key of the store open at once, an
-       event taken in every cycle with closed entries queued once the events
-       pause, store word errors, ``LOG_CLOSE``, the retired grain at packet
-       spans of 8, 16 and 32 and with no item in flight, and a full queue and
-       ingest's dropped events in ``LOG_OVERFLOW``
+       event taken in every cycle with closed entries queued within the
+       closing bound meanwhile, store and copy word errors each logged once,
+       ``LOG_CLOSE`` and ``LOG_CLOSE`` with a full queue, the far-history
+       span at two values of D, the retired grain at packet spans of 8, 16
+       and 32, with no item in flight and with an item that ingest still
+       holds one round behind, and a full queue and ingest's dropped events in
+       ``LOG_OVERFLOW``
      - Error log
      - present
    * - ``test_fault[scrub_pacing]``, ``[scrub_repairs_mask_word]``
@@ -241,6 +246,17 @@ Tests
      - Reset in traffic, random initial state, SECDED errors in the tables
      - Clustering
      - present
+   * - ``test_cluster[level_ties]``, ``[return_after_flush]``,
+       ``[time_wrap]``, ``[trigger_event_fields]``,
+       ``[lost_triggered_cluster]``
+     - Equal hits of two levels in either order, a beam returning with its
+       prime-start flush while levels 1 and 2 hold their old progress, an
+       event across the wrap of the grain index, every field of a trigger
+       event, and a triggered cluster lost to an uncorrectable table word
+       whose event then opens and triggers a new cluster, all against the
+       model
+     - Clustering
+     - present
    * - ``test_cand[descriptors_random]``, ``test_cand_seeds``
      - Descriptor layout and order on several seeds
      - Candidate descriptors
@@ -378,14 +394,62 @@ Tests
      - Corner case
      - present
    * - ``test_far_word_double_bit``
-     - Two beams of 256 channels at D = 128. Two bits of one far-history
-       beat of beam 1 are flipped on the read data channel. Beam 0's rows
-       equal the model, the error is logged once with beam 1, an item in the
-       logged span loses count and no earlier item of beam 1 changes. The far
-       stages store their rows as history, so later items may change, but
-       only at a level that lost count in the span and never above the
-       model's count.
+     - Two beams of 256 channels at D = 64, so that two far stages run and
+       the first one's rows are stored as history. Two bits of one
+       far-history beat of beam 1 are flipped on the read data channel.
+       Beam 0's rows are bit-exact against the error-free model, the error
+       is logged in one entry of beam 1, every row grain of beam 1 that
+       differs from the error-free model lies inside that entry's grains,
+       and no count rises above the model's.
      - Corner case, poisoned beat
+     - present
+   * - ``test_payload_word_double_bit``
+     - The head packet of grain 3 is held back while two bits of one stored
+       payload word of beam 1 are flipped in the macro model. The sample's
+       32 channels are flagged and counted as rejected, one
+       ``ErrUncorrectable`` entry of ingest carries the grain and the
+       detail, every row grain equals the model, and the accounting holds
+       with the lost channel-samples as its extra term.
+     - Sample invariant, payload store
+     - present
+   * - ``test_log_copy_word_errors``
+     - While beam 1's gap entry is open, one bit of its word in the closing
+       scan's copy and two bits of an idle key's copy word are flipped.
+       Each damaged word is logged once as a scrub find of RAM 8 with the
+       key as word address, and the gap entry still closes whole.
+     - Each error once, log store
+     - present
+   * - ``test_log_closing_bound``
+     - Every memory read of beam 0 returns with a corrected bit, so nsp_mem
+       reports an event on every read beat, while beam 1's gap entry waits
+       for its closing grain. The entry reaches the log queue within the
+       store depth plus eight cycles of the cycle in which the closing item
+       leaves nsp_cluster, polled through ``LOG_LEVEL``. The corrected beats
+       do not reach the cycles just before the close in this run, so events
+       in every cycle are checked by the control unit's own test.
+     - Closing bound
+     - present
+   * - ``test_log_close_with_full_queue``
+     - 64 single-grain gap entries fill the log queue and a gap entry of
+       beam 0 stays open. ``LOG_CLOSE`` stays busy while the queue is full,
+       nothing is counted in ``LOG_OVERFLOW``, and after eight pops the open
+       entry arrives and the command completes. Every lost tile is found in
+       the log.
+     - ``LOG_CLOSE``, full queue
+     - present
+   * - ``test_scrub_word_address_and_ram``
+     - Single-bit errors past word 2,048 of the near engine's first history
+       RAM and in nsp_rfi's span buffer 0 of an idle block are each logged
+       once by the scrub, with the whole word address as the entry's grains
+       and RAM numbers 0 and 32 as details, and written back corrected.
+     - Patrol scrub
+     - present
+   * - ``test_lost_grain_counts``
+     - Every packet of beam 1's grain 2 is lost on two beams of 256 channels
+       at D = 128. Every row grain equals the model, every level-0 row grain
+       of both beams equals its track sum, and on rows 0 to 64 no count
+       falls below n_s times the valid samples behind one level sample.
+     - Review l, sample invariants
      - present
    * - ``test_scrub``
      - A single-bit error planted in an idle word of plan bank 1 through the
@@ -494,8 +558,10 @@ Tests
      - present
    * - ``test_deep_track_loss``
      - A lost packet of the top channel group read by the deepest level-2
-       row, every row grain against the model over 36 rounds. Long case.
-     - Input faults
+       row over 36 rounds. Every row grain of every level equals the model
+       and the sum along its own track, and the accounting, the counters and
+       the log equal the model.
+     - Input faults, both sample invariants
      - present
    * - ``test_log_overflow``
      - Every packet of two beams sent three times with ``LOG_SPAN_MAX`` of
@@ -530,9 +596,6 @@ run them with
 
    * - Test
      - Why it is long
-   * - ``test_deep_track_loss``
-     - The deepest level-2 track spans 4D input samples, so the run needs 36
-       rounds.
    * - ``test_pulses_256_channels``, ``test_pulses_1024_channels``
      - Level 2's top sweep needs 44 grains of four beams.
    * - ``test_snr_sweep_block``
@@ -542,8 +605,6 @@ run them with
      - After the rejoin the beam needs one largest sweep before its trigger,
        so each run takes about ten minutes. ``test_quarantine_stall`` checks
        the same rejoin in CI.
-   * - ``test_far_word_double_bit``
-     - Two beams of 256 channels at D = 128 with far history in memory.
 
 Invariants
 ----------
@@ -567,9 +628,10 @@ given as the window of grains it may be logged in.
        channel-sample passed on leaves nsp_rfi with weight 1 or is counted as
        excised or masked.
    * - Row equals direct sum
-     - Every row value and count on the far-to-boxcar stream equals the
-       integer sum along the quantized track that the plan defines, computed
-       by unrolling the recursion.
+     - Every row value on the far-to-boxcar stream equals the integer sum
+       along the quantized track that the plan defines, computed by
+       unrolling the recursion, and every count equals the weight plane of
+       *Transform* run row by row over the whole record.
    * - Each error once
      - Every injected or detected error lies in exactly one log entry with
        its beam and grain, and the counts of a key's entries add up to its

@@ -45,6 +45,5 @@ def test_log_overflow():
 
 
 # The deepest level-2 track spans 4D input samples, so the run needs 36 rounds
-@pytest.mark.long
 def test_deep_track_loss():
     run_faults("deep_track_loss")
