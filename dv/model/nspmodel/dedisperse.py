@@ -4,7 +4,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .config import NUM_LEVELS, WIDTHS
+from .boxcar import NARROW_WIDTHS
+from .config import GRAIN_SAMPLES, NUM_LEVELS, WIDTHS
 from .plan import channel_edges
 
 
@@ -104,7 +105,7 @@ def search(data, weights, delay, top_frequency, bottom_frequency, first_time=0):
     Follows "Recursion" in the Transform section and "Widths" in the Search
     section of the Novara-SPS specification for the grid: level L has rows
     0 (or D/2) to D - 1 with sweep dt 2^L, and widths 1 to 256 samples of the
-    level. A window's S/N is its sum over the square root of its valid
+    level, the widths from 64 up ending only at the last sample of an item. A window's S/N is its sum over the square root of its valid
     count. Returns the best detection of each level, time in input samples
     (last input sample of the window), ignoring windows that end before
     first_time.
@@ -131,6 +132,10 @@ def search(data, weights, delay, top_frequency, bottom_frequency, first_time=0):
             snr = np.where(valid > 0, box / np.sqrt(np.maximum(valid, 1)), 0.0)
             end_times = (np.arange(width, series.shape[1] + 1) * factor) - 1
             snr[:, end_times < first_time] = 0.0
+
+            # Evaluate wide widths only at the last sample of an item, as the boxcar does
+            if index >= NARROW_WIDTHS:
+                snr[:, (end_times + 1) % GRAIN_SAMPLES != 0] = 0.0
             row, column = np.unravel_index(np.argmax(snr), snr.shape)
             candidate = Detection(level, sweeps[row], int(end_times[column]), index,
                                   float(snr[row, column]))

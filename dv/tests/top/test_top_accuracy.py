@@ -11,10 +11,10 @@ BUILD = "top_accuracy"
 
 # The block's descriptors equal the model's bit for bit, so the block misses where the model does
 MISSES = {
-    "high_snr": ("the reference model reports S/N 11.2% and 13.4% below the floating-point "
+    "high_snr": ("the reference model reports S/N 10.8% and 13.0% below the floating-point "
                  "reference for the level-2 pulses (sweep 150 width 8 at S/N 50, sweep 240 "
-                 "width 4 at S/N 40) and 5.1% below for sweep 90 width 32"),
-    "low_snr": ("the reference model reports S/N 13.5% below, 10.9% above and 5.7% above the "
+                 "width 4 at S/N 40) and 5.0% below for sweep 90 width 32"),
+    "low_snr": ("the reference model reports S/N 13.5% below, 11.1% above and 6.3% above the "
                 "floating-point reference for sweep 20 width 1, sweep 40 width 8 and sweep 200 "
                 "width 16, at S/N 10"),
 }
