@@ -145,13 +145,119 @@ reported S/N lies within 0.2% plus one LSB of the formula above evaluated in
 floating point on the same integer inputs. A hit whose S/N lies within that
 band of a threshold may be reported or not, and the testbench allows for it.
 
+S/N accuracy
+------------
+
 For injected pulses at S/N 10 and above, the reported S/N must be within 5%
 of the floating-point reference. The reference subtracts the zero-DM mean of
 every time sample from the normalized data, as nsp_rfi does, dedisperses by
-brute force along the ideal sweeps and searches the same boxcar grid. The
-target assumes ``MEAN_SHIFT`` and ``SPREAD_SHIFT`` of 8. With both at 4 the
-reference model's S/N came out 4 to 6.5% low. The model's accuracy check also uses a
-``NOISE_SHIFT`` of 10.
+brute force along the ideal sweeps and searches the same boxcar grid, so it
+evaluates the widths from 64 up only at the last sample of an item. Its S/N
+is a window's sum over the square root of the window's valid count, in units
+of the noise sigma of the input. The target assumes ``MEAN_SHIFT`` and
+``SPREAD_SHIFT`` of 8. With both at 4 the reference model's S/N came out 4 to
+6.5% low. The model's accuracy check also uses a ``NOISE_SHIFT`` of 10.
+
+Each injected pulse has a beam of its own. The highest S/N among the beam's
+candidates is compared with the highest reference S/N over every level,
+sweep and width, taken among the windows whose last input sample lies no more
+than 64 samples before the pulse's end.
+
+``test_snr_sweep_model`` (``make test``) checks the model in this way, and
+``test_snr_sweep_block`` checks the block with the long top-level cases. Both
+miss the target, and the block reports the model's values.
+
+Error sources
+~~~~~~~~~~~~~
+
+``test_snr_sources`` (``make test-model``) measures where the model's error
+comes from. It injects one pulse for every pair of S/N 10, 15, 25 and 50 and
+width 1, 2, 4, ..., 256 input samples, 36 pulses with seeds 23 to 58, at
+sweeps of 20 to 240 samples that fall in the ranges of all three levels. The
+record is 72 grains of 256 channels with D = 64 and the pulse ends at input
+sample 560. The test then makes one source of error at a time ideal and
+compares the result with the reference under the rule above.
+
+.. list-table:: Error against the reference with one source made ideal
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Source made ideal
+     - Worst
+     - Mean magnitude
+     - Mean
+     - Mean magnitude at S/N 50
+   * - None (the model as it is)
+     - -33.6%
+     - 10.2%
+     - -5.0%
+     - 15.1%
+   * - Normalization and 8-bit samples of nsp_rfi
+     - -37.4%
+     - 13.1%
+     - -11.7%
+     - 18.8%
+   * - Quantized tracks of the transform
+     - -31.0%
+     - 8.3%
+     - +3.3%
+     - 9.9%
+   * - Grain-resolved counts
+     - -33.6%
+     - 10.2%
+     - -5.1%
+     - 15.1%
+   * - Running noise estimate
+     - -40.2%
+     - 10.6%
+     - -9.1%
+     - 10.1%
+   * - Noise estimate run on the same noise without the pulse
+     - -33.6%
+     - 8.7%
+     - +0.7%
+     - 8.8%
+   * - Reciprocal square roots and the Q10.6 code
+     - -33.6%
+     - 10.2%
+     - -5.0%
+     - 15.1%
+
+An ideal source is its floating-point version. Ideal normalization divides
+the input by its true mean and sigma with no 8-bit rounding. Ideal tracks are
+the rounded ideal sweeps of the reference, and ideal counts are the exact
+valid counts of each window. The ideal noise estimate is mean 0 and the
+expected variance of a cleaned sample, which follows from the gain that
+nsp_rfi applies to each channel in each grain. The ideal S/N is not rounded
+to the code. The far stages add nothing here, because the check sets no
+``FAR_SHIFT`` bit, and on the pulses that the test compares with the model
+the transform's rows equal the exact sums along its tracks.
+
+The test fails unless the model's path with no source made ideal gives the
+model's own S/N on those pulses, and unless the path with every source made
+ideal gives the reference's S/N on every pulse. The single swaps do not add
+up to the total, because two of the sources cancel in part.
+
+Three sources of similar size set the error:
+
+* The quantized tracks lose S/N on narrow pulses. Ten of the twelve pulses
+  of widths 1 to 4 come out low, by up to 34%, and with ideal tracks all
+  twelve come out 3 to 12% high.
+* The pulse pulls the running noise estimate. An item that holds the pulse
+  raises v for the items after it, so a window that spans several items
+  divides by a variance that its own pulse has raised. At S/N 50 and widths
+  of 16 to 64 the model is 13 to 33% low, and with the estimate run on the
+  same noise without the pulse it is 1 to 9% high.
+* The noise estimate does not follow the gain of nsp_rfi. nsp_rfi seeds each
+  channel's spread from the 8 samples of one grain, so the variance of a
+  cleaned sample starts 40 to 50% above 16^2 and is still about 20% above it
+  when the pulse arrives. With a ``NOISE_SHIFT`` of 10, v stays near its seed
+  of 16^2, which raises every S/N by about 10%. This offsets part of the two
+  losses above, so making the normalization or the noise estimate ideal alone
+  makes the error larger.
+
+The grain-resolved counts cost nothing here, because no sample is missing,
+and the Q10.6 code costs at most half an LSB.
 
 Gain schedule
 -------------

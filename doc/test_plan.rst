@@ -338,6 +338,13 @@ Tests
        Both are strict expected failures, and the block case is long.
      - Review 2
      - present
+   * - ``test_snr_sources``
+     - 36 pulses of S/N 10, 15, 25 and 50 and widths 1 to 256 in the model,
+       with each source of S/N error made ideal in turn. The error table, the
+       model's own S/N on two pulses and the reference's S/N on every pulse
+       when all sources are ideal.
+     - Review 2
+     - present
    * - ``test_memory_at_half_bandwidth``
      - Two beams of 128 channels with one far stage, memory throttled to 50%
        of port peak at 300-cycle latency. No input loss in the ingest
