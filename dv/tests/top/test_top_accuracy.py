@@ -13,7 +13,7 @@ BUILD = "top_accuracy"
 MISSES = {
     "high_snr": ("the reference model reports S/N 10.8% and 13.0% below the floating-point "
                  "reference for the level-2 pulses (sweep 150 width 8 at S/N 50, sweep 240 "
-                 "width 4 at S/N 40) and 5.0% below for sweep 90 width 32"),
+                 "width 4 at S/N 40)"),
     "low_snr": ("the reference model reports S/N 13.5% below, 11.1% above and 6.3% above the "
                 "floating-point reference for sweep 20 width 1, sweep 40 width 8 and sweep 200 "
                 "width 16, at S/N 10"),
