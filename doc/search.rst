@@ -163,9 +163,77 @@ candidates is compared with the highest reference S/N over every level,
 sweep and width, taken among the windows whose last input sample lies no more
 than 64 samples before the pulse's end.
 
-``test_snr_sweep_model`` (``make test``) checks the model in this way, and
-``test_snr_sweep_block`` checks the block with the long top-level cases. Both
-miss the target, and the block reports the model's values.
+``test_snr_sweep_model`` (``make test``) checks the model in this way on eight
+pulses, and ``test_snr_sweep_block`` checks the block on the same pulses with
+the long top-level cases. The model misses the target on five of the eight
+pulses.
+
+.. list-table:: Model S/N against the reference (``test_snr_sweep_model``)
+   :header-rows: 1
+
+   * - Sweep
+     - Width
+     - Injected S/N
+     - Reference S/N
+     - Reference level
+     - Model S/N
+     - Error
+   * - 20
+     - 1
+     - 10
+     - 8.22
+     - 0
+     - 7.11
+     - -13.5%
+   * - 40
+     - 8
+     - 10
+     - 7.27
+     - 0
+     - 8.08
+     - +11.1%
+   * - 100
+     - 4
+     - 12
+     - 11.54
+     - 1
+     - 11.41
+     - -1.2%
+   * - 200
+     - 16
+     - 10
+     - 8.22
+     - 2
+     - 8.73
+     - +6.3%
+   * - 60
+     - 2
+     - 30
+     - 23.73
+     - 0
+     - 23.16
+     - -2.4%
+   * - 90
+     - 32
+     - 25
+     - 16.82
+     - 1
+     - 15.98
+     - -4.98%
+   * - 150
+     - 8
+     - 50
+     - 43.36
+     - 2
+     - 38.67
+     - -10.8%
+   * - 240
+     - 4
+     - 40
+     - 29.76
+     - 2
+     - 25.89
+     - -13.0%
 
 Error sources
 ~~~~~~~~~~~~~
@@ -176,51 +244,63 @@ width 1, 2, 4, ..., 256 input samples, 36 pulses with seeds 23 to 58, at
 sweeps of 20 to 240 samples that fall in the ranges of all three levels. The
 record is 72 grains of 256 channels with D = 64 and the pulse ends at input
 sample 560. The test then makes one source of error at a time ideal and
-compares the result with the reference under the rule above.
+compares the result with the reference under the rule above, taking the
+highest S/N of the searched windows whether or not it reaches
+``CAND_THRESHOLD``. Zero-DM subtraction takes most of the S/N of a wide pulse
+at a small sweep, in the reference as in the model, so only some of the
+pulses reach a reference S/N of 10, 19 of the 36.
 
 .. list-table:: Error against the reference with one source made ideal
    :header-rows: 1
-   :widths: 40 15 15 15 15
+   :widths: 35 13 13 13 13 13
 
    * - Source made ideal
      - Worst
      - Mean magnitude
      - Mean
-     - Mean magnitude at S/N 50
+     - Worst at reference S/N 10 and above
+     - Mean magnitude at injected S/N 50
    * - None (the model as it is)
      - -33.6%
      - 10.2%
      - -5.0%
+     - -32.6%
      - 15.1%
    * - Normalization and 8-bit samples of nsp_rfi
      - -37.4%
      - 13.1%
      - -11.7%
+     - -34.4%
      - 18.8%
    * - Quantized tracks of the transform
      - -31.0%
      - 8.3%
      - +3.3%
+     - -31.0%
      - 9.9%
    * - Grain-resolved counts
      - -33.6%
      - 10.2%
      - -5.1%
+     - -32.7%
      - 15.1%
    * - Running noise estimate
      - -40.2%
      - 10.6%
      - -9.1%
+     - -26.4%
      - 10.1%
    * - Noise estimate run on the same noise without the pulse
      - -33.6%
      - 8.7%
      - +0.7%
+     - -19.0%
      - 8.8%
    * - Reciprocal square roots and the Q10.6 code
      - -33.6%
      - 10.2%
      - -5.0%
+     - -32.6%
      - 15.1%
 
 An ideal source is its floating-point version. Ideal normalization divides
@@ -258,6 +338,12 @@ Three sources of similar size set the error:
 
 The grain-resolved counts cost nothing here, because no sample is missing,
 and the Q10.6 code costs at most half an LSB.
+
+None of the three lies in the reference or in the comparison, so the model
+cannot meet the target alone. Each needs a change to the block and the model
+together: tracks closer to the ideal sweeps for narrow pulses, a noise
+estimate that a pulse cannot raise, and a noise estimate or a channel seed in
+nsp_rfi that settles before the search starts.
 
 Gain schedule
 -------------

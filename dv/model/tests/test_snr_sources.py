@@ -25,6 +25,7 @@ CLEAN_SIGMA = 16.0
 SEED = 23
 SNR_SCALE = 64.0
 CHECKED = (20, 33)
+DETECTED_SNR = 10.0
 WIDE_WIDTH_INDEX = 6
 PULSE_SNRS = (10.0, 15.0, 25.0, 50.0)
 PULSE_WIDTHS = (1, 2, 4, 8, 16, 32, 64, 128, 256)
@@ -349,11 +350,14 @@ def reference_snr(power):
                                                       first_time=SEARCH_FROM))
 
 
-def error_cells(errors, strong):
-    """Worst error, mean magnitude, mean and mean magnitude of the strong pulses, in percent."""
+def error_cells(errors, detected, strong):
+    """Worst error, mean magnitude, mean, worst error of the detected pulses and mean magnitude
+    of the strong pulses, in percent."""
     worst = errors[np.argmax(np.abs(errors))]
+    worst_detected = errors[detected][np.argmax(np.abs(errors[detected]))]
     return (f"{100 * worst:+7.1f}% {100 * np.mean(np.abs(errors)):7.1f}% "
-            f"{100 * np.mean(errors):+7.1f}% {100 * np.mean(np.abs(errors[strong])):7.1f}%")
+            f"{100 * np.mean(errors):+7.1f}% {100 * worst_detected:+7.1f}% "
+            f"{100 * np.mean(np.abs(errors[strong])):7.1f}%")
 
 
 def test_snr_sources():
@@ -364,6 +368,7 @@ def test_snr_sources():
     variants["noise_quiet"] = ("noise_quiet",)
     variants["ideal"] = SOURCES
     errors = {name: [] for name in variants}
+    references = []
     cases = population()
     print(f"measuring {len(cases)} pulses, seeds {SEED} to {SEED + len(cases) - 1}", flush=True)
     for number, pulse in enumerate(cases):
@@ -375,6 +380,7 @@ def test_snr_sources():
                                 GRAINS * GRAIN_SAMPLES, quiet, *BAND, mean=NOISE_MEAN,
                                 sigma=NOISE_SIGMA)
         reference = reference_snr(power)
+        references.append(reference)
         beam = Beam(pipeline, power, quiet_power)
         results = {name: beam.snr(ideal) for name, ideal in variants.items()}
 
@@ -407,13 +413,16 @@ def test_snr_sources():
 
     # Print the error with each source made ideal
     errors = {name: np.array(values) for name, values in errors.items()}
+    detected = np.array(references) >= DETECTED_SNR
     strong = np.array([pulse.snr == max(PULSE_SNRS) for pulse in cases])
-    print(f"{'Source made ideal':44s}   Worst    Mean |e|  Mean e  At S/N {max(PULSE_SNRS):.0f}")
-    print(f"{'None (the model)':44s} {error_cells(errors['model'], strong)}")
-    for source in SOURCES:
-        print(f"{LABELS[source]:44s} {error_cells(errors[source], strong)}")
-    print(f"{'Noise estimate without the pulse':44s} {error_cells(errors['noise_quiet'], strong)}")
-    print(f"{'All of them (the reference)':44s} {error_cells(errors['ideal'], strong)}")
+    print(f"{detected.sum()} pulses reach reference S/N {DETECTED_SNR:.0f}", flush=True)
+    print(f"{'Source made ideal':44s}   Worst    Mean |e|  Mean e  Worst at {DETECTED_SNR:.0f}  "
+          f"At S/N {max(PULSE_SNRS):.0f}")
+    rows = [("None (the model)", "model")] + [(LABELS[source], source) for source in SOURCES]
+    rows += [("Noise estimate without the pulse", "noise_quiet"),
+             ("All of them (the reference)", "ideal")]
+    for label, name in rows:
+        print(f"{label:44s} {error_cells(errors[name], detected, strong)}")
 
     # Show how far the single swaps fall short of adding up
     shares = sum(errors["model"] - errors[source] for source in SOURCES)
