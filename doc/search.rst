@@ -247,8 +247,8 @@ sample 560. The test then makes one source of error at a time ideal and
 compares the result with the reference under the rule above, taking the
 highest S/N of the searched windows whether or not it reaches
 ``CAND_THRESHOLD``. Zero-DM subtraction takes most of the S/N of a wide pulse
-at a small sweep, in the reference as in the model, so only some of the
-pulses reach a reference S/N of 10, 19 of the 36.
+at a small sweep, in the reference as in the model, so only 19 of the 36
+pulses reach a reference S/N of 10.
 
 .. list-table:: Error against the reference with one source made ideal
    :header-rows: 1
@@ -318,7 +318,9 @@ model's own S/N on those pulses, and unless the path with every source made
 ideal gives the reference's S/N on every pulse. The single swaps do not add
 up to the total, because two of the sources cancel in part.
 
-Three sources of similar size set the error:
+Three sources set the error. The pulse's pull on the noise estimate sets the
+worst error and the largest share at S/N 50, and the quantized tracks set most
+of the error at widths 1 to 4.
 
 * The quantized tracks lose S/N on narrow pulses. Ten of the twelve pulses
   of widths 1 to 4 come out low, by up to 34%, and with ideal tracks all
@@ -330,7 +332,7 @@ Three sources of similar size set the error:
   same noise without the pulse it is 1 to 9% high.
 * The noise estimate does not follow the gain of nsp_rfi. nsp_rfi seeds each
   channel's spread from the 8 samples of one grain, so the variance of a
-  cleaned sample starts 40 to 50% above 16^2 and is still about 20% above it
+  cleaned sample starts about 40 to 50% above 16^2 and is still about 20% above it
   when the pulse arrives. With a ``NOISE_SHIFT`` of 10, v stays near its seed
   of 16^2, which raises every S/N by about 10%. This offsets part of the two
   losses above, so making the normalization or the noise estimate ideal alone
