@@ -105,8 +105,9 @@ def search(data, weights, delay, top_frequency, bottom_frequency, first_time=0):
     Follows "Recursion" in the Transform section and "Widths" in the Search
     section of the Novara-SPS specification for the grid: level L has rows
     0 (or D/2) to D - 1 with sweep dt 2^L, and widths 1 to 256 samples of the
-    level, the widths from 64 up ending only at the last sample of an item. A window's S/N is its sum over the square root of its valid
-    count. Returns the best detection of each level, time in input samples
+    level, the widths from 64 up ending only at the last sample of an item.
+    A window's S/N is its sum over the square root of its valid count.
+    Returns the best detection of each level, time in input samples
     (last input sample of the window), ignoring windows that end before
     first_time.
     """

@@ -249,7 +249,8 @@ class Pipeline:
             count = np.where(last, aligned[:, items], np.maximum(aligned[:, items],
                                                                  previous[:, items]))
             if ideal_counts:
-                count = 256 * (count_prefix[:, ends + 1] - count_prefix[:, ends + 1 - width]) / width
+                valid = count_prefix[:, ends + 1] - count_prefix[:, ends + 1 - width]
+                count = 256 * valid / width
 
             # Form the S/N of the searched windows
             box = prefix[:, ends + 1] - prefix[:, ends + 1 - width]
@@ -396,7 +397,8 @@ def test_snr_sources():
                 assert np.array_equal(rows, measured.values), \
                     f"pulse {number}: transform rows differ from track sums at level {level}"
                 assert np.array_equal(counts, measured.grain_counts), \
-                    f"pulse {number}: transform counts differ from the weight plane at level {level}"
+                    f"pulse {number}: transform counts differ from the weight plane at " \
+                    f"level {level}"
 
         # Check the all-ideal end against the reference
         assert abs(results["ideal"] / reference - 1) < 1e-9, \
