@@ -78,6 +78,8 @@ module nsp_rfi
   logic [ScrubRams-1:0] scrub_req;
   logic [ScrubAddrW-1:0] scrub_addr;
   logic [ScrubRams-1:0] scrub_gnt;
+  logic scrub_request;
+  scrub_answer_t scrub_answer;
   logic span_find_valid_q;
   logic state_push_ready;
   logic [ErrorLevelW-1:0] state_level;
@@ -183,6 +185,9 @@ module nsp_rfi
     );
   end
 
+  assign scrub_request = scrub_req_i && !scrub_answer_o.gnt && init_done_o && (state_level == '0)
+      && !span_find_valid_q;
+
   // Walk every state word of every lane, then every word of both span buffers, in the cycles
   // that the collector and the drain leave free. One scrub is in flight at a time and starts only
   // with the state error queue empty and no span buffer find waiting, so every find fits.
@@ -194,12 +199,23 @@ module nsp_rfi
   ) u_scrub_walk (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .req_i     (scrub_req_i && init_done_o && (state_level == '0) && !span_find_valid_q),
-      .answer_o  (scrub_answer_o),
+      .req_i     (scrub_request),
+      .answer_o  (scrub_answer),
       .ram_req_o (scrub_req),
       .ram_addr_o(scrub_addr),
       .ram_gnt_i (scrub_gnt)
   );
+
+  // Register the scrub answer at the unit's edge, because the walk's grant depends on the
+  // functional requests of the same cycle. The request is masked in the cycle of a registered
+  // grant, which nsp_ctrl still holds, so every request is granted once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_answer_o <= '0;
+    end else begin
+      scrub_answer_o <= scrub_answer;
+    end
+  end
 
   // Write a zero word, a valid codeword, to every span buffer word after reset
   logic span_init_busy;

@@ -97,7 +97,7 @@ module nsp_rfi_collect
   logic [31:0] excised_q;
   logic [31:0] masked_q;
   logic [GrainW-1:0] grain_index;
-  logic prime_clear;
+  logic prime_clear_q;
   logic in_accept;
   logic [GroupW-1:0] group_mask;
   logic [2:0] span_grains;
@@ -117,7 +117,6 @@ module nsp_rfi_collect
 
   assign active_config = config_i[header_q.epoch];
   assign grain_index = header_q.grain + GrainW'(grain_q);
-  assign prime_clear = (grain_index == header_q.prime_start);
   assign group_mask = GroupW'((1 << (active_config.channels_log2 - 4'd5)) - 1);
 
   // Accept headers when idle and beats while collecting a grain
@@ -247,6 +246,16 @@ module nsp_rfi_collect
     end
   end
 
+  // Match the grain with the prime start a cycle after the grain is taken. The lanes are fed only
+  // after the state read, several cycles later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prime_clear_q <= 1'b0;
+    end else begin
+      prime_clear_q <= (grain_index == header_q.prime_start);
+    end
+  end
+
   // Count the grains of the span from the configured packet span
   always_comb begin
     unique case (active_config.span)
@@ -279,7 +288,7 @@ module nsp_rfi_collect
     for (int unsigned sample = 0; sample < GrainSamples; sample ++) begin
       lane_power[sample] = power_q[sample][lane_tag];
     end
-    lane_state = prime_clear ? '0 : lane_state_q[lane_tag];
+    lane_state = prime_clear_q ? '0 : lane_state_q[lane_tag];
   end
 
   nsp_rfi_lane #(
@@ -369,6 +378,7 @@ module nsp_rfi_collect
   // Check the sequencing
   `NSP_ASSERT(SamplesOfGrainInOrder,
               in_accept && !in_data_i.is_header |-> in_data_i.sample[2:0] == beat_q)
+  `NSP_ASSERT(PrimeMatchSettled, (phase_q == StateFeed) |-> $stable(grain_q) && $stable(header_q))
   `NSP_ASSERT(LaneResultsDuringWait,
               lane_out_valid |-> (phase_q == StateFeed) || (phase_q == StateWait))
   `NSP_ASSERT(SpanEndsWithLastGroup,

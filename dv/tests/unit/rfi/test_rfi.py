@@ -476,8 +476,9 @@ async def rfi_scrub_meets_fill(dut):
         await ReadOnly()
         group = int(collect.group_q.value)
         phase = int(collect.phase_q.value)
+        # The answer is registered, so the read took the port a cycle before its grant
         if PACKAGE.decode("scrub_answer_t", int(dut.scrub_answer_o.value))["gnt"]:
-            grant_cycle = cycle
+            grant_cycle = cycle - 1
         if group == RACE_WORD // 32 and int(dut.buffer_write.value):
             fill_cycle = cycle
         release = (group == RACE_WORD // 32 and phase == COLLECT_WAIT
