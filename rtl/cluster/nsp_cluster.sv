@@ -57,6 +57,12 @@ module nsp_cluster
   logic init_done;
   logic init_done_q;
   logic convert_valid;
+  logic hit_skid_ready;
+  logic hit_valid;
+  logic hit_ready;
+  hit_beat_t hit;
+  settings_t hit_settings;
+  settings_t settings;
   logic convert_ready;
   beat_t convert_beat;
   cluster_t [Slots-1:0] clusters;
@@ -68,6 +74,7 @@ module nsp_cluster
   beat_t stage;
   logic [Slots-1:0] stage_match;
   logic [Slots-1:0] stage_target;
+  logic [Slots-1:0] stage_target_inverse;
   logic [Slots-1:0] stage_pending;
   logic ram_ready;
   logic ram_req;
@@ -111,14 +118,40 @@ module nsp_cluster
 
   assign init_done_o = init_done;
 
+  // Pick the settings of the epoch of a header as it arrives
+  assign hit_settings = '{
+          link_sweep: config_i.link_sweep,
+          link_time: config_i.link_time,
+          link_width: config_i.link_width,
+          trigger_threshold: config_i.trigger_threshold,
+          beams_log2: config_i.beams_log2
+      };
+
+  // Take hits and their settings through a skid buffer, so that the ready to the boxcar leaves
+  // from a register
+  nsp_skid_buffer #(
+      .Width($bits(hit_beat_t) + $bits(settings_t))
+  ) u_hit_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(hit_valid_i && init_done_q),
+      .in_ready_o(hit_skid_ready),
+      .in_data_i({hit_i, hit_settings}),
+      .out_valid_o(hit_valid),
+      .out_ready_i(hit_ready),
+      .out_data_o({hit, settings})
+  );
+
+  assign hit_ready_o = hit_skid_ready && init_done_q;
+
   nsp_cluster_convert u_convert (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .enable_i(init_done_q),
-      .config_i(config_i),
-      .in_valid_i(hit_valid_i),
-      .in_ready_o(hit_ready_o),
-      .in_i(hit_i),
+      .settings_i(settings),
+      .in_valid_i(hit_valid),
+      .in_ready_o(hit_ready),
+      .in_i(hit),
       .out_valid_o(convert_valid),
       .out_ready_i(convert_ready),
       .out_o(convert_beat)
@@ -139,6 +172,7 @@ module nsp_cluster
       .stage_o(stage),
       .stage_match_o(stage_match),
       .stage_target_o(stage_target),
+      .stage_target_inverse_o(stage_target_inverse),
       .stage_pending_o(stage_pending)
   );
 
@@ -149,6 +183,7 @@ module nsp_cluster
       .stage_i(stage),
       .stage_match_i(stage_match),
       .stage_target_i(stage_target),
+      .stage_target_inverse_i(stage_target_inverse),
       .stage_pending_i(stage_pending),
       .advance_o(advance),
       .apply_o(apply),
@@ -197,6 +232,8 @@ module nsp_cluster
       .error_o(store_error)
   );
 
+  scrub_answer_t scrub_answer;
+
   // Walk every word of every table bank
   nsp_scrub_walk #(
       .NumRams(1),
@@ -205,12 +242,22 @@ module nsp_cluster
   ) u_scrub_walk (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .req_i     (scrub_req_i && error_room && init_done_q),
-      .answer_o  (scrub_answer_o),
+      .req_i     (scrub_req_i && !scrub_answer_o.gnt && error_room && init_done_q),
+      .answer_o  (scrub_answer),
       .ram_req_o (scrub_req),
       .ram_addr_o(scrub_addr),
       .ram_gnt_i (scrub_gnt)
   );
+
+  // Register the scrub answer at the unit's edge and mask the request in the cycle of a registered
+  // grant, which nsp_ctrl still holds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_answer_o <= '0;
+    end else begin
+      scrub_answer_o <= scrub_answer;
+    end
+  end
 
   // Report the grain of the latest retired item
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -9,10 +9,7 @@ module nsp_cluster_convert
     input  logic      clk_i,
     input  logic      rst_ni,
     input  logic      enable_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // Only the linking lengths, the trigger threshold and the beam count matter here.
-    input  config_t   config_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  settings_t settings_i,
     input  logic      in_valid_i,
     output logic      in_ready_o,
     input  hit_beat_t in_i,
@@ -45,15 +42,7 @@ module nsp_cluster_convert
   assign in_accept = in_valid_i && in_ready_o;
 
   // Take the settings with each header
-  assign settings = in_i.is_header ?
-      '{
-          link_sweep: config_i.link_sweep,
-          link_time: config_i.link_time,
-          link_width: config_i.link_width,
-          trigger_threshold: config_i.trigger_threshold,
-          beams_log2: config_i.beams_log2
-      }
-      : settings_q;
+  assign settings = in_i.is_header ? settings_i : settings_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

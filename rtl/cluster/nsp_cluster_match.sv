@@ -20,6 +20,7 @@ module nsp_cluster_match
     output beat_t                stage_o,
     output logic     [Slots-1:0] stage_match_o,
     output logic     [Slots-1:0] stage_target_o,
+    output logic     [Slots-1:0] stage_target_inverse_o,
     output logic     [Slots-1:0] stage_pending_o
 );
 
@@ -27,6 +28,7 @@ module nsp_cluster_match
   beat_t stage_q;
   logic [Slots-1:0] match_q;
   logic [Slots-1:0] target_q;
+  logic [Slots-1:0] target_inverse_q;
   logic [Slots-1:0] pending_q;
 
   logic [Slots-1:0] above_sweep_low;
@@ -98,16 +100,21 @@ module nsp_cluster_match
   assign target = match & (~match + 1'b1);
   assign in_ready_o = advance_i;
 
+  // Keep a second copy of the target, inverted so that synthesis does not merge it with the
+  // first. The table selects the target's box with one copy and steers its updates with the
+  // other, which halves the fanout of each flop on the merge path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       match_q <= '0;
       target_q <= '0;
+      target_inverse_q <= '1;
       pending_q <= '0;
     end else if (advance_i) begin
       stage_valid_q <= in_valid_i;
       match_q <= match;
       target_q <= target;
+      target_inverse_q <= ~target;
       pending_q <= match & ~target;
     end else if (fold_i) begin
       pending_q <= pending_q & (pending_q - 1'b1);
@@ -124,9 +131,11 @@ module nsp_cluster_match
   assign stage_o = stage_q;
   assign stage_match_o = match_q;
   assign stage_target_o = target_q;
+  assign stage_target_inverse_o = target_inverse_q;
   assign stage_pending_o = pending_q;
 
   `NSP_ASSERT(TargetOneHot, $onehot0(target_q))
+  `NSP_ASSERT(TargetCopiesAgree, target_inverse_q == ~target_q)
   `NSP_ASSERT(TargetInMatch, (target_q & ~match_q) == '0)
   `NSP_ASSERT(PendingInMatch, (pending_q & (target_q | ~match_q)) == '0)
   `NSP_ASSERT(FoldOnlyPending, fold_i |-> pending_q != '0 && !advance_i)

@@ -17,6 +17,7 @@ module nsp_cluster_table
     // verilator lint_on UNUSEDSIGNAL
     input  logic     [Slots-1:0] stage_match_i,
     input  logic     [Slots-1:0] stage_target_i,
+    input  logic     [Slots-1:0] stage_target_inverse_i,
     input  logic     [Slots-1:0] stage_pending_i,
     output logic                 advance_o,
     output logic                 apply_o,
@@ -208,7 +209,7 @@ module nsp_cluster_table
   assign apply = (state_q == StateRun) && stage_hit && final_step && !stall;
   assign fold_source = stage_pending_i & (~stage_pending_i + 1'b1);
 
-  assign target_cluster = select_cluster(clusters_q, stage_target_i);
+  assign target_cluster = select_cluster(clusters_q, ~stage_target_inverse_i);
   assign source_cluster = select_cluster(clusters_q, fold_source);
   assign forced_cluster = select_cluster(clusters_q, open_slot_q);
   assign close_pick = close_q & (~close_q + 1'b1);
