@@ -261,6 +261,8 @@ module nsp_ladder
                      : scrub_gnt[1] ? Level2AddrW'(scrub_addr)
                      : Level2AddrW'({read_group_q, read_sample_q[0]});
 
+  scrub_answer_t scrub_answer;
+
   // Walk every word of both buffers
   nsp_scrub_walk #(
       .NumRams(2),
@@ -269,12 +271,22 @@ module nsp_ladder
   ) u_scrub_walk (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .req_i     (scrub_req_i),
-      .answer_o  (scrub_answer_o),
+      .req_i     (scrub_req_i && !scrub_answer_o.gnt),
+      .answer_o  (scrub_answer),
       .ram_req_o (scrub_req),
       .ram_addr_o(scrub_addr),
       .ram_gnt_i (scrub_gnt)
   );
+
+  // Register the scrub answer at the unit's edge and mask the request in the cycle of a registered
+  // grant, which nsp_ctrl still holds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_answer_o <= '0;
+    end else begin
+      scrub_answer_o <= scrub_answer;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
