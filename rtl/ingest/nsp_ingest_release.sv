@@ -68,7 +68,10 @@ module nsp_ingest_release
 
   logic active_q;
   phase_e phase_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The sequence number is taken as the span's first grain when the tile arrives.
   tile_t tile_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [SampleCountW-1:0] sample_q;
   beam_state_e state_q;
   logic [GrainW-1:0] prime_start_q;
@@ -80,7 +83,7 @@ module nsp_ingest_release
   logic searching_now;
   logic searching_span;
   item_header_t header_d;
-  logic [GrainW-1:0] span_first_grain;
+  logic [GrainW-1:0] span_first_grain_q;
   logic [SampleCountW-1:0] span_length;
   logic desc_free;
   logic [1:0] count_free;
@@ -96,31 +99,30 @@ module nsp_ingest_release
   logic gap_logged;
 
   assign span_length = span_samples(tile_q.span);
-  assign span_first_grain = span_grain(tile_q.seq, tile_q.span);
   assign desc_free = !desc_valid_o || desc_ready_i;
   assign count_free = ~count_valid_o | count_ready_i;
   assign tile_ready_o = !active_q;
 
   // Start each round on the frame counter, then look up the beam of each span
   assign frame_start_o = active_q && (phase_q == PhFrame) && frame_ready_i;
-  assign frame_grain_o = span_first_grain;
+  assign frame_grain_o = span_first_grain_q;
   assign frame_step_o = 3'(span_length >> 3);
 
   assign beam_query_o.valid = active_q && (phase_q == PhQuery);
   assign beam_query_o.beam = tile_q.beam;
-  assign beam_query_o.grain = span_first_grain;
+  assign beam_query_o.grain = span_first_grain_q;
 
   // Form the work-item header from the looked-up state
   assign searching_now = searching(state_q);
 
   always_comb begin
     header_d.beam = tile_q.beam;
-    header_d.grain = span_first_grain;
+    header_d.grain = span_first_grain_q;
     header_d.level = '0;
     header_d.epoch = epoch_i;
     header_d.state = state_q;
     header_d.prime_start = prime_start_q;
-    header_d.flush = searching_now ? (span_first_grain == prime_start_q) : searching_q[tile_q.beam];
+    header_d.flush = searching_now ? (span_first_grain_q == prime_start_q) : searching_q[tile_q.beam];
   end
 
   // Send a header for a searching beam, or one flush item when a beam leaves the search
@@ -267,6 +269,7 @@ module nsp_ingest_release
   always_ff @(posedge clk_i) begin
     if (tile_valid_i && tile_ready_o) begin
       tile_q <= tile_i;
+      span_first_grain_q <= span_grain(tile_i.seq, tile_i.span);
     end
     if (header_step && header_emit) begin
       desc_o <= '0;

@@ -163,6 +163,8 @@ module nsp_ingest_store
     `NSP_ASSERT(DataNeverRefused, bank_rvalid[0] |-> data_in_ready)
   end
 
+  scrub_answer_t scrub_answer;
+
   // Walk every word of every bank in the cycles that no read or write wants. One scrub at a time,
   // and only while the event path is empty, so its find always has a holder.
   nsp_scrub_walk #(
@@ -172,12 +174,22 @@ module nsp_ingest_store
   ) u_scrub_walk (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .req_i     (scrub_req_i && init_done_o && scrub_room_i),
-      .answer_o  (scrub_answer_o),
+      .req_i     (scrub_req_i && !scrub_answer_o.gnt && init_done_o && scrub_room_i),
+      .answer_o  (scrub_answer),
       .ram_req_o (scrub_req),
       .ram_addr_o(scrub_addr),
       .ram_gnt_i (scrub_gnt)
   );
+
+  // Register the scrub answer at the unit's edge and mask the request in the cycle of a registered
+  // grant, which nsp_ctrl still holds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_answer_o <= '0;
+    end else begin
+      scrub_answer_o <= scrub_answer;
+    end
+  end
 
   // Report a scrub find with beam 0, the bank and the word. Only one bank is scrubbed at a time.
   always_comb begin
