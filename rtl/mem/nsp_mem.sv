@@ -9,7 +9,8 @@ module nsp_mem
     parameter int unsigned WeightW = 4,
     parameter int unsigned FarWeight = 4,
     parameter int unsigned BoxcarWeight = 3,
-    parameter int unsigned CandWeight = 1
+    parameter int unsigned CandWeight = 1,
+    parameter int unsigned RingInterval = 32
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -169,7 +170,8 @@ module nsp_mem
   end
 
   nsp_mem_request #(
-      .WeightW(WeightW)
+      .WeightW     (WeightW),
+      .RingInterval(RingInterval)
   ) u_request (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

@@ -3,13 +3,14 @@
 import pathlib
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from mem_env import (BOXCAR, CAND, DECERR, FAR, MAX_BURST, PAGE_BEATS, SLVERR, Env,
                      Request, encode_beat)
 
 TEST_DIR = pathlib.Path(__file__).resolve().parent
 REGION_BEATS = 0x10_0000 // 64
+RING_INTERVAL = 32
 
 
 def random_burst(rng, low, span, max_beats=MAX_BURST):
@@ -350,6 +351,68 @@ async def mixed_random_traffic(dut):
     preload_raw(env, 0x2000, 256)
     random_traffic(env, 1200)
     await env.drain()
+    env.finish(dut._log)
+
+
+async def watch_ring_writes(dut, cycles):
+    """Record the cycle of every ring write burst on AW with its beats."""
+    cycle = 0
+    while True:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        cycle += 1
+        if (int(dut.m_axi_awvalid_o.value) and int(dut.m_axi_awready_i.value)
+                and int(dut.m_axi_awid_o.value) == CAND):
+            cycles.append((cycle, int(dut.m_axi_awlen_o.value) + 1))
+
+
+@cocotb.test()
+async def ring_share_under_burst(dut):
+    """A candidate burst keeps ring writes waiting while one-beat search reads and writes
+    flood the port. The ring takes one beat every RING_INTERVAL cycles and no more."""
+    env = Env(dut, seed=21, latency=100)
+    env.request_rate = 1.0
+    await env.start()
+    preload_region(env, 0, 256)
+    preload_region(env, 1, 256)
+    ring_cycles = []
+    cocotb.start_soon(watch_ring_writes(dut, ring_cycles))
+
+    # Queue the burst of descriptors and enough short search traffic to outlast it
+    descriptors = 300
+    for index in range(descriptors):
+        env.add(Request(CAND, True, 0x6000 + index % 256, 1,
+                        data=[env.rng.getrandbits(512)]))
+    for index in range(6000):
+        client, beam = ((FAR, 0), (BOXCAR, 1))[index % 2]
+        write = index % 5 == 4
+        beat_addr = beam * REGION_BEATS + (256 if write else 0) + env.rng.randrange(0, 256)
+        data = [env.rng.getrandbits(448)] if write else None
+        env.add(Request(client, write, beat_addr, 1, beam=beam, grain=index, data=data))
+    dut._log.info("queued %d descriptors and 6000 one-beat search requests", descriptors)
+    await env.drain(limit=200000)
+
+    # Check the ring's beats in every window of 100 intervals, allowing for the address queue
+    window = 100 * RING_INTERVAL
+    slack = 3
+    starts = [cycle for cycle, _ in ring_cycles]
+    most = 0
+    first = 0
+    for last, (cycle, _) in enumerate(ring_cycles):
+        while starts[first] <= cycle - window:
+            first += 1
+        most = max(most, sum(beats for _, beats in ring_cycles[first:last + 1]))
+    span = ring_cycles[-1][0] - ring_cycles[0][0]
+    rate = (len(ring_cycles) - 1) / span
+    dut._log.info("ring writes: %d, at most %d beats in %d cycles, one per %.1f cycles",
+                  len(ring_cycles), most, window, 1 / rate)
+    if len(ring_cycles) != descriptors:
+        env.fail(f"{len(ring_cycles)} ring writes on AW, expected {descriptors}")
+    if most > window // RING_INTERVAL + slack:
+        env.fail(f"{most} ring beats in {window} cycles, share allows {window // RING_INTERVAL}")
+    if rate < 0.9 / RING_INTERVAL:
+        env.fail(f"ring took one beat per {1 / rate:.1f} cycles while waiting, "
+                 f"share gives one per {RING_INTERVAL}")
     env.finish(dut._log)
 
 
