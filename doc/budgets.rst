@@ -69,8 +69,8 @@ Work per beam and grain period
      - 51,200
      - 68%
    * - Memory beats at one every two cycles
-     - 78,706
-     - 105%
+     - 77,400
+     - 103%
 
 The boxcar needs a distinct g_w for the aligned and the unaligned count of
 each narrow width and one for each wide width, 11, 13 and 15 per row and
@@ -134,12 +134,12 @@ Memory beats
      -
      -
      -
-     - 2,997
+     - 2,344
    * - All
      -
      -
      -
-     - 39,353
+     - 38,700
 
 The search clients alone take 97% of the allowance, within it but above the
 aim of about 34,000 beats that leaves room for the engines' own bubbles.
@@ -147,14 +147,14 @@ Two further changes would reach about 34,100 search beats, each at a cost in
 SRAM that was not taken: the pair buffer below, and the previous item of
 every level-0 row on chip, which saves 1,366 beats for 38 Mbit.
 
-The candidate ring writes one beat per descriptor. While a burst of
-candidates keeps the candidate queue full, the ring holds a request at the
-arbiter all the time and wins one grant in every round of the weights 4, 3
-and 1. The far engine needs the most rounds, a quarter of its read and write
-requests, so the ring then takes one beat for every four far requests.
-**With the queue full the port needs more than the allowance**, and the
-memory pace of a beam rises to 105% of its cycle budget. Without candidates
-the search beats alone set the pace at 97%.
+The candidate ring writes one beat per descriptor. nsp_mem gives the ring a
+fixed share of the port, one beat every 32 cycles, so a burst of candidates
+that keeps the candidate queue full takes at most 2,344 beats. The share fits
+in the margin above the search clients' aim of 34,100 beats. **The search
+clients of this estimate leave less than the share, so with the queue full
+the port needs more than the allowance**, and the memory pace of a beam rises
+to 103% of its cycle budget. Without candidates the search beats alone set
+the pace at 97%.
 
 The estimate comes from four changes to the layouts, each kept because the
 count shows that it pays:
@@ -365,33 +365,33 @@ pace of their slowest unit, and one item crosses the pipeline in about
    * - 0
      - 7
      - 1
-     - 8.26
+     - 8.13
      - 0.07
      - 0.1
-     - 16.4
+     - 16.3
    * - 1
      - 6
      - 1
-     - 8.26
+     - 8.13
      - 0.09
      - 0.1
-     - 15.5
+     - 15.3
    * - 2
      - 4
      - 1
-     - 8.26
+     - 8.13
      - 0.12
      - 0.1
-     - 13.5
+     - 13.3
 
 A level-1 sample is complete after 2 input samples and a level-2 sample
 after 4, so they wait 6 and 4 intervals for the grain. The table takes the
 memory pace with the ring writes of a full candidate queue, because a burst
 of candidates is when triggers matter. **At level 0 it exceeds the target by
-0.4 intervals.** With no candidate traffic the level-0 figure is 15.8
-intervals, which leaves 0.2 intervals of margin, so the target holds only
-while the memory port keeps the pace of the search estimate and the ring
-writes stay few.
+0.3 intervals.** With no candidate traffic the level-0 figure is 15.8
+intervals, which leaves 0.2 intervals of margin. Once the search clients reach
+their aim, the port needs 36,444 beats with the ring's full share, within the
+allowance.
 
 ``test_top_latency`` measures the latency on the reduced build with two
 beams of 64 channels and D = 64 (``make test``). The testbench sends at the

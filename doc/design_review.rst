@@ -214,12 +214,11 @@ is kept.
        gives the ring about 3,000 one-beat writes per beam and grain period,
        and the port needs 39,356 beats against 37,500.
      - Medium
-     - Counted in *Budgets*, which confirms the case. The arbiter is not yet
-       changed, so a full candidate queue still puts the port above the
-       allowance. Give nsp_cand the port only when no search client is
-       waiting, or meter it by a rate register.
-     - ``make budget`` (present), a hit-storm run under ``make perf``
-       (planned)
+     - The arbiter gives the ring a fixed share of one beat every 32 cycles,
+       which fits in the margin that the search clients leave. A burst fills
+       the candidate queue, which counts its overflow.
+     - ``make budget`` and ``test_mem[ring_share_under_burst]`` (present), a
+       hit-storm run under ``make perf`` (planned)
    * - l
      - A whole lost grain raises the level-0 S/N at low sweeps. On row 12,
        at the last sample of the item after the lost grain, 2,049 channels

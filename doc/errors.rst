@@ -464,7 +464,8 @@ zero stops the scrub. ``SCRUB_WORDS`` counts the words read.
    * - ``scrub_answer.gnt``
      - to nsp_ctrl
      - High for one cycle while ``scrub_req`` is high, when a wrapper of the
-       group has taken the scrub read.
+       group has taken the scrub read. Ingest, nsp_rfi, nsp_ladder and
+       nsp_cluster answer from a register, in the cycle after the read.
    * - ``scrub_answer.wrapped``
      - to nsp_ctrl
      - With ``gnt``, the word was the group's last, so the next grant starts

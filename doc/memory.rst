@@ -290,6 +290,16 @@ boxcar and 1 for nsp_cand, set by parameters of nsp_mem. nsp_mem imposes no
 order between the requests of different clients, nor between a read and a
 write of the same client.
 
+The ring has a fixed share of the port. Once a ring request of n beats is
+granted, the arbiter passes over the ring for the next 32 n - 1 cycles, so
+the ring takes at most one beat in every 32 cycles (parameter
+``RingInterval`` of nsp_mem). The share fits in the margin that the search
+clients leave below the memory allowance (see *Budgets*), so a candidate
+burst never takes the port past one beat every two cycles. The candidate
+queue fills instead, and nsp_cand counts every candidate that it cannot
+queue. The ring waits out its interval even when no search client is
+waiting.
+
 A read is issued only when the reorder buffer has room for all its beats,
 which is reserved at issue. ``rready`` is therefore always high, and each
 client receives its read data in its own request order. Write responses go

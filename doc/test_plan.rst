@@ -124,6 +124,11 @@ Tests
      - Throttled memory, reset in flight, no issue during initialization
      - Review 11, reset
      - present
+   * - ``test_mem[ring_share_under_burst]``
+     - A candidate burst against one-beat search traffic gets one ring beat
+       every 32 cycles, no more in any window of 3,200 cycles
+     - External memory, review k
+     - present
    * - ``test_mem_no_writeback``
      - Corrected and poisoned reads cause no write on the port, and a client
        rewrite of the same beat lands as written

@@ -31,10 +31,8 @@ TOP_BAND = (1500.0, 1200.0)
 FAR_FIRST_READ = 300
 FAR_STAGE_DRAIN = 12
 
-# Request weights of the memory arbiter
-FAR_WEIGHT = 4
-BOXCAR_WEIGHT = 3
-RING_WEIGHT = 1
+# Cycles per beat of the candidate ring's fixed share of the memory port
+RING_INTERVAL = 32
 
 # Read-ahead queues of the far engine at full size: rows, segments, read beats, load buffers
 FAR_ROW_QUEUE_BITS = 512 * 59
@@ -290,16 +288,12 @@ class Estimate:
 
     @property
     def ring_writes(self):
-        """Descriptor writes of a full candidate queue, one beat for each arbiter round.
+        """Descriptor writes of a full candidate queue, one beat in every RING_INTERVAL cycles.
 
-        Every search request must win the weighted round robin, so the busier search client
-        sets the rounds of a grain period, and a waiting ring write takes one grant per round.
+        The arbiter spaces the ring's grants by its share, so a candidate burst takes no more
+        than the share, however short the search clients' requests are.
         """
-        far = sum(self.far[level]["requests"] + self.far[level]["write_requests"]
-                  for level in range(LEVELS))
-        boxcar = sum(part["requests"] + part["write_requests"]
-                     for level in range(LEVELS) for part in self.boxcar[level].values())
-        return RING_WEIGHT * max(far / FAR_WEIGHT, boxcar / BOXCAR_WEIGHT)
+        return CYCLES_PER_GRAIN / RING_INTERVAL
 
     @property
     def total_beats(self):

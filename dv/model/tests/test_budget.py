@@ -11,6 +11,9 @@ from nspmodel.plan import compute_plan, round_ratio
 
 BAND = (1500.0, 1200.0)
 
+# Search beats per beam and grain period that the memory margin allows, from the Budgets section
+SEARCH_AIM_BEATS = 34_100
+
 
 def touched_by_brute_force(plan, level, rows_per_beat, grain):
     """Stored (merge, group, item) beats that item `grain` reads, one sample at a time."""
@@ -122,9 +125,16 @@ def test_top_size_estimate_within_allowance():
     assert result.read_requests <= sustainable / 2
 
 
-@pytest.mark.xfail(strict=True, reason="with a full candidate queue the ring takes 2,997 beats, "
-                   "39,353 against 37,500, and the level-0 trigger latency is 16.4 intervals, "
-                   "because the arbiter gives nsp_cand one grant in every round (review row k)")
+def test_ring_share_fits_search_margin():
+    result = estimate(top_plan())
+    print(f"ring share: {result.ring_writes:,.0f} beats, search aim {SEARCH_AIM_BEATS:,}, "
+          f"together {SEARCH_AIM_BEATS + result.ring_writes:,.0f} against {ALLOWANCE_BEATS:,}")
+    assert SEARCH_AIM_BEATS + result.ring_writes <= ALLOWANCE_BEATS
+
+
+@pytest.mark.xfail(strict=True, reason="the search clients take 36,356 beats, above their aim of "
+                   "34,100, so with the ring's share of 2,344 the port needs 38,700 against "
+                   "37,500 and the level-0 trigger latency is 16.3 intervals")
 def test_top_size_estimate_with_ring_writes():
     result = estimate(top_plan())
     print(f"top size: {result.search_beats:,.0f} search beats and {result.ring_writes:,.0f} ring "
