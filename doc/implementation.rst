@@ -87,9 +87,9 @@ module is named ``nsp_top_<instance>``. There the top level's netlist is
 Constraints
 -----------
 
-The constraints are in ``syn/constraints.sdc``. Every port faces a registered
-neighbour on the same die, so 30% of the cycle is left outside the block and
-70% inside.
+The constraints are in ``syn/constraints.sdc``, which OpenROAD reads as well,
+so the layout flow can take the same file. Every port but the clock gets a
+maximum and a minimum delay from one of the rules in the table below.
 
 .. list-table:: Timing constraints
    :header-rows: 1
@@ -99,10 +99,14 @@ neighbour on the same die, so 30% of the cycle is left outside the block and
      - Value
    * - Clock ``clk_i``
      - 1,667 ps (600 MHz), ideal
-   * - Input delay, every input but ``clk_i``
+   * - Block ports, maximum delay
+     - 30% of the period on inputs and outputs
+   * - Unit inputs, maximum delay
      - 30% of the period
-   * - Output delay, every output
-     - 30% of the period
+   * - Unit outputs, maximum delay
+     - 70% of the period
+   * - Every port, minimum delay
+     - 0 ps
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
@@ -110,16 +114,29 @@ neighbour on the same die, so 30% of the cycle is left outside the block and
    * - ``rst_ni``
      - False path, because it only reaches the reset synchronizer
 
+The block ports are every port of ``nsp_top``. They face registered
+neighbours on the same die, which take 30% of the cycle for their
+clock-to-output delay, their logic and the wire, and leave 70% to the block.
+A unit synthesized alone keeps the block rule on its ports of that kind
+(``s_axis_*``, ``m_axi_*``, the APB ports, the trigger port and ``irq_o``).
+
+Every other port of a unit faces another unit. The driving unit gets 30% of
+the cycle and the receiving unit 70%, so a path between two units fits in
+one cycle whenever both units meet their own budgets. An output that feeds
+another unit must therefore leave from a register or through logic that
+fits in 30% of the cycle. The minimum delays are zero, because a neighbour's
+register can sit at the port with no logic or wire in between, which is the
+worst case for hold.
+
 Only data pins are timed. Recovery and removal checks are off, because the
 reset tree is built in layout. The netlist has no wires yet and the clock is
 ideal, so wires and clock skew will take slack away in layout. The fakeram
 Liberty files describe the macros at the typical corner only, so macro paths
 mix a typical macro with slow-corner cells.
 
-When you synthesize a unit alone, its ports get the same 30% budget. A unit
-takes its sizes from the packages, so its logic is the same as inside
-``nsp_top``, but a path that starts or ends at a unit port is only an
-estimate until the whole block is timed.
+A unit takes its sizes from the packages, so its logic is the same as inside
+``nsp_top``. Inside ``nsp_top`` the paths between units are timed as they are
+connected, and the unit budgets do not apply.
 
 
 Results
@@ -227,8 +244,11 @@ commands of the ``synth`` recipe.
 Timing fixes
 ~~~~~~~~~~~~
 
-Six paths in four units failed at 600 MHz and were fixed in the RTL. The
-clock and the port budgets are unchanged, and no timing exception was added.
+The paths below failed at 600 MHz, or passed with less than 100 ps of
+slack, and were fixed in the RTL. The clock is unchanged, and no timing
+exception was added. Where a path was timed on both builds, the slack before
+is the worse of the two. The hit ready of nsp_cluster and the beam query of
+nsp_ingest failed only under the unit output budget of *Constraints*.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -284,6 +304,49 @@ clock and the port budgets are unchanged, and no timing exception was added.
      - The trigger unit registers the hold-off and dump settings of the
        event's epoch as it takes the event, so its adds and the subtract start
        at flops.
+   * - nsp_rfi
+     - ``u_collect.grain_q`` through the grain add and the prime-start
+       compare to the lane's state select (``u_collect.u_lane.carry_q``)
+     - -30.2
+     - The collector registers the prime-start match a cycle after it takes
+       the grain. The lanes are fed only after the state read, several
+       cycles later.
+   * - nsp_rfi
+     - ``scrub_req_i`` through the scrub walk and the grant of the RAM
+       wrappers to ``scrub_answer_o``
+     - -136.4
+     - The scrub answer is registered at the unit's edge, and the walk's
+       request is masked in the cycle of a registered grant, so nsp_ctrl
+       still sees one grant per request. Ingest, nsp_ladder and nsp_cluster
+       register their answers the same way.
+   * - nsp_cluster
+     - ``u_match.target_q`` through its fanout to every slot's box, the
+       target select and the merge to ``u_table.clusters_q``
+     - 1.6
+     - A second, inverted copy of the target selects the target's box, and
+       the first steers the updates, so each copy drives half of the loads.
+       The copy is inverted so that synthesis does not merge the two.
+   * - nsp_cluster
+     - ``u_match.pending_q`` through the table's advance and the hit
+       conversion to ``hit_ready_o``
+     - -371.5
+     - Hits enter through a skid buffer, so the ready to the boxcar leaves
+       from a register. The settings of each header's epoch travel with it.
+   * - nsp_mem
+     - ``u_request.data_base_q`` through the region end add to
+       ``u_request.base_end_q``, and the adds of the beam-times-stride
+       partial products (``u_request.quad_q``)
+     - 6.7
+     - Every wide add of the region check is split over two stages, low half
+       first. The partial products and the region base are first summed
+       without carries, so the region bounds finish in the same stage as
+       the request's address, and the compares take the last two stages.
+       The issue pipeline keeps its six stages.
+   * - nsp_ingest
+     - ``u_release.tile_q`` through the span's first grain to
+       ``beam_query_o``
+     - 5.9
+     - The span's first grain is registered when the tile is taken.
 
 Near engine
 ~~~~~~~~~~~
