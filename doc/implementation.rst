@@ -163,7 +163,8 @@ The nsp_rfi unit of that run fails by 15.4 ps at 49 endpoints, on the
 collector path from ``grain_q`` to the lane's ``carry_q`` that the unit's row
 below passes narrowly. Its output ``scrub_answer_o`` fails by 136.4 ps from the
 input ``scrub_req_i``, a path through the patrol scrub walk that only the
-whole block times with its real neighbour.
+whole block times with its real neighbour. Both paths are now registered
+(see *Timing fixes*).
 
 Units of the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -179,8 +180,8 @@ Units of the reduced build
      - Failing endpoints
    * - nsp_ingest
      - ``make synth SYNTH_TOP=nsp_ingest``
-     - 44,193
-     - 254.7
+     - 44,439
+     - 175.3
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
@@ -189,8 +190,8 @@ Units of the reduced build
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
-     - 10,224
-     - 249.7
+     - 10,358
+     - 186.2
      - 0
    * - nsp_fdmt_near
      - ``make synth``, unit ``u_near``
@@ -228,14 +229,51 @@ Units of the reduced build
      - 
      - 
 
-The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near, nsp_fdmt_far and
-nsp_boxcar rows were taken on the current RTL, the nsp_fdmt_near row as
-described under *Near engine* below. The nsp_mem and nsp_cand rows include
-their lookups of the configuration by epoch. nsp_ctrl met 600 MHz after its
-open-entry store moved to a key-indexed SRAM and its scrub word count took the
-grants a cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows were
-taken before the RAM wrappers took over the scrub walk and were not run
-again. The boxcar run is described under *Boxcar* below.
+The nsp_ladder and nsp_cand rows were taken on the current RTL under the
+port budgets of *Constraints*. The nsp_ingest row was taken the same way,
+before its span's first grain was registered, a change that touches only
+the path to ``beam_query_o``. The nsp_rfi, nsp_cluster and nsp_mem rows were
+taken before the fixes in *Timing fixes* below, and the runs after the fixes
+have no figure yet (see *Not run*). The nsp_ctrl,
+nsp_fdmt_near, nsp_fdmt_far and nsp_boxcar rows were taken on their current
+RTL under the earlier constraints, which gave every port 30% of the cycle
+outside, the nsp_fdmt_near row as described under *Near engine* below.
+nsp_ctrl met 600 MHz after its open-entry store moved to a key-indexed SRAM
+and its scrub word count took the grants a cycle late. The boxcar run is
+described under *Boxcar* below.
+The output ports of these runs were timed under the unit budgets, where an
+output that feeds another unit has 30% of the cycle. The table gives the
+worst output of each run.
+
+.. list-table:: Worst output port under the unit budgets, reduced build
+   :header-rows: 1
+   :widths: 18 42 20 20
+
+   * - Unit
+     - Output
+     - Slack (ps)
+     - RTL
+   * - nsp_ladder
+     - ``in_ready_o``
+     - 224.7
+     - Current
+   * - nsp_cand
+     - ``trigger_ready_o``
+     - 296.2
+     - Current
+   * - nsp_ingest
+     - ``beam_query_o``
+     - 5.9
+     - Before the first grain was registered
+   * - nsp_mem
+     - ``write_ready_o``
+     - 126.7
+     - Before the region and ring changes
+   * - nsp_cluster
+     - ``scrub_answer_o``, then ``hit_ready_o`` at -371.5
+     - -666.5
+     - Before the registered answer and the hit skid buffer
+
 The nsp_rfi figure before its fix comes from the netlist of an earlier
 ``make synth SYNTH_TOP=nsp_rfi`` run whose 40-minute limit ended during setup
 repair. Its buffering and timing were then run on that netlist with the two
@@ -567,28 +605,22 @@ with a 40-minute limit.
      - -30.2
      - 50
 
-The nsp_cand row includes the trigger fix above, and the nsp_mem row the
-lookups by epoch. The worst path of nsp_mem is now an add of two partial
-products of beam times stride (``u_request.quad_q``), which is about 100 bits
-wide on the full build. The nsp_rfi run reached its
-40-minute limit during timing, after buffering had written its netlist. Its
-timing was then run on that netlist with the last command of the ``synth``
-recipe, ``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
+Every row of this table was taken under the earlier constraints, before the
+fixes in *Timing fixes* above. The nsp_cand row includes the trigger fix, and
+the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
+add of two partial products of beam times stride (``u_request.quad_q``), 49
+bits wide on the full build. The nsp_rfi run reached its 40-minute limit
+during timing, after buffering had written its netlist. Its timing was then
+run on that netlist with the last command of the ``synth`` recipe,
+``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
 ``NSP_TOP=nsp_rfi`` and ``NSP_OUT=build/synth/full/nsp_rfi``.
 
-nsp_rfi fails on the full build at two places. The first is the path that
-passes narrowly on the reduced build. The collector's grain index
-(``u_collect.grain_q``) goes through an add that ABC mapped as a ripple chain,
-then through the prime-start compare, and the result selects the state that
-enters the lane (``u_collect.u_lane.carry_q``). Register the prime-start match
-in the collector. The second is the port ``scrub_req_i``, which reaches
-``scrub_answer_o`` through logic alone and misses the output budget by 75.6
-ps. Register the scrub answer.
-
-nsp_cluster meets timing on both builds by less than 2 ps, and nsp_ctrl on
-the full build by less than 5 ps, where ``frame_tick_i`` enables the frame
-counter of the fault unit (``u_fault.frame_q``). Wires and clock skew in layout will turn
-these paths and that of nsp_rfi on the reduced build into failures.
+nsp_rfi failed on the full build at the collector's prime-start compare and
+at ``scrub_answer_o``, which missed its output budget by 75.6 ps. Both are
+now registered. nsp_ctrl meets timing on the full build by less than 5 ps,
+where ``frame_tick_i`` enables the frame counter of the fault unit
+(``u_fault.frame_q``). Wires and clock skew in layout will turn that path
+into a failure.
 
 Not run
 -------
@@ -604,3 +636,8 @@ The following runs have no figure:
 * The whole full build, and nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far of the
   full build. The full nsp_boxcar was not started, because the reduced run
   did not finish in 60 minutes.
+* nsp_rfi, nsp_cluster, nsp_mem and nsp_ingest after the fixes in *Timing
+  fixes*, on either build, and every unit of the full build under the
+  current constraints. The runs were queued behind the shared synthesis
+  slots, which stayed busy until the results were due.
+* The constraints on ``nsp_top``, because the whole block was not run.
