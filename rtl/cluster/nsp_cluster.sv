@@ -76,6 +76,8 @@ module nsp_cluster
   logic [Slots-1:0] stage_target;
   logic [Slots-1:0] stage_target_inverse;
   logic [Slots-1:0] stage_pending;
+  logic [Slots-1:0] stage_source;
+  logic [Slots-1:0] stage_source_inverse;
   logic ram_ready;
   logic ram_req;
   logic ram_write;
@@ -173,7 +175,9 @@ module nsp_cluster
       .stage_match_o(stage_match),
       .stage_target_o(stage_target),
       .stage_target_inverse_o(stage_target_inverse),
-      .stage_pending_o(stage_pending)
+      .stage_pending_o(stage_pending),
+      .stage_source_o(stage_source),
+      .stage_source_inverse_o(stage_source_inverse)
   );
 
   nsp_cluster_table u_table (
@@ -185,6 +189,8 @@ module nsp_cluster
       .stage_target_i(stage_target),
       .stage_target_inverse_i(stage_target_inverse),
       .stage_pending_i(stage_pending),
+      .stage_source_i(stage_source),
+      .stage_source_inverse_i(stage_source_inverse),
       .advance_o(advance),
       .apply_o(apply),
       .fold_o(fold),

@@ -21,7 +21,9 @@ module nsp_cluster_match
     output logic     [Slots-1:0] stage_match_o,
     output logic     [Slots-1:0] stage_target_o,
     output logic     [Slots-1:0] stage_target_inverse_o,
-    output logic     [Slots-1:0] stage_pending_o
+    output logic     [Slots-1:0] stage_pending_o,
+    output logic     [Slots-1:0] stage_source_o,
+    output logic     [Slots-1:0] stage_source_inverse_o
 );
 
   logic stage_valid_q;
@@ -30,6 +32,8 @@ module nsp_cluster_match
   logic [Slots-1:0] target_q;
   logic [Slots-1:0] target_inverse_q;
   logic [Slots-1:0] pending_q;
+  logic [Slots-1:0] source_q;
+  logic [Slots-1:0] source_inverse_q;
 
   logic [Slots-1:0] above_sweep_low;
   logic [Slots-1:0] above_time_low;
@@ -47,6 +51,8 @@ module nsp_cluster_match
   logic forward;
   logic [Slots-1:0] match;
   logic [Slots-1:0] target;
+  logic [Slots-1:0] pending;
+  logic [Slots-1:0] remaining;
 
   // Compare the window against every stored box
   always_comb begin
@@ -100,9 +106,14 @@ module nsp_cluster_match
   assign target = match & (~match + 1'b1);
   assign in_ready_o = advance_i;
 
-  // Keep a second copy of the target, inverted so that synthesis does not merge it with the
-  // first. The table selects the target's box with one copy and steers its updates with the
-  // other, which halves the fanout of each flop on the merge path.
+  // Find the slots still to fold after an advance or a fold
+  assign pending = match & ~target;
+  assign remaining = pending_q & (pending_q - 1'b1);
+
+  // Keep the lowest pending slot as the next fold source, and a second copy of the target and
+  // of the source, inverted so that synthesis does not merge it with the first. The table selects
+  // the boxes with one copy and steers the updates with the other, which halves the fanout of
+  // each flop on the merge path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
@@ -110,14 +121,20 @@ module nsp_cluster_match
       target_q <= '0;
       target_inverse_q <= '1;
       pending_q <= '0;
+      source_q <= '0;
+      source_inverse_q <= '1;
     end else if (advance_i) begin
       stage_valid_q <= in_valid_i;
       match_q <= match;
       target_q <= target;
       target_inverse_q <= ~target;
-      pending_q <= match & ~target;
+      pending_q <= pending;
+      source_q <= pending & (~pending + 1'b1);
+      source_inverse_q <= ~(pending & (~pending + 1'b1));
     end else if (fold_i) begin
-      pending_q <= pending_q & (pending_q - 1'b1);
+      pending_q <= remaining;
+      source_q <= remaining & (~remaining + 1'b1);
+      source_inverse_q <= ~(remaining & (~remaining + 1'b1));
     end
   end
 
@@ -133,9 +150,13 @@ module nsp_cluster_match
   assign stage_target_o = target_q;
   assign stage_target_inverse_o = target_inverse_q;
   assign stage_pending_o = pending_q;
+  assign stage_source_o = source_q;
+  assign stage_source_inverse_o = source_inverse_q;
 
   `NSP_ASSERT(TargetOneHot, $onehot0(target_q))
   `NSP_ASSERT(TargetCopiesAgree, target_inverse_q == ~target_q)
+  `NSP_ASSERT(SourceLowestPending, source_q == (pending_q & (~pending_q + 1'b1)))
+  `NSP_ASSERT(SourceCopiesAgree, source_inverse_q == ~source_q)
   `NSP_ASSERT(TargetInMatch, (target_q & ~match_q) == '0)
   `NSP_ASSERT(PendingInMatch, (pending_q & (target_q | ~match_q)) == '0)
   `NSP_ASSERT(FoldOnlyPending, fold_i |-> pending_q != '0 && !advance_i)

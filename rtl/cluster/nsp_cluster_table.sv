@@ -19,6 +19,8 @@ module nsp_cluster_table
     input  logic     [Slots-1:0] stage_target_i,
     input  logic     [Slots-1:0] stage_target_inverse_i,
     input  logic     [Slots-1:0] stage_pending_i,
+    input  logic     [Slots-1:0] stage_source_i,
+    input  logic     [Slots-1:0] stage_source_inverse_i,
     output logic                 advance_o,
     output logic                 apply_o,
     output logic                 fold_o,
@@ -207,10 +209,10 @@ module nsp_cluster_table
   assign stall = (need_force && !cand_ready_i) || !trigger_room_i;
   assign fold = (state_q == StateRun) && stage_hit && !final_step;
   assign apply = (state_q == StateRun) && stage_hit && final_step && !stall;
-  assign fold_source = stage_pending_i & (~stage_pending_i + 1'b1);
+  assign fold_source = stage_source_i;
 
   assign target_cluster = select_cluster(clusters_q, ~stage_target_inverse_i);
-  assign source_cluster = select_cluster(clusters_q, fold_source);
+  assign source_cluster = select_cluster(clusters_q, ~stage_source_inverse_i);
   assign forced_cluster = select_cluster(clusters_q, open_slot_q);
   assign close_pick = close_q & (~close_q + 1'b1);
   assign close_cluster = select_cluster(clusters_q, close_pick);
