@@ -205,8 +205,8 @@ Units of the reduced build
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
-     - 11,959
-     - 0.5
+     - 12,211
+     - 56.8
      - 0
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
@@ -232,9 +232,10 @@ Units of the reduced build
 The nsp_ladder and nsp_cand rows were taken on the current RTL under the
 port budgets of *Constraints*. The nsp_ingest row was taken the same way,
 before its span's first grain was registered, a change that touches only
-the path to ``beam_query_o``. The nsp_rfi, nsp_cluster and nsp_mem rows were
-taken before the fixes in *Timing fixes* below, and the runs after the fixes
-have no figure yet (see *Not run*). The nsp_ctrl,
+the path to ``beam_query_o``. The nsp_cluster row was taken after its target copy
+and hit skid buffer, before its fold source was registered. The nsp_rfi and
+nsp_mem rows were taken before the fixes in *Timing fixes* below, and the
+runs after the fixes have no figure yet (see *Not run*). The nsp_ctrl,
 nsp_fdmt_near, nsp_fdmt_far and nsp_boxcar rows were taken on their current
 RTL under the earlier constraints, which gave every port 30% of the cycle
 outside, the nsp_fdmt_near row as described under *Near engine* below.
@@ -270,9 +271,9 @@ worst output of each run.
      - 126.7
      - Before the region and ring changes
    * - nsp_cluster
-     - ``scrub_answer_o``, then ``hit_ready_o`` at -371.5
-     - -666.5
-     - Before the registered answer and the hit skid buffer
+     - ``hit_ready_o``
+     - 124.0
+     - Before the fold source was registered
 
 The nsp_rfi figure before its fix comes from the netlist of an earlier
 ``make synth SYNTH_TOP=nsp_rfi`` run whose 40-minute limit ended during setup
@@ -364,6 +365,14 @@ nsp_ingest failed only under the unit output budget of *Constraints*.
      - A second, inverted copy of the target selects the target's box, and
        the first steers the updates, so each copy drives half of the loads.
        The copy is inverted so that synthesis does not merge the two.
+   * - nsp_cluster
+     - ``u_match.pending_q`` through the lowest-pending select and its fanout
+       to every slot's box, the source select and the merge to
+       ``u_table.clusters_q``
+     - 56.8
+     - The match stage registers the lowest pending slot as the next fold
+       source with each advance and fold, with an inverted copy for the box
+       select, like the target.
    * - nsp_cluster
      - ``u_match.pending_q`` through the table's advance and the hit
        conversion to ``hit_ready_o``
@@ -586,8 +595,8 @@ with a 40-minute limit.
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cluster``
-     - 63,353
-     - 0.2
+     - 63,598
+     - 203.9
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ladder``
@@ -605,8 +614,12 @@ with a 40-minute limit.
      - -30.2
      - 50
 
-Every row of this table was taken under the earlier constraints, before the
-fixes in *Timing fixes* above. The nsp_cand row includes the trigger fix, and
+The nsp_cluster row was taken on the current RTL under the port budgets of
+*Constraints*. Its worst path runs from the inverted copy of the fold source
+through the source select and the merge to the cluster table, and its worst
+output is ``hit_ready_o`` from the skid buffer at 125.1 ps. Every other row of
+this table was taken under the earlier constraints, before the fixes in
+*Timing fixes* above. The nsp_cand row includes the trigger fix, and
 the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
 add of two partial products of beam times stride (``u_request.quad_q``), 49
 bits wide on the full build. The nsp_rfi run reached its 40-minute limit
