@@ -590,8 +590,8 @@ with a 40-minute limit.
      - 0
    * - nsp_ingest
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ingest``
-     - 52,228
-     - 251.8
+     - 52,464
+     - 144.1
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cluster``
@@ -600,8 +600,8 @@ with a 40-minute limit.
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ladder``
-     - 67,635
-     - 224.7
+     - 67,768
+     - 117.7
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl``
@@ -614,10 +614,13 @@ with a 40-minute limit.
      - -30.2
      - 50
 
-The nsp_cluster row was taken on the current RTL under the port budgets of
-*Constraints*. Its worst path runs from the inverted copy of the fold source
-through the source select and the merge to the cluster table, and its worst
-output is ``hit_ready_o`` from the skid buffer at 125.1 ps. Every other row of
+The nsp_ingest, nsp_cluster and nsp_ladder rows were taken on the current
+RTL under the port budgets of *Constraints*. The worst output of nsp_ingest
+is at 270.6 ps. The worst path of nsp_cluster runs from the
+inverted copy of the fold source through the source select and the merge to
+the cluster table, and its worst output is ``hit_ready_o`` from the skid
+buffer at 125.1 ps. The worst path of nsp_ladder runs from a level-2 buffer
+read to its error queue, and its worst output is ``in_ready_o`` at 209.6 ps. Every other row of
 this table was taken under the earlier constraints, before the fixes in
 *Timing fixes* above. The nsp_cand row includes the trigger fix, and
 the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
@@ -649,8 +652,11 @@ The following runs have no figure:
 * The whole full build, and nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far of the
   full build. The full nsp_boxcar was not started, because the reduced run
   did not finish in 60 minutes.
-* nsp_rfi, nsp_cluster, nsp_mem and nsp_ingest after the fixes in *Timing
-  fixes*, on either build, and every unit of the full build under the
-  current constraints. The runs were queued behind the shared synthesis
-  slots, which stayed busy until the results were due.
+* nsp_rfi and nsp_mem after the fixes in *Timing fixes*, on either build,
+  nsp_cluster and nsp_ingest on the reduced build after their last fixes,
+  and nsp_cand on the full build under the current constraints. These runs
+  were queued behind the shared synthesis slots, which stayed busy until the
+  results were due. A reduced nsp_rfi run was stopped after 10 minutes, in
+  generic synthesis, because an earlier run of the unit had needed more than
+  40 minutes and would have held the slot past the due time.
 * The constraints on ``nsp_top``, because the whole block was not run.
