@@ -656,7 +656,7 @@ The following runs have no figure:
   nsp_cluster and nsp_ingest on the reduced build after their last fixes,
   and nsp_cand on the full build under the current constraints. These runs
   were queued behind the shared synthesis slots, which stayed busy until the
-  results were due. A reduced nsp_rfi run was stopped after 10 minutes, in
-  generic synthesis, because an earlier run of the unit had needed more than
+  results were due. A reduced nsp_rfi run was stopped after 10 minutes, during
+  cell mapping, because an earlier run of the unit had needed more than
   40 minutes and would have held the slot past the due time.
 * The constraints on ``nsp_top``, because the whole block was not run.
