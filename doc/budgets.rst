@@ -69,6 +69,8 @@ Work per beam and grain period
      - 51,200
      - 68%
    * - Memory beats at one every two cycles
+     - 77,400
+     - 103%
      - 75,974
      - 101%
 
@@ -133,17 +135,26 @@ Memory beats
      -
      -
      -
-     - 2,997
+     - 2,344
    * - All
      -
      -
      -
+     - 38,700
      - 37,987
 
 The search clients alone take 93% of the allowance, within it but above the
 aim of about 34,100 beats that leaves room for the engines' own bubbles. The
 pair buffer below would reach that aim at a cost in SRAM that was not taken.
 
+The candidate ring writes one beat per descriptor. nsp_mem gives the ring a
+fixed share of the port, one beat every 32 cycles, so a burst of candidates
+that keeps the candidate queue full takes at most 2,344 beats. The share fits
+in the margin above the search clients' aim of 34,100 beats. **The search
+clients of this estimate leave less than the share, so with the queue full
+the port needs more than the allowance**, and the memory pace of a beam rises
+to 103% of its cycle budget. Without candidates the search beats alone set
+the pace at 97%.
 The candidate ring writes one beat per descriptor. While a burst of
 candidates keeps the candidate queue full, the ring holds a request at the
 arbiter all the time and wins one grant in every round of the weights 4, 3
@@ -366,6 +377,24 @@ pace of their slowest unit, and one item crosses the pipeline in about
    * - 0
      - 7
      - 1
+     - 8.13
+     - 0.07
+     - 0.1
+     - 16.3
+   * - 1
+     - 6
+     - 1
+     - 8.13
+     - 0.09
+     - 0.1
+     - 15.3
+   * - 2
+     - 4
+     - 1
+     - 8.13
+     - 0.12
+     - 0.1
+     - 13.3
      - 7.98
      - 0.06
      - 0.1
@@ -389,6 +418,10 @@ A level-1 sample is complete after 2 input samples and a level-2 sample
 after 4, so they wait 6 and 4 intervals for the grain. The table takes the
 memory pace with the ring writes of a full candidate queue, because a burst
 of candidates is when triggers matter. **At level 0 it exceeds the target by
+0.3 intervals.** With no candidate traffic the level-0 figure is 15.8
+intervals, which leaves 0.2 intervals of margin. Once the search clients reach
+their aim, the port needs 36,444 beats with the ring's full share, within the
+allowance.
 0.1 intervals.** With no candidate traffic the level-0 figure is 15.5
 intervals, which leaves 0.5 intervals of margin, so the target holds only
 while the memory port keeps the pace of the search estimate and the ring

@@ -87,9 +87,9 @@ module is named ``nsp_top_<instance>``. There the top level's netlist is
 Constraints
 -----------
 
-The constraints are in ``syn/constraints.sdc``. Every port faces a registered
-neighbour on the same die, so 30% of the cycle is left outside the block and
-70% inside.
+The constraints are in ``syn/constraints.sdc``, which OpenROAD reads as well,
+so the layout flow can take the same file. Every port but the clock gets a
+maximum and a minimum delay from one of the rules in the table below.
 
 .. list-table:: Timing constraints
    :header-rows: 1
@@ -99,10 +99,14 @@ neighbour on the same die, so 30% of the cycle is left outside the block and
      - Value
    * - Clock ``clk_i``
      - 1,667 ps (600 MHz), ideal
-   * - Input delay, every input but ``clk_i``
+   * - Block ports, maximum delay
+     - 30% of the period on inputs and outputs
+   * - Unit inputs, maximum delay
      - 30% of the period
-   * - Output delay, every output
-     - 30% of the period
+   * - Unit outputs, maximum delay
+     - 70% of the period
+   * - Every port, minimum delay
+     - 0 ps
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
@@ -110,16 +114,29 @@ neighbour on the same die, so 30% of the cycle is left outside the block and
    * - ``rst_ni``
      - False path, because it only reaches the reset synchronizer
 
+The block ports are every port of ``nsp_top``. They face registered
+neighbours on the same die, which take 30% of the cycle for their
+clock-to-output delay, their logic and the wire, and leave 70% to the block.
+A unit synthesized alone keeps the block rule on its ports of that kind
+(``s_axis_*``, ``m_axi_*``, the APB ports, the trigger port and ``irq_o``).
+
+Every other port of a unit faces another unit. The driving unit gets 30% of
+the cycle and the receiving unit 70%, so a path between two units fits in
+one cycle whenever both units meet their own budgets. An output that feeds
+another unit must therefore leave from a register or through logic that
+fits in 30% of the cycle. The minimum delays are zero, because a neighbour's
+register can sit at the port with no logic or wire in between, which is the
+worst case for hold.
+
 Only data pins are timed. Recovery and removal checks are off, because the
 reset tree is built in layout. The netlist has no wires yet and the clock is
 ideal, so wires and clock skew will take slack away in layout. The fakeram
 Liberty files describe the macros at the typical corner only, so macro paths
 mix a typical macro with slow-corner cells.
 
-When you synthesize a unit alone, its ports get the same 30% budget. A unit
-takes its sizes from the packages, so its logic is the same as inside
-``nsp_top``, but a path that starts or ends at a unit port is only an
-estimate until the whole block is timed.
+A unit takes its sizes from the packages, so its logic is the same as inside
+``nsp_top``. Inside ``nsp_top`` the paths between units are timed as they are
+connected, and the unit budgets do not apply.
 
 
 Results
@@ -146,7 +163,8 @@ The nsp_rfi unit of that run fails by 15.4 ps at 49 endpoints, on the
 collector path from ``grain_q`` to the lane's ``carry_q`` that the unit's row
 below passes narrowly. Its output ``scrub_answer_o`` fails by 136.4 ps from the
 input ``scrub_req_i``, a path through the patrol scrub walk that only the
-whole block times with its real neighbour.
+whole block times with its real neighbour. Both paths are now registered
+(see *Timing fixes*).
 
 Units of the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -162,8 +180,8 @@ Units of the reduced build
      - Failing endpoints
    * - nsp_ingest
      - ``make synth SYNTH_TOP=nsp_ingest``
-     - 44,193
-     - 254.7
+     - 44,439
+     - 175.3
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
@@ -172,8 +190,8 @@ Units of the reduced build
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
-     - 10,224
-     - 249.7
+     - 10,358
+     - 186.2
      - 0
    * - nsp_fdmt_near
      - ``make synth SYNTH_TOP=nsp_fdmt_near``
@@ -187,8 +205,8 @@ Units of the reduced build
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
-     - 11,959
-     - 0.5
+     - 12,211
+     - 56.8
      - 0
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
@@ -220,6 +238,52 @@ open-entry store moved to a key-indexed SRAM and its scrub word count took the
 grants a cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows were
 taken before the RAM wrappers took over the scrub walk and were not run
 again. The boxcar run is described under *Boxcar* below.
+The nsp_ladder and nsp_cand rows were taken on the current RTL under the
+port budgets of *Constraints*. The nsp_ingest row was taken the same way,
+before its span's first grain was registered, a change that touches only
+the path to ``beam_query_o``. The nsp_cluster row was taken after its target copy
+and hit skid buffer, before its fold source was registered. The nsp_rfi and
+nsp_mem rows were taken before the fixes in *Timing fixes* below, and the
+runs after the fixes have no figure yet (see *Not run*). The nsp_ctrl,
+nsp_fdmt_near, nsp_fdmt_far and nsp_boxcar rows were taken on their current
+RTL under the earlier constraints, which gave every port 30% of the cycle
+outside, the nsp_fdmt_near row as described under *Near engine* below.
+nsp_ctrl met 600 MHz after its open-entry store moved to a key-indexed SRAM
+and its scrub word count took the grants a cycle late. The boxcar run is
+described under *Boxcar* below.
+The output ports of these runs were timed under the unit budgets, where an
+output that feeds another unit has 30% of the cycle. The table gives the
+worst output of each run.
+
+.. list-table:: Worst output port under the unit budgets, reduced build
+   :header-rows: 1
+   :widths: 18 42 20 20
+
+   * - Unit
+     - Output
+     - Slack (ps)
+     - RTL
+   * - nsp_ladder
+     - ``in_ready_o``
+     - 224.7
+     - Current
+   * - nsp_cand
+     - ``trigger_ready_o``
+     - 296.2
+     - Current
+   * - nsp_ingest
+     - ``beam_query_o``
+     - 5.9
+     - Before the first grain was registered
+   * - nsp_mem
+     - ``write_ready_o``
+     - 126.7
+     - Before the region and ring changes
+   * - nsp_cluster
+     - ``hit_ready_o``
+     - 124.0
+     - Before the fold source was registered
+
 The nsp_rfi figure before its fix comes from the netlist of an earlier
 ``make synth SYNTH_TOP=nsp_rfi`` run whose 40-minute limit ended during setup
 repair. Its buffering and timing were then run on that netlist with the two
@@ -228,8 +292,11 @@ commands of the ``synth`` recipe.
 Timing fixes
 ~~~~~~~~~~~~
 
-Six paths in four units failed at 600 MHz and were fixed in the RTL. The
-clock and the port budgets are unchanged, and no timing exception was added.
+The paths below failed at 600 MHz, or passed with less than 100 ps of
+slack, and were fixed in the RTL. The clock is unchanged, and no timing
+exception was added. Where a path was timed on both builds, the slack before
+is the worse of the two. The hit ready of nsp_cluster and the beam query of
+nsp_ingest failed only under the unit output budget of *Constraints*.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -285,6 +352,57 @@ clock and the port budgets are unchanged, and no timing exception was added.
      - The trigger unit registers the hold-off and dump settings of the
        event's epoch as it takes the event, so its adds and the subtract start
        at flops.
+   * - nsp_rfi
+     - ``u_collect.grain_q`` through the grain add and the prime-start
+       compare to the lane's state select (``u_collect.u_lane.carry_q``)
+     - -30.2
+     - The collector registers the prime-start match a cycle after it takes
+       the grain. The lanes are fed only after the state read, several
+       cycles later.
+   * - nsp_rfi
+     - ``scrub_req_i`` through the scrub walk and the grant of the RAM
+       wrappers to ``scrub_answer_o``
+     - -136.4
+     - The scrub answer is registered at the unit's edge, and the walk's
+       request is masked in the cycle of a registered grant, so nsp_ctrl
+       still sees one grant per request. Ingest, nsp_ladder and nsp_cluster
+       register their answers the same way.
+   * - nsp_cluster
+     - ``u_match.target_q`` through its fanout to every slot's box, the
+       target select and the merge to ``u_table.clusters_q``
+     - 1.6
+     - A second, inverted copy of the target selects the target's box, and
+       the first steers the updates, so each copy drives half of the loads.
+       The copy is inverted so that synthesis does not merge the two.
+   * - nsp_cluster
+     - ``u_match.pending_q`` through the lowest-pending select and its fanout
+       to every slot's box, the source select and the merge to
+       ``u_table.clusters_q``
+     - 56.8
+     - The match stage registers the lowest pending slot as the next fold
+       source with each advance and fold, with an inverted copy for the box
+       select, like the target.
+   * - nsp_cluster
+     - ``u_match.pending_q`` through the table's advance and the hit
+       conversion to ``hit_ready_o``
+     - -371.5
+     - Hits enter through a skid buffer, so the ready to the boxcar leaves
+       from a register. The settings of each header's epoch travel with it.
+   * - nsp_mem
+     - ``u_request.data_base_q`` through the region end add to
+       ``u_request.base_end_q``, and the adds of the beam-times-stride
+       partial products (``u_request.quad_q``)
+     - 6.7
+     - Every wide add of the region check is split over two stages, low half
+       first. The partial products and the region base are first summed
+       without carries, so the region bounds finish in the same stage as
+       the request's address, and the compares take the last two stages.
+       The issue pipeline keeps its six stages.
+   * - nsp_ingest
+     - ``u_release.tile_q`` through the span's first grain to
+       ``beam_query_o``
+     - 5.9
+     - The span's first grain is registered when the tile is taken.
 
 Near engine
 ~~~~~~~~~~~
@@ -632,18 +750,18 @@ with a 40-minute limit.
      - 0
    * - nsp_ingest
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ingest``
-     - 52,228
-     - 251.8
+     - 52,464
+     - 144.1
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cluster``
-     - 63,353
-     - 0.2
+     - 63,598
+     - 203.9
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ladder``
-     - 67,635
-     - 224.7
+     - 67,768
+     - 117.7
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl``
@@ -656,28 +774,29 @@ with a 40-minute limit.
      - -30.2
      - 50
 
-The nsp_cand row includes the trigger fix above, and the nsp_mem row the
-lookups by epoch. The worst path of nsp_mem is now an add of two partial
-products of beam times stride (``u_request.quad_q``), which is about 100 bits
-wide on the full build. The nsp_rfi run reached its
-40-minute limit during timing, after buffering had written its netlist. Its
-timing was then run on that netlist with the last command of the ``synth``
-recipe, ``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
+The nsp_ingest, nsp_cluster and nsp_ladder rows were taken on the current
+RTL under the port budgets of *Constraints*. The worst output of nsp_ingest
+is at 270.6 ps. The worst path of nsp_cluster runs from the
+inverted copy of the fold source through the source select and the merge to
+the cluster table, and its worst output is ``hit_ready_o`` from the skid
+buffer at 125.1 ps. The worst path of nsp_ladder runs from a level-2 buffer
+read to its error queue, and its worst output is ``in_ready_o`` at 209.6 ps. Every other row of
+this table was taken under the earlier constraints, before the fixes in
+*Timing fixes* above. The nsp_cand row includes the trigger fix, and
+the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
+add of two partial products of beam times stride (``u_request.quad_q``), 49
+bits wide on the full build. The nsp_rfi run reached its 40-minute limit
+during timing, after buffering had written its netlist. Its timing was then
+run on that netlist with the last command of the ``synth`` recipe,
+``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
 ``NSP_TOP=nsp_rfi`` and ``NSP_OUT=build/synth/full/nsp_rfi``.
 
-nsp_rfi fails on the full build at two places. The first is the path that
-passes narrowly on the reduced build. The collector's grain index
-(``u_collect.grain_q``) goes through an add that ABC mapped as a ripple chain,
-then through the prime-start compare, and the result selects the state that
-enters the lane (``u_collect.u_lane.carry_q``). Register the prime-start match
-in the collector. The second is the port ``scrub_req_i``, which reaches
-``scrub_answer_o`` through logic alone and misses the output budget by 75.6
-ps. Register the scrub answer.
-
-nsp_cluster meets timing on both builds by less than 2 ps, and nsp_ctrl on
-the full build by less than 5 ps, where ``frame_tick_i`` enables the frame
-counter of the fault unit (``u_fault.frame_q``). Wires and clock skew in layout will turn
-these paths and that of nsp_rfi on the reduced build into failures.
+nsp_rfi failed on the full build at the collector's prime-start compare and
+at ``scrub_answer_o``, which missed its output budget by 75.6 ps. Both are
+now registered. nsp_ctrl meets timing on the full build by less than 5 ps,
+where ``frame_tick_i`` enables the frame counter of the fault unit
+(``u_fault.frame_q``). Wires and clock skew in layout will turn that path
+into a failure.
 
 Not run
 -------
@@ -692,3 +811,13 @@ The following runs have no figure:
   under *Far engine* above.
 * The whole full build, and nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far of the
   full build.
+  full build. The full nsp_boxcar was not started, because the reduced run
+  did not finish in 60 minutes.
+* nsp_rfi and nsp_mem after the fixes in *Timing fixes*, on either build,
+  nsp_cluster and nsp_ingest on the reduced build after their last fixes,
+  and nsp_cand on the full build under the current constraints. These runs
+  were queued behind the shared synthesis slots, which stayed busy until the
+  results were due. A reduced nsp_rfi run was stopped after 10 minutes, during
+  cell mapping, because an earlier run of the unit had needed more than
+  40 minutes and would have held the slot past the due time.
+* The constraints on ``nsp_top``, because the whole block was not run.
