@@ -359,16 +359,15 @@ module nsp_fdmt_far_merge
   logic [OutLevelW-1:0] out_level;
   logic [3:0] pending_q;
   logic [BackW-1:0] floor_back;
-  logic [BackW-1:0] count_back;
   logic [2:0] offset;
   logic [RunIndexW-1:0] older_index;
   logic [RunIndexW-1:0] newer_index;
-  logic [RunIndexW-1:0] count_index;
   beat_t older_beat;
   beat_t newer_beat;
-  beat_t count_beat;
   samples_t older_samples;
   samples_t newer_samples;
+  logic [CountW-1:0] older_count;
+  logic [CountW-1:0] newer_count;
   logic [CountW-1:0] history_count;
   logic row_buffer;
   logic [BackW-1:0] load_oldest;
@@ -422,16 +421,13 @@ module nsp_fdmt_far_merge
 
   assign floor_back = BackW'(row_head.lag) >> item_shift;
   assign offset = 3'(row_head.lag) & 3'(item_samples - 1'b1);
-  assign count_back = ((BackW'(row_head.lag) << 1) + BackW'(item_samples)) >> (item_shift + 1'b1);
   assign older_index = RunIndexW'(load_oldest - floor_back - 1'b1);
   assign newer_index = RunIndexW'(load_oldest - floor_back);
-  assign count_index = RunIndexW'(load_oldest - count_back);
 
   // Pick the row's words out of its beats
   always_comb begin
     older_beat = sample_beats[older_index];
     newer_beat = sample_beats[newer_index];
-    count_beat = sample_beats[count_index];
     older_samples = '0;
     newer_samples = '0;
     for (int unsigned k = 0; k < GrainSamples; k++) begin
@@ -443,11 +439,26 @@ module nsp_fdmt_far_merge
         end
       end
     end
-    history_count = '0;
+    older_count = '0;
+    newer_count = '0;
     for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
       if (32'(row_head.position) == row) begin
-        history_count = count_beat[32'(count_base)+CountW*row+:CountW];
+        older_count = older_beat[32'(count_base)+CountW*row+:CountW];
+        newer_count = newer_beat[32'(count_base)+CountW*row+:CountW];
       end
+    end
+  end
+
+  // Take the larger count of the two items that the window reads. The older item counts only
+  // when the window reaches into it, and the newer one is compared at the merge when it is the
+  // current item, whose count arrives with its read.
+  always_comb begin
+    logic [CountW-1:0] reached;
+    reached = (offset != '0) ? older_count : '0;
+    if (floor_back == '0 || newer_count < reached) begin
+      history_count = reached;
+    end else begin
+      history_count = newer_count;
     end
   end
 
@@ -487,7 +498,7 @@ module nsp_fdmt_far_merge
     issue_q[1].newer_current <= floor_back == '0;
     issue_q[1].offset <= offset;
     issue_q[1].count <= history_count;
-    issue_q[1].count_current <= count_back == '0;
+    issue_q[1].count_current <= floor_back == '0;
     issue_q[1].shift <= row_head.shift;
     issue_q[1].source <= row_head.source;
     for (int unsigned stage = 2; stage <= RamLatency; stage++) begin
@@ -558,7 +569,8 @@ module nsp_fdmt_far_merge
       sum_q[t] <= t < 32'(arrived.samples) ?
           SumW'($signed(low_current[t])) + SumW'($signed(high_window[t])) : '0;
     end
-    count_q <= low_count + (arrived.count_current ? high_count : arrived.count);
+    count_q <= low_count
+        + ((arrived.count_current && high_count > arrived.count) ? high_count : arrived.count);
     sum_item_q <= arrived.item;
     sum_row_q <= arrived.row;
     sum_last_q <= arrived.last;
