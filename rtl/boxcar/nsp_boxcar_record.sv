@@ -92,6 +92,7 @@ module nsp_boxcar_record
   logic [ScrubRams-1:0] walk_req;
   logic [ScrubRams-1:0] walk_gnt;
   logic [$clog2(HalfDepth)-1:0] walk_addr;
+  scrub_answer_t scrub_answer;
 
   nsp_scrub_walk #(
       .NumRams(ScrubRams),
@@ -99,12 +100,23 @@ module nsp_boxcar_record
   ) u_walk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(scrub_req_i && event_room && init_done_o),
-      .answer_o(scrub_answer_o),
+      .req_i(scrub_req_i && !scrub_answer_o.gnt && event_room && init_done_o),
+      .answer_o(scrub_answer),
       .ram_req_o(walk_req),
       .ram_addr_o(walk_addr),
       .ram_gnt_i(walk_gnt)
   );
+
+  // Register the scrub answer at the unit's edge, because the walk's grant depends on the
+  // functional requests of the same cycle. The request is masked in the cycle of a registered
+  // grant, which nsp_ctrl still holds, so every request is granted once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_answer_o <= '0;
+    end else begin
+      scrub_answer_o <= scrub_answer;
+    end
+  end
 
   // Hold scrubs back in cycles with a functional access, so that one answer returns per cycle.
   // Level 0 is twice as deep, so the walk covers it as two RAMs.

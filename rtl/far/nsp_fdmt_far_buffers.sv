@@ -76,6 +76,7 @@ module nsp_fdmt_far_buffers
   assign init_done_o = &ram_init_done;
 
   // Walk every word of every stage buffer bank
+  scrub_answer_t scrub_answer;
   nsp_scrub_walk #(
       .NumRams(Buffers * Banks),
       .Depth  (BufferDepth),
@@ -83,12 +84,23 @@ module nsp_fdmt_far_buffers
   ) u_scrub_walk (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .req_i     (scrub_req_i && init_done_o && scrub_room),
-      .answer_o  (scrub_answer_o),
+      .req_i     (scrub_req_i && !scrub_answer_o.gnt && init_done_o && scrub_room),
+      .answer_o  (scrub_answer),
       .ram_req_o (scrub_req),
       .ram_addr_o(scrub_addr),
       .ram_gnt_i (scrub_gnt)
   );
+
+  // Register the scrub answer at the unit's edge, because the walk's grant depends on the
+  // functional requests of the same cycle. The request is masked in the cycle of a registered
+  // grant, which nsp_ctrl still holds, so every request is granted once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_answer_o <= '0;
+    end else begin
+      scrub_answer_o <= scrub_answer;
+    end
+  end
 
   // Stage buffer error events
 
