@@ -176,8 +176,9 @@ module nsp_ctrl_fault
     end
   end
 
-  // Count frames, so a record's error count restarts in a new frame. The next count is kept ready
-  // in its own register, because the late frame tick leaves no time for the increment.
+  // Count frames, so a record's error count restarts in a new frame. The next count is formed a
+  // cycle ahead from the current one, so the late frame tick only selects it. Frame ticks are a
+  // frame of grains apart, so the next count is always ready.
   logic [31:0] frame_q;
   logic [31:0] frame_next_q;
 
@@ -185,9 +186,11 @@ module nsp_ctrl_fault
     if (!rst_ni) begin
       frame_q <= '0;
       frame_next_q <= 32'd1;
-    end else if (frame_tick_i) begin
-      frame_q <= frame_next_q;
-      frame_next_q <= frame_next_q + 1'b1;
+    end else begin
+      if (frame_tick_i) begin
+        frame_q <= frame_next_q;
+      end
+      frame_next_q <= frame_q + 1'b1;
     end
   end
 
@@ -396,6 +399,7 @@ module nsp_ctrl_fault
   `NSP_ASSERT(CommandHeld, command_q.valid && !command_take && !command_i.valid |=> command_q.valid)
   `NSP_ASSERT_KNOWN(QuarantineKnown, quarantine_valid_o)
   `NSP_ASSERT_KNOWN(RejoinKnown, rejoin_valid_o)
-  `NSP_ASSERT(FrameNextAhead, frame_next_q == frame_q + 1'b1)
+  `NSP_ASSERT(FrameTicksApart, frame_tick_i |=> !frame_tick_i)
+  `NSP_ASSERT(FrameNextReady, frame_tick_i |-> frame_next_q == frame_q + 1'b1)
 
 endmodule

@@ -73,21 +73,22 @@ module nsp_ctrl_log_store
   } entry_t;
 
   typedef struct packed {
-    logic               valid;
-    logic               scan;
-    logic               force_close;
-    logic               repair;
-    logic [SlotW-1:0]   slot;
-    logic               stored;
-    logic [LogKeyW-1:0] key;
-    log_pair_t          pair;
-    logic [BeamW-1:0]   beam;
-    logic [GrainW-1:0]  grain;
-    logic [GrainW-1:0]  grain_before;
-    logic [GrainW-1:0]  last;
-    logic [GrainW-1:0]  limit;
-    logic               fresh_full;
-    logic [DetailW-1:0] detail;
+    logic                  valid;
+    logic                  scan;
+    logic                  force_close;
+    logic                  repair;
+    logic [SlotW-1:0]      slot;
+    logic                  stored;
+    logic [LogKeyW-1:0]    key;
+    log_pair_t             pair;
+    logic [BeamW-1:0]      beam;
+    logic [GrainW-1:0]     grain;
+    logic [EventSpanW-1:0] span;
+    logic [GrainW-1:0]     grain_before;
+    logic [GrainW-1:0]     last;
+    logic [GrainW-1:0]     limit;
+    logic                  fresh_full;
+    logic [DetailW-1:0]    detail;
   } op_t;
 
   typedef struct packed {
@@ -230,7 +231,8 @@ module nsp_ctrl_log_store
     end
   end
 
-  // Register the event with its span end and span limit
+  // Register the event. Its span end and span limit are formed in the next stage, because the
+  // event arrives late in the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_q <= '0;
@@ -246,9 +248,10 @@ module nsp_ctrl_log_store
           pair: event_pair,
           beam: event_i.beam,
           grain: event_i.grain,
-          grain_before: event_i.grain - 1'b1,
-          last: event_i.grain + GrainW'(event_span_i),
-          limit: event_i.grain + span_last_q,
+          span: event_span_i,
+          grain_before: '0,
+          last: '0,
+          limit: '0,
           fresh_full: 1'b0,
           detail: event_i.detail
       };
@@ -528,13 +531,14 @@ module nsp_ctrl_log_store
   logic [1:0][CodeW-1:0] ram_write_code;
   logic [1:0][CodeW-1:0] ram_read_code;
   logic [1:0][CodeW-1:0] raw_q;
-  logic [GrainW-1:0] fresh_past_limit;
-
-  assign fresh_past_limit = in_q.last - in_q.limit;
-
+  // Form the event's span end and span limit. A new entry is full at once when its span reaches
+  // the span limit.
   always_comb begin
     read_op = in_q;
-    read_op.fresh_full = in_q.stored && !fresh_past_limit[GrainW-1];
+    read_op.grain_before = in_q.grain - 1'b1;
+    read_op.last = in_q.grain + GrainW'(in_q.span);
+    read_op.limit = in_q.grain + span_last_q;
+    read_op.fresh_full = in_q.stored && (GrainW'(in_q.span) >= span_last_q);
     if (repair_pop || scrub_issue) begin
       read_op = '0;
       read_op.valid = 1'b1;
@@ -617,10 +621,11 @@ module nsp_ctrl_log_store
   // Pick the newest write of the key that the RAM read missed, and read the key's closed flag
   logic [3:0] forward;
   logic [3:0] forward_q;
-  entry_t read_entry_q;
+  entry_t earlier;
+  entry_t earlier_q;
+  logic earlier_gone_q;
   logic read_corrected_q;
   logic read_uncorrectable_q;
-  logic read_closed_q;
 
   always_comb begin
     forward = '0;
@@ -635,41 +640,43 @@ module nsp_ctrl_log_store
     end
   end
 
+  // Select the older writes here and leave only the latest update for the next stage, which
+  // holds the long decision path
+  always_comb begin
+    earlier = entry_t'({decoded[1], decoded[0]});
+    if (forward[1]) earlier = w_q.entry;
+    if (forward[2]) earlier = w2_q.entry;
+    if (forward[3]) earlier = w3_q.entry;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forward_q <= '0;
-      read_entry_q <= '0;
+      earlier_q <= '0;
+      earlier_gone_q <= 1'b0;
       read_corrected_q <= 1'b0;
       read_uncorrectable_q <= 1'b0;
-      read_closed_q <= 1'b0;
     end else begin
       forward_q <= (p2_q.valid && p2_q.stored) ? forward : '0;
-      read_entry_q <= entry_t'({decoded[1], decoded[0]});
+      earlier_q <= earlier;
+      earlier_gone_q <= (forward[3:1] == '0) && ((|uncorrectable) || closed_q[p2_q.key]);
       read_corrected_q <= p2_q.valid && p2_q.stored && (|corrected);
       read_uncorrectable_q <= p2_q.valid && p2_q.stored && (|uncorrectable);
-      read_closed_q <= closed_q[p2_q.key];
     end
   end
 
-  // Take the forwarded entry, else the read entry. A poisoned entry and an entry that the scan
-  // has pushed read as empty. A forwarded entry is newer than any push of the scan.
+  // Take the latest update, else the older write or the read entry. A poisoned entry and an entry
+  // that the scan has pushed are gone and count as empty. A forwarded entry is newer than any
+  // push of the scan.
   entry_t current;
+  logic   current_gone;
   logic   read_error;
   logic   read_lost;
-  logic   read_pushed;
 
-  assign read_error  = (forward_q == '0) && (read_corrected_q || read_uncorrectable_q);
-  assign read_lost   = (forward_q == '0) && read_uncorrectable_q;
-  assign read_pushed = (forward_q == '0) && read_closed_q;
-
-  always_comb begin
-    current = read_entry_q;
-    if (forward_q[0]) current = w_q.entry;
-    if (forward_q[1]) current = w2_q.entry;
-    if (forward_q[2]) current = w3_q.entry;
-    if (forward_q[3]) current = w4_q.entry;
-    if (read_lost || read_pushed) current = '0;
-  end
+  assign current = forward_q[0] ? w_q.entry : earlier_q;
+  assign current_gone = !forward_q[0] && earlier_gone_q;
+  assign read_error = (forward_q == '0) && (read_corrected_q || read_uncorrectable_q);
+  assign read_lost = (forward_q == '0) && read_uncorrectable_q;
 
   // Compare the event and the retired grain with the entry. Differences are taken modulo 2^32
   // and read as signed.
@@ -684,7 +691,7 @@ module nsp_ctrl_log_store
   logic current_full;
   logic current_dead;
 
-  assign is_open = current.count != '0;
+  assign is_open = !current_gone && (current.count != '0);
   assign ahead = p3_q.grain_before - current.last;
   assign end_ahead = p3_q.last - current.last;
   assign end_past_limit = p3_q.last - current.limit;
@@ -723,7 +730,7 @@ module nsp_ctrl_log_store
     result.slot = p3_q.slot;
     result.stored = p3_q.stored;
     result.key = p3_q.key;
-    result.entry = current;
+    result.entry = is_open ? current : '0;
     result.push_entry =
         closed(p3_owner, current.first, current.last, current.count, current.detail);
     result.error = p3_q.valid && read_error;

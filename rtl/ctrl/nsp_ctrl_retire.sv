@@ -25,11 +25,9 @@ module nsp_ctrl_retire
 
   logic retired_q;
   logic [EpochW-1:0] retired_epoch_q;
-  logic pending_q;
-  logic [GrainW-1:0] pending_start_q;
+  logic [GrainW-1:0] idle_grain_q;
   logic [GrainW-1:0] span_start;
   logic idle;
-  logic [GrainW-1:0] idle_grain;
   logic [GrainW-1:0] idle_ahead;
   logic [GrainW-1:0] retire_grain_q;
 
@@ -42,18 +40,14 @@ module nsp_ctrl_retire
     endcase
   endfunction
 
-  // Wait a cycle for the cluster's item grain, and register ingest's oldest item
+  // Wait a cycle for the cluster's item grain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retired_q <= 1'b0;
       retired_epoch_q <= '0;
-      pending_q <= 1'b0;
-      pending_start_q <= '0;
     end else begin
       retired_q <= retire_i.valid;
       retired_epoch_q <= retire_i.epoch;
-      pending_q <= pending_i.valid;
-      pending_start_q <= span_first(pending_grain_i, config_i[pending_i.epoch].span);
     end
   end
 
@@ -62,10 +56,19 @@ module nsp_ctrl_retire
   // Follow ingest while no item is in flight. The oldest item that ingest still holds carries no
   // grain before the first grain of its packet span. With none held, round g has started, so
   // every earlier round has been issued and the grain before g is the oldest that an item can
-  // still carry.
+  // still carry. Both inputs come late, so the candidate is registered first, which only delays
+  // the retired grain.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_grain_q <= '0;
+    end else begin
+      idle_grain_q <= pending_i.valid ?
+          span_first(pending_grain_i, config_i[pending_i.epoch].span) : grain_i - 1'b1;
+    end
+  end
+
   assign idle = (epoch_busy_i == '0) && !retire_i.valid && !retired_q;
-  assign idle_grain = pending_q ? pending_start_q : grain_i - 1'b1;
-  assign idle_ahead = idle_grain - retire_grain_q;
+  assign idle_ahead = idle_grain_q - retire_grain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,7 +76,7 @@ module nsp_ctrl_retire
     end else if (retired_q) begin
       retire_grain_q <= span_start;
     end else if (idle && !idle_ahead[GrainW-1] && (idle_ahead != '0)) begin
-      retire_grain_q <= idle_grain;
+      retire_grain_q <= idle_grain_q;
     end
   end
 
