@@ -63,6 +63,7 @@ module nsp_ctrl_log_store
   localparam int unsigned SlotW = $clog2(RepairSlots);
   localparam int unsigned BeamPairW = $clog2(LogBeamPairs);
   localparam int unsigned PlainPairW = $clog2(LogPlainPairs);
+  localparam int unsigned ClosedWords = (LogStoreDepth + 63) / 64;
 
   typedef struct packed {
     logic [GrainW-1:0]  first;
@@ -73,22 +74,21 @@ module nsp_ctrl_log_store
   } entry_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic                  scan;
-    logic                  force_close;
-    logic                  repair;
-    logic [SlotW-1:0]      slot;
-    logic                  stored;
-    logic [LogKeyW-1:0]    key;
-    log_pair_t             pair;
-    logic [BeamW-1:0]      beam;
-    logic [GrainW-1:0]     grain;
-    logic [EventSpanW-1:0] span;
-    logic [GrainW-1:0]     grain_before;
-    logic [GrainW-1:0]     last;
-    logic [GrainW-1:0]     limit;
-    logic                  fresh_full;
-    logic [DetailW-1:0]    detail;
+    logic               valid;
+    logic               scan;
+    logic               force_close;
+    logic               repair;
+    logic [SlotW-1:0]   slot;
+    logic               stored;
+    logic [LogKeyW-1:0] key;
+    log_pair_t          pair;
+    logic [BeamW-1:0]   beam;
+    logic [GrainW-1:0]  grain;
+    logic [GrainW-1:0]  grain_before;
+    logic [GrainW-1:0]  last;
+    logic [GrainW-1:0]  limit;
+    logic               fresh_full;
+    logic [DetailW-1:0] detail;
   } op_t;
 
   typedef struct packed {
@@ -110,6 +110,11 @@ module nsp_ctrl_log_store
     logic [LogKeyW-1:0] key;
     entry_t             entry;
   } written_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [LogKeyW-1:0] key;
+  } written_key_t;
 
   typedef struct packed {
     log_pair_t        pair;
@@ -232,7 +237,7 @@ module nsp_ctrl_log_store
   end
 
   // Register the event. Its span end and span limit are formed in the next stage, because the
-  // event arrives late in the cycle.
+  // event arrives late in the cycle, so the last grain holds the span until then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_q <= '0;
@@ -248,9 +253,8 @@ module nsp_ctrl_log_store
           pair: event_pair,
           beam: event_i.beam,
           grain: event_i.grain,
-          span: event_span_i,
           grain_before: '0,
-          last: '0,
+          last: GrainW'(event_span_i),
           limit: '0,
           fresh_full: 1'b0,
           detail: event_i.detail
@@ -266,8 +270,8 @@ module nsp_ctrl_log_store
   result_t w_q;
   written_t w2_q;
   written_t w3_q;
-  written_t w4_q;
-  logic [LogStoreDepth-1:0] closed_q;
+  written_key_t w4_q;
+  logic [64*ClosedWords-1:0] closed_q;
   logic scan_close;
 
   // Scan the copy on its own read port, one key in every cycle
@@ -369,8 +373,8 @@ module nsp_ctrl_log_store
   // entry RAM, whose write port the events use in every cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int k = 0; k < LogStoreDepth; k++) begin
-        closed_q[k] <= 1'b0;
+      for (int w = 0; w < ClosedWords; w++) begin
+        closed_q[64*w+:64] <= '0;
       end
     end else begin
       if (w_q.valid && w_q.stored) begin
@@ -536,9 +540,9 @@ module nsp_ctrl_log_store
   always_comb begin
     read_op = in_q;
     read_op.grain_before = in_q.grain - 1'b1;
-    read_op.last = in_q.grain + GrainW'(in_q.span);
+    read_op.last = in_q.grain + in_q.last;
     read_op.limit = in_q.grain + span_last_q;
-    read_op.fresh_full = in_q.stored && (GrainW'(in_q.span) >= span_last_q);
+    read_op.fresh_full = in_q.stored && (in_q.last >= span_last_q);
     if (repair_pop || scrub_issue) begin
       read_op = '0;
       read_op.valid = 1'b1;
@@ -775,7 +779,7 @@ module nsp_ctrl_log_store
       w_q  <= result;
       w2_q <= '{valid: w_q.valid && w_q.stored, key: w_q.key, entry: w_q.entry};
       w3_q <= w2_q;
-      w4_q <= w3_q;
+      w4_q <= '{valid: w3_q.valid, key: w3_q.key};
     end
   end
 
