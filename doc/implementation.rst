@@ -202,9 +202,9 @@ Units of the reduced build
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_TOP=nsp_ctrl``
-     - 30,254
-     - 5.9
-     - 0
+     - 36,851
+     - -435.6
+     - 35
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
      - Not finished
@@ -214,9 +214,10 @@ Units of the reduced build
 The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near, nsp_fdmt_far and
 nsp_boxcar rows were taken on the current RTL, the nsp_fdmt_near row as
 described under *Near engine* below. The nsp_mem and nsp_cand rows include
-their lookups of the configuration by epoch. nsp_ctrl met 600 MHz after its
-open-entry store moved to a key-indexed SRAM and its scrub word count took the
-grants a cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows were
+their lookups of the configuration by epoch. The nsp_ctrl row was taken after
+the error log's closing scan moved to a full copy of the store with closed
+flags, before the fixes of its three failing paths under *Timing fixes*. Those
+fixes have not been synthesized yet. The nsp_ingest, nsp_ladder and nsp_cluster rows were
 taken before the RAM wrappers took over the scrub walk and were not run
 again. The boxcar run is described under *Boxcar* below.
 The nsp_rfi figure before its fix comes from the netlist of an earlier
@@ -227,8 +228,10 @@ commands of the ``synth`` recipe.
 Timing fixes
 ~~~~~~~~~~~~
 
-Six paths in four units failed at 600 MHz and were fixed in the RTL. The
-clock and the port budgets are unchanged, and no timing exception was added.
+Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
+were the three failing paths and the closest path of nsp_ctrl after its error
+log rework. The clock and the port budgets are unchanged, and no timing
+exception was added.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -284,6 +287,31 @@ clock and the port budgets are unchanged, and no timing exception was added.
      - The trigger unit registers the hold-off and dump settings of the
        event's epoch as it takes the event, so its adds and the subtract start
        at flops.
+   * - nsp_ctrl
+     - ``grain_i`` through the decrement and the compare of the idle retired
+       grain to ``u_retire.retire_grain_q``
+     - -435.6
+     - The candidate for the idle retired grain, from ingest's oldest held
+       item or its grain counter, is registered before the compare. The
+       retired grain only moves a cycle later.
+   * - nsp_ctrl
+     - ``frame_tick_i`` into the increment of the fault unit's frame count
+       (``u_fault.frame_next_q``)
+     - -44.6
+     - The next frame count is formed every cycle from the current one, and
+       the tick only selects it.
+   * - nsp_ctrl
+     - ``error_i`` through the held-event select and the span widening to the
+       span end and span limit adds of the log store (``u_log.u_store.in_q``)
+     - -25.6
+     - The store registers the event with its span and forms the span end and
+       span limit in the next stage.
+   * - nsp_ctrl
+     - The log store's forward select through the entry compare and the push
+       decision to ``u_log.u_store.w_q``
+     - 2.6
+     - The older writes and the read entry are selected a stage early, so the
+       decision stage selects only between that and the latest update.
 
 Near engine
 ~~~~~~~~~~~
@@ -522,10 +550,12 @@ in the collector. The second is the port ``scrub_req_i``, which reaches
 ``scrub_answer_o`` through logic alone and misses the output budget by 75.6
 ps. Register the scrub answer.
 
-nsp_cluster meets timing on both builds by less than 2 ps, and nsp_ctrl on
-the full build by less than 5 ps, where ``frame_tick_i`` enables the frame
-counter of the fault unit (``u_fault.frame_q``). Wires and clock skew in layout will turn
-these paths and that of nsp_rfi on the reduced build into failures.
+nsp_cluster meets timing on both builds by less than 2 ps. Wires and clock
+skew in layout will turn these paths and that of nsp_rfi on the reduced build
+into failures. The nsp_ctrl row of the full build was taken before the error
+log rework and the timing fixes of nsp_ctrl, when ``frame_tick_i`` enabling the
+fault unit's frame counter left 4.0 ps. The current nsp_ctrl has not been
+synthesized on the full build.
 
 Not run
 -------
