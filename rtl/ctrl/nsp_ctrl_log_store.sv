@@ -63,6 +63,7 @@ module nsp_ctrl_log_store
   localparam int unsigned SlotW = $clog2(RepairSlots);
   localparam int unsigned BeamPairW = $clog2(LogBeamPairs);
   localparam int unsigned PlainPairW = $clog2(LogPlainPairs);
+  localparam int unsigned ClosedWords = (LogStoreDepth + 63) / 64;
 
   typedef struct packed {
     logic [GrainW-1:0]  first;
@@ -109,6 +110,11 @@ module nsp_ctrl_log_store
     logic [LogKeyW-1:0] key;
     entry_t             entry;
   } written_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [LogKeyW-1:0] key;
+  } written_key_t;
 
   typedef struct packed {
     log_pair_t        pair;
@@ -230,7 +236,8 @@ module nsp_ctrl_log_store
     end
   end
 
-  // Register the event with its span end and span limit
+  // Register the event. Its span end and span limit are formed in the next stage, because the
+  // event arrives late in the cycle, so the last grain holds the span until then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_q <= '0;
@@ -246,9 +253,9 @@ module nsp_ctrl_log_store
           pair: event_pair,
           beam: event_i.beam,
           grain: event_i.grain,
-          grain_before: event_i.grain - 1'b1,
-          last: event_i.grain + GrainW'(event_span_i),
-          limit: event_i.grain + span_last_q,
+          grain_before: '0,
+          last: GrainW'(event_span_i),
+          limit: '0,
           fresh_full: 1'b0,
           detail: event_i.detail
       };
@@ -263,8 +270,8 @@ module nsp_ctrl_log_store
   result_t w_q;
   written_t w2_q;
   written_t w3_q;
-  written_t w4_q;
-  logic [LogStoreDepth-1:0] closed_q;
+  written_key_t w4_q;
+  logic [64*ClosedWords-1:0] closed_q;
   logic scan_close;
 
   // Scan the copy on its own read port, one key in every cycle
@@ -366,8 +373,8 @@ module nsp_ctrl_log_store
   // entry RAM, whose write port the events use in every cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int k = 0; k < LogStoreDepth; k++) begin
-        closed_q[k] <= 1'b0;
+      for (int w = 0; w < ClosedWords; w++) begin
+        closed_q[64*w+:64] <= '0;
       end
     end else begin
       if (w_q.valid && w_q.stored) begin
@@ -528,13 +535,14 @@ module nsp_ctrl_log_store
   logic [1:0][CodeW-1:0] ram_write_code;
   logic [1:0][CodeW-1:0] ram_read_code;
   logic [1:0][CodeW-1:0] raw_q;
-  logic [GrainW-1:0] fresh_past_limit;
-
-  assign fresh_past_limit = in_q.last - in_q.limit;
-
+  // Form the event's span end and span limit. A new entry is full at once when its span reaches
+  // the span limit.
   always_comb begin
     read_op = in_q;
-    read_op.fresh_full = in_q.stored && !fresh_past_limit[GrainW-1];
+    read_op.grain_before = in_q.grain - 1'b1;
+    read_op.last = in_q.grain + in_q.last;
+    read_op.limit = in_q.grain + span_last_q;
+    read_op.fresh_full = in_q.stored && (in_q.last >= span_last_q);
     if (repair_pop || scrub_issue) begin
       read_op = '0;
       read_op.valid = 1'b1;
@@ -617,10 +625,11 @@ module nsp_ctrl_log_store
   // Pick the newest write of the key that the RAM read missed, and read the key's closed flag
   logic [3:0] forward;
   logic [3:0] forward_q;
-  entry_t read_entry_q;
+  entry_t earlier;
+  entry_t earlier_q;
+  logic earlier_gone_q;
   logic read_corrected_q;
   logic read_uncorrectable_q;
-  logic read_closed_q;
 
   always_comb begin
     forward = '0;
@@ -635,41 +644,43 @@ module nsp_ctrl_log_store
     end
   end
 
+  // Select the older writes here and leave only the latest update for the next stage, which
+  // holds the long decision path
+  always_comb begin
+    earlier = entry_t'({decoded[1], decoded[0]});
+    if (forward[1]) earlier = w_q.entry;
+    if (forward[2]) earlier = w2_q.entry;
+    if (forward[3]) earlier = w3_q.entry;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forward_q <= '0;
-      read_entry_q <= '0;
+      earlier_q <= '0;
+      earlier_gone_q <= 1'b0;
       read_corrected_q <= 1'b0;
       read_uncorrectable_q <= 1'b0;
-      read_closed_q <= 1'b0;
     end else begin
       forward_q <= (p2_q.valid && p2_q.stored) ? forward : '0;
-      read_entry_q <= entry_t'({decoded[1], decoded[0]});
+      earlier_q <= earlier;
+      earlier_gone_q <= (forward[3:1] == '0) && ((|uncorrectable) || closed_q[p2_q.key]);
       read_corrected_q <= p2_q.valid && p2_q.stored && (|corrected);
       read_uncorrectable_q <= p2_q.valid && p2_q.stored && (|uncorrectable);
-      read_closed_q <= closed_q[p2_q.key];
     end
   end
 
-  // Take the forwarded entry, else the read entry. A poisoned entry and an entry that the scan
-  // has pushed read as empty. A forwarded entry is newer than any push of the scan.
+  // Take the latest update, else the older write or the read entry. A poisoned entry and an entry
+  // that the scan has pushed are gone and count as empty. A forwarded entry is newer than any
+  // push of the scan.
   entry_t current;
+  logic   current_gone;
   logic   read_error;
   logic   read_lost;
-  logic   read_pushed;
 
-  assign read_error  = (forward_q == '0) && (read_corrected_q || read_uncorrectable_q);
-  assign read_lost   = (forward_q == '0) && read_uncorrectable_q;
-  assign read_pushed = (forward_q == '0) && read_closed_q;
-
-  always_comb begin
-    current = read_entry_q;
-    if (forward_q[0]) current = w_q.entry;
-    if (forward_q[1]) current = w2_q.entry;
-    if (forward_q[2]) current = w3_q.entry;
-    if (forward_q[3]) current = w4_q.entry;
-    if (read_lost || read_pushed) current = '0;
-  end
+  assign current = forward_q[0] ? w_q.entry : earlier_q;
+  assign current_gone = !forward_q[0] && earlier_gone_q;
+  assign read_error = (forward_q == '0) && (read_corrected_q || read_uncorrectable_q);
+  assign read_lost = (forward_q == '0) && read_uncorrectable_q;
 
   // Compare the event and the retired grain with the entry. Differences are taken modulo 2^32
   // and read as signed.
@@ -684,7 +695,7 @@ module nsp_ctrl_log_store
   logic current_full;
   logic current_dead;
 
-  assign is_open = current.count != '0;
+  assign is_open = !current_gone && (current.count != '0);
   assign ahead = p3_q.grain_before - current.last;
   assign end_ahead = p3_q.last - current.last;
   assign end_past_limit = p3_q.last - current.limit;
@@ -723,7 +734,7 @@ module nsp_ctrl_log_store
     result.slot = p3_q.slot;
     result.stored = p3_q.stored;
     result.key = p3_q.key;
-    result.entry = current;
+    result.entry = is_open ? current : '0;
     result.push_entry =
         closed(p3_owner, current.first, current.last, current.count, current.detail);
     result.error = p3_q.valid && read_error;
@@ -768,7 +779,7 @@ module nsp_ctrl_log_store
       w_q  <= result;
       w2_q <= '{valid: w_q.valid && w_q.stored, key: w_q.key, entry: w_q.entry};
       w3_q <= w2_q;
-      w4_q <= w3_q;
+      w4_q <= '{valid: w3_q.valid, key: w3_q.key};
     end
   end
 
