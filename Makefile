@@ -175,3 +175,42 @@ synth-block:
 
 clean:
 	rm -rf build
+
+# Layout of single units in the OpenROAD flow, outside CI. PNR_UNITS lists unit:build pairs, laid
+# out one after another in build/pnr/<build>/<unit>, and PNR_LIMIT bounds each run.
+PNR_UNITS ?= nsp_cand:reduced nsp_ladder:reduced
+PNR_CORES ?= 2
+PNR_LIMIT ?= 150m
+PNR_RUNS := $(foreach pair,$(PNR_UNITS),build/pnr/$(word 2,$(subst :, ,$(pair)))/$(word 1,$(subst :, ,$(pair))))
+
+# Run the flow in a run folder for the unit and build given as $(2) and $(3)
+pnr_flow = mkdir -p $(1) && cd $(1) && timeout $(PNR_LIMIT) env -u MAKEFLAGS -u MAKELEVEL \
+  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk PNR_REPO=$(CURDIR) \
+  PNR_UNIT=$(2) PNR_BUILD=$(3) NUM_CORES=$(PNR_CORES) WORK_HOME=.
+
+.PHONY: pnr pnr-units pnr-report pnr-check
+
+pnr:
+	@$(MAKE) --no-print-directory JOBS=1 pnr-units
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-units: $(foreach run,$(PNR_RUNS),$(run)/signoff.done)
+
+# Lay out one unit, then time it at both corners and count its unrouted nets
+build/pnr/%/signoff.done: $(wildcard rtl/*/*.sv) syn/pnr/config.mk syn/pnr/constraints.sdc
+	@echo "pnr: $(notdir $*) of the $(patsubst %/,%,$(dir $*)) build, log in build/pnr/$*/flow.log"
+	@$(call pnr_flow,build/pnr/$*,$(notdir $*),$(patsubst %/,%,$(dir $*))) finish > flow.log 2>&1
+	@echo "pnr: signoff timing of $(notdir $*)"
+	@$(call pnr_flow,build/pnr/$*,$(notdir $*),$(patsubst %/,%,$(dir $*))) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl RUN_LOG_NAME_STEM=6_signoff > signoff.log 2>&1
+	@touch $@
+
+pnr-report:
+	@python3 syn/pnr/report.py $(PNR_RUNS)
+
+# Gate-level checks of the routed nsp_cand of the reduced build
+PNR_CHECK_RUN := build/pnr/reduced/nsp_cand
+PNR_CHECK_NETLIST ?= $(PNR_CHECK_RUN)/results/asap7/nsp_cand_reduced/base/6_final.v
+
+pnr-check: venv $(PNR_CHECK_RUN)/signoff.done
+	NSP_GATE_NETLIST=$(CURDIR)/$(PNR_CHECK_NETLIST) $(PYTHON) -m pytest -q -s dv/gate
