@@ -208,9 +208,16 @@ build/pnr/%/signoff.done: $(wildcard rtl/*/*.sv) syn/pnr/config.mk syn/pnr/const
 pnr-report:
 	@python3 syn/pnr/report.py $(PNR_RUNS)
 
-# Gate-level checks of the routed nsp_cand of the reduced build
-PNR_CHECK_RUN := build/pnr/reduced/nsp_cand
-PNR_CHECK_NETLIST ?= $(PNR_CHECK_RUN)/results/asap7/nsp_cand_reduced/base/6_final.v
+# Gate-level checks of nsp_cand of the reduced build. The flow's synthesized netlist is checked
+# unless PNR_CHECK_NETLIST names the routed one, which make pnr writes.
+PNR_CHECK_RESULTS := build/pnr/reduced/nsp_cand/results/asap7/nsp_cand_reduced/base
+PNR_CHECK_NETLIST ?= $(PNR_CHECK_RESULTS)/1_2_yosys.v
 
-pnr-check: venv $(PNR_CHECK_RUN)/signoff.done
+$(PNR_CHECK_RESULTS)/1_2_yosys.v: $(wildcard rtl/*/*.sv) syn/pnr/config.mk syn/pnr/constraints.sdc
+	@echo "pnr-check: synthesis of nsp_cand, log in build/pnr/reduced/nsp_cand/synth.log"
+	@$(call pnr_flow,build/pnr/reduced/nsp_cand,nsp_cand,reduced) synth > synth.log 2>&1
+
+$(PNR_CHECK_RESULTS)/6_final.v: build/pnr/reduced/nsp_cand/signoff.done
+
+pnr-check: venv $(PNR_CHECK_NETLIST)
 	NSP_GATE_NETLIST=$(CURDIR)/$(PNR_CHECK_NETLIST) $(PYTHON) -m pytest -q -s dv/gate

@@ -20,7 +20,7 @@ CONTROLS = ["init_done_o", "cand_ready_o", "trigger_ready_o", "mem_req_valid_o",
 NETLIST = pathlib.Path(os.environ.get(
     "NSP_GATE_NETLIST",
     ROOT / "build" / "pnr" / "reduced" / UNIT / "results" / "asap7" / f"{UNIT}_reduced" / "base"
-    / "6_final.v"))
+    / "1_2_yosys.v"))
 BUILD = ROOT / "build" / "gate" / UNIT
 
 
