@@ -178,7 +178,7 @@ clean:
 
 # Layout of single units in the OpenROAD flow, outside CI. PNR_UNITS lists unit:build pairs, laid
 # out one after another in build/pnr/<build>/<unit>, and PNR_LIMIT bounds each run.
-PNR_UNITS ?= nsp_cand:reduced nsp_ladder:reduced
+PNR_UNITS ?= nsp_cand:reduced nsp_ladder:reduced nsp_ingest:reduced
 PNR_CORES ?= 2
 PNR_LIMIT ?= 150m
 PNR_RUNS := $(foreach pair,$(PNR_UNITS),build/pnr/$(word 2,$(subst :, ,$(pair)))/$(word 1,$(subst :, ,$(pair))))

@@ -541,3 +541,172 @@ The following runs have no figure:
 * The whole full build, and nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far of the
   full build. The full nsp_boxcar was not started, because the reduced run
   did not finish in 60 minutes.
+
+Layout
+------
+
+You lay out units with ``make pnr``. It runs the OpenROAD flow scripts as
+they are shipped, on the ASAP7 platform, one unit after another, each from
+the same flow configuration (``syn/pnr/config.mk``) and the same constraints
+(``syn/pnr/constraints.sdc``). The flow reads the RTL with the slang front
+end, skips the generic ABC pass and the platform's adder map, as
+``make synth`` does, and places the fakeram macros behind the RAM wrappers
+with a 2 um halo. It reads the LEF and Liberty views of the macros from the
+platform, and the project's behavioral models of the macros are only used in
+simulation. The flow optimizes at the slow corner (WC), and the final timing
+covers the slow and the fast corner (BC). Every unit is synthesized alone with
+the parameters of its package, as with ``make synth SYNTH_TOP=<unit>``.
+
+A unit past about 30,000 cells is laid out at its reduced size, because a run
+of that size takes hours on two threads. The reduced build is also the size
+that the unit tests run at, so the routed netlist can be simulated with them.
+
+Constraints
+~~~~~~~~~~~
+
+The clock is 1,667 ps (600 MHz) on ``clk_i``. The maximum port delays reuse
+the rule of *Constraints* above, which leaves 30% of the cycle to the
+registered neighbour of every port. The minimum delays are added for the hold
+checks.
+
+.. list-table:: Port delays in layout
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Delay
+     - Value
+     - Reason
+   * - Maximum input and output delay
+     - 500.1 ps
+     - 30% of the period, as in ``make synth``
+   * - Minimum input delay
+     - 333.4 ps
+     - 20% of the period. The neighbour's flops hang on the same clock
+       tree, so its earliest launch follows the tree's insertion delay.
+   * - Minimum output delay
+     - -50.0 ps
+     - An output must hold for 3% of the period after the edge to cover the
+       neighbour's hold time and the clock skew between the two.
+
+The first layout of nsp_cand had a minimum input delay of 0 ps. After clock
+tree synthesis 6,486 endpoints failed hold by up to 303.5 ps, because the
+inputs were launched at the ideal clock edge while the unit's flops see the
+clock only after its tree's insertion delay. That run was stopped during
+hold repair. The constraints cannot follow the
+neighbour's tree from corner to corner, so hold at the ports between units is
+only an estimate until the block is laid out as one.
+
+Input drive, output load and the false path from ``rst_ni`` are the same as
+in ``make synth``. Inside the block a unit's reset comes from the reset
+synchronizer of ``nsp_top`` and reaches only asynchronous reset pins, so a
+unit run does not time its release.
+
+Running the flow
+~~~~~~~~~~~~~~~~
+
+``make pnr`` needs ``FLOW_HOME`` to point at the flow scripts. Each run has
+its own folder, ``build/pnr/<build>/<unit>``, which holds the flow's
+``results``, ``reports`` and ``logs`` folders, ``flow.log`` and
+``signoff.log``. Make lays out a unit again only when the RTL, the flow
+configuration or the constraints have changed.
+
+After the flow has finished, ``syn/pnr/signoff.tcl`` loads the routed design
+with its extracted parasitics. It writes the worst setup and hold slack of
+each corner and the number of signal nets without a wire to
+``6_signoff.rpt``. ``syn/pnr/report.py`` then prints one row per unit from that
+report and from the flow's metrics. The report fails when a report or a
+figure is missing, when a line cannot be parsed, and when a unit has negative
+slack, a DRC violation left by the detailed router or an unrouted net. You
+can print the table again with ``make pnr-report``.
+
+.. list-table:: Make variables of ``make pnr``
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``PNR_UNITS``
+     - ``nsp_cand:reduced nsp_ladder:reduced nsp_ingest:reduced``
+     - Units to lay out, each as module and build
+   * - ``PNR_CORES``
+     - ``2``
+     - Threads of each flow step
+   * - ``PNR_LIMIT``
+     - ``150m``
+     - Wall-clock limit of each flow run
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make pnr-check`` simulates a gate-level netlist of nsp_cand (reduced
+build) in Icarus Verilog. By default it takes the netlist that the flow's
+synthesis writes (``1_2_yosys.v``) and runs only that step of the flow when
+the netlist is missing. With
+``PNR_CHECK_NETLIST=build/pnr/reduced/nsp_cand/results/asap7/nsp_cand_reduced/base/6_final.v``
+it takes the routed netlist of ``make pnr`` instead. The simulation reads the
+platform's RVT cell models and its empty physical cells in place from
+``FLOW_HOME``, and the project's behavioral models of the macros. Two checks
+run.
+
+* Every case of the nsp_cand unit test runs on the netlist, with the same
+  testbench and reference model as on the RTL.
+* The netlist starts from unknown values with every input held at 0. The
+  check first requires that some control output is unknown, so that the start
+  state is known to be X. It then asserts ``rst_ni`` for four cycles, releases
+  it and requires every control output to be known in each of the 32 cycles
+  that follow. The control outputs are the valid and ready signals,
+  ``init_done_o``, ``ring_write_index_o``, ``ring_fault_o`` and
+  ``cand_overflow_o``. Data outputs may stay unknown until their valid
+  signal is set.
+
+These checks run outside CI, because they need the flow and take several
+minutes.
+
+Layout results
+~~~~~~~~~~~~~~
+
+No unit has been routed yet. The first ``make pnr`` run of nsp_cand (reduced
+build) was stopped during clock tree synthesis, as described under
+*Constraints* above, after the steps below had finished. Its figures come
+from the flow's own reports in ``build/pnr/reduced/nsp_cand``.
+
+.. list-table:: nsp_cand before routing (``make pnr``, reduced build)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Figure
+     - Value
+   * - Synthesis
+     - Cells
+     - 48,643
+   * - Synthesis
+     - Cell area
+     - 6,981 um2
+   * - Floorplan
+     - Core utilization
+     - 40%
+   * - Detailed placement
+     - Worst setup slack, slow corner, estimated wires
+     - 206.9 ps
+
+.. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Result
+   * - Control outputs unknown before reset
+     - 10 of 10
+   * - Control outputs known in the 32 cycles after reset
+     - 10 of 10, passed
+   * - nsp_cand unit cases on the netlist
+     - 8 of 8 passed
+
+Not laid out
+~~~~~~~~~~~~
+
+nsp_ladder and nsp_ingest have not been laid out yet. The two shared
+synthesis slots and the run time of nsp_cand left no time for them. They
+follow nsp_cand in ``PNR_UNITS``.
