@@ -561,7 +561,7 @@ A unit past about 30,000 cells is laid out at its reduced size, because a run
 of that size takes hours on two threads. The reduced build is also the size
 that the unit tests run at, so the routed netlist can be simulated with them.
 
-Constraints
+Port delays
 ~~~~~~~~~~~
 
 The clock is 1,667 ps (600 MHz) on ``clk_i``. The maximum port delays reuse
@@ -586,15 +586,15 @@ checks.
    * - Minimum output delay
      - -50.0 ps
      - An output must hold for 3% of the period after the edge to cover the
-       neighbour's hold time and the clock skew between the two.
+       neighbour's hold time.
 
 The first layout of nsp_cand had a minimum input delay of 0 ps. After clock
 tree synthesis 6,486 endpoints failed hold by up to 303.5 ps, because the
 inputs were launched at the ideal clock edge while the unit's flops see the
-clock only after its tree's insertion delay. That run was stopped during
-hold repair. The constraints cannot follow the
-neighbour's tree from corner to corner, so hold at the ports between units is
-only an estimate until the block is laid out as one.
+clock only after its tree's insertion delay. That run was stopped during hold
+repair. The constraints cannot follow the neighbour's tree from corner to
+corner, so hold at the ports between units is only an estimate until the
+block is laid out as one.
 
 Input drive, output load and the false path from ``rst_ni`` are the same as
 in ``make synth``. Inside the block a unit's reset comes from the reset
@@ -667,8 +667,8 @@ Layout results
 ~~~~~~~~~~~~~~
 
 No unit has been routed yet. The first ``make pnr`` run of nsp_cand (reduced
-build) was stopped during clock tree synthesis, as described under
-*Constraints* above, after the steps below had finished. Its figures come
+build) was stopped during clock tree synthesis, as described under *Port
+delays* above, after the steps below had finished. Its figures come
 from the flow's own reports in ``build/pnr/reduced/nsp_cand``.
 
 .. list-table:: nsp_cand before routing (``make pnr``, reduced build)
@@ -688,7 +688,7 @@ from the flow's own reports in ``build/pnr/reduced/nsp_cand``.
      - Core utilization
      - 40%
    * - Detailed placement
-     - Worst setup slack, slow corner, estimated wires
+     - Worst setup slack of both corners, estimated wires
      - 206.9 ps
 
 .. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist)
@@ -707,6 +707,5 @@ from the flow's own reports in ``build/pnr/reduced/nsp_cand``.
 Not laid out
 ~~~~~~~~~~~~
 
-nsp_ladder and nsp_ingest have not been laid out yet. The two shared
-synthesis slots and the run time of nsp_cand left no time for them. They
-follow nsp_cand in ``PNR_UNITS``.
+nsp_ladder and nsp_ingest have not been laid out yet, because no run time
+was left after nsp_cand. They follow nsp_cand in ``PNR_UNITS``.
