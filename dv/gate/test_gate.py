@@ -46,7 +46,7 @@ def netlist_inputs():
 
 
 def build():
-    """Compile the netlist with the cell and macro models in Icarus once."""
+    """Compile the netlist with the cell and macro models in Icarus."""
     assert NETLIST.is_file(), f"netlist {NETLIST} missing, run make pnr-check"
     sources = [NETLIST] + cell_models() + sorted((ROOT / "rtl" / "common" / "fakeram").glob("*.sv"))
     runner = get_runner("icarus")
@@ -54,6 +54,13 @@ def build():
     runner.build(sources=sources, hdl_toplevel=UNIT, build_dir=BUILD, timescale=("1ps", "1ps"),
                  build_args=["-g2012"], always=True)
     return runner
+
+
+def run_cases(runner, results, **options):
+    """Run cocotb cases on the compiled netlist, never reading the results of an earlier run."""
+    results.unlink(missing_ok=True)
+    runner.test(hdl_toplevel=UNIT, hdl_toplevel_lang="verilog", build_dir=BUILD,
+                results_xml=results, **options)
 
 
 def check_results(results, expected):
@@ -75,20 +82,18 @@ def test_reset_from_unknown():
     runner = build()
     inputs = netlist_inputs()
     print(f"gate: reset check with {len(inputs)} inputs held at 0", flush=True)
-    runner.test(hdl_toplevel=UNIT, hdl_toplevel_lang="verilog", test_module="gate_reset",
-                test_dir=HERE, build_dir=BUILD, results_xml=BUILD / "reset.xml",
-                extra_env={"NSP_GATE_INPUTS": ",".join(inputs),
-                           "NSP_GATE_CONTROLS": ",".join(CONTROLS),
-                           "PYTHONPATH": python_path(HERE, ROOT / "dv", ROOT / "dv" / "tb")})
+    run_cases(runner, BUILD / "reset.xml", test_module="gate_reset", test_dir=HERE,
+              extra_env={"NSP_GATE_INPUTS": ",".join(inputs),
+                         "NSP_GATE_CONTROLS": ",".join(CONTROLS),
+                         "PYTHONPATH": python_path(HERE, ROOT / "dv", ROOT / "dv" / "tb")})
     check_results(BUILD / "reset.xml", ["reset_from_unknown"])
 
 
 def test_unit_cases():
     runner = build()
     print(f"gate: unit cases {' '.join(UNIT_CASES)}", flush=True)
-    runner.test(hdl_toplevel=UNIT, hdl_toplevel_lang="verilog", test_module="cand_tests",
-                testcase=UNIT_CASES, test_dir=UNIT_TESTS, build_dir=BUILD, seed=1,
-                results_xml=BUILD / "unit.xml",
-                extra_env={"PYTHONPATH": python_path(UNIT_TESTS, ROOT / "dv", ROOT / "dv" / "tb",
-                                                     ROOT / "dv" / "model")})
+    run_cases(runner, BUILD / "unit.xml", test_module="cand_tests", testcase=UNIT_CASES,
+              test_dir=UNIT_TESTS, seed=1,
+              extra_env={"PYTHONPATH": python_path(UNIT_TESTS, ROOT / "dv", ROOT / "dv" / "tb",
+                                                   ROOT / "dv" / "model")})
     check_results(BUILD / "unit.xml", UNIT_CASES)
