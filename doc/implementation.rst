@@ -666,10 +666,15 @@ minutes.
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has been routed yet. The first ``make pnr`` run of nsp_cand (reduced
-build) was stopped during clock tree synthesis, as described under *Port
-delays* above, after the steps below had finished. Its figures come
-from the flow's own reports in ``build/pnr/reduced/nsp_cand``.
+No unit has been routed yet. Two ``make pnr`` runs of nsp_cand (reduced
+build) were made. The first was stopped during clock tree synthesis, as
+described under *Port delays* above. The second took the new minimum input
+delay and continued from the first run's placement, because synthesis and
+placement do not read the minimum delays. It finished clock tree synthesis
+and was stopped after 20 minutes of pin access analysis at the start of
+global routing, because no run time was left for routing. All
+figures come from the flow's reports in ``build/pnr/reduced/nsp_cand``. Slack
+is the worst over both corners, with wires estimated from placement.
 
 .. list-table:: nsp_cand before routing (``make pnr``, reduced build)
    :header-rows: 1
@@ -684,12 +689,30 @@ from the flow's own reports in ``build/pnr/reduced/nsp_cand``.
    * - Synthesis
      - Cell area
      - 6,981 um2
-   * - Floorplan
-     - Core utilization
-     - 40%
    * - Detailed placement
-     - Worst setup slack of both corners, estimated wires
+     - Worst setup slack
      - 206.9 ps
+   * - Clock tree synthesis
+     - Hold endpoints repaired
+     - 138
+   * - Clock tree synthesis
+     - Cells, with clock and hold buffers
+     - 50,505
+   * - Clock tree synthesis
+     - Cell area
+     - 7,269 um2
+   * - Clock tree synthesis
+     - Utilization
+     - 41.8%
+   * - Clock tree synthesis
+     - Worst setup slack
+     - 268.0 ps
+   * - Clock tree synthesis
+     - Worst hold slack
+     - 0.5 ps
+   * - Clock tree synthesis
+     - Clock skew (setup, hold)
+     - 43.3 ps, 52.9 ps
 
 .. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist)
    :header-rows: 1
