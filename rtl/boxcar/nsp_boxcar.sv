@@ -718,4 +718,77 @@ module nsp_boxcar
   `NSP_ASSERT_KNOWN(MemRequestValidKnown, mem_req_valid_o)
   `NSP_ASSERT_KNOWN(ErrorValidKnown, error_valid_o)
 
+
+`ifndef SYNTHESIS
+  // Track the level of the hits on the output for the cover points
+  logic hit_take;
+  logic [LevelW-1:0] cover_level_q;
+
+  assign hit_take = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_level_q <= '0;
+    end else if (hit_take && out_data_o.is_header) begin
+      cover_level_q <= out_data_o.header.level;
+    end
+  end
+
+  // Hit every width at every level
+  `NSP_COVER(CoverLevel0Width1, hit_take && !out_data_o.is_header && cover_level_q == 2'd0
+             && out_data_o.width == WidthIndexW'(0))
+  `NSP_COVER(CoverLevel0Width2, hit_take && !out_data_o.is_header && cover_level_q == 2'd0
+             && out_data_o.width == WidthIndexW'(1))
+  `NSP_COVER(CoverLevel0Width4, hit_take && !out_data_o.is_header && cover_level_q == 2'd0
+             && out_data_o.width == WidthIndexW'(2))
+  `NSP_COVER(CoverLevel0Width8, hit_take && !out_data_o.is_header && cover_level_q == 2'd0
+             && out_data_o.width == WidthIndexW'(3))
+  `NSP_COVER(CoverLevel0Width16, hit_take && !out_data_o.is_header && cover_level_q == 2'd0
+             && out_data_o.width == WidthIndexW'(4))
+  `NSP_COVER(CoverLevel0Width32, hit_take && !out_data_o.is_header && cover_level_q == 2'd0
+             && out_data_o.width == WidthIndexW'(5))
+  `NSP_COVER(CoverLevel0Width64, hit_take && !out_data_o.is_header && cover_level_q == 2'd0
+             && out_data_o.width == WidthIndexW'(6))
+  `NSP_COVER(CoverLevel0Width128, hit_take && !out_data_o.is_header && cover_level_q == 2'd0
+             && out_data_o.width == WidthIndexW'(7))
+  `NSP_COVER(CoverLevel0Width256, hit_take && !out_data_o.is_header && cover_level_q == 2'd0
+             && out_data_o.width == WidthIndexW'(8))
+  `NSP_COVER(CoverLevel1Width1, hit_take && !out_data_o.is_header && cover_level_q == 2'd1
+             && out_data_o.width == WidthIndexW'(0))
+  `NSP_COVER(CoverLevel1Width2, hit_take && !out_data_o.is_header && cover_level_q == 2'd1
+             && out_data_o.width == WidthIndexW'(1))
+  `NSP_COVER(CoverLevel1Width4, hit_take && !out_data_o.is_header && cover_level_q == 2'd1
+             && out_data_o.width == WidthIndexW'(2))
+  `NSP_COVER(CoverLevel1Width8, hit_take && !out_data_o.is_header && cover_level_q == 2'd1
+             && out_data_o.width == WidthIndexW'(3))
+  `NSP_COVER(CoverLevel1Width16, hit_take && !out_data_o.is_header && cover_level_q == 2'd1
+             && out_data_o.width == WidthIndexW'(4))
+  `NSP_COVER(CoverLevel1Width32, hit_take && !out_data_o.is_header && cover_level_q == 2'd1
+             && out_data_o.width == WidthIndexW'(5))
+  `NSP_COVER(CoverLevel1Width64, hit_take && !out_data_o.is_header && cover_level_q == 2'd1
+             && out_data_o.width == WidthIndexW'(6))
+  `NSP_COVER(CoverLevel1Width128, hit_take && !out_data_o.is_header && cover_level_q == 2'd1
+             && out_data_o.width == WidthIndexW'(7))
+  `NSP_COVER(CoverLevel1Width256, hit_take && !out_data_o.is_header && cover_level_q == 2'd1
+             && out_data_o.width == WidthIndexW'(8))
+  `NSP_COVER(CoverLevel2Width1, hit_take && !out_data_o.is_header && cover_level_q == 2'd2
+             && out_data_o.width == WidthIndexW'(0))
+  `NSP_COVER(CoverLevel2Width2, hit_take && !out_data_o.is_header && cover_level_q == 2'd2
+             && out_data_o.width == WidthIndexW'(1))
+  `NSP_COVER(CoverLevel2Width4, hit_take && !out_data_o.is_header && cover_level_q == 2'd2
+             && out_data_o.width == WidthIndexW'(2))
+  `NSP_COVER(CoverLevel2Width8, hit_take && !out_data_o.is_header && cover_level_q == 2'd2
+             && out_data_o.width == WidthIndexW'(3))
+  `NSP_COVER(CoverLevel2Width16, hit_take && !out_data_o.is_header && cover_level_q == 2'd2
+             && out_data_o.width == WidthIndexW'(4))
+  `NSP_COVER(CoverLevel2Width32, hit_take && !out_data_o.is_header && cover_level_q == 2'd2
+             && out_data_o.width == WidthIndexW'(5))
+  `NSP_COVER(CoverLevel2Width64, hit_take && !out_data_o.is_header && cover_level_q == 2'd2
+             && out_data_o.width == WidthIndexW'(6))
+  `NSP_COVER(CoverLevel2Width128, hit_take && !out_data_o.is_header && cover_level_q == 2'd2
+             && out_data_o.width == WidthIndexW'(7))
+  `NSP_COVER(CoverLevel2Width256, hit_take && !out_data_o.is_header && cover_level_q == 2'd2
+             && out_data_o.width == WidthIndexW'(8))
+`endif
+
 endmodule

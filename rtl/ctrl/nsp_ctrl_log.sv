@@ -335,4 +335,8 @@ module nsp_ctrl_log
   `NSP_ASSERT(DrainOnlyIntoStore, drain != '0 |-> store_ready)
   `NSP_ASSERT(IngestDropsFewPerCycle, event_lost_new_q < 32'd16)
 
+
+  // Fill the log queue
+  `NSP_COVER(CoverLogQueueFull, !queue_room)
+
 endmodule

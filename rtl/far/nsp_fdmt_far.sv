@@ -714,4 +714,10 @@ module nsp_fdmt_far
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
 
+
+  // Take items of every level
+  `NSP_COVER(CoverLevel0, header_take && in_data_i.header.level == 2'd0)
+  `NSP_COVER(CoverLevel1, header_take && in_data_i.header.level == 2'd1)
+  `NSP_COVER(CoverLevel2, header_take && in_data_i.header.level == 2'd2)
+
 endmodule

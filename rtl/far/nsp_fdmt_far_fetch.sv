@@ -359,4 +359,9 @@ module nsp_fdmt_far_fetch
   `NSP_ASSERT(SegmentHeld, segment_valid_q && !segment_take |=> $stable(segment_q))
   `NSP_ASSERT(PieceWithinSegment, issue |-> fetch_piece_q != '0 && fetch_piece_q <= fetch_left_q)
 
+
+  // Zero a poisoned beat and a beat before prime start
+  `NSP_COVER(CoverPoisonedBeat, read_pop && read_word.status == MemPoison)
+  `NSP_COVER(CoverBeforePrimeStart, read_pop && $signed(load_item_q - load_prime_q) < 0)
+
 endmodule

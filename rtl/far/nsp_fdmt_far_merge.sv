@@ -668,4 +668,10 @@ module nsp_fdmt_far_merge
   `NSP_ASSERT(ContextKeptInFlight,
               merge_take && !merge_i.item_first |-> merge_i.item == merge_q.item)
 
+
+  // Shift on and off, and saturation
+  `NSP_COVER(CoverShiftOn, sum_valid_q && sum_shift_q)
+  `NSP_COVER(CoverShiftOff, sum_valid_q && !sum_shift_q)
+  `NSP_COVER(CoverSaturation, sum_valid_q && result.saturated != '0)
+
 endmodule

@@ -296,4 +296,9 @@ module nsp_fdmt_near_merge
 
   `NSP_ASSERT(StoredCountFits, valid4_q && !row4.is_header |-> high4_q.count <= CountW'(256))
 
+
+  // Read before prime start and a poisoned history word
+  `NSP_COVER(CoverNearBeforePrimeStart, window_valid_i && window_token_i.history_absent)
+  `NSP_COVER(CoverNearPoisoned, valid4_q && window_poisoned != '0)
+
 endmodule
