@@ -103,7 +103,9 @@ def user_points(data):
                           if "\x02" in part)
             page = fields.get("page", "")
             if page.startswith("v_user/"):
-                points[page.split("/", 1)[1] + "." + fields.get("o", "")] += int(match.group(2))
+                # Verilator names a module specialized by its parameters module__N<n>
+                module = page.split("/", 1)[1].split("__", 1)[0]
+                points[module + "." + fields.get("o", "")] += int(match.group(2))
     return points
 
 

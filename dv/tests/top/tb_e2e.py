@@ -27,7 +27,7 @@ INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountFlaggedReject", "Co
                    "CountFlaggedOff", "CountFlaggedQuar", "CountDuplicate", "CountLate",
                    "CountCrcFail", "CountHeaderFail", "CountDroppedOff")
 OVERFLOW_TYPE = 1
-RING_SEED = 56
+RING_SEED = 60
 PLAN_BANK_LSB = 16
 PLAN_INDEX_LSB = 2
 PLAN_WORDS = 4

@@ -9,9 +9,6 @@ from topbuild import HERE, file_list
 FAR_COUNT = ("the far stages take the high half's count from the item nearest its lag, not the "
              "larger of the two items the window reads, so at the prime start beam 0 grain 0 "
              "level 0 row 6 has count 1024 where the model has 2048")
-LOST_GRAIN = ("beam 1 level 0 row 1 at the lost grain 2 has count 504, below 8 x 255 valid "
-              "samples behind one of its level samples, because the far stages take the high "
-              "half's count from the item nearest its lag")
 FAR_SPAN = (FAR_COUNT + ", so every item of beam 1 differs from the error-free model, also "
             "before the poisoned read, although its entry covers grains 2 to 18")
 
@@ -73,7 +70,6 @@ def test_payload_word_double_bit():
     run_fault("tb_fault_payload", "payload_word_double_bit")
 
 
-@pytest.mark.xfail(strict=True, reason=LOST_GRAIN)
 def test_lost_grain_counts():
     run_fault("tb_fault_lost", "lost_grain_counts")
 

@@ -33,7 +33,11 @@ gives every port and register, and `doc/design_review.rst` the review of the pla
 | `dv/tb/` | cocotb environment for `nsp_top` (`nsptb`) |
 | `dv/tests/` | Unit tests (`unit/`) and top-level tests (`top/`) |
 | `dv/mutants/` | Mutant table and runner. The mutants are deliberate test bugs, each applied to a copy of the tree. |
+| `dv/coverage/` | Coverage report of `make coverage`, its exclusions with their reasons, and the list of named cover points |
+| `dv/formal/` | Checker modules bound into the units, and the SymbiYosys runner of `make formal` |
+| `dv/gate/` | Gate-level checks of a synthesized netlist in Icarus (`make pnr-check`) |
 | `syn/` | Lint waivers, the Yosys elaboration checks, and the synthesis and timing scripts of `make synth` |
+| `syn/pnr/` | OpenROAD flow configuration, constraints and report script of `make pnr` |
 | `sw/nsp_regs.h` | C register header |
 
 ## Build and test
@@ -42,11 +46,11 @@ CI runs `bash .ci/run`, which installs the missing system packages (among them c
 time), checks the tools and calls the test command:
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
-Make runs independent targets in parallel, one job per core, and starts the mutants once the tests
-have passed. When the run ends, `.ci/run` prints the wall and CPU time of every target. Set
+Make runs independent targets in parallel, one job per core, and starts the coverage report and
+the mutants once the tests have passed. When the run ends, `.ci/run` prints the wall and CPU time of every target. Set
 `JOBS` to run with fewer jobs than cores.
 
 | Target | What it runs |
@@ -54,10 +58,14 @@ have passed. When the run ends, `.ci/run` prints the wall and CPU time of every 
 | `lint` | Verilator `-Wall` and slang `-Wextra` on the full and the reduced build, waivers in `syn/lint_waivers.vlt` and the Makefile with their reasons |
 | `elab` | Yosys with `read_slang` on both builds, failing on any latch, combinational loop, undriven or multiply driven net |
 | `test` | The model's self-checks, every unit test and the top-level tests, on the reduced build from random initial state with assertions on |
+| `coverage` | Line and branch coverage of the shipped RTL from the models that `test` ran, merged over every unit and top-level case, per unit and in total, failing below 90% or when a named cover point was never hit |
+| `formal` | SymbiYosys proofs of the FIFOs, the skid buffer, nsp_mem's tag pool and read reorder, the candidate ring and the beam states, each also run as concurrent SVA in the unit tests |
 | `mutants` | The committed one-line RTL faults, each against its unit test, and an equivalence proof for every row that the table marks as proved |
 | `budget` | Outside CI. The memory, cycle and latency estimate of the top-size mode, which prints the tables of the Budgets section |
 | `perf` | Outside CI. The full build with two beams of 4,096 channels, D = 4,096 and three levels at the input rate, memory at 300-cycle latency and a 50% throttle, with beats by client, read requests and busy cycles per beam and grain period against the estimate |
 | `synth` | Outside CI. Yosys synthesis to ASAP7 cells and OpenSTA timing at 600 MHz at the slow corner, whole or one unit with `SYNTH_TOP` (see the Implementation section) |
+| `pnr` | Outside CI. Layout of units of the reduced build, one after another, in the OpenROAD flow on ASAP7 from one configuration and one SDC, with the report of `syn/pnr/report.py` |
+| `pnr-check` | Outside CI. The unit tests of nsp_cand on its synthesized netlist in Icarus with the platform's cell models, and a reset from unknown values that must leave every control output known |
 
 The structural checks of `elab` run on the flattened netlist as `read_slang` gives it, unused
 logic included. Yosys's `check` pass takes time in the square of a cell's width, and the array
@@ -102,11 +110,19 @@ mutant fails only cases that the results lack, the row's test first runs to the 
 unmutated copy. A build error or a wall-clock time-out is never a kill. A copy reads the models
 that the tests built, so a mutant recompiles only the C++ that its fault changes. A row whose
 `proof` column names `sby` must also be proved equal to the product. SymbiYosys then checks a
-miter of the mutated module against the product's on the full and the reduced build, both copies
-starting from the same register state, and the row fails if the proof does not close. A line
+miter of the mutated module against the product's on the full and the reduced build, from every
+pair of equal register states, and the row fails if the proof does not close. A line
 that has moved is followed within its file and then within the other files of its unit.
 
-The tools are those of the machine (Verilator 5.052, slang 11, Yosys 0.69, SymbiYosys). Python
+Every test model is built with Verilator's line and user coverage, and each simulation writes its
+counts to `build/coverage`, which `make test` empties first. `make coverage` merges them with
+`verilator_coverage` and counts the lines and branches of the files in `rtl/nsp.f`, less the
+constant functions listed in `dv/coverage/exclusions.tsv`. The named cover points in
+`dv/coverage/cover_points.tsv` are `NSP_COVER` properties in the RTL. The unit test models also
+carry the checkers of `dv/formal`, so the proof properties run there as concurrent assertions.
+
+The tools are those of the machine (Verilator 5.052, slang 11, Yosys 0.69, SymbiYosys, Icarus
+Verilog 13). Python
 packages are pinned in the Makefile and installed into `build/venv`.
 
 ## Status
