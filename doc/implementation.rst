@@ -152,19 +152,12 @@ no figure.
 Whole block
 ~~~~~~~~~~~
 
-The whole reduced block has no figure yet. A ``make synth`` run
-(``SYNTH_TOP=nsp_top``, reduced build, ``SYNTH_JOBS=2``) was started with a
-100-minute limit and stopped after 31 minutes, because its nsp_boxcar unit was
-still in the generic optimization of fine synthesis and the run could not end
-before the results were due. By then nsp_fdmt_near and nsp_fdmt_far had been
-synthesized and nsp_rfi had been timed.
-
-The nsp_rfi unit of that run fails by 15.4 ps at 49 endpoints, on the
-collector path from ``grain_q`` to the lane's ``carry_q`` that the unit's row
-below passes narrowly. Its output ``scrub_answer_o`` fails by 136.4 ps from the
-input ``scrub_req_i``, a path through the patrol scrub walk that only the
-whole block times with its real neighbour. Both paths are now registered
-(see *Timing fixes*).
+The whole reduced block has no figure. Its unit-by-unit run (``make synth``
+with ``SYNTH_TOP=nsp_top``) was started once on an earlier merge of the
+current RTL and stopped after nsp_fdmt_near, because the tree changed before
+the other units were reached. In that run nsp_fdmt_near met timing inside by
+155.9 ps, while its outputs ``scrub_answer_o`` and ``plan_read_o`` failed the
+unit output budget by up to 535.3 ps.
 
 Units of the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -205,8 +198,8 @@ Units of the reduced build
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
-     - 12,211
-     - 56.8
+     - 12,082
+     - 160.5
      - 0
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
@@ -215,52 +208,35 @@ Units of the reduced build
      - 0
    * - nsp_mem
      - ``make synth SYNTH_TOP=nsp_mem``
-     - 44,009
-     - 32.0
+     - 44,164
+     - 217.0
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_TOP=nsp_ctrl``
-     - 36,851
-     - -435.6
-     - 35
+     - 36,825
+     - -161.1
+     - 5
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
      - 178,437
      - 0.4
      - 0
 
-The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near and nsp_boxcar rows
-were taken on the current RTL, the nsp_fdmt_near row as described under
-*Near engine* below. The nsp_fdmt_far row was taken before the engine's last
-timing fix, as described under *Far engine* below. The nsp_mem and nsp_cand rows include
-their lookups of the configuration by epoch. nsp_ctrl met 600 MHz after its
-open-entry store moved to a key-indexed SRAM and its scrub word count took the
-grants a cycle late. The nsp_ingest, nsp_ladder and nsp_cluster rows were
-The nsp_mem, nsp_cand, nsp_rfi, nsp_ctrl, nsp_fdmt_near, nsp_fdmt_far and
-nsp_boxcar rows were taken on the current RTL, the nsp_fdmt_near row as
-described under *Near engine* below. The nsp_mem and nsp_cand rows include
-their lookups of the configuration by epoch. The nsp_ctrl row was taken after
-the error log's closing scan moved to a full copy of the store with closed
-flags, before the fixes of its three failing paths under *Timing fixes*. Those
-fixes have not been synthesized yet. The nsp_ingest, nsp_ladder and nsp_cluster rows were
-taken before the RAM wrappers took over the scrub walk and were not run
-again. The boxcar run is described under *Boxcar* below.
-The nsp_ladder and nsp_cand rows were taken on the current RTL under the
-port budgets of *Constraints*. The nsp_ingest row was taken the same way,
-before its span's first grain was registered, a change that touches only
-the path to ``beam_query_o``. The nsp_cluster row was taken after its target copy
-and hit skid buffer, before its fold source was registered. The nsp_rfi and
-nsp_mem rows were taken before the fixes in *Timing fixes* below, and the
-runs after the fixes have no figure yet (see *Not run*). The nsp_ctrl,
-nsp_fdmt_near, nsp_fdmt_far and nsp_boxcar rows were taken on their current
-RTL under the earlier constraints, which gave every port 30% of the cycle
-outside, the nsp_fdmt_near row as described under *Near engine* below.
-nsp_ctrl met 600 MHz after its open-entry store moved to a key-indexed SRAM
-and its scrub word count took the grants a cycle late. The boxcar run is
-described under *Boxcar* below.
-The output ports of these runs were timed under the unit budgets, where an
-output that feeds another unit has 30% of the cycle. The table gives the
-worst output of each run.
+The nsp_mem, nsp_cluster, nsp_ctrl, nsp_ladder and nsp_cand rows were taken
+on the current RTL under the port budgets of *Constraints*. The nsp_ctrl row
+includes the first round of fixes after the error log rework. Its worst
+paths run from the input ``grain_i`` through the decrement of the idle
+retired grain (``u_retire.idle_grain_q``, -161.1 ps), and its outputs
+``error_ready_o`` and ``ring_clear_o`` miss the unit output budget by up to
+503.2 ps. The nsp_ingest row was taken before its span's first grain was
+registered, a change that touches only the path to ``beam_query_o``. The
+nsp_rfi row was taken before the fixes in *Timing fixes*, under the earlier
+constraints. The nsp_fdmt_near, nsp_fdmt_far and nsp_boxcar rows were taken on
+their current RTL under the earlier constraints, which gave every port 30%
+of the cycle outside, except that the far engine's last timing fix and the
+registered scrub answers of the near engine, the far engine and the boxcar
+record came after these runs. The near, far and boxcar runs are described
+under their own headings below.
 
 .. list-table:: Worst output port under the unit budgets, reduced build
    :header-rows: 1
@@ -285,16 +261,15 @@ worst output of each run.
    * - nsp_mem
      - ``write_ready_o``
      - 126.7
-     - Before the region and ring changes
+     - Current
    * - nsp_cluster
      - ``hit_ready_o``
-     - 124.0
-     - Before the fold source was registered
-
-The nsp_rfi figure before its fix comes from the netlist of an earlier
-``make synth SYNTH_TOP=nsp_rfi`` run whose 40-minute limit ended during setup
-repair. Its buffering and timing were then run on that netlist with the two
-commands of the ``synth`` recipe.
+     - 125.3
+     - Current
+   * - nsp_ctrl
+     - ``error_ready_o``
+     - -503.2
+     - Current
 
 Timing fixes
 ~~~~~~~~~~~~
@@ -829,49 +804,28 @@ run on that netlist with the last command of the ``synth`` recipe,
 
 nsp_rfi failed on the full build at the collector's prime-start compare and
 at ``scrub_answer_o``, which missed its output budget by 75.6 ps. Both are
-now registered. nsp_ctrl meets timing on the full build by less than 5 ps,
-where ``frame_tick_i`` enables the frame counter of the fault unit
-(``u_fault.frame_q``). Wires and clock skew in layout will turn that path
-into a failure.
-nsp_rfi fails on the full build at two places. The first is the path that
-passes narrowly on the reduced build. The collector's grain index
-(``u_collect.grain_q``) goes through an add that ABC mapped as a ripple chain,
-then through the prime-start compare, and the result selects the state that
-enters the lane (``u_collect.u_lane.carry_q``). Register the prime-start match
-in the collector. The second is the port ``scrub_req_i``, which reaches
-``scrub_answer_o`` through logic alone and misses the output budget by 75.6
-ps. Register the scrub answer.
-
-nsp_cluster meets timing on both builds by less than 2 ps. Wires and clock
-skew in layout will turn these paths and that of nsp_rfi on the reduced build
-into failures. The nsp_ctrl row of the full build was taken before the error
-log rework and the timing fixes of nsp_ctrl, when ``frame_tick_i`` enabling the
-fault unit's frame counter left 4.0 ps. The current nsp_ctrl has not been
-synthesized on the full build.
+now registered, and the unit has not been synthesized since. The nsp_ctrl
+row of the full build was taken before the error log rework and the timing
+fixes of nsp_ctrl, when ``frame_tick_i`` enabling the fault unit's frame
+counter left 4.0 ps. The current nsp_ctrl has not been synthesized on the
+full build.
 
 Not run
 -------
 
 The following runs have no figure:
 
-* The whole reduced block, stopped after 31 minutes as described above. Its
-  stitched timing of the linked unit netlists has therefore not run yet.
-* nsp_fdmt_far as a unit of ``nsp_top``, synthesized by that run but not
-  buffered or timed.
-* nsp_fdmt_far of the reduced build after its last timing fix, described
-  under *Far engine* above.
-* The whole full build, and nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far of the
-  full build.
-  full build. The full nsp_boxcar was not started, because the reduced run
-  did not finish in 60 minutes.
-* nsp_rfi and nsp_mem after the fixes in *Timing fixes*, on either build,
-  nsp_cluster and nsp_ingest on the reduced build after their last fixes,
-  and nsp_cand on the full build under the current constraints. These runs
-  were queued behind the shared synthesis slots, which stayed busy until the
-  results were due. A reduced nsp_rfi run was stopped after 10 minutes, during
-  cell mapping, because an earlier run of the unit had needed more than
-  40 minutes and would have held the slot past the due time.
-* The constraints on ``nsp_top``, because the whole block was not run.
+* The whole reduced block, as described under *Whole block*, and therefore
+  the constraints on ``nsp_top``.
+* nsp_fdmt_far after its last timing fix, and nsp_fdmt_near, nsp_fdmt_far
+  and nsp_boxcar after their scrub answers were registered.
+* nsp_rfi after the fixes in *Timing fixes*, on either build, and nsp_ingest
+  on the reduced build after its last fix. A reduced nsp_rfi run was stopped
+  after 10 minutes, during cell mapping, because an earlier run of the unit
+  had needed more than 40 minutes.
+* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far, nsp_ctrl and
+  nsp_mem of the full build after their current changes, and nsp_cand on the
+  full build under the current constraints.
 
 Layout
 ------

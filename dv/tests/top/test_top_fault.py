@@ -6,11 +6,8 @@ import nsp_sim
 from topbuild import HERE, file_list
 
 # Cases that fail today, with the case that shows it
-FAR_COUNT = ("the far stages take the high half's count from the item nearest its lag, not the "
-             "larger of the two items the window reads, so at the prime start beam 0 grain 0 "
-             "level 0 row 6 has count 1024 where the model has 2048")
-FAR_SPAN = (FAR_COUNT + ", so every item of beam 1 differs from the error-free model, also "
-            "before the poisoned read, although its entry covers grains 2 to 18")
+FAR_SPAN = ("the items of beam 1 at grains 0 and 1, levels 0 to 2, differ from the error-free "
+            "run before the poisoned read, outside the logged grains 2 to 18")
 
 
 def run_fault(module, testcase):

@@ -134,15 +134,15 @@ specification.
 | Unit | What it does today | Unit test |
 |---|---|---|
 | nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps and the flush timer, tiles in global order, one issue pulse per work item, per-beam counters | 16 cases against a Python model of the window |
-| nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters, patrol scrub of the channel state and both span buffers | Bit-exact against the reference model |
+| nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
 | nsp_ladder | Levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model |
-| nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks, prime start and poisoned words | Bit-exact against the reference model with random stalls, below its rate target |
-| nsp_fdmt_far | Far stages on the reworked history beats, reads issued ahead, the barrier, stale and poisoned reads, the next item's input beside the current item's last merge | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, below its rate target |
-| nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports | Against a Python AXI4 slave model |
-| nsp_boxcar | Nine widths, S/N on two shared reciprocal-square-root units, noise estimate, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at levels 1 and 2, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
+| nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
+| nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back |
+| nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
+| nsp_boxcar | Nine widths, S/N on two shared reciprocal-square-root units, noise estimate, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
 | nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with hold-off | Against a Python model of the ring |
-| nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry check at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, a closing scan on its own copy, an exact retired grain and the LOG_CLOSE command, interrupts, patrol scrub of every unit's RAM group | Against an independent register table and models of the beam states, log and scrub written from the specification |
+| nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry check at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, a closing scan of its own copy that reads a key every cycle and writes a closed entry within a stated bound, copy word errors logged, far-history errors logged over every grain they can change, an exact retired grain, the LOG_CLOSE command that waits for room in the log queue, interrupts, patrol scrub of every unit's RAM group with full word addresses | Against an independent register table and models of the beam states, log and scrub written from the specification |
 
 Every unit is instantiated in `nsp_top`, and the main path works end to end. The top-level
 datapath tests compare every row grain on the far-to-boxcar stream with the integer model on two
@@ -154,52 +154,53 @@ item is in flight, closes the log entries. Further top-level tests cover registe
 initialization, commits under traffic, input faults, trigger back-pressure, the ring filling,
 memory at half bandwidth, resets, the trigger latency, quarantine and rejoin by stall, error
 limit, write error and region violation, the patrol scrub, the interrupts, log overflow, the
-busy plan bank and ring write retries. Their failures are known issues 6 and 7. Cases marked
+busy plan bank, ring write retries, a poisoned payload word, a lost grain and a lost packet on
+the deepest ladder track with both run invariants, the log store's copy words, the closing bound,
+LOG_CLOSE with a full log queue and scrub finds by word address. Their failures are known
+issues. Cases marked
 `long` in `dv/tests/top` run outside CI (`pytest -m long`).
 
 ## Measured results
 
 Figures come from the logs of the named target on the reduced build, except those of `budget`,
-which are estimates for the top-size mode, and those of `perf`, which runs the full build.
-Synthesis figures per unit are in the *Implementation* section of the specification. Layout has
-not been run.
+which are estimates for the top-size mode. Synthesis figures per unit are in the *Implementation*
+section of the specification.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
-| Row stream, descriptors and triggers against the model | 24 items bit-exact at 64 and at 256 channels, 156 items and 3 descriptors and 3 triggers equal at 64 channels with pulses | Bit-exact | `test` |
+| Row stream, descriptors and triggers against the model | Every row grain bit-exact at 64 and at 256 channels, descriptors and triggers equal at 64 channels with pulses | Bit-exact | `test` |
 | Cleaned samples against the model | 1,800 channel grains and four spans of 64 to 1,024 channels bit-exact | Bit-exact | `test` |
 | Ladder output at full rate | 1,353 beats in 1,366 cycles | One beat a cycle | `test` |
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
-| Far engine rows a cycle per item, levels 0, 1 and 2 | 0.51, 0.43 and 0.41 at 256 channels; 0.57, 0.64 and 0.63 at 512 channels with 300-cycle latency and a 50% throttle | 1 | `test` |
+| Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.919 with memory always ready, 0.906 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
+| Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,844 with level 0, 41,454 with levels 0 and 1, 54,340 with all three | 56,250 | `test`, `budget` |
 | Boxcar cycles per row-sample at 300-cycle latency, level 0 | 1.002 | 1 | `test` |
-| Boxcar beats per item against the estimator, D = 64 | Equal at every level | Within 5% | `test` |
+| Boxcar and far beats per item against the estimator | Equal at every level | Equal | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
 | Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
 | Trigger latency, two beams of 64 channels, levels 0, 1 and 2 | 14.75, 15.24 and 13.95 input intervals | 16 | `test` |
-| Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +10.9% in the model, and the block reports the model's values | 5% | `test` |
-| Memory beats per beam and grain period, top size (estimate) | 36,356 for the search clients, 39,353 with the ring's writes while the candidate queue is full | 37,500 | `budget` |
-| Read requests per beam and grain period, top size (estimate) | 6,806, 50% of the tag pool | 50% | `budget` |
-| Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 15.8, 14.8 and 12.9 input intervals, 16.4 at level 0 with the ring's writes | 16 | `budget` |
-| Memory beats per beam in the first grain period at the top size, without assertions | 36,356 (far 22,728, boxcar 13,628), equal to the estimate at every level, and 6,661 read requests, 2.1% below it | Within 5% | `perf` |
-| Busy cycles per beam in the second grain period at the top size | rfi 67,574, ladder and near 74,473, far 73,102, boxcar 37,523 | 75,000, with the input taken at its rate | `perf` |
-| Units meeting 600 MHz synthesized alone at the slow corner, reduced build | nsp_ingest, nsp_ladder, nsp_fdmt_far, nsp_cluster, nsp_cand, nsp_mem and nsp_ctrl; nsp_fdmt_near fails by 144.7 ps, nsp_rfi by 15.4 ps, nsp_boxcar did not finish | Every unit | `synth` |
-| Mutants | 36 killed, 3 proved equivalent, 2 waived with a reason, of 41 | Every survivor killed or proved | `mutants` |
+| Memory beats per beam and grain period, top size (estimate) | 34,990 for the search clients, 37,334 with the candidate ring at its fixed share | 34,100 and 37,500 | `budget` |
+| Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 16.004, 15.0 and 13.1 input intervals with the ring at its share | 16 | `budget` |
+| On-chip SRAM of the full build (estimate) | Near history 637 Mbit per level sizes, 772.8 Mbit over all units, of which the boxcar's figure predates its level-0 record | Less than 900.2 | `budget` |
+| Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +11.1% in the model, and the block reports the model's values | 5% | `test` |
+| Line and branch coverage of the shipped RTL | 98.9% of lines and 99.3% of branches, at least 96.9% of lines in every unit, 95 of 95 named cover points hit | 90% | `coverage` |
+| Formal proofs | 6 of 7 proved unbounded, the reorder proof undecided | Every proof closed | `formal` |
+| Synthesis at 600 MHz, slow corner, reduced build, worst setup slack | nsp_mem 217.0, nsp_ladder 186.2, nsp_ingest 175.3, nsp_cluster 160.5, nsp_cand 139.1, nsp_fdmt_near 76.5, nsp_fdmt_far 57.8, nsp_boxcar 0.4, nsp_rfi 1.1 before its last fix, nsp_ctrl -161.1 at 5 endpoints (ps) | 100 ps | `synth` |
 
 ## Known issues
 
 Each line is a missed target, a failing or missing check, or a feature not yet built. The strict
 expected failures named here stay in the suite and fail if they start to pass.
 
-1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure.
-2. The near history is 2.15 times the exact tails at the top size (517 Mbit) against the bound of 1.25, because of whole-word rounding and the count and pointer words. The built RAMs hold 764 Mbit, because every level gets the size of level 0.
-3. nsp_fdmt_far runs its final stage at 0.79 to 0.99 rows a cycle but each item waits once for its first history read, so an item reaches only 0.41 to 0.64 rows a cycle against 1.
-4. The boxcar's read requests per item are 2 to 5% below the estimator's figure, which averages over page alignments, while its beats equal it. Rows at levels 1 and 2 take more than one cycle per row-sample, because a row needs 10 + 2L reciprocal square roots from two shared units.
-5. The memory estimate of the search clients is within the allowance but above the aim of 34,000 beats. While the candidate queue is full, the ring's writes take the port to 39,353 beats against 37,500 and the level-0 latency estimate to 16.4 intervals (design review row k, `test_top_size_estimate_with_ring_writes` a strict expected failure). A whole lost grain can still raise a level-0 S/N (row l, not fixed). `make perf` was run without assertions, and only its first two grain periods are reported. In them the far engine and the boxcar match the estimate, but nsp_rfi, the ladder and the near engine are busy in 99% of the cycles, every grain's packets wait past their delivery interval, and the block falls further behind each grain, so the top-size rate is not sustained. The far engine's request-hold fault that stopped `make perf` with assertions on is fixed and checked in the far unit test, but `make perf` has not been rerun with assertions.
-6. Fault confinement has these gaps. The open-entry log store takes an event every cycle, but while events arrive in every cycle the entries that its scan finds closed wait until the events pause. A bit error in the scan's own copy of the closing grains is repaired from the entry but not logged, so that detected error never appears in the log. While no item is in flight the retired grain follows ingest's grain and relies on ingest's descriptor queue lagging by at most one round, otherwise an entry can be split in two. LOG_CLOSE leaves an entry open while the log queue is full. The far stages store their merged rows as history, so a far-history double-bit error read for one item also lowers counts in later items of its beam and level, while nsp_mem logs every memory error with a span of one grain, so the entry does not cover those items (`test_far_word_double_bit`, long, a strict expected failure). A scrub find in a RAM deeper than 2,048 words gives its word address modulo 2,048, and a find in nsp_rfi's span buffers carries RAM number 0 or 1 like lanes 0 and 1. A region violation cannot be put on one beam alone, because every beam has the same layout. The full build's copy of the closing grains adds a 0.6 Mbit RAM whose timing and placement are untested.
-7. The model's S/N misses the 5% target from -13.5% to +10.9%, worst at level 2 for S/N 40 and 50 (`test_snr_sweep_model`, a strict expected failure). `test_ring_fills_in_rfi_burst` runs at a seed and threshold where the model finds no window within the S/N contract's band of the threshold, because a window in that band may be reported or not and the ring's counts then have two answers.
-8. Synthesis at 600 MHz still fails on these units. After one round of fixes nsp_fdmt_near fails by 144.7 ps at 3,388 endpoints (from the rows in flight through the issue decision to the history queue, and the merge's gather and add), nsp_rfi by 15.4 ps at 49 endpoints with its scrub answer output by 136.4 ps, and the full build's nsp_rfi by 30.2 ps. nsp_boxcar did not finish synthesis in 60 minutes, and of its parts nsp_boxcar_read fails by 224.1 ps (the burst clamp, credit check, grant and region add in one cycle) and nsp_boxcar_gather did not finish. `make synth` on nsp_top now synthesizes unit by unit and times the linked netlists, but its one run was stopped after 31 minutes, so the whole block has no figure. Of the full build nsp_boxcar, nsp_fdmt_near and nsp_fdmt_far were not run. nsp_fdmt_far (3.1 ps), full nsp_ctrl (4.0), full nsp_mem (6.7) and nsp_cluster (under 2) pass by margins that wires will take.
-9. Mutants 6 and 51 are waived on written arguments, which no proof checks. The equivalence proofs of mutants 10, 12 and 13 start both copies from the all-zero register state, not from every equal state.
-10. CI misses its CPU aim. One `.ci/run` on a fresh clone of this commit, apart from this README line, took 13.1 minutes on this otherwise idle 8-core machine, within the aim of 20, and used 84 CPU-minutes against 80 (`test` 55, `mutants` 23, `elab` 3.9 and `lint` 1.6). The top model now runs a case on about half the CPU it took before, and the cases added with fault confinement and the end-to-end tests take most of `test`. On 2 cores the same work would take at least 42 minutes by its CPU time alone. The error-limit, write-error and far double-bit cases and the long end-to-end cases run only with `pytest -m long`. The requirements aim at ten minutes.
-11. The cluster verification found places where the specification is unclear: peak ties between levels at equal S/N, level progress after a flush, the fate of a cluster in an uncorrectable table word, the fields of a trigger event beyond the peak, and time wrap past 2^35.
-12. The ingest accounting equations of the specification have no term for payload samples lost to an uncorrectable word. Ingest counts them as rejected.
-13. The full build's open-entry log store takes about 195 register-file macros, whose placement has not been checked. Layout (`make pnr`), formal proofs and coverage are not built.
+1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
+2. The far engine reaches 0.919 and 0.906 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once on a copy of the unit test and is not a case of the suite.
+3. The search clients take 34,990 beats per beam and grain period at the top size against the aim of 34,100, because the level-2 pair buffer is not built. With the ring at its share the port needs 37,334 of 37,500 beats, and the level-0 latency estimate is 16.004 intervals (`test_top_size_estimate_with_ring_writes`, a strict expected failure). The SRAM per unit table of `make budget` counts the boxcar's RAMs before its level-0 record grew.
+4. `make perf` was not run on this build, so its figures and the Budgets page's measured traffic predate the streaming far engine, the level-0 record and the ring's share. Its hit-storm and latency cases, eight grain periods with assertions and the busy cycles per unit are not built.
+5. The model's S/N misses the 5% target from -13.5% to +11.1% (`test_snr_sweep_model`, a strict expected failure). The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. The pulse pulls the running noise estimate, the quantized tracks cost most at widths 1 to 4, and nsp_rfi's one-grain spread seed leaves the noise estimate high. None is fixed yet.
+6. A far-history double-bit error is logged over every grain it can change, but `test_far_word_double_bit` stays a strict expected failure because the items of beam 1 at grains 0 and 1 differ from the error-free run before the poisoned read, outside the logged grains 2 to 18. The cause is not found. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. An entry whose copy word is uncorrectable closes only after a cycle without an event. A region violation cannot be put on one beam alone, because every beam has the same layout.
+7. nsp_cluster differs from the Search page on two points: on equal S/N between levels it keeps the first hit rather than the lower level (`test_cluster[level_ties]`), and it does not compare times modulo 2^35 across the wrap (`test_cluster[time_wrap]`). Both are strict expected failures.
+8. Synthesis at 600 MHz misses the 100 ps margin on nsp_fdmt_near (76.5 ps after two rounds, its outputs `plan_read_o` and `scrub_answer_o` fail the unit output budget), nsp_fdmt_far (57.8 ps before its last fix, which has not been synthesized), nsp_boxcar (0.4 ps, its scrub answer now registered but not synthesized again) and nsp_ctrl (-161.1 ps at 5 endpoints after one round of fixes, outputs -503.2 ps). nsp_rfi and nsp_ingest were not synthesized after their last fixes. The whole block has no figure, and of the full build only nsp_ladder (117.7 ps), nsp_ingest (144.1) and nsp_cluster (203.9) were run under the current constraints.
+9. The reorder proof of `make formal` is undecided, in 600 s unbounded and in 600 s bounded at 12 cycles, and is marked as a known issue there. The ingest reorder window and the error log's coalescing have no proof, and the FIFO proofs cover only the flop variant.
+10. Mutant 6 is waived on a written argument. Mutants 28 and 29 left the table because the boxcar's read unit no longer has their lines, and rows 54 and 55 were drawn in their place.
+11. Layout has no routed unit. The one run of nsp_cand (reduced, 48,643 cells) reached clock tree synthesis with 268.0 ps of setup and 0.5 ps of hold slack on estimated wires and was stopped at global routing. `make pnr-check` passes on the flow's synthesized nsp_cand netlist.
+12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
