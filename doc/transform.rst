@@ -499,12 +499,11 @@ written to far history, so later items of the same beam and level that read
 those rows get the lowered values and counts as well. The far unit test
 checks both cases.
 
-A far merge takes the high half's count from the item nearest its lag,
-while a window with a nonzero offset reads samples from two items. If the
-item that gives the count was lost and the other was not, the count is
-smaller than the valid samples that the window reads, so a lost grain can
-raise the S/N of a far row. At level 0 a lag of 5 samples takes the count of
-the previous item and reads three samples of the current one.
+A far merge takes the high half's count as the larger of the counts of the
+two items that its window reads, as the near merges do (*Weight plane*). It
+reads the older item's count from the beat that holds the older item's
+samples, and it compares the newer item's count at the merge when the newer
+item is the current one, whose count arrives with its stage buffer read.
 
 .. list-table:: Far rows a cycle over items back to back, far unit test (``make test``), 1,024 channels, D = 1,024, two beams
    :header-rows: 1
