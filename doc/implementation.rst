@@ -193,8 +193,8 @@ Units of the reduced build
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 95,724
-     - 57.8
+     - 95,694
+     - 31.9
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
@@ -534,15 +534,18 @@ The engine was not synthesized on the full build.
 Far engine
 ~~~~~~~~~~
 
-The far engine meets 600 MHz. The streaming engine registers the wrap limit
-of the history fetch at its address step, which removed the closest path of
-the engine before it. Its first run gave the paths below, and both register
-paths of the table have been changed since. The slot mask of the history
-fetch is now registered beside the depth one step earlier, and the header
-and pass-through takes of the input no longer wait for its block compare.
-That RTL has passed the far unit test but has not been synthesized, so the
-figures still need a run of ``make synth SYNTH_TOP=nsp_fdmt_far``. The target
-is 100 ps of slack.
+The far engine meets 600 MHz without the 100 ps margin. The streaming
+engine registers the wrap limit of the history fetch at its address step,
+which removed the closest path of the engine before it. Its first run gave
+the paths below. Both register paths of that table were changed since, and
+the far merges then took the larger count of the two items that a window
+reads. On that RTL ``make synth SYNTH_TOP=nsp_fdmt_far`` gives 95,694 um2 and
+31.9 ps, on the path from the merge's row queue through the lag, the pick of
+the two history beats and their counts, and the count compare into the issue
+register (``u_merge.issue_q``). Its output ``plan_read_o`` misses the unit
+output budget by 433.0 ps, because the plan index leaves from the sequencer's
+state through logic. Form the count compare a stage later, beside the add,
+and register the plan read.
 
 .. list-table:: Closest paths of the far engine (``make synth SYNTH_TOP=nsp_fdmt_far``)
    :header-rows: 1

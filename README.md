@@ -185,7 +185,7 @@ section of the specification.
 | Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +11.1% in the model, and the block reports the model's values | 5% | `test` |
 | Line and branch coverage of the shipped RTL | 98.9% of lines and 99.3% of branches, at least 96.9% of lines in every unit, 95 of 95 named cover points hit | 90% | `coverage` |
 | Formal proofs | 6 of 7 proved unbounded, the reorder proof undecided | Every proof closed | `formal` |
-| Synthesis at 600 MHz, slow corner, reduced build, worst setup slack | nsp_mem 217.0, nsp_ladder 186.2, nsp_ingest 175.3, nsp_cluster 160.5, nsp_cand 139.1, nsp_fdmt_near 76.5, nsp_fdmt_far 57.8, nsp_boxcar 0.4, nsp_rfi 1.1 before its last fix, nsp_ctrl -161.1 at 5 endpoints (ps) | 100 ps | `synth` |
+| Synthesis at 600 MHz, slow corner, reduced build, worst setup slack | nsp_mem 217.0, nsp_ladder 186.2, nsp_ingest 175.3, nsp_cluster 160.5, nsp_cand 139.1, nsp_fdmt_near 76.5, nsp_fdmt_far 31.9, nsp_boxcar 0.4, nsp_rfi 1.1 before its last fix, nsp_ctrl -161.1 at 5 endpoints (ps) | 100 ps | `synth` |
 
 ## Known issues
 
@@ -199,7 +199,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 5. The model's S/N misses the 5% target from -13.5% to +11.1% (`test_snr_sweep_model`, a strict expected failure). The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. The pulse pulls the running noise estimate, the quantized tracks cost most at widths 1 to 4, and nsp_rfi's one-grain spread seed leaves the noise estimate high. None is fixed yet.
 6. A far-history double-bit error is logged over every grain it can change, but `test_far_word_double_bit` stays a strict expected failure because the items of beam 1 at grains 0 and 1 differ from the error-free run before the poisoned read, outside the logged grains 2 to 18. The cause is not found. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. An entry whose copy word is uncorrectable closes only after a cycle without an event. A region violation cannot be put on one beam alone, because every beam has the same layout.
 7. nsp_cluster differs from the Search page on two points: on equal S/N between levels it keeps the first hit rather than the lower level (`test_cluster[level_ties]`), and it does not compare times modulo 2^35 across the wrap (`test_cluster[time_wrap]`). Both are strict expected failures.
-8. Synthesis at 600 MHz misses the 100 ps margin on nsp_fdmt_near (76.5 ps after two rounds, its outputs `plan_read_o` and `scrub_answer_o` fail the unit output budget), nsp_fdmt_far (57.8 ps before its last fix, which has not been synthesized), nsp_boxcar (0.4 ps, its scrub answer now registered but not synthesized again) and nsp_ctrl (-161.1 ps at 5 endpoints after one round of fixes, outputs -503.2 ps). nsp_rfi and nsp_ingest were not synthesized after their last fixes. The whole block has no figure, and of the full build only nsp_ladder (117.7 ps), nsp_ingest (144.1) and nsp_cluster (203.9) were run under the current constraints.
+8. Synthesis at 600 MHz misses the 100 ps margin on nsp_fdmt_near (76.5 ps after two rounds, its outputs `plan_read_o` and `scrub_answer_o` fail the unit output budget), nsp_fdmt_far (31.9 ps after its count rule, its output `plan_read_o` -433.0 ps), nsp_boxcar (0.4 ps, its scrub answer now registered but not synthesized again) and nsp_ctrl (-161.1 ps at 5 endpoints after one round of fixes, outputs -503.2 ps). nsp_rfi and nsp_ingest were not synthesized after their last fixes. The whole block has no figure, and of the full build only nsp_ladder (117.7 ps), nsp_ingest (144.1) and nsp_cluster (203.9) were run under the current constraints.
 9. The reorder proof of `make formal` is undecided, in 600 s unbounded and in 600 s bounded at 12 cycles, and is marked as a known issue there. The ingest reorder window and the error log's coalescing have no proof, and the FIFO proofs cover only the flop variant.
 10. Mutant 6 is waived on a written argument. Mutants 28 and 29 left the table because the boxcar's read unit no longer has their lines, and rows 54 and 55 were drawn in their place.
 11. Layout has no routed unit. The one run of nsp_cand (reduced, 48,643 cells) reached clock tree synthesis with 268.0 ps of setup and 0.5 ps of hold slack on estimated wires and was stopped at global routing. `make pnr-check` passes on the flow's synthesized nsp_cand netlist.
