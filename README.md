@@ -184,7 +184,9 @@ section of the specification.
 | On-chip SRAM of the full build (estimate) | Near history 637 Mbit per level sizes, 772.8 Mbit over all units, of which the boxcar's figure predates its level-0 record | Less than 900.2 | `budget` |
 | Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +11.1% in the model, and the block reports the model's values | 5% | `test` |
 | Line and branch coverage of the shipped RTL | 98.9% of lines and 99.3% of branches, at least 96.9% of lines in every unit, 95 of 95 named cover points hit | 90% | `coverage` |
-| Formal proofs | 6 of 7 proved unbounded, the reorder proof undecided | Every proof closed | `formal` |
+| Line and branch coverage per unit (% of lines, % of branches) | boxcar 96.9 and 99.6, cand 100.0 and 99.5, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.1 and 98.3, far 99.8 and 99.6, ingest 98.2 and 98.8, ladder 100.0 and 99.6, mem 100.0 and 100.0, near 98.5 and 99.3, rfi 99.6 and 99.2, top 100.0 and 100.0 | 90% | `coverage` |
+| Formal proofs | Unbounded (abc pdr) and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`. Undecided: `mem_reorder` | Every proof closed | `formal` |
+| Mutants | 41 rows: 36 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 1 waived (6) | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis at 600 MHz, slow corner, reduced build, worst setup slack | nsp_mem 217.0, nsp_ladder 186.2, nsp_ingest 175.3, nsp_cluster 160.5, nsp_cand 139.1, nsp_fdmt_near 76.5, nsp_fdmt_far 31.9, nsp_boxcar 0.4, nsp_rfi 1.1 before its last fix, nsp_ctrl -161.1 at 5 endpoints (ps) | 100 ps | `synth` |
 
 ## Known issues
