@@ -206,4 +206,4 @@ expected failures named here stay in the suite and fail if they start to pass.
 10. Mutant 6 is waived on a written argument. Mutants 28 and 29 left the table because the boxcar's read unit no longer has their lines, and rows 54 and 55 were drawn in their place.
 11. Layout has no routed unit. The one run of nsp_cand (reduced, 48,643 cells) reached clock tree synthesis with 268.0 ps of setup and 0.5 ps of hold slack on estimated wires and was stopped at global routing. `make pnr-check` passes on the flow's synthesized nsp_cand netlist.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
-13. CI time was not measured to its end. One `.ci/run` on a fresh clone with an empty HOME of this tree, before its last README and implementation-page edits, passed lint, elab, `test` (392 passed and 7 strict expected failures in 19.8 minutes), `coverage` and `formal`, and every mutant row but row 51, whose equivalence proof on the full build was still running 14 minutes after it started when the results were due. The machine was shared with another mutant run for the first 19 minutes. The proof of row 51 is the longest step of `mutants` and keeps `.ci/run` above the aim of half an hour.
+13. CI time was not measured to its end. One `.ci/run` on a fresh clone with an empty HOME of this tree, before its last README and implementation-page edits, passed lint, elab, `test` (392 passed and 7 strict expected failures in 19.8 minutes), `coverage` and `formal`, and every mutant row but row 51, whose equivalence proof had reached its reduced build and was still running 25 minutes after it started when the results were due. The machine was shared with another mutant run for the first 19 minutes. The proof of row 51 is the longest step of `mutants` and keeps `.ci/run` above the aim of half an hour.
