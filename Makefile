@@ -29,7 +29,7 @@ LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 ELAB := $(addprefix elab-,$(BUILDS))
 
 .PHONY: all lint lint-verilator lint-slang $(LINT_VERILATOR) $(LINT_SLANG) elab $(ELAB) test \
-	test-model test-unit test-top coverage budget perf mutants formal venv clean
+	test-model test-unit test-top coverage budget perf mutant-proofs mutants formal venv clean
 
 all: lint elab test
 
@@ -75,13 +75,16 @@ $(ELAB): elab-%:
 
 # Simulation, each model built once and shared by the tests that use it. Workers take one case
 # at a time, longest first, so that no long case starts last. The first cases build different
-# models at once, so each build gets half the cores to keep the compilers within memory.
+# models at once, so each build gets half the cores to keep the compilers within memory. The tests
+# run at a lower priority than the proofs beside them, whose wall-clock limits would otherwise trip
+# while eight simulators take the cores.
 BUILD_JOBS := $(shell expr \( $(JOBS) + 1 \) / 2)
+TEST_NICE := nice -n 10
 
 test: venv
 	@rm -rf build/coverage
-	@$(call timed,$@) env NSP_SIM_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest -n $(JOBS) --dist load \
-	  --maxschedchunk 1 -q --durations=15 dv/model/tests dv/tests
+	@$(call timed,$@) $(TEST_NICE) env NSP_SIM_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest -n $(JOBS) \
+	  --dist load --maxschedchunk 1 -q --durations=15 dv/model/tests dv/tests
 
 test-model: venv
 	$(PYTHON) -m pytest -q dv/model/tests
@@ -106,10 +109,15 @@ perf: venv
 	@mkdir -p build/perf
 	set -o pipefail; $(PYTHON) dv/perf/run_perf.py 2>&1 | tee build/perf/perf.log
 
-# One-line RTL faults, each run on a copy of the tree against its unit test. When the same call
-# also runs the tests, the mutants follow them, take their results as the baseline and reuse
-# their models and compiled objects.
-mutants: venv $(filter test,$(MAKECMDGOALS))
+# Equivalence proofs of the mutant rows that carry one, two rows at a time and each row's two
+# builds together. They need no test results, so they start beside the tests.
+mutant-proofs: venv
+	@$(call timed,$@) $(PYTHON) dv/mutants/mutate.py prove --jobs 2
+
+# One-line RTL faults, each run on a copy of the tree against its unit test at the tests'
+# priority. When the same call also runs the tests, the mutants follow them, take their results
+# as the baseline and reuse their models and compiled objects.
+mutants: venv mutant-proofs $(filter test,$(MAKECMDGOALS))
 	@$(call timed,$@) $(PYTHON) dv/mutants/mutate.py run --jobs $(JOBS)
 
 # SymbiYosys proofs of the units' checkers at small sizes, two at a time

@@ -4,16 +4,27 @@ These are deliberate test bugs. Each is applied to a copy of the tree, never to 
 
   mutate.py draw UNIT COUNT            append COUNT rows for rtl/UNIT to mutants.tsv (lines drawn
                                        with shuf)
+  mutate.py prove [--jobs N] [ID ...]  prove the rows that carry a proof method and record the
+                                       results for the run
   mutate.py run [--jobs N] [ID ...]    apply each row to a copy and run its test; fail on a
                                        survivor
 
 A mutant counts as killed only where a test case fails on the mutant and passes on the unmutated
 tree. The passes come from the results that the last test run recorded for the same tree, and
 from a baseline run on an unmutated copy where no such result exists. A row with a proof method
-must also be proved equal to the product, and fails if the proof does not close.
+must also be proved equal to the product, and fails if the proof does not close. The run takes
+the proof results that `prove` recorded for the same tree and proves the other rows itself.
+
+No row ever leaves the table. A row whose line is gone from its file is retired: it is reported
+as retired and neither runs nor fails, and it no longer counts among the table's faults. A line
+is looked for in the other files of its unit only when its own file is gone.
+
+Tests run at a lower priority (nice) than the proofs, so that a proof's time limit does not
+trip because simulators take its cores.
 """
 
 import concurrent.futures
+import json
 import os
 import pathlib
 import re
@@ -35,6 +46,9 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "proof"]
 SHUF_SEED = "novara-sps mutant draw"
 TEST_SECONDS = 1800
+TEST_NICE = "10"
+PROOF_RESULTS = WORK / "proofs.json"
+RETIRED = "retired, line gone"
 BUILD_ERROR = re.compile(r"%Error(-[A-Z0-9]+)?: \S+\.s?vh?:\d+:\d+:|%Error: Exiting due to"
                          r"|model build failed")
 MODELS = ROOT / "build" / "sim"
@@ -192,9 +206,10 @@ def run_test(copy, test, first_failure, baseline):
     The verdict is "passed", "failed" or the reason that the run counts as neither.
     """
     log_path = WORK / f"{copy.name}.log"
-    command = [sys.executable, "-m", "pytest", "-q", "-rA", "-p", "no:cacheprovider", test]
+    command = ["nice", "-n", TEST_NICE, sys.executable, "-m", "pytest", "-q", "-rA", "-p",
+               "no:cacheprovider", test]
     if first_failure:
-        command.insert(3, "-x")
+        command.insert(6, "-x")
 
     # Run the test in its own session so that a time-out also stops the simulator
     process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -221,11 +236,13 @@ def run_test(copy, test, first_failure, baseline):
 
 
 def locate(root, row):
-    """Return the file and line index of a row's old text in a tree, or None.
+    """Return the file and line index of a row's old text in a tree, or the reason for none.
 
-    The line is looked for nearest its recorded place first, then in the other files of the
-    same unit, so that a line moved by an edit or by a file split is still found. Two equally
-    near copies of the line leave the place ambiguous, and then None is returned.
+    The line is looked for nearest its recorded place in its own file. Only when that file is
+    gone, after a split or a rename, is it looked for in the other files of the same unit. A
+    copy of the text in another file that still exists beside the recorded one is a different
+    line, so it is never taken. Two equally near copies of the line leave the place ambiguous.
+    The reason is RETIRED for a line that is gone and a sentence for an ambiguous place.
     """
     target = root / row["file"]
     recorded = int(row["line"]) - 1
@@ -234,23 +251,26 @@ def locate(root, row):
         places = [(abs(number - recorded), target, number)
                   for number, text in enumerate(target.read_text().splitlines())
                   if text.strip() == row["old"]]
-    if not places:
+    if not target.exists():
         for path in sorted(target.parent.glob("*.sv")):
             if path != target:
                 places += [(0, path, number)
                            for number, text in enumerate(path.read_text().splitlines())
                            if text.strip() == row["old"]]
     places.sort()
-    if not places or (len(places) > 1 and places[0][0] == places[1][0]):
-        return None
+    if not places:
+        return RETIRED
+    if len(places) > 1 and places[0][0] == places[1][0]:
+        return "no run, the line has two equally near places"
     return places[0][1], places[0][2]
 
 
 def mutated_text(root, row):
-    """Return the file that holds a row's line in a tree and the file's mutated text, or None."""
+    """Return the file that holds a row's line in a tree and its mutated text, or the reason
+    for none."""
     place = locate(root, row)
-    if place is None:
-        return None
+    if isinstance(place, str):
+        return place
     path, index = place
     lines = path.read_text().splitlines()
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
@@ -292,8 +312,8 @@ def run_one(row):
     """Apply one mutant to a copy and run its test. Return (id, verdict, failed cases)."""
     copy = make_copy(f"m{row['id']}")
     mutated = mutated_text(copy, row)
-    if mutated is None:
-        return row["id"], "line gone", set()
+    if isinstance(mutated, str):
+        return row["id"], mutated, set()
     path, text = mutated
     path.write_text(text)
     verdict, _, failed = run_test(copy, row["test"], first_failure=True, baseline=False)
@@ -309,8 +329,8 @@ def run_proof(row):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     mutated = mutated_text(ROOT, row)
-    if mutated is None:
-        return row["id"], False, "line gone"
+    if isinstance(mutated, str):
+        return row["id"], False, mutated
     path, text = mutated
     module = re.search(r"^module\s+(\w+)", text, re.MULTILINE)
     if row["proof"] != "sby" or not module:
@@ -318,6 +338,51 @@ def run_proof(row):
     mutant_file = work / path.name
     mutant_file.write_text(text)
     return row["id"], *prove.prove(module.group(1), path, mutant_file, work)
+
+
+def proof_key(row):
+    """Return the key under which a row's proof result is recorded, the whole row."""
+    return "\t".join(row.get(column, "") for column in COLUMNS)
+
+
+def read_proofs(tree):
+    """Return the proof results that `prove` recorded for a tree, by row key."""
+    try:
+        recorded = json.loads(PROOF_RESULTS.read_text())
+    except (OSError, ValueError):
+        return {}
+    if recorded.get("tree") != tree:
+        return {}
+    return {key: tuple(result) for key, result in recorded["rows"].items()}
+
+
+def prove_rows(ids, workers):
+    """Prove the selected rows that carry a proof method and record the results.
+
+    Return 0 when every proof closes.
+    """
+    rows = [row for row in read_table()
+            if row.get("proof") and (not ids or row["id"] in ids)
+            and locate(ROOT, row) != RETIRED]
+    tree = nsp_sim.tree_digest()
+    started = time.monotonic()
+    print(f"mutants: {len(rows)} proofs on {workers} workers, two builds each", flush=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        jobs = {pool.submit(run_proof, row): row for row in rows}
+        for job in concurrent.futures.as_completed(jobs):
+            name, closed, detail = job.result()
+            results[proof_key(jobs[job])] = (closed, detail)
+            minutes = (time.monotonic() - started) / 60
+            print(f"[{minutes:5.1f} min] proof of mutant {name}: "
+                  f"{'closed' if closed else 'open'}, {detail}", flush=True)
+    WORK.mkdir(parents=True, exist_ok=True)
+    PROOF_RESULTS.write_text(json.dumps({"tree": tree, "rows": results}, indent=1))
+    failures = sum(not closed for closed, _ in results.values())
+    minutes = (time.monotonic() - started) / 60
+    print(f"mutants: {len(rows) - failures} proofs closed, {failures} open in {minutes:.1f} minutes",
+          flush=True)
+    return 1 if failures else 0
 
 
 def needs_run(result, baseline):
@@ -402,16 +467,27 @@ def run(ids, workers):
     without them runs once on an unmutated copy. So does a test whose mutant fails only cases
     that the recorded results lack. The longest tests start first.
     """
-    rows = [row for row in read_table() if not ids or row["id"] in ids]
-    if not rows:
+    selected = [row for row in read_table() if not ids or row["id"] in ids]
+    if not selected:
         print("mutants: the table has no rows to run")
         return 1
+    retired = {row["id"] for row in selected if locate(ROOT, row) == RETIRED}
+    rows = [row for row in selected if row["id"] not in retired]
     tests = sorted({row["test"] for row in rows})
-    proofs = [row for row in rows if row.get("proof")]
     started = time.monotonic()
+    tree = nsp_sim.tree_digest()
+
+    # Take the proof results that `prove` recorded for this tree
+    recorded_proofs = read_proofs(tree)
+    earlier = {row["id"]: recorded_proofs[proof_key(row)] for row in rows
+               if row.get("proof") and proof_key(row) in recorded_proofs}
+    for name, (closed, detail) in earlier.items():
+        print(f"mutants: proof of mutant {name} taken from the proof run, "
+              f"{'closed' if closed else 'open'}, {detail}", flush=True)
+    proofs = [row for row in rows if row.get("proof") and row["id"] not in earlier]
 
     # Take the baselines that the test run recorded for this tree
-    cases = nsp_sim.read_results(nsp_sim.tree_digest())
+    cases = nsp_sim.read_results(tree)
     recorded = {test: recorded_baseline(test, cases) for test in tests}
     recorded = {test: baseline for test, baseline in recorded.items() if baseline}
     for test, (_, passed, _, known) in sorted(recorded.items()):
@@ -431,10 +507,11 @@ def run(ids, workers):
 
     missing.sort(key=expected_seconds, reverse=True)
     ready = sorted((row for row in rows if row["test"] in recorded), key=expected_order)
-    print(f"mutants: {len(rows)} mutants, {len(missing)} baseline runs and {len(proofs)} proofs "
-          f"on {workers} workers", flush=True)
+    print(f"mutants: {len(rows)} mutants, {len(retired)} retired rows, {len(missing)} baseline "
+          f"runs and {len(proofs)} proofs on {workers} workers", flush=True)
     baselines, verdicts, proved = run_pool(workers, proofs, missing, ready, rows, started)
     baselines.update(recorded)
+    proved.update(earlier)
 
     # Run the baselines that a kill needs and the recorded results lack
     rerun = sorted({row["test"] for row in rows
@@ -449,14 +526,18 @@ def run(ids, workers):
     # Report in table order
     failures = 0
     print("mutants: results")
-    for row in rows:
+    for row in selected:
+        if row["id"] in retired:
+            print(f"mutant {row['id']} ({row['file']}:{row['line']}): {RETIRED}")
+            continue
         verdict, passed = verdict_of(row, verdicts[row["id"]], baselines[row["test"]],
                                      proved.get(row["id"]))
         print(f"mutant {row['id']} ({row['file']}:{row['line']}): {verdict}")
         if not passed:
             failures += 1
     minutes = (time.monotonic() - started) / 60
-    print(f"mutants: {len(rows) - failures} passed, {failures} failed in {minutes:.1f} minutes")
+    print(f"mutants: {len(rows) - failures} passed, {failures} failed, {len(retired)} retired in "
+          f"{minutes:.1f} minutes")
     return 1 if failures else 0
 
 
@@ -468,13 +549,14 @@ def default_jobs():
 if __name__ == "__main__":
     if len(sys.argv) >= 4 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]))
-    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
+    elif len(sys.argv) >= 2 and sys.argv[1] in ("run", "prove"):
         arguments = sys.argv[2:]
         jobs = default_jobs()
         if arguments[:1] == ["--jobs"] and len(arguments) >= 2:
             jobs = int(arguments[1])
             arguments = arguments[2:]
-        sys.exit(run(arguments, max(1, jobs)))
+        command = run if sys.argv[1] == "run" else prove_rows
+        sys.exit(command(arguments, max(1, jobs)))
     else:
         print(__doc__)
         sys.exit(2)

@@ -1,16 +1,18 @@
 """Mutant equivalence proofs"""
 
+import concurrent.futures
 import os
 import pathlib
 import re
 import signal
 import subprocess
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 BUILDS = {"full": "rtl/nsp.f", "reduced": "rtl/nsp_reduced.f"}
 INCLUDE = ROOT / "rtl" / "common"
 MACROS = "rtl/common_sim.f"
-PROOF_SECONDS = 1200
+PROOF_SECONDS = 1800
 
 # Both copies read undefined values as zero. Merging the logic that the copies share leaves the
 # solver little more than the mutated cone. The registers keep no initial value, so the proof
@@ -168,45 +170,61 @@ def run_session(command, folder, log_path, seconds):
             return None
 
 
+def prove_build(top, build, product_file, mutant_file, work):
+    """Prove `top` with the mutated file equal to the product on one build.
+
+    Return (True, build) when the proof closes, else (False, detail).
+    """
+    files, defines = file_list(BUILDS[build])
+    gate_files = [mutant_file if path == product_file else path for path in files]
+    folder = work / build
+    folder.mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
+
+    # Build the miter of the two copies
+    miter_path = folder / "miter.il"
+    script = folder / "miter.ys"
+    script.write_text(MITER_SCRIPT.format(gold=read_command(files, defines, top),
+                                          gate=read_command(gate_files, defines, top),
+                                          top=top, output=miter_path))
+    code = run_session(["yosys", "-q", "-l", str(folder / "miter.log"), "-s", str(script)],
+                       folder, folder / "yosys.log", PROOF_SECONDS)
+    if code != 0:
+        return False, f"the miter did not build on the {build} build, see {folder}"
+
+    # Make the copies start equal
+    text, paired, unpaired = equal_start(miter_path.read_text())
+    miter_path.write_text(text)
+    print(f"proof of {top} ({build}): miter built in {time.monotonic() - started:.0f} s, "
+          f"{paired} register pairs start equal, {unpaired} registers start free", flush=True)
+
+    config = folder / "mutant.sby"
+    config.write_text(SBY_CONFIG.format(miter=miter_path))
+    log_path = folder / "proof.log"
+    left = max(1, PROOF_SECONDS - int(time.monotonic() - started))
+    code = run_session(["sby", "-f", "-d", str(folder / "work"), str(config)], folder,
+                       log_path, left)
+    seconds = time.monotonic() - started
+    if code is None:
+        return False, f"the proof timed out on the {build} build after {seconds:.0f} s"
+    if code != 0 or "DONE (PASS" not in log_path.read_text():
+        return False, f"the proof did not close on the {build} build, see {log_path}"
+    print(f"proof of {top} ({build}): closed in {seconds:.0f} s", flush=True)
+    return True, build
+
+
 def prove(top, product_file, mutant_file, work):
     """Prove `top` with the mutated file equal to the product on both builds, by SymbiYosys.
 
-    Both copies start from every pair of equal register states. Return (True, detail) when
-    every proof closes, else (False, detail).
+    The two builds are proved at the same time. Both copies start from every pair of equal
+    register states. Return (True, detail) when every proof closes, else (False, detail).
     """
-    results = []
-    for build, listing in BUILDS.items():
-        files, defines = file_list(listing)
-        gate_files = [mutant_file if path == product_file else path for path in files]
-        folder = work / build
-        folder.mkdir(parents=True, exist_ok=True)
-
-        # Build the miter of the two copies
-        miter_path = folder / "miter.il"
-        script = folder / "miter.ys"
-        script.write_text(MITER_SCRIPT.format(gold=read_command(files, defines, top),
-                                              gate=read_command(gate_files, defines, top),
-                                              top=top, output=miter_path))
-        code = run_session(["yosys", "-q", "-l", str(folder / "miter.log"), "-s", str(script)],
-                           folder, folder / "yosys.log", PROOF_SECONDS)
-        if code != 0:
-            return False, f"the miter did not build on the {build} build, see {folder}"
-
-        # Make the copies start equal
-        text, paired, unpaired = equal_start(miter_path.read_text())
-        miter_path.write_text(text)
-        print(f"proof of {top} ({build}): {paired} register pairs start equal, "
-              f"{unpaired} registers start free", flush=True)
-
-        config = folder / "mutant.sby"
-        config.write_text(SBY_CONFIG.format(miter=miter_path))
-        log_path = folder / "proof.log"
-        code = run_session(["sby", "-f", "-d", str(folder / "work"), str(config)], folder,
-                           log_path, PROOF_SECONDS)
-        if code is None:
-            return False, f"the proof timed out on the {build} build"
-        if code != 0 or "DONE (PASS" not in log_path.read_text():
-            return False, f"the proof did not close on the {build} build, see {log_path}"
-        results.append(build)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(BUILDS)) as pool:
+        jobs = [pool.submit(prove_build, top, build, product_file, mutant_file, work)
+                for build in BUILDS]
+        results = [job.result() for job in jobs]
+    failed = [detail for closed, detail in results if not closed]
+    if failed:
+        return False, ", ".join(failed)
     return True, (f"SymbiYosys proves every output equal from every pair of equal register states "
-                  f"on the {' and '.join(results)} builds")
+                  f"on the {' and '.join(BUILDS)} builds")
