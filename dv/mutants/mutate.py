@@ -346,14 +346,16 @@ def proof_key(row):
 
 
 def read_proofs(tree):
-    """Return the proof results that `prove` recorded for a tree, by row key."""
+    """Return the proof results that `prove` recorded for a tree, by row key, and the seconds
+    that each row's proof took, by row id, from the record of any tree."""
     try:
         recorded = json.loads(PROOF_RESULTS.read_text())
     except (OSError, ValueError):
-        return {}
+        return {}, {}
+    seconds = recorded.get("seconds", {})
     if recorded.get("tree") != tree:
-        return {}
-    return {key: tuple(result) for key, result in recorded["rows"].items()}
+        return {}, seconds
+    return {key: tuple(result) for key, result in recorded["rows"].items()}, seconds
 
 
 def prove_rows(ids, workers):
@@ -365,19 +367,30 @@ def prove_rows(ids, workers):
             if row.get("proof") and (not ids or row["id"] in ids)
             and locate(ROOT, row) != RETIRED]
     tree = nsp_sim.tree_digest()
+
+    # Start the longest proofs first, by their last times, and a row without one ahead of all
+    _, seconds = read_proofs(tree)
+    rows.sort(key=lambda row: -seconds.get(row["id"], float("inf")))
     started = time.monotonic()
-    print(f"mutants: {len(rows)} proofs on {workers} workers, two builds each", flush=True)
+    print(f"mutants: {len(rows)} proofs on {workers} workers, two builds each, in the order "
+          f"{', '.join(row['id'] for row in rows)}", flush=True)
+    def timed_proof(row):
+        begun = time.monotonic()
+        return *run_proof(row), time.monotonic() - begun
+
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        jobs = {pool.submit(run_proof, row): row for row in rows}
+        jobs = {pool.submit(timed_proof, row): row for row in rows}
         for job in concurrent.futures.as_completed(jobs):
-            name, closed, detail = job.result()
+            name, closed, detail, taken = job.result()
             results[proof_key(jobs[job])] = (closed, detail)
+            seconds[name] = round(taken)
             minutes = (time.monotonic() - started) / 60
             print(f"[{minutes:5.1f} min] proof of mutant {name}: "
                   f"{'closed' if closed else 'open'}, {detail}", flush=True)
     WORK.mkdir(parents=True, exist_ok=True)
-    PROOF_RESULTS.write_text(json.dumps({"tree": tree, "rows": results}, indent=1))
+    PROOF_RESULTS.write_text(json.dumps({"tree": tree, "rows": results, "seconds": seconds},
+                                        indent=1))
     failures = sum(not closed for closed, _ in results.values())
     minutes = (time.monotonic() - started) / 60
     print(f"mutants: {len(rows) - failures} proofs closed, {failures} open in {minutes:.1f} minutes",
@@ -478,7 +491,7 @@ def run(ids, workers):
     tree = nsp_sim.tree_digest()
 
     # Take the proof results that `prove` recorded for this tree
-    recorded_proofs = read_proofs(tree)
+    recorded_proofs, _ = read_proofs(tree)
     earlier = {row["id"]: recorded_proofs[proof_key(row)] for row in rows
                if row.get("proof") and proof_key(row) in recorded_proofs}
     for name, (closed, detail) in earlier.items():
