@@ -29,6 +29,8 @@ CHECKERS = {
     "rtl/cand/nsp_cand_ring.sv": "dv/formal/nsp_cand_ring_check.sv",
     "rtl/mem/nsp_mem_read_issue.sv": "dv/formal/nsp_mem_read_issue_check.sv",
     "rtl/mem/nsp_mem_reorder.sv": "dv/formal/nsp_mem_reorder_check.sv",
+    "rtl/ingest/nsp_ingest_window.sv": "dv/formal/nsp_ingest_window_check.sv",
+    "rtl/ctrl/nsp_ctrl_log_store.sv": "dv/formal/nsp_ctrl_log_store_check.sv",
 }
 
 # Signals that the benches of a top level reach, in a control file, and the options its build
