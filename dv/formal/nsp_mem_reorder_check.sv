@@ -20,7 +20,12 @@ module nsp_mem_reorder_check
     input logic            [      TagW-1:0] release_tag_o,
     input logic            [NumClients-1:0] read_valid_o,
     input logic            [NumClients-1:0] read_ready_i,
-    input mem_read_t       [NumClients-1:0] read_o
+    input mem_read_t       [NumClients-1:0] read_o,
+
+    // The buffer's beat count per tag and its capture stage
+    input logic [BeatIndexW:0] arrived_i[ReadTags],
+    input logic                capture_valid_i,
+    input logic [  TagW-1:0]   capture_tag_i
 );
 
   localparam int unsigned OutstandingW = $clog2(ReadOrderDepth + 1) + 1;
@@ -36,6 +41,7 @@ module nsp_mem_reorder_check
   logic [TagW-1:0] r_tag;
   logic [ReadTags-1:0] busy_q;
   logic [BurstW-1:0] remaining_q[ReadTags];
+  logic [BurstW-1:0] beats_q[ReadTags];
   logic [NumClients-1:0] done;
   logic [NumClients-1:0][OutstandingW-1:0] outstanding_q;
   logic [OutstandingW-1:0] in_flight_q;
@@ -58,12 +64,14 @@ module nsp_mem_reorder_check
       busy_q <= '0;
       for (int unsigned tag = 0; tag < ReadTags; tag++) begin
         remaining_q[tag] <= '0;
+        beats_q[tag] <= '0;
       end
     end else begin
       for (int unsigned tag = 0; tag < ReadTags; tag++) begin
         if (order_push_i && !order_i.poison && order_i.tag == TagW'(tag)) begin
           busy_q[tag] <= 1'b1;
           remaining_q[tag] <= order_i.beats;
+          beats_q[tag] <= order_i.beats;
         end else begin
           if (release_valid_o && release_tag_o == TagW'(tag)) begin
             busy_q[tag] <= 1'b0;
@@ -74,6 +82,19 @@ module nsp_mem_reorder_check
         end
       end
     end
+  end
+
+  // Tie the buffer's beat counts to the mirror. These strengthen the induction and hold anyway.
+  for (genvar tag = 0; tag < ReadTags; tag++) begin : gen_tag
+    logic capturing;
+    logic [BurstW:0] accounted;
+
+    assign capturing = capture_valid_i && capture_tag_i == TagW'(tag);
+    assign accounted = (BurstW + 1)'(arrived_i[tag]) + (BurstW + 1)'(capturing)
+        + (BurstW + 1)'(remaining_q[tag]);
+
+    `NSP_CHECK(IdleTagEmpty, !busy_q[tag], arrived_i[tag] == '0 && !capturing)
+    `NSP_CHECK(BusyTagAccounted, busy_q[tag], accounted == (BurstW + 1)'(beats_q[tag]))
   end
 
   // Count the reads of each client still to be answered
@@ -185,5 +206,8 @@ bind nsp_mem_reorder nsp_mem_reorder_check u_mem_reorder_check (
     .release_tag_o(release_tag_o),
     .read_valid_o(read_valid_o),
     .read_ready_i(read_ready_i),
-    .read_o(read_o)
+    .read_o(read_o),
+    .arrived_i(arrived_q),
+    .capture_valid_i(capture_valid_q),
+    .capture_tag_i(capture_tag_q)
 );
