@@ -13,16 +13,25 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 WORK = ROOT / "build" / "formal"
 INCLUDES = [ROOT / "rtl" / "common", ROOT / "dv" / "formal"]
 PACKAGES = ["rtl/pkg/nsp_pkg.sv", "rtl/pkg/nsp_reg_pkg.sv"]
-PROOF_SECONDS = int(os.environ.get("NSP_PROOF_SECONDS", "240"))
 WORKERS = 2
+
+# A proof's wall-clock limit is LOAD_FACTOR times the seconds it took in a make formal run on the
+# loaded machine, and at least MIN_SECONDS. The tests and mutants beside it run at a lower
+# priority, so the factor only has to cover jobs of the same priority. NSP_PROOF_SECONDS sets one
+# limit for every proof instead. A proof that times out or stays undecided fails the target.
+LOAD_FACTOR = 3
+MIN_SECONDS = 60
+OVERRIDE = os.environ.get("NSP_PROOF_SECONDS")
 
 
 class Proof:
     """One proof: a unit at small parameters with its checker bound in."""
 
-    def __init__(self, name, top, sources, engine, depth=None, parameters=None, cut=None,
-                 known=None):
+    def __init__(self, name, top, sources, engine, seconds, depth=None, parameters=None,
+                 cut=None, known=None, defines=None):
         self.name = name
+        self.defines = defines or []
+        self.seconds = seconds
         self.known = known
         self.cut = cut
         self.top = top
@@ -34,6 +43,12 @@ class Proof:
     def mode(self):
         """Return the SymbiYosys mode, bounded when the proof gives a depth."""
         return "bmc" if self.depth else "prove"
+
+    def limit(self):
+        """Return the wall-clock limit in seconds."""
+        if OVERRIDE:
+            return int(OVERRIDE)
+        return max(MIN_SECONDS, LOAD_FACTOR * self.seconds)
 
     def reach(self):
         """Return the depth as the table states it."""
@@ -57,31 +72,44 @@ def expand(entry):
 COMMON = ["rtl/common/nsp_ram_pkg.sv", "rtl/common/nsp_ram_1r1w.sv",
           "rtl/common/nsp_fifo_sync.sv", "rtl/common/nsp_rr_arbiter.sv"]
 MACROS = expand("rtl/common_sim.f")
+INGEST = ["rtl/common.f", "rtl/ingest.f", "dv/formal/nsp_ingest_window_check.sv"]
 
-# Longest first, so that two workers finish together
+# Longest first, so that two workers finish together. The seconds are each proof's time in a make
+# formal run on the loaded machine.
 PROOFS = [
     # Cut the store and every column of the client output RAMs but the first, which holds each
     # beat's last flag and status
     Proof("mem_reorder", "nsp_mem_reorder",
-          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_reorder_check.sv"], "abc pdr",
+          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_reorder_check.sv"], "abc pdr", 200,
           cut=" ".join(["c:u_store.*"]
                        + [f"c:*u_out*gen_column?{digit}*" for digit in range(1, 10)]),
-          known="undecided, unbounded in 600 s and bounded at 12 cycles in 600 s"),
+          known="undecided, unbounded with helper invariants in 600 s and bounded at 12 cycles "
+                "in 600 s"),
     Proof("mem_tag_pool", "nsp_mem_read_issue",
-          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr"),
+          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr", 155),
+    Proof("ingest_window", "nsp_ingest_window", INGEST, "abc bmc3", 28, depth=16,
+          parameters={"RecordDepth": 2}),
+
+    # The store's initialization walk takes the first 131 cycles
+    Proof("log_store", "nsp_ctrl_log_store",
+          ["rtl/common.f", "rtl/ctrl/nsp_ctrl_log_store.sv",
+           "dv/formal/nsp_ctrl_log_store_check.sv"], "abc bmc3", 20, depth=145,
+          known="undecided, bounded at 145 cycles it reached 49 cycles in 210 s with 2.9 GB"),
+    Proof("ingest_counts", "nsp_ingest_window", INGEST, "abc pdr", 12,
+          parameters={"RecordDepth": 2}, defines=["NSP_CHECK_COUNTS_ONLY"]),
     Proof("cand_ring", "nsp_cand_ring",
           COMMON + ["rtl/cand/nsp_cand_pkg.sv", "rtl/cand/nsp_cand_descriptor.sv",
                     "rtl/cand/nsp_cand_ring.sv", "dv/formal/nsp_cand_ring_check.sv"],
-          "abc pdr", parameters={"InflightDepth": 2}),
+          "abc pdr", 10, parameters={"InflightDepth": 2}),
     Proof("ctrl_beam", "nsp_ctrl_beam",
-          COMMON + ["rtl/ctrl/nsp_ctrl_beam.sv", "dv/formal/nsp_ctrl_beam_check.sv"], "abc pdr"),
+          COMMON + ["rtl/ctrl/nsp_ctrl_beam.sv", "dv/formal/nsp_ctrl_beam_check.sv"], "abc pdr", 3),
     Proof("fifo_depth5", "nsp_fifo_sync", COMMON + ["dv/formal/nsp_fifo_sync_check.sv"],
-          "abc pdr", parameters={"Width": 4, "Depth": 5}),
+          "abc pdr", 3, parameters={"Width": 4, "Depth": 5}),
     Proof("fifo_depth2", "nsp_fifo_sync", COMMON + ["dv/formal/nsp_fifo_sync_check.sv"],
-          "abc pdr", parameters={"Width": 4, "Depth": 2}),
+          "abc pdr", 1, parameters={"Width": 4, "Depth": 2}),
     Proof("skid_buffer", "nsp_skid_buffer",
           ["rtl/common/nsp_skid_buffer.sv", "dv/formal/nsp_skid_buffer_check.sv"],
-          "abc pdr", parameters={"Width": 4}),
+          "abc pdr", 1, parameters={"Width": 4}),
 ]
 
 SBY_CONFIG = """\
@@ -107,6 +135,7 @@ def read_command(proof):
     """
     macros = "read_verilog -sv " + " ".join(str(ROOT / path) for path in MACROS)
     words = ["read_slang", "-DFORMAL", "-DSYNTHESIS", "-DNSP_REDUCED"]
+    words += [f"-D{define}" for define in proof.defines]
     for folder in INCLUDES:
         words += ["-I", str(folder)]
     words += ["--top", proof.top]
@@ -127,7 +156,8 @@ def run_proof(proof):
     config.write_text(SBY_CONFIG.format(mode=proof.mode(), depth=depth, engine=proof.engine,
                                         read=read_command(proof), top=proof.top))
     log_path = folder / "sby.log"
-    print(f"formal: start {proof.name} ({proof.top}, {proof.engine})", flush=True)
+    print(f"formal: start {proof.name} ({proof.top}, {proof.engine}, {proof.reach()}, "
+          f"limit {proof.limit()} s)", flush=True)
     started = time.monotonic()
     command = ["sby", "-f", "-d", str(folder / "work"), str(config)]
 
@@ -136,7 +166,7 @@ def run_proof(proof):
         process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True, env=dict(os.environ, TMPDIR="/tmp"))
         try:
-            process.wait(timeout=PROOF_SECONDS)
+            process.wait(timeout=proof.limit())
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
