@@ -393,8 +393,8 @@ def prove_rows(ids, workers):
                                         indent=1))
     failures = sum(not closed for closed, _ in results.values())
     minutes = (time.monotonic() - started) / 60
-    print(f"mutants: {len(rows) - failures} proofs closed, {failures} open in {minutes:.1f} minutes",
-          flush=True)
+    print(f"mutants: {len(rows) - failures} proofs closed, {failures} open in "
+          f"{minutes:.1f} minutes", flush=True)
     return 1 if failures else 0
 
 
