@@ -86,7 +86,7 @@ PROOFS = [
           known="undecided, unbounded with helper invariants in 600 s and bounded at 12 cycles "
                 "in 600 s"),
     Proof("mem_tag_pool", "nsp_mem_read_issue",
-          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr", 155),
+          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr", 337),
     Proof("ingest_window", "nsp_ingest_window", INGEST, "abc bmc3", 28, depth=16,
           parameters={"RecordDepth": 2}),
 
@@ -94,7 +94,7 @@ PROOFS = [
     Proof("log_store", "nsp_ctrl_log_store",
           ["rtl/common.f", "rtl/ctrl/nsp_ctrl_log_store.sv",
            "dv/formal/nsp_ctrl_log_store_check.sv"], "abc bmc3", 20, depth=145,
-          known="undecided, bounded at 145 cycles it reached 49 cycles in 210 s with 2.9 GB"),
+          known="undecided, bounded at 145 cycles it reached 49 cycles in 4 minutes with 2.9 GB"),
     Proof("ingest_counts", "nsp_ingest_window", INGEST, "abc pdr", 12,
           parameters={"RecordDepth": 2}, defines=["NSP_CHECK_COUNTS_ONLY"]),
     Proof("cand_ring", "nsp_cand_ring",
