@@ -708,9 +708,12 @@ Formal proofs
 misses most easily, which are order, exclusive ownership of a tag or slot,
 and items that are neither lost nor duplicated. The properties sit in
 checker modules in ``dv/formal/``, one per unit, which are attached to the
-unit with ``bind``. A checker names only its unit's ports, except that the
-ring checker also reads the ring's internal ``retire`` signal, because a
-retired overflow descriptor shows at no port.
+unit with ``bind``. A checker names only its unit's ports, with three
+exceptions. The ring checker reads the ring's internal ``retire`` signal,
+because a retired overflow descriptor shows at no port. The ingest window
+checker reads the store of a packet in its slot, which shows at no port
+either. The reorder checker reads the buffer's beat count per tag and its
+capture stage, to state the helper invariants that its induction needs.
 
 Each property is written once with the ``NSP_CHECK`` macro of
 ``dv/formal/nsp_check.svh``, which gives it two forms. In the proof it is an
@@ -725,6 +728,14 @@ item, and in simulation the choice is random. What a unit's neighbors
 guarantee is stated with ``NSP_CHECK_ASSUME``, which exists only in the
 proof. Every proof holds reset in its first cycle and then lets reset come
 at any time.
+
+``make formal`` runs two proofs at a time, longest first. Each proof has a
+wall-clock limit of three times the seconds that it took in a ``make
+formal`` run on the shared machine, and at least 60 seconds. In CI the
+proofs run beside ``make test``, whose simulators run at a lower priority
+(``nice -n 10``), so the factor of three only has to cover other work of the
+same priority. A proof that reaches its limit, stays undecided or cannot
+run fails the target, unless it carries a known-issue mark.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -766,7 +777,25 @@ at any time.
        Every read is answered with exactly its beat count, in request order
        for its client, each beat after its data arrived and the last marked,
        and a poisoned read returns poisoned beats. No client sees a beat it
-       did not ask for.
+       did not ask for. As helpers, a free tag holds no beats, and a busy
+       tag's arrived, captured and outstanding beats add up to its burst.
+   * - ``ingest_counts``
+     - nsp_ingest_window, record FIFO of 2
+     - A dropped packet is counted and logged, and a stored one is counted
+       as received.
+   * - ``ingest_window``
+     - nsp_ingest_window, record FIFO of 2
+     - The same counts. A packet leaves once, either dropped before its
+       store or in its own tile after it, never both. No tile passes the
+       place of a stored packet, and the tile at that place carries it, so
+       nothing stored is released as a gap or out of order.
+   * - ``log_store``
+     - nsp_ctrl_log_store, 4 beams
+     - For one kind, unit and beam, chosen freely, the counts of the
+       entries pushed never exceed the events taken, so no event is counted
+       in two entries. Every pushed entry holds at least one event. After a
+       close that starts once the events have settled, the pushed counts
+       equal the events taken, so every event sits in exactly one entry.
 
 Tag count, order queue depth and burst length are package constants, so the
 two memory proofs keep them. Their environment holds at most four reads in
@@ -775,6 +804,16 @@ proof checks no data, so it cuts out the store's RAM macros and every column
 of the client output RAMs except the one that holds each beat's last flag
 and status. The beam proof assumes that a commit arrives only while no
 prime-start walk runs, which nsp_ctrl guarantees.
+
+The ingest window proof assumes what the parser guarantees, that a record
+arrives only when the record FIFO has room and that a payload buffer holds
+one packet until its drop or its tile. The configuration, the flush timer
+and the tile and counter handshakes are free. The log store proof assumes
+that the log queue always has room, so that no entry is lost and a forced
+close needs one pass. A full queue is covered by the unit tests. An
+uncorrectable store word loses its entry's events and is logged as a word
+error, so the final check is not armed after one. The proof's RAM models
+never corrupt a word.
 
 .. list-table:: Results of ``make formal``
    :header-rows: 1
@@ -788,17 +827,32 @@ prime-start walk runs, which nsp_ctrl guarantees.
    * - ``mem_reorder``
      - abc pdr
      - unbounded
-     - 240
+     - 600
      - Undecided, a known issue
    * - ``mem_tag_pool``
      - abc pdr
      - unbounded
-     - 76
+     - 337
+     - Pass
+   * - ``ingest_window``
+     - abc bmc3
+     - 16 cycles
+     - 25
+     - Pass
+   * - ``log_store``
+     - abc bmc3
+     - 145 cycles
+     - 60
+     - Time-out, a known issue
+   * - ``ingest_counts``
+     - abc pdr
+     - unbounded
+     - 8
      - Pass
    * - ``cand_ring``
      - abc pdr
      - unbounded
-     - 11
+     - 9
      - Pass
    * - ``ctrl_beam``
      - abc pdr
@@ -821,22 +875,52 @@ prime-start walk runs, which nsp_ctrl guarantees.
      - 1
      - Pass
 
-The seconds are wall time of one ``make formal`` run with two proofs at a
-time on a shared, heavily loaded machine, where the whole target took four
-minutes. Yosys alone needs about three minutes to build the reorder
-buffer's model. The reorder proof did not close in separate runs of 420 and
-600 seconds, nor as a bounded proof of 12 cycles with smtbmc and boolector in
-600 seconds. ``dv/formal/run.py`` therefore marks it as a known issue. The
-target still runs it and reports it as undecided without failing, and it
-fails if the proof ever closes, so that the mark is removed. Until then the
-reorder properties are checked only by their concurrent twins in the nsp_mem
-unit tests. The ingest reorder window and the error log have no
-checker yet, and the nsp_fifo_sync proofs cover only the flop variant,
-because the RAM variant needs more than 4,096 bits. The RAM variant runs
-the same checker in the unit tests.
+The seconds are wall time of one ``make formal`` run, two proofs at a time,
+on the machine shared with the other engineers' synthesis and simulation,
+where the whole target took 10 minutes. ``mem_tag_pool`` took 155 seconds
+in an earlier run under less load, and its limit is set from the slower
+run.
 
-Each proof was shown once to fail on a copy of its unit with a fault
-planted in it. No planted copy is kept in the repository.
+The reorder proof did not close in earlier runs of 420 and 600 seconds, nor
+as a bounded proof of 12 cycles with smtbmc and boolector in 600 seconds.
+The second attempt added the helper invariants of the Proofs table, which
+tie the buffer's beat count per tag to the checker's mirror. abc pdr then
+proved 120 of its 137 properties within 600 seconds and left the other 17
+undecided. A proof of the tag properties and helpers alone was also
+undecided in 600 seconds. Yosys needs about three minutes to build the
+model, whose order queues of 64 entries per client are package constants.
+``dv/formal/run.py`` therefore keeps the known-issue mark. The target runs
+the proof, reports it as undecided without failing, and fails if it ever
+closes, so that the mark is removed. Until then the reorder properties are
+checked by their concurrent twins in the nsp_mem unit tests.
+
+The ingest window proof is unbounded only for its counts
+(``ingest_counts``). With every property, abc pdr proved the counts and left
+the others undecided in 600 seconds, so ``ingest_window`` is bounded at 16
+cycles. Cycle 18 alone took abc bmc3 about three minutes, and smtbmc with
+yices more than a minute. The planted fault below fails at
+cycle 13, within that depth.
+
+The log store proof does not yet decide anything, and it carries a
+known-issue mark. Its initialization walk writes every one of the 130
+store words before the store takes an event, so a bounded proof must pass
+131 cycles before its properties can fail. abc bmc3 reached 49 cycles in
+about four minutes with 2.9 GB, growing by about 60 MB a cycle, and smtbmc with
+yices reached 40 cycles in 95 seconds and then slowed to several seconds a
+cycle. The close check needs one more scan pass of 130 cycles after the
+events. Until a cut of the initialization is found, the coalescing
+properties are checked by their concurrent twins in the nsp_ctrl unit
+tests, which ran with them and passed.
+
+The nsp_fifo_sync proofs cover only the flop variant. The RAM variant
+starts above 4,096 bits, a limit fixed inside the FIFO and the RAM
+wrapper, so no small parameters select it. It runs the same checker in the
+unit tests.
+
+Every proof but ``ingest_counts`` and ``log_store`` was shown once to fail
+on a copy of its unit with a fault planted in it. The reorder fault was
+planted before the helper invariants were added. No planted copy is kept in
+the repository.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -868,12 +952,32 @@ planted in it. No planted copy is kept in the repository.
      - A beat is offered once as many beats have arrived as its index,
        rather than one more.
      - ``ReleaseWatchedWhenArrived``
+   * - ``ingest_window``
+     - A released tile takes its filled flag from the slot of the packet
+       being placed instead of the slot being released.
+     - ``PlaceCarriesWatched``, at cycle 13
 
-Mutant proofs
-~~~~~~~~~~~~~
+Mutants
+~~~~~~~
 
 ``make mutants`` runs each row of ``dv/mutants/mutants.tsv`` against its
-test. A row that no test can kill carries a proof that the mutant equals the
+test. ``dv/mutants/mutate.py draw`` adds the rows of a unit, on lines drawn
+once with ``shuf`` from a fixed random source, half of them in control
+logic, and each fault is the first operator of a fixed list that applies to
+its line. Later draws only add rows, and no row ever leaves the table.
+
+A row's line is looked for nearest its recorded place in its own file, so
+an edit that moves it is followed. Only when the file itself is gone, after
+a split or a rename, is the line looked for in the other files of its unit.
+A copy of the same text in a file that still exists is a different line and
+is never taken. A row whose line is found nowhere is retired. It stays in
+the table, is reported as retired, neither runs nor fails, and no longer
+counts among the table's faults, so a later draw adds a row in its place.
+Rows 28 and 29, in the boxcar's read unit, are retired this way, and rows 54
+and 55 were drawn in their place. The text of row 29 still stands in the
+boxcar's write unit, which is another line and not the row's.
+
+A row that no test can kill carries a proof that the mutant equals the
 product, or at most two rows carry a written waiver. ``dv/mutants/prove.py``
 builds a miter of the product and the mutant with Yosys and proves it with
 SymbiYosys (abc pdr) on the full and the reduced build. The registers of both
@@ -884,6 +988,14 @@ starts free, which can make a proof fail but never pass wrongly. The RAM
 macros are cut out of both copies. Their inputs become outputs that the
 miter compares, and their outputs become inputs that the copies share, so
 equal macro inputs stand for equal macro contents.
+
+The proofs need no test results, so ``make mutant-proofs`` runs them beside
+the tests, two rows at a time, with the two builds of a row proved at the
+same time. It records the results for the tree, and ``make mutants``, which
+depends on it, takes them and proves only rows that the record lacks. The
+mutant tests, like ``make test``, run at a lower priority (``nice -n 10``)
+than the proofs, so that the simulators never take the cores that a proof's
+time limit counts on.
 
 .. list-table:: Rows closed by proof or waiver
    :header-rows: 1
@@ -914,4 +1026,31 @@ equal macro inputs stand for equal macro contents.
 These five rows were run with ``dv/mutants/mutate.py run``. Every one
 survived its test, rows 10, 12, 13 and 51 closed their proofs on both builds,
 and row 6 stands on its waiver, the only one in the table. The proof of row
-51 takes about ten minutes per build, the others about a minute.
+51 is the longest. With its two builds proved at the same time, ``mutate.py
+prove 51`` took 16.1 minutes (967 seconds for the full build and 769 for the
+reduced one), where the two builds one after the other had taken 15 and 11
+minutes.
+Each build's proof has a limit of 1,800 seconds. The proofs of rows 12 and
+13 take about half a minute per build.
+
+.. list-table:: Subset run of the proof, priority and retirement rules
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Row
+     - Step
+     - Outcome
+   * - 12
+     - Proof taken from ``mutate.py prove 12``, then its test at nice 10
+     - Survived, proved equivalent
+   * - 19, 20
+     - Baseline and mutant runs of their tests at nice 10
+     - Killed
+   * - 28, 29
+     - Line looked for and not found
+     - Retired, line gone
+
+The subset ran with ``mutate.py run --jobs 2 12 19 20 28 29`` on a copy of
+the tree, after ``mutate.py prove 12`` had recorded its proof. It took 6.2
+minutes, and every row passed. The whole ``make mutants`` and ``.ci/run``
+were not run.
