@@ -7,25 +7,25 @@ module nsp_ctrl_log_store_check
   import nsp_pkg::*;
   import nsp_reg_pkg::*;
 (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          init_i,
-    input logic                          init_done_o,
-    input logic                          close_all_i,
-    input logic                          close_busy_o,
-    input logic                          ready_o,
-    input logic                          event_valid_i,
-    input error_event_t                  event_i,
-    input logic                          queue_room_i,
-    input logic                          push_valid_o,
-    input logic                          push_ready_i,
-    input log_entry_t                    push_entry_o,
-    input logic                          scan_push_valid_o,
-    input log_entry_t                    scan_push_entry_o,
-    input logic                          error_valid_o,
-    input logic                          error_uncorrectable_o,
-    input logic                          copy_error_valid_o,
-    input logic                          copy_error_uncorrectable_o
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         init_i,
+    input logic         init_done_o,
+    input logic         close_all_i,
+    input logic         close_busy_o,
+    input logic         ready_o,
+    input logic         event_valid_i,
+    input error_event_t event_i,
+    input logic         queue_room_i,
+    input logic         push_valid_o,
+    input logic         push_ready_i,
+    input log_entry_t   push_entry_o,
+    input logic         scan_push_valid_o,
+    input log_entry_t   scan_push_entry_o,
+    input logic         error_valid_o,
+    input logic         error_uncorrectable_o,
+    input logic         copy_error_valid_o,
+    input logic         copy_error_uncorrectable_o
 );
 
   localparam int unsigned TallyW = 16;
@@ -94,7 +94,7 @@ module nsp_ctrl_log_store_check
       damaged_q <= damaged_q || (error_valid_o && error_uncorrectable_o)
           || (copy_error_valid_o && copy_error_uncorrectable_o);
       quiet_q <= taken ? '0 : ((quiet_q == QuietW'(QuietCycles)) ? quiet_q : quiet_q + 1'b1);
-      busy_q  <= close_busy_o;
+      busy_q <= close_busy_o;
       if (taken || close_done || damaged_q) begin
         armed_q <= 1'b0;
       end else if (close_all_i && !close_busy_o && quiet_q == QuietW'(QuietCycles)) begin

@@ -10,20 +10,20 @@ module nsp_ingest_window_check
 #(
     parameter int unsigned RecordDepth = 4
 ) (
-    input logic           clk_i,
-    input logic           rst_ni,
-    input config_t        config_i,
-    input logic           record_valid_i,
-    input packet_record_t record_i,
-    input logic           record_pop_o,
-    input logic           free_valid_o,
-    input logic [BufferW-1:0] free_buffer_o,
-    input logic           tile_valid_o,
-    input logic           tile_ready_i,
-    input tile_t          tile_o,
-    input logic           count_valid_o,
-    input count_event_t   count_o,
-    input logic           event_valid_o,
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input config_t                      config_i,
+    input logic                         record_valid_i,
+    input packet_record_t               record_i,
+    input logic                         record_pop_o,
+    input logic                         free_valid_o,
+    input logic           [BufferW-1:0] free_buffer_o,
+    input logic                         tile_valid_o,
+    input logic                         tile_ready_i,
+    input tile_t                        tile_o,
+    input logic                         count_valid_o,
+    input count_event_t                 count_o,
+    input logic                         event_valid_o,
 
     // The window's store of a checked packet in its slot
     input logic     store_i,
@@ -85,13 +85,11 @@ module nsp_ingest_window_check
   end
 
   // Apply only the modes that the control unit's commit accepts
-  `NSP_CHECK_ASSUME(ModeLegal, 1'b1,
-                    32'(config_i.beams_log2) <= $clog2(MaxBeams)
+  `NSP_CHECK_ASSUME(ModeLegal, 1'b1, 32'(config_i.beams_log2) <= $clog2(MaxBeams)
                     && 32'(config_i.channels_log2) <= $clog2(MaxChannels)
                     && 32'(config_i.channels_log2) >= $clog2(MinChannels)
-                    && 32'(config_i.beams_log2) + 32'(config_i.channels_log2)
-                       <= $clog2(MaxBeamChannels)
-                    && config_i.span <= Span32)
+                    && 32'(config_i.beams_log2) + 32'(config_i.channels_log2) <= $clog2
+                    (MaxBeamChannels) && config_i.span <= Span32)
 
   // Send records the way the parser does: within the record FIFO's room and each in a buffer of
   // its own

@@ -23,9 +23,9 @@ module nsp_mem_reorder_check
     input mem_read_t       [NumClients-1:0] read_o,
 
     // The buffer's beat count per tag and its capture stage
-    input logic [BeatIndexW:0] arrived_i[ReadTags],
+    input logic [BeatIndexW:0] arrived_i      [ReadTags],
     input logic                capture_valid_i,
-    input logic [  TagW-1:0]   capture_tag_i
+    input logic [    TagW-1:0] capture_tag_i
 );
 
   localparam int unsigned OutstandingW = $clog2(ReadOrderDepth + 1) + 1;
