@@ -735,7 +735,9 @@ formal`` run on the shared machine, and at least 60 seconds. In CI the
 proofs run beside ``make test``, whose simulators run at a lower priority
 (``nice -n 10``), so the factor of three only has to cover other work of the
 same priority. A proof that reaches its limit, stays undecided or cannot
-run fails the target, unless it carries a known-issue mark.
+run fails the target, unless it carries a known-issue mark. Such a proof
+is given 600 seconds for the reorder buffer and 60 seconds for the log
+store.
 
 .. list-table:: Proofs
    :header-rows: 1

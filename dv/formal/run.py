@@ -75,7 +75,8 @@ MACROS = expand("rtl/common_sim.f")
 INGEST = ["rtl/common.f", "rtl/ingest.f", "dv/formal/nsp_ingest_window_check.sv"]
 
 # Longest first, so that two workers finish together. The seconds are each proof's time in a make
-# formal run on the loaded machine.
+# formal run on the loaded machine. A proof with a known issue never closes, so its seconds are a
+# third of the time that its attempt is given.
 PROOFS = [
     # Cut the store and every column of the client output RAMs but the first, which holds each
     # beat's last flag and status
