@@ -54,20 +54,59 @@ module nsp_fdmt_near_plan
 
   // Form the table index of the next merge
   logic plan_issue;
+  logic [PlanIndexW-1:0] index_q;
+  logic [PlanIndexW-1:0] index_d;
+  logic [3:0] channels_log2_d;
+  logic [ChannelW-6:0] block_d;
+  logic [StageW-1:0] issue_stage_d;
+  logic [SubbandW-1:0] issue_sub_d;
   logic receive;
-  // The index is formed one bit wider so that the channel count itself fits
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PlanIndexW:0] plan_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [PlanIndexW:0] channels;
 
-  assign channels = (PlanIndexW + 1)'(1) << channels_log2_q;
-  assign plan_index = channels - (channels >> (issue_stage_q - 3'd1))
-      + ((PlanIndexW + 1)'(block_q) << (3'(NearStages) - issue_stage_q))
-      + (PlanIndexW + 1)'(issue_sub_q);
+  // Compute the table index of a merge
+  function automatic logic [PlanIndexW-1:0] table_index(logic [3:0] channels_log2,
+                                                         logic [ChannelW-6:0] block,
+                                                         logic [StageW-1:0] stage,
+                                                         logic [SubbandW-1:0] subband);
+    logic [PlanIndexW:0] channels;
+    // The top bit only carries the channel count itself
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PlanIndexW:0] index;
+    /* verilator lint_on UNUSEDSIGNAL */
+    channels = (PlanIndexW + 1)'(1) << channels_log2;
+    index = channels - (channels >> (stage - 3'd1))
+        + ((PlanIndexW + 1)'(block) << (3'(NearStages) - stage))
+        + (PlanIndexW + 1)'(subband);
+    return index[PlanIndexW-1:0];
+  endfunction
+
+  // Step the issue position
+  always_comb begin
+    channels_log2_d = channels_log2_q;
+    block_d = block_q;
+    issue_stage_d = issue_stage_q;
+    issue_sub_d = issue_sub_q;
+    if (start_i) begin
+      channels_log2_d = channels_log2_i;
+      block_d = block_i;
+      issue_stage_d = 3'd1;
+      issue_sub_d = '0;
+    end else if (plan_issue) begin
+      if (issue_sub_q == stage_merges(issue_stage_q) - 1'b1) begin
+        issue_sub_d   = '0;
+        issue_stage_d = issue_stage_q + 1'b1;
+      end else begin
+        issue_sub_d = issue_sub_q + 1'b1;
+      end
+    end
+  end
+
+  // Register the next index so that the read leaves from a flop. The shifts by the channel count
+  // and the stage take most of a cycle, more than an output budget allows.
+  assign index_d = table_index(channels_log2_d, block_d, issue_stage_d, issue_sub_d);
+
   assign plan_read_o.valid = fetch_q && issue_count_q != LastEntry;
   assign plan_read_o.bank = bank_q;
-  assign plan_read_o.index = plan_index[PlanIndexW-1:0];
+  assign plan_read_o.index = index_q;
   assign plan_issue = plan_read_o.valid && plan_ready_i;
   assign receive = plan_valid_i && fetch_q;
   assign filled_o = filled_q;
@@ -108,6 +147,7 @@ module nsp_fdmt_near_plan
       issue_count_q <= '0;
       issue_stage_q <= 3'd1;
       issue_sub_q <= '0;
+      index_q <= '0;
       receive_count_q <= '0;
       receive_stage_q <= 3'd1;
       receive_sub_q <= '0;
@@ -116,25 +156,23 @@ module nsp_fdmt_near_plan
       fetch_q <= 1'b1;
       filled_q[fill_i] <= 1'b0;
       fill_q <= fill_i;
-      channels_log2_q <= channels_log2_i;
-      block_q <= block_i;
+      channels_log2_q <= channels_log2_d;
+      block_q <= block_d;
       level_q <= level_i;
       bank_q <= bank_i;
       issue_count_q <= '0;
-      issue_stage_q <= 3'd1;
-      issue_sub_q <= '0;
+      issue_stage_q <= issue_stage_d;
+      issue_sub_q <= issue_sub_d;
+      index_q <= index_d;
       receive_count_q <= '0;
       receive_stage_q <= 3'd1;
       receive_sub_q <= '0;
     end else begin
       if (plan_issue) begin
         issue_count_q <= issue_count_q + 1'b1;
-        if (issue_sub_q == stage_merges(issue_stage_q) - 1'b1) begin
-          issue_sub_q   <= '0;
-          issue_stage_q <= issue_stage_q + 1'b1;
-        end else begin
-          issue_sub_q <= issue_sub_q + 1'b1;
-        end
+        issue_stage_q <= issue_stage_d;
+        issue_sub_q <= issue_sub_d;
+        index_q <= index_d;
       end
       if (receive) begin
         receive_count_q <= receive_count_q + 1'b1;
@@ -169,6 +207,8 @@ module nsp_fdmt_near_plan
   `NSP_ASSERT(StartWhenIdle, start_i |-> !fetch_q)
   `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> plan_read_o.valid && $stable
                         (plan_read_o.index))
+  `NSP_ASSERT(IndexFollowsPosition, fetch_q |-> index_q == table_index(
+                                    channels_log2_q, block_q, issue_stage_q, issue_sub_q))
   `NSP_ASSERT(AnswersFollowReads, receive |-> receive_count_q < issue_count_q)
 
 endmodule
