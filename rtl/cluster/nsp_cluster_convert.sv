@@ -20,7 +20,6 @@ module nsp_cluster_convert
 
   localparam int unsigned SweepMax = (1 << SweepW) - 1;
   localparam int unsigned WidthMax = (1 << WidthCodeW) - 1;
-  localparam logic [SampleTimeW-1:0] TimeMax = '1;
 
   logic first_valid_q;
   beat_t first_q;
@@ -73,10 +72,10 @@ module nsp_cluster_convert
     first_d.point.width = in_i.width + WidthCodeW'(level_q);
   end
 
-  // Widen the point by the linking lengths, saturating at both ends
+  // Widen the point by the linking lengths. Sweep and width saturate at both ends, and time
+  // wraps with the grain index, because times are compared modulo 2^35.
   always_comb begin
     logic [31:0] sweep_sum;
-    logic [SampleTimeW:0] time_sum;
     logic [31:0] width_sum;
     point_t point;
 
@@ -84,17 +83,15 @@ module nsp_cluster_convert
     second_d = first_q;
 
     sweep_sum = 32'(point.sweep) + 32'(first_q.settings.link_sweep);
-    time_sum = (SampleTimeW + 1)'(point.sample_time) + (SampleTimeW + 1)'(first_q.settings.link_time);
     width_sum = 32'(point.width) + 32'(first_q.settings.link_width);
     second_d.window_high.sweep = (sweep_sum > SweepMax) ? SweepW'(SweepMax) : SweepW'(sweep_sum);
-    second_d.window_high.sample_time = time_sum[SampleTimeW] ? TimeMax : time_sum[SampleTimeW-1:0];
+    second_d.window_high.sample_time = point.sample_time + SampleTimeW'(first_q.settings.link_time);
     second_d.window_high.width = (width_sum > WidthMax) ? WidthCodeW'(WidthMax)
         : WidthCodeW'(width_sum);
 
     second_d.window_low.sweep = (32'(point.sweep) > 32'(first_q.settings.link_sweep))
         ? SweepW'(32'(point.sweep) - 32'(first_q.settings.link_sweep)) : '0;
-    second_d.window_low.sample_time = (point.sample_time > SampleTimeW'(first_q.settings.link_time))
-        ? point.sample_time - SampleTimeW'(first_q.settings.link_time) : '0;
+    second_d.window_low.sample_time = point.sample_time - SampleTimeW'(first_q.settings.link_time);
     second_d.window_low.width = (point.width > first_q.settings.link_width)
         ? point.width - first_q.settings.link_width : '0;
   end

@@ -58,10 +58,12 @@ module nsp_cluster_match
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       above_sweep_low[slot] = in_i.window_high.sweep >= clusters_i[slot].low.sweep;
-      above_time_low[slot] = in_i.window_high.sample_time >= clusters_i[slot].low.sample_time;
+      above_time_low[slot] =
+          !time_before(in_i.window_high.sample_time, clusters_i[slot].low.sample_time);
       above_width_low[slot] = in_i.window_high.width >= clusters_i[slot].low.width;
       below_sweep_high[slot] = in_i.window_low.sweep <= clusters_i[slot].high.sweep;
-      below_time_high[slot] = in_i.window_low.sample_time <= clusters_i[slot].high.sample_time;
+      below_time_high[slot] =
+          !time_before(clusters_i[slot].high.sample_time, in_i.window_low.sample_time);
       below_width_high[slot] = in_i.window_low.width <= clusters_i[slot].high.width;
       raw_match[slot] = clusters_i[slot].valid && above_sweep_low[slot] && above_time_low[slot]
           && above_width_low[slot] && below_sweep_high[slot] && below_time_high[slot]
@@ -71,10 +73,10 @@ module nsp_cluster_match
 
   // Compare the window against the hit being applied
   assign above_point[0] = in_i.window_high.sweep >= stage_q.point.sweep;
-  assign above_point[1] = in_i.window_high.sample_time >= stage_q.point.sample_time;
+  assign above_point[1] = !time_before(in_i.window_high.sample_time, stage_q.point.sample_time);
   assign above_point[2] = in_i.window_high.width >= stage_q.point.width;
   assign below_point[0] = in_i.window_low.sweep <= stage_q.point.sweep;
-  assign below_point[1] = in_i.window_low.sample_time <= stage_q.point.sample_time;
+  assign below_point[1] = !time_before(stage_q.point.sample_time, in_i.window_low.sample_time);
   assign below_point[2] = in_i.window_low.width <= stage_q.point.width;
 
   // The box after a merge bounds its parts and the hit, so each of its edges passes

@@ -79,4 +79,18 @@ package nsp_cluster_pkg;
     logic [LevelW-1:0] level;
   } beat_t;
 
+  // Times and grains wrap, so order them by their difference read as a signed number
+  function automatic logic time_before(logic [SampleTimeW-1:0] first,
+                                       logic [SampleTimeW-1:0] second);
+    logic [SampleTimeW-1:0] difference;
+    difference = first - second;
+    return difference[SampleTimeW-1];
+  endfunction
+
+  function automatic logic grain_before(logic [GrainW-1:0] first, logic [GrainW-1:0] second);
+    logic [GrainW-1:0] difference;
+    difference = first - second;
+    return difference[GrainW-1];
+  endfunction
+
 endpackage

@@ -96,7 +96,6 @@ module nsp_cluster_table
 
   // Close sweep
   reach_t minimum_q;
-  logic threshold_valid_q;
   logic [SampleTimeW-1:0] threshold_q;
   logic [Slots-1:0] close_q;
   logic [Slots-1:0] flushed_q;
@@ -139,7 +138,7 @@ module nsp_cluster_table
   function automatic point_t point_min(point_t a, point_t b);
     point_t result;
     result.sweep = (a.sweep < b.sweep) ? a.sweep : b.sweep;
-    result.sample_time = (a.sample_time < b.sample_time) ? a.sample_time : b.sample_time;
+    result.sample_time = time_before(a.sample_time, b.sample_time) ? a.sample_time : b.sample_time;
     result.width = (a.width < b.width) ? a.width : b.width;
     return result;
   endfunction
@@ -147,15 +146,26 @@ module nsp_cluster_table
   function automatic point_t point_max(point_t a, point_t b);
     point_t result;
     result.sweep = (a.sweep > b.sweep) ? a.sweep : b.sweep;
-    result.sample_time = (a.sample_time > b.sample_time) ? a.sample_time : b.sample_time;
+    result.sample_time = time_before(a.sample_time, b.sample_time) ? b.sample_time : a.sample_time;
     result.width = (a.width > b.width) ? a.width : b.width;
     return result;
   endfunction
 
-  // Rank two hits: higher S/N, then smaller width, smaller sweep, earlier time
-  function automatic logic better(point_t a, logic [SnrW-1:0] a_snr, point_t b,
-                                  logic [SnrW-1:0] b_snr);
-    return {a_snr, ~a.width, ~a.sweep, ~a.sample_time} > {b_snr, ~b.width, ~b.sweep, ~b.sample_time};
+  // Rank two hits: higher S/N, then smaller width, smaller sweep, earlier time, lower level
+  function automatic logic better(point_t a, logic [SnrW-1:0] a_snr, logic [LevelW-1:0] a_level,
+                                  point_t b, logic [SnrW-1:0] b_snr, logic [LevelW-1:0] b_level);
+    logic a_earlier;
+    logic b_earlier;
+
+    a_earlier = time_before(a.sample_time, b.sample_time);
+    b_earlier = time_before(b.sample_time, a.sample_time);
+    return {a_snr, ~a.width, ~a.sweep, a_earlier, ~a_level}
+        > {b_snr, ~b.width, ~b.sweep, b_earlier, ~b_level};
+  endfunction
+
+  // Take the earlier progress of two levels, a level without an item counting as reached
+  function automatic reach_t reach_earlier(reach_t a, reach_t b);
+    return (!b.seen || (a.seen && !grain_before(b.grain, a.grain))) ? a : b;
   endfunction
 
   function automatic logic [HitCountW-1:0] saturating_sum(logic [HitCountW-1:0] a,
@@ -227,8 +237,10 @@ module nsp_cluster_table
       if (better(
               source_cluster.peak,
               source_cluster.peak_snr,
+              source_cluster.peak_level,
               target_cluster.peak,
-              target_cluster.peak_snr
+              target_cluster.peak_snr,
+              target_cluster.peak_level
           )) begin
         updated_cluster.peak = source_cluster.peak;
         updated_cluster.peak_snr = source_cluster.peak_snr;
@@ -240,7 +252,14 @@ module nsp_cluster_table
     end else begin
       updated_cluster.low  = point_min(target_cluster.low, stage_i.point);
       updated_cluster.high = point_max(target_cluster.high, stage_i.point);
-      if (better(stage_i.point, stage_i.snr, target_cluster.peak, target_cluster.peak_snr)) begin
+      if (better(
+              stage_i.point,
+              stage_i.snr,
+              stage_i.level,
+              target_cluster.peak,
+              target_cluster.peak_snr,
+              target_cluster.peak_level
+          )) begin
         updated_cluster.peak = stage_i.point;
         updated_cluster.peak_snr = stage_i.snr;
         updated_cluster.peak_level = stage_i.level;
@@ -460,7 +479,6 @@ module nsp_cluster_table
       issue_slot_q <= '0;
       return_slot_q <= '0;
       minimum_q <= '0;
-      threshold_valid_q <= 1'b0;
       threshold_q <= '0;
       close_q <= '0;
       flushed_q <= '0;
@@ -511,15 +529,12 @@ module nsp_cluster_table
 
       // Find the time every level has reached
       if (state_q == StateMinimum) begin
-        minimum_q <= ({!reach_q[0].seen, reach_q[0].grain} <= {!reach_q[1].seen, reach_q[1].grain})
-            ? reach_q[0] : reach_q[1];
+        minimum_q <= reach_earlier(reach_q[0], reach_q[1]);
       end
       if (state_q == StateMinimumLast) begin
-        minimum_q <= ({!minimum_q.seen, minimum_q.grain} <= {!reach_q[2].seen, reach_q[2].grain})
-            ? minimum_q : reach_q[2];
+        minimum_q <= reach_earlier(minimum_q, reach_q[2]);
       end
       if (state_q == StateThreshold) begin
-        threshold_valid_q <= {minimum_q.grain, 3'b111} > SampleTimeW'(settings_q.link_time);
         threshold_q <= {minimum_q.grain, 3'b111} - SampleTimeW'(settings_q.link_time);
       end
 
@@ -527,7 +542,7 @@ module nsp_cluster_table
       if (state_q == StateVector) begin
         for (int unsigned slot = 0; slot < Slots; slot++) begin
           logic passed;
-          passed = threshold_valid_q && (clusters_q[slot].high.sample_time < threshold_q);
+          passed = time_before(clusters_q[slot].high.sample_time, threshold_q);
           if (dropping_q || flushing_q) begin
             close_q[slot]   <= clusters_q[slot].valid;
             flushed_q[slot] <= 1'b1;

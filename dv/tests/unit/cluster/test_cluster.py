@@ -7,20 +7,10 @@ import pytest
 from nsp_sim import ROOT, run
 
 HERE = pathlib.Path(__file__).resolve().parent
-LEVEL_TIES = ("on equal S/N, width code, sweep and time the block keeps the hit it took first "
-              "as the peak: beam 1's level-1 hit (row 10, sample 0, width 0, S/N 900) stays "
-              "the peak when the level-0 hit (row 20, sample 1, width 1) joins, where Search "
-              "gives the lower level")
-TIME_WRAP = ("the block compares times without the wrap at 2^35: level-0 hits at grains "
-             "2^32 - 2 to 1 on row 30, 8 samples apart with LINK_TIME 8, give a first candidate "
-             "of the two hits after the wrap (time 4 to 12), where Search gives one cluster of "
-             "four from time 2^35 - 12 to 12")
 TESTS = ["single_hits", "across_items_and_levels", "merges", "three_way_merge", "table_overflow",
          "flush", "epoch_fewer_beams", "trigger_once", "hit_storm", "back_pressure",
          "reset_in_traffic", "table_errors", "unseen_levels", "returning_beam",
-         pytest.param("level_ties", marks=pytest.mark.xfail(strict=True, reason=LEVEL_TIES)),
-         "return_after_flush",
-         pytest.param("time_wrap", marks=pytest.mark.xfail(strict=True, reason=TIME_WRAP)),
+         "level_ties", "return_after_flush", "time_wrap",
          "trigger_event_fields", "lost_triggered_cluster"]
 
 
