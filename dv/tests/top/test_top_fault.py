@@ -5,10 +5,6 @@ import pytest
 import nsp_sim
 from topbuild import HERE, file_list
 
-# Cases that fail today, with the case that shows it
-FAR_SPAN = ("the items of beam 1 at grains 0 and 1, levels 0 to 2, differ from the error-free "
-            "run before the poisoned read, outside the logged grains 2 to 18")
-
 
 def run_fault(module, testcase):
     print(f"building nsp_top and running {module}.{testcase}", flush=True)
@@ -38,9 +34,12 @@ def test_straddling_pulse():
     run_fault("tb_fault_quarantine", "straddling_pulse")
 
 
-@pytest.mark.xfail(strict=True, reason=FAR_SPAN)
 def test_far_word_double_bit():
     run_fault("tb_fault_far", "far_word_double_bit")
+
+
+def test_far_read_response():
+    run_fault("tb_fault_far", "far_read_response")
 
 
 def test_quarantine_mode_change():
