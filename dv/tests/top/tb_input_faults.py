@@ -13,7 +13,7 @@ from nsptb.clocking import value_of
 from nsptb.bringup import (RESET_CHANNELS, RESET_SPAN, bring_up, epoch_of, frame_packet,
                            wait_applied)
 from nsptb.counters import read_counters
-from nsptb.invariants import check_tracks, drain_log
+from nsptb.invariants import check_count_bound, check_tracks, close_log, drain_log
 from nsptb.monitors import RowStreamMonitor
 from nsptb.packets import PacketStream
 from tb_datapath import ItemChecker, expected_items, run_config
@@ -27,6 +27,8 @@ EPOCH_BUSY_LSB = 12
 EPOCH_BUSY_MASK = 0xF
 DEEP_ROUNDS = 36
 DEEP_SEQUENCE = 2
+JUMP_SEQUENCE = 3
+JUMP_ROUNDS = 10
 FLUSH_TIMEOUT = 3000
 SETTLE_POLL = 2000
 SETTLE_LIMIT = 60_000
@@ -132,6 +134,16 @@ def lose_deep_packet(stream, packets):
     return stream.lose(packets, indices={find(packets, 1, 0, DEEP_SEQUENCE)})
 
 
+def jump_packet(stream, packets):
+    """Send one packet of beam 1 with its sequence number JUMP_ROUNDS rounds ahead, as a
+    packetizer that skips would. No other beam confirms the jump, so ingest rejects the packet
+    and only its own tile becomes a gap."""
+    packet = packets[find(packets, 1, 0, JUMP_SEQUENCE)]
+    packet.sequence += JUMP_ROUNDS
+    packet.faults.append("header_jump")
+    return packets
+
+
 FAULTS = {
     "clean": no_fault,
     "packet_loss": lose_packets,
@@ -142,6 +154,7 @@ FAULTS = {
     "stalled_beam": stall_beam(2, 3),
     "stall_quarantine": stall_beam(1, 5),
     "deep_track_loss": lose_deep_packet,
+    "sequence_jump": jump_packet,
     "duplicate_burst": repeat_packets(2),
 }
 
@@ -356,9 +369,10 @@ def check_log(run, entries, overflow, log):
     return problems
 
 
-async def closed_log(bench):
+async def closed_log(bench, close=False):
     """Wait until no item is in flight, so that the retired grain has reached the run's last
-    grain, and for the closing scan to push every entry it closed, then drain the log."""
+    grain, and for the closing scan to push every entry it closed, then drain the log. With
+    close set, LOG_CLOSE first pushes the entries whose grains lie past the run's end."""
     start = bench.clock.cycle
     while (await bench.registers.read("STATUS")) >> EPOCH_BUSY_LSB & EPOCH_BUSY_MASK:
         assert bench.clock.cycle - start < SETTLE_LIMIT, \
@@ -367,6 +381,8 @@ async def closed_log(bench):
         await bench.clock.cycles(SETTLE_POLL)
     await bench.clock.cycles(CLOSE_SCAN_CYCLES)
     bench.log.info("no item in flight at cycle %d, reading the log", bench.clock.cycle)
+    if close:
+        await close_log(bench)
     return await drain_log(bench)
 
 
@@ -414,10 +430,11 @@ async def send(bench, run, epoch):
 
 
 async def fault_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT,
-                     counters=True, tracks=False):
+                     counters=True, tracks=False, close=False):
     """Send a faulted stream, compare every far-to-boxcar item with the model, then check
     the ingest counters, the accounting and the log. With tracks set, every row grain of every
-    level is also checked against its track sum."""
+    level is also checked against its track sum, and no count of a faulted beam may fall below
+    the valid samples that its window reads, so that the loss cannot raise an S/N."""
     run = Run(name, seed, rounds)
     untouched = check_untouched_rows(run)
     bench, monitor, epoch, baseline, _ = await start(dut, run, seed, cycle_limit=cycle_limit)
@@ -435,6 +452,11 @@ async def fault_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT,
             for level in range(3):
                 problems += check_tracks(run.faulted_model.plan, run.faulted.cleaned,
                                          monitor.items, beam, level, dut._log)
+        for beam in sorted(run.touched):
+            for level in range(3):
+                problems += check_count_bound(run.faulted_model.plan, run.faulted.cleaned,
+                                              monitor.items, beam, level,
+                                              range(run.config.delay), dut._log)
 
     # Check the counters and the log once the flush timer has released every tile
     if counters:
@@ -442,7 +464,7 @@ async def fault_case(dut, name, seed=21, rounds=ROUNDS, cycle_limit=CYCLE_LIMIT,
         values = await settled_counters(bench, run, baseline, tiles)
         problems += check_accounting(run, values, dut._log)
         problems += check_counters(run, values, dut._log)
-        entries, overflow = await closed_log(bench)
+        entries, overflow = await closed_log(bench, close)
         problems += check_log(run, entries, overflow, dut._log)
     for problem in problems:
         dut._log.error("%s", problem)
@@ -557,8 +579,9 @@ async def stall_quarantine(dut):
 @cocotb.test()
 async def deep_track_loss(dut):
     """A lost packet of the top channel group reaches the deepest level-2 row, whose track
-    spans the largest sweep. Every row grain equals the model and its own track sum, every
-    input sample is passed on or counted as flagged, and the gap is logged once."""
+    spans the largest sweep. Every row grain equals the model and its own track sum, no count
+    of beam 1 falls below the valid samples behind its window, every input sample is passed on
+    or counted as flagged, and the gap is logged once."""
     run = Run("deep_track_loss", 21, DEEP_ROUNDS)
     grains = deepest_row_differs(run)
     reach = (DEEP_SEQUENCE * run.config.span + 4 * run.config.delay) // GRAIN_SAMPLES
@@ -568,6 +591,20 @@ async def deep_track_loss(dut):
         "the deepest level-2 row does not read the lost top-channel packet at its largest lag"
     await fault_case(dut, "deep_track_loss", rounds=DEEP_ROUNDS, cycle_limit=DEEP_CYCLE_LIMIT,
                      tracks=True)
+
+
+@cocotb.test()
+async def sequence_jump(dut):
+    """Beam 1 skips ahead once and no other beam confirms the jump. Beam 0's rows and counters
+    equal a clean run, so it sees no gap or late drop, beam 1 loses only the jumped tile, and
+    the jump and the gap are each logged once. The jump's grain lies past the run, so LOG_CLOSE
+    pushes its entry."""
+    run = Run("sequence_jump", 21)
+    jumps = [event for event in run.faulted.events if event.kind == "ErrSeqJump"]
+    dut._log.info("model: jump events %s", jumps)
+    assert jumps and all(event.detail == 0 for event in jumps), \
+        "the model does not reject the jump as unconfirmed, so the case tests nothing"
+    await fault_case(dut, "sequence_jump", close=True)
 
 
 @cocotb.test()

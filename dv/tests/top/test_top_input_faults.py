@@ -40,6 +40,10 @@ def test_stall_quarantine():
     run_faults("stall_quarantine")
 
 
+def test_sequence_jump():
+    run_faults("sequence_jump")
+
+
 def test_log_overflow():
     run_faults("log_overflow")
 
