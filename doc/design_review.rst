@@ -80,8 +80,10 @@ is kept.
      - High
      - Flush flag on the beam's last item, clusters of unconfigured beams
        closed at an epoch switch.
-     - ``test_cluster[flush]``, ``test_cluster[epoch_fewer_beams]``
-       (present), ``test_top_mode_drain`` (planned)
+     - ``test_cluster[flush]``, ``test_cluster[epoch_fewer_beams]``,
+       ``test_beam_disabled_with_open_cluster``,
+       ``test_mode_change_while_draining``, ``test_quarantine_mode_change``
+       (present)
    * - 8
      - A ring write error falls under the memory write-error rule, so a
        healthy beam is quarantined and the error logged twice, and the
@@ -90,8 +92,8 @@ is kept.
      - Responses go to the issuing client, ring errors never quarantine,
        descriptors carry sequence numbers, retries then a ring fault with an
        interrupt.
-     - ``test_cand[ring_retry_recovers]``, ``test_cand[ring_fault_and_clear]``
-       (present), ``test_top_ring_faults`` (planned)
+     - ``test_cand[ring_retry_recovers]``, ``test_cand[ring_fault_and_clear]``,
+       ``test_ring_write_retry``, ``test_interrupts`` (present)
    * - 9
      - A scrub or correction write-back lands after a functional write to
        the same SRAM word and restores old data with a valid codeword.
@@ -138,8 +140,7 @@ is kept.
        beams every round.
      - High
      - A jump of one beam is rejected until a second beam confirms it.
-     - ``test_ingest[sequence_jump]`` (present), ``test_top_sequence_jump``
-       (planned)
+     - ``test_ingest[sequence_jump]``, ``test_sequence_jump`` (present)
    * - c
      - An uncorrectable boxcar state record restarts the prefix sum while the
        ring holds prefixes on the old base, giving S/N near 18 on noise for

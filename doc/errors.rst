@@ -632,3 +632,54 @@ poisoned until it is next written.
 
 After reset, the initialization sequencer writes a valid codeword to every
 SRAM word, because power-up contents would read as errors.
+
+Fault cases at the top level
+----------------------------
+
+The top-level tests below drive each fault through the ports of
+``nsp_top`` and check its effect, its counters and its log entries against
+the reference model. Where a fault belongs to one beam, the other beam must
+stay bit-exact to an error-free run. The *Test plan* describes every case and
+keeps its status.
+
+.. list-table:: Fault cases and their tests
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Fault
+     - Test
+   * - Lost, duplicate, late, CRC and header-failed packets, stalled beam
+     - ``test_input_faults``
+   * - Lost packet of the top channel group on the deepest level-2 row
+     - ``test_deep_track_loss``
+   * - Whole grain lost
+     - ``test_lost_grain_counts``
+   * - Sequence jump of one beam that no other beam confirms
+     - ``test_sequence_jump``
+   * - Double-bit error in a stored payload word
+     - ``test_payload_word_double_bit``
+   * - Double-bit error in a far-history word
+     - ``test_far_word_double_bit``
+   * - SLVERR on a far-history read
+     - ``test_far_read_response``
+   * - Stall, search write error and read errors above ``ERR_LIMIT``
+     - ``test_quarantine_stall``, ``test_quarantine_write_response``,
+       ``test_quarantine_error_limit``, ``test_stall_quarantine``
+   * - Region violation
+     - ``test_quarantine_region``
+   * - Pulse across a quarantine and rejoin
+     - ``test_straddling_pulse``
+   * - Mode change while a quarantined beam drains
+     - ``test_quarantine_mode_change``
+   * - Ring write error
+     - ``test_ring_write_retry``, ``test_interrupts``
+   * - Candidate ring full during an RFI burst
+     - ``test_ring_fills_in_rfi_burst``
+   * - Log queue full
+     - ``test_log_overflow``, ``test_log_close_with_full_queue``
+   * - Errors in the log's own store
+     - ``test_log_copy_word_errors``
+   * - SRAM words found by the patrol scrub
+     - ``test_scrub``, ``test_scrub_word_address_and_ram``
+   * - Reset while a beam is quarantined
+     - ``test_reset_with_quarantine``

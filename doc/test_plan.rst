@@ -411,15 +411,17 @@ Tests
        error-free run
      - Corner case
      - present
-   * - ``test_far_word_double_bit``
+   * - ``test_far_word_double_bit``, ``test_far_read_response``
      - Two beams of 256 channels at D = 64, so that two far stages run and
-       the first one's rows are stored as history. Two bits of one
-       far-history beat of beam 1 are flipped on the read data channel.
-       Beam 0's rows are bit-exact against the error-free model, the error
-       is logged in one entry of beam 1, every row grain of beam 1 that
-       differs from the error-free model lies inside that entry's grains,
-       and no count rises above the model's.
-     - Corner case, poisoned beat
+       the first one's rows are stored as history. Two bits of one written
+       far-history beat of beam 1 are flipped on the read data channel, or
+       the beat is answered with SLVERR. Beam 0's rows are bit-exact against
+       the error-free model, the error is logged in exactly one entry of
+       beam 1, at least one row grain of beam 1 changes, every row grain of
+       beam 1 that differs from the error-free model lies inside that
+       entry's grains, and no count rises above the model's. Items are
+       paired by grain and level and rows by their fields.
+     - Corner case, poisoned beat, read response
      - present
    * - ``test_payload_word_double_bit``
      - The head packet of grain 3 is held back while two bits of one stored
@@ -577,8 +579,9 @@ Tests
    * - ``test_deep_track_loss``
      - A lost packet of the top channel group read by the deepest level-2
        row over 36 rounds. Every row grain of every level equals the model
-       and the sum along its own track, and the accounting, the counters and
-       the log equal the model.
+       and the sum along its own track, no count of beam 1 at any level
+       falls below n_s times the valid samples behind one level sample, and
+       the accounting, the counters and the log equal the model.
      - Input faults, both sample invariants
      - present
    * - ``test_log_overflow``
@@ -590,11 +593,14 @@ Tests
        and clears, as does the count.
      - Interrupts, log queue full
      - present
-   * - ``test_top_sequence_jump``
-     - One beam skips a sequence number, healthy beams see no gap or late
-       drop
+   * - ``test_sequence_jump``
+     - Beam 1 sends one packet ten rounds ahead, and no other beam confirms
+       the jump. Beam 0's rows and counters equal a clean run, so it sees no
+       gap or late drop. Beam 1 loses only the jumped tile, and the log,
+       closed with ``LOG_CLOSE``, holds the unconfirmed ``ErrSeqJump`` and
+       the gap once each.
      - Review (b)
-     - planned
+     - present
 
 Long cases
 ----------
