@@ -151,16 +151,21 @@ module nsp_cluster_table
     return result;
   endfunction
 
-  // Rank two hits: higher S/N, then smaller width, smaller sweep, earlier time, lower level
+  // Rank two hits: higher S/N, then smaller width, smaller sweep, earlier time, lower level.
+  // The time order is a subtraction, so it is formed beside the other fields and joined last to
+  // keep it off the end of the field compare.
   function automatic logic better(point_t a, logic [SnrW-1:0] a_snr, logic [LevelW-1:0] a_level,
                                   point_t b, logic [SnrW-1:0] b_snr, logic [LevelW-1:0] b_level);
-    logic a_earlier;
-    logic b_earlier;
+    logic fields_above;
+    logic fields_equal;
+    logic earlier;
+    logic same_time;
 
-    a_earlier = time_before(a.sample_time, b.sample_time);
-    b_earlier = time_before(b.sample_time, a.sample_time);
-    return {a_snr, ~a.width, ~a.sweep, a_earlier, ~a_level}
-        > {b_snr, ~b.width, ~b.sweep, b_earlier, ~b_level};
+    fields_above = {a_snr, ~a.width, ~a.sweep} > {b_snr, ~b.width, ~b.sweep};
+    fields_equal = {a_snr, a.width, a.sweep} == {b_snr, b.width, b.sweep};
+    earlier = time_before(a.sample_time, b.sample_time);
+    same_time = a.sample_time == b.sample_time;
+    return fields_above || (fields_equal && (earlier || (same_time && a_level < b_level)));
   endfunction
 
   // Take the earlier progress of two levels, a level without an item counting as reached
