@@ -198,8 +198,8 @@ Units of the reduced build
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
-     - 12,082
-     - 160.5
+     - 12,038
+     - 68.5
      - 0
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
@@ -223,7 +223,10 @@ Units of the reduced build
      - 0
 
 The nsp_mem, nsp_cluster, nsp_ctrl, nsp_ladder and nsp_cand rows were taken
-on the current RTL under the port budgets of *Constraints*. The nsp_ctrl row
+on the current RTL under the port budgets of *Constraints*. The worst path of
+nsp_cluster runs from the inverted copy of the fold source through the source
+select and the box merge to ``u_table.clusters_q``. Ordering times modulo
+2^35 in the box and the peak lengthened it by 92 ps. The nsp_ctrl row
 includes the first round of fixes after the error log rework. Its worst
 paths run from the input ``grain_i`` through the decrement of the idle
 retired grain (``u_retire.idle_grain_q``, -161.1 ps), and its outputs
@@ -264,7 +267,7 @@ under their own headings below.
      - Current
    * - nsp_cluster
      - ``hit_ready_o``
-     - 125.3
+     - 196.0
      - Current
    * - nsp_ctrl
      - ``error_ready_o``
@@ -788,8 +791,10 @@ with a 40-minute limit.
      - -30.2
      - 50
 
-The nsp_ingest, nsp_cluster and nsp_ladder rows were taken on the current
-RTL under the port budgets of *Constraints*. The worst output of nsp_ingest
+The nsp_ingest, nsp_cluster and nsp_ladder rows were taken under the port
+budgets of *Constraints*, the nsp_cluster row before times were ordered
+modulo 2^35 and equal peaks went to the lower level, and the other two on
+the current RTL. The worst output of nsp_ingest
 is at 270.6 ps. The worst path of nsp_cluster runs from the
 inverted copy of the fold source through the source select and the merge to
 the cluster table, and its worst output is ``hit_ready_o`` from the skid
