@@ -489,6 +489,7 @@ module nsp_boxcar_core
       .level_i(row_q[6].level),
       .mean_shift_i(row_q[7].noise_shift),
       .mean_base_i(row_q[9].record.mean),
+      .clip_variance_i(row_q[16].record.variance),
       .variance_i(row_q[17].record.variance),
       .variance_shift_i(row_q[18].noise_shift),
       .variance_base_i(row_q[20].record.variance),

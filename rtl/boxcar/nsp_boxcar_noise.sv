@@ -21,6 +21,7 @@ module nsp_boxcar_noise
     // Record fields of the same row as it reaches later stages
     input logic [AverageShiftW-1:0] mean_shift_i,
     input logic [        MeanW-1:0] mean_base_i,
+    input logic [    VarianceW-1:0] clip_variance_i,
     input logic [    VarianceW-1:0] variance_i,
     input logic [AverageShiftW-1:0] variance_shift_i,
     input logic [    VarianceW-1:0] variance_base_i,
@@ -61,6 +62,9 @@ module nsp_boxcar_noise
   logic [65:0] nu_scaled_16_q;
   logic [VarianceW-1:0] nu_17_q;
   logic signed [33:0] variance_difference_18_q;
+  logic [34:0] clip_bound_17_q;
+  logic signed [33:0] clip_difference_18_q;
+  logic clipped_18_q;
   logic signed [34:0] variance_scaled_19_q;
   logic signed [33:0] variance_step_20_q;
   logic [VarianceW-1:0] variance_21_q;
@@ -149,11 +153,18 @@ module nsp_boxcar_noise
 
     nu_rounded = 34'(nu_scaled_16_q[32:0]) + 34'd1;
     nu_17_q <= (nu_scaled_16_q[65:33] != '0 || &nu_scaled_16_q[32:0]) ? '1 : nu_rounded[32:1];
+    clip_bound_17_q <= (35'(clip_variance_i) << 2) + 35'(clip_variance_i);
 
     // Move the variance toward nu over three stages
     variance_difference_18_q <= 34'(nu_17_q) - 34'(variance_i);
 
-    variance_scaled_19_q <= average_scale(variance_difference_18_q, variance_shift_i);
+    // Clip nu at 5 v, so that an item holding a pulse raises v by at most 4 v 2^-k. On noise
+    // alone the clip lowers v by about 5%.
+    clipped_18_q <= 35'(nu_17_q) > clip_bound_17_q;
+    clip_difference_18_q <= 34'(variance_i) << 2;
+
+    variance_scaled_19_q <= average_scale(
+        clipped_18_q ? clip_difference_18_q : variance_difference_18_q, variance_shift_i);
 
     variance_rounded = (variance_scaled_19_q + 35'sd1) >>> 1;
     variance_step_20_q <= variance_rounded[33:0];

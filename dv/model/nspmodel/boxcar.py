@@ -13,6 +13,7 @@ SNR_FRACTION_BITS = 6
 SNR_MAX_CODE = 65535
 HISTORY_SAMPLES = 256
 VARIANCE_MAX = (1 << 32) - 1
+NOISE_CLIP = 5
 
 
 def snr_value(box_sum, width, mean, variance, count):
@@ -190,7 +191,7 @@ class Boxcar:
         return hits
 
     def _update_noise(self, values, counts):
-        """Update mu and v from the item sum. Follows "Noise estimate"."""
+        """Update mu and v from the item sum, nu clipped at 5 v. Follows "Noise estimate"."""
         shift = min(self.config.noise_shift, 15)
         total = values.sum(axis=1)
         error = 256 * total - self.samples * self.mean
@@ -200,7 +201,7 @@ class Boxcar:
         for row in range(self.rows):
             scaled = (int(squared[row]) * int(mantissa[row]) + (1 << (14 + int(exponent[row])))) \
                 >> (15 + int(exponent[row]))
-            nu[row] = min(scaled, VARIANCE_MAX)
+            nu[row] = min(scaled, VARIANCE_MAX, NOISE_CLIP * int(self.variance[row]))
         new_mean = self.mean + shift_round((total << (5 + self.level)) - self.mean, shift)
         new_variance = self.variance + shift_round(nu - self.variance, shift)
         update = counts > 0

@@ -76,7 +76,7 @@ def brute_force(config, level, first_row, values, counts, prime_start=0):
                 error = 256 * total - samples * mean[row]
                 mantissa, exponent = (int(part[0]) for part in reciprocal([count]))
                 nu = min((error * error * mantissa + (1 << (14 + exponent))) >> (15 + exponent),
-                         (1 << 32) - 1)
+                         (1 << 32) - 1, 5 * variance[row])
                 step = (1 << (shift - 1)) if shift else 0
                 mean[row] += ((total << (5 + level)) - mean[row] + step) >> shift
                 variance[row] += (nu - variance[row] + step) >> shift
@@ -143,9 +143,12 @@ def test_noise_estimate_converges():
         boxcar.step(item, values.astype(np.int64), counts)
     mean = boxcar.mean.mean() / 256
     variance = boxcar.variance.mean() / 65536
-    print(f"mean {mean:.3f} (5), variance per count {variance:.3f} ({sigma_per_count ** 2})")
+
+    # Gaussian item sums settle where v = E[min(nu, 5 v)], at 0.948 of their variance
+    expected = 0.948 * sigma_per_count ** 2
+    print(f"mean {mean:.3f} (5), variance per count {variance:.3f} ({expected:.3f})")
     assert abs(mean - 5.0) < 0.3
-    assert abs(variance / sigma_per_count ** 2 - 1) < 0.1
+    assert abs(variance / expected - 1) < 0.1
 
 
 def test_pulse_snr_from_known_noise():

@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from nspmodel.boxcar import VARIANCE_MAX, Boxcar, shift_round
+from nspmodel.boxcar import NOISE_CLIP, VARIANCE_MAX, Boxcar, shift_round
 from nspmodel.config import GRAIN_SAMPLES, NUM_LEVELS, WIDTHS, Config
 from nspmodel.dedisperse import Pulse, channel_delays, inject, search, subtract_zero_dm
 from nspmodel.fdmt import Transform
@@ -205,6 +205,7 @@ class Pipeline:
             nu = np.minimum((error * error * mantissa[:, item]
                              + (1 << (14 + exponent[:, item]))) >> (15 + exponent[:, item]),
                             VARIANCE_MAX)
+            nu = np.minimum(nu, NOISE_CLIP * variance)
             update = counts[:, item] > 0
             mean = np.where(update, mean + shift_round((total << (5 + level)) - mean, shift),
                             mean)

@@ -459,9 +459,10 @@ def gaussian_hits(level, items, threshold, noise_shift, replicas, seed):
     """Hits per width index for unit Gaussian rows on the boxcar grid, per replica.
 
     Runs in floating point the running mean and variance of "Noise estimate",
-    seeded with the true values, and evaluates every width where the
-    specification does, with the prime-start eligibility rule. The best width
-    at each sample wins, the narrower one on equal codes, as in the hardware.
+    with nu clipped at 5 v and seeded with the true values, and evaluates
+    every width where the specification does, with the prime-start
+    eligibility rule. The best width at each sample wins, the narrower one on
+    equal codes, as in the hardware.
     """
     rng = np.random.default_rng(seed)
     samples = 8 >> level
@@ -480,8 +481,8 @@ def gaussian_hits(level, items, threshold, noise_shift, replicas, seed):
             item_sum = series[:, item * samples:(item + 1) * samples].sum(axis=1)
             error = item_sum - samples * mean[:, item]
             mean[:, item + 1] = mean[:, item] + rate * (item_sum / samples - mean[:, item])
-            variance[:, item + 1] = variance[:, item] + rate * (error * error / samples -
-                                                                variance[:, item])
+            nu = np.minimum(error * error / samples, 5 * variance[:, item])
+            variance[:, item + 1] = variance[:, item] + rate * (nu - variance[:, item])
         sample_mean = np.repeat(mean, samples, axis=1)
         sample_variance = np.repeat(variance, samples, axis=1)
 
