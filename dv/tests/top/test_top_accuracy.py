@@ -9,14 +9,16 @@ import tb_accuracy
 
 BUILD = "top_accuracy"
 
-# The block's descriptors equal the model's bit for bit, so the block misses where the model does
+# The block's descriptors equal the model's bit for bit, so the block misses where the model does.
+SOURCES = ("test_snr_sources gives the quantized tracks -26.7%, nsp_rfi's spread seed +13.0% and "
+           "the pull on the noise estimate -5.3% at worst")
 MISSES = {
-    "high_snr": ("the reference model reports S/N 10.8% and 13.0% below the floating-point "
-                 "reference for the level-2 pulses (sweep 150 width 8 at S/N 50, sweep 240 "
-                 "width 4 at S/N 40)"),
-    "low_snr": ("the reference model reports S/N 13.5% below, 11.1% above and 6.3% above the "
+    "high_snr": ("the reference model reports S/N 6.4% above, 6.2% below and 5.2% below the "
+                 "floating-point reference for sweep 90 width 32 at S/N 25, sweep 150 width 8 at "
+                 "S/N 50 and sweep 240 width 4 at S/N 40, and " + SOURCES),
+    "low_snr": ("the reference model reports S/N 13.5% below, 12.4% above and 9.2% above the "
                 "floating-point reference for sweep 20 width 1, sweep 40 width 8 and sweep 200 "
-                "width 16, at S/N 10"),
+                "width 16, at S/N 10, and " + SOURCES),
 }
 
 
