@@ -105,7 +105,7 @@ uncorrectable. With the old mu,
 
    e = 256\, S_g - n_s\, \mu \qquad \text{(Q.8)}
 
-   \nu = \mathrm{sat}_{32}\big((e^2 \cdot m + 2^{14 + x}) \gg (15 + x)\big)
+   \nu = \min\Big(\mathrm{sat}_{32}\big((e^2 \cdot m + 2^{14 + x}) \gg (15 + x)\big),\; 5 v\Big)
 
    \mu' = \mu + ((2^{5+L} S_g - \mu + 2^{k-1}) \ggg k)
 
@@ -115,6 +115,15 @@ where m and x are the reciprocal of c_g from the shared reciprocal unit
 (1/c_g = m 2^-15 2^-x, see *Cleaning*). With k = 0 the new values
 replace the old ones. The estimate the item uses for its own S/N is the one
 before the update.
+
+The item's variance nu is clipped at 5 v, so an item that holds a pulse
+raises v by at most 4 v 2^-k. Without the clip, the items of a wide or
+strong pulse would raise v for the items after them, and a window that
+spans several of them would be divided by a variance that its own pulse had
+raised. A noise level that really rises still moves v up by this step in
+every item, so the estimate follows it. On Gaussian noise alone v settles
+where it equals the mean of min(nu, 5 v), at 0.948 of the true variance, so
+S/N reads 2.7% high.
 
 When an item's grain equals the prime start and the beam is in PRIME, mu and
 v are seeded from ``NOISE_MEAN_SEED`` (signed Q8.8, sign-extended) and
@@ -165,7 +174,7 @@ than 64 samples before the pulse's end.
 
 ``test_snr_sweep_model`` (``make test``) checks the model in this way on eight
 pulses, and ``test_snr_sweep_block`` checks the block on the same pulses with
-the long top-level cases. The model misses the target on five of the eight
+the long top-level cases. The model misses the target on six of the eight
 pulses.
 
 .. list-table:: Model S/N against the reference (``test_snr_sweep_model``)
@@ -190,50 +199,50 @@ pulses.
      - 10
      - 7.27
      - 0
-     - 8.08
-     - +11.1%
+     - 8.17
+     - +12.4%
    * - 100
      - 4
      - 12
      - 11.54
      - 1
-     - 11.41
-     - -1.2%
+     - 11.53
+     - -0.1%
    * - 200
      - 16
      - 10
      - 8.22
      - 2
-     - 8.73
-     - +6.3%
+     - 8.97
+     - +9.2%
    * - 60
      - 2
      - 30
      - 23.73
      - 0
-     - 23.16
-     - -2.4%
+     - 23.41
+     - -1.4%
    * - 90
      - 32
      - 25
      - 16.82
      - 1
-     - 15.98
-     - -4.98%
+     - 17.91
+     - +6.4%
    * - 150
      - 8
      - 50
      - 43.36
      - 2
-     - 38.67
-     - -10.8%
+     - 40.66
+     - -6.2%
    * - 240
      - 4
      - 40
      - 29.76
      - 2
-     - 25.89
-     - -13.0%
+     - 28.22
+     - -5.2%
 
 Error sources
 ~~~~~~~~~~~~~
@@ -261,29 +270,29 @@ pulses reach a reference S/N of 10.
      - Worst at reference S/N 10 and above
      - Mean magnitude at injected S/N 50
    * - None (the model as it is)
-     - -33.6%
-     - 10.2%
-     - -5.0%
-     - -32.6%
-     - 15.1%
+     - -33.4%
+     - 8.2%
+     - -0.1%
+     - -18.9%
+     - 7.5%
    * - Normalization and 8-bit samples of nsp_rfi
      - -37.4%
-     - 13.1%
-     - -11.7%
-     - -34.4%
-     - 18.8%
+     - 9.3%
+     - -7.9%
+     - -24.6%
+     - 8.9%
    * - Quantized tracks of the transform
-     - -31.0%
+     - +27.6%
      - 8.3%
-     - +3.3%
-     - -31.0%
-     - 9.9%
+     - +8.0%
+     - +12.0%
+     - 6.0%
    * - Grain-resolved counts
      - -33.6%
-     - 10.2%
-     - -5.1%
-     - -32.7%
-     - 15.1%
+     - 8.2%
+     - -0.2%
+     - -18.8%
+     - 7.4%
    * - Running noise estimate
      - -40.2%
      - 10.6%
@@ -291,17 +300,17 @@ pulses reach a reference S/N of 10.
      - -26.4%
      - 10.1%
    * - Noise estimate run on the same noise without the pulse
-     - -33.6%
-     - 8.7%
-     - +0.7%
-     - -19.0%
-     - 8.8%
+     - -33.4%
+     - 8.9%
+     - +1.0%
+     - -18.6%
+     - 9.1%
    * - Reciprocal square roots and the Q10.6 code
-     - -33.6%
-     - 10.2%
-     - -5.0%
-     - -32.6%
-     - 15.1%
+     - -33.5%
+     - 8.2%
+     - -0.1%
+     - -18.9%
+     - 7.5%
 
 An ideal source is its floating-point version. Ideal normalization divides
 the input by its true mean and sigma with no 8-bit rounding. Ideal tracks are
@@ -318,34 +327,35 @@ model's own S/N on those pulses, and unless the path with every source made
 ideal gives the reference's S/N on every pulse. The single swaps do not add
 up to the total, because two of the sources cancel in part.
 
-Three sources set the error. The pulse's pull on the noise estimate sets the
-worst error and the largest share at S/N 50, and the quantized tracks set most
-of the error at widths 1 to 4.
+Three sources set the error. The quantized tracks set the worst error, at
+widths 1 to 4, and nsp_rfi's spread seed sets most of the rest. The pulse's
+pull on the noise estimate is small since nu is clipped.
 
-* The quantized tracks lose S/N on narrow pulses. Ten of the twelve pulses
-  of widths 1 to 4 come out low, by up to 34%, and with ideal tracks all
-  twelve come out 3 to 12% high.
-* The pulse pulls the running noise estimate. An item that holds the pulse
-  raises v for the items after it, so a window that spans several items
-  divides by a variance that its own pulse has raised. At S/N 50 and widths
-  of 16 to 64 the model is 13 to 33% low, and with the estimate run on the
-  same noise without the pulse it is 1 to 9% high.
+* The quantized tracks lose S/N on narrow pulses. Ten of the twelve
+  pulses of widths 1 to 4 come out low, by up to 33%, and with ideal tracks
+  all twelve come out 3.7 to 12.0% high. On the pulses that reach a reference
+  S/N of 10, the tracks cost up to 26.7%.
 * The noise estimate does not follow the gain of nsp_rfi. nsp_rfi seeds each
   channel's spread from the 8 samples of one grain, so the variance of a
-  cleaned sample starts about 40 to 50% above 16^2 and is still about 20% above it
-  when the pulse arrives. With a ``NOISE_SHIFT`` of 10, v stays near its seed
-  of 16^2, which raises every S/N by about 10%. This offsets part of the two
-  losses above, so making the normalization or the noise estimate ideal alone
-  makes the error larger.
+  cleaned sample starts about 40 to 50% above 16^2 and is still about 20%
+  above it when the pulse arrives. With a ``NOISE_SHIFT`` of 10, v stays
+  near its seed of 16^2, so the gain that nsp_rfi leaves raises the S/N of
+  the pulses that reach a reference S/N of 10 by 2.3 to 13.0%.
+* The pulse still pulls the clipped noise estimate a little. On the pulses
+  that reach a reference S/N of 10 the pull costs at most 5.3%, at S/N 50
+  and width 128, and at S/N 50 and widths 16 to 64 it costs 2.4 to 4.1%.
 
-The grain-resolved counts cost nothing here, because no sample is missing,
-and the Q10.6 code costs at most half an LSB.
+The seed's gain offsets part of the tracks' loss, so making the
+normalization or the noise estimate ideal alone makes the error larger. The
+grain-resolved counts cost nothing here, because no sample is missing, and
+the Q10.6 code costs at most half an LSB.
 
 None of the three lies in the reference or in the comparison, so the model
-cannot meet the target alone. Each needs a change to the block and the model
-together: tracks closer to the ideal sweeps for narrow pulses, a noise
-estimate that a pulse cannot raise, and a noise estimate or a channel seed in
-nsp_rfi that settles before the search starts.
+cannot meet the target alone. The tracks need to come closer to the ideal
+sweeps for narrow pulses, and nsp_rfi needs a channel seed that settles
+before the search starts. Each needs a change to the block and the model
+together, and the two must land together, because either alone removes the
+offset that the other leaves.
 
 Gain schedule
 -------------
