@@ -153,6 +153,8 @@ module nsp_boxcar_noise
 
     nu_rounded = 34'(nu_scaled_16_q[32:0]) + 34'd1;
     nu_17_q <= (nu_scaled_16_q[65:33] != '0 || &nu_scaled_16_q[32:0]) ? '1 : nu_rounded[32:1];
+
+    // Form the clip bound 5 v
     clip_bound_17_q <= (35'(clip_variance_i) << 2) + 35'(clip_variance_i);
 
     // Move the variance toward nu over three stages
@@ -164,7 +166,8 @@ module nsp_boxcar_noise
     clip_difference_18_q <= 34'(variance_i) << 2;
 
     variance_scaled_19_q <= average_scale(
-        clipped_18_q ? clip_difference_18_q : variance_difference_18_q, variance_shift_i);
+        clipped_18_q ? clip_difference_18_q : variance_difference_18_q, variance_shift_i
+    );
 
     variance_rounded = (variance_scaled_19_q + 35'sd1) >>> 1;
     variance_step_20_q <= variance_rounded[33:0];
