@@ -218,9 +218,9 @@ Units of the reduced build
      - 5
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
-     - 178,437
-     - 0.4
-     - 0
+     - 178,483
+     - -118.4
+     - 127
 
 The nsp_mem, nsp_cluster, nsp_ctrl, nsp_ladder and nsp_cand rows were taken
 on the current RTL under the port budgets of *Constraints*. The nsp_ctrl row
@@ -231,12 +231,13 @@ retired grain (``u_retire.idle_grain_q``, -161.1 ps), and its outputs
 503.2 ps. The nsp_ingest row was taken before its span's first grain was
 registered, a change that touches only the path to ``beam_query_o``. The
 nsp_rfi row was taken before the fixes in *Timing fixes*, under the earlier
-constraints. The nsp_fdmt_near, nsp_fdmt_far and nsp_boxcar rows were taken on
-their current RTL under the earlier constraints, which gave every port 30%
-of the cycle outside, except that the far engine's last timing fix and the
-registered scrub answers of the near engine, the far engine and the boxcar
-record came after these runs. The near, far and boxcar runs are described
-under their own headings below.
+constraints. The nsp_fdmt_near and nsp_fdmt_far rows were taken on their
+current RTL under the earlier constraints, which gave every port 30% of the
+cycle outside, except that the far engine's last timing fix and the
+registered scrub answers of the near and far engines came after these runs.
+The nsp_boxcar row was taken on its current RTL under the current
+constraints. The near, far and boxcar runs are described under their own
+headings below.
 
 .. list-table:: Worst output port under the unit budgets, reduced build
    :header-rows: 1
@@ -637,11 +638,11 @@ and timing.
      - Worst output slack (ps)
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
-     - 18.7
-     - 178,437
-     - 0.4
-     - 0
-     - -97.2
+     - 40.0
+     - 178,483
+     - -118.4
+     - 127
+     - 130.6
    * - nsp_boxcar_read
      - ``make synth SYNTH_TOP=nsp_boxcar_read``
      - 2.1
@@ -700,10 +701,18 @@ the boxcar's request register. The record unit
 fails only at ``scrub_answer_o``, the path in the first row of the table
 below.
 
-The whole boxcar meets timing inside, short of the 100 ps margin, and one
-output fails. Its closest inside path starts at the port ``config_i``, so it
-carries the port's input delay and is an estimate until the block is timed
-whole. Three groups of paths remain, and none has been changed yet.
+The nsp_boxcar row was taken after the noise update's clip (see *Noise
+estimate* in *Search*) was added, under the current constraints, while other
+synthesis and simulation runs shared the machine, so Yosys took 28 of its
+40 minutes. The clip adds the bound 5 v, a compare of nu with it and a
+select before the average's shift, each beside the existing logic of stages
+17 to 19, after the count reciprocal's multiply.
+The run fails only on the paths from the port ``config_i`` to the item
+queues of the read and gather units, which passed by 0.4 ps in the earlier
+run, and every output passes. The clip is not on those paths. The other
+rows of the parts table and the table below come from the earlier run, and
+the scrub answer has since been registered. Three groups of paths remained
+in that run.
 
 .. list-table:: Closest and failing paths of nsp_boxcar
    :header-rows: 1
@@ -724,7 +733,7 @@ whole. Three groups of paths remain, and none has been changed yet.
    * - Port ``config_i``
      - Item queues of the read and gather units (``u_read_items``,
        ``u_gather_items``)
-     - 0.4
+     - 0.4, and -118.4 in the latest run
      - The select of the header's epoch in the configuration and the
        multiply of the beam by the beam stride that gives the item's region
        base. Register the boxcar's fields of every epoch's configuration, as
