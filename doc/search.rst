@@ -341,9 +341,10 @@ pull on the noise estimate is small since nu is clipped.
   above it when the pulse arrives. With a ``NOISE_SHIFT`` of 10, v stays
   near its seed of 16^2, so the gain that nsp_rfi leaves raises the S/N of
   the pulses that reach a reference S/N of 10 by 2.3 to 13.0%.
-* The pulse still pulls the clipped noise estimate a little. On the pulses
-  that reach a reference S/N of 10 the pull costs at most 5.3%, at S/N 50
-  and width 128, and at S/N 50 and widths 16 to 64 it costs 2.4 to 4.1%.
+* The pulse still pulls the clipped noise estimate a little. At S/N 50 and
+  widths of 16 to 64 the pull costs 2.4 to 4.1%, and on the pulses that
+  reach a reference S/N of 10 it costs at most 5.3%, at S/N 50 and width
+  128.
 
 The seed's gain offsets part of the tracks' loss, so making the
 normalization or the noise estimate ideal alone makes the error larger. The
