@@ -707,9 +707,10 @@ synthesis and simulation runs shared the machine, so Yosys took 28 of its
 40 minutes. The clip adds the bound 5 v, a compare of nu with it and a
 select before the average's shift, each beside the existing logic of stages
 17 to 19, after the count reciprocal's multiply.
-The run fails only on the paths from the port ``config_i`` to the item
-queues of the read and gather units, which passed by 0.4 ps in the earlier
-run, and every output passes. The clip is not on those paths. The other
+The 50 worst paths of the run, the ones that its timing report lists, all
+run from the port ``config_i`` to the item queues of the read and gather
+units, which passed by 0.4 ps in the earlier run, and every output passes.
+The clip is not on those paths. The other
 rows of the parts table and the table below come from the earlier run, and
 the scrub answer has since been registered. Three groups of paths remained
 in that run.
