@@ -88,6 +88,7 @@ module nsp_boxcar
   item_t new_item;
   // The boxcar reads only its own fields of the epoch configuration
   /* verilator lint_off UNUSEDSIGNAL */
+  config_t [NumEpochs-1:0] config_q;
   config_t epoch_config;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -114,7 +115,18 @@ module nsp_boxcar
 
   assign is_header = in_data.is_header;
   assign header_only = in_data.last;
-  assign epoch_config = config_i[in_data.header.epoch];
+  // Register every epoch's configuration so that the item set-up starts at a flop. An epoch's
+  // configuration is committed long before its first item reaches the boxcar, so the cycle of
+  // delay is never seen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      config_q <= {NumEpochs{ConfigReset}};
+    end else begin
+      config_q <= config_i;
+    end
+  end
+
+  assign epoch_config = config_q[in_data.header.epoch];
 
   always_comb begin
     slot_available = 1'b0;
