@@ -689,11 +689,13 @@ valid to the cycle in which the answer is valid.
    * - error_valid_i, error_ready_o, error_i, error_span_i
      - in, out, in, in
      - Error events (error_event_t) with the further grains each covers. The port takes one event a
-       cycle. It is not ready while the control unit initializes, while an event of its own (a RAM
-       error or a stall) waits to be logged, in a cycle with a span report or a pending beam
-       command, for a confirmed sequence jump while a prime walk runs or an earlier reaction is still
-       on its way to the beam states. The error log itself takes an event in every cycle. A full
-       queue drops and counts entries rather than stalling the units.
+       cycle and is not ready while the control unit initializes. An event that the control unit
+       cannot take at once waits in a two-entry buffer behind the port. That happens while an
+       event of its own (a RAM error or a stall) waits to be logged, in a cycle with a span report
+       or a pending beam command, and for a confirmed sequence jump while a prime walk runs or an
+       earlier reaction is still on its way to the beam states. The port is not ready while both
+       entries are full, and error_ready_o leaves from a register. The error log itself takes an
+       event in every cycle. A full queue drops and counts entries rather than stalling the units.
    * - span_report_i
      - in
      - span_report_t from ingest, one cycle per finished span of a configured beam, with the beam,
@@ -719,7 +721,8 @@ valid to the cycle in which the answer is valid.
    * - ring_config_o, ring_write_index_i, ring_fault_i, ring_clear_o, cand_overflow_i
      - out, in, in, out, in
      - Host-ring settings (ring_config_t) to the candidate writer, its write index and fault
-       state back, a one-cycle clear request, and a pulse for each lost candidate or trigger.
+       state back, a one-cycle clear request a cycle after the write to RING_STATUS, and a pulse
+       for each lost candidate or trigger.
    * - fault_limits_o
      - out
      - The fault limit registers (fault_limits_t).

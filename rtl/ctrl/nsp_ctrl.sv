@@ -178,6 +178,13 @@ module nsp_ctrl
   logic init_busy;
   logic init_finished;
 
+  // Error port
+  logic error_in_ready;
+  logic error_event_valid;
+  logic error_event_ready;
+  error_event_t error_event;
+  logic [EventSpanW-1:0] error_event_span;
+
   // Error log
   logic [NumRams-1:0] ram_error_valid;
   logic [NumRams-1:0] ram_error_uncorrectable;
@@ -197,6 +204,10 @@ module nsp_ctrl
   logic [GrainW-1:0] log_retire_grain;
   logic log_overflow;
   logic [NumIrq-1:0] irq_raw;
+
+  // Host ring
+  logic ring_clear;
+  logic ring_clear_q;
 
   nsp_ctrl_apb u_apb (
       .clk_i(clk_i),
@@ -277,7 +288,7 @@ module nsp_ctrl
       .ring_config_o(ring_config_o),
       .ring_write_index_i(ring_write_index_i),
       .ring_fault_i(ring_fault_i),
-      .ring_clear_o(ring_clear_o),
+      .ring_clear_o(ring_clear),
       .fault_limits_o(fault_limits),
       .scrub_words_i(scrub_words),
       .irq_raw_i(irq_raw),
@@ -323,7 +334,7 @@ module nsp_ctrl
       .ready_o(beam_ready),
       .any_enabled_o(any_enabled),
       .jump_valid_i(jump_event && error_take),
-      .jump_grain_i(error_i.grain),
+      .jump_grain_i(error_event.grain),
       .jump_ready_o(jump_ready),
       .quarantine_valid_i(quarantine_valid),
       .quarantine_beam_i(quarantine_beam),
@@ -412,13 +423,43 @@ module nsp_ctrl
   assign init_o = init;
   assign init_busy_o = init_busy;
 
+  // Pass unit events straight through while the skid buffer is empty, and hold them there
+  // otherwise, so that error_ready_o leaves from a register. The internal ready depends on the
+  // event's own kind and on the fault unit's inputs, which would leave the sending unit no time.
+  // An event that nothing holds up keeps its cycle, because the log's retired grain and the
+  // fault unit's frame count are timed against it.
+  logic error_in_valid;
+  logic error_held_valid;
+  error_event_t error_held;
+  logic [EventSpanW-1:0] error_held_span;
+
+  assign error_in_valid = error_valid_i && !init_busy;
+  assign error_ready_o = error_in_ready && !init_busy;
+
+  nsp_skid_buffer #(
+      .Width($bits(error_event_t) + EventSpanW)
+  ) u_error_skid (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(error_in_valid && (error_held_valid || !error_event_ready)),
+      .in_ready_o(error_in_ready),
+      .in_data_i({error_i, error_span_i}),
+      .out_valid_o(error_held_valid),
+      .out_ready_i(error_event_ready),
+      .out_data_o({error_held, error_held_span})
+  );
+
+  assign error_event_valid = error_held_valid || error_in_valid;
+  assign error_event = error_held_valid ? error_held : error_i;
+  assign error_event_span = error_held_valid ? error_held_span : error_span_i;
+
   // Take an event after initialization when the log, the fault pipeline and, for a confirmed
   // jump, the prime walk can all take it. A jump also waits until the fault pipeline is empty,
   // because it primes the beams that are searching once every earlier reaction has landed.
-  assign jump_event = error_i.kind == ErrSeqJump && error_i.detail[0];
+  assign jump_event = error_event.kind == ErrSeqJump && error_event.detail[0];
   assign jump_clear = jump_ready && !fault_busy;
-  assign error_ready_o = !init_busy && log_ready && fault_ready && (!jump_event || jump_clear);
-  assign error_take = error_valid_i && error_ready_o;
+  assign error_event_ready = !init_busy && log_ready && fault_ready && (!jump_event || jump_clear);
+  assign error_take = error_event_valid && error_event_ready;
 
   nsp_ctrl_fault u_fault (
       .clk_i(clk_i),
@@ -433,9 +474,9 @@ module nsp_ctrl
       .report_i(span_report_i),
       .query_i(beam_query_i),
       .command_i(beam_command),
-      .event_valid_i(error_valid_i && !init_busy && log_ready && (!jump_event || jump_clear)),
+      .event_valid_i(error_event_valid && !init_busy && log_ready && (!jump_event || jump_clear)),
       .event_ready_o(fault_ready),
-      .event_i(error_i),
+      .event_i(error_event),
       .enabled_i(beam_enabled),
       .quarantined_i(beam_quarantined),
       .quarantine_valid_o(quarantine_valid),
@@ -449,6 +490,17 @@ module nsp_ctrl
   );
 
   assign fault_limits_o = fault_limits;
+
+  // Register the ring clear, whose register decode ends late in the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_clear_q <= 1'b0;
+    end else begin
+      ring_clear_q <= ring_clear;
+    end
+  end
+
+  assign ring_clear_o = ring_clear_q;
 
   // Derive the log's retired grain
   nsp_ctrl_retire u_retire (
@@ -503,8 +555,8 @@ module nsp_ctrl
       .event_lost_i(event_lost_i),
       .ready_o(log_ready),
       .error_valid_i(error_take),
-      .error_i(error_i),
-      .error_span_i(error_span_i),
+      .error_i(error_event),
+      .error_span_i(error_event_span),
       .ram_error_valid_i(ram_error_valid),
       .ram_error_uncorrectable_i(ram_error_uncorrectable),
       .ram_error_scrub_i(ram_error_scrub),
@@ -554,6 +606,7 @@ module nsp_ctrl
   `NSP_ASSERT(ApplyOnlyWhenPending, apply |-> commit_pending)
   `NSP_ASSERT(ErrorHeldUntilReady, error_valid_i && !error_ready_o |=> error_valid_i && $stable
                                    (error_i))
+  `NSP_ASSERT(NoErrorTakenDuringInit, init_busy |-> !error_ready_o)
   `NSP_ASSERT_KNOWN(IrqKnown, irq_o)
   `NSP_ASSERT_KNOWN(InitBusyKnown, init_busy_o)
 

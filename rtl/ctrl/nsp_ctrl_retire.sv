@@ -25,6 +25,7 @@ module nsp_ctrl_retire
 
   logic retired_q;
   logic [EpochW-1:0] retired_epoch_q;
+  logic [GrainW-1:0] grain_q;
   logic [GrainW-1:0] idle_grain_q;
   logic [GrainW-1:0] span_start;
   logic idle;
@@ -58,12 +59,17 @@ module nsp_ctrl_retire
   // every earlier round has been issued and the grain before g is the oldest that an item can
   // still carry. Both inputs come late, so the candidate is registered first, which only delays
   // the retired grain.
+  //
+  // Register ingest's grain before its decrement. The grain only counts up, so a grain a cycle
+  // old can only hold the retired grain back, never move it past an item that ingest issues.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      grain_q <= '0;
       idle_grain_q <= '0;
     end else begin
+      grain_q <= grain_i;
       idle_grain_q <= pending_i.valid ?
-          span_first(pending_grain_i, config_i[pending_i.epoch].span) : grain_i - 1'b1;
+          span_first(pending_grain_i, config_i[pending_i.epoch].span) : grain_q - 1'b1;
     end
   end
 
