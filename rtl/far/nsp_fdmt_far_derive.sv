@@ -40,6 +40,7 @@ module nsp_fdmt_far_derive
   } derive_e;
 
   derive_e derive_q;
+  logic read_q;
   logic [1:0] wait_q;
   logic [PlanIndexW-1:0] entry_index;
   logic [PlanIndexW-1:0] entry_index_q;
@@ -62,7 +63,7 @@ module nsp_fdmt_far_derive
   logic [1:0] unused_reserved;
 
   assign unused_reserved   = plan_data_i.reserved;
-  assign plan_read_o.valid = run_i && derive_q == DeriveRead;
+  assign plan_read_o.valid = read_q;
   assign plan_read_o.bank  = plan_bank_i;
   assign plan_read_o.index = entry_index_q;
 
@@ -75,16 +76,23 @@ module nsp_fdmt_far_derive
   end
   assign entry_depth_shift = entry_depth_q + DepthShiftW'(level_i);
 
+  // Keep the read request in a flop of its own beside the state, so that plan_read_o leaves the
+  // unit from registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       derive_q <= DeriveIndex;
+      read_q   <= 1'b0;
       wait_q   <= '0;
     end else if (run_i) begin
       unique case (derive_q)
-        DeriveIndex: derive_q <= DeriveRead;
+        DeriveIndex: begin
+          derive_q <= DeriveRead;
+          read_q   <= 1'b1;
+        end
         DeriveRead: begin
           if (plan_ready_i) begin
             derive_q <= DeriveWait;
+            read_q   <= 1'b0;
             wait_q   <= '0;
           end
         end
@@ -143,5 +151,6 @@ module nsp_fdmt_far_derive
 
   `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> plan_read_o.valid)
   `NSP_ASSERT(DeriveOnlyWhenRun, derive_q != DeriveIndex |-> run_i)
+  `NSP_ASSERT(ReadFlagMatchesState, read_q == (derive_q == DeriveRead))
 
 endmodule

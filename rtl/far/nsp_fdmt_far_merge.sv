@@ -362,16 +362,8 @@ module nsp_fdmt_far_merge
   logic [2:0] offset;
   logic [RunIndexW-1:0] older_index;
   logic [RunIndexW-1:0] newer_index;
-  beat_t older_beat;
-  beat_t newer_beat;
-  samples_t older_samples;
-  samples_t newer_samples;
-  logic [CountW-1:0] older_count;
-  logic [CountW-1:0] newer_count;
-  logic [CountW-1:0] history_count;
   logic row_buffer;
   logic [BackW-1:0] load_oldest;
-  beat_t [RunBeats-1:0] sample_beats;
   logic drained_q;
   logic [2:0] item_shift;
   logic [3:0] item_samples;
@@ -417,68 +409,37 @@ module nsp_fdmt_far_merge
   // Read the segment's buffer, which is the next one on a segment's first row
   assign row_buffer = row_head.segment_start ? !current_buffer : current_buffer;
   assign load_oldest = buffer_oldest[row_buffer];
-  assign sample_beats = buffer_beats[row_buffer];
 
   assign floor_back = BackW'(row_head.lag) >> item_shift;
   assign offset = 3'(row_head.lag) & 3'(item_samples - 1'b1);
   assign older_index = RunIndexW'(load_oldest - floor_back - 1'b1);
   assign newer_index = RunIndexW'(load_oldest - floor_back);
 
-  // Pick the row's words out of its beats
-  always_comb begin
-    older_beat = sample_beats[older_index];
-    newer_beat = sample_beats[newer_index];
-    older_samples = '0;
-    newer_samples = '0;
-    for (int unsigned k = 0; k < GrainSamples; k++) begin
-      for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
-        if (32'(row_head.position) == row && k < 32'(item_samples)
-            && row * 32'(item_samples) + k < BeatWords) begin
-          older_samples[k] = older_beat[RowSampleW*(row*32'(item_samples)+k)+:RowSampleW];
-          newer_samples[k] = newer_beat[RowSampleW*(row*32'(item_samples)+k)+:RowSampleW];
-        end
-      end
-    end
-    older_count = '0;
-    newer_count = '0;
-    for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
-      if (32'(row_head.position) == row) begin
-        older_count = older_beat[32'(count_base)+CountW*row+:CountW];
-        newer_count = newer_beat[32'(count_base)+CountW*row+:CountW];
-      end
-    end
-  end
-
-  // Take the larger count of the two items that the window reads. The older item counts only
-  // when the window reaches into it, and the newer one is compared at the merge when it is the
-  // current item, whose count arrives with its read.
-  always_comb begin
-    logic [CountW-1:0] reached;
-    reached = (offset != '0) ? older_count : '0;
-    if (floor_back == '0 || newer_count < reached) begin
-      history_count = reached;
-    end else begin
-      history_count = newer_count;
-    end
-  end
-
   typedef struct packed {
-    logic              item;
-    logic [3:0]        samples;
-    logic [RowW-1:0]   row;
-    logic              last;
-    samples_t          older;
-    samples_t          newer;
-    logic              newer_current;
-    logic [2:0]        offset;
-    logic [CountW-1:0] count;
-    logic              count_current;
-    logic              shift;
-    logic              source;
+    logic                 item;
+    logic [3:0]           samples;
+    logic [RowW-1:0]      row;
+    logic                 last;
+    logic                 buffer;
+    logic [3:0]           position;
+    logic [8:0]           count_base;
+    logic [RunIndexW-1:0] older_index;
+    logic [RunIndexW-1:0] newer_index;
+    samples_t             older;
+    samples_t             newer;
+    logic                 newer_current;
+    logic [2:0]           offset;
+    logic [CountW-1:0]    reached;
+    logic [CountW-1:0]    newer_count;
+    logic [CountW-1:0]    count;
+    logic                 shift;
+    logic                 source;
   } issue_t;
 
   issue_t [RamLatency:1] issue_q;
   logic   [RamLatency:1] issue_valid_q;
+  issue_t picked;
+  issue_t counted;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -488,20 +449,72 @@ module nsp_fdmt_far_merge
     end
   end
 
+  // Pick the row's words out of its beats a cycle after the issue. The beat indices fan out to
+  // every bit of both load buffers, so they leave from flops. The fetch frees a buffer no earlier
+  // than the first row of the next segment and refills it a cycle later still, so the buffer
+  // that the last row of a segment reads is intact in the cycle after that row issues.
+  always_comb begin
+    beat_t older_beat;
+    beat_t newer_beat;
+    logic [CountW-1:0] older_count;
+
+    picked = issue_q[1];
+    older_beat = buffer_beats[issue_q[1].buffer][issue_q[1].older_index];
+    newer_beat = buffer_beats[issue_q[1].buffer][issue_q[1].newer_index];
+    picked.older = '0;
+    picked.newer = '0;
+    for (int unsigned k = 0; k < GrainSamples; k++) begin
+      for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
+        if (32'(issue_q[1].position) == row && k < 32'(issue_q[1].samples)
+            && row * 32'(issue_q[1].samples) + k < BeatWords) begin
+          picked.older[k] = older_beat[RowSampleW*(row*32'(issue_q[1].samples)+k)+:RowSampleW];
+          picked.newer[k] = newer_beat[RowSampleW*(row*32'(issue_q[1].samples)+k)+:RowSampleW];
+        end
+      end
+    end
+    older_count = '0;
+    picked.newer_count = '0;
+    for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
+      if (32'(issue_q[1].position) == row) begin
+        older_count = older_beat[32'(issue_q[1].count_base)+CountW*row+:CountW];
+        picked.newer_count = newer_beat[32'(issue_q[1].count_base)+CountW*row+:CountW];
+      end
+    end
+
+    // Count the older item only when the window reaches into it
+    picked.reached = (issue_q[1].offset != '0) ? older_count : '0;
+  end
+
+  // Take the larger count of the two items that the window reads, a stage after the pick. The
+  // newer item is compared at the merge when it is the current item, whose count arrives with
+  // its read.
+  always_comb begin
+    counted = issue_q[2];
+    if (issue_q[2].newer_current || issue_q[2].newer_count < issue_q[2].reached) begin
+      counted.count = issue_q[2].reached;
+    end else begin
+      counted.count = issue_q[2].newer_count;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
+    issue_q[1] <= '0;
     issue_q[1].item <= row_head.item;
     issue_q[1].samples <= item_samples;
     issue_q[1].row <= row_head.row;
     issue_q[1].last <= row_head.last;
-    issue_q[1].older <= older_samples;
-    issue_q[1].newer <= newer_samples;
+    issue_q[1].buffer <= row_buffer;
+    issue_q[1].position <= row_head.position;
+    issue_q[1].count_base <= count_base;
+    issue_q[1].older_index <= older_index;
+    issue_q[1].newer_index <= newer_index;
     issue_q[1].newer_current <= floor_back == '0;
     issue_q[1].offset <= offset;
-    issue_q[1].count <= history_count;
-    issue_q[1].count_current <= floor_back == '0;
     issue_q[1].shift <= row_head.shift;
     issue_q[1].source <= row_head.source;
-    for (int unsigned stage = 2; stage <= RamLatency; stage++) begin
+    issue_q[2] <= picked;
+    issue_q[3] <= counted;
+    for (int unsigned stage = 4; stage <= RamLatency; stage++) begin
       issue_q[stage] <= issue_q[stage-1];
     end
   end
@@ -529,6 +542,13 @@ module nsp_fdmt_far_merge
   issue_t arrived;
 
   assign arrived = issue_q[RamLatency];
+
+  // Leave the pick's and the compare's fields to their stages
+  logic unused_arrived_fields;
+
+  assign unused_arrived_fields = ^{arrived.buffer, arrived.position, arrived.count_base,
+                                   arrived.older_index, arrived.newer_index, arrived.reached,
+                                   arrived.newer_count};
   assign arrive_source_o = arrived.source;
 
   // Name the item whose read arrives, for its stage buffer error events
@@ -570,7 +590,7 @@ module nsp_fdmt_far_merge
           SumW'($signed(low_current[t])) + SumW'($signed(high_window[t])) : '0;
     end
     count_q <= low_count
-        + ((arrived.count_current && high_count > arrived.count) ? high_count : arrived.count);
+        + ((arrived.newer_current && high_count > arrived.count) ? high_count : arrived.count);
     sum_item_q <= arrived.item;
     sum_row_q <= arrived.row;
     sum_last_q <= arrived.last;
