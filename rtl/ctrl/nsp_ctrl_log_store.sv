@@ -682,30 +682,51 @@ module nsp_ctrl_log_store
   assign read_error = (forward_q == '0) && (read_corrected_q || read_uncorrectable_q);
   assign read_lost = (forward_q == '0) && read_uncorrectable_q;
 
-  // Compare the event and the retired grain with the entry. Differences are taken modulo 2^32
-  // and read as signed.
+  // Compare the event and the retired grain with both candidates for the entry, the latest update
+  // and the older write or read entry, and select the outcome afterwards, so that the forward
+  // select and its fanout do not lead the subtracts. Differences are taken modulo 2^32 and read
+  // as signed.
+  entry_t [1:0] candidate;
+  logic [1:0] candidate_after_gap;
+  logic [1:0] candidate_reaches_past;
+  logic [1:0] candidate_grown_full;
+  logic [1:0] candidate_full;
+  logic [1:0] candidate_dead;
   logic is_open;
-  logic [GrainW-1:0] ahead;
-  logic [GrainW-1:0] end_ahead;
-  logic [GrainW-1:0] end_past_limit;
-  logic [GrainW-1:0] last_past_limit;
   logic after_gap;
   logic reaches_past;
   logic grown_full;
   logic current_full;
   logic current_dead;
 
-  assign is_open = !current_gone && (current.count != '0);
-  assign ahead = p3_q.grain_before - current.last;
-  assign end_ahead = p3_q.last - current.last;
-  assign end_past_limit = p3_q.last - current.limit;
-  assign last_past_limit = current.last - current.limit;
+  assign candidate[0] = earlier_q;
+  assign candidate[1] = w_q.entry;
 
-  assign after_gap = !ahead[GrainW-1] && (ahead != '0);
-  assign reaches_past = !end_ahead[GrainW-1] && (end_ahead != '0);
-  assign grown_full = reaches_past && !end_past_limit[GrainW-1];
-  assign current_full = !last_past_limit[GrainW-1];
-  assign current_dead = passed(retire_before_q, current.last);
+  always_comb begin
+    logic [GrainW-1:0] ahead;
+    logic [GrainW-1:0] end_ahead;
+    logic [GrainW-1:0] end_past_limit;
+    logic [GrainW-1:0] last_past_limit;
+
+    for (int c = 0; c < 2; c++) begin
+      ahead = p3_q.grain_before - candidate[c].last;
+      end_ahead = p3_q.last - candidate[c].last;
+      end_past_limit = p3_q.last - candidate[c].limit;
+      last_past_limit = candidate[c].last - candidate[c].limit;
+      candidate_after_gap[c] = !ahead[GrainW-1] && (ahead != '0);
+      candidate_reaches_past[c] = !end_ahead[GrainW-1] && (end_ahead != '0);
+      candidate_grown_full[c] = candidate_reaches_past[c] && !end_past_limit[GrainW-1];
+      candidate_full[c] = !last_past_limit[GrainW-1];
+      candidate_dead[c] = passed(retire_before_q, candidate[c].last);
+    end
+  end
+
+  assign is_open = !current_gone && (current.count != '0);
+  assign after_gap = candidate_after_gap[forward_q[0]];
+  assign reaches_past = candidate_reaches_past[forward_q[0]];
+  assign grown_full = candidate_grown_full[forward_q[0]];
+  assign current_full = candidate_full[forward_q[0]];
+  assign current_dead = candidate_dead[forward_q[0]];
 
   // Update the entry and decide the push
   entry_t fresh;

@@ -30,6 +30,7 @@ module nsp_ctrl_scrub
   logic [NumScrubTargets-1:0] pending_q;
   logic [NumScrubTargets-1:0] granted;
   logic [NumScrubTargets-1:0] granted_q;
+  logic [$clog2(NumScrubTargets+1)-1:0] granted_count_q;
   logic [31:0] words_q;
   logic step;
 
@@ -43,8 +44,9 @@ module nsp_ctrl_scrub
     end
   end
 
-  // Count the grants a cycle late. A grant depends on the functional requests that reach the
-  // target RAM in the same cycle, so it arrives late.
+  // Count the grants two cycles late. A grant depends on the functional requests that reach the
+  // target RAM in the same cycle, so it arrives late, and the count is added a cycle after it is
+  // formed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       timer_q <= '0;
@@ -53,6 +55,7 @@ module nsp_ctrl_scrub
       target_q <= '0;
       pending_q <= '0;
       granted_q <= '0;
+      granted_count_q <= '0;
       words_q <= '0;
     end else begin
       pending_q <= pending_q & ~granted;
@@ -68,9 +71,8 @@ module nsp_ctrl_scrub
         target_q <= (target_q == TargetW'(NumScrubTargets - 1)) ? '0 : target_q + 1'b1;
       end
       granted_q <= granted;
-      if (granted_q != '0) begin
-        words_q <= words_q + 32'($countones(granted_q));
-      end
+      granted_count_q <= $bits(granted_count_q)'($countones(granted_q));
+      words_q <= words_q + 32'(granted_count_q);
     end
   end
 
