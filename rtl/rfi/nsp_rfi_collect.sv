@@ -77,6 +77,7 @@ module nsp_rfi_collect
   logic header_only_q;
   logic [GroupW-1:0] group_q;
   logic [1:0] grain_q;
+  logic [MaxSpan/GrainSamples-1:0] grain_select_q;
   logic [2:0] beat_q;
   logic [LaneTagW:0] feed_q;
   logic [LaneTagW:0] done_q;
@@ -133,6 +134,7 @@ module nsp_rfi_collect
       header_only_q <= 1'b0;
       group_q <= '0;
       grain_q <= '0;
+      grain_select_q <= '0;
       beat_q <= '0;
       feed_q <= '0;
       write_q <= '0;
@@ -168,6 +170,7 @@ module nsp_rfi_collect
             if (beat_q == '0) begin
               group_q <= in_data_i.group;
               grain_q <= in_data_i.sample[4:3];
+              grain_select_q <= (MaxSpan / GrainSamples)'(1) << in_data_i.sample[4:3];
             end
             if (beat_q == 3'(GrainSamples - 1)) begin
               span_last_q <= in_data_i.last;
@@ -273,9 +276,21 @@ module nsp_rfi_collect
                                     | StateAddrW'(group_q & group_mask));
   assign state_wdata_o = lane_state_q;
 
-  assign mask_read_o.valid = (phase_q == StateRead) && state_req_o && state_gnt_i;
-  assign mask_read_o.epoch = header_q.epoch;
-  assign mask_read_o.word = MaskWordW'(group_q);
+  // Register the mask read, which follows the late grant of the state RAMs. The mask answer is
+  // awaited on its own, so the extra cycle only delays the feed when the mask answers last.
+  mask_read_t mask_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_read_q <= '0;
+    end else begin
+      mask_read_q.valid <= (phase_q == StateRead) && state_req_o && state_gnt_i;
+      mask_read_q.epoch <= header_q.epoch;
+      mask_read_q.word  <= MaskWordW'(group_q);
+    end
+  end
+
+  assign mask_read_o = mask_read_q;
 
   assign header_o = header_q;
   assign grain_o = grain_index;
@@ -337,13 +352,17 @@ module nsp_rfi_collect
         for (int unsigned sample = 0; sample < GrainSamples; sample ++) begin
           value_q[sample][lane_out_tag]  <= lane_out_value[sample];
           weight_q[sample][lane_out_tag] <= lane_out_weight[sample];
-          if (lane_out_weight[sample]) begin
-            sum_q[{
-              grain_q, 3'(sample)
-            }] <= sum_q[{grain_q, 3'(sample)}] + SumW'($signed(
-                lane_out_value[sample]
-            ));
-            count_q[{grain_q, 3'(sample)}] <= count_q[{grain_q, 3'(sample)}] + 1'b1;
+        end
+
+        // Add to every grain's sums under its own select, because the grain number would fan
+        // out through a long buffer tree to the sum select and the adds behind it
+        for (int unsigned grain = 0; grain < MaxSpan / GrainSamples; grain++) begin
+          for (int unsigned sample = 0; sample < GrainSamples; sample ++) begin
+            if (grain_select_q[grain] && lane_out_weight[sample]) begin
+              sum_q[grain*GrainSamples+sample] <= sum_q[grain*GrainSamples+sample]
+                  + SumW'($signed(lane_out_value[sample]));
+              count_q[grain*GrainSamples+sample] <= count_q[grain*GrainSamples+sample] + 1'b1;
+            end
           end
         end
         excised_q <= excised_q + 32'(lane_out_excised);
@@ -379,6 +398,8 @@ module nsp_rfi_collect
   `NSP_ASSERT(SamplesOfGrainInOrder,
               in_accept && !in_data_i.is_header |-> in_data_i.sample[2:0] == beat_q)
   `NSP_ASSERT(PrimeMatchSettled, (phase_q == StateFeed) |-> $stable(grain_q) && $stable(header_q))
+  `NSP_ASSERT(GrainSelectMatches,
+              phase_q == StateFeed |-> grain_select_q == (MaxSpan / GrainSamples)'(1) << grain_q)
   `NSP_ASSERT(LaneResultsDuringWait,
               lane_out_valid |-> (phase_q == StateFeed) || (phase_q == StateWait))
   `NSP_ASSERT(SpanEndsWithLastGroup,

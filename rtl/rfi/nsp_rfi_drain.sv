@@ -58,6 +58,8 @@ module nsp_rfi_drain
   logic [GroupW-1:0] group_q;
   logic [2:0] sample_q;
   beat_t read_q;
+  beat_t fetch_q;
+  logic [SpanCodeW-1:0] code_q;
   beat_t decode_q;
   clean_word_t decoded_q;
   logic poison_q;
@@ -82,7 +84,7 @@ module nsp_rfi_drain
 
   // Reserve queue room for every read in flight
   assign committed = (QueueLevelW + 1)'(queue_level) + (QueueLevelW + 1)'(read_q.valid)
-      + (QueueLevelW + 1)'(decode_q.valid);
+      + (QueueLevelW + 1)'(fetch_q.valid) + (QueueLevelW + 1)'(decode_q.valid);
   assign issue = (state_q == StateRead) && !hold_i
       && (committed < (QueueLevelW + 1)'(QueueDepth - 1));
   assign issue_last = (group_q == span_i.last_group) && (sample_q == 3'(GrainSamples - 1));
@@ -103,7 +105,7 @@ module nsp_rfi_drain
           end
         end
         StateHeader: begin
-          if (queue_ready && !read_q.valid && !decode_q.valid) begin
+          if (queue_ready && !read_q.valid && !fetch_q.valid && !decode_q.valid) begin
             group_q  <= '0;
             sample_q <= '0;
             state_q  <= span_i.header_only ? StateDone : StateRead;
@@ -121,7 +123,7 @@ module nsp_rfi_drain
           end
         end
         StateFlush: begin
-          if (!read_q.valid && !decode_q.valid) begin
+          if (!read_q.valid && !fetch_q.valid && !decode_q.valid) begin
             if (3'(grain_q) + 3'd1 == span_i.grains) begin
               state_q <= StateDone;
             end else begin
@@ -143,13 +145,19 @@ module nsp_rfi_drain
   assign read_addr_o = SpanAddrW'({group_q, grain_q, sample_q});
 
   // Decode the buffer word
+  always_ff @(posedge clk_i) begin
+    if (read_q.valid) begin
+      code_q <= read_code_i;
+    end
+  end
+
   logic [SpanGranules*GranuleW-1:0] word_data;
   logic [SpanGranules-1:0] granule_corrected;
   logic [SpanGranules-1:0] granule_uncorrectable;
 
   for (genvar granule = 0; granule < SpanGranules; granule++) begin : gen_decode
     nsp_secded_72_64_dec u_decode (
-        .code_i         (read_code_i[granule*(GranuleW+CheckW)+:(GranuleW+CheckW)]),
+        .code_i         (code_q[granule*(GranuleW+CheckW)+:(GranuleW+CheckW)]),
         .data_o         (word_data[granule*GranuleW+:GranuleW]),
         .syndrome_o     (),
         .corrected_o    (granule_corrected[granule]),
@@ -157,10 +165,13 @@ module nsp_rfi_drain
     );
   end
 
-  // Move beats through the read, decode and subtract stages
+  // Move beats through the read, fetch, decode and subtract stages. The buffer word is registered
+  // before its decode, because the wrapper's row select reaches every bit of it through a long
+  // buffer tree.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= '0;
+      fetch_q <= '0;
       decode_q <= '0;
       decoded_q <= '0;
       poison_q <= 1'b0;
@@ -171,8 +182,9 @@ module nsp_rfi_drain
       read_q.grain <= grain_q;
       read_q.sample <= sample_q;
       read_q.last <= issue_last;
-      decode_q <= read_q;
-      if (read_q.valid) begin
+      fetch_q <= read_q;
+      decode_q <= fetch_q;
+      if (fetch_q.valid) begin
         decoded_q <= clean_word_t'(word_data[$bits(clean_word_t)-1:0]);
         poison_q <= |granule_uncorrectable;
         corrected_q <= |granule_corrected;
@@ -215,7 +227,7 @@ module nsp_rfi_drain
         end
       end
     end else if (state_q == StateHeader) begin
-      queue_valid = !read_q.valid;
+      queue_valid = !read_q.valid && !fetch_q.valid;
       queue_data.is_header = 1'b1;
       queue_data.last = span_i.header_only;
     end
@@ -245,7 +257,7 @@ module nsp_rfi_drain
 
   // Check the queue reservation
   `NSP_ASSERT(PaddingReadsZero,
-              read_q.valid && !(|granule_uncorrectable) |-> word_data[SpanGranules*GranuleW-1:$bits
+              fetch_q.valid && !(|granule_uncorrectable) |-> word_data[SpanGranules*GranuleW-1:$bits
               (clean_word_t)] == '0)
   `NSP_ASSERT(BeatsAlwaysFit, decode_q.valid |-> queue_ready)
   `NSP_ASSERT(HeaderOnlyWhenIdlePipeline, queue_valid && queue_data.is_header |-> !decode_q.valid)
