@@ -434,7 +434,7 @@ module nsp_ctrl
   logic [EventSpanW-1:0] error_held_span;
 
   assign error_in_valid = error_valid_i && !init_busy;
-  assign error_ready_o = error_in_ready && !init_busy;
+  assign error_ready_o  = error_in_ready && !init_busy;
 
   nsp_skid_buffer #(
       .Width($bits(error_event_t) + EventSpanW)

@@ -68,8 +68,9 @@ module nsp_ctrl_retire
       idle_grain_q <= '0;
     end else begin
       grain_q <= grain_i;
-      idle_grain_q <= pending_i.valid ?
-          span_first(pending_grain_i, config_i[pending_i.epoch].span) : grain_q - 1'b1;
+      idle_grain_q <= pending_i.valid ? span_first(
+          pending_grain_i, config_i[pending_i.epoch].span
+      ) : grain_q - 1'b1;
     end
   end
 

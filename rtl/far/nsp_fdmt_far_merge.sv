@@ -437,7 +437,7 @@ module nsp_fdmt_far_merge
   } issue_t;
 
   issue_t [RamLatency:1] issue_q;
-  logic   [RamLatency:1] issue_valid_q;
+  logic [RamLatency:1] issue_valid_q;
   issue_t picked;
   issue_t counted;
 

@@ -359,8 +359,9 @@ module nsp_rfi_collect
         for (int unsigned grain = 0; grain < MaxSpan / GrainSamples; grain++) begin
           for (int unsigned sample = 0; sample < GrainSamples; sample ++) begin
             if (grain_select_q[grain] && lane_out_weight[sample]) begin
-              sum_q[grain*GrainSamples+sample] <= sum_q[grain*GrainSamples+sample]
-                  + SumW'($signed(lane_out_value[sample]));
+              sum_q[grain*GrainSamples+sample] <= sum_q[grain*GrainSamples+sample] + SumW'($signed(
+                  lane_out_value[sample]
+              ));
               count_q[grain*GrainSamples+sample] <= count_q[grain*GrainSamples+sample] + 1'b1;
             end
           end
