@@ -359,6 +359,28 @@ module nsp_fdmt_far
       .out_o          (merge_out)
   );
 
+  // Take input beats into a skid buffer, so that in_ready_o leaves from a register and the
+  // block compare of the input starts at a flop
+  logic in_valid;
+  logic in_ready;
+  logic in_skid_ready;
+  row_beat_t in_data;
+
+  nsp_skid_buffer #(
+      .Width($bits(row_beat_t))
+  ) u_in_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i && init_done_o),
+      .in_ready_o (in_skid_ready),
+      .in_data_i  (in_data_i),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready),
+      .out_data_o (in_data)
+  );
+
+  assign in_ready_o = in_skid_ready && init_done_o;
+
   // Routes of the merges in flight
 
   logic in_take;
@@ -376,8 +398,8 @@ module nsp_fdmt_far
   logic merge_push;
   logic final_hold;
 
-  assign new_block = first_row_q || in_data_i.subband != block_q;
-  assign even_block = !in_data_i.subband[0];
+  assign new_block = first_row_q || in_data.subband != block_q;
+  assign even_block = !in_data.subband[0];
 
   assign route.target = merge_target_q;
   assign route.item = item_q;
@@ -393,9 +415,9 @@ module nsp_fdmt_far
       .restart_i          (state_q == StateRegion),
       .input_phase_i      (state_q == StateInput),
       .input_buffer_i     (input_buffer_q),
-      .in_valid_i         (in_valid_i),
+      .in_valid_i         (in_valid),
       .in_take_i          (in_take),
-      .in_data_i          (in_data_i),
+      .in_data_i          (in_data),
       .new_block_i        (new_block),
       .high_max_i         (input_high_max_q),
       .input_target_i     (input_target_q),
@@ -437,20 +459,20 @@ module nsp_fdmt_far
   logic pass_take;
 
   assign idle_ready = init_done_o && !header_pending
-      && (draining ? in_data_i.is_header && !in_data_i.last : out_room);
+      && (draining ? in_data.is_header && !in_data.last : out_room);
 
   always_comb begin
-    in_ready_o = 1'b0;
+    in_ready = 1'b0;
     unique case (state_q)
-      StateIdle: in_ready_o = idle_ready;
-      StatePass: in_ready_o = out_room;
-      StateInput: in_ready_o = !new_block && (block_q[0] || history_ready);
-      default: in_ready_o = 1'b0;
+      StateIdle: in_ready = idle_ready;
+      StatePass: in_ready = out_room;
+      StateInput: in_ready = !new_block && (block_q[0] || history_ready);
+      default: in_ready = 1'b0;
     endcase
   end
-  assign in_take = in_valid_i && in_ready_o;
-  assign header_take = state_q == StateIdle && in_valid_i && idle_ready && in_data_i.is_header;
-  assign pass_take = state_q == StatePass && in_valid_i && out_room;
+  assign in_take = in_valid && in_ready;
+  assign header_take = state_q == StateIdle && in_valid && idle_ready && in_data.is_header;
+  assign pass_take = state_q == StatePass && in_valid && out_room;
   assign merge_start = state_q == StateRegion && 32'(region_step_q) == BeamW - 1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -476,7 +498,7 @@ module nsp_fdmt_far
       end
       unique case (state_q)
         StateIdle: begin
-          if (in_take && in_data_i.is_header && !in_data_i.last) begin
+          if (in_take && in_data.is_header && !in_data.last) begin
             state_q <= StateConfig;
           end
         end
@@ -503,14 +525,14 @@ module nsp_fdmt_far
           end
         end
         StatePass: begin
-          if (in_take && in_data_i.last) begin
+          if (in_take && in_data.last) begin
             state_q <= StateIdle;
           end
         end
         StateInput: begin
-          if (in_valid_i && new_block) begin
+          if (in_valid && new_block) begin
             if (!even_block || next_valid_q) begin
-              block_q <= in_data_i.subband;
+              block_q <= in_data.subband;
               first_row_q <= 1'b0;
               input_target_q.enable <= 1'b0;
               if (even_block) begin
@@ -519,7 +541,7 @@ module nsp_fdmt_far
                 next_valid_q <= 1'b0;
               end
             end
-          end else if (in_take && in_data_i.last) begin
+          end else if (in_take && in_data.last) begin
             input_done_q <= 1'b1;
             state_q <= StateDrain;
           end
@@ -552,11 +574,11 @@ module nsp_fdmt_far
 
   always_ff @(posedge clk_i) begin
     if (header_take) begin
-      header_q <= in_data_i.header;
-      channels_log2_q <= config_i[in_data_i.header.epoch].channels_log2;
-      plan_bank_q <= config_i[in_data_i.header.epoch].plan_bank;
-      far_shift_q <= config_i[in_data_i.header.epoch].far_shift;
-      beam_stride_q <= config_i[in_data_i.header.epoch].beam_stride;
+      header_q <= in_data.header;
+      channels_log2_q <= config_i[in_data.header.epoch].channels_log2;
+      plan_bank_q <= config_i[in_data.header.epoch].plan_bank;
+      far_shift_q <= config_i[in_data.header.epoch].far_shift;
+      beam_stride_q <= config_i[in_data.header.epoch].beam_stride;
     end
     if (state_q == StateConfig) begin
       stride_q <= BeatAddrW'(beam_stride_q >> $clog2(BeatBytes));
@@ -689,7 +711,7 @@ module nsp_fdmt_far
       .route_beam_i    (route_beam),
       .final_hold_o    (final_hold),
       .pass_take_i     (pass_take),
-      .in_data_i       (in_data_i),
+      .in_data_i       (in_data),
       .merge_take_i    (merge_take),
       .merge_out_i     (merge_out),
       .final_stage_i   (route_final_stage),
@@ -710,14 +732,14 @@ module nsp_fdmt_far
   `NSP_ASSERT(MergesOnlyOfTheInputItem, merge_push |-> state_q inside {StateInput, StateDrain})
   `NSP_ASSERT(FinishAfterEveryMerge, state_q == StateFinish |-> merge_state_q == MergeDone)
   `NSP_ASSERT(TargetForEveryPair,
-              state_q == StateInput && in_take && !in_data_i.subband[0] |-> input_target_q.enable)
+              state_q == StateInput && in_take && !in_data.subband[0] |-> input_target_q.enable)
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(RequestValidKnown, req_valid_o)
 
 
   // Take items of every level
-  `NSP_COVER(CoverLevel0, header_take && in_data_i.header.level == 2'd0)
-  `NSP_COVER(CoverLevel1, header_take && in_data_i.header.level == 2'd1)
-  `NSP_COVER(CoverLevel2, header_take && in_data_i.header.level == 2'd2)
+  `NSP_COVER(CoverLevel0, header_take && in_data.header.level == 2'd0)
+  `NSP_COVER(CoverLevel1, header_take && in_data.header.level == 2'd1)
+  `NSP_COVER(CoverLevel2, header_take && in_data.header.level == 2'd2)
 
 endmodule

@@ -42,6 +42,9 @@ module nsp_fdmt_far_port
   logic history_write_ready;
   history_write_t history_write;
   logic history_idle;
+  logic queue_write_valid;
+  logic queue_write_ready;
+  history_write_t queue_write;
 
   nsp_fdmt_far_history u_history (
       .clk_i        (clk_i),
@@ -55,6 +58,21 @@ module nsp_fdmt_far_port
       .write_ready_i(history_write_ready),
       .write_o      (history_write),
       .idle_o       (history_idle)
+  );
+
+  // Register each history beat before the queue. Its address is formed from the target through
+  // a variable shift and two adds, which leave no time for the queue's macro pins.
+  nsp_skid_buffer #(
+      .Width($bits(history_write_t))
+  ) u_history_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (history_write_valid),
+      .in_ready_o (history_write_ready),
+      .in_data_i  (history_write),
+      .out_valid_o(queue_write_valid),
+      .out_ready_i(queue_write_ready),
+      .out_data_o (queue_write)
   );
 
   // Queue the beats and their data
@@ -71,9 +89,9 @@ module nsp_fdmt_far_port
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (history_write_valid),
-      .in_ready_o (history_write_ready),
-      .in_data_i  (history_write),
+      .in_valid_i (queue_write_valid),
+      .in_ready_o (queue_write_ready),
+      .in_data_i  (queue_write),
       .out_valid_o(write_queue_valid),
       .out_ready_i(write_queue_pop),
       .out_data_o (write_queue_head),
@@ -82,7 +100,7 @@ module nsp_fdmt_far_port
 
   // Report idle once every beat of the item is queued. The queue carries each beat's own tags, so
   // the next item starts while the port still drains it.
-  assign idle_o = history_idle && !history_write_valid;
+  assign idle_o = history_idle && !history_write_valid && !queue_write_valid;
 
   mem_write_t write_beat;
 
