@@ -80,7 +80,7 @@ item at levels 0, 1 and 2, so it shares two reciprocal square root units.
 The memory port is the busiest resource, and it sets the pace of a beam's
 three items. The far engine's figure assumes that its merges run at one row
 a cycle with their reads ahead, and that an item's input overlaps the final
-stage of the item before it. The far unit test measures 0.906 rows a cycle
+stage of the item before it. The far unit test measures 0.908 rows a cycle
 over items back to back at 1,024 channels with the memory throttled to 50%
 (``make test``). *Far engine* under *Transform* gives the rate of each level.
 

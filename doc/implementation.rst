@@ -178,8 +178,8 @@ Units of the reduced build
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
-     - 88,290
-     - 1.1
+     - 89,195
+     - 34.1
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
@@ -193,8 +193,8 @@ Units of the reduced build
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 95,694
-     - 31.9
+     - 97,045
+     - 150.6
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
@@ -213,30 +213,26 @@ Units of the reduced build
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_TOP=nsp_ctrl``
-     - 36,825
-     - -161.1
-     - 5
+     - 37,029
+     - 108.4
+     - 0
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
      - 178,437
      - 0.4
      - 0
 
-The nsp_mem, nsp_cluster, nsp_ctrl, nsp_ladder and nsp_cand rows were taken
-on the current RTL under the port budgets of *Constraints*. The nsp_ctrl row
-includes the first round of fixes after the error log rework. Its worst
-paths run from the input ``grain_i`` through the decrement of the idle
-retired grain (``u_retire.idle_grain_q``, -161.1 ps), and its outputs
-``error_ready_o`` and ``ring_clear_o`` miss the unit output budget by up to
-503.2 ps. The nsp_ingest row was taken before its span's first grain was
-registered, a change that touches only the path to ``beam_query_o``. The
-nsp_rfi row was taken before the fixes in *Timing fixes*, under the earlier
-constraints. The nsp_fdmt_near, nsp_fdmt_far and nsp_boxcar rows were taken on
-their current RTL under the earlier constraints, which gave every port 30%
-of the cycle outside, except that the far engine's last timing fix and the
-registered scrub answers of the near engine, the far engine and the boxcar
-record came after these runs. The near, far and boxcar runs are described
-under their own headings below.
+The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_ladder and nsp_cand
+rows were taken on the current RTL under the port budgets of *Constraints*.
+The nsp_rfi row was taken under the same budgets before its last three fixes
+in *Timing fixes*. *Control, far and RFI rounds* gives every run of nsp_ctrl,
+nsp_fdmt_far and nsp_rfi. The nsp_ingest row was taken before its span's
+first grain was registered, a change that touches only the path to
+``beam_query_o``. The nsp_fdmt_near and nsp_boxcar rows were taken on their
+current RTL under the earlier constraints, which gave every port 30% of the
+cycle outside, except that their registered scrub answers came after these
+runs. The near, far and boxcar runs are described under their own headings
+below.
 
 .. list-table:: Worst output port under the unit budgets, reduced build
    :header-rows: 1
@@ -267,9 +263,115 @@ under their own headings below.
      - 125.3
      - Current
    * - nsp_ctrl
-     - ``error_ready_o``
-     - -503.2
+     - ``mask_data_o``
+     - 148.1
      - Current
+   * - nsp_fdmt_far
+     - ``req_o``
+     - -172.3
+     - Current
+   * - nsp_rfi
+     - ``mask_read_o``
+     - -56.0
+     - Before the mask read was registered
+
+Control, far and RFI rounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+nsp_ctrl, nsp_fdmt_far and nsp_rfi aim at 100 ps of setup slack inside the
+unit, and every output must meet the unit output budget. Each row below is a
+``make synth SYNTH_TOP=<unit>`` run of the reduced build on the RTL named in
+its row, and the changes are those of *Timing fixes*. The first row of
+nsp_ctrl and of nsp_fdmt_far is the run on the RTL before these rounds.
+
+.. list-table:: Rounds of nsp_ctrl, nsp_fdmt_far and nsp_rfi, reduced build
+   :header-rows: 1
+   :widths: 13 33 12 12 10 12 8
+
+   * - Unit
+     - RTL
+     - Area (um2)
+     - Worst slack (ps)
+     - Failing endpoints
+     - Worst output slack (ps)
+     - Failing outputs
+   * - nsp_ctrl
+     - Before the rounds
+     - 36,825
+     - -161.1
+     - 5
+     - -503.2
+     - 2
+   * - nsp_ctrl
+     - Registered grain, error port skid buffer, registered ring clear
+     - 36,917
+     - 37.4
+     - 0
+     - 116.5
+     - 0
+   * - nsp_ctrl
+     - Also the registered scrub popcount and the log store's two compares
+       (current)
+     - 37,029
+     - 108.4
+     - 0
+     - 148.1
+     - 0
+   * - nsp_fdmt_far
+     - Before the rounds
+     - 95,694
+     - 31.9
+     - 0
+     - -433.0
+     - 92
+   * - nsp_fdmt_far
+     - Registered beat indices, later count compare, plan read flag
+     - 96,088
+     - 76.2
+     - 0
+     - -425.7
+     - 81
+   * - nsp_fdmt_far
+     - Also the input skid buffer and the registered history beat (current)
+     - 97,045
+     - 150.6
+     - 0
+     - -172.3
+     - 80
+   * - nsp_rfi
+     - Before the rounds
+     - 89,195
+     - 34.1
+     - 0
+     - -56.0
+     - 1
+
+nsp_ctrl now meets the target. Its worst path starts at the input
+``issue_i`` and runs through the epoch busy flags to the largest live base
+sweep (``far_delay_log2_q``), so it carries the input's delay of 30% of the
+cycle. The closest path inside starts at the log store's older entry
+(``u_log.u_store.earlier_q``) at 146.7 ps. The full build is given under
+*Full build*.
+
+nsp_fdmt_far meets the target inside. Its worst path runs from the merge's
+decoded level (``u_merge.walk_samples``) to the queue of segment loads
+(``u_merge.u_use``). Its memory request ``req_o`` still misses the unit
+output budget by 172.3 ps, on the path from the history fetch's piece
+register (``u_merge.u_history_reads.fetch_piece_q``) through the request
+select of the port. The ten worst of the 80 failing output bits are all bits
+of ``req_o``. The proposed fix is a request register at the port, which must
+keep every write beat behind its request, as the boxcar's does. The second
+round ended the failure of ``in_ready_o`` (-425.7 ps) and the path from the
+sequencer's state through the beat address adds to the write queue's macro
+pins (76.2 ps).
+
+nsp_rfi had one round. Its run before the round met 600 MHz with 34.1 ps,
+short of the target, and ``mask_read_o`` missed its budget by 56.0 ps. The
+round registered the drain's buffer word, the collector's grain select and the
+mask read. It left the path at 49.4 ps from the reciprocal's mantissa
+(``u_collect.u_lane.u_recip.mant_q``) through its fanout to the sixteen
+multiplies of the scaling stage (``u_collect.u_lane.scaled_high_q``). A copy
+of the mantissa register per pair of samples would split that fanout.
 
 Timing fixes
 ~~~~~~~~~~~~
@@ -281,8 +383,9 @@ is the worse of the two. The hit ready of nsp_cluster and the beam query of
 nsp_ingest failed only under the unit output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
-log rework. The clock and the port budgets are unchanged, and no timing
-exception was added.
+log rework. The last twelve rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
+toward 100 ps of setup slack, and their slack before comes from the runs in
+*Control, far and RFI rounds*.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -414,6 +517,86 @@ exception was added.
      - 2.6
      - The older writes and the read entry are selected a stage early, so the
        decision stage selects only between that and the latest update.
+   * - nsp_ctrl
+     - ``grain_i`` into the decrement of the idle retired grain
+       (``u_retire.idle_grain_q``)
+     - -161.1
+     - Ingest's grain is registered before the decrement. The grain only
+       counts up, so a grain a cycle old can only hold the retired grain
+       back.
+   * - nsp_ctrl
+     - ``issue_i`` and ``error_i`` through the fault unit's ready and the
+       jump check to ``error_ready_o``
+     - -503.2
+     - Events pass straight through while a skid buffer behind the port is
+       empty and wait in it otherwise, so ``error_ready_o`` leaves from a
+       register. An event that nothing holds up keeps its cycle.
+   * - nsp_ctrl
+     - The APB address register through the register decode to
+       ``ring_clear_o``
+     - -246.9
+     - The ring clear is registered and leaves a cycle after the write.
+   * - nsp_ctrl
+     - The scrub grants (``u_scrub.granted_q``) through their popcount and
+       the add to the scrubbed word count (``u_scrub.words_q``)
+     - 37.4
+     - The popcount is registered before the add.
+   * - nsp_ctrl
+     - The log store's forward flag (``u_log.u_store.forward_q``) through
+       the entry select, the grain compares and the push decision to
+       ``u_log.u_store.w_q``
+     - 95.7
+     - The compares are made for both candidates, the latest update and the
+       older write or read entry, and the forward flag selects their
+       outcomes.
+   * - nsp_fdmt_far
+     - The head of the far merge's row queue through the beat index and its
+       fanout to the history beat pick into ``u_merge.issue_q``
+     - 31.9
+     - The beat indices, the load buffer and the row's position are
+       registered at the issue, and the pick follows a cycle later from
+       those flops. The count compare of the count rule moves one stage
+       further. The fetch frees a load buffer no earlier than the first row
+       of the next segment and refills it a cycle after that, so the buffer
+       is intact when the pick reads it. The rate and the beats per item are
+       unchanged (see *Far engine* in *Transform*).
+   * - nsp_fdmt_far
+     - The sequencer's state through the plan reader's run condition and
+       the select between the two plan readers to ``plan_read_o``
+     - -433.0
+     - Each plan reader keeps its read request in a flop of its own, so
+       ``plan_read_o`` leaves from flops through the select between the two
+       readers.
+   * - nsp_fdmt_far
+     - ``in_data_i`` through the block compare and the input handshake to
+       ``in_ready_o``
+     - -425.7
+     - The input passes through a skid buffer, so ``in_ready_o`` leaves from
+       a register and the block compare starts at a flop.
+   * - nsp_fdmt_far
+     - The sequencer's state through the history target, the variable shift
+       and the two adds of the beat address to the write-data pins of the
+       write queue's macros (``u_port.u_write_queue``)
+     - 76.2
+     - Each history beat is registered in a skid buffer before the queue.
+   * - nsp_rfi
+     - The row register of a span buffer wrapper through the word select and
+       the SECDED decode to the drain's poison flag (``u_drain.poison_q``)
+     - 34.1
+     - The drain registers the buffer word before it decodes it, one more
+       stage in its read pipeline.
+   * - nsp_rfi
+     - The collector's grain (``u_collect.grain_q``) through its fanout to
+       the zero-DM sum select and the add into ``u_collect.sum_q``
+     - 55.1
+     - Each grain's sums are added under a one-hot grain select of their
+       own.
+   * - nsp_rfi
+     - The collector's phase through the state RAM grant to
+       ``mask_read_o``
+     - -56.0
+     - The mask read is registered. Its answer is awaited on its own, so
+       the extra cycle only delays the feed when the mask answers last.
 
 Near engine
 ~~~~~~~~~~~
@@ -534,18 +717,22 @@ The engine was not synthesized on the full build.
 Far engine
 ~~~~~~~~~~
 
-The far engine meets 600 MHz without the 100 ps margin. The streaming
-engine registers the wrap limit of the history fetch at its address step,
-which removed the closest path of the engine before it. Its first run gave
-the paths below. Both register paths of that table were changed since, and
-the far merges then took the larger count of the two items that a window
-reads. On that RTL ``make synth SYNTH_TOP=nsp_fdmt_far`` gives 95,694 um2 and
-31.9 ps, on the path from the merge's row queue through the lag, the pick of
-the two history beats and their counts, and the count compare into the issue
-register (``u_merge.issue_q``). Its output ``plan_read_o`` misses the unit
-output budget by 433.0 ps, because the plan index leaves from the sequencer's
-state through logic. Form the count compare a stage later, beside the add,
-and register the plan read.
+The far engine meets 600 MHz with the 100 ps margin inside the unit, after
+the two rounds in *Control, far and RFI rounds*. The streaming engine
+registers the wrap limit of the history fetch at its address step, which
+removed the closest path of the engine before it. Before the rounds the worst
+path ran from the merge's row queue through the beat index, whose fanout to
+every bit of both load buffers the buffering builds as a chain of about 30
+buffers, and through the pick of the two history beats into the issue
+register (``u_merge.issue_q``). The count compare of the count rule sat on
+the same path.
+
+On the current RTL the merge registers the beat indices at the issue, picks
+the beats a cycle later and compares the counts a stage after the pick. The
+issue pipeline has the same four stages as the stage buffer read, so the
+merge keeps its rate. The far unit test (``make test``) measures the rates of
+*Far engine* in *Transform* and the beats per item of the estimator at every
+level.
 
 .. list-table:: Closest paths of the far engine (``make synth SYNTH_TOP=nsp_fdmt_far``)
    :header-rows: 1
@@ -555,21 +742,15 @@ and register the plan read.
      - End point
      - Slack (ps)
      - Logic between
-   * - Segment depth of the history fetch
-       (``u_history_reads.fetch_depth_q``)
-     - Beat address of the next read (``u_history_reads.fetch_addr_q``)
-     - 57.8
-     - The decrement that forms the slot mask, the mask and the address add
-   * - Port ``scrub_req_i``
-     - Port ``scrub_answer_o[0]``
-     - 62.8
-     - The scrub walk's request, the RAM wrapper's port select and the grant
-       select of the walk
-   * - Port ``in_data_i``
-     - Output queue of the boxcar stream (``u_output.u_out``)
-     - 72.5
-     - The subband compare with ``block_q``, the input handshake and the
-       select of the output beat
+   * - Decoded level of the merge (``u_merge.walk_samples``)
+     - Queue of segment loads (``u_merge.u_use``)
+     - 150.6
+     - The lag's ceiling in history beats and the segment's beat count
+   * - History fetch piece (``u_merge.u_history_reads.fetch_piece_q``)
+     - Port ``req_o``
+     - -172.3
+     - The read request and the select between reads and writes in the
+       port
 
 Boxcar
 ~~~~~~
@@ -741,7 +922,7 @@ Full build
 ----------
 
 The full build was synthesized unit by unit, smallest unit first, each run
-with a 40-minute limit.
+with a 40-minute limit, and nsp_ctrl with a 55-minute limit.
 
 .. list-table:: Units synthesized alone, full build
    :header-rows: 1
@@ -779,8 +960,8 @@ with a 40-minute limit.
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl``
-     - 286,697
-     - 4.0
+     - 355,995
+     - 87.2
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
@@ -807,11 +988,27 @@ run on that netlist with the last command of the ``synth`` recipe,
 
 nsp_rfi failed on the full build at the collector's prime-start compare and
 at ``scrub_answer_o``, which missed its output budget by 75.6 ps. Both are
-now registered, and the unit has not been synthesized since. The nsp_ctrl
-row of the full build was taken before the error log rework and the timing
-fixes of nsp_ctrl, when ``frame_tick_i`` enabling the fault unit's frame
-counter left 4.0 ps. The current nsp_ctrl has not been synthesized on the
-full build.
+now registered, and the unit has not been synthesized on the full build
+since.
+
+The nsp_ctrl row was taken on the current RTL under the port budgets of
+*Constraints*, and the run took 23 minutes. Every output meets its budget,
+the closest at 112.5 ps. The worst path is the only one under 100 ps. It runs
+from the fault unit's second stage (``u_fault.s2_q``) through the beam
+compare of the forwarding from the later stages, the record select and the
+grain subtract to the stall event (``u_fault.stall_event_o``). It is longer
+than in the reduced build because the full build compares 8-bit beams and
+holds 256 beam records. A third round would register the forward match a
+stage earlier, as the log store does.
+
+Three units of the full build have no row. nsp_fdmt_near and nsp_boxcar were
+not run. Each takes about 20 minutes at its reduced size, and their full
+builds are several times larger. The full nsp_fdmt_near also needs more than
+8 GB of memory, and with it both shared synthesis slots. nsp_fdmt_far was not
+run on the full build, and nsp_rfi was not run on it again after its current
+changes. The full nsp_rfi needs more than 8 GB and both slots for about an
+hour, and neither run could start early enough on the shared slots to finish
+in the time that was left.
 
 Not run
 -------
@@ -820,13 +1017,10 @@ The following runs have no figure:
 
 * The whole reduced block, as described under *Whole block*, and therefore
   the constraints on ``nsp_top``.
-* nsp_fdmt_far after its last timing fix, and nsp_fdmt_near, nsp_fdmt_far
-  and nsp_boxcar after their scrub answers were registered.
-* nsp_rfi after the fixes in *Timing fixes*, on either build, and nsp_ingest
-  on the reduced build after its last fix. A reduced nsp_rfi run was stopped
-  after 10 minutes, during cell mapping, because an earlier run of the unit
-  had needed more than 40 minutes.
-* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far, nsp_ctrl and
+* nsp_fdmt_near and nsp_boxcar after their scrub answers were registered.
+* nsp_rfi after its last three fixes in *Timing fixes*, on either build, and
+  nsp_ingest on the reduced build after its last fix.
+* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far, nsp_rfi and
   nsp_mem of the full build after their current changes, and nsp_cand on the
   full build under the current constraints.
 

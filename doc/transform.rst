@@ -520,10 +520,10 @@ item is the current one, whose count arrives with its stage buffer read.
      - 0.958
      - 0.919
    * - Reads of 300 cycles, port throttled to 50%
-     - 0.854
+     - 0.857
      - 0.979
      - 0.958
-     - 0.906
+     - 0.908
 
 Rows a cycle counts the rows of every far stage of an item over the cycles
 from its header to the next item's header, with the boxcar always ready, and
@@ -549,16 +549,16 @@ the high side.
      - Share of 56,250
    * - Level 0 only
      - 24,633
-     - 28,844
+     - 28,743
      - 51%
    * - Levels 0 and 1
      - 36,978
-     - 41,454
+     - 41,353
      - 74%
    * - Levels 0, 1 and 2
      - 49,323
-     - 54,340
-     - 97%
+     - 54,239
+     - 96%
 
 The budget of 56,250 cycles is 75% of the 75,000 cycles of a beam and grain
 period. The budget estimator (``make budget``) gives 51,677 cycles for a
