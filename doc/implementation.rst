@@ -178,8 +178,8 @@ Units of the reduced build
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
-     - 89,195
-     - 34.1
+     - 89,653
+     - 47.0
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
@@ -222,10 +222,9 @@ Units of the reduced build
      - 0.4
      - 0
 
-The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_ladder and nsp_cand
-rows were taken on the current RTL under the port budgets of *Constraints*.
-The nsp_rfi row was taken under the same budgets before its last three fixes
-in *Timing fixes*. *Control, far and RFI rounds* gives every run of nsp_ctrl,
+The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_rfi, nsp_ladder and
+nsp_cand rows were taken on the current RTL under the port budgets of
+*Constraints*. *Control, far and RFI rounds* gives every run of nsp_ctrl,
 nsp_fdmt_far and nsp_rfi. The nsp_ingest row was taken before its span's
 first grain was registered, a change that touches only the path to
 ``beam_query_o``. The nsp_fdmt_near and nsp_boxcar rows were taken on their
@@ -271,9 +270,9 @@ below.
      - -172.3
      - Current
    * - nsp_rfi
-     - ``mask_read_o``
-     - -56.0
-     - Before the mask read was registered
+     - ``in_ready_o``
+     - 57.0
+     - Current
 
 Control, far and RFI rounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -281,8 +280,8 @@ Control, far and RFI rounds
 nsp_ctrl, nsp_fdmt_far and nsp_rfi aim at 100 ps of setup slack inside the
 unit, and every output must meet the unit output budget. Each row below is a
 ``make synth SYNTH_TOP=<unit>`` run of the reduced build on the RTL named in
-its row, and the changes are those of *Timing fixes*. The first row of
-nsp_ctrl and of nsp_fdmt_far is the run on the RTL before these rounds.
+its row, and the changes are those of *Timing fixes*. The first row of each
+unit is the run on the RTL before these rounds.
 
 .. list-table:: Rounds of nsp_ctrl, nsp_fdmt_far and nsp_rfi, reduced build
    :header-rows: 1
@@ -345,6 +344,14 @@ nsp_ctrl and of nsp_fdmt_far is the run on the RTL before these rounds.
      - 0
      - -56.0
      - 1
+   * - nsp_rfi
+     - Registered drain word, one-hot grain select, registered mask read
+       (current)
+     - 89,653
+     - 47.0
+     - 0
+     - 57.0
+     - 0
 
 nsp_ctrl now meets the target. Its worst path starts at the input
 ``issue_i`` and runs through the epoch busy flags to the largest live base
@@ -365,13 +372,20 @@ round ended the failure of ``in_ready_o`` (-425.7 ps) and the path from the
 sequencer's state through the beat address adds to the write queue's macro
 pins (76.2 ps).
 
-nsp_rfi had one round. Its run before the round met 600 MHz with 34.1 ps,
-short of the target, and ``mask_read_o`` missed its budget by 56.0 ps. The
-round registered the drain's buffer word, the collector's grain select and the
-mask read. It left the path at 49.4 ps from the reciprocal's mantissa
-(``u_collect.u_lane.u_recip.mant_q``) through its fanout to the sixteen
-multiplies of the scaling stage (``u_collect.u_lane.scaled_high_q``). A copy
-of the mantissa register per pair of samples would split that fanout.
+nsp_rfi had one round and still misses the target by 53 ps, although it meets
+600 MHz and every output budget. Its run before the round met 600 MHz with
+34.1 ps, and ``mask_read_o`` missed its budget by 56.0 ps. The round
+registered the drain's buffer word, the collector's grain select and the
+mask read, which removed those paths from the worst ten. The closest paths
+now lie in the cleaning lane, which the round did not change. The worst runs
+from the lane's present count (``u_collect.u_lane.present_count_q``) through
+the reciprocal count table and the multiply of the seed spread
+(``u_collect.u_lane.seed_spread_high_q``, 47.0 ps), and the next from the
+reciprocal's mantissa (``u_collect.u_lane.u_recip.mant_q``) through its
+fanout to the sixteen multiplies of the scaling stage (58.7 ps). The lane
+paths moved by about 10 ps between the two runs without an RTL change. A
+registered reciprocal count beside the present count, and a copy of the
+mantissa register per pair of samples, would shorten both.
 
 Timing fixes
 ~~~~~~~~~~~~
@@ -1018,8 +1032,8 @@ The following runs have no figure:
 * The whole reduced block, as described under *Whole block*, and therefore
   the constraints on ``nsp_top``.
 * nsp_fdmt_near and nsp_boxcar after their scrub answers were registered.
-* nsp_rfi after its last three fixes in *Timing fixes*, on either build, and
-  nsp_ingest on the reduced build after its last fix.
+* nsp_rfi on the full build after its last three fixes in *Timing fixes*,
+  and nsp_ingest on the reduced build after its last fix.
 * The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far, nsp_rfi and
   nsp_mem of the full build after their current changes, and nsp_cand on the
   full build under the current constraints.
