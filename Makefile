@@ -101,7 +101,9 @@ coverage: venv $(filter test,$(MAKECMDGOALS))
 budget: venv
 	PYTHONPATH=dv/model $(PYTHON) -m nspmodel.budget
 
-# Throughput of the full build at the top-size channel count, outside CI
+# Rate, hit-storm and latency cases of the full build at the top-size channel count, outside CI.
+# NSP_PERF_CASES picks some of the cases, and NSP_PERF_GRAINS sets the rate case's measured
+# grain periods.
 perf: venv
 	@mkdir -p build/perf
 	set -o pipefail; $(PYTHON) dv/perf/run_perf.py 2>&1 | tee build/perf/perf.log

@@ -283,13 +283,14 @@ def build(toplevel, sources, parameters=None, reduced=True):
 
 
 def run(name, toplevel, sources, test_module, test_dir, parameters=None,
-        reduced=True, seed=1, testcase=None, public=False):
+        reduced=True, seed=1, testcase=None, public=False, results_xml=None):
     """Build `toplevel` from the packages and `sources`, then run `test_module` on it.
 
     Every run starts from random initial register and RAM state with assertions on.
     A failing cocotb test makes the runner raise, which fails the calling pytest case.
     The signals that a model shows depend on its top level alone (VISIBILITY), so `name` and
-    `public` no longer select a build and are kept for the existing callers.
+    `public` no longer select a build and are kept for the existing callers. An absolute
+    `results_xml` keeps the results of runs that share a test folder apart.
     """
     model_dir = build(toplevel, sources, parameters, reduced)
     COVERAGE.mkdir(parents=True, exist_ok=True)
@@ -303,6 +304,7 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
         build_dir=str(model_dir),
         seed=seed,
         testcase=testcase,
+        results_xml=results_xml,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}",
                   f"+verilator+coverage+file+{coverage_file}"],
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir),

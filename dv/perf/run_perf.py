@@ -1,8 +1,9 @@
-"""Top-size throughput run on the full build"""
+"""Top-size performance run on the full build"""
 
 import os
 import pathlib
 import sys
+import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 DV = HERE.parent
@@ -16,45 +17,64 @@ from topbuild import file_list  # noqa: E402
 
 import nsp_sim  # noqa: E402
 
-PUBLIC = HERE / "perf_public.vlt"
+# Cases of the bench, run one after another on one model
+CASES = ("rate", "hit_storm", "latency_top", "latency_levels")
 
-# Seed of the random initial state. Seeds 4 and 41 stop at a near-history RAM assertion in reset.
+# Seed of the random initial state
 SEED = int(os.environ.get("NSP_PERF_SEED", "1"))
-
 
 # Set NSP_PERF_ASSERT=0 to measure past an assertion that stops the run. The model is then
 # built without assertions in a folder of its own.
 ASSERTIONS = os.environ.get("NSP_PERF_ASSERT", "1") != "0"
 
 
-def probed_ports_only(command):
-    """Wrap the model's Verilator command so that only the probed ports are public.
-
-    Every signal writable through VPI makes Verilator evaluate the logic behind it again each
-    time the bench drives an input, which takes most of the full build's run time.
-    """
+def without_assertions(command):
+    """Wrap the model's Verilator command so that it builds without assertions."""
     def wrapped(*args):
-        words = [word for word in command(*args) if word != "--public-flat-rw"]
-        if ASSERTIONS:
-            return words
-        return ["--no-assert" if word == "--assert" else word for word in words]
+        return ["--no-assert" if word == "--assert" else word for word in command(*args)]
     return wrapped
 
 
 def main():
-    print("perf: building the full nsp_top model, which takes long the first time", flush=True)
-    nsp_sim.verilator_command = probed_ports_only(nsp_sim.verilator_command)
+    cases = os.environ.get("NSP_PERF_CASES", ",".join(CASES)).split(",")
+    unknown = sorted(set(cases) - set(CASES))
+    if unknown:
+        sys.exit(f"perf: unknown cases {unknown}, the cases are {', '.join(CASES)}")
+
+    # Make only the ports and the observation point public. Every public signal slows the
+    # full build's evaluation, and the RAM arrays that the fault benches write are huge here.
+    nsp_sim.VISIBILITY["nsp_top"] = ("dv/perf/perf_public.vlt", ["-fno-expand"])
     if not ASSERTIONS:
         print("perf: assertions are off for this run", flush=True)
+        nsp_sim.verilator_command = without_assertions(nsp_sim.verilator_command)
         nsp_sim.BUILD = nsp_sim.BUILD.parent / "sim_no_assertions"
-    sources = file_list("rtl/nsp.f") + file_list("rtl/common_sim.f") + [PUBLIC]
-    nsp_sim.run("perf", "nsp_top", sources, "tb_perf", HERE, reduced=False, seed=SEED)
+    sources = file_list("rtl/nsp.f") + file_list("rtl/common_sim.f")
 
-    # Fail the target when the run failed, because the runner raises only under pytest
-    tests, failed = get_results(HERE / "results.xml")
-    if failed or not tests:
-        sys.exit(f"perf: the run failed ({failed} of {tests})")
-    print("perf: done", flush=True)
+    # Build the model, which takes long the first time
+    print("perf: building the full nsp_top model", flush=True)
+    started = time.monotonic()
+    nsp_sim.build("nsp_top", sources, reduced=False)
+    print(f"perf: model ready after {time.monotonic() - started:.0f} s", flush=True)
+
+    # Run each case and collect the failures
+    failures = []
+    for case in cases:
+        print(f"perf: running the {case} case", flush=True)
+        started = time.monotonic()
+        results = HERE / f"{case}.result.xml"
+        nsp_sim.run("perf", "nsp_top", sources, "tb_perf", HERE, reduced=False, seed=SEED,
+                    testcase=f"perf_{case}", results_xml=str(results))
+
+        # Fail the target when the run failed, because the runner raises only under pytest
+        tests, failed = get_results(results)
+        minutes = (time.monotonic() - started) / 60
+        outcome = "failed" if failed or not tests else "passed"
+        print(f"perf: the {case} case {outcome} after {minutes:.1f} minutes", flush=True)
+        if outcome == "failed":
+            failures.append(case)
+    if failures:
+        sys.exit(f"perf: failed cases: {', '.join(failures)}")
+    print("perf: every case passed", flush=True)
 
 
 if __name__ == "__main__":

@@ -1,198 +1,444 @@
-"""Top-size throughput run"""
+"""Top-size performance cases"""
 
 import dataclasses
 import os
 
 import cocotb
+import numpy as np
 
-from nspmodel.budget import (ALLOWANCE_BEATS, CYCLES_PER_GRAIN, LEVELS, TOP_BAND, TOP_CHANNELS,
-                             TOP_DELAY, estimate, top_plan)
+from nspmodel import Model
+from nspmodel.budget import ALLOWANCE_BEATS, TOP_BAND, TOP_CHANNELS, TOP_DELAY, estimate, \
+    top_plan
+from nspmodel.dedisperse import Pulse
+from nspmodel.packets import build_packet
+from nspmodel.plan import compute_plan
 from nsptb.bench import Bench
-from nsptb.bringup import bring_up, wait_applied
-from nsptb.counters import read_counters
+from nsptb.bringup import beam_stride, bring_up, wait_applied
+from nsptb.counters import read_counter, read_counters
 from nsptb.monitors import HostRingReader
-from nsptb.packets import PacketStream
+from nsptb.packets import WINDOW_PACKETS, PacketStream
 from nsptb.pacing import GRAIN_SAMPLES, PacedSender, by_grain, input_interval, wait_cycles
-from nsptb.traffic import UNIT_PORTS, TrafficMonitor
-from tb_datapath import DESCRIPTOR_BYTES, RING_BASE, RING_SLOTS, run_config
+from nsptb.svpackage import nsp_pkg
+from ports import CLIENTS, PortMonitor
+from tb_datapath import DESCRIPTOR_BYTES, RING_BASE, RING_SLOTS, check_triggers, pulse_power, \
+    run_config
 
 BEAMS = 2
 CHANNELS = TOP_CHANNELS
 DELAY = TOP_DELAY
 SEED = 41
-GRAINS = int(os.environ.get("NSP_PERF_GRAINS", "6"))
 MEMORY = {"latency": 300, "share": 0.5}
 INIT_LIMIT = 50_000_000
 IDLE_LIMIT = 400_000
-INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountLate", "CountDuplicate")
-TARGET_DIFFERENCE = 0.05
 POLL_CYCLES = 1000
 QUIET_CYCLES = 20_000
 TAIL_PERIODS = 2
+GROUP_CHANNELS = 32
+
+# Grain periods before the pipe is full, and grain periods measured after it
+FILL_GRAINS = 2
+RATE_GRAINS = int(os.environ.get("NSP_PERF_GRAINS", "8"))
+STORM_GRAINS = int(os.environ.get("NSP_PERF_STORM_GRAINS", "3"))
+
+# Ingest counters that show input loss, each of which must stay 0
+LOSS_COUNTERS = ("CountFlaggedGap", "CountFlaggedReject", "CountFlaggedShort", "CountDuplicate",
+                 "CountLate", "CountCrcFail", "CountHeaderFail")
+
+# A candidate threshold of S/N 1 (Q10.6) makes hits of most row-samples, so the cluster closes
+# candidates far faster than the ring's share of the memory port can write them.
+STORM_THRESHOLD = 64
+
+DESCRIPTOR_NORMAL = 0
+DESCRIPTOR_OVERFLOW = 1
+
+# Trigger latency settings. A slow noise estimate keeps one pulse from lowering the S/N of the
+# next on nearby rows, and short linking lengths keep pulses two grains apart in separate
+# clusters.
+LATENCY_TARGET = 16
+LATENCY_SNR = 24.0
+LATENCY_NOISE_SHIFT = 12
+LATENCY_LINK = 4
+LATENCY_TAIL_GRAINS = 3
+LATENCY_WATCH = 4
+
+# Pulses as (level, sweep, input sample that completes the boxcar). With these seeds the
+# model's triggers complete at every position of a grain that each level has. Levels 1 and 2
+# need sweeps above D, so they run at 256 channels and D = 256, the largest size whose run
+# fits beside the rate case.
+LATENCY_SEED = 39
+TOP_PULSES = ((0, 12, 16), (0, 12, 33), (0, 12, 50), (0, 12, 67), (0, 12, 84), (0, 12, 101),
+              (0, 12, 118), (0, 12, 135), (0, 12, 152))
+LEVELS_SIZE = (2, 256, 256)
+LEVELS_SEED = 36
+LEVELS_PULSES = ((0, 12, 16), (0, 12, 33), (0, 12, 50), (0, 12, 67), (0, 12, 84), (0, 12, 101),
+                 (0, 12, 118), (0, 12, 135), (1, 300, 303), (1, 330, 336), (1, 360, 369),
+                 (1, 300, 402), (1, 330, 435), (1, 360, 468), (1, 300, 501), (2, 560, 600),
+                 (2, 620, 617), (2, 590, 640))
 
 
-def plan_config():
-    """The top-size settings on the estimator's band, with thresholds that no S/N reaches."""
-    config = dataclasses.replace(run_config(BEAMS, CHANNELS, DELAY, SEED),
+def top_config(search=False, **changes):
+    """The top-size settings on the estimator's band."""
+    config = dataclasses.replace(run_config(BEAMS, CHANNELS, DELAY, SEED, search=search),
                                  top_frequency=TOP_BAND[0], bottom_frequency=TOP_BAND[1])
-    return config, top_plan()
+    return dataclasses.replace(config, **changes)
 
 
-def difference(measured, estimated):
-    return (measured - estimated) / estimated if estimated else float("inf")
+def decode_descriptor(raw):
+    """Fields of a host ring descriptor that the overflow accounting needs."""
+    data = raw.to_bytes(DESCRIPTOR_BYTES, "little")
+    return {"sequence": int.from_bytes(data[0:4], "little"), "type": data[4],
+            "beam": int.from_bytes(data[6:8], "little"),
+            "lost": int.from_bytes(data[52:56], "little")}
 
 
-class Report:
-    """Figures of one beam and grain against the estimator for the same plan."""
+class Run:
+    """One paced run of noise at the input rate on the full build."""
 
-    def __init__(self, log, monitor, result):
-        self.log = log
-        self.monitor = monitor
-        self.result = result
-        self.far_estimate = sum(result.far[level]["read"] + result.far[level]["write"]
-                                for level in range(LEVELS))
-        self.boxcar_estimate = result.search_beats - self.far_estimate
-        self.rows = []
+    def __init__(self, dut, config, plan, grains, name):
+        self.dut = dut
+        self.log = dut._log
+        self.config = config
+        self.plan = plan
+        self.grains = grains
+        self.name = name
+        self.interval = input_interval(config.beams, config.channels)
+        self.period = GRAIN_SAMPLES * self.interval
+        packets_per_grain = config.beams * config.channels // GROUP_CHANNELS
+        self.window_cycles = WINDOW_PACKETS * self.period / packets_per_grain
+        cycle_limit = int((grains + 2 * TAIL_PERIODS + 4) * self.period) + INIT_LIMIT
+        self.bench = Bench(dut, seed=SEED, idle_limit=IDLE_LIMIT, cycle_limit=cycle_limit,
+                           memory_options=MEMORY)
+        self.bench.triggers.package = nsp_pkg(False)
+        self.ring = HostRingReader(self.bench.registers, self.bench.memory, self.bench.clock,
+                                   RING_BASE, RING_SLOTS, decode=decode_descriptor,
+                                   watchdog=self.bench.watchdog)
+        self.monitor = PortMonitor(dut, self.bench.clock, self.bench.memory, plan,
+                                   beam_stride(plan), config.beams,
+                                   (RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES))
+        self.sender = None
+        self.epoch = None
 
-    def estimate_line(self):
-        result = self.result
-        self.log.info("estimate per beam and grain period: far %.0f beats, boxcar %.0f, search "
-                      "%.0f, ring with a full queue %.0f, read requests %.0f", self.far_estimate,
-                      self.boxcar_estimate, result.search_beats, result.ring_writes,
-                      result.read_requests)
+    async def start(self, stream):
+        """Reset, initialize and configure the block, then start the paced input."""
+        await self.configure()
+        return await self.send(stream)
 
-    def grain(self, grain):
-        """Log the memory traffic of every beam for one grain and keep its differences."""
-        monitor, result = self.monitor, self.result
-        beats, requests = monitor.beats, monitor.requests
-        for beam in range(BEAMS):
-            figures = {(client, kind): monitor.total(beats, client, kind, beam, grain=grain)
-                       for client in ("far", "boxcar", "cand") for kind in ("read", "write")}
-            far = figures["far", "read"] + figures["far", "write"]
-            boxcar = figures["boxcar", "read"] + figures["boxcar", "write"]
-            ring = figures["cand", "write"]
-            reads = monitor.total(requests, kind="read", beam=beam, grain=grain)
-            self.log.info("grain %d beam %d: far %d reads and %d writes, boxcar %d reads and %d "
-                          "writes, cand %d writes, %d beats of %d allowed, %d read requests",
-                          grain, beam, figures["far", "read"], figures["far", "write"],
-                          figures["boxcar", "read"], figures["boxcar", "write"], ring,
-                          far + boxcar + ring, ALLOWANCE_BEATS, reads)
-            for level in range(LEVELS):
-                want_far = result.far[level]["read"] + result.far[level]["write"]
-                want_boxcar = sum(part["read"] + part["write"]
-                                  for part in result.boxcar[level].values())
-                self.log.info("grain %d beam %d level %d: far %d beats (estimate %.0f), boxcar "
-                              "%d (estimate %.0f)", grain, beam, level,
-                              monitor.total(beats, "far", None, beam, level, grain), want_far,
-                              monitor.total(beats, "boxcar", None, beam, level, grain),
-                              want_boxcar)
-            row = (grain, beam, difference(far, self.far_estimate),
-                   difference(boxcar, self.boxcar_estimate),
-                   difference(far + boxcar, result.search_beats),
-                   difference(reads, result.read_requests))
-            self.log.info("grain %d beam %d against the estimate: far %+.1f%%, boxcar %+.1f%%, "
-                          "search %+.1f%%, read requests %+.1f%%", *row[:2],
-                          *(100 * value for value in row[2:]))
-            self.rows.append(row)
+    async def configure(self):
+        """Reset, initialize and configure the block, and keep the epoch of the run's items."""
+        bench = self.bench
+        self.log.info("%s: %d beams, %d channels, D = %d, %d grains, interval %.1f cycles, "
+                      "grain period %.0f cycles, reorder window %.0f cycles", self.name,
+                      self.config.beams, self.config.channels, self.config.delay, self.grains,
+                      self.interval, self.period, self.window_cycles)
+        bench.start()
+        await bench.reset()
+        bench.watchdog.paused = True
+        await bench.wait_init(poll=1024, limit=INIT_LIMIT)
+        bench.watchdog.paused = False
+        self.log.info("%s: initialization done at cycle %d", self.name, bench.clock.cycle)
+        await self.ring.configure()
+        bench.memory.add_client("ring", RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES)
+        self.epoch = await bring_up(bench, self.config, self.plan)
 
-        # Log the units' busy cycles in the grain's period
-        parts = []
-        for unit in UNIT_PORTS:
-            busy = monitor.busy.get((unit, grain), 0) / BEAMS
-            parts.append(f"{unit} {busy:,.0f} ({100 * busy / CYCLES_PER_GRAIN:.0f}%)")
-        self.log.info("grain period %d, busy cycles per beam against %d: %s", grain,
-                      CYCLES_PER_GRAIN, ", ".join(parts))
+    async def send(self, stream):
+        """Start the paced input of the stream's first grains and wait for the commit."""
+        bench = self.bench
 
+        # Build the packets in global order
+        packets = stream.ordered(self.grains)
+        self.log.info("%s: %d packets built", self.name, len(packets))
 
-async def report_each_grain(report, sender, period, grains):
-    """Log each grain's figures one period after its own period has ended."""
-    for grain in range(grains):
-        end = sender.deadline(grain) - sender.interval + 2 * period
-        if report.monitor.clock.cycle < end:
-            await wait_cycles(report.monitor.clock, end - report.monitor.clock.cycle)
-        report.grain(grain)
+        # Count from the end of grain 0, so that window k holds grain k's delivery and work
+        self.sender = PacedSender(bench.axis, bench.clock, self.log, self.interval,
+                                  bench.clock.cycle)
+        self.monitor.start(self.sender.deadline(0) - self.interval, self.period)
+        task = cocotb.start_soon(self.sender.run(by_grain(packets, self.config.span), stream,
+                                                 progress_grains=1))
+        await wait_applied(bench, task)
+        return task
+
+    def window_start(self, grain):
+        return self.sender.deadline(grain) - self.interval
+
+    async def wait_window(self, grain):
+        end = self.window_start(grain) + self.period
+        clock = self.bench.clock
+        if clock.cycle < end:
+            await wait_cycles(clock, end - clock.cycle)
+
+    async def finish(self, task):
+        """Wait for the input, the last grain's period and the end of the memory requests.
+
+        Returns False when requests still run TAIL_PERIODS grain periods after the last grain's
+        period, which means that the block fell behind the input."""
+        assert await task, "reset cut the packet input short"
+        bench = self.bench
+        end = self.window_start(self.grains - 1) + self.period
+        quiet = 0
+        previous = None
+        while bench.clock.cycle < end or quiet < QUIET_CYCLES:
+            await wait_cycles(bench.clock, POLL_CYCLES)
+            requests = len(bench.memory.request_log)
+            quiet = quiet + POLL_CYCLES if requests == previous else 0
+            previous = requests
+            bench.watchdog.progress(f"{self.name} tail")
+            if bench.clock.cycle > end + TAIL_PERIODS * self.period:
+                self.log.warning("%s: requests still running %d periods after the last grain's",
+                                 self.name, TAIL_PERIODS)
+                return False
+        last_request = bench.clock.cycle - quiet
+        self.log.info("%s: last memory request at cycle %d, %.2f grain periods after the last "
+                      "grain's period began", self.name, last_request,
+                      (last_request - self.window_start(self.grains - 1)) / self.period)
+        return True
+
+    def report_window(self, grain):
+        """Log one grain period's beats and port activity. Returns the beats per beam."""
+        table = self.monitor.beats()
+        beams = self.config.beams
+        ring = sum(table[(grain, "cand", kind, None)] for kind in ("read", "write"))
+        per_beam = []
+        for beam in range(beams):
+            parts = []
+            for client in CLIENTS:
+                reads = table[(grain, client, "read", beam)]
+                writes = table[(grain, client, "write", beam)]
+                parts.append(f"{client} {reads:,} reads and {writes:,} writes")
+            own = sum(table[(grain, client, kind, beam)] for client in CLIENTS
+                      for kind in ("read", "write"))
+            share = own + ring / beams
+            per_beam.append(share)
+            self.log.info("%s: grain period %d beam %d: %s, ring share %.0f, %.0f beats of %d "
+                          "allowed", self.name, grain, beam, ", ".join(parts), ring / beams,
+                          share, ALLOWANCE_BEATS)
+        totals = {client: sum(table[(grain, client, kind, beam)] for beam in range(beams)
+                              for kind in ("read", "write")) for client in ("far", "boxcar")}
+        self.log.info("%s: grain period %d all beams: far %d beats, boxcar %d, ring %d, in all "
+                      "%d", self.name, grain, totals["far"], totals["boxcar"], ring,
+                      totals["far"] + totals["boxcar"] + ring)
+        for name, producer, consumer, working, blocked, starved in self.monitor.activity(grain):
+            self.log.info("%s: grain period %d %s (%s to %s): working %d, %s blocked %d, %s "
+                          "starved %d cycles", self.name, grain, name, producer, consumer,
+                          working, producer, blocked, consumer, starved)
+        return per_beam
+
+    async def report_each_window(self):
+        """Log each grain period once it has ended."""
+        for grain in range(self.grains):
+            await self.wait_window(grain)
+            self.report_window(grain)
+
+    async def input_loss(self):
+        """Log the ingest counters and return the beams and counters that show loss."""
+        names = ("CountReceived",) + LOSS_COUNTERS
+        counters = await read_counters(self.bench.registers, names, range(self.config.beams))
+        expected = self.grains * self.config.channels // GROUP_CHANNELS
+        lost = []
+        for beam, values in counters.items():
+            self.log.info("%s: ingest beam %d: %s", self.name, beam,
+                          ", ".join(f"{name} {value}" for name, value in values.items()))
+            if values["CountReceived"] != expected:
+                lost.append((beam, "CountReceived", values["CountReceived"], expected))
+            lost += [(beam, name, values[name], 0) for name in LOSS_COUNTERS if values[name]]
+        return lost
+
+    def late_grains(self):
+        """Return the grains whose packets waited past delivery plus the reorder window."""
+        for grain, cycles in self.sender.late:
+            self.log.info("%s: grain %d finished %d cycles (%.2f reorder windows) after its "
+                          "delivery interval", self.name, grain, cycles,
+                          cycles / self.window_cycles)
+        return [(grain, cycles) for grain, cycles in self.sender.late
+                if cycles > self.window_cycles]
+
+    def over_allowance(self, grains):
+        """Return (grain, beam, beats) for every beam over the allowance in the given periods."""
+        over = []
+        for grain in grains:
+            for beam, beats in enumerate(self.report_window(grain)):
+                if beats > ALLOWANCE_BEATS:
+                    over.append((grain, beam, round(beats)))
+        return over
 
 
 @cocotb.test()
-async def top_size_throughput(dut):
-    """Two beams of 4,096 channels, D = 4,096, three levels, with the input at the specified
-    rate and the memory at 300-cycle latency and a 50% throttle."""
-    config, plan = plan_config()
-    interval = input_interval(BEAMS, CHANNELS)
-    period = GRAIN_SAMPLES * interval
-    dut._log.info("perf: %d beams, %d channels, D = %d, %d grains, interval %.1f cycles, grain "
-                  "period %.0f cycles", BEAMS, CHANNELS, DELAY, GRAINS, interval, period)
-    bench = Bench(dut, seed=SEED, idle_limit=IDLE_LIMIT, cycle_limit=200_000_000,
-                  memory_options=MEMORY)
-    ring = HostRingReader(bench.registers, bench.memory, bench.clock, RING_BASE, RING_SLOTS,
-                          watchdog=bench.watchdog)
-
-    # Find the probed ports before the long set-up
-    monitor = TrafficMonitor(dut, bench.clock, period, 0, reduced=False)
-    bench.start()
-    await bench.reset()
-    bench.watchdog.paused = True
-    await bench.wait_init(poll=1024, limit=INIT_LIMIT)
-    bench.watchdog.paused = False
-    await ring.configure()
-    bench.memory.add_client("ring", RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES)
-    dut._log.info("perf: loading the plan and the registers")
-    await bring_up(bench, config, plan)
-
-    # Build the noise packets in global order
+async def perf_rate(dut):
+    """Two beams of 4,096 channels, D = 4,096, three levels, noise at the specified rate, the
+    memory at 300-cycle latency and a 50% throttle."""
+    plan = top_plan()
+    config = top_config()
+    grains = FILL_GRAINS + RATE_GRAINS
+    run = Run(dut, config, plan, grains, "rate")
+    result = estimate(plan)
+    far = sum(result.far[level]["read"] + result.far[level]["write"] for level in range(3))
+    dut._log.info("rate: estimate per beam and grain period: far %.0f beats, boxcar %.0f, "
+                  "search %.0f, allowance %d", far, result.search_beats - far,
+                  result.search_beats, ALLOWANCE_BEATS)
+    dut._log.info("rate: grain periods 0 to %d fill the pipe, %d to %d are measured",
+                  FILL_GRAINS - 1, FILL_GRAINS, grains - 1)
     stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=config.span, seed=SEED)
-    packets = stream.ordered(GRAINS)
-    dut._log.info("perf: %d packets built", len(packets))
-
-    # Count from the first grain's delivery interval on, and report each grain as it ends
-    sender = PacedSender(bench.axis, bench.clock, dut._log, interval, bench.clock.cycle)
-    monitor.start_cycle = sender.deadline(0) - interval
-    monitor.start()
-    report = Report(dut._log, monitor, estimate(plan))
-    report.estimate_line()
-    task = cocotb.start_soon(sender.run(by_grain(packets, config.span), stream, progress_grains=1))
-    reporter = cocotb.start_soon(report_each_grain(report, sender, period, GRAINS))
-    await wait_applied(bench, task)
-    assert await task, "reset cut the packet input short"
-
-    # Wait for the last grain's period, then until the memory requests stop
-    end = sender.deadline(GRAINS - 1) - interval + period
-    quiet = 0
-    previous = None
-    while bench.clock.cycle < end or quiet < QUIET_CYCLES:
-        await wait_cycles(bench.clock, POLL_CYCLES)
-        requests = sum(monitor.requests.values())
-        quiet = quiet + POLL_CYCLES if requests == previous else 0
-        previous = requests
-        bench.watchdog.progress("perf tail")
-        if bench.clock.cycle > end + TAIL_PERIODS * period:
-            dut._log.warning("perf: requests still running %d periods after the last grain's",
-                             TAIL_PERIODS)
-            break
-    last_request = bench.clock.cycle - quiet
-    dut._log.info("perf: last memory request at cycle %d, %.2f grain periods after the last "
-                  "grain's period began", last_request,
-                  (last_request - (sender.deadline(GRAINS - 1) - interval)) / period)
+    task = await run.start(stream)
+    reporter = cocotb.start_soon(run.report_each_window())
+    drained = await run.finish(task)
     await reporter
 
-    # Report every grain again with its final counts
-    dut._log.info("perf: final figures per beam and grain")
-    report.rows = []
-    for grain in range(GRAINS):
-        report.grain(grain)
+    # Report the measured periods again with their final counts, then the totals
+    dut._log.info("rate: final figures of the measured grain periods")
+    over = run.over_allowance(range(FILL_GRAINS, grains))
+    for line in run.bench.memory.report():
+        dut._log.info("rate: memory port %s", line)
+    lost = await run.input_loss()
+    late = run.late_grains()
+    dut._log.info("rate: %d grains late, %d beyond the reorder window, input lost: %s",
+                  len(run.sender.late), len(late), "yes" if lost else "no")
 
-    # Report the port totals, input loss and the largest differences
-    for line in bench.memory.report():
-        dut._log.info("memory port %s", line)
-    counters = await read_counters(bench.registers, INGEST_COUNTERS, range(BEAMS))
-    for beam, values in counters.items():
-        dut._log.info("ingest beam %d: %s", beam, values)
-    lost = any(values["CountFlaggedGap"] or values["CountLate"] or values["CountDuplicate"]
-               for values in counters.values())
-    dut._log.info("input: %d grains late %s, %d cycles with tvalid high and tready low, input "
-                  "lost: %s", len(sender.late), sender.late, monitor.stalls,
-                  "yes" if lost else "no")
-    for name, column in (("far", 2), ("boxcar", 3), ("search", 4), ("read request", 5)):
-        worst = max(report.rows, key=lambda row: abs(row[column]))
-        dut._log.info("perf: largest %s difference %+.1f%% (grain %d beam %d), target %.0f%%",
-                      name, 100 * worst[column], worst[0], worst[1], 100 * TARGET_DIFFERENCE)
+    # Check the rate
+    assert drained, f"memory requests still run {TAIL_PERIODS} periods after the last grain's"
+    assert not late, f"grains (grain, cycles) delivered past the reorder window: {late}"
+    assert not lost, f"input lost (beam, counter, value, expected): {lost}"
+    assert not over, f"grain periods (grain, beam, beats) over {ALLOWANCE_BEATS} beats: {over}"
+
+
+@cocotb.test()
+async def perf_hit_storm(dut):
+    """The top-size run with a candidate threshold that noise passes, so the candidate queue
+    fills and the ring's writes meet the search traffic at the memory port."""
+    plan = top_plan()
+    config = top_config(search=True, cand_threshold=STORM_THRESHOLD)
+    run = Run(dut, config, plan, STORM_GRAINS, "storm")
+    stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=config.span, seed=SEED + 1)
+    task = await run.start(stream)
+    run.ring.start()
+    reporter = cocotb.start_soon(run.report_each_window())
+    drained = await run.finish(task)
+    await reporter
+
+    # Read the ring to its end and the counters of the accounting
+    registers = run.bench.registers
+    run.ring.running = False
+    await run.ring.drain()
+    overflow = await read_counter(registers, "CountCandOverflow")
+    written = {beam: await read_counter(registers, "CountCandidates", beam)
+               for beam in range(BEAMS)}
+    descriptors = run.ring.descriptors
+    normal = {beam: sum(1 for item in descriptors if item["type"] == DESCRIPTOR_NORMAL
+                        and item["beam"] == beam) for beam in range(BEAMS)}
+    lost = sum(item["lost"] for item in descriptors if item["type"] == DESCRIPTOR_OVERFLOW)
+    marks = sum(1 for item in descriptors if item["type"] == DESCRIPTOR_OVERFLOW)
+    sequences = [item["sequence"] for item in descriptors]
+    dut._log.info("storm: %d descriptors, %s normal per beam, %d overflow descriptors carrying "
+                  "%d lost, CountCandOverflow %d, CountCandidates %s", len(descriptors), normal,
+                  marks, lost, overflow, written)
+
+    # Check the port, the input and the accounting
+    over = run.over_allowance(range(STORM_GRAINS))
+    late = run.late_grains()
+    input_lost = await run.input_loss()
+    assert drained, f"memory requests still run {TAIL_PERIODS} periods after the last grain's"
+    assert overflow > 0, "the storm did not fill the candidate queue"
+    assert sequences == list(range(len(sequences))), "descriptor sequence numbers skip or repeat"
+    assert lost == overflow, \
+        f"overflow descriptors carry {lost} lost candidates, CountCandOverflow is {overflow}"
+    assert normal == written, f"normal descriptors per beam {normal}, CountCandidates {written}"
+    assert not over, f"grain periods (grain, beam, beats) over {ALLOWANCE_BEATS} beats: {over}"
+    assert not late, f"grains (grain, cycles) delivered past the reorder window: {late}"
+    assert not input_lost, f"input lost (beam, counter, value, expected): {input_lost}"
+
+
+async def latency_case(dut, name, beams, channels, delay, seed, pulses):
+    """Pulses in the last beam completing at every position of a grain that each level has.
+
+    `pulses` holds (level, sweep, input sample that completes the boxcar). A pulse may merge
+    with noise or miss the threshold, so the check is that the model's triggers reach every
+    position of each level that the pulses cover. The design's records must match the model's,
+    and each must leave within LATENCY_TARGET input intervals of the end of its completing
+    sample.
+    """
+    config = dataclasses.replace(run_config(beams, channels, delay, seed, search=True),
+                                 noise_shift=LATENCY_NOISE_SHIFT, link_sweep=LATENCY_LINK,
+                                 link_time=LATENCY_LINK)
+    plan = compute_plan(config.channels, config.delay, config.top_frequency,
+                        config.bottom_frequency)
+    shaped = [(level, Pulse(float(sweep), 1 << level, end, LATENCY_SNR))
+              for level, sweep, end in pulses]
+    levels = sorted({level for level, _, _ in pulses})
+    beam = beams - 1
+    last_end = max(pulse.end_time for _, pulse in shaped)
+    grains = -(-last_end // GRAIN_SAMPLES) + LATENCY_TAIL_GRAINS
+    for level, pulse in shaped:
+        dut._log.info("%s: beam %d: level %d pulse at sweep %.0f, width %d, ending at sample %d",
+                      name, beam, level, pulse.sweep, pulse.width, pulse.end_time)
+
+    # Bring the block up, then model the run with the epoch that its items carry
+    run = Run(dut, config, plan, grains, name)
+    await run.configure()
+    rng = np.random.default_rng(seed)
+    power = pulse_power(config, [(beam, pulse) for _, pulse in shaped], rng,
+                        grains * GRAIN_SAMPLES)
+    stream = PacketStream(beams=beams, channels=channels, span=config.span, seed=seed,
+                          power=power)
+    dut._log.info("%s: running the model on %d grains", name, grains)
+    model = Model(config, plan=plan, epoch=run.epoch)
+    results = model.run([build_packet(packet.beam, packet.first_channel, packet.sequence,
+                                      packet.power) for packet in stream.ordered(grains)])
+    expected = results.triggers
+    stream = PacketStream(beams=beams, channels=channels, span=config.span, seed=seed,
+                          power=power)
+
+    # Check that the model's triggers reach every position of each level
+    dut._log.info("%s: the model expects %d triggers for %d pulses", name, len(expected),
+                  len(pulses))
+    assert all(trigger.beam == beam for trigger in expected), "a trigger in another beam"
+    for level in levels:
+        reached = {trigger.sample_time % GRAIN_SAMPLES for trigger in expected
+                   if trigger.level == level}
+        every = set(range((1 << level) - 1, GRAIN_SAMPLES, 1 << level))
+        assert reached == every, \
+            f"level {level} triggers complete at positions {sorted(reached)}, not at every one"
+
+    # Send the grains at the input rate
+    task = await run.send(stream)
+    sender = run.sender
+    final = sender.sample_end(expected[-1].sample_time) \
+        + (LATENCY_TARGET + LATENCY_WATCH) * run.interval
+    records = run.bench.triggers.records
+    while run.bench.clock.cycle < final and len(records) < len(expected):
+        await wait_cycles(run.bench.clock, run.period)
+        run.bench.watchdog.progress(f"{name} waiting for triggers")
+    await wait_cycles(run.bench.clock, LATENCY_WATCH * run.interval)
+    assert await task, "reset cut the packet input short"
+
+    # Report each delay and the worst per level
+    found = []
+    for record, want in zip(records, expected):
+        delay_intervals = (record["cycle"] - sender.sample_end(want.sample_time)) / run.interval
+        found.append((want.level, want.sample_time, delay_intervals))
+        dut._log.info("%s: trigger level %d, sample %d (position %d): %.2f intervals", name,
+                      want.level, want.sample_time, want.sample_time % GRAIN_SAMPLES,
+                      delay_intervals)
+    for level in levels:
+        delays = [value for found_level, _, value in found if found_level == level]
+        figure = f"{max(delays):.2f}" if delays else "no trigger"
+        dut._log.info("%s: worst trigger latency at level %d: %s intervals (target %d)", name,
+                      level, figure, LATENCY_TARGET)
+
+    # Check the records, then each delay
+    check_triggers(dut._log, expected, records)
+    late = run.late_grains()
+    assert not late, f"grains (grain, cycles) delivered past the reorder window: {late}"
+    over = [(level, sample, round(value, 2)) for level, sample, value in found
+            if value > LATENCY_TARGET]
+    assert not over, f"triggers (level, sample, intervals) over {LATENCY_TARGET} intervals: {over}"
+
+
+@cocotb.test()
+async def perf_latency_top(dut):
+    """Level-0 trigger latency at the top channel count and D. A level-1 or level-2 pulse needs
+    a sweep above D, thousands of samples, so those levels run in perf_latency_levels."""
+    await latency_case(dut, "latency top", BEAMS, CHANNELS, DELAY, LATENCY_SEED, TOP_PULSES)
+
+
+@cocotb.test()
+async def perf_latency_levels(dut):
+    """Trigger latency at every level on the full build at the largest size that fits."""
+    await latency_case(dut, "latency levels", *LEVELS_SIZE, LEVELS_SEED, LEVELS_PULSES)
