@@ -63,17 +63,17 @@ LATENCY_WATCH = 4
 
 # Pulses as (level, sweep, input sample that completes the boxcar). With these seeds the
 # model's triggers complete at every position of a grain that each level has. Levels 1 and 2
-# need sweeps above D, so they run at 256 channels and D = 256, the largest size whose run
-# fits beside the rate case.
+# need sweeps above D, thousands of samples at the top size, so they run at 128 channels and
+# D = 128, where the run takes about a fifth of the rate case's cycles.
 LATENCY_SEED = 39
 TOP_PULSES = ((0, 12, 16), (0, 12, 33), (0, 12, 50), (0, 12, 67), (0, 12, 84), (0, 12, 101),
               (0, 12, 118), (0, 12, 135), (0, 12, 152))
-LEVELS_SIZE = (2, 256, 256)
-LEVELS_SEED = 36
+LEVELS_SIZE = (2, 128, 128)
+LEVELS_SEED = 50
 LEVELS_PULSES = ((0, 12, 16), (0, 12, 33), (0, 12, 50), (0, 12, 67), (0, 12, 84), (0, 12, 101),
-                 (0, 12, 118), (0, 12, 135), (1, 300, 303), (1, 330, 336), (1, 360, 369),
-                 (1, 300, 402), (1, 330, 435), (1, 360, 468), (1, 300, 501), (2, 560, 600),
-                 (2, 620, 617), (2, 590, 640))
+                 (0, 12, 118), (0, 12, 135), (1, 150, 160), (1, 170, 193), (1, 190, 226),
+                 (1, 150, 259), (1, 170, 292), (1, 190, 325), (1, 150, 358), (2, 300, 403),
+                 (2, 360, 423), (2, 330, 443))
 
 
 def top_config(search=False, **changes):
