@@ -183,88 +183,6 @@ count shows that it pays:
 Prefix sums and counts are stored modulo 2^24 and 2^25, which keeps every
 window sum exact and fits 9 ring entries to a beat instead of 7.
 
-Measured traffic
-~~~~~~~~~~~~~~~~
-
-``make perf`` runs the full build with two beams of 4,096 channels, D =
-4,096 and three levels on the plan of this section, for six grain periods
-of noise at the input rate, with the memory model at 300-cycle read latency
-and a 50% throttle. It counts every request that the far engine, the boxcar
-and nsp_cand hand to nsp_mem by the beam, level and grain of its tag, and it
-counts the cycles in which each unit's input or output is valid. With
-assertions on, the run stopped at the far engine's request-hold assertion,
-a fault that the far unit test now reproduces and that is fixed. The figures
-below come from ``NSP_PERF_ASSERT=0 make perf``, which builds the model
-without assertions, run on the RTL before that fix, which changes when a
-request is offered but not which beats it moves. Both beams of the first
-grain period give the same counts, and so does beam 0 of the second.
-
-.. list-table:: Measured beats per beam in the first grain period
-   :header-rows: 1
-
-   * - Client
-     - Measured
-     - Estimate
-     - Difference
-   * - Far engine
-     - 22,728
-     - 22,728
-     - 0.0%
-   * - Boxcar
-     - 13,628
-     - 13,628
-     - 0.0%
-   * - Candidate ring
-     - 0
-     - 0 without candidates
-     - none
-   * - Read requests, all clients
-     - 6,661
-     - 6,806
-     - -2.1%
-
-Both clients match the estimate at every level. The run predates the move
-of the level-0 previous item into the boxcar's state record, so its boxcar
-row and the estimate beside it still hold the tail read at lag 1, and
-``make perf`` has not been run since. The input was held back
-past its delivery interval in every grain period, and nsp_rfi, the ladder
-and the near engine were busy in 99% of the cycles of the second grain
-period, so the block does not sustain the top-size rate. The counts of a
-grain period that had not ended when its report was due are short, which is
-why beam 1's second grain period reads 9.1% below the estimate.
-
-.. list-table:: Busy cycles per beam (share 75,000)
-   :header-rows: 1
-
-   * - Unit
-     - First grain period
-     - Second grain period
-   * - ingest
-     - 10,882
-     - 10,866
-   * - rfi
-     - 65,970
-     - 67,574
-   * - ladder
-     - 62,092
-     - 74,473
-   * - near
-     - 62,090
-     - 74,473
-   * - far
-     - 54,691
-     - 73,102
-   * - boxcar
-     - 26,956
-     - 37,523
-   * - cluster
-     - 2
-     - 2
-
-A unit counts as busy while its input or its output is valid, so a unit
-stalled by the next one counts as busy and a unit waiting for memory with
-neither valid counts as idle.
-
 Beats that hold two items of a level-2 row (the pair written once from a
 buffer on chip) save a further 913 beats but need an 18.8 Mbit pair buffer,
 because with beam-major order the previous item of every beam must be kept.
@@ -350,6 +268,144 @@ read back as uncorrectable.
      - 13,714
    * - Share of the tag pool
      - 49%
+
+Measured traffic
+~~~~~~~~~~~~~~~~
+
+``make perf`` runs the full build at the input rate of the requirements,
+with the memory model at 300-cycle read latency and a 50% throttle and with
+assertions on. Every case starts from reset, loads its plan through the
+register port and sends noise in packets of 8 samples. Each grain's packets
+go in one burst that ends with the input interval after the grain's last
+sample, the latest delivery that *Packet input* allows. Grain period k
+starts at the end of grain k's last sample, so it holds that grain's
+delivery and its work.
+
+The bench sees only the ports of nsp_top and the far-to-boxcar observation
+point. The specification gives no busy counter per unit, so for every
+handshake the bench counts the cycles in which data move (working), the
+cycles in which the producer offers data that the consumer does not take
+(blocked) and the cycles in which the producer offers nothing (starved).
+Writes are charged to a client by their write ID. Reads carry a tag, so a
+read is charged to the boxcar when it falls in the boxcar area at the start
+of a beam region and to the far engine otherwise. Each beam is charged its
+own beats and half of the ring's.
+
+A case fails when a grain's last packet is taken later than the end of its
+delivery interval plus the time of 16 packets at the input rate, when an
+ingest counter shows input loss, when a beam takes more than 37,500 beats in
+a measured grain period, or when memory requests still run two grain
+periods after the last one.
+
+.. list-table:: Cases of make perf
+   :header-rows: 1
+   :widths: 18 42 22 18
+
+   * - Case
+     - Input
+     - Length
+     - Result
+   * - Rate (``perf_rate``)
+     - Two beams of 4,096 channels, D = 4,096, three levels, noise
+     - 6 grain periods, 2 of them filling the pipe
+     - Fails, see below
+   * - Hit storm (``perf_hit_storm``)
+     - As the rate case, with a candidate threshold of S/N 1 so that the
+       candidate queue fills
+     - 3 grain periods
+     - Not run
+   * - Latency at the top size (``perf_latency_top``)
+     - As the rate case, with 9 level-0 pulses in beam 1
+     - 22 grain periods
+     - Not run
+   * - Latency at every level (``perf_latency_levels``)
+     - Two beams of 128 channels, D = 128, with 18 pulses in beam 1 at
+       levels 0, 1 and 2
+     - 59 grain periods
+     - Passes, see *Trigger latency*
+
+The full model takes 26 minutes to build with two compile jobs, and on the
+shared machine it simulates 200 to 400 cycles a second. The rate case with
+eight measured grain periods needs about 1.7 M cycles after its set-up, far
+more than 90 minutes, so it was run with ``NSP_PERF_GRAINS=4``, which
+measures four grain periods after the two that fill the pipe. The hit-storm
+case and the top-size latency case were not run for lack of simulation
+time. They need about 0.9 M and 3.4 M cycles.
+
+Rate case
+^^^^^^^^^
+
+The block does not sustain the top-size rate. The table below gives the
+figures of ``make perf`` with ``NSP_PERF_CASES=rate NSP_PERF_GRAINS=4`` for
+the grain periods that ended before this page was written. Lateness is the
+time from the end of a grain's delivery interval to the acceptance of its
+last packet, against a reorder window of 9,309 cycles.
+
+.. list-table:: Rate case per grain period (148,945 cycles)
+   :header-rows: 1
+
+   * - Grain period
+     - Beats of beam 0
+     - Beats of beam 1
+     - Far-to-boxcar beats
+     - Far engine blocked (cycles)
+     - Sender blocked (cycles)
+     - Lateness of the grain (cycles)
+   * - 0
+     - 34,990
+     - 3,547
+     - 8,196
+     - 45,676
+     - 14,884
+     - about 15,000
+   * - 1
+     - 18,438
+     - 31,439
+     - 11,864
+     - 69,223
+     - 14,849
+     - about 15,000
+   * - 2
+     - 16,916
+     - 34,137
+     - 12,166
+     - 64,478
+     - 42,228
+     - about 42,000
+   * - 3
+     - 34,625
+     - 16,320
+     - 10,875
+     - 61,752
+     - 100,081
+     - about 100,000
+   * - 4
+     - 30,669
+     - 19,523
+     - 12,214
+     - 68,140
+     - 132,306
+     - about 157,000
+
+Every beam stays below the allowance of 37,500 beats in every grain period.
+In grain period 0, which holds beam 0's first items alone, beam 0 takes
+22,728 far beats and 12,262 boxcar beats, exactly the estimate of *Memory
+beats*. The memory port is not the limit. From grain period 1 on, the two
+beams take about 50,000 beats a grain period, two thirds of their
+allowance, and the memory model holds back write data in at most 10% of the
+cycles.
+
+The limit shows at the observation point. Each beam needs 8,195
+far-to-boxcar beats a grain period (three headers and one beat per searched
+row), so two beams need 16,390. From grain period 1 on the stream moves
+10,875 to 12,214 of them, while the far engine waits for nsp_boxcar in 41%
+to 47% of the cycles. The pipeline therefore finishes two thirds to three
+quarters of the work that the input brings, back-pressure reaches the input,
+and each grain's packets finish later than the last. Even the first two
+grains finish about 15,000 cycles late. The bench sends a grain's 4,608
+beats in about 4,900 cycles, and ingest takes them in about 19,500, one beat
+in four cycles.
+
 
 Trigger latency
 ---------------
@@ -455,6 +511,30 @@ is counted from the end of the interval of its completing sample.
 At this size the fixed pipeline delays of an item are a larger share of an
 interval than at the top size, so the measurement does not replace the
 estimate for the top-size mode.
+
+``make perf`` repeats the measurement on the full build in
+``perf_latency_levels``, with two beams of 128 channels and D = 128, the
+largest size at which pulses at all three levels fit the simulation time.
+Its 18 pulses in beam 1 give 17 triggers in the model, which reach every
+position of a grain at every level, and the trigger port's records match
+them. The level-0 case at the top size, ``perf_latency_top``, was not run
+(see *Measured traffic*).
+
+.. list-table:: Measured trigger latency of the full build in input intervals (target 16)
+   :header-rows: 1
+
+   * - Level
+     - Triggers
+     - Worst latency
+   * - 0
+     - 8
+     - 13.34
+   * - 1
+     - 7
+     - 13.99
+   * - 2
+     - 2
+     - 12.63
 
 Storage
 -------

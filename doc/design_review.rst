@@ -217,8 +217,8 @@ is kept.
      - The arbiter gives the ring a fixed share of one beat every 32 cycles,
        which fits in the margin that the search clients leave. A burst fills
        the candidate queue, which counts its overflow.
-     - ``make budget`` and ``test_mem[ring_share_under_burst]`` (present), a
-       hit-storm run under ``make perf`` (planned)
+     - ``make budget`` and ``test_mem[ring_share_under_burst]`` (present),
+       the hit-storm case of ``make perf`` (present)
    * - l
      - A whole lost grain raises the level-0 S/N at low sweeps. On row 12,
        at the last sample of the item after the lost grain, 2,049 channels

@@ -363,11 +363,15 @@ Tests
      - Review 10, 11
      - present
    * - ``make perf``
-     - Outside CI. The full build with two beams of 4,096 channels, D =
-       4,096 and three levels at the input rate, memory throttled to 50% at
-       300-cycle latency: beats by client and read requests per beam and grain
-       against the estimator, busy cycles of every unit, input loss
-     - Review 10, 11, (a), (g), (k)
+     - Outside CI. The full build at the input rate with the memory
+       throttled to 50% at 300-cycle latency. The rate case sends noise to
+       two beams of 4,096 channels, D = 4,096 and three levels, and fails on
+       a packet held past its delivery interval and the reorder window, on
+       input loss, or on a beam over the memory allowance in a grain period.
+       The hit-storm case fills the candidate queue and checks the port and
+       the overflow accounting. The latency cases measure every trigger
+       against the model's completing sample (see *Budgets*).
+     - Review 10, 11, (a), (g), (h), (i), (k)
      - present
    * - ``test_quarantine_and_release``
      - Two beams of 64 channels. A single-bit error in the first word of every
