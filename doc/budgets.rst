@@ -386,6 +386,13 @@ last packet, against a reorder window of 9,309 cycles.
      - 68,140
      - 132,306
      - about 157,000
+   * - 5
+     - 16,863
+     - 34,990
+     - 10,900
+     - 58,595
+     - 144,080
+     - about 215,000
 
 Every beam stays below the allowance of 37,500 beats in every grain period.
 In grain period 0, which holds beam 0's first items alone, beam 0 takes
