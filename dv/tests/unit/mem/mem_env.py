@@ -93,7 +93,7 @@ class Request:
     """One client burst with its data and the outcome the model expects."""
 
     def __init__(self, client, write, beat_addr, beats, beam=0, level=0, grain=0, data=None,
-                 stale=False, epoch=0):
+                 stale=False, epoch=0, unordered=False):
         self.client = client
         self.write = write
         self.raw = client == CAND
@@ -106,6 +106,7 @@ class Request:
         self.data = data or []
         self.stale = stale
         self.epoch = epoch
+        self.unordered = unordered
 
     def word(self):
         return pack({"epoch": self.epoch, "grain": self.grain, "level": self.level, "beam": self.beam,
@@ -353,6 +354,10 @@ class Env:
         if double:
             self.event(ERR_UNCORRECTABLE, request, self.detail(double, 0, client, request.level))
             return (0, STATUS_POISON, last)
+
+        # Leave the data of a read that races a write of the same beat unchecked
+        if request.unordered:
+            data = None
         if single:
             self.event(ERR_CORRECTABLE, request, self.detail(single, 0, client, request.level))
             return (data, STATUS_CORRECTED, last)
