@@ -41,7 +41,12 @@ class Results:
             print(f"\nrecorded {len(cases)} test results in {nsp_sim.relative(nsp_sim.RESULTS)}")
 
 
+LONG = "long"
+
+
 def pytest_configure(config):
+    config.addinivalue_line("markers", f"{LONG}: case past the CI time budget, run with -m {LONG}")
+
     # Record only in the controller, which sees the reports of every xdist worker
     if not hasattr(config, "workerinput"):
         config.pluginmanager.register(Results(), "nsp_results")
@@ -69,13 +74,26 @@ def file_of(nodeid):
     return nodeid.split("::")[0]
 
 
+def deselect_long(config, items):
+    # Deselect long cases unless the marker expression names them, so CI never runs them
+    if LONG in (config.getoption("markexpr") or ""):
+        return
+    kept = [item for item in items if LONG not in item.keywords]
+    deselected = [item for item in items if LONG in item.keywords]
+    if deselected:
+        config.hook.pytest_deselected(items=deselected)
+        items[:] = kept
+
+
 def pytest_collection_modifyitems(config, items):
-    """Order the cases of an xdist run so that the longest start first.
+    """Deselect the long cases, then order the cases of an xdist run so that the longest start
+    first.
 
     Cases with a recorded duration run longest first after the cases without one, which are
     new and ordered by folder. The lead case of each file goes ahead of the rest and starts the
     file's model build at once, so that the workers do not all wait for the same build.
     """
+    deselect_long(config, items)
     if not hasattr(config, "workerinput"):
         return
     durations = config.workerinput.get("nsp_durations", {})
