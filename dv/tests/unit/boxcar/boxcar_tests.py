@@ -1,5 +1,6 @@
 """nsp_boxcar cocotb tests against the reference boxcar model"""
 
+import dataclasses
 import math
 import random
 
@@ -54,14 +55,17 @@ def make_config(threshold, min_count=1, noise_shift=4, mean_seed=0):
                   noise_mean_seed=mean_seed, noise_shift=noise_shift)
 
 
-def config_word(config):
-    fields = {"beams_log2": 2, "channels_log2": 6, "delay_log2": DELAY_LOG2,
-              "cand_threshold": config.cand_threshold, "min_count": config.min_count,
-              "noise_var_seed": config.noise_var_seed, "noise_mean_seed": config.noise_mean_seed,
-              "noise_shift": config.noise_shift, "beam_stride": BEAM_STRIDE}
-    one = PKG.encode("config_t", fields)
+def config_word(config, epochs=None):
+    """The four epochs' configurations, each `config` unless `epochs` lists them."""
     width = PKG.widths["config_t"]
-    return sum(one << (width * epoch) for epoch in range(4))
+    word = 0
+    for epoch, one in enumerate(epochs or [config] * 4):
+        fields = {"beams_log2": 2, "channels_log2": 6, "delay_log2": DELAY_LOG2,
+                  "cand_threshold": one.cand_threshold, "min_count": one.min_count,
+                  "noise_var_seed": one.noise_var_seed, "noise_mean_seed": one.noise_mean_seed,
+                  "noise_shift": one.noise_shift, "beam_stride": BEAM_STRIDE}
+        word |= PKG.encode("config_t", fields) << (width * epoch)
+    return word
 
 
 class Memory:
@@ -196,7 +200,7 @@ async def initialize(dut):
     assert False, f"record SRAM initialization not done in {INIT_LIMIT} cycles"
 
 
-async def start(dut, config):
+async def start(dut, config, epochs=None):
     dut.rst_ni.value = 0
     dut.clk_i.value = 0
     dut.init_i.value = 0
@@ -209,7 +213,7 @@ async def start(dut, config):
     dut.mem_write_ready_i.value = 0
     dut.mem_read_valid_i.value = 0
     dut.mem_response_valid_i.value = 0
-    dut.config_i.value = config_word(config)
+    dut.config_i.value = config_word(config, epochs)
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     await ClockCycles(dut.clk_i, 3)
@@ -402,6 +406,7 @@ async def run_items(dut, rng, plan, ready_rate=0.7, memory=None, withheld=None, 
     dut._log.info("%d items, %d hits match in %d cycles; %d read requests, %d read beats, "
                   "%d write beats", len(expected), total, collector.last_cycle - first_cycle,
                   memory.read_requests, memory.read_beats, memory.write_beats)
+    collector.expected = expected
     return collector, memory
 
 
@@ -1102,3 +1107,304 @@ async def lost_record_level1(dut):
     expected = stream.models[1].counters["CountMinCountMiss"] + withheld_misses
     dut._log.info("min-count misses %d, expected %d", got, expected)
     assert got == expected
+
+
+# Shorten the read latency of the one-beam runs below, whose items wait for the writes of
+# the level's item before
+SHORT_LATENCY = (8, 24)
+
+
+class SharedStream(Stream):
+    """A Stream whose three thresholds share one model run at the loose threshold.
+
+    The hit of a row and sample is its best width among the windows that reach the
+    threshold, so at a higher threshold it is the same hit when its code reaches that
+    threshold and no hit otherwise. Filtering the loose hits gives the other two lists.
+    The items from grain `switch` on carry epoch 1, whose NOISE_SHIFT is `later_shift`.
+    """
+
+    def __init__(self, *args, switch=None, later_shift=None, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.thresholds = [model.config.cand_threshold for model in self.models]
+        self.models = [self.models[0]] * 3
+        self.switch = switch
+        if switch is not None:
+            self.later = dataclasses.replace(self.models[0].config, noise_shift=later_shift)
+
+    def later_epoch(self, grain):
+        return self.switch is not None and grain >= self.switch
+
+    def reprime(self, grain, state):
+        self.models[0].prime(grain, seed=state == BEAM_PRIME)
+        self.prime = grain
+        self.state = state
+
+    def header(self, grain):
+        header = super().header(grain)
+        header["epoch"] = int(self.later_epoch(grain))
+        return header
+
+    def step(self, grain, values, counts):
+        if self.later_epoch(grain):
+            self.models[0].config = self.later
+        loose = self.models[0].step(grain, values, counts)
+        return [loose] + [[hit for hit in loose if hit.snr >= threshold]
+                          for threshold in self.thresholds[1:]]
+
+
+def add_pulse(values, level, row, end_sample, width, height):
+    """Add a pulse of `width` level samples to a row, ending at a level sample counted from 0.
+
+    `values` maps a grain to the level's [rows, samples] array, and `row` counts from the
+    level's first row.
+    """
+    samples = 8 >> level
+    for position in range(end_sample - width + 1, end_sample + 1):
+        values[position // samples][row, position % samples] += height
+
+
+def first_eligible(level, row, width, prime):
+    """The first item whose last sample ends an eligible window of the row (see *Eligibility*)."""
+    needed = (row << level) + (width << level)
+    return prime + (needed + 7) // 8 - 1
+
+
+def check_pulses(dut, collector, checks):
+    """Each check is a pulse's window: the model's hit there must have the pulse's width, and
+    the block must report the same width with the model's S/N within the contract band."""
+    reported = {(header["beam"], header["level"], header["grain"]): hits
+                for header, hits in collector.items}
+    modelled = {(stream.beam, stream.level, grain): hits[1]
+                for stream, grain, hits in collector.expected}
+    for beam, level, grain, row, sample, width_index in checks:
+        key = (beam, level, grain)
+        model = [hit for hit in modelled[key] if (hit.row, hit.sample) == (row, sample)]
+        assert model and model[0].width == width_index, \
+            f"{key}: the model's hit at row {row} sample {sample} is {model}, " \
+            f"not the pulse's width index {width_index}"
+        block = [hit for hit in reported[key] if (hit[0], hit[1]) == (row, sample)]
+        expected = model[0].value * 64
+        assert block, f"{key}: pulse at row {row} sample {sample} width index " \
+                      f"{width_index} not reported, model S/N {expected:.1f}"
+        _, _, width, snr = block[0]
+        assert width == width_index and abs(snr - expected) <= SNR_BAND * expected + 1.5, \
+            f"{key}: pulse at row {row} sample {sample} reported width index {width} " \
+            f"S/N {snr}, model width index {width_index} S/N {expected:.1f}"
+        dut._log.info("level %d grain %d row %d sample %d: width %d S/N %.2f, model %.2f",
+                      level, grain, row, sample, WIDTHS[width_index], snr / 64, expected / 64)
+
+
+@cocotb.test()
+async def rejoin_wide_widths(dut):
+    """A rejoin after a long run restarts the prefix, so widths 64 to 256 match the model.
+
+    Beam 1 searches three levels for 56 grains on rows with a mean of 100 per level sample,
+    so its prefix sums and every slot of the level-0 prefix ring hold large values. It then
+    skips 16 grains in quarantine and rejoins with half the counts. The item at the prime start must take the
+    prefix sum, prefix count and previous item as 0 and keep mu and v ("Noise estimate"). A
+    width-64 pulse from the prime start on row 0 of level 0 is checked at the first windows
+    of widths 64, 128 and 256 that become eligible, whose ring entries lie before the prime
+    start. Narrow pulses end inside the prime item, where a window takes the larger of the
+    current and previous counts. Level 1 gets a pulse at the first eligible window of each
+    wide width, and level 2 of widths 64 and 128.
+    """
+    rng = np.random.default_rng(13)
+    prng = random.Random(13)
+    threshold = 8 * 64
+    noise_shift = 8
+    offset = 100
+    beam = 1
+    before = 56
+    prime = before + 16
+    after = {0: 41, 1: 75, 2: 83}
+    pulse_snr = 32
+    await start(dut, make_config(threshold, noise_shift=noise_shift, mean_seed=offset * 256))
+    streams = [SharedStream(beam, level, threshold, noise_shift=noise_shift,
+                            mean_seed=offset * 256) for level in range(3)]
+    grains = list(range(before)) + list(range(prime, prime + max(after.values())))
+    values = {level: {} for level in range(3)}
+    counts = {}
+    for level, stream in enumerate(streams):
+        for grain in grains:
+            if grain < before or grain < prime + after[level]:
+                count = FULL_COUNT if grain < before else FULL_COUNT // 2
+                counts[(level, grain)] = np.full(stream.rows, count)
+                values[level][grain] = noise(rng, stream.rows, stream.samples,
+                                             counts[(level, grain)], offset=offset)
+
+    # Place the pulses of level 0: one width-64 pulse from the prime start, two narrow ones
+    checks = []
+    sigma = math.sqrt(UNIT_VARIANCE * (FULL_COUNT // 2) / 8)
+    add_pulse(values[0], 0, 0, 8 * prime + 63, 64, round(pulse_snr * sigma / 8))
+    for index, width in ((6, 64), (7, 128), (8, 256)):
+        grain = first_eligible(0, 0, width, prime)
+        checks.append((beam, 0, grain, 0, 7, index))
+    for row, end, width, index in ((3, 4, 1, 0), (2, 5, 2, 1)):
+        add_pulse(values[0], 0, row, 8 * prime + end, width,
+                  round(pulse_snr * sigma / math.sqrt(width)))
+        checks.append((beam, 0, prime, row, end, index))
+
+    # Place one pulse per wide width at levels 1 and 2, at its row's first eligible window
+    for level, widths in ((1, ((6, 64), (7, 128), (8, 256))), (2, ((6, 64), (7, 128)))):
+        samples = 8 >> level
+        sigma = math.sqrt(UNIT_VARIANCE * (FULL_COUNT // 2) / samples)
+        for step, (index, width) in enumerate(widths):
+            row = first_row(level) + 4 * step
+            grain = first_eligible(level, row, width, prime)
+            assert grain < prime + after[level]
+            add_pulse(values[level], level, row - first_row(level), samples * (grain + 1) - 1,
+                      width, round(pulse_snr * sigma / math.sqrt(width)))
+            checks.append((beam, level, grain, row, samples - 1, index))
+
+    # Run in work order, with the quarantine's grains missing and the rejoin at the prime start
+    plan = []
+    for grain in grains:
+        for level, stream in enumerate(streams):
+            if (level, grain) not in counts:
+                continue
+            entry = [stream, grain, values[level][grain], counts[(level, grain)]]
+            if grain == prime:
+                entry.append(BEAM_REJOIN)
+            plan.append(tuple(entry))
+    dut._log.info("beam %d: %d grains before the quarantine, rejoin at grain %d, %d items",
+                  beam, before, prime, len(plan))
+    collector, _ = await run_items(dut, prng, plan, memory=Memory(dut, prng, SHORT_LATENCY))
+    check_pulses(dut, collector, checks)
+    got = await read_counter(dut, beam, MIN_COUNT_INDEX)
+    expected = sum(stream.models[1].counters["CountMinCountMiss"] for stream in streams)
+    dut._log.info("min-count misses %d, model %d", got, expected)
+    assert got == expected
+
+
+PREFIX_MODULUS = 1 << 24
+COUNT_MODULUS = 1 << 25
+WRAP_COUNT = 1 << 17
+
+
+def first_crossing(prefix, modulus, start):
+    """The first item from `start` whose end prefix passes a multiple of the modulus."""
+    for item in range(start, len(prefix)):
+        if prefix[item] // modulus != prefix[item - 1] // modulus:
+            return item
+    raise AssertionError(f"prefix never passes a multiple of {modulus} after item {start}")
+
+
+def straddling_end(sums, items, pulse, start):
+    """The first item from `start` that ends a window of `items` items whose prefix sums lie
+    on two sides of a multiple of 2^24 once a pulse of total `pulse` is added inside it."""
+    for end in range(max(start, items), len(sums)):
+        if sums[end - items] // PREFIX_MODULUS != (sums[end] + pulse) // PREFIX_MODULUS:
+            return end
+    raise AssertionError(f"no window of {items} items passes a multiple of 2^24")
+
+
+async def wrap_prefixes(dut, offsets):
+    """Prefix sums that pass multiples of 2^24 and prefix counts that pass 2^25 ("Boxcar area").
+
+    Beam 2 searches the levels that `offsets` names for 340 grains with 2^17 valid samples per
+    item, the most a row can have, and the level's mean offset per level sample. Each level's
+    prefix sums pass a multiple of 2^24 and every prefix count passes 2^25 at grain 319. For
+    the first 64 grains the count is 1, so no width passes MIN_COUNT while the running mean
+    climbs from its seed with a NOISE_SHIFT of 3. From grain 150 the items carry epoch 1,
+    whose NOISE_SHIFT of 10 keeps the pulses from pulling the estimate. Every width that
+    reads the prefix ring then gets a pulse whose window straddles a wrap of the sum on one
+    row and of the count on another, and all hits, the pulses' widths and S/N and the
+    min-count misses must match the model.
+    """
+    rng = np.random.default_rng(14)
+    prng = random.Random(14)
+    threshold = 10 * 64
+    noise_shift = 3
+    later_shift = 10
+    beam = 2
+    grains = 340
+    settle = 64
+    settled = 150
+    levels = sorted(offsets)
+    pulse_snr = 24
+    config = make_config(threshold, noise_shift=noise_shift)
+    later = make_config(threshold, noise_shift=later_shift)
+    await start(dut, config, epochs=[config, later, config, config])
+    streams = {level: SharedStream(beam, level, threshold, noise_shift=noise_shift,
+                                   switch=settled, later_shift=later_shift)
+               for level in levels}
+    values = {level: {} for level in levels}
+    counts = {}
+    for level, stream in streams.items():
+        for grain in range(grains):
+            count = 1 if grain < settle else WRAP_COUNT
+            counts[(level, grain)] = np.full(stream.rows, count)
+            values[level][grain] = noise(rng, stream.rows, stream.samples,
+                                         counts[(level, grain)], offset=offsets[level])
+
+    # Find where each row's sum and every count pass a multiple of their modulus
+    count_prefix = np.cumsum([int(counts[(levels[0], grain)][0]) for grain in range(grains)])
+    count_cross = first_crossing(count_prefix, COUNT_MODULUS, settled)
+    checks = []
+    for level, stream in streams.items():
+        samples = stream.samples
+        sigma = math.sqrt(UNIT_VARIANCE * WRAP_COUNT / samples)
+        ring_widths = [(index, width) for index, width in enumerate(WIDTHS)
+                       if width // samples >= 4]
+        for step, (index, width) in enumerate(ring_widths):
+            items = width // samples
+            height = round(pulse_snr * sigma / math.sqrt(width))
+            for kind in ("sum", "count"):
+                row = 2 * (2 * step + (kind == "count")) + 1
+                sums = np.cumsum([int(values[level][grain][row].sum())
+                                  for grain in range(grains)])
+                if kind == "sum":
+                    end = straddling_end(sums, items, height * width, settled + items - 1)
+                else:
+                    end = count_cross + min(2, items - 1)
+                assert end < grains
+                add_pulse(values[level], level, row, samples * (end + 1) - 1, width, height)
+                sums = np.cumsum([int(values[level][grain][row].sum())
+                                  for grain in range(grains)])
+                prefixes = (sums[end - items], sums[end])
+                if kind == "sum":
+                    assert prefixes[0] // PREFIX_MODULUS != prefixes[1] // PREFIX_MODULUS
+                else:
+                    windows = (count_prefix[end - items], count_prefix[end])
+                    assert windows[0] // COUNT_MODULUS != windows[1] // COUNT_MODULUS
+                dut._log.info("level %d width %d on row %d: window to grain %d passes a %s "
+                              "wrap, prefix sum %d to %d", level, width,
+                              first_row(level) + row, end, kind, *prefixes)
+                checks.append((beam, level, end, first_row(level) + row, samples - 1, index))
+
+    # Check that the values fit the row beat and the widest window sums fit 24 signed bits
+    for level in levels:
+        series = np.concatenate([values[level][grain] for grain in range(grains)], axis=1)
+        assert np.abs(series).max() < 1 << 15
+        prefix = np.cumsum(series, axis=1)
+        assert np.abs(prefix[:, WIDTHS[-1]:] - prefix[:, :-WIDTHS[-1]]).max() < 1 << 23
+        dut._log.info("level %d: prefix sums reach %.2f times 2^24", level,
+                      series.sum(axis=1).max() / PREFIX_MODULUS if offsets[level] > 0
+                      else series.sum(axis=1).min() / PREFIX_MODULUS)
+
+    plan = []
+    for grain in range(grains):
+        for level, stream in streams.items():
+            plan.append((stream, grain, values[level][grain], counts[(level, grain)]))
+    dut._log.info("beam %d: %d grains at levels %s, counts pass 2^25 at grain %d", beam,
+                  grains, list(levels), count_cross)
+    collector, _ = await run_items(dut, prng, plan, memory=Memory(dut, prng, SHORT_LATENCY),
+                                   timeout=2000000)
+    check_pulses(dut, collector, checks)
+    got = await read_counter(dut, beam, MIN_COUNT_INDEX)
+    expected = sum(stream.models[1].counters["CountMinCountMiss"] for stream in streams.values())
+    dut._log.info("min-count misses %d, model %d", got, expected)
+    assert got == expected and expected > 0
+
+
+@cocotb.test()
+async def prefix_wrap(dut):
+    """Prefix sums of level 1 pass multiples of 2^24 upward and its counts pass 2^25."""
+    await wrap_prefixes(dut, {1: 24000})
+
+
+@cocotb.test()
+async def prefix_wrap_all_levels(dut):
+    """Prefix sums of level 0 pass multiples of 2^24 upward and those of levels 1 and 2
+    downward, and the counts of every level pass 2^25."""
+    await wrap_prefixes(dut, {0: 24000, 1: -26000, 2: -26000})

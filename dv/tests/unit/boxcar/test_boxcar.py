@@ -10,7 +10,8 @@ HERE = pathlib.Path(__file__).resolve().parent
 TESTS = ["levels_and_widths", "noise_hit_rate", "dropout_and_min_count", "partial_dropouts",
          "mid_run_prime", "poisoned_beats", "long_latency", "sustained_level0",
          "reset_in_traffic", "scrub_walk",
-         "lost_record_level1"]
+         "lost_record_level1", "rejoin_wide_widths", "prefix_wrap",
+         pytest.param("prefix_wrap_all_levels", marks=pytest.mark.long)]
 
 
 def sources():
