@@ -156,7 +156,7 @@ is kept.
      - High
      - No write-back of external words. Clients rewrite every word within a
        history depth.
-     - ``test_mem_no_writeback`` (planned)
+     - ``test_mem_no_writeback`` (present)
    * - e
      - Level-1 and level-2 triggers measured in level intervals allow 32 and
        64 input samples, and a level-2 grain alone waits up to 28 input
@@ -238,7 +238,7 @@ is kept.
      - Medium
      - The item at the prime start takes the prefix sum, prefix count and
        previous item as 0 (*Search*, noise estimate).
-     - Rejoin after a long run, widths 64 to 256 against the model (planned)
+     - ``test_boxcar[rejoin_wide_widths]`` (present)
    * - n
      - The weight plane rounds the item lag half up, so at level 2 most
        row-channels take their count from an item older than any of their
@@ -251,7 +251,8 @@ is kept.
        memory* stores them modulo 2^24 and 2^25.
      - Low
      - One modulus, given in *External memory* and referred to from *Search*.
-     - Boxcar test whose prefix wraps 2^24 (planned)
+     - ``test_boxcar[prefix_wrap]``, ``test_boxcar[prefix_wrap_all_levels]``
+       (present)
    * - p
      - *Boxcar reads per item* gave the window sum at the end of the previous
        item as a prefix difference that covers only m - 1 items.

@@ -136,9 +136,11 @@ Tests
      - present
    * - ``test_mem_no_writeback``
      - Corrected and poisoned reads cause no write on the port, and a client
-       rewrite of the same beat lands as written
+       rewrite of the same beat lands as written, whether it follows the
+       corrected data at once, 100 cycles later, or races the read in either
+       order. Every write address on the port is one of the clients' own.
      - Review (d)
-     - planned
+     - present
    * - ``test_ingest[in_order_throughput]``, ``[permuted_order]``,
        ``[duplicates_and_late]``, ``[flush_timer]``
      - Reorder within 16 places, duplicates in and below the window, late
@@ -225,6 +227,23 @@ Tests
      - Poisoned state record restarts the prefix, no window before the
        restart, logged span, reset in traffic
      - Review (c)
+     - present
+   * - ``test_boxcar[rejoin_wide_widths]``
+     - A rejoin after 56 grains with a mean offset and a gap of 16 grains,
+       at half the counts. Widths 64, 128 and 256 at the first windows that
+       become eligible at levels 0 and 1, and widths 64 and 128 at level 2,
+       including the level-0 windows whose ring entries lie before the prime
+       start, and narrow widths inside the prime item, with their widths and
+       S/N against the model
+     - Review (m)
+     - present
+   * - ``test_boxcar[prefix_wrap]``, ``[prefix_wrap_all_levels]``
+     - Prefix counts that pass 2^25 and prefix sums that pass multiples of
+       2^24, upward at level 1, and in the long case upward at level 0 and
+       downward at levels 1 and 2. Each width that reads the prefix ring has
+       a pulse whose window straddles each wrap, with its width and S/N
+       against the model.
+     - Review (o)
      - present
    * - ``test_boxcar[long_latency]``, ``[sustained_level0]``
      - Cycles per row-sample at 300-cycle read latency, against one a cycle
@@ -610,13 +629,13 @@ Long cases
 ----------
 
 Cases that need more than about 90 seconds of simulation carry the pytest
-marker ``long``. The top-level ``conftest.py`` deselects them unless the
-marker expression names them, so ``make test`` and CI never run them. You
-run them with
+marker ``long``. The ``conftest.py`` of ``dv/tests`` deselects them unless
+the marker expression names them, so ``make test`` and CI never run them.
+You run them with
 
 .. code-block:: sh
 
-   build/venv/bin/python -m pytest -n 2 -q -m long dv/tests/top
+   build/venv/bin/python -m pytest -n 2 -q -m long dv/tests
 
 .. list-table:: Long cases
    :header-rows: 1
@@ -633,6 +652,10 @@ run them with
      - After the rejoin the beam needs one largest sweep before its trigger,
        so each run takes about ten minutes. ``test_quarantine_stall`` checks
        the same rejoin in CI.
+   * - ``test_boxcar[prefix_wrap_all_levels]``
+     - The prefix counts pass 2^25 only after 256 items at the largest
+       count, so the case runs 340 grains at three levels.
+       ``test_boxcar[prefix_wrap]`` runs the same grains at level 1 in CI.
 
 Invariants
 ----------
