@@ -331,7 +331,9 @@ module nsp_ctrl_log_store
     end
   end
 
-  // Register the copy, decode it and read the key's closed flag
+  // Register the copy, decode it and read the key's closed flag. A pass that restarts at key 0
+  // reads that key in two consecutive cycles, so the flag that the scan sets for the first read
+  // is passed to the second.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
@@ -350,7 +352,7 @@ module nsp_ctrl_log_store
         copy_raw_q <= copy_read_code;
       end
       copy_q <= entry_t'({copy_decoded[1], copy_decoded[0]});
-      copy_closed_q <= closed_q[s2_q.key];
+      copy_closed_q <= closed_q[s2_q.key] || (scan_close && s3_q.key == s2_q.key);
       copy_error_q <= (copy_corrected != '0) || (copy_uncorrectable != '0);
       copy_lost_q <= copy_uncorrectable != '0;
     end

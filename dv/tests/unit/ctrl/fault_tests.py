@@ -826,6 +826,40 @@ async def log_close_command(dut):
 
 
 @cocotb.test()
+async def log_close_at_first_key(dut):
+    """A LOG_CLOSE whose pass starts while the scan reads key 0 pushes a dead entry of key 0 once.
+
+    The restarted pass reads key 0 in two consecutive cycles. The command is started at every
+    lead in turn, so that one of them meets the scan's read of key 0."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 100)
+    await harness.retire_grain(0, settle=1)
+    scan = dut.u_log.u_store.scan_q
+    key = LOG_BEAM_PAIRS[0] + (0,)
+    assert log_key(*key, MAX_BEAMS) == 0
+    for lead in range(1, 17):
+        grain = 1000 + 10 * lead
+
+        # Open the entry, let the scan pass key 0 and retire the grain past it
+        await harness.events([key + (grain, lead)])
+        await wait_scan_past(dut, 0)
+        await harness.retire_grain(grain + 4, settle=1)
+        while value(scan) != STORE_DEPTH - lead:
+            await FallingEdge(dut.clk_i)
+        await apb.reg_write("LOG_CLOSE", 1)
+        for _ in range(200):
+            if not await apb.reg_read("LOG_CLOSE"):
+                break
+        else:
+            raise AssertionError("the close pass never ended")
+        got = await harness.read_log()
+        assert got == [{"key": key, "first": grain, "last": grain, "count": 1,
+                        "detail": lead}], f"lead {lead}: log {got}"
+    dut._log.info("a dead entry of key 0 was pushed once at each of 16 command leads")
+
+
+@cocotb.test()
 async def log_retired_grain_exact(dut):
     """The retired grain is the first grain of the packet span of the latest retired item."""
     harness = await setup(dut)

@@ -37,6 +37,7 @@ FAULT_TESTS = [
     "log_events_every_cycle",
     "log_store_word_errors",
     "log_close_command",
+    "log_close_at_first_key",
     "log_copy_word_errors",
     "log_close_waits_for_room",
     "log_far_history_span",
