@@ -175,6 +175,9 @@ module nsp_mem_reorder_check
     end
   end
 
+  // The proof's order queues are shorter than the product's, but hold every read it keeps in flight
+  `NSP_CHECK(RoomForFewReads, 32'(in_flight_q) < ProofTags, order_room_o == '1)
+
   // Tags leave once
   `NSP_CHECK(ReleaseBusyTag, release_valid_o, busy_q[release_tag_o])
   `NSP_CHECK(ReleaseWatchedWhenArrived,

@@ -79,13 +79,13 @@ INGEST = ["rtl/common.f", "rtl/ingest.f", "dv/formal/nsp_ingest_window_check.sv"
 # third of the time that its attempt is given.
 PROOFS = [
     # Cut the store and every column of the client output RAMs but the first, which holds each
-    # beat's last flag and status
+    # beat's last flag and status. The order queues hold the proof's four reads in flight.
     Proof("mem_reorder", "nsp_mem_reorder",
           ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_reorder_check.sv"], "abc pdr", 200,
+          parameters={"OrderDepth": 10},
           cut=" ".join(["c:u_store.*"]
                        + [f"c:*u_out*gen_column?{digit}*" for digit in range(1, 10)]),
-          known="undecided, unbounded with helper invariants in 600 s and bounded at 12 cycles "
-                "in 600 s"),
+          known="undecided in 600 s, unbounded with helper invariants and order queues of 10"),
     Proof("mem_tag_pool", "nsp_mem_read_issue",
           ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr", 337),
     Proof("ingest_window", "nsp_ingest_window", INGEST, "abc bmc3", 28, depth=16,

@@ -2,10 +2,14 @@
 
 `include "nsp_assert.svh"
 
+// The formal proof sets OrderDepth to its own limit of reads in flight plus IssueStages, so that
+// order_room_o behaves as it does at the full depth.
 module nsp_mem_reorder
   import nsp_pkg::*;
   import nsp_mem_pkg::*;
-(
+#(
+    parameter int unsigned OrderDepth = ReadOrderDepth
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic live_i,
@@ -40,7 +44,7 @@ module nsp_mem_reorder
 );
 
   localparam int unsigned ArriveW = BeatIndexW + 1;
-  localparam int unsigned OrderLevelW = $clog2(ReadOrderDepth + 1);
+  localparam int unsigned OrderLevelW = $clog2(OrderDepth + 1);
   localparam int unsigned OutLevelW = $clog2(ReadOutDepth + 1);
   localparam int unsigned StoreW = AxiDataW + 2;
 
@@ -158,7 +162,7 @@ module nsp_mem_reorder
 
     nsp_fifo_sync #(
         .Width($bits(mem_read_order_t)),
-        .Depth(ReadOrderDepth)
+        .Depth(OrderDepth)
     ) u_order (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
@@ -172,7 +176,7 @@ module nsp_mem_reorder
         .level_o(order_level)
     );
 
-    assign order_room_o[client] = order_level < OrderLevelW'(ReadOrderDepth - IssueStages);
+    assign order_room_o[client] = order_level < OrderLevelW'(OrderDepth - IssueStages);
 
     // Offer the next beat when it has arrived and the output has room
     assign available[client] = head_valid[client] && out_room[client] && event_room_i
