@@ -14,6 +14,11 @@
 `define NSP_CHECK_ASSUME(name, cause, effect) \
   always_comb if (rst_ni) name : assume (!(cause) || (effect));
 
+// A lemma is proved on its own unit by another proof. This proof assumes it, and simulation checks
+// it as an assertion.
+`define NSP_CHECK_LEMMA(name, cause, effect) \
+  always_comb if (rst_ni) name : assume (!(cause) || (effect));
+
 // Hold reset in the first cycle. The initial value exists only in the proof.
 `define NSP_CHECK_START \
   logic check_started_q = 1'b0; \
@@ -32,6 +37,10 @@
     (cause) |-> (effect)) else $error("check %m failed");
 
 `define NSP_CHECK_ASSUME(name, cause, effect)
+
+`define NSP_CHECK_LEMMA(name, cause, effect) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni || $time == 0) \
+    (cause) |-> (effect)) else $error("lemma %m failed");
 
 `define NSP_CHECK_START
 

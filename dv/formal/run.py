@@ -28,21 +28,28 @@ class Proof:
     """One proof: a unit at small parameters with its checker bound in."""
 
     def __init__(self, name, top, sources, engine, seconds, depth=None, parameters=None,
-                 cut=None, known=None, defines=None):
+                 cut=None, known=None, defines=None, wires=None, induction=None):
         self.name = name
         self.defines = defines or []
         self.seconds = seconds
         self.known = known
         self.cut = cut
+        self.wires = wires
         self.top = top
         self.sources = [path for entry in sources for path in expand(entry)]
         self.engine = engine
         self.depth = depth
+        self.induction = induction
         self.parameters = parameters or {}
 
     def mode(self):
         """Return the SymbiYosys mode, bounded when the proof gives a depth."""
         return "bmc" if self.depth else "prove"
+
+    def steps(self):
+        """Return the depth option: the bound of a bounded proof or the length of an induction."""
+        steps = self.depth or self.induction
+        return f"depth {steps}" if steps else ""
 
     def limit(self):
         """Return the wall-clock limit in seconds."""
@@ -52,7 +59,9 @@ class Proof:
 
     def reach(self):
         """Return the depth as the table states it."""
-        return f"{self.depth} cycles" if self.mode() == "bmc" else "unbounded"
+        if self.mode() == "bmc":
+            return f"{self.depth} cycles"
+        return f"unbounded, k={self.induction}" if self.induction else "unbounded"
 
 
 def expand(entry):
@@ -73,6 +82,11 @@ COMMON = ["rtl/common/nsp_ram_pkg.sv", "rtl/common/nsp_ram_1r1w.sv",
           "rtl/common/nsp_fifo_sync.sv", "rtl/common/nsp_rr_arbiter.sv"]
 MACROS = expand("rtl/common_sim.f")
 INGEST = ["rtl/common.f", "rtl/ingest.f", "dv/formal/nsp_ingest_window_check.sv"]
+LOG_STORE = ["rtl/common/nsp_secded_pkg.sv", "rtl/common/nsp_ram_pkg.sv",
+             "rtl/common/nsp_ram_1r1w.sv", "rtl/common/nsp_init_walk.sv",
+             "dv/formal/abstract/nsp_secded_72_64_enc.sv",
+             "dv/formal/abstract/nsp_secded_72_64_dec.sv", "rtl/ctrl/nsp_ctrl_log_store.sv",
+             "dv/formal/nsp_ctrl_log_store_check.sv"]
 
 # Longest first, so that two workers finish together. The seconds are each proof's time in a make
 # formal run on the loaded machine. A proof with a known issue never closes, so its seconds are a
@@ -88,14 +102,22 @@ PROOFS = [
           known="undecided in 600 s, unbounded with helper invariants and order queues of 10"),
     Proof("mem_tag_pool", "nsp_mem_read_issue",
           ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr", 337),
+
+    # Keep one beam pair, so the store holds six keys. Cut both RAMs' read data, which the checker
+    # ties to the last word written to the watched key by the lemma that ram_1r1w proves, and
+    # use the codec abstraction that secded_codec justifies.
+    Proof("log_store", "nsp_ctrl_log_store", LOG_STORE, "smtbmc yices", 30, induction=12,
+          parameters={"BeamPairs": 1},
+          wires="w:u_ram.gen_flops.read_data_q w:u_copy_ram.gen_flops.read_data_q"),
     Proof("ingest_window", "nsp_ingest_window", INGEST, "abc bmc3", 28, depth=16,
           parameters={"RecordDepth": 2}),
-
-    # The store's initialization walk takes the first 131 cycles
-    Proof("log_store", "nsp_ctrl_log_store",
-          ["rtl/common.f", "rtl/ctrl/nsp_ctrl_log_store.sv",
-           "dv/formal/nsp_ctrl_log_store_check.sv"], "abc bmc3", 20, depth=145,
-          known="undecided, bounded at 145 cycles it reached 49 cycles in 4 minutes with 2.9 GB"),
+    Proof("ram_1r1w", "nsp_ram_1r1w",
+          ["rtl/common/nsp_ram_pkg.sv", "rtl/common/nsp_ram_1r1w.sv",
+           "dv/formal/nsp_ram_1r1w_check.sv"], "abc pdr", 16,
+          parameters={"Width": 144, "Depth": 6}),
+    Proof("secded_codec", "nsp_secded_check",
+          ["rtl/common/nsp_secded_pkg.sv", "rtl/common/nsp_secded_72_64_enc.sv",
+           "rtl/common/nsp_secded_72_64_dec.sv", "dv/formal/nsp_secded_check.sv"], "abc pdr", 1),
     Proof("ingest_counts", "nsp_ingest_window", INGEST, "abc pdr", 12,
           parameters={"RecordDepth": 2}, defines=["NSP_CHECK_COUNTS_ONLY"]),
     Proof("cand_ring", "nsp_cand_ring",
@@ -145,6 +167,8 @@ def read_command(proof):
     commands = [macros, " ".join(words), f"hierarchy -top {proof.top}"]
     if proof.cut:
         commands.append(f"expose -evert {proof.cut}")
+    if proof.wires:
+        commands.append(f"expose -cut {proof.wires}")
     return "\n".join(commands)
 
 
@@ -153,9 +177,9 @@ def run_proof(proof):
     folder = WORK / proof.name
     folder.mkdir(parents=True, exist_ok=True)
     config = folder / f"{proof.name}.sby"
-    depth = f"depth {proof.depth}" if proof.depth else ""
-    config.write_text(SBY_CONFIG.format(mode=proof.mode(), depth=depth, engine=proof.engine,
-                                        read=read_command(proof), top=proof.top))
+    config.write_text(SBY_CONFIG.format(mode=proof.mode(), depth=proof.steps(),
+                                        engine=proof.engine, read=read_command(proof),
+                                        top=proof.top))
     log_path = folder / "sby.log"
     print(f"formal: start {proof.name} ({proof.top}, {proof.engine}, {proof.reach()}, "
           f"limit {proof.limit()} s)", flush=True)
@@ -196,7 +220,7 @@ def main(names):
             print(f"formal: {proof.name} {result} in {seconds:.0f} s", flush=True)
 
     # Print the closing table in proof order
-    print(f"\n{'proof':<16} {'unit':<20} {'engine':<16} {'depth':<12} {'seconds':>7}  result")
+    print(f"\n{'proof':<16} {'unit':<20} {'engine':<16} {'depth':<16} {'seconds':>7}  result")
     failures = 0
     known = 0
     for proof in proofs:
@@ -210,7 +234,7 @@ def main(names):
             known += 1
         else:
             failures += result != "PASS"
-        print(f"{proof.name:<16} {proof.top:<20} {proof.engine:<16} {proof.reach():<12} "
+        print(f"{proof.name:<16} {proof.top:<20} {proof.engine:<16} {proof.reach():<16} "
               f"{seconds:>7.0f}  {result}{note}")
     minutes = (time.monotonic() - started) / 60
     passed = len(proofs) - failures - known

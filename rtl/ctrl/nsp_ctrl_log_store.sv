@@ -2,10 +2,14 @@
 
 `include "nsp_assert.svh"
 
+// The formal proof keeps fewer beam pairs, which shortens the store and its initialization. The
+// events of the other pairs are then pushed at once, as events outside both tables are.
 module nsp_ctrl_log_store
   import nsp_pkg::*;
   import nsp_reg_pkg::*;
-(
+#(
+    parameter int unsigned BeamPairs = LogBeamPairs
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -63,7 +67,10 @@ module nsp_ctrl_log_store
   localparam int unsigned SlotW = $clog2(RepairSlots);
   localparam int unsigned BeamPairW = $clog2(LogBeamPairs);
   localparam int unsigned PlainPairW = $clog2(LogPlainPairs);
-  localparam int unsigned ClosedWords = (LogStoreDepth + 63) / 64;
+  localparam int unsigned PlainBase = BeamPairs * MaxBeams;
+  localparam int unsigned StoreDepth = PlainBase + LogPlainPairs;
+  localparam int unsigned StoreKeyW = $clog2(StoreDepth);
+  localparam int unsigned ClosedWords = (StoreDepth + 63) / 64;
 
   typedef struct packed {
     logic [GrainW-1:0]  first;
@@ -131,12 +138,12 @@ module nsp_ctrl_log_store
     logic plain;
     logic [BeamPairW-1:0] beam_pair;
     logic [PlainPairW-1:0] plain_pair;
-    plain = 32'(key) >= LogPlainBase;
+    plain = 32'(key) >= PlainBase;
     beam_pair = BeamPairW'(key >> BeamW);
-    plain_pair = PlainPairW'(key - LogKeyW'(LogPlainBase));
+    plain_pair = PlainPairW'(key - LogKeyW'(PlainBase));
     owner.pair = '0;
     owner.beam = plain ? '0 : key[BeamW-1:0];
-    for (int p = 0; p < LogBeamPairs; p++) begin
+    for (int p = 0; p < BeamPairs; p++) begin
       if (!plain && beam_pair == BeamPairW'(p)) begin
         owner.pair = LogBeamPairTable[p];
       end
@@ -183,7 +190,7 @@ module nsp_ctrl_log_store
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .init_i(init_i),
-      .last_i(LogKeyW'(LogStoreDepth - 1)),
+      .last_i(LogKeyW'(StoreDepth - 1)),
       .busy_o(init_busy),
       .done_o(init_done),
       .addr_o(init_key)
@@ -222,7 +229,7 @@ module nsp_ctrl_log_store
   always_comb begin
     event_found = 1'b0;
     event_key   = '0;
-    for (int p = 0; p < LogBeamPairs; p++) begin
+    for (int p = 0; p < BeamPairs; p++) begin
       if (LogBeamPairTable[p] == event_pair) begin
         event_found = 1'b1;
         event_key   = LogKeyW'(p * MaxBeams) | LogKeyW'(event_i.beam);
@@ -231,7 +238,7 @@ module nsp_ctrl_log_store
     for (int p = 0; p < LogPlainPairs; p++) begin
       if (LogPlainPairTable[p] == event_pair && event_i.beam == '0) begin
         event_found = 1'b1;
-        event_key   = LogKeyW'(LogPlainBase + p);
+        event_key   = LogKeyW'(PlainBase + p);
       end
     end
   end
@@ -301,7 +308,7 @@ module nsp_ctrl_log_store
   logic copy_error_q;
   logic copy_lost_q;
 
-  assign scan_last = scan_q == LogKeyW'(LogStoreDepth - 1);
+  assign scan_last = scan_q == LogKeyW'(StoreDepth - 1);
 
   // Start the close pass again once the log queue has room, when it left an open entry behind
   assign close_restart = close_retry_q && !close_all_q && !forced_in_flight && queue_room_i;
@@ -517,7 +524,7 @@ module nsp_ctrl_log_store
   assign visit_free  = init_done && !in_q.valid;
   assign repair_pop  = visit_free && repair_ready;
   assign scrub_issue = visit_free && !repair_ready && scrub_req_i;
-  assign scrub_last  = scrub_q == LogKeyW'(LogStoreDepth - 1);
+  assign scrub_last  = scrub_q == LogKeyW'(StoreDepth - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -564,30 +571,30 @@ module nsp_ctrl_log_store
 
   nsp_ram_1r1w #(
       .Width(2 * CodeW),
-      .Depth(LogStoreDepth)
+      .Depth(StoreDepth)
   ) u_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .write_i(ram_write),
-      .write_addr_i(ram_write_key),
+      .write_addr_i(StoreKeyW'(ram_write_key)),
       .write_data_i(ram_write_code),
       .read_i(read_op.valid && read_op.stored),
-      .read_addr_i(read_op.key),
+      .read_addr_i(StoreKeyW'(read_op.key)),
       .read_data_o(ram_read_code)
   );
 
   // Keep a copy of every entry for the scan, written with every write-back
   nsp_ram_1r1w #(
       .Width(2 * CodeW),
-      .Depth(LogStoreDepth)
+      .Depth(StoreDepth)
   ) u_copy_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .write_i(ram_write),
-      .write_addr_i(ram_write_key),
+      .write_addr_i(StoreKeyW'(ram_write_key)),
       .write_data_i(ram_write_code),
       .read_i(init_done),
-      .read_addr_i(scan_q),
+      .read_addr_i(StoreKeyW'(scan_q)),
       .read_data_o(copy_read_code)
   );
 
@@ -842,8 +849,8 @@ module nsp_ctrl_log_store
   `NSP_ASSERT(EventsOnlyWhenReady, event_take |-> init_done && !init_busy)
   `NSP_ASSERT(VisitOnlyOnFreePort, repair_pop || scrub_issue |-> !in_q.valid)
   `NSP_ASSERT(OneVisitSource, !(repair_pop && scrub_issue))
-  `NSP_ASSERT(KeyInRange, read_op.valid && read_op.stored |-> 32'(read_op.key) < LogStoreDepth)
-  `NSP_ASSERT(ScanKeyInRange, 32'(scan_q) < LogStoreDepth)
+  `NSP_ASSERT(KeyInRange, read_op.valid && read_op.stored |-> 32'(read_op.key) < StoreDepth)
+  `NSP_ASSERT(ScanKeyInRange, 32'(scan_q) < StoreDepth)
   `NSP_ASSERT(ForwardOneSource, $onehot0(forward_q))
   `NSP_ASSERT(ForwardFromLastUpdate, forward_q[0] |-> w_q.key == p3_q.key && w_q.stored)
   `NSP_ASSERT(ForwardFromWrite, forward_q[1] |-> w2_q.key == p3_q.key && w2_q.valid)
@@ -862,7 +869,7 @@ module nsp_ctrl_log_store
   `NSP_ASSERT_KNOWN(ReadyKnown, ready_o)
 
   // The scan reads one key in every cycle once the store is initialized, so it comes back to every
-  // key within LogStoreDepth cycles. A dead or forced entry that it finds clean and untouched is
+  // key within StoreDepth cycles. A dead or forced entry that it finds clean and untouched is
   // pushed in the next cycle while the queue has room.
   `NSP_ASSERT(ScanEveryCycle, init_done |=> s1_q.valid)
   `NSP_ASSERT(ScanSteps, init_done && $past(init_done) && !$past(close_all_i) && !$past
