@@ -90,14 +90,15 @@ Tests
    * - ``test_fault[log_coalescing_random]``, ``[log_queue_overflow]``,
        ``[log_every_key]``, ``[log_events_every_cycle]``,
        ``[log_store_word_errors]``, ``[log_copy_word_errors]``,
-       ``[log_close_command]``, ``[log_close_waits_for_room]``,
-       ``[log_far_history_span]``, ``[log_retired_grain_exact]``,
-       ``[log_retired_grain_idle]``, ``[log_retired_grain_pending]``,
-       ``[log_ingest_drops_counted]``
+       ``[log_close_command]``, ``[log_close_at_first_key]``,
+       ``[log_close_waits_for_room]``, ``[log_far_history_span]``,
+       ``[log_retired_grain_exact]``, ``[log_retired_grain_idle]``,
+       ``[log_retired_grain_pending]``, ``[log_ingest_drops_counted]``
      - Coalescing, closing rules, every key of the store open at once, an
        event taken in every cycle with closed entries queued within the
        closing bound meanwhile, store and copy word errors each logged once,
-       ``LOG_CLOSE`` and ``LOG_CLOSE`` with a full queue, the far-history
+       ``LOG_CLOSE``, ``LOG_CLOSE`` at every lead around the scan's read of
+       key 0 and ``LOG_CLOSE`` with a full queue, the far-history
        span at two values of D, the retired grain at packet spans of 8, 16
        and 32, with no item in flight and with an item that ingest still
        holds one round behind, and a full queue and ingest's dropped events in
@@ -718,19 +719,23 @@ Formal proofs
 misses most easily, which are order, exclusive ownership of a tag or slot,
 and items that are neither lost nor duplicated. The properties sit in
 checker modules in ``dv/formal/``, one per unit, which are attached to the
-unit with ``bind``. A checker names only its unit's ports, with three
+unit with ``bind``. A checker names only its unit's ports, with four
 exceptions. The ring checker reads the ring's internal ``retire`` signal,
 because a retired overflow descriptor shows at no port. The ingest window
 checker reads the store of a packet in its slot, which shows at no port
 either. The reorder checker reads the buffer's beat count per tag and its
-capture stage, to state the helper invariants that its induction needs.
+capture stage, and the log store checker reads the events in its pipeline
+stages, its write-back, its RAM ports and its closing scan. Both state the
+helper invariants that their induction needs.
 
 Each property is written once with the ``NSP_CHECK`` macro of
 ``dv/formal/nsp_check.svh``, which gives it two forms. In the proof it is an
 immediate assertion checked in every cycle out of reset. In simulation it is
 a concurrent assertion, and ``dv/nsp_sim.py`` binds every checker into each
 unit build that holds its module, so the unit tests run the same
-properties. The nsp_top build runs without the checkers.
+properties. The nsp_top build runs without the checkers. A lemma, written
+with ``NSP_CHECK_LEMMA``, is a property that one proof assumes and another
+proof proves on its own unit. Simulation checks it as an assertion.
 
 Most checkers follow one item from its entry to its exit and count the items
 ahead of it. The solver chooses the item freely, so the proof covers every
@@ -746,8 +751,7 @@ proofs run beside ``make test``, whose simulators run at a lower priority
 (``nice -n 10``), so the factor of three only has to cover other work of the
 same priority. A proof that reaches its limit, stays undecided or cannot
 run fails the target, unless it carries a known-issue mark. Such a proof
-is given 600 seconds for the reorder buffer and 60 seconds for the log
-store.
+is given 600 seconds, which only the reorder buffer uses.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -802,30 +806,64 @@ store.
        place of a stored packet, and the tile at that place carries it, so
        nothing stored is released as a gap or out of order.
    * - ``log_store``
-     - nsp_ctrl_log_store, 4 beams
-     - For one kind, unit and beam, chosen freely, the counts of the
-       entries pushed never exceed the events taken, so no event is counted
-       in two entries. Every pushed entry holds at least one event. After a
-       close that starts once the events have settled, the pushed counts
-       equal the events taken, so every event sits in exactly one entry.
+     - nsp_ctrl_log_store, 4 beams, one beam pair, so 6 keys
+     - For one kind, unit and beam, chosen freely, no push counts more
+       events than are outstanding, so no event is counted in two entries.
+       Every pushed entry holds at least one event. After a close that
+       starts once the events have settled, no event is outstanding, so
+       every event sits in exactly one entry. As helpers, the outstanding
+       events equal those in the four stages before the write-back, in the
+       key's entry and in the pushes of the cycle, the walk ends before
+       events are taken, every key in flight lies in the store, and an
+       armed close reaches the key, then sweeps it or runs again, and leaves
+       it empty.
+   * - ``ram_1r1w``
+     - nsp_ram_1r1w, 6 words of 144 bits, the log store's RAMs
+     - A read of an address, chosen freely, returns the word last written
+       to it, and the old word when the write meets it in one cycle.
+   * - ``secded_codec``
+     - nsp_secded_72_64_enc and nsp_secded_72_64_dec
+     - Every encoded word decodes to itself with a zero syndrome and no
+       flag.
 
-Tag count, order queue depth and burst length are package constants, so the
-two memory proofs keep them. Their environment holds at most four reads in
-flight, so the tag pool hands out only its four lowest tags. The reorder
-proof checks no data, so it cuts out the store's RAM macros and every column
-of the client output RAMs except the one that holds each beat's last flag
-and status. The beam proof assumes that a commit arrives only while no
-prime-start walk runs, which nsp_ctrl guarantees.
+Tag count and burst length are package constants, so the two memory proofs
+keep them. Their environment holds at most four reads in flight, so the tag
+pool hands out only its four lowest tags. The reorder proof sets the formal
+parameter ``OrderDepth`` to 10, four reads plus the issue stages, so the
+order queues take a push exactly when they do at their full depth of 64.
+The checker's ``RoomForFewReads`` shows this in the proof and the unit
+tests. The reorder proof checks no data, so it cuts out the store's RAM
+macros and every column of the client output RAMs except the one that holds
+each beat's last flag and status. The beam proof assumes that a commit
+arrives only while no prime-start walk runs, which nsp_ctrl guarantees.
 
 The ingest window proof assumes what the parser guarantees, that a record
 arrives only when the record FIFO has room and that a payload buffer holds
 one packet until its drop or its tile. The configuration, the flush timer
-and the tile and counter handshakes are free. The log store proof assumes
-that the log queue always has room, so that no entry is lost and a forced
-close needs one pass. A full queue is covered by the unit tests. An
-uncorrectable store word loses its entry's events and is logged as a word
-error, so the final check is not armed after one. The proof's RAM models
-never corrupt a word.
+and the tile and counter handshakes are free.
+
+The log store proof runs with the formal parameter ``BeamPairs`` set to 1,
+so the store keeps the first beam pair of *Open-entry store* and the two
+pairs for beam 0, 6 keys in all. Events of the other pairs are pushed at
+once, as events outside both tables are, so the proof covers that path too.
+The proof cuts the read data of both store RAMs, and the lemmas
+``StoreReturnsLastWrite`` and ``CopyReturnsLastWrite`` tie a read of the
+watched key to the last entry written to it, which ``ram_1r1w`` proves for
+the same RAM. It also replaces the SECDED codec by a pass-through that
+keeps the data and flags nothing, which ``secded_codec`` justifies, because
+no word of the proof is ever corrupted. The checkers of these two lemma
+proofs are not bound into the unit tests, because the fault tests flip RAM
+bits on purpose. In simulation the RAM lemma runs as the log store
+checker's two lemmas, which excuse a word with a flipped bit, and the codec
+is checked by ``test_secded_encoder`` and ``test_secded_decoder``.
+
+The log store proof assumes that the log queue always has room, so that no
+entry is lost. A full queue is covered by the unit tests. An uncorrectable
+store word loses its entry's events and is logged as a word error, so the
+counts are not checked after one. A count saturates at 65,535 events, so
+the checker also stops once that many events of the key are outstanding.
+The proof does not cover store word errors, retries after a full queue or
+the full build's 130 keys.
 
 .. list-table:: Results of ``make formal``
    :header-rows: 1
@@ -844,42 +882,52 @@ never corrupt a word.
    * - ``mem_tag_pool``
      - abc pdr
      - unbounded
-     - 337
+     - 83
+     - Pass
+   * - ``log_store``
+     - smtbmc yices
+     - unbounded, k-induction over 12 cycles
+     - 27
      - Pass
    * - ``ingest_window``
      - abc bmc3
      - 16 cycles
-     - 25
+     - 27
      - Pass
-   * - ``log_store``
-     - abc bmc3
-     - 145 cycles
-     - 60
-     - Time-out, a known issue
-   * - ``ingest_counts``
+   * - ``ram_1r1w``
      - abc pdr
      - unbounded
-     - 8
+     - 12
      - Pass
-   * - ``cand_ring``
+   * - ``secded_codec``
+     - abc pdr
+     - unbounded
+     - 1
+     - Pass
+   * - ``ingest_counts``
      - abc pdr
      - unbounded
      - 9
      - Pass
+   * - ``cand_ring``
+     - abc pdr
+     - unbounded
+     - 13
+     - Pass
    * - ``ctrl_beam``
      - abc pdr
      - unbounded
-     - 2
+     - 4
      - Pass
    * - ``fifo_depth5``
      - abc pdr
      - unbounded
-     - 3
+     - 4
      - Pass
    * - ``fifo_depth2``
      - abc pdr
      - unbounded
-     - 1
+     - 2
      - Pass
    * - ``skid_buffer``
      - abc pdr
@@ -889,9 +937,12 @@ never corrupt a word.
 
 The seconds are wall time of one ``make formal`` run, two proofs at a time,
 on the machine shared with the other engineers' synthesis and simulation,
-where the whole target took 10 minutes. ``mem_tag_pool`` took 155 seconds
-in an earlier run under less load, and its limit is set from the slower
-run.
+at a load average near 45 on its 8 cores, where the whole target took 10
+minutes. The time of ``mem_tag_pool`` varies most. It took 155 seconds in
+an earlier run under less load, 337 seconds in the run that sets its limit,
+83 seconds in the run above and 302 seconds when run alone, and in one run
+beside the reorder proof it reached its limit of 1,011 seconds and failed
+the target.
 
 The reorder proof did not close in earlier runs of 420 and 600 seconds, nor
 as a bounded proof of 12 cycles with smtbmc and boolector in 600 seconds.
@@ -899,11 +950,15 @@ The second attempt added the helper invariants of the Proofs table, which
 tie the buffer's beat count per tag to the checker's mirror. abc pdr then
 proved 120 of its 137 properties within 600 seconds and left the other 17
 undecided. A proof of the tag properties and helpers alone was also
-undecided in 600 seconds. Yosys needs about three minutes to build the
-model, whose order queues of 64 entries per client are package constants.
-``dv/formal/run.py`` therefore keeps the known-issue mark. The target runs
-the proof, reports it as undecided without failing, and fails if it ever
-closes, so that the mark is removed. Until then the reorder properties are
+undecided in 600 seconds. With the order queues cut to 10 entries, Yosys
+builds the model in under a minute rather than three, but abc pdr still
+proves the same 120 properties and leaves the 17 that relate the order
+queues and the client output buffers to the watched read. abc bmc3 reached
+only 10 cycles in about eight minutes on the loaded machine, too few for a
+read of more than one beat to reach its client. ``dv/formal/run.py``
+therefore keeps the known-issue mark. The target runs the proof, reports it
+as undecided without failing, and fails if it ever closes, so that the mark
+is removed. Until then the reorder properties are
 checked by their concurrent twins in the nsp_mem unit tests.
 
 The ingest window proof is unbounded only for its counts
@@ -913,26 +968,34 @@ cycles. Cycle 18 alone took abc bmc3 about three minutes, and smtbmc with
 yices more than a minute. The planted fault below fails at
 cycle 13, within that depth.
 
-The log store proof does not yet decide anything, and it carries a
-known-issue mark. Its initialization walk writes every one of the 130
-store words before the store takes an event, so a bounded proof must pass
-131 cycles before its properties can fail. abc bmc3 reached 49 cycles in
-about four minutes with 2.9 GB, growing by about 60 MB a cycle, and smtbmc with
-yices reached 40 cycles in 95 seconds and then slowed to several seconds a
-cycle. The close check needs one more scan pass of 130 cycles after the
-events. Until a cut of the initialization is found, the coalescing
-properties are checked by their concurrent twins in the nsp_ctrl unit
-tests, which ran with them and passed.
+The log store proof is unbounded by k-induction over 12 cycles. Its first
+form counted the events and the pushed counts in two tallies and was
+bounded. That form could not close, because a bounded proof must first pass
+the initialization walk of the store and then a scan pass. With 6 keys abc
+bmc3 and smtbmc both slowed to about half a minute a cycle near 18 cycles,
+each cycle taking about twice as long as the one before, since the solver
+has to rebuild the sums of the counts at every depth. The present checker
+keeps one count of outstanding events and states where every one of them
+is, which makes each cycle's step local. A bounded run of the first form,
+with ``BeamPairs`` set to 0 so that the store held only the two keys of beam
+0, found a fault in the closing scan. A close pass that starts while the
+scan is at key 0 reads key 0 in two consecutive cycles, and the second read
+took the key's closed flag before the first had set it, so a dead entry of
+key 0 was pushed twice. The scan now passes the flag that it sets to the
+read behind it. The planted fault below restores the old flag, and
+``test_fault[log_close_at_first_key]`` fails on it at a lead of 3 cycles.
 
 The nsp_fifo_sync proofs cover only the flop variant. The RAM variant
 starts above 4,096 bits, a limit fixed inside the FIFO and the RAM
 wrapper, so no small parameters select it. It runs the same checker in the
 unit tests.
 
-Every proof but ``ingest_counts`` and ``log_store`` was shown once to fail
-on a copy of its unit with a fault planted in it. The reorder fault was
-planted before the helper invariants were added. No planted copy is kept in
-the repository.
+Every proof but ``ingest_counts`` was shown once to fail on a copy of its
+unit with a fault planted in it. The reorder fault was planted before the
+helper invariants were added. With the log store's planted fault the
+induction fails, but the trace is longer than its base case of 12 cycles,
+so the fault was shown as a bounded proof of 26 cycles, which fails at cycle
+19. No planted copy is kept in the repository.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -968,6 +1031,16 @@ the repository.
      - A released tile takes its filled flag from the slot of the packet
        being placed instead of the slot being released.
      - ``PlaceCarriesWatched``, at cycle 13
+   * - ``log_store``
+     - The scan's copy takes the closed flag from the flops alone, without
+       the flag that the scan sets in the same cycle.
+     - ``OutstandingHeld``, at cycle 19
+   * - ``ram_1r1w``
+     - A read that meets a write of its address returns the new word.
+     - ``ReadReturnsLastWrite``
+   * - ``secded_codec``
+     - The decoder flips data bit 0 when code bits 0 and 5 are set.
+     - ``RoundTrip``
 
 Mutants
 ~~~~~~~
