@@ -955,11 +955,15 @@ builds the model in under a minute rather than three, but abc pdr still
 proves the same 120 properties and leaves the 17 that relate the order
 queues and the client output buffers to the watched read. abc bmc3 reached
 only 10 cycles in about eight minutes on the loaded machine, too few for a
-read of more than one beat to reach its client. ``dv/formal/run.py``
-therefore keeps the known-issue mark. The target runs the proof, reports it
-as undecided without failing, and fails if it ever closes, so that the mark
-is removed. Until then the reorder properties are
-checked by their concurrent twins in the nsp_mem unit tests.
+read of more than one beat to reach its client. Helper invariants over the
+stored entries of the order queues, for the tag properties alone, did not
+close by k-induction either, which still found states that no run reaches,
+such as a poisoned read at the head of a queue with a beat count above the
+burst limit. ``dv/formal/run.py`` therefore keeps the known-issue mark. The
+target runs the proof, reports it as undecided without failing, and fails
+if it ever closes, so that the mark is removed. Until then the reorder
+properties are checked by their concurrent twins in the nsp_mem unit
+tests.
 
 The ingest window proof is unbounded only for its counts
 (``ingest_counts``). With every property, abc pdr proved the counts and left
