@@ -338,9 +338,9 @@ module nsp_ctrl_log_store
     end
   end
 
-  // Register the copy, decode it and read the key's closed flag. A pass that restarts at key 0
-  // reads that key in two consecutive cycles, so the flag that the scan sets for the first read
-  // is passed to the second.
+  // Register the copy, decode it and read the key's closed flag. A pass that starts while the
+  // scan reads key 0 reads it again in the next cycle, so the flag that the scan sets for the
+  // first read is passed to the second.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
