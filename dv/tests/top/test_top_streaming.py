@@ -1,0 +1,32 @@
+"""nsp_top far engine streaming, ring share and on-chip search state"""
+
+import nsp_sim
+from topbuild import HERE, file_list
+
+
+def run_case(module, testcase):
+    print(f"building nsp_top and running {module}.{testcase}", flush=True)
+    sources = file_list() + file_list("rtl/common_sim.f")
+    nsp_sim.run("top_streaming", "nsp_top", sources, module, HERE, testcase=testcase,
+                public=True)
+
+
+def test_far_late_write_responses():
+    run_case("tb_streaming", "late_write_responses")
+
+
+def test_far_full_tag_pool():
+    run_case("tb_streaming", "full_tag_pool")
+
+
+def test_ring_share_in_candidate_burst():
+    run_case("tb_census", "ring_share_in_candidate_burst")
+
+
+def test_hits_across_quarantine_and_rejoin():
+    run_case("tb_census", "hits_across_quarantine_and_rejoin")
+
+
+def test_far_rejoin_reads_ahead():
+    run_case("tb_streaming", "rejoin_reads_ahead")
+
