@@ -13,16 +13,24 @@ class HazardMemory(AxiMemory):
     because nothing orders a read against a write whose response has not been given.
 
     The model also records every read address that meets a beat with a write still waiting
-    for its response (read after write), and every write address that meets a beat with a
-    read still waiting for its data (write after read), in the beam regions only. The ring's
-    beats are left out, because the host reads them straight from the model."""
+    for its response (read after write), every write address that meets a beat with a read
+    still waiting for its data (write after read), and every write address that meets a beat
+    with a write of another ID still waiting for its response (write after write), in the beam
+    regions only. Writes of different IDs may complete in either order. The ring's beats are
+    left out, because the host reads them straight from the model. For every beat that two
+    write IDs share, the shortest time from a write of one ID to a write of the other is
+    kept."""
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.pending_writes = defaultdict(int)
+        self.pending_writers = defaultdict(lambda: defaultdict(int))
         self.pending_reads = defaultdict(int)
         self.read_after_write = []
         self.write_after_read = []
+        self.write_after_write = []
+        self.last_writer = {}
+        self.shared_beats = {}
         self._deferring = False
 
     def _searched(self, address):
@@ -34,6 +42,7 @@ class HazardMemory(AxiMemory):
     def _reset_state(self):
         super()._reset_state()
         self.pending_writes = defaultdict(int)
+        self.pending_writers = defaultdict(lambda: defaultdict(int))
         self.pending_reads = defaultdict(int)
 
     # Take the read data at the address handshake and check it against waiting writes
@@ -72,6 +81,16 @@ class HazardMemory(AxiMemory):
             self.pending_writes[index] += 1
             if self.pending_reads[index]:
                 self.write_after_read.append((cycle, burst.id, index * BEAT_BYTES))
+            others = [ident for ident, count in self.pending_writers[index].items()
+                      if count and ident != burst.id]
+            if others:
+                self.write_after_write.append((cycle, burst.id, index * BEAT_BYTES))
+            self.pending_writers[index][burst.id] += 1
+            previous = self.last_writer.get(index)
+            if previous is not None and previous[0] != burst.id:
+                gap = cycle - previous[1]
+                self.shared_beats[index] = min(gap, self.shared_beats.get(index, gap))
+            self.last_writer[index] = (burst.id, cycle)
 
     def _match_writes(self, cycle):
         self._deferring = True
@@ -92,13 +111,20 @@ class HazardMemory(AxiMemory):
                 super().write_beat(address, data)
             if self._searched(address):
                 self.pending_writes[address // BEAT_BYTES] -= 1
+                self.pending_writers[address // BEAT_BYTES][burst.id] -= 1
         super()._complete_response()
 
     def hazard_report(self):
         lines = [f"reads that met a write waiting for its response: {len(self.read_after_write)}",
-                 f"writes that met a read waiting for its data: {len(self.write_after_read)}"]
+                 f"writes that met a read waiting for its data: {len(self.write_after_read)}",
+                 f"writes that met a write of another ID waiting for its response: "
+                 f"{len(self.write_after_write)}"]
+        if self.shared_beats:
+            lines.append(f"{len(self.shared_beats)} beats written by two IDs, shortest time "
+                         f"between them {min(self.shared_beats.values())} cycles")
         for kind, found in (("read after write", self.read_after_write),
-                            ("write after read", self.write_after_read)):
+                            ("write after read", self.write_after_read),
+                            ("write after write", self.write_after_write)):
             for cycle, ident, address in found[:5]:
                 lines.append(f"{kind} at cycle {cycle}, id {ident}, beat 0x{address:x}")
         return lines

@@ -73,10 +73,11 @@ class Census:
                  sorted(self.beams), len(self.certain), len(self.allowed),
                  len(model_table(self.exact, self.beams)), self.threshold / 64)
 
-    def problems(self, descriptors, dropped=0):
+    def problems(self, descriptors, dropped=0, flushed=True):
         """Check the ring's normal descriptors of the census beams. With nothing dropped,
         every certain candidate must be written. Otherwise written plus dropped must lie
-        between the certain and the allowed counts."""
+        between the certain and the allowed counts. flushed False leaves the flushed mark
+        unchecked."""
         problems = []
         seen = {}
         for raw in descriptors:
@@ -95,7 +96,7 @@ class Census:
             if model is None:
                 problems.append(f"{where} is not a hit of the model")
                 continue
-            problems += self._field_problems(where, fields, model)
+            problems += self._field_problems(where, fields, model, flushed)
         written = len(seen)
         if dropped == 0:
             missing = [key for key in self.certain if key not in seen]
@@ -116,7 +117,7 @@ class Census:
                       len(self.allowed), len(problems))
         return problems
 
-    def _field_problems(self, where, fields, model):
+    def _field_problems(self, where, fields, model, flushed):
         problems = []
         value = model.value
         if fields["width"] == model.width:
@@ -131,10 +132,19 @@ class Census:
         if box != (fields["sweep"], fields["sweep"], fields["sample_time"],
                    fields["sample_time"], 1):
             problems.append(f"{where}: box and hit count {box} are not those of one hit")
-        if bool(fields["flags"] & FLUSHED_FLAG) != model.flushed:
+        if flushed and bool(fields["flags"] & FLUSHED_FLAG) != model.flushed:
             problems.append(f"{where}: flushed mark {fields['flags'] & FLUSHED_FLAG}, "
                             f"model {model.flushed}")
         return problems
+
+    def split(self, later, sample):
+        """Take the candidates from sample on from another census, as after an epoch change."""
+        self.allowed = {key: value for key, value in self.allowed.items() if key[3] < sample}
+        self.certain = {key: value for key, value in self.certain.items() if key[3] < sample}
+        self.allowed.update({key: value for key, value in later.allowed.items()
+                             if key[3] >= sample})
+        self.certain.update({key: value for key, value in later.certain.items()
+                             if key[3] >= sample})
 
 
 def noise_power(config, grains, seed):
@@ -333,6 +343,72 @@ async def hits_across_quarantine_and_rejoin(dut):
                         f"unreachable")
     await close_log(run.bench)
     entries, overflow = await drain_log(run.bench)
+    if entries or overflow:
+        problems.append(f"log entries {[str(entry) for entry in entries]}, LOG_OVERFLOW "
+                        f"{overflow}")
+    finish(dut._log, problems)
+
+
+def mid_item(run, beam):
+    """True while an item of the beam has passed some of its rows but not its last."""
+    items = run.monitor.items
+    if not items:
+        return False
+    item = items[-1]
+    return item["header"]["beam"] == beam and item["rows"] and not item["rows"][-1]["last"]
+
+
+@cocotb.test()
+async def hits_after_reset_mid_item(dut):
+    """External memory starts with random contents. A reset arrives while an item of beam 1
+    is passing the far-to-boxcar stream, with the boxcar's state records and the near
+    history half updated and memory requests outstanding. A new run from bring-up reads the
+    first run's history and the random contents before its prime start, which must count as
+    empty, and every hit of both beams, each its own candidate, equals the model. Nothing
+    is dropped and the log stays empty."""
+    seed = 83
+    grains = 20
+    config = search_config(2, 64, 64, seed=seed, cand_threshold=3 * 64, **NO_LINKS)
+    bench = Bench(dut, seed=seed, cycle_limit=CYCLE_LIMIT,
+                  memory_options={"fill": garbage_fill(seed)})
+    first = Run(dut, config, grains, seed, as_power(noise_power(config, grains, seed)),
+                bench=bench)
+    await first.bring_up()
+    sender = cocotb.start_soon(bench.axis.send(first.packets, first.stream))
+    await bench.watchdog.wait_for(lambda: any(item["header"]["grain"] >= 6
+                                              for item in first.monitor.items),
+                                  "grain 6 on the row stream")
+    await bench.watchdog.wait_for(lambda: mid_item(first, FAULTED), "an item of beam 1")
+    header = first.monitor.items[-1]["header"]
+    dut._log.info("reset at cycle %d in beam %d grain %d level %d after %d rows, %d memory "
+                  "requests outstanding", bench.clock.cycle, header["beam"], header["grain"],
+                  header["level"], len(first.monitor.items[-1]["rows"]),
+                  len(bench.memory.reads) + len(bench.memory.writes))
+    await bench.clock.assert_reset()
+    await bench.clock.cycles(6)
+    await bench.clock.release_reset()
+    assert not await sender, "the packet sender finished although reset cut it"
+    await bench.wait_init()
+
+    # Run again from bring-up with new noise
+    second = Run(dut, config, grains, seed + 1,
+                 as_power(noise_power(config, grains, seed + 1)), bench=bench,
+                 monitor=first.monitor)
+    second.ring.poll_cycles = RING_POLL_CYCLES
+    await second.bring_up(start=False)
+    census = Census(config, second.plan, second.epoch, second.packets, dut._log,
+                    range(config.beams))
+    second.model()
+    second.ring.start()
+    await second.send()
+    await second.check_rows()
+    await stop_reader(second)
+    await second.settle()
+    dropped = await read_counter(bench.registers, "CountCandOverflow")
+    problems = [f"{dropped} candidates dropped, so the census is incomplete"] if dropped else []
+    problems += census.problems(second.ring.descriptors)
+    await close_log(bench)
+    entries, overflow = await drain_log(bench)
     if entries or overflow:
         problems.append(f"log entries {[str(entry) for entry in entries]}, LOG_OVERFLOW "
                         f"{overflow}")

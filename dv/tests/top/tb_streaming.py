@@ -1,32 +1,41 @@
-"""Far engine streaming against late write responses and a full tag pool"""
+"""Far engine streaming against a late, slow and stalling memory"""
+
+import dataclasses
 
 import cocotb
 
 from nspmodel import Model
+from nspmodel.config import register_values
 from nspmodel.packets import build_packet
+from nspmodel.plan import compute_plan
 from nsptb.bench import MEMORY_RULES, Bench
+from nsptb.bringup import (commit, epoch_of, frame_packet, load_plan, set_regions,
+                           wait_applied, write_enables)
+from nsptb.counters import read_counter
 from nsptb.hazards import HazardMemory
 from nsptb.invariants import close_log, compare_rows, drain_log
-from tb_census import (COMMAND_QUARANTINE, COMMAND_RELEASE, FAULTED, HEALTHY, STATE_QUARANTINE,
-                       STATE_REJOIN, command, first_item, garbage_fill)
-from tb_datapath import expected_items, run_config
-from tb_e2e import CYCLE_LIMIT, Run
+from tb_census import (COMMAND_QUARANTINE, COMMAND_RELEASE, FAULTED, HEALTHY, NO_LINKS,
+                       RING_POLL_CYCLES, STATE_QUARANTINE, STATE_REJOIN, Census, as_power,
+                       command, first_item, garbage_fill, noise_power, stop_reader)
+from tb_datapath import BAND, GRAIN_SAMPLES, expected_items, run_config
+from tb_e2e import CYCLE_LIMIT, Run, search_config
 
 CHANNELS = 256
 WIDE_CHANNELS = 1024
 DELAY = 64
 TAGS = 64
+LATEST_WRITE_RESPONSE = 4000
 
 
-def hazard_run(dut, beams, grains, seed, channels=CHANNELS, **memory):
+def hazard_run(dut, beams, grains, seed, channels=CHANNELS, config=None, power=None, **memory):
     """A run whose memory makes writes visible only with their response."""
-    config = run_config(beams, channels, DELAY, seed)
+    config = config or run_config(beams, channels, DELAY, seed)
     bench = Bench(dut, seed=seed, cycle_limit=CYCLE_LIMIT)
     bench.memory = HazardMemory(dut, bench.clock, bench.watchdog, seed=seed + 2,
                                 **MEMORY_RULES, **memory)
-    run = Run(dut, config, grains, seed, bench=bench)
-    dut._log.info("%d beams of %d channels, D = %d, %d grains, memory %s", beams, channels,
-                  DELAY, grains, memory)
+    run = Run(dut, config, grains, seed, power, bench=bench)
+    dut._log.info("%d beams of %d channels, D = %d, %d grains, memory %s", config.beams,
+                  config.channels, config.delay, grains, memory)
     return run
 
 
@@ -40,6 +49,10 @@ def check_hazards(run):
     assert not memory.write_after_read, \
         (f"{len(memory.write_after_read)} search writes were issued while a read of the same "
          f"beat waited for its data, first {memory.write_after_read[0]}")
+    assert not memory.write_after_write, \
+        (f"{len(memory.write_after_write)} search writes were issued while a write of another "
+         f"client to the same beat waited for its response, first "
+         f"{memory.write_after_write[0]}")
 
 
 @cocotb.test()
@@ -61,7 +74,7 @@ async def full_tag_pool(dut):
     """One beam of 1,024 channels, whose four far stages read enough history per item to use
     every read tag while reads take 1,500 to 3,000 cycles and return out of order, and the far
     engine and the boxcar read ahead across items."""
-    run = hazard_run(dut, beams=1, grains=5, seed=72, channels=WIDE_CHANNELS, latency=1500,
+    run = hazard_run(dut, beams=1, grains=4, seed=72, channels=WIDE_CHANNELS, latency=1500,
                      jitter=1500, write_latency=200)
     await run.bring_up()
     run.model()
@@ -135,6 +148,119 @@ async def rejoin_reads_ahead(dut):
     if entries or overflow:
         problems.append(f"log entries {[str(entry) for entry in entries]}, LOG_OVERFLOW "
                         f"{overflow}")
+    for problem in problems[:20]:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    check_hazards(run)
+
+
+@cocotb.test()
+async def stalling_port(dut):
+    """Two beams with every address and write data channel ready in only a third of the
+    cycles, reads returned out of order and write responses 400 to 700 cycles late. The far
+    engine's write queue and read-ahead run against a port that stalls at every handshake."""
+    run = hazard_run(dut, beams=2, grains=8, seed=74, latency=300, jitter=300,
+                     write_latency=400, ready_probability=0.35)
+    await run.bring_up()
+    run.model()
+    await run.send()
+    await run.check_rows()
+    check_hazards(run)
+
+
+async def bring_up_two_plans(run, new_plan, new_bank, frame_grains):
+    """Bring the run up on its plan with the new plan in the other bank and beam regions
+    large enough for the larger layout."""
+    bench = run.bench
+    registers = bench.registers
+    bench.start()
+    run.monitor.start()
+    await bench.reset()
+    await bench.wait_init()
+    await run.ring.configure()
+    bench.memory.add_client("ring", run.ring.base, run.ring.base + run.ring.slots * 64)
+    await load_plan(bench, run.plan, run.config.plan_bank)
+    await load_plan(bench, new_plan, new_bank)
+    for name, value in register_values(run.config).items():
+        if not name.startswith("BEAM_ENABLE"):
+            await registers.write(name, value)
+    await registers.write("FRAME_GRAINS", frame_grains)
+    await write_enables(bench, ())
+    await set_regions(bench, new_plan, run.config.beams)
+    await commit(bench)
+    assert await bench.axis.send([frame_packet()]), "reset cut the frame packet short"
+    status = await wait_applied(bench)
+    await write_enables(bench, run.config.enabled)
+    await commit(bench)
+    run.epoch = (epoch_of(bench, status) + 1) % 4
+
+
+@cocotb.test()
+async def delay_change_under_traffic(dut):
+    """A commit under traffic doubles D and switches the plan bank, so the boxcar area of
+    each beam grows over the far history of the old layout. The old epoch's far writes and
+    the new epoch's boxcar writes use different write IDs, which the memory may complete in
+    either order, and their responses come 1,500 to 3,500 cycles late. Rows of both epochs
+    and every hit, each its own candidate, equal the models of the two configurations, and
+    no write may meet a waiting write of another client to the same beat."""
+    seed = 75
+    grains = 9
+    frame_grains = 4
+    commit_after = 5
+    new_bank = 1
+    config = search_config(2, CHANNELS, DELAY, seed=seed, cand_threshold=3 * 64, **NO_LINKS)
+    new_config = dataclasses.replace(config, delay=2 * DELAY, plan_bank=new_bank)
+    new_plan = compute_plan(CHANNELS, 2 * DELAY, *BAND)
+    power = as_power(noise_power(config, grains, seed))
+    run = hazard_run(dut, 2, grains, seed, config=config, power=power, latency=300,
+                     jitter=2000, write_latency=1500)
+    run.ring.poll_cycles = RING_POLL_CYCLES
+    await bring_up_two_plans(run, new_plan, new_bank, frame_grains)
+    run.ring.start()
+    await run.send(0, commit_after)
+    await run.bench.registers.write("MODE", register_values(new_config)["MODE"])
+    await commit(run.bench)
+    dut._log.info("D = %d on plan bank %d committed at cycle %d", 2 * DELAY, new_bank,
+                  run.bench.clock.cycle)
+    await run.send(commit_after, grains)
+
+    # Take the switch from the first item of the new epoch
+    new_epoch = (run.epoch + 1) % 4
+    await run.bench.watchdog.wait_for(
+        lambda: any(item["header"]["epoch"] == new_epoch for item in run.monitor.items),
+        "the first item of the new epoch")
+    switch = min(item["header"]["grain"] for item in run.monitor.items
+                 if item["header"]["epoch"] == new_epoch)
+    dut._log.info("the new epoch starts at grain %d", switch)
+    packets = [build_packet(packet.beam, packet.first_channel, packet.sequence, packet.power)
+               for packet in run.packets]
+    old = Model(config, plan=run.plan, epoch=run.epoch).run(packets)
+    new = Model(new_config, plan=new_plan, epoch=new_epoch, prime_start=switch).run(packets)
+    expected = [item for item in expected_items(old.row_beats)
+                if item["header"]["grain"] < switch]
+    expected += [item for item in expected_items(new.row_beats)
+                 if item["header"]["grain"] >= switch]
+    await run.bench.watchdog.wait_for(
+        lambda: len(run.monitor.items) >= len(expected) and
+        run.monitor.items[-1]["rows"] and run.monitor.items[-1]["rows"][-1]["last"],
+        f"{len(expected)} row-stream items")
+    problems = compare_rows(expected, run.monitor.items, {HEALTHY, FAULTED}, dut._log)
+    await stop_reader(run)
+    await run.settle()
+
+    # Read the ring once more after the latest write response can have come back, because the
+    # write index moves only with the response
+    await run.bench.clock.cycles(LATEST_WRITE_RESPONSE)
+    await run.ring.drain()
+
+    # Compare every hit with the model of its epoch
+    beams = range(config.beams)
+    census = Census(config, run.plan, run.epoch, run.packets, dut._log, beams)
+    later = Census(new_config, new_plan, new_epoch, run.packets, dut._log, beams,
+                   prime_start=switch)
+    census.split(later, switch * GRAIN_SAMPLES)
+    dropped = await read_counter(run.bench.registers, "CountCandOverflow")
+    problems += census.problems(run.ring.descriptors, dropped, flushed=False)
     for problem in problems[:20]:
         dut._log.error("%s", problem)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"

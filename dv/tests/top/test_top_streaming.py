@@ -30,3 +30,18 @@ def test_hits_across_quarantine_and_rejoin():
 def test_far_rejoin_reads_ahead():
     run_case("tb_streaming", "rejoin_reads_ahead")
 
+
+def test_near_history_over_capacity():
+    run_case("tb_buffers", "near_history_over_capacity")
+
+
+def test_far_stalling_port():
+    run_case("tb_streaming", "stalling_port")
+
+
+def test_delay_change_under_traffic():
+    run_case("tb_streaming", "delay_change_under_traffic")
+
+
+def test_hits_after_reset_mid_item():
+    run_case("tb_census", "hits_after_reset_mid_item")
