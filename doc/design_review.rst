@@ -8,8 +8,12 @@ and rows a to e from a second review of the revised work order. Rows f to j
 record the failing cases behind the move to beam-major order and the memory
 layout rework. Rows k to p come from an independent review of that rework,
 which recomputed the budgets and worked errors and restarts through the new
-layouts. The covering tests are listed in the *Test plan*, where their status
-is kept.
+layouts. Rows q to s come from a review of the streaming far engine, the
+ring's fixed share of the memory port and the on-chip buffers, which worked
+cases through the specification and then ran them at the top level against
+the reference model. Cases that found no fault have tests in the *Test plan*
+but no row here. The covering tests are listed in the *Test plan*, where
+their status is kept.
 
 .. list-table::
    :header-rows: 1
@@ -258,3 +262,52 @@ is kept.
      - Low
      - The sum adds item g - m from the tail entry at lag m.
      - ``test_boxcar[levels_and_widths]`` (present, on the old layout)
+   * - q
+     - *Budgets* disagrees with ``make budget``, which it says it copies. The
+       estimator gives 34,990 search beats and 2,344 ring writes, 37,334
+       beats per beam and grain period (99.6% of the allowance), and with
+       the candidate queue full a level-0 trigger latency of 16.004
+       intervals against 16, which its table rounds to 16.0. The page shows 38,700 and 37,987 beats, 103%
+       and 101% of the cycle budget, 16.3 and 16.1 intervals, two opposite
+       accounts of how the ring's share is arbitrated and a stray line of
+       estimator output, so the target's margin in a candidate burst is
+       stated three ways and is in fact slightly negative.
+     - Medium
+     - None yet. The page is to be printed again from ``make budget``. The
+       search clients' aim of about 34,100 beats (*Budgets*, memory beats)
+       would restore the latency margin.
+     - ``make budget`` (present). Not testable at the reduced size. The
+       hit-storm and top-size latency cases of ``make perf`` were not run.
+   * - r
+     - A size that every commit check accepts can exceed an on-chip buffer.
+       Two beams of 64 channels at D = 512 in the reduced build need 16,671
+       level-0 and 12,455 level-1 tail words per beam against shares of
+       16,384 and 12,288 (``make test``, ``test_near_history_over_capacity``),
+       so both beams leave with ``ErrRegion`` of the near engine at their
+       first item. In the full build, 256 beams of 1,024
+       channels at D = 4,096 need 1,048,576 level-0 state records at word
+       b D + r, four times the 262,144 of the top-size mode for which
+       *Budgets* gives the record SRAM (114.8 Mbit), and no outcome is
+       specified for a record beyond the SRAM.
+     - Medium
+     - None yet. *Design* calls every power-of-two size within the build
+       maximums legal. A commit check against the near history and record
+       capacity, or a stated limit on beams x D, is needed.
+     - ``test_near_history_over_capacity`` (present) for the near history.
+       The record case cannot be built at the reduced size, whose 4 beams
+       and D = 1,024 give no more records than its beams x channels.
+   * - s
+     - *Order and barriers* says every location is written by one client
+       only. That holds within one layout, but a commit that doubles D
+       moves the boxcar area over the far history of the old layout, and
+       the old epoch's far writes (ID 0) and the new epoch's boxcar writes
+       (ID 1) are not ordered by nsp_mem or the memory. A far write that
+       completes after the boxcar's rewrite of the same beat would leave a
+       valid codeword of far data in the boxcar's tail or ring.
+     - Low
+     - None yet. In ``test_delay_change_under_traffic`` (``make test``) the
+       two clients shared 32 beats, the closest writes 21,952 cycles apart,
+       so the hazard needs a write response later than an item. The barrier would have to cover the
+       other client's writes across a layout change.
+     - ``test_delay_change_under_traffic`` (present) checks that no write
+       meets another client's waiting write.

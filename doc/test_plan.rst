@@ -371,7 +371,7 @@ Tests
        The hit-storm case fills the candidate queue and checks the port and
        the overflow accounting. The latency cases measure every trigger
        against the model's completing sample (see *Budgets*).
-     - Review 10, 11, (a), (g), (h), (i), (k)
+     - Review 10, 11, (a), (g), (h), (i), (k), (q)
      - present
    * - ``test_quarantine_and_release``
      - Two beams of 64 channels. A single-bit error in the first word of every
@@ -604,6 +604,74 @@ Tests
        closed with ``LOG_CLOSE``, holds the unconfirmed ``ErrSeqJump`` and
        the gap once each.
      - Review (b)
+     - present
+   * - ``test_far_late_write_responses``, ``test_far_full_tag_pool``,
+       ``test_far_stalling_port``
+     - The far engine's items back to back against a memory that makes a
+       write visible only with its response and takes read data at the
+       address handshake. One beam of 256 channels at D = 64 with write
+       responses 1,500 to 1,800 cycles late, one beam of 1,024 channels with
+       reads of 1,500 to 3,000 cycles that use all 64 tags, and two beams
+       with the address and write data channels ready in a third of the
+       cycles. Rows against the model, no search read issued while a write
+       to the same beat waits for its response, no write while a read of it
+       waits for its data, and no write while another client's write to it
+       waits.
+     - Order and barriers, far engine
+     - present
+   * - ``test_far_rejoin_reads_ahead``
+     - Two beams of 256 channels with random power-up contents in external
+       memory and late write responses. Beam 1 is quarantined and released
+       through ``BEAM_COMMAND`` while its items run. Both beams' rows
+       against the model, the same three hazard checks and an empty error
+       log, because every read of history before a prime start is taken as
+       empty.
+     - History before prime start, far engine
+     - present
+   * - ``test_ring_share_in_candidate_burst``
+     - A broadband burst on two beams of 64 channels with linking lengths
+       of 0, so that every hit is a candidate of its own, while the host
+       reads the ring at once. No more than one ring write in every 32
+       cycles over any 3,200 cycles, at least one candidate dropped, written
+       plus dropped between the model's certain and possible candidates,
+       every written candidate a hit of the model with its S/N in the
+       contract, consecutive sequence numbers, and the dropped candidates
+       logged once as ``ErrCandOverflow``. Rows against the model.
+     - External memory, overflow accounting
+     - present
+   * - ``test_hits_across_quarantine_and_rejoin``
+     - Two beams of 64 channels with random power-up contents in external
+       memory, linking lengths of 0 and ``CAND_THRESHOLD`` at S/N 3. Beam 1
+       is quarantined and released through ``BEAM_COMMAND`` while its items
+       run, and pulses end soon after its rejoin. Every hit of both beams
+       against the model, which checks the state records, their previous
+       items and prefixes, and the near history around both prime starts.
+       Beam 0 equals an error-free run, nothing is dropped and the log stays
+       empty. Widths of 64 and more give no hit in this run.
+     - Boxcar, beam states
+     - present
+   * - ``test_hits_after_reset_mid_item``
+     - Two beams of 64 channels with random power-up contents in external
+       memory. Reset arrives while an item of beam 1 crosses the
+       far-to-boxcar stream with memory requests outstanding, and a new run
+       from bring-up reads the first run's history and the random contents
+       before its prime start. Rows and every hit of both beams against the
+       model with linking lengths of 0, nothing dropped and an empty log.
+     - Reset, boxcar
+     - present
+   * - ``test_delay_change_under_traffic``
+     - Two beams of 256 channels. A commit under traffic doubles D and
+       switches the plan bank, with write responses 1,500 to 3,500 cycles
+       late. Rows and every hit against the model of each epoch, and the
+       hazard checks above.
+     - Review (s), commit and epochs
+     - present
+   * - ``test_near_history_over_capacity``
+     - Two beams of 64 channels at D = 512, whose tails exceed each beam's
+       share of the near history at every level. Both beams are quarantined
+       and the log holds only ``ErrRegion`` entries of the near engine, one
+       for each beam.
+     - Review (r), near history
      - present
 
 Long cases
