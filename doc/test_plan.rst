@@ -612,8 +612,8 @@ Tests
        address handshake. One beam of 256 channels at D = 64 with write
        responses 1,500 to 1,800 cycles late, one beam of 1,024 channels with
        reads of 1,500 to 3,000 cycles that use all 64 tags, and two beams
-       with the address and write data channels ready in a third of the
-       cycles. Rows against the model, no search read issued while a write
+       with the address and write data channels ready in about a third of
+       the cycles. Rows against the model, no search read issued while a write
        to the same beat waits for its response, no write while a read of it
        waits for its data, and no write while another client's write to it
        waits.
@@ -638,6 +638,14 @@ Tests
        contract, consecutive sequence numbers, and the dropped candidates
        logged once as ``ErrCandOverflow``. Rows against the model.
      - External memory, overflow accounting
+     - present
+   * - ``test_ring_burst_over_far_history``
+     - The same kind of burst on two beams of 256 channels while the far
+       engine reads and writes its history, with write responses 600 to 900
+       cycles late, so that the ring's responses arrive among the far
+       engine's. Rows against the model, the hazard checks above, the ring's
+       share and written plus dropped candidates within the model's.
+     - Order and barriers, external memory
      - present
    * - ``test_hits_across_quarantine_and_rejoin``
      - Two beams of 64 channels with random power-up contents in external
@@ -697,6 +705,9 @@ run them with
    * - ``test_snr_sweep_block``
      - The channel statistics settle with shifts of 8, so each run is 100
        grains of four beams of 256 channels.
+   * - ``test_far_full_tag_pool``
+     - Loading the plan of 1,024 channels and four items of that size take
+       about four minutes in a ``pytest -n 2`` run.
    * - ``test_quarantine_error_limit``, ``test_quarantine_write_response``
      - After the rejoin the beam needs one largest sweep before its trigger,
        so each run takes about ten minutes. ``test_quarantine_stall`` checks

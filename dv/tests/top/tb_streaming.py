@@ -15,8 +15,9 @@ from nsptb.counters import read_counter
 from nsptb.hazards import HazardMemory
 from nsptb.invariants import close_log, compare_rows, drain_log
 from tb_census import (COMMAND_QUARANTINE, COMMAND_RELEASE, FAULTED, HEALTHY, NO_LINKS,
-                       RING_POLL_CYCLES, STATE_QUARANTINE, STATE_REJOIN, Census, as_power,
-                       command, first_item, garbage_fill, noise_power, stop_reader)
+                       RING_INTERVAL, RING_POLL_CYCLES, RING_WINDOW_INTERVALS, RING_WRITE_ID,
+                       STATE_QUARANTINE, STATE_REJOIN, Census, as_power, command, first_item,
+                       garbage_fill, noise_power, ring_window_excess, stop_reader)
 from tb_datapath import BAND, GRAIN_SAMPLES, expected_items, run_config
 from tb_e2e import CYCLE_LIMIT, Run, search_config
 
@@ -261,6 +262,53 @@ async def delay_change_under_traffic(dut):
     census.split(later, switch * GRAIN_SAMPLES)
     dropped = await read_counter(run.bench.registers, "CountCandOverflow")
     problems += census.problems(run.ring.descriptors, dropped, flushed=False)
+    for problem in problems[:20]:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    check_hazards(run)
+
+
+@cocotb.test()
+async def ring_burst_over_far_history(dut):
+    """A broadband burst fills the candidate queue on two beams of 256 channels while the far
+    engine writes and reads its history, with write responses 600 to 900 cycles late. The
+    ring's responses (ID 2) arrive among the far engine's (ID 0), and only the far engine's
+    may count toward its read barrier. Rows against the model, the hazard checks, one ring
+    write in every 32 cycles at most, and written plus dropped candidates within the
+    model's."""
+    seed = 76
+    grains = 8
+    config = search_config(2, CHANNELS, DELAY, seed=seed, cand_threshold=5 * 64, **NO_LINKS)
+    sigma_units = noise_power(config, grains, seed)
+    for start in range(16, grains * GRAIN_SAMPLES - 4, 4):
+        sigma_units[:, :96, start:start + 2] += 6.0
+    run = hazard_run(dut, 2, grains, seed, config=config, power=as_power(sigma_units),
+                     latency=300, jitter=300, write_latency=600)
+    run.ring.poll_cycles = RING_POLL_CYCLES
+    await run.bring_up()
+    census = Census(config, run.plan, run.epoch, run.packets, dut._log, range(config.beams))
+    run.model()
+    run.ring.start()
+    await run.send()
+    await run.check_rows()
+    await stop_reader(run)
+    await run.settle()
+    await run.bench.clock.cycles(LATEST_WRITE_RESPONSE)
+    await run.ring.drain()
+
+    # Check the ring's share and the candidates
+    dropped = await read_counter(run.bench.registers, "CountCandOverflow")
+    problems = [] if dropped else ["no candidate was dropped, so the queue never filled"]
+    problems += census.problems(run.ring.descriptors, dropped)
+    requests = sorted(cycle for kind, cycle, ident, _, _ in run.bench.memory.request_log
+                      if kind == "write" and ident == RING_WRITE_ID)
+    window = RING_INTERVAL * RING_WINDOW_INTERVALS
+    excess, start = ring_window_excess(requests, window)
+    dut._log.info("%d ring write requests, at most %d more than one per %d cycles in a window "
+                  "of %d cycles", len(requests), excess, RING_INTERVAL, window)
+    if excess > 1:
+        problems.append(f"{excess + window // RING_INTERVAL} ring write requests in the "
+                        f"{window} cycles from cycle {start}")
     for problem in problems[:20]:
         dut._log.error("%s", problem)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"

@@ -1,5 +1,7 @@
 """nsp_top far engine streaming, ring share and on-chip search state"""
 
+import pytest
+
 import nsp_sim
 from topbuild import HERE, file_list
 
@@ -15,6 +17,7 @@ def test_far_late_write_responses():
     run_case("tb_streaming", "late_write_responses")
 
 
+@pytest.mark.long
 def test_far_full_tag_pool():
     run_case("tb_streaming", "full_tag_pool")
 
@@ -45,3 +48,7 @@ def test_delay_change_under_traffic():
 
 def test_hits_after_reset_mid_item():
     run_case("tb_census", "hits_after_reset_mid_item")
+
+
+def test_ring_burst_over_far_history():
+    run_case("tb_streaming", "ring_burst_over_far_history")
