@@ -267,11 +267,12 @@ their status is kept.
        estimator gives 34,990 search beats and 2,344 ring writes, 37,334
        beats per beam and grain period (99.6% of the allowance), and with
        the candidate queue full a level-0 trigger latency of 16.004
-       intervals against 16, which its table rounds to 16.0. The page shows 38,700 and 37,987 beats, 103%
-       and 101% of the cycle budget, 16.3 and 16.1 intervals, two opposite
-       accounts of how the ring's share is arbitrated and a stray line of
-       estimator output, so the target's margin in a candidate burst is
-       stated three ways and is in fact slightly negative.
+       intervals against 16, which its table rounds to 16.0. The page shows
+       38,700 and 37,987 beats, 103% and 101% of the cycle budget, 16.3 and
+       16.1 intervals, two opposite accounts of how the ring's share is
+       arbitrated and a stray line of estimator output, so the target's
+       margin in a candidate burst is stated three ways and is in fact
+       slightly negative.
      - Medium
      - None yet. The page is to be printed again from ``make budget``. The
        search clients' aim of about 34,100 beats (*Budgets*, memory beats)
@@ -284,11 +285,11 @@ their status is kept.
        level-0 and 12,455 level-1 tail words per beam against shares of
        16,384 and 12,288 (``make test``, ``test_near_history_over_capacity``),
        so both beams leave with ``ErrRegion`` of the near engine at their
-       first item. In the full build, 256 beams of 1,024
-       channels at D = 4,096 need 1,048,576 level-0 state records at word
-       b D + r, four times the 262,144 of the top-size mode for which
-       *Budgets* gives the record SRAM (114.8 Mbit), and no outcome is
-       specified for a record beyond the SRAM.
+       first item. In the full build, 256 beams of 1,024 channels at
+       D = 4,096 need 1,048,576 level-0 state records at word b D + r, four
+       times the 262,144 of the top-size mode for which *Budgets* gives the
+       record SRAM (114.8 Mbit), and no outcome is specified for a record
+       beyond the SRAM.
      - Medium
      - None yet. *Design* calls every power-of-two size within the build
        maximums legal. A commit check against the near history and record
@@ -307,7 +308,8 @@ their status is kept.
      - Low
      - None yet. In ``test_delay_change_under_traffic`` (``make test``) the
        two clients shared 32 beats, the closest writes 21,952 cycles apart,
-       so the hazard needs a write response later than an item. The barrier would have to cover the
-       other client's writes across a layout change.
+       so the hazard needs a write response later than an item. The barrier
+       would have to cover the other client's writes across a layout
+       change.
      - ``test_delay_change_under_traffic`` (present) checks that no write
        meets another client's waiting write.

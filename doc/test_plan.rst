@@ -610,7 +610,8 @@ Tests
      - The far engine's items back to back against a memory that makes a
        write visible only with its response and takes read data at the
        address handshake. One beam of 256 channels at D = 64 with write
-       responses 1,500 to 1,800 cycles late, one beam of 1,024 channels with
+       responses 5,000 to 5,300 cycles late, longer than three items, one
+       beam of 1,024 channels with
        reads of 1,500 to 3,000 cycles that use all 64 tags, and two beams
        with the address and write data channels ready in about a third of
        the cycles. Rows against the model, no search read issued while a write

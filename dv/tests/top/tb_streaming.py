@@ -59,10 +59,11 @@ def check_hazards(run):
 @cocotb.test()
 async def late_write_responses(dut):
     """One beam, so that the same beam and level return every third item, with write
-    responses 1,500 to 1,800 cycles late. Each item's history reads must wait for the
-    previous item's writes of its beam and level, and no read may meet a waiting write."""
-    run = hazard_run(dut, beams=1, grains=14, seed=71, latency=300, jitter=300,
-                     write_latency=1500)
+    responses 5,000 to 5,300 cycles late, longer than three items. Each item's history reads
+    must wait for the previous item's writes of its beam and level, and no read may meet a
+    waiting write."""
+    run = hazard_run(dut, beams=1, grains=10, seed=71, latency=300, jitter=300,
+                     write_latency=5000)
     await run.bring_up()
     run.model()
     await run.send()
