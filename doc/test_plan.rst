@@ -611,13 +611,12 @@ Tests
        write visible only with its response and takes read data at the
        address handshake. One beam of 256 channels at D = 64 with write
        responses 5,000 to 5,300 cycles late, longer than three items, one
-       beam of 1,024 channels with
-       reads of 1,500 to 3,000 cycles that use all 64 tags, and two beams
-       with the address and write data channels ready in about a third of
-       the cycles. Rows against the model, no search read issued while a write
-       to the same beat waits for its response, no write while a read of it
-       waits for its data, and no write while another client's write to it
-       waits.
+       beam of 1,024 channels with reads of 1,500 to 3,000 cycles that use
+       all 64 tags, and two beams with the address and write data channels
+       ready in about a third of the cycles. Rows against the model, no
+       search read issued while a write to the same beat waits for its
+       response, no write while a read of it waits for its data, and no
+       write while another client's write to it waits.
      - Order and barriers, far engine
      - present
    * - ``test_far_rejoin_reads_ahead``
