@@ -708,6 +708,10 @@ run them with
    * - ``test_far_full_tag_pool``
      - Loading the plan of 1,024 channels and four items of that size take
        about four minutes in a ``pytest -n 2`` run.
+   * - ``test_delay_change_under_traffic``
+     - Two plans of 256 channels are loaded and the items after the switch
+       run at D = 128, which took three to six minutes in a ``pytest -n 2``
+       run.
    * - ``test_quarantine_error_limit``, ``test_quarantine_write_response``
      - After the rejoin the beam needs one largest sweep before its trigger,
        so each run takes about ten minutes. ``test_quarantine_stall`` checks

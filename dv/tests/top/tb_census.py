@@ -237,7 +237,7 @@ async def ring_share_in_candidate_burst(dut):
         problems.append(f"{excess + window // RING_INTERVAL} ring write requests in the "
                         f"{window} cycles from cycle {start}")
 
-    # Every dropped candidate is logged once
+    # Check that every dropped candidate is logged once
     await close_log(run.bench)
     entries, overflow = await drain_log(run.bench)
     logged = sum(entry.count for entry in entries if entry.kind == "ErrCandOverflow")

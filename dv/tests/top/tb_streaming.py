@@ -144,7 +144,7 @@ async def rejoin_reads_ahead(dut):
     for line in run.bench.memory.report():
         dut._log.info("memory %s", line)
 
-    # Nothing read before a prime start is an error
+    # Check that no read before a prime start raised an error
     await close_log(run.bench)
     entries, overflow = await drain_log(run.bench)
     if entries or overflow:

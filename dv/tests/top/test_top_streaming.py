@@ -42,6 +42,7 @@ def test_far_stalling_port():
     run_case("tb_streaming", "stalling_port")
 
 
+@pytest.mark.long
 def test_delay_change_under_traffic():
     run_case("tb_streaming", "delay_change_under_traffic")
 
