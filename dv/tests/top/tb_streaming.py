@@ -1,0 +1,316 @@
+"""Far engine streaming against a late, slow and stalling memory"""
+
+import dataclasses
+
+import cocotb
+
+from nspmodel import Model
+from nspmodel.config import register_values
+from nspmodel.packets import build_packet
+from nspmodel.plan import compute_plan
+from nsptb.bench import MEMORY_RULES, Bench
+from nsptb.bringup import (commit, epoch_of, frame_packet, load_plan, set_regions,
+                           wait_applied, write_enables)
+from nsptb.counters import read_counter
+from nsptb.hazards import HazardMemory
+from nsptb.invariants import close_log, compare_rows, drain_log
+from tb_census import (COMMAND_QUARANTINE, COMMAND_RELEASE, FAULTED, HEALTHY, NO_LINKS,
+                       RING_INTERVAL, RING_POLL_CYCLES, RING_WINDOW_INTERVALS, RING_WRITE_ID,
+                       STATE_QUARANTINE, STATE_REJOIN, Census, as_power, command, first_item,
+                       garbage_fill, noise_power, ring_window_excess, stop_reader)
+from tb_datapath import BAND, GRAIN_SAMPLES, expected_items, run_config
+from tb_e2e import CYCLE_LIMIT, Run, search_config
+
+CHANNELS = 256
+WIDE_CHANNELS = 1024
+DELAY = 64
+TAGS = 64
+LATEST_WRITE_RESPONSE = 4000
+
+
+def hazard_run(dut, beams, grains, seed, channels=CHANNELS, config=None, power=None, **memory):
+    """A run whose memory makes writes visible only with their response."""
+    config = config or run_config(beams, channels, DELAY, seed)
+    bench = Bench(dut, seed=seed, cycle_limit=CYCLE_LIMIT)
+    bench.memory = HazardMemory(dut, bench.clock, bench.watchdog, seed=seed + 2,
+                                **MEMORY_RULES, **memory)
+    run = Run(dut, config, grains, seed, power, bench=bench)
+    dut._log.info("%d beams of %d channels, D = %d, %d grains, memory %s", config.beams,
+                  config.channels, config.delay, grains, memory)
+    return run
+
+
+def check_hazards(run):
+    memory = run.bench.memory
+    for line in memory.hazard_report():
+        run.dut._log.info("memory %s", line)
+    assert not memory.read_after_write, \
+        (f"{len(memory.read_after_write)} search reads were issued while a write to the same "
+         f"beat waited for its response, first {memory.read_after_write[0]}")
+    assert not memory.write_after_read, \
+        (f"{len(memory.write_after_read)} search writes were issued while a read of the same "
+         f"beat waited for its data, first {memory.write_after_read[0]}")
+    assert not memory.write_after_write, \
+        (f"{len(memory.write_after_write)} search writes were issued while a write of another "
+         f"client to the same beat waited for its response, first "
+         f"{memory.write_after_write[0]}")
+
+
+@cocotb.test()
+async def late_write_responses(dut):
+    """One beam, so that the same beam and level return every third item, with write
+    responses 5,000 to 5,300 cycles late, longer than three items. Each item's history reads
+    must wait for the previous item's writes of its beam and level, and no read may meet a
+    waiting write."""
+    run = hazard_run(dut, beams=1, grains=10, seed=71, latency=300, jitter=300,
+                     write_latency=5000)
+    await run.bring_up()
+    run.model()
+    await run.send()
+    await run.check_rows()
+    check_hazards(run)
+
+
+@cocotb.test()
+async def full_tag_pool(dut):
+    """One beam of 1,024 channels, whose four far stages read enough history per item to use
+    every read tag while reads take 1,500 to 3,000 cycles and return out of order, and the far
+    engine and the boxcar read ahead across items."""
+    run = hazard_run(dut, beams=1, grains=4, seed=72, channels=WIDE_CHANNELS, latency=1500,
+                     jitter=1500, write_latency=200)
+    await run.bring_up()
+    run.model()
+    await run.send()
+    await run.check_rows()
+    check_hazards(run)
+    most = run.bench.memory.max_outstanding_reads
+    dut._log.info("most reads outstanding %d of %d tags", most, TAGS)
+    assert most == TAGS, f"at most {most} reads were outstanding, so the tag pool never filled"
+
+
+def leaving(header):
+    return header["flush"] and header["state"] == STATE_QUARANTINE
+
+
+def rejoining(header):
+    return header["state"] == STATE_REJOIN
+
+
+@cocotb.test()
+async def rejoin_reads_ahead(dut):
+    """Two beams with random power-up contents in external memory, write responses 600 to
+    900 cycles late and beam 1 quarantined and released by the host while its items run. The
+    far engine reads the history of the next item while the current one runs, so the reads
+    of beam 1's first item after the rejoin go out behind beam 0's item. Every read of
+    history before a prime start must be taken as empty and raise no error, and both beams'
+    rows equal the model."""
+    seed = 73
+    grains = 12
+    run = hazard_run(dut, beams=2, grains=grains, seed=seed, latency=300, jitter=300,
+                     write_latency=600, fill=garbage_fill(seed))
+    await run.bring_up()
+    await run.send(0, 5)
+    await run.wait_grain(FAULTED, 2)
+    await command(run.bench, FAULTED, COMMAND_QUARANTINE)
+    dut._log.info("quarantine command at cycle %d", run.bench.clock.cycle)
+    await run.send(5, 8)
+    await run.bench.watchdog.wait_for(lambda: first_item(run, FAULTED, leaving) is not None,
+                                      "the flush item of beam 1")
+    await command(run.bench, FAULTED, COMMAND_RELEASE)
+    dut._log.info("release command at cycle %d", run.bench.clock.cycle)
+    await run.send(8, grains)
+    await run.bench.watchdog.wait_for(lambda: first_item(run, FAULTED, rejoining) is not None,
+                                      "the first item of beam 1 in REJOIN")
+    leave = first_item(run, FAULTED, leaving)["grain"]
+    rejoin = first_item(run, FAULTED, rejoining)["prime_start"]
+    dut._log.info("beam 1 left at grain %d and rejoined at grain %d", leave, rejoin)
+
+    # Compare each beam's rows with its model
+    packets = [build_packet(packet.beam, packet.first_channel, packet.sequence, packet.power)
+               for packet in run.packets]
+    clean = Model(run.config, plan=run.plan, epoch=run.epoch).run(packets)
+    faulted = Model(run.config, plan=run.plan, epoch=run.epoch,
+                    state_changes={leave: {FAULTED: "quarantine"},
+                                   rejoin: {FAULTED: "rejoin"}}).run(packets)
+    expected = expected_items(faulted.row_beats)
+    await run.bench.watchdog.wait_for(
+        lambda: len(run.monitor.items) >= len(expected) and
+        run.monitor.items[-1]["rows"] and run.monitor.items[-1]["rows"][-1]["last"],
+        f"{len(expected)} row-stream items")
+    await run.bench.clock.cycles(2000)
+    problems = compare_rows(expected_items(clean.row_beats), run.monitor.items, {HEALTHY},
+                            dut._log)
+    problems += compare_rows(expected, run.monitor.items, {FAULTED}, dut._log)
+    for line in run.bench.memory.report():
+        dut._log.info("memory %s", line)
+
+    # Check that no read before a prime start raised an error
+    await close_log(run.bench)
+    entries, overflow = await drain_log(run.bench)
+    if entries or overflow:
+        problems.append(f"log entries {[str(entry) for entry in entries]}, LOG_OVERFLOW "
+                        f"{overflow}")
+    for problem in problems[:20]:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    check_hazards(run)
+
+
+@cocotb.test()
+async def stalling_port(dut):
+    """Two beams with every address and write data channel ready in only a third of the
+    cycles, reads returned out of order and write responses 400 to 700 cycles late. The far
+    engine's write queue and read-ahead run against a port that stalls at every handshake."""
+    run = hazard_run(dut, beams=2, grains=8, seed=74, latency=300, jitter=300,
+                     write_latency=400, ready_probability=0.35)
+    await run.bring_up()
+    run.model()
+    await run.send()
+    await run.check_rows()
+    check_hazards(run)
+
+
+async def bring_up_two_plans(run, new_plan, new_bank, frame_grains):
+    """Bring the run up on its plan with the new plan in the other bank and beam regions
+    large enough for the larger layout."""
+    bench = run.bench
+    registers = bench.registers
+    bench.start()
+    run.monitor.start()
+    await bench.reset()
+    await bench.wait_init()
+    await run.ring.configure()
+    bench.memory.add_client("ring", run.ring.base, run.ring.base + run.ring.slots * 64)
+    await load_plan(bench, run.plan, run.config.plan_bank)
+    await load_plan(bench, new_plan, new_bank)
+    for name, value in register_values(run.config).items():
+        if not name.startswith("BEAM_ENABLE"):
+            await registers.write(name, value)
+    await registers.write("FRAME_GRAINS", frame_grains)
+    await write_enables(bench, ())
+    await set_regions(bench, new_plan, run.config.beams)
+    await commit(bench)
+    assert await bench.axis.send([frame_packet()]), "reset cut the frame packet short"
+    status = await wait_applied(bench)
+    await write_enables(bench, run.config.enabled)
+    await commit(bench)
+    run.epoch = (epoch_of(bench, status) + 1) % 4
+
+
+@cocotb.test()
+async def delay_change_under_traffic(dut):
+    """A commit under traffic doubles D and switches the plan bank, so the boxcar area of
+    each beam grows over the far history of the old layout. The old epoch's far writes and
+    the new epoch's boxcar writes use different write IDs, which the memory may complete in
+    either order, and their responses come 1,500 to 3,500 cycles late. Rows of both epochs
+    and every hit, each its own candidate, equal the models of the two configurations, and
+    no write may meet a waiting write of another client to the same beat."""
+    seed = 75
+    grains = 9
+    frame_grains = 4
+    commit_after = 5
+    new_bank = 1
+    config = search_config(2, CHANNELS, DELAY, seed=seed, cand_threshold=3 * 64, **NO_LINKS)
+    new_config = dataclasses.replace(config, delay=2 * DELAY, plan_bank=new_bank)
+    new_plan = compute_plan(CHANNELS, 2 * DELAY, *BAND)
+    power = as_power(noise_power(config, grains, seed))
+    run = hazard_run(dut, 2, grains, seed, config=config, power=power, latency=300,
+                     jitter=2000, write_latency=1500)
+    run.ring.poll_cycles = RING_POLL_CYCLES
+    await bring_up_two_plans(run, new_plan, new_bank, frame_grains)
+    run.ring.start()
+    await run.send(0, commit_after)
+    await run.bench.registers.write("MODE", register_values(new_config)["MODE"])
+    await commit(run.bench)
+    dut._log.info("D = %d on plan bank %d committed at cycle %d", 2 * DELAY, new_bank,
+                  run.bench.clock.cycle)
+    await run.send(commit_after, grains)
+
+    # Take the switch from the first item of the new epoch
+    new_epoch = (run.epoch + 1) % 4
+    await run.bench.watchdog.wait_for(
+        lambda: any(item["header"]["epoch"] == new_epoch for item in run.monitor.items),
+        "the first item of the new epoch")
+    switch = min(item["header"]["grain"] for item in run.monitor.items
+                 if item["header"]["epoch"] == new_epoch)
+    dut._log.info("the new epoch starts at grain %d", switch)
+    packets = [build_packet(packet.beam, packet.first_channel, packet.sequence, packet.power)
+               for packet in run.packets]
+    old = Model(config, plan=run.plan, epoch=run.epoch).run(packets)
+    new = Model(new_config, plan=new_plan, epoch=new_epoch, prime_start=switch).run(packets)
+    expected = [item for item in expected_items(old.row_beats)
+                if item["header"]["grain"] < switch]
+    expected += [item for item in expected_items(new.row_beats)
+                 if item["header"]["grain"] >= switch]
+    await run.bench.watchdog.wait_for(
+        lambda: len(run.monitor.items) >= len(expected) and
+        run.monitor.items[-1]["rows"] and run.monitor.items[-1]["rows"][-1]["last"],
+        f"{len(expected)} row-stream items")
+    problems = compare_rows(expected, run.monitor.items, {HEALTHY, FAULTED}, dut._log)
+    await stop_reader(run)
+    await run.settle()
+
+    # Read the ring once more after the latest write response can have come back, because the
+    # write index moves only with the response
+    await run.bench.clock.cycles(LATEST_WRITE_RESPONSE)
+    await run.ring.drain()
+
+    # Compare every hit with the model of its epoch
+    beams = range(config.beams)
+    census = Census(config, run.plan, run.epoch, run.packets, dut._log, beams)
+    later = Census(new_config, new_plan, new_epoch, run.packets, dut._log, beams,
+                   prime_start=switch)
+    census.split(later, switch * GRAIN_SAMPLES)
+    dropped = await read_counter(run.bench.registers, "CountCandOverflow")
+    problems += census.problems(run.ring.descriptors, dropped, flushed=False)
+    for problem in problems[:20]:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    check_hazards(run)
+
+
+@cocotb.test()
+async def ring_burst_over_far_history(dut):
+    """A broadband burst fills the candidate queue on two beams of 256 channels while the far
+    engine writes and reads its history, with write responses 600 to 900 cycles late. The
+    ring's responses (ID 2) arrive among the far engine's (ID 0), and only the far engine's
+    may count toward its read barrier. Rows against the model, the hazard checks, one ring
+    write in every 32 cycles at most, and written plus dropped candidates within the
+    model's."""
+    seed = 76
+    grains = 8
+    config = search_config(2, CHANNELS, DELAY, seed=seed, cand_threshold=5 * 64, **NO_LINKS)
+    sigma_units = noise_power(config, grains, seed)
+    for start in range(16, grains * GRAIN_SAMPLES - 4, 4):
+        sigma_units[:, :96, start:start + 2] += 6.0
+    run = hazard_run(dut, 2, grains, seed, config=config, power=as_power(sigma_units),
+                     latency=300, jitter=300, write_latency=600)
+    run.ring.poll_cycles = RING_POLL_CYCLES
+    await run.bring_up()
+    census = Census(config, run.plan, run.epoch, run.packets, dut._log, range(config.beams))
+    run.model()
+    run.ring.start()
+    await run.send()
+    await run.check_rows()
+    await stop_reader(run)
+    await run.settle()
+    await run.bench.clock.cycles(LATEST_WRITE_RESPONSE)
+    await run.ring.drain()
+
+    # Check the ring's share and the candidates
+    dropped = await read_counter(run.bench.registers, "CountCandOverflow")
+    problems = [] if dropped else ["no candidate was dropped, so the queue never filled"]
+    problems += census.problems(run.ring.descriptors, dropped)
+    requests = sorted(cycle for kind, cycle, ident, _, _ in run.bench.memory.request_log
+                      if kind == "write" and ident == RING_WRITE_ID)
+    window = RING_INTERVAL * RING_WINDOW_INTERVALS
+    excess, start = ring_window_excess(requests, window)
+    dut._log.info("%d ring write requests, at most %d more than one per %d cycles in a window "
+                  "of %d cycles", len(requests), excess, RING_INTERVAL, window)
+    if excess > 1:
+        problems.append(f"{excess + window // RING_INTERVAL} ring write requests in the "
+                        f"{window} cycles from cycle {start}")
+    for problem in problems[:20]:
+        dut._log.error("%s", problem)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    check_hazards(run)
