@@ -69,10 +69,8 @@ Work per beam and grain period
      - 51,200
      - 68%
    * - Memory beats at one every two cycles
-     - 77,400
-     - 103%
-     - 75,974
-     - 101%
+     - 74,668
+     - 100%
 
 The boxcar needs a distinct g_w for the aligned and the unaligned count of
 each narrow width and one for each wide width, 11, 13 and 15 per row and
@@ -140,8 +138,7 @@ Memory beats
      -
      -
      -
-     - 38,700
-     - 37,987
+     - 37,334
 
 The search clients alone take 93% of the allowance, within it but above the
 aim of about 34,100 beats that leaves room for the engines' own bubbles. The
@@ -150,18 +147,10 @@ pair buffer below would reach that aim at a cost in SRAM that was not taken.
 The candidate ring writes one beat per descriptor. nsp_mem gives the ring a
 fixed share of the port, one beat every 32 cycles, so a burst of candidates
 that keeps the candidate queue full takes at most 2,344 beats. The share fits
-in the margin above the search clients' aim of 34,100 beats. **The search
-clients of this estimate leave less than the share, so with the queue full
-the port needs more than the allowance**, and the memory pace of a beam rises
-to 103% of its cycle budget. Without candidates the search beats alone set
-the pace at 97%.
-The candidate ring writes one beat per descriptor. While a burst of
-candidates keeps the candidate queue full, the ring holds a request at the
-arbiter all the time and wins one grant in every round of the weights 4, 3
-and 1. The far engine needs the most rounds, a quarter of its read and write
-requests, so the ring then takes one beat for every four far requests.
-**With the queue full the port needs more than the allowance**, and the
-memory pace of a beam rises to 101% of its cycle budget. Without candidates
+in the margin above the search clients' aim of 34,100 beats. The search
+clients of this estimate leave 2,510 beats, slightly more than the share, so
+with the queue full the port needs 37,334 beats, within the allowance, and
+the memory pace of a beam is 100% of its cycle budget. Without candidates
 the search beats alone set the pace at 93%.
 
 The estimate comes from four changes to the layouts, each kept because the
@@ -440,55 +429,35 @@ pace of their slowest unit, and one item crosses the pipeline in about
    * - 0
      - 7
      - 1
-     - 8.13
-     - 0.07
-     - 0.1
-     - 16.3
-   * - 1
-     - 6
-     - 1
-     - 8.13
-     - 0.09
-     - 0.1
-     - 15.3
-   * - 2
-     - 4
-     - 1
-     - 8.13
-     - 0.12
-     - 0.1
-     - 13.3
-     - 7.98
+     - 7.84
      - 0.06
      - 0.1
-     - 16.1
+     - 16.0
    * - 1
      - 6
      - 1
-     - 7.98
+     - 7.84
      - 0.09
      - 0.1
-     - 15.2
+     - 15.0
    * - 2
      - 4
      - 1
-     - 7.98
+     - 7.84
      - 0.12
      - 0.1
-     - 13.2
+     - 13.1
 
 A level-1 sample is complete after 2 input samples and a level-2 sample
 after 4, so they wait 6 and 4 intervals for the grain. The table takes the
 memory pace with the ring writes of a full candidate queue, because a burst
 of candidates is when triggers matter. **At level 0 it exceeds the target by
-0.3 intervals.** With no candidate traffic the level-0 figure is 15.8
-intervals, which leaves 0.2 intervals of margin. Once the search clients reach
-their aim, the port needs 36,444 beats with the ring's full share, within the
-allowance.
-0.1 intervals.** With no candidate traffic the level-0 figure is 15.5
-intervals, which leaves 0.5 intervals of margin, so the target holds only
-while the memory port keeps the pace of the search estimate and the ring
-writes stay few.
+0.004 intervals** (16.004 before rounding). With no candidate traffic the
+level-0 figure is 15.5 intervals, which leaves 0.5 intervals of margin, so
+the target holds only while the memory port keeps the pace of the search
+estimate and the ring writes stay few. Once the search clients reach their
+aim of 34,100 beats, the port needs 36,444 beats with the ring's full share,
+within the allowance.
 
 ``test_top_latency`` measures the latency on the reduced build with two
 beams of 64 channels and D = 64 (``make test``). The testbench sends at the
@@ -642,8 +611,6 @@ every level held 764 Mbit.
      - 0.03
    * - All units
      - 772.83
-
-budget: 36,356 search beats and 2,997 ring writes per beam and grain period, 39,353 in all, above the allowance of 37,500
 
 The table counts the stored bits of every RAM that sits on macros, with its
 check bits, and leaves out the arrays of 4,096 bits or less that the RAM

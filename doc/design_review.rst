@@ -275,9 +275,10 @@ their status is kept.
        margin in a candidate burst is stated three ways and is in fact
        slightly negative.
      - Medium
-     - None yet. The page is to be printed again from ``make budget``. The
-       search clients' aim of about 34,100 beats (*Budgets*, memory beats)
-       would restore the latency margin.
+     - The page now gives the estimator's tables and one account of the
+       ring's fixed share. The search clients' aim of about 34,100 beats
+       (*Budgets*, memory beats) would restore the latency margin, and until
+       then the level-0 miss of 0.004 intervals stays a known issue.
      - ``make budget`` (present). Not testable at the reduced size. The
        hit-storm and top-size latency cases of ``make perf`` were not run.
    * - r

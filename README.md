@@ -158,7 +158,7 @@ busy plan bank, ring write retries, a poisoned payload word, a lost grain and a 
 the deepest ladder track with both run invariants, the log store's copy words, the closing bound,
 LOG_CLOSE with a full log queue and scrub finds by word address. Their failures are known
 issues. Cases marked
-`long` in `dv/tests/top` run outside CI (`pytest -m long`).
+`long` in `dv/tests` run outside CI (`pytest -m long dv/tests`).
 
 ## Measured results
 
