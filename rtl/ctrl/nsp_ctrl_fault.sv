@@ -260,6 +260,25 @@ module nsp_ctrl_fault
     end
   end
 
+  // Match the beam against the three requests ahead a stage early, so that the decision stage
+  // starts its record select at flops. The request in the decision stage writes the record one
+  // cycle later, and the two writes ahead of it move on by one stage.
+  logic forward_s3_q;
+  logic forward_s4_q;
+  logic forward_s5_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_s3_q <= 1'b0;
+      forward_s4_q <= 1'b0;
+      forward_s5_q <= 1'b0;
+    end else begin
+      forward_s3_q <= (s2_q.kind != RequestNone) && (s2_q.beam == s1_q.beam);
+      forward_s4_q <= s3_q.valid && (s3_q.beam == s1_q.beam);
+      forward_s5_q <= s4_q.valid && (s4_q.beam == s1_q.beam);
+    end
+  end
+
   // Forward the records written by the three requests ahead, which the RAM read missed
   record_t current;
   logic quarantine_ahead;
@@ -269,14 +288,14 @@ module nsp_ctrl_fault
 
   always_comb begin
     current = s2_record_q;
-    if (s5_q.valid && s5_q.beam == s2_q.beam) current = s5_q.record;
-    if (s4_q.valid && s4_q.beam == s2_q.beam) current = s4_q.record;
-    if (s3_q.valid && s3_q.beam == s2_q.beam) current = s3_q.record;
+    if (forward_s5_q) current = s5_q.record;
+    if (forward_s4_q) current = s4_q.record;
+    if (forward_s3_q) current = s3_q.record;
   end
 
   // The flags take the action of the request ahead only at the end of this cycle
-  assign quarantine_ahead = quarantine_valid_o && quarantine_beam_o == s2_q.beam;
-  assign rejoin_ahead = rejoin_valid_o && rejoin_beam_o == s2_q.beam;
+  assign quarantine_ahead = quarantine_valid_o && forward_s3_q;
+  assign rejoin_ahead = rejoin_valid_o && forward_s3_q;
   assign is_quarantined = enabled_i[s2_q.beam]
       && ((quarantined_i[s2_q.beam] && !rejoin_ahead) || quarantine_ahead);
   assign is_searching = enabled_i[s2_q.beam] && !is_quarantined;
@@ -399,6 +418,11 @@ module nsp_ctrl_fault
   `NSP_ASSERT(CommandHeld, command_q.valid && !command_take && !command_i.valid |=> command_q.valid)
   `NSP_ASSERT_KNOWN(QuarantineKnown, quarantine_valid_o)
   `NSP_ASSERT_KNOWN(RejoinKnown, rejoin_valid_o)
+  `NSP_ASSERT(ForwardFromWrite, forward_s3_q == (s3_q.valid && s3_q.beam == s2_q.beam))
+  `NSP_ASSERT(ForwardFromOlderWrite, forward_s4_q == (s4_q.valid && s4_q.beam == s2_q.beam))
+  `NSP_ASSERT(ForwardFromOldestWrite, forward_s5_q == (s5_q.valid && s5_q.beam == s2_q.beam))
+  `NSP_ASSERT(ActionFromWrite, quarantine_valid_o || rejoin_valid_o |-> s3_q.valid
+                                && quarantine_beam_o == s3_q.beam && rejoin_beam_o == s3_q.beam)
   `NSP_ASSERT(FrameTicksApart, frame_tick_i |=> !frame_tick_i)
   `NSP_ASSERT(FrameNextReady, frame_tick_i |-> frame_next_q == frame_q + 1'b1)
 
