@@ -273,6 +273,8 @@ module nsp_ctrl_log_store
   written_key_t w4_q;
   logic [64*ClosedWords-1:0] closed_q;
   logic scan_close;
+  logic close_set_q;
+  logic [LogKeyW-1:0] close_key_q;
 
   // Scan the copy on its own read port, one key in every cycle
   typedef struct packed {
@@ -350,7 +352,7 @@ module nsp_ctrl_log_store
         copy_raw_q <= copy_read_code;
       end
       copy_q <= entry_t'({copy_decoded[1], copy_decoded[0]});
-      copy_closed_q <= closed_q[s2_q.key];
+      copy_closed_q <= closed_q[s2_q.key] || (close_set_q && close_key_q == s2_q.key);
       copy_error_q <= (copy_corrected != '0) || (copy_uncorrectable != '0);
       copy_lost_q <= copy_uncorrectable != '0;
     end
@@ -371,6 +373,20 @@ module nsp_ctrl_log_store
   // Keep a closed flag per key in flops. The scan sets it when it pushes an entry from its copy,
   // and every write-back of the key clears it, so the scan closes an entry without a write to the
   // entry RAM, whose write port the events use in every cycle.
+  //
+  // Set the flag a cycle after the push, so that the push decision drives one flop and not every
+  // flag of the store. Both reads of the flags take the pending set. No write-back of the key can
+  // meet the set, because the scan closes no key that the event pipeline holds.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_set_q <= 1'b0;
+      close_key_q <= '0;
+    end else begin
+      close_set_q <= scan_close;
+      close_key_q <= s3_q.key;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int w = 0; w < ClosedWords; w++) begin
@@ -380,8 +396,8 @@ module nsp_ctrl_log_store
       if (w_q.valid && w_q.stored) begin
         closed_q[w_q.key] <= 1'b0;
       end
-      if (scan_close) begin
-        closed_q[s3_q.key] <= 1'b1;
+      if (close_set_q) begin
+        closed_q[close_key_q] <= 1'b1;
       end
     end
   end
@@ -663,7 +679,8 @@ module nsp_ctrl_log_store
     end else begin
       forward_q <= (p2_q.valid && p2_q.stored) ? forward : '0;
       earlier_q <= earlier;
-      earlier_gone_q <= (forward[3:1] == '0) && ((|uncorrectable) || closed_q[p2_q.key]);
+      earlier_gone_q <= (forward[3:1] == '0) && ((|uncorrectable) || closed_q[p2_q.key]
+          || (close_set_q && close_key_q == p2_q.key));
       read_corrected_q <= p2_q.valid && p2_q.stored && (|corrected);
       read_uncorrectable_q <= p2_q.valid && p2_q.stored && (|uncorrectable);
     end
@@ -855,6 +872,8 @@ module nsp_ctrl_log_store
   `NSP_ASSERT(CloseNeverMeetsWrite,
               scan_close |-> !(w_q.valid && w_q.stored && w_q.key == s3_q.key))
   `NSP_ASSERT(PushedKeyHasNoOperation, scan_close |-> !scan_conflict)
+  `NSP_ASSERT(CloseSetNeverMeetsWrite,
+              close_set_q |-> !(w_q.valid && w_q.stored && w_q.key == close_key_q))
   `NSP_ASSERT_KNOWN(PushValidKnown, push_valid_o)
   `NSP_ASSERT_KNOWN(ScanPushValidKnown, scan_push_valid_o)
   `NSP_ASSERT_KNOWN(ReadyKnown, ready_o)
