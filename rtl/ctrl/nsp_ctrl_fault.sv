@@ -421,8 +421,9 @@ module nsp_ctrl_fault
   `NSP_ASSERT(ForwardFromWrite, forward_s3_q == (s3_q.valid && s3_q.beam == s2_q.beam))
   `NSP_ASSERT(ForwardFromOlderWrite, forward_s4_q == (s4_q.valid && s4_q.beam == s2_q.beam))
   `NSP_ASSERT(ForwardFromOldestWrite, forward_s5_q == (s5_q.valid && s5_q.beam == s2_q.beam))
-  `NSP_ASSERT(ActionFromWrite, quarantine_valid_o || rejoin_valid_o |-> s3_q.valid
-                                && quarantine_beam_o == s3_q.beam && rejoin_beam_o == s3_q.beam)
+  `NSP_ASSERT(QuarantineFromWrite,
+              quarantine_valid_o |-> s3_q.valid && quarantine_beam_o == s3_q.beam)
+  `NSP_ASSERT(RejoinFromWrite, rejoin_valid_o |-> s3_q.valid && rejoin_beam_o == s3_q.beam)
   `NSP_ASSERT(FrameTicksApart, frame_tick_i |=> !frame_tick_i)
   `NSP_ASSERT(FrameNextReady, frame_tick_i |-> frame_next_q == frame_q + 1'b1)
 
