@@ -78,11 +78,21 @@ module nsp_ctrl_plan
   logic [PlanEntryW-1:0] host_entry;
   logic [PlanEntryW-1:0] bank_entry[NumBanks];
 
-  // Hold the host request until its bank port is free
+  // Hold the host request until its bank port is free. The engine read arrives late in the
+  // cycle, so the host's side of each port is formed from flops alone and the read only gates it.
+  logic [NumBanks-1:0] engine_hit;
+  logic [NumBanks-1:0] host_ready;
+
   assign host_stage_only = host_write_q && (32'(host_word_q) < StageWords);
-  assign host_issue = host_pending_q && !host_stage_only
-      && !(read_i.valid && read_i.bank == host_bank_q)
-      && (&ram_gnt[host_bank_q]);
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      engine_hit[b] = read_i.valid && (read_i.bank == 1'(b));
+      host_ready[b] = host_pending_q && !host_stage_only && (host_bank_q == 1'(b)) && (&ram_gnt[b]);
+    end
+  end
+
+  assign host_issue = (host_ready & ~engine_hit) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,17 +129,10 @@ module nsp_ctrl_plan
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
       for (int h = 0; h < 2; h++) begin
-        ram_req[b][h]   = 1'b0;
-        ram_write[b][h] = 1'b0;
-        ram_addr[b][h]  = read_i.index;
+        ram_req[b][h]   = engine_hit[b] || host_ready[b];
+        ram_write[b][h] = host_ready[b] && !engine_hit[b] && host_write_q;
+        ram_addr[b][h]  = (host_ready[b] && !engine_hit[b]) ? host_index_q : read_i.index;
         ram_wdata[b][h] = host_entry[h*HalfW+:HalfW];
-        if (read_i.valid && read_i.bank == 1'(b)) begin
-          ram_req[b][h] = 1'b1;
-        end else if (host_issue && host_bank_q == 1'(b)) begin
-          ram_req[b][h]   = 1'b1;
-          ram_write[b][h] = host_write_q;
-          ram_addr[b][h]  = host_index_q;
-        end
       end
     end
   end
