@@ -320,7 +320,20 @@ module nsp_ctrl
   );
 
   assign config_o = configs;
-  assign epoch_o  = epoch;
+
+  // Drive the epoch port from a copy of the epoch, because the epoch itself selects configuration
+  // fields all over the unit. The copy is kept inverted so that synthesis does not merge the two.
+  logic [EpochW-1:0] epoch_port_inverse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_port_inverse_q <= '1;
+    end else if (apply) begin
+      epoch_port_inverse_q <= ~next_epoch;
+    end
+  end
+
+  assign epoch_o = ~epoch_port_inverse_q;
 
   nsp_ctrl_beam u_beam (
       .clk_i(clk_i),
@@ -604,6 +617,7 @@ module nsp_ctrl
   `NSP_ASSERT(NoIssueDuringInit, init_busy |-> !issue_i.valid)
   `NSP_ASSERT(NoEngineReadDuringInit, init_busy |-> !plan_read_i.valid && !mask_read_i.valid)
   `NSP_ASSERT(ApplyOnlyWhenPending, apply |-> commit_pending)
+  `NSP_ASSERT(EpochPortFollows, epoch_o == epoch)
   `NSP_ASSERT(ErrorHeldUntilReady, error_valid_i && !error_ready_o |=> error_valid_i && $stable
                                    (error_i))
   `NSP_ASSERT(NoErrorTakenDuringInit, init_busy |-> !error_ready_o)
