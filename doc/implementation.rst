@@ -213,8 +213,8 @@ Units of the reduced build
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_TOP=nsp_ctrl``
-     - 37,029
-     - 108.4
+     - 37,009
+     - 109.3
      - 0
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
@@ -313,9 +313,23 @@ unit is the run on the RTL before these rounds.
      - 0
    * - nsp_ctrl
      - Also the registered scrub popcount and the log store's two compares
-       (current)
      - 37,029
      - 108.4
+     - 0
+     - 148.1
+     - 0
+   * - nsp_ctrl
+     - Also the fault unit's forward flags
+     - 37,012
+     - 80.4
+     - 0
+     - 95.6
+     - 0
+   * - nsp_ctrl
+     - Also the delayed closed flag, the host side of the plan ports formed
+       from flops and the epoch port copy (current)
+     - 37,009
+     - 109.3
      - 0
      - 148.1
      - 0
@@ -356,12 +370,28 @@ unit is the run on the RTL before these rounds.
      - 57.0
      - 0
 
-nsp_ctrl now meets the target. Its worst path starts at the input
-``issue_i`` and runs through the epoch busy flags to the largest live base
-sweep (``far_delay_log2_q``), so it carries the input's delay of 30% of the
-cycle. The closest path inside starts at the log store's older entry
-(``u_log.u_store.earlier_q``) at 146.7 ps. The full build is given under
-*Full build*.
+nsp_ctrl meets the target in the reduced build. Its third round was made for the full build
+(see *Full build*), and the reduced run with only the fault unit's forward
+flags fell to 80.4 ps, although none of its changed paths was near that.
+Synthesis had rebuilt the engine's plan read differently, and the path from
+``plan_read_i`` through the bank compare, the port select of the plan RAM
+wrappers and their check-bit encoders to the write-data pins of the plan
+macros was the worst. The epoch port ``epoch_o`` missed the target by 4.4 ps
+behind the fanout of the epoch. After the fixes of the last round, the worst
+path again starts at the input ``issue_i`` and runs through the epoch busy
+flags to the largest live base sweep (``far_delay_log2_q``), so it carries the
+input's delay of 30% of the cycle. Every path that starts at a flop has at
+least 148.1 ps, the closest being the one to ``mask_data_o``.
+
+The engines' plan read takes at most 70% of the cycle in nsp_ctrl, so the
+far engine and the plan arbiter of ``nsp_top`` keep their 30% of the cycle
+for it. In the current run of ``make synth SYNTH_TOP=nsp_ctrl``, a report of the paths from
+``plan_read_i`` on its buffered netlist (``report_checks -from`` in OpenSTA,
+with the constraints of the run) gives 338.2 ps to spare, the closest ending
+at a write-back slot of a plan RAM wrapper, and 368.9 ps at the write-data
+pins of the plan macros. The same report on the current run of ``make synth
+SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl`` gives 280.0 ps, the closest ending at
+the grant register of the plan's scrub walk.
 
 nsp_fdmt_far meets the target inside. Its worst path runs from the merge's
 decoded level (``u_merge.walk_samples``) to the queue of segment loads
@@ -400,9 +430,10 @@ is the worse of the two. The hit ready of nsp_cluster and the beam query of
 nsp_ingest failed only under the unit output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
-log rework. The last twelve rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
+log rework. The last sixteen rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
 toward 100 ps of setup slack, and their slack before comes from the runs in
-*Control, far and RFI rounds*.
+*Control, far and RFI rounds* and, for nsp_ctrl, from its runs in *Full
+build*.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -566,6 +597,40 @@ toward 100 ps of setup slack, and their slack before comes from the runs in
      - The compares are made for both candidates, the latest update and the
        older write or read entry, and the forward flag selects their
        outcomes.
+   * - nsp_ctrl
+     - The fault unit's second stage (``u_fault.s2_q``) through the beam
+       compares of the forwarding from the three later stages, the record
+       select and the stall compare to the stall event
+       (``u_fault.stall_event_o``), full build
+     - 87.2
+     - The beam is compared a stage early with the requests that will be
+       ahead of it, and the outcomes are registered as three forward flags,
+       so the decision stage selects the record from flops. The flag of the
+       stage just ahead also marks the quarantine or rejoin that is on its
+       way to the beam flags.
+   * - nsp_ctrl
+     - The log store's retired grain (``u_log.u_store.retire_before_q``)
+       through the scan's push decision and its fanout to the 8,194 closed
+       flags (``u_log.u_store.closed_q``), full build
+     - 116.5
+     - The flag is set a cycle after the push, from a registered key. Both
+       reads of the flags take the pending set, and no write-back of the key
+       can meet it, because the scan pushes no key that the event pipeline
+       holds.
+   * - nsp_ctrl
+     - ``plan_read_i`` through the bank compare, the port select of the plan
+       RAM wrappers and the check-bit encoders to the write-data pins of the
+       plan macros
+     - 80.4
+     - The host's side of each bank port is formed from flops, and the
+       engine read only gates it. The read data returns with the same
+       latency.
+   * - nsp_ctrl
+     - The epoch register (``u_epoch.epoch_q``) through its fanout to
+       ``epoch_o``
+     - 95.6
+     - The port leaves from a copy of the epoch, kept inverted so that
+       synthesis does not merge it with the epoch.
    * - nsp_fdmt_far
      - The head of the far merge's row queue through the beat index and its
        fanout to the history beat pick into ``u_merge.issue_q``
@@ -948,7 +1013,7 @@ Full build
 ----------
 
 The full build was synthesized unit by unit, smallest unit first, each run
-with a 40-minute limit, and nsp_ctrl with a 55-minute limit.
+with a 40-minute limit, and nsp_ctrl without one.
 
 .. list-table:: Units synthesized alone, full build
    :header-rows: 1
@@ -986,8 +1051,8 @@ with a 40-minute limit, and nsp_ctrl with a 55-minute limit.
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl``
-     - 355,995
-     - 87.2
+     - 354,936
+     - 66.5
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
@@ -1020,14 +1085,31 @@ now registered, and the unit has not been synthesized on the full build
 since.
 
 The nsp_ctrl row was taken on the current RTL under the port budgets of
-*Constraints*, and the run took 23 minutes. Every output meets its budget,
-the closest at 112.5 ps. The worst path is the only one under 100 ps. It runs
-from the fault unit's second stage (``u_fault.s2_q``) through the beam
-compare of the forwarding from the later stages, the record select and the
-grain subtract to the stall event (``u_fault.stall_event_o``). It is longer
-than in the reduced build because the full build compares 8-bit beams and
-holds 256 beam records. A third round would register the forward match a
-stage earlier, as the log store does.
+*Constraints*, and the run took 63 minutes on the shared machine. It meets
+600 MHz but misses the target of 100 ps by 33.5 ps. Every output meets its
+budget, the closest (``mask_data_o``) at 148.1 ps. The worst path starts at
+the input ``issue_i`` and runs through the epoch busy flags and the chain of
+compares that finds the largest live base sweep to ``far_delay_log2_q``. Its
+RTL did not change in the third round, and a report of the paths into
+``far_delay_log2_q`` (``report_checks`` in OpenSTA) on the netlist of the
+run before the round gave 137.5 ps, so synthesis alone moved it. The next paths run inside the
+log store, from the registered event (``u_log.u_store.in_q``) through the
+span end and span limit adds to ``u_log.u_store.p1_q`` at 110.3 ps, and into
+the decision stage (``u_log.u_store.w_q``) at 131.9 ps. A fourth round would
+find the largest base sweep of the epochs with items in flight from their
+counters alone, and let the epoch of an item being issued join it only in a
+last compare, which gives the same maximum with the input one compare from
+its flop.
+
+The run before the third round, on the RTL of the third nsp_ctrl row of
+*Control, far and RFI rounds*, gave 355,995 um2 and 87.2 ps. Its worst path
+ran from the fault unit's second stage (``u_fault.s2_q``) through the beam
+compares of the forwarding, the record select and the stall compare to the
+stall event (``u_fault.stall_event_o``). It is longer than in the reduced
+build because the full build compares 8-bit beams and holds 256 beam
+records. The next were ``epoch_o`` at 112.5 ps and the log store's closed
+flags at 116.5 ps. A report of every endpoint under 200 ps on the current
+run's netlist finds none of these three.
 
 Three units of the full build have no row. nsp_fdmt_near and nsp_boxcar were
 not run. Each takes about 20 minutes at its reduced size, and their full
