@@ -81,6 +81,7 @@ module nsp_fdmt_far_port
   logic write_queue_pop;
   history_write_t write_queue_head;
   logic data_room;
+  logic data_valid;
 
   nsp_fifo_sync #(
       .Width($bits(history_write_t)),
@@ -107,6 +108,8 @@ module nsp_fdmt_far_port
   assign write_beat.data = AxiDataW'(write_queue_head.data);
   assign write_beat.last = 1'b1;
 
+  // Park each beat beside its request. A beat leaves only once the port has taken its request,
+  // because no write beat may reach the port ahead of its request.
   nsp_fifo_sync #(
       .Width($bits(mem_write_t)),
       .Depth(WriteDepth)
@@ -117,8 +120,8 @@ module nsp_fdmt_far_port
       .in_valid_i (write_queue_pop),
       .in_ready_o (data_room),
       .in_data_i  (write_beat),
-      .out_valid_o(write_valid_o),
-      .out_ready_i(write_ready_i),
+      .out_valid_o(data_valid),
+      .out_ready_i(write_valid_o && write_ready_i),
       .out_data_o (write_o),
       .level_o    ()
   );
@@ -161,57 +164,85 @@ module nsp_fdmt_far_port
   // Alternate reads and writes on the request port
 
   logic prefer_write_q;
-  logic waiting_q;
-  logic waiting_write_q;
   logic write_request;
+  logic request_valid;
+  logic request_ready;
+  mem_request_t request;
 
-  // Keep the kind of a request that waits for req_ready_i. A write beat that arrives behind an
-  // offered read would otherwise replace it, and nsp_mem requires an offered request to hold.
-  assign write_request = waiting_q ? waiting_write_q
-      : write_queue_valid && data_room && (prefer_write_q || !read_valid_i);
-  assign req_valid_o = write_request || read_valid_i;
-  assign write_queue_pop = write_request && req_ready_i;
-  assign read_ready_o = !write_request && req_ready_i;
+  assign write_request = write_queue_valid && data_room && (prefer_write_q || !read_valid_i);
+  assign request_valid = write_request || read_valid_i;
+  assign write_queue_pop = write_request && request_ready;
+  assign read_ready_o = !write_request && request_ready;
 
   always_comb begin
-    req_o = read_i;
+    request = read_i;
     if (write_request) begin
-      req_o = '0;
-      req_o.client = ClientFar;
-      req_o.write = 1'b1;
-      req_o.search = 1'b1;
-      req_o.beat_addr = write_queue_head.beat_addr;
-      req_o.beats = BurstW'(1);
-      req_o.beam = write_queue_head.beam;
-      req_o.level = write_queue_head.level;
-      req_o.grain = write_queue_head.grain;
-      req_o.epoch = write_queue_head.epoch;
+      request = '0;
+      request.client = ClientFar;
+      request.write = 1'b1;
+      request.search = 1'b1;
+      request.beat_addr = write_queue_head.beat_addr;
+      request.beats = BurstW'(1);
+      request.beam = write_queue_head.beam;
+      request.level = write_queue_head.level;
+      request.grain = write_queue_head.grain;
+      request.epoch = write_queue_head.epoch;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefer_write_q <= 1'b0;
-    end else if (req_valid_o && req_ready_i) begin
+    end else if (request_valid && request_ready) begin
       prefer_write_q <= !write_request;
     end
   end
 
-  // Remember an offered request until it is taken
+  // Register the request at the unit's edge. The skid buffer holds an offered request until
+  // req_ready_i, which nsp_mem requires, and keeps the port's rate of one request a cycle.
+  nsp_skid_buffer #(
+      .Width($bits(mem_request_t))
+  ) u_request_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (request_valid),
+      .in_ready_o (request_ready),
+      .in_data_i  (request),
+      .out_valid_o(req_valid_o),
+      .out_ready_i(req_ready_i),
+      .out_data_o (req_o)
+  );
+
+  // Release write beats behind their requests
+
+  localparam int unsigned ReleaseW = $clog2(WriteDepth + 1);
+
+  logic [ReleaseW-1:0] released_q;
+  logic [ReleaseW-1:0] released_d;
+  logic released_any_q;
+  logic write_leave;
+  logic beat_leave;
+
+  assign write_leave = req_valid_o && req_ready_i && req_o.write;
+  assign beat_leave  = write_valid_o && write_ready_i;
+  assign released_d  = released_q + ReleaseW'(write_leave) - ReleaseW'(beat_leave);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q <= 1'b0;
-      waiting_write_q <= 1'b0;
+      released_q <= '0;
+      released_any_q <= 1'b0;
     end else begin
-      waiting_q <= req_valid_o && !req_ready_i;
-      waiting_write_q <= write_request;
+      released_q <= released_d;
+      released_any_q <= released_d != '0;
     end
   end
 
+  assign write_valid_o = data_valid && released_any_q;
+
 `ifndef SYNTHESIS
-  // Barrier check on the request stream alone. Per beam and level it keeps the newest grain
-  // written, the request count after that grain's last write and after the last write of an
-  // older grain. Responses return in request order, so a read is safe once the count answered
+  // Barrier check on the requests that leave the port. Per beam and level it keeps the newest
+  // grain written, the request count after that grain's last write and after the last write of
+  // an older grain. Responses return in request order, so a read is safe once the count answered
   // reaches the writes of every older grain of its beam and level. A read of an item older than
   // the newest grain written is not checked, because that item's own writes are then counted
   // among the older ones.
@@ -221,11 +252,11 @@ module nsp_fdmt_far_port
   logic [MaxBeams-1:0][NumLevels-1:0][MarkW-1:0] check_newest_q;
   logic [MaxBeams-1:0][NumLevels-1:0][MarkW-1:0] check_older_q;
   logic [MarkW-1:0] check_needed;
-  logic read_take;
+  logic read_leave;
 
-  assign read_take = read_valid_i && read_ready_o;
-  assign check_needed = check_grain_q[read_i.beam][read_i.level] == read_i.grain
-      ? check_older_q[read_i.beam][read_i.level] : check_newest_q[read_i.beam][read_i.level];
+  assign read_leave = req_valid_o && req_ready_i && !req_o.write;
+  assign check_needed = check_grain_q[req_o.beam][req_o.level] == req_o.grain
+      ? check_older_q[req_o.beam][req_o.level] : check_newest_q[req_o.beam][req_o.level];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,13 +269,12 @@ module nsp_fdmt_far_port
       end
     end else begin
       responded_q <= responded_q + MarkW'(response_valid_i);
-      if (write_queue_pop) begin
+      if (write_leave) begin
         requested_q <= requested_q + 1'b1;
-        check_newest_q[write_queue_head.beam][write_queue_head.level] <= requested_q + 1'b1;
-        if (check_grain_q[write_queue_head.beam][write_queue_head.level] != write_queue_head.grain) begin
-          check_grain_q[write_queue_head.beam][write_queue_head.level] <= write_queue_head.grain;
-          check_older_q[write_queue_head.beam][write_queue_head.level]
-              <= check_newest_q[write_queue_head.beam][write_queue_head.level];
+        check_newest_q[req_o.beam][req_o.level] <= requested_q + 1'b1;
+        if (check_grain_q[req_o.beam][req_o.level] != req_o.grain) begin
+          check_grain_q[req_o.beam][req_o.level] <= req_o.grain;
+          check_older_q[req_o.beam][req_o.level] <= check_newest_q[req_o.beam][req_o.level];
         end
       end
     end
@@ -252,12 +282,13 @@ module nsp_fdmt_far_port
 
   `NSP_ASSERT(
       ReadAfterOlderWritesAnswered,
-      read_take && read_i.grain >= check_grain_q[read_i.beam][read_i.level] |-> requested_q - check_needed >= requested_q - responded_q)
+      read_leave && req_o.grain >= check_grain_q[req_o.beam][req_o.level] |-> requested_q - check_needed >= requested_q - responded_q)
 `endif
 
-  `NSP_ASSERT(WaitingWriteHeld, waiting_q && waiting_write_q |-> write_queue_valid && data_room)
-  `NSP_ASSERT(WaitingReadHeld, waiting_q && !waiting_write_q |-> read_valid_i)
+  `NSP_ASSERT(ReleasedBeatsQueued, released_any_q |-> data_valid)
+  `NSP_ASSERT(ReleasedWithinQueue, released_q <= ReleaseW'(WriteDepth))
   `NSP_ASSERT(ResponsesExpected, response_valid_i |-> written_q != answered_q)
   `NSP_ASSERT(RequestHeld, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+  `NSP_ASSERT(WriteBeatHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
 
 endmodule
