@@ -137,8 +137,15 @@ module nsp_fdmt_far
   // Plan entries and their derived rows
 
   logic [ChannelW:0] channels;
-  plan_read_t input_plan_read;
-  plan_read_t merge_plan_read;
+  logic input_plan_request;
+  logic merge_plan_request;
+  logic [PlanIndexW-1:0] input_plan_index;
+  logic [PlanIndexW-1:0] merge_plan_index;
+  logic input_plan_grant;
+  logic merge_plan_grant;
+  logic plan_free;
+  plan_read_t plan_read_q;
+  logic plan_input_q;
   logic input_derive_run;
   logic input_derive_done;
   logic [BeatAddrW-1:0] input_entry_base;
@@ -163,8 +170,28 @@ module nsp_fdmt_far
 
   assign channels = (ChannelW + 1)'(1) << channels_log2_q;
 
-  // Give the input's entries the plan port first, because the input stalls on them
-  assign plan_read_o = input_plan_read.valid ? input_plan_read : merge_plan_read;
+  // Load the plan request register from one reader, the input's first because the input stalls
+  // on its entries. The readers wait for a free register before they offer their next index, so
+  // plan_read_o leaves the unit from flops.
+  assign plan_free = !plan_read_q.valid || plan_ready_i;
+  assign input_plan_grant = input_plan_request && plan_free;
+  assign merge_plan_grant = merge_plan_request && plan_free && !input_plan_request;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_read_q  <= '0;
+      plan_input_q <= 1'b0;
+    end else if (input_plan_grant || merge_plan_grant) begin
+      plan_read_q.valid <= 1'b1;
+      plan_read_q.bank  <= plan_bank_q;
+      plan_read_q.index <= input_plan_grant ? input_plan_index : merge_plan_index;
+      plan_input_q      <= input_plan_grant;
+    end else if (plan_ready_i) begin
+      plan_read_q.valid <= 1'b0;
+    end
+  end
+
+  assign plan_read_o = plan_read_q;
 
   // Read the first far stage's entry for the history of each input block pair, one pair ahead
   // of the input
@@ -185,9 +212,10 @@ module nsp_fdmt_far
       .channels_i   (channels),
       .stage_i      (StageW'(NearStages + 1)),
       .subband_i    (pair_q),
-      .plan_bank_i  (plan_bank_q),
-      .plan_read_o  (input_plan_read),
-      .plan_ready_i (plan_ready_i),
+      .request_o    (input_plan_request),
+      .index_o      (input_plan_index),
+      .grant_i      (input_plan_grant),
+      .plan_ready_i (plan_ready_i && plan_read_q.valid && plan_input_q),
       .plan_data_i  (plan_data_i),
       .done_o       (input_derive_done),
       .ratio_o      (unused_input_ratio),
@@ -213,9 +241,10 @@ module nsp_fdmt_far
       .channels_i   (channels),
       .stage_i      (merge_entry_stage),
       .subband_i    (merge_entry_subband),
-      .plan_bank_i  (plan_bank_q),
-      .plan_read_o  (merge_plan_read),
-      .plan_ready_i (plan_ready_i && !input_plan_read.valid),
+      .request_o    (merge_plan_request),
+      .index_o      (merge_plan_index),
+      .grant_i      (merge_plan_grant),
+      .plan_ready_i (plan_ready_i && plan_read_q.valid && !plan_input_q),
       .plan_data_i  (plan_data_i),
       .done_o       (derive_done),
       .ratio_o      (entry_ratio),
@@ -725,6 +754,7 @@ module nsp_fdmt_far
   );
 
   `NSP_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i)
+  `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> $stable(plan_read_o))
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
   `NSP_ASSERT(NoInputBeforeInit, in_ready_o |-> init_done_o)

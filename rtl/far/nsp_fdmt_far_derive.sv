@@ -14,9 +14,10 @@ module nsp_fdmt_far_derive
     input  logic        [     ChannelW:0] channels_i,
     input  logic        [     StageW-1:0] stage_i,
     input  logic        [   SubbandW-1:0] subband_i,
-    input  logic                          plan_bank_i,
     // Plan entries
-    output plan_read_t                    plan_read_o,
+    output logic                          request_o,
+    output logic        [ PlanIndexW-1:0] index_o,
+    input  logic                          grant_i,
     input  logic                          plan_ready_i,
     input  plan_entry_t                   plan_data_i,
     // Entry fields and derived rows
@@ -40,10 +41,7 @@ module nsp_fdmt_far_derive
   } derive_e;
 
   derive_e derive_q;
-  logic read_q;
   logic [1:0] wait_q;
-  logic [PlanIndexW-1:0] entry_index;
-  logic [PlanIndexW-1:0] entry_index_q;
 
   logic [RatioW-1:0] entry_ratio_q;
   logic [NumLevels-1:0][PlanBaseW-1:0] entry_bases_q;
@@ -57,15 +55,14 @@ module nsp_fdmt_far_derive
   logic [BeatAddrW-1:0] entry_base;
   logic [DepthShiftW-1:0] entry_depth_shift;
 
-  assign entry_index = PlanIndexW'(channels_i - (channels_i >> (stage_i - 1'b1))
+  // Offer the entry index to the plan request register, which takes it in the same cycle
+  assign request_o = run_i && derive_q == DeriveIndex;
+  assign index_o = PlanIndexW'(channels_i - (channels_i >> (stage_i - 1'b1))
       + (ChannelW + 1)'(subband_i));
 
   logic [1:0] unused_reserved;
 
-  assign unused_reserved   = plan_data_i.reserved;
-  assign plan_read_o.valid = read_q;
-  assign plan_read_o.bank  = plan_bank_i;
-  assign plan_read_o.index = entry_index_q;
+  assign unused_reserved = plan_data_i.reserved;
 
   always_comb begin
     unique case (level_i)
@@ -76,23 +73,21 @@ module nsp_fdmt_far_derive
   end
   assign entry_depth_shift = entry_depth_q + DepthShiftW'(level_i);
 
-  // Keep the read request in a flop of its own beside the state, so that plan_read_o leaves the
-  // unit from registers
+  // Step through the read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       derive_q <= DeriveIndex;
-      read_q   <= 1'b0;
       wait_q   <= '0;
     end else if (run_i) begin
       unique case (derive_q)
         DeriveIndex: begin
-          derive_q <= DeriveRead;
-          read_q   <= 1'b1;
+          if (grant_i) begin
+            derive_q <= DeriveRead;
+          end
         end
         DeriveRead: begin
           if (plan_ready_i) begin
             derive_q <= DeriveWait;
-            read_q   <= 1'b0;
             wait_q   <= '0;
           end
         end
@@ -109,13 +104,9 @@ module nsp_fdmt_far_derive
     end
   end
 
-  // Register the plan index a cycle ahead of the read, because the variable shift and the two
-  // adds leave no time for the plan port's own budget
+  // Take the entry and derive its rows
   always_ff @(posedge clk_i) begin
     if (run_i) begin
-      if (derive_q == DeriveIndex) begin
-        entry_index_q <= entry_index;
-      end
       if (derive_q == DeriveWait && wait_q == 2'(TableReadLatency - 1)) begin
         entry_ratio_q <= plan_data_i.ratio;
         entry_bases_q <= {
@@ -149,8 +140,8 @@ module nsp_fdmt_far_derive
   assign high_low_o = high_low_q;
   assign high_max_o = high_max_q;
 
-  `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> plan_read_o.valid)
   `NSP_ASSERT(DeriveOnlyWhenRun, derive_q != DeriveIndex |-> run_i)
-  `NSP_ASSERT(ReadFlagMatchesState, read_q == (derive_q == DeriveRead))
+  `NSP_ASSERT(GrantOnlyOnRequest, grant_i |-> request_o)
+  `NSP_ASSERT(ReadyOnlyWhenReading, plan_ready_i |-> derive_q == DeriveRead)
 
 endmodule
