@@ -193,8 +193,8 @@ Units of the reduced build
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 97,045
-     - 150.6
+     - 97,123
+     - 197.3
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
@@ -269,8 +269,8 @@ boxcar runs are described under their own headings below.
      - 148.1
      - Current
    * - nsp_fdmt_far
-     - ``req_o``
-     - -172.3
+     - ``in_ready_o``
+     - 124.7
      - Current
    * - nsp_rfi
      - ``in_ready_o``
@@ -334,12 +334,19 @@ unit is the run on the RTL before these rounds.
      - -425.7
      - 81
    * - nsp_fdmt_far
-     - Also the input skid buffer and the registered history beat (current)
+     - Also the input skid buffer and the registered history beat
      - 97,045
      - 150.6
      - 0
      - -172.3
      - 80
+   * - nsp_fdmt_far
+     - Also the request skid buffer and the plan request register (current)
+     - 97,123
+     - 197.3
+     - 0
+     - 124.7
+     - 0
    * - nsp_rfi
      - Before the rounds
      - 89,195
@@ -363,17 +370,23 @@ cycle. The closest path inside starts at the log store's older entry
 (``u_log.u_store.earlier_q``) at 146.7 ps. The full build is given under
 *Full build*.
 
-nsp_fdmt_far meets the target inside. Its worst path runs from the merge's
-decoded level (``u_merge.walk_samples``) to the queue of segment loads
-(``u_merge.u_use``). Its memory request ``req_o`` still misses the unit
-output budget by 172.3 ps, on the path from the history fetch's piece
-register (``u_merge.u_history_reads.fetch_piece_q``) through the request
-select of the port. The ten worst of the 80 failing output bits are all bits
-of ``req_o``. The proposed fix is a request register at the port, which must
-keep every write beat behind its request, as the boxcar's does. The second
-round ended the failure of ``in_ready_o`` (-425.7 ps) and the path from the
-sequencer's state through the beat address adds to the write queue's macro
-pins (76.2 ps).
+nsp_fdmt_far meets the target inside and at every output after its third
+round. The second round ended the failure of ``in_ready_o`` (-425.7 ps) and
+the path from the sequencer's state through the beat address adds to the
+write queue's macro pins (76.2 ps). It left ``req_o`` 172.3 ps short of the
+unit output budget, on the path from the history fetch's piece register
+(``u_merge.u_history_reads.fetch_piece_q``) through the credit compare and
+the select between reads and writes in the port, and the ten worst of its 80
+failing output bits were all bits of ``req_o``. The third round puts the
+request in a skid buffer at the port, so ``req_o`` and ``req_valid_o`` leave
+from registers. It also gives the two plan readers one request register, so
+``plan_read_o`` leaves from flops instead of through the select between the
+readers, which helps the plan read path inside ``nsp_top``, where the plan
+arbiter of the top level lies between the far engine and nsp_ctrl. The worst
+path inside is now a buffer chain from the merge's issue register
+(``u_merge.issue_q``) to its sums (``u_merge.sum_q``). The worst output is
+``in_ready_o`` at 124.7 ps, whose skid flag reaches the port through the
+buffering of its fanout.
 
 nsp_rfi had one round and still misses the target by 53 ps, although it meets
 600 MHz and every output budget. Its run before the round met 600 MHz with
@@ -400,7 +413,7 @@ is the worse of the two. The hit ready of nsp_cluster and the beam query of
 nsp_ingest failed only under the unit output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
-log rework. The last twelve rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
+log rework. The last thirteen rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
 toward 100 ps of setup slack, and their slack before comes from the runs in
 *Control, far and RFI rounds*.
 
@@ -596,6 +609,15 @@ toward 100 ps of setup slack, and their slack before comes from the runs in
        write queue's macros (``u_port.u_write_queue``)
      - 76.2
      - Each history beat is registered in a skid buffer before the queue.
+   * - nsp_fdmt_far
+     - The history fetch's piece register through the credit compare and the
+       select between reads and writes to ``req_o`` and ``req_valid_o``
+     - -172.3
+     - The selected request passes through a skid buffer at the port, which
+       holds it for ``req_ready_i`` and still takes one request a cycle. A
+       write beat enters the data queue as its request enters the skid buffer
+       and leaves only after the port has taken the request, so no beat
+       reaches nsp_mem ahead of its request.
    * - nsp_rfi
      - The row register of a span buffer wrapper through the word select and
        the SECDED decode to the drain's poison flag (``u_drain.poison_q``)
@@ -734,8 +756,9 @@ The engine was not synthesized on the full build.
 Far engine
 ~~~~~~~~~~
 
-The far engine meets 600 MHz with the 100 ps margin inside the unit, after
-the two rounds in *Control, far and RFI rounds*. The streaming engine
+The far engine meets 600 MHz with the 100 ps margin inside the unit, and
+every output meets the unit output budget, after the three rounds in
+*Control, far and RFI rounds*. The streaming engine
 registers the wrap limit of the history fetch at its address step, which
 removed the closest path of the engine before it. Before the rounds the worst
 path ran from the merge's row queue through the beat index, whose fanout to
@@ -759,15 +782,16 @@ level.
      - End point
      - Slack (ps)
      - Logic between
-   * - Decoded level of the merge (``u_merge.walk_samples``)
-     - Queue of segment loads (``u_merge.u_use``)
-     - 150.6
-     - The lag's ceiling in history beats and the segment's beat count
-   * - History fetch piece (``u_merge.u_history_reads.fetch_piece_q``)
-     - Port ``req_o``
-     - -172.3
-     - The read request and the select between reads and writes in the
-       port
+   * - Issue register of the merge (``u_merge.issue_q``)
+     - Sums of the merge (``u_merge.sum_q``)
+     - 197.3
+     - The fanout of one issue bit, which the buffering builds as a chain of
+       30 buffers, and the select and add of the sum
+   * - Skid flag of the input (``u_in_skid.skid_valid_q``)
+     - Port ``in_ready_o``
+     - 124.7
+     - The buffering of the flag's fanout and the gate with
+       ``init_done_o``
 
 Boxcar
 ~~~~~~
