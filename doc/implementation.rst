@@ -972,7 +972,8 @@ Full build
 ----------
 
 The full build was synthesized unit by unit, smallest unit first, each run
-with a 40-minute limit, and nsp_ctrl with a 55-minute limit.
+with a 40-minute limit, nsp_ctrl with a 55-minute limit and nsp_fdmt_far
+without one.
 
 .. list-table:: Units synthesized alone, full build
    :header-rows: 1
@@ -1012,6 +1013,11 @@ with a 40-minute limit, and nsp_ctrl with a 55-minute limit.
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl``
      - 355,995
      - 87.2
+     - 0
+   * - nsp_fdmt_far
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_far``
+     - 237,705
+     - 0.0
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
@@ -1053,14 +1059,25 @@ than in the reduced build because the full build compares 8-bit beams and
 holds 256 beam records. A third round would register the forward match a
 stage earlier, as the log store does.
 
-Three units of the full build have no row. nsp_fdmt_near and nsp_boxcar were
+The nsp_fdmt_far row was taken on the current RTL under the port budgets of
+*Constraints*, and the run took about 80 minutes on the shared machine. Every
+output meets its budget, the closest being ``in_ready_o`` at 144.8 ps. The
+unit meets 600 MHz but misses the 100 ps target. Its 50 worst paths all end
+at 0.0 ps, where the buffering's setup repair stopped, and run from the route
+queue's head (``u_route.u_routes``) through the select of the beam's
+saturation count among the 256 beams of the full build and its increment to
+``u_output.saturated_q``. The reduced build holds 4 beams, so the path is
+short there. A fix would add each item's saturations in one register and
+write the sum into the beam's count a cycle after the item ends, because the
+beam changes only between items.
+
+Two units of the full build have no row. nsp_fdmt_near and nsp_boxcar were
 not run. Each takes about 20 minutes at its reduced size, and their full
 builds are several times larger. The full nsp_fdmt_near also needs more than
-8 GB of memory, and with it both shared synthesis slots. nsp_fdmt_far was not
-run on the full build, and nsp_rfi was not run on it again after its current
-changes. The full nsp_rfi needs more than 8 GB and both slots for about an
-hour, and neither run could start early enough on the shared slots to finish
-in the time that was left.
+8 GB of memory, and with it both shared synthesis slots. nsp_rfi was not run
+on the full build again after its current changes. The full nsp_rfi needs
+more than 8 GB and both slots for about an hour, and neither run could start
+early enough on the shared slots to finish in the time that was left.
 
 Not run
 -------
@@ -1072,9 +1089,9 @@ The following runs have no figure:
 * nsp_fdmt_near and nsp_boxcar after their scrub answers were registered.
 * nsp_rfi on the full build after its last three fixes in *Timing fixes*,
   and nsp_ingest on the reduced build after its last fix.
-* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far, nsp_rfi and
-  nsp_mem of the full build after their current changes, and nsp_cand on the
-  full build under the current constraints.
+* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_rfi and nsp_mem of
+  the full build after their current changes, and nsp_cand on the full build
+  under the current constraints.
 
 Layout
 ------
