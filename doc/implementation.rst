@@ -409,8 +409,9 @@ Timing fixes
 The paths below failed at 600 MHz, or passed with less than 100 ps of
 slack, and were fixed in the RTL. The clock is unchanged, and no timing
 exception was added. Where a path was timed on both builds, the slack before
-is the worse of the two. The hit ready of nsp_cluster and the beam query of
-nsp_ingest failed only under the unit output budget of *Constraints*.
+is the worse of the two. The hit ready of nsp_cluster, the beam query of
+nsp_ingest and the memory request of nsp_fdmt_far failed only under the unit
+output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
 log rework. The last thirteen rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
