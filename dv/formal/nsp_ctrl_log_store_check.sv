@@ -229,7 +229,7 @@ module nsp_ctrl_log_store_check
                    copy_read_code_i == copy_expected)
 
   // Sum the watched events that the store still holds. An entry being written back counts with
-  // its new value, and an entry whose closed flag is set counts as empty.
+  // its new value, and an entry whose closed flag is set or pending counts as empty.
   logic [OutstandingW-1:0] in_stages;
   logic [OutstandingW-1:0] in_store;
   logic [OutstandingW-1:0] held;
@@ -380,7 +380,7 @@ bind nsp_ctrl_log_store nsp_ctrl_log_store_check #(
     .write_valid_i(w_q.valid && w_q.stored),
     .write_key_i(w_q.key),
     .write_count_i(w_q.entry.count),
-    .closed_i(closed_q),
+    .closed_i(closed_q | (close_set_q ? $bits(closed_q)'(1) << close_key_q : '0)),
     .ram_write_i(ram_write),
     .ram_write_key_i(ram_write_key),
     .ram_write_entry_i(init_busy ? '0 : w_q.entry),
