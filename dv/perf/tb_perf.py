@@ -44,9 +44,13 @@ STORM_GRAINS = int(os.environ.get("NSP_PERF_STORM_GRAINS", "3"))
 LOSS_COUNTERS = ("CountFlaggedGap", "CountFlaggedReject", "CountFlaggedShort", "CountDuplicate",
                  "CountLate", "CountCrcFail", "CountHeaderFail")
 
-# A candidate threshold of S/N 1 (Q10.6) makes hits of most row-samples, so the cluster closes
-# candidates far faster than the ring's share of the memory port can write them.
+# A candidate threshold of S/N 1 (Q10.6) lets noise pass in many searched windows, and linking
+# lengths of 0 make nearly every hit a cluster of its own, so the cluster closes candidates far
+# faster than the ring's share of the memory port can write them. Only rows whose sweep fits in
+# the samples since the prime start are searched, so in the first grains the storm is a burst
+# in the low rows of each level-0 item.
 STORM_THRESHOLD = 64
+STORM_LINK = 0
 
 DESCRIPTOR_NORMAL = 0
 DESCRIPTOR_OVERFLOW = 1
@@ -251,6 +255,11 @@ class Run:
         return [(grain, cycles) for grain, cycles in self.sender.late
                 if cycles > self.window_cycles]
 
+    def traffic_windows(self):
+        """Return the grain periods from the first to the last one that holds a memory request."""
+        windows = [window for window, _, _, _ in self.monitor.beats()]
+        return range(max(windows, default=self.grains - 1) + 1)
+
     def over_allowance(self, grains):
         """Return (grain, beam, beats) for every beam over the allowance in the given periods."""
         over = []
@@ -304,7 +313,8 @@ async def perf_hit_storm(dut):
     """The top-size run with a candidate threshold that noise passes, so the candidate queue
     fills and the ring's writes meet the search traffic at the memory port."""
     plan = top_plan()
-    config = top_config(search=True, cand_threshold=STORM_THRESHOLD)
+    config = top_config(search=True, cand_threshold=STORM_THRESHOLD, link_sweep=STORM_LINK,
+                        link_time=STORM_LINK, link_width=STORM_LINK)
     run = Run(dut, config, plan, STORM_GRAINS, "storm")
     stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=config.span, seed=SEED + 1)
     task = await run.start(stream)
@@ -330,19 +340,32 @@ async def perf_hit_storm(dut):
                   "%d lost, CountCandOverflow %d, CountCandidates %s", len(descriptors), normal,
                   marks, lost, overflow, written)
 
-    # Check the port, the input and the accounting
-    over = run.over_allowance(range(STORM_GRAINS))
+    # Measure the port in every grain period with traffic, because the work of the last grains
+    # runs on into the periods after them
+    windows = run.traffic_windows()
+    dut._log.info("storm: final figures of grain periods 0 to %d, the last with memory traffic",
+                  windows[-1])
+    over = run.over_allowance(windows)
     late = run.late_grains()
     input_lost = await run.input_loss()
-    assert drained, f"memory requests still run {TAIL_PERIODS} periods after the last grain's"
-    assert overflow > 0, "the storm did not fill the candidate queue"
-    assert sequences == list(range(len(sequences))), "descriptor sequence numbers skip or repeat"
-    assert lost == overflow, \
-        f"overflow descriptors carry {lost} lost candidates, CountCandOverflow is {overflow}"
-    assert normal == written, f"normal descriptors per beam {normal}, CountCandidates {written}"
-    assert not over, f"grain periods (grain, beam, beats) over {ALLOWANCE_BEATS} beats: {over}"
-    assert not late, f"grains (grain, cycles) delivered past the reorder window: {late}"
-    assert not input_lost, f"input lost (beam, counter, value, expected): {input_lost}"
+
+    # Check the port, the input and the accounting, and report every check that fails
+    checks = (
+        (drained, f"memory requests still run {TAIL_PERIODS} periods after the last grain's"),
+        (overflow > 0, "the storm did not fill the candidate queue"),
+        (sequences == list(range(len(sequences))), "descriptor sequence numbers skip or repeat"),
+        (lost == overflow,
+         f"overflow descriptors carry {lost} lost candidates, CountCandOverflow is {overflow}"),
+        (normal == written, f"normal descriptors per beam {normal}, CountCandidates {written}"),
+        (not over, f"grain periods (grain, beam, beats) over {ALLOWANCE_BEATS} beats: {over}"),
+        (not late, f"grains (grain, cycles) delivered past the reorder window: {late}"),
+        (not input_lost, f"input lost (beam, counter, value, expected): {input_lost}"),
+    )
+    problems = [message for passed, message in checks if not passed]
+    for problem in problems:
+        dut._log.error("storm: %s", problem)
+    dut._log.info("storm: %d of %d checks failed", len(problems), len(checks))
+    assert not problems, f"{len(problems)} checks failed, first: {problems[0]}"
 
 
 async def latency_case(dut, name, beams, channels, delay, seed, pulses):
