@@ -295,7 +295,9 @@ A case fails when a grain's last packet is taken later than the end of its
 delivery interval plus the time of 16 packets at the input rate, when an
 ingest counter shows input loss, when a beam takes more than 37,500 beats in
 a measured grain period, or when memory requests still run two grain
-periods after the last one.
+periods after the last one. The hit-storm case measures every grain period
+up to the last one with a memory request, because the work of its last
+grains runs on past their own periods.
 
 .. list-table:: Cases of make perf
    :header-rows: 1
@@ -310,10 +312,10 @@ periods after the last one.
      - 6 grain periods, 2 of them filling the pipe
      - Fails, see below
    * - Hit storm (``perf_hit_storm``)
-     - As the rate case, with a candidate threshold of S/N 1 so that the
-       candidate queue fills
+     - As the rate case, with a candidate threshold of S/N 1 and linking
+       lengths of 0 so that the candidate queue fills
      - 3 grain periods
-     - Not run
+     - Fails, see below
    * - Latency at the top size (``perf_latency_top``)
      - As the rate case, with 9 level-0 pulses in beam 1
      - 22 grain periods
@@ -324,13 +326,13 @@ periods after the last one.
      - 59 grain periods
      - Passes, see *Trigger latency*
 
-The full model takes 26 minutes to build with two compile jobs, and on the
-shared machine it simulates 200 to 400 cycles a second. The rate case with
-eight measured grain periods needs about 1.7 M cycles after its set-up, far
-more than 90 minutes, so it was run with ``NSP_PERF_GRAINS=4``, which
-measures four grain periods after the two that fill the pipe. The hit-storm
-case and the top-size latency case were not run for lack of simulation
-time. They need about 0.9 M and 3.4 M cycles.
+The full model takes 26 to 36 minutes to build with two compile jobs, and
+on the shared machine it simulates 130 to 400 cycles a second. The rate case
+with eight measured grain periods needs about 1.7 M cycles after its set-up,
+far more than 90 minutes, so it was run with ``NSP_PERF_GRAINS=4``, which
+measures four grain periods after the two that fill the pipe. The top-size
+latency case was not run for lack of simulation time. It needs about 3.4 M
+cycles. The hit-storm case ended at cycle 968,972.
 
 Rate case
 ^^^^^^^^^
@@ -413,6 +415,87 @@ grains finish about 15,000 cycles late. The bench sends a grain's 4,608
 beats in about 4,900 cycles, and ingest takes them in about 19,500, one beat
 in four cycles.
 
+Hit-storm case
+^^^^^^^^^^^^^^
+
+The hit-storm case sets ``CAND_THRESHOLD`` to S/N 1 and every linking length
+to 0, so that nearly every hit closes as a candidate of its own. A window is
+searched only when the samples since the prime start cover its sweep and
+width (see *Eligibility* in *Search*). In the case's three grains only the
+lowest level-0 rows are therefore searched, and their candidates come in a
+burst within each level-0 item, not over a whole grain period.
+
+The table below gives the figures of ``make perf`` with
+``NSP_PERF_CASES=hit_storm``. Beats are per beam and count reads and writes
+together. A beam's total includes half of the ring writes, as in the
+allowance check, rounded to whole beats. Grain period 4 ends with the run
+after 84,414 cycles.
+
+.. list-table:: Hit-storm case per grain period (148,945 cycles)
+   :header-rows: 1
+
+   * - Grain period
+     - Far beats of beam 0
+     - Boxcar beats of beam 0
+     - Far beats of beam 1
+     - Boxcar beats of beam 1
+     - Ring writes
+     - Beats of beam 0
+     - Beats of beam 1
+   * - 0
+     - 22,728
+     - 12,262
+     - 3,295
+     - 244
+     - 4
+     - 34,992
+     - 3,541
+   * - 1
+     - 12,933
+     - 5,546
+     - 19,433
+     - 12,018
+     - 7
+     - 18,482
+     - 31,454
+   * - 2
+     - 10,179
+     - 6,716
+     - 22,728
+     - 11,518
+     - 13
+     - 16,902
+     - 34,252
+   * - 3
+     - 22,344
+     - 12,262
+     - 12,409
+     - 3,784
+     - 72
+     - 34,642
+     - 16,229
+   * - 4
+     - 0
+     - 0
+     - 10,319
+     - 9,222
+     - 14
+     - 7
+     - 19,548
+
+Every beam stays below the allowance of 37,500 beats in every grain period.
+The queue fills and its overflow is counted. The ring holds 110
+descriptors with consecutive sequence numbers, 106 normal ones (50 of beam
+0 and 56 of beam 1, equal to ``CountCandidates``) and 4 overflow
+descriptors that carry 67 lost candidates, equal to ``CountCandOverflow``.
+The last memory request is at cycle 948,715, 2.43 grain periods after the
+last grain's period began.
+
+The case fails two checks. The grains' last packets are taken 15,109,
+15,074 and 41,965 cycles after their delivery intervals, past the reorder
+window of 9,309 cycles, as in the rate case. ``CountReceived`` of beam 0
+reads 385 where the bench expects 384 packets. The loss counters of both
+beams read 0, and the cause of the extra packet was not examined.
 
 Trigger latency
 ---------------

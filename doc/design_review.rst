@@ -219,7 +219,8 @@ is kept.
        which fits in the margin that the search clients leave. A burst fills
        the candidate queue, which counts its overflow.
      - ``make budget`` and ``test_mem[ring_share_under_burst]`` (present),
-       the hit-storm case of ``make perf`` (present)
+       the hit-storm case of ``make perf`` (present, fails on input
+       lateness, see *Budgets*)
    * - l
      - A whole lost grain raises the level-0 S/N at low sweeps. On row 12,
        at the last sample of the item after the lost grain, 2,049 channels
