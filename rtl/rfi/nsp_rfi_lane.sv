@@ -33,7 +33,7 @@ module nsp_rfi_lane
   // Stage numbers of the pipeline
   localparam int unsigned RecipLatency = 8;
   localparam int unsigned StageRecip = 13;
-  localparam int unsigned StageScale = StageRecip + RecipLatency;
+  localparam int unsigned StageScale = StageRecip + RecipLatency + 1;
   localparam int unsigned Latency = StageScale + 12;
 
   localparam int unsigned SumXW = RawW + 3;
@@ -124,31 +124,32 @@ module nsp_rfi_lane
     end
   end
 
-  // Finish the power sum
+  // Finish the power sum and look up the reciprocal count
+  logic [ReciprocalW-1:0] seed_reciprocal_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sum_power_q <= '0;
+      seed_reciprocal_q <= '0;
     end else begin
       sum_power_q <= SumXW'(pair_power_q[0]) + SumXW'(pair_power_q[1])
           + SumXW'(pair_power_q[2]) + SumXW'(pair_power_q[3]);
+      seed_reciprocal_q <= reciprocal_count(present_count_q[1]);
     end
   end
 
   // Multiply the sum by the reciprocal count in two halves
-  logic [ReciprocalW-1:0] seed_reciprocal;
   logic [SumXW+RecipHighW-1:0] seed_mean_high_q;
   logic [SumXW+RecipSplit-1:0] seed_mean_low_q;
   logic [MeanW-1:0] seed_mean_q[4:Latency];
-
-  assign seed_reciprocal = reciprocal_count(present_count_q[2]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_mean_high_q <= '0;
       seed_mean_low_q  <= '0;
     end else begin
-      seed_mean_high_q <= sum_power_q * seed_reciprocal[ReciprocalW-1:RecipSplit];
-      seed_mean_low_q  <= sum_power_q * seed_reciprocal[RecipSplit-1:0];
+      seed_mean_high_q <= sum_power_q * seed_reciprocal_q[ReciprocalW-1:RecipSplit];
+      seed_mean_low_q  <= sum_power_q * seed_reciprocal_q[RecipSplit-1:0];
     end
   end
 
@@ -224,15 +225,18 @@ module nsp_rfi_lane
     end
   end
 
-  // Add the present deviations for the seed spread
+  // Add the present deviations for the seed spread and look up the reciprocal count
   logic [3:0][SumDevW-2:0] pair_deviation_q;
   logic [SumDevW-1:0] sum_deviation_q;
+  logic [ReciprocalW-1:0] spread_reciprocal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_deviation_q <= '0;
-      sum_deviation_q  <= '0;
+      sum_deviation_q <= '0;
+      spread_reciprocal_q <= '0;
     end else begin
+      spread_reciprocal_q <= reciprocal_count(present_count_q[7]);
       for (int unsigned pair = 0; pair < 4; pair++) begin
         pair_deviation_q[pair] <=
             (carry_q[6].present[2*pair] ? (SumDevW - 1)'(deviation_q[6][2*pair]) : '0)
@@ -244,12 +248,9 @@ module nsp_rfi_lane
   end
 
   // Scale the seed spread by the reciprocal count
-  logic [ReciprocalW-1:0] spread_reciprocal;
   logic [SumDevW+RecipHighW-1:0] seed_spread_high_q;
   logic [SumDevW+RecipSplit-1:0] seed_spread_low_q;
   logic [MeanW-1:0] seed_spread_q[10:Latency];
-
-  assign spread_reciprocal = reciprocal_count(present_count_q[8]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,8 +258,8 @@ module nsp_rfi_lane
       seed_spread_low_q  <= '0;
       seed_spread_q[10]  <= '0;
     end else begin
-      seed_spread_high_q <= sum_deviation_q * spread_reciprocal[ReciprocalW-1:RecipSplit];
-      seed_spread_low_q <= sum_deviation_q * spread_reciprocal[RecipSplit-1:0];
+      seed_spread_high_q <= sum_deviation_q * spread_reciprocal_q[ReciprocalW-1:RecipSplit];
+      seed_spread_low_q <= sum_deviation_q * spread_reciprocal_q[RecipSplit-1:0];
       seed_spread_q[10] <= MeanW'(((ProductW'(seed_spread_high_q) << RecipSplit)
           + ProductW'(seed_spread_low_q) + ProductW'(1 << 23)) >> 24);
     end
@@ -325,6 +326,32 @@ module nsp_rfi_lane
       .out_zero_o ()
   );
 
+  // Copy the mantissa for every pair of samples
+  // Keep the copies apart in synthesis, so that each drives the multiplies of two samples and not
+  // one buffer tree that reaches all sixteen.
+  localparam int unsigned Pairs = GrainSamples / 2;
+  logic [Pairs-1:0][15:0] mant_q;
+  logic [$clog2(MeanW)-1:0] mant_exp_q;
+
+  for (genvar pair = 0; pair < Pairs; pair++) begin : gen_mant
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mant_q[pair] <= '0;
+      end else begin
+        mant_q[pair] <= recip_mant;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mant_exp_q <= '0;
+    end else begin
+      mant_exp_q <= recip_exp;
+    end
+  end
+
   // Multiply each difference by the mantissa in two halves
   logic [GrainSamples-1:0][ScaledW-1:0] scaled_high_q;
   logic [GrainSamples-1:0][ScaledW-1:0] scaled_low_q;
@@ -340,11 +367,12 @@ module nsp_rfi_lane
         scaled_high_q[sample] <= ScaledW'($signed(
             difference_q[StageScale-1][sample][DiffW-1:12]
         ) * $signed(
-            {1'b0, recip_mant}
+            {1'b0, mant_q[sample/2]}
         ));
-        scaled_low_q[sample] <= ScaledW'(difference_q[StageScale-1][sample][11:0] * recip_mant);
+        scaled_low_q[sample] <= ScaledW'(difference_q[StageScale-1][sample][11:0]
+            * mant_q[sample/2]);
       end
-      exp_q[StageScale+1] <= recip_exp;
+      exp_q[StageScale+1] <= mant_exp_q;
     end
   end
 
@@ -426,7 +454,7 @@ module nsp_rfi_lane
     end
   end
 
-  // Add the used samples for the update
+  // Add the used samples for the update and look up the reciprocal count
   localparam int unsigned StageUsed = StageOutcome + 1;
   logic [3:0][SumXW-2:0] pair_used_power_q;
   logic [3:0][SumDevW-2:0] pair_used_deviation_q;
@@ -434,6 +462,7 @@ module nsp_rfi_lane
   logic [SumXW-1:0] used_power_q;
   logic [SumDevW-1:0] used_deviation_q;
   logic [3:0] used_count_2_q;
+  logic [ReciprocalW-1:0] used_reciprocal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -443,6 +472,7 @@ module nsp_rfi_lane
       used_power_q <= '0;
       used_deviation_q <= '0;
       used_count_2_q <= '0;
+      used_reciprocal_q <= '0;
     end else begin
       for (int unsigned pair = 0; pair < 4; pair++) begin
         pair_used_power_q[pair] <=
@@ -458,11 +488,11 @@ module nsp_rfi_lane
       used_deviation_q <= SumDevW'(pair_used_deviation_q[0]) + SumDevW'(pair_used_deviation_q[1])
           + SumDevW'(pair_used_deviation_q[2]) + SumDevW'(pair_used_deviation_q[3]);
       used_count_2_q <= used_count_q;
+      used_reciprocal_q <= reciprocal_count(used_count_q);
     end
   end
 
   // Scale the update sums by the reciprocal used count
-  logic [ReciprocalW-1:0] used_reciprocal;
   logic [SumXW+RecipHighW-1:0] update_mean_high_q;
   logic [SumXW+RecipSplit-1:0] update_mean_low_q;
   logic [SumDevW+RecipHighW-1:0] update_spread_high_q;
@@ -471,8 +501,6 @@ module nsp_rfi_lane
   logic [MeanW-1:0] update_spread_q;
   logic [3:0] used_count_3_q;
   logic [3:0] used_count_4_q;
-
-  assign used_reciprocal = reciprocal_count(used_count_2_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -485,10 +513,10 @@ module nsp_rfi_lane
       used_count_3_q <= '0;
       used_count_4_q <= '0;
     end else begin
-      update_mean_high_q <= used_power_q * used_reciprocal[ReciprocalW-1:RecipSplit];
-      update_mean_low_q <= used_power_q * used_reciprocal[RecipSplit-1:0];
-      update_spread_high_q <= used_deviation_q * used_reciprocal[ReciprocalW-1:RecipSplit];
-      update_spread_low_q <= used_deviation_q * used_reciprocal[RecipSplit-1:0];
+      update_mean_high_q <= used_power_q * used_reciprocal_q[ReciprocalW-1:RecipSplit];
+      update_mean_low_q <= used_power_q * used_reciprocal_q[RecipSplit-1:0];
+      update_spread_high_q <= used_deviation_q * used_reciprocal_q[ReciprocalW-1:RecipSplit];
+      update_spread_low_q <= used_deviation_q * used_reciprocal_q[RecipSplit-1:0];
       update_mean_q <= MeanW'(((ProductW'(update_mean_high_q) << RecipSplit)
           + ProductW'(update_mean_low_q) + ProductW'(1 << 15)) >> 16);
       update_spread_q <= MeanW'(((ProductW'(update_spread_high_q) << RecipSplit)
@@ -634,7 +662,7 @@ module nsp_rfi_lane
   end
 
   // Check the pipeline against the reciprocal unit
-  `NSP_ASSERT(RecipAligned, recip_valid == carry_q[StageScale-1].valid)
+  `NSP_ASSERT(RecipAligned, recip_valid == carry_q[StageScale-2].valid)
   `NSP_ASSERT(StateStageInRange, StageState <= Latency)
 
 
