@@ -570,7 +570,19 @@ module nsp_rfi
   end
 
   assign counter_data_o = counter_data_q;
-  assign init_done_o = (&state_init_done) && counters_ready_q && span_init_done;
+  // Register the end of initialization, because the done flags of every RAM otherwise reach
+  // in_ready_o through one wide AND. The flag falls in the cycle after init_i, as the walks do.
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= !init_i && (&state_init_done) && counters_ready_q && span_init_done;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // Queue state and buffer errors for the error log
   logic state_push;
