@@ -327,21 +327,26 @@ module nsp_rfi_lane
   );
 
   // Copy the mantissa for every pair of samples
-  // Keep the copies apart in synthesis, so that each drives the multiplies of two samples and not
-  // one buffer tree that reaches all sixteen.
+  // Each copy drives the multiplies of two samples, not one buffer tree that reaches all sixteen.
+  // The copies differ in polarity and reset value, so that synthesis does not merge them.
   localparam int unsigned Pairs = GrainSamples / 2;
+  logic [Pairs-1:0][15:0] mant_copy_q;
   logic [Pairs-1:0][15:0] mant_q;
   logic [$clog2(MeanW)-1:0] mant_exp_q;
 
   for (genvar pair = 0; pair < Pairs; pair++) begin : gen_mant
-    (* keep *)
+    localparam bit Inverted = (pair % 2) == 1;
+    localparam bit ResetHigh = ((pair / 2) % 2) == 1;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        mant_q[pair] <= '0;
+        mant_copy_q[pair] <= ResetHigh ? '1 : '0;
       end else begin
-        mant_q[pair] <= recip_mant;
+        mant_copy_q[pair] <= Inverted ? ~recip_mant : recip_mant;
       end
     end
+
+    assign mant_q[pair] = Inverted ? ~mant_copy_q[pair] : mant_copy_q[pair];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
