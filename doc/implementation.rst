@@ -178,8 +178,8 @@ Units of the reduced build
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
-     - 89,653
-     - 47.0
+     - 90,285
+     - 65.4
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
@@ -222,9 +222,10 @@ Units of the reduced build
      - -118.4
      - 127
 
-The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_rfi, nsp_ladder and
-nsp_cand rows were taken on the current RTL under the port budgets of
-*Constraints*. *Control, far and RFI rounds* gives every run of nsp_ctrl,
+The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_ladder and nsp_cand
+rows were taken on the current RTL under the port budgets of *Constraints*,
+and the nsp_rfi row on its RTL before the mantissa copies were told apart by
+polarity. *Control, far and RFI rounds* gives every run of nsp_ctrl,
 nsp_fdmt_far and nsp_rfi. The worst path of nsp_cluster runs from the
 inverted copy of the fold source through the source select and the box merge
 to ``u_table.clusters_q``. Ordering times modulo 2^35 in the box and the peak
@@ -273,9 +274,9 @@ boxcar runs are described under their own headings below.
      - -172.3
      - Current
    * - nsp_rfi
-     - ``in_ready_o``
-     - 57.0
-     - Current
+     - ``error_o``
+     - 123.8
+     - Current, before the mantissa copies were told apart by polarity
 
 Control, far and RFI rounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -349,11 +350,18 @@ unit is the run on the RTL before these rounds.
      - 1
    * - nsp_rfi
      - Registered drain word, one-hot grain select, registered mask read
-       (current)
      - 89,653
      - 47.0
      - 0
      - 57.0
+     - 0
+   * - nsp_rfi
+     - Also the registered reciprocal counts, the mantissa copies and the
+       registered end of initialization
+     - 90,285
+     - 65.4
+     - 0
+     - 123.8
      - 0
 
 nsp_ctrl now meets the target. Its worst path starts at the input
@@ -375,20 +383,40 @@ round ended the failure of ``in_ready_o`` (-425.7 ps) and the path from the
 sequencer's state through the beat address adds to the write queue's macro
 pins (76.2 ps).
 
-nsp_rfi had one round and still misses the target by 53 ps, although it meets
-600 MHz and every output budget. Its run before the round met 600 MHz with
-34.1 ps, and ``mask_read_o`` missed its budget by 56.0 ps. The round
-registered the drain's buffer word, the collector's grain select and the
-mask read, which removed those paths from the worst ten. The closest paths
-now lie in the cleaning lane, which the round did not change. The worst runs
-from the lane's present count (``u_collect.u_lane.present_count_q``) through
-the reciprocal count table and the multiply of the seed spread
-(``u_collect.u_lane.seed_spread_high_q``, 47.0 ps), and the next from the
-reciprocal's mantissa (``u_collect.u_lane.u_recip.mant_q``) through its
-fanout to the sixteen multiplies of the scaling stage (58.7 ps). The lane
-paths moved by about 10 ps between the two runs without an RTL change. A
-registered reciprocal count beside the present count, and a copy of the
-mantissa register per pair of samples, would shorten both.
+nsp_rfi had two rounds and still misses the target by 34.6 ps, although it
+meets 600 MHz and every output budget. Its run before the rounds met 600 MHz
+with 34.1 ps, and ``mask_read_o`` missed its budget by 56.0 ps. The first
+round registered the drain's buffer word, the collector's grain select and
+the mask read, and a second run on that RTL gave the same figures as the
+first. The second round registered the reciprocal count ahead of each of the
+lane's three multiplies by it, copied the sigma mantissa into one register
+per pair of samples and registered the end of initialization ahead of
+``in_ready_o``. It raised the worst slack by 18.4 ps and the worst output by
+66.8 ps, and the paths that it changed now pass by 76.9 ps or more. Each
+stage that the lane gains adds one cycle to the collection of a channel
+group's grain.
+
+That run kept the mantissa copies apart with a keep attribute. The attribute
+also kept Yosys from merging the two halves of the miter of mutant row 10,
+whose proof then ran out of time, so the copies now differ in polarity and
+reset value instead. Synthesis still gets four separate registers, but the
+current RTL has not been synthesized since that change.
+
+Three groups of paths remain under 100 ps. The worst runs inside the shared
+reciprocal unit, from its seed (``u_collect.u_lane.u_recip.y0_q``) through
+the 16 x 16 multiply to ``product_q`` (65.4 ps). The round did not touch it,
+and it passed by 105.3 ps in the run before. The next runs from the
+collector's grain (``u_collect.grain_q``) through the grain add and the
+prime-start compare to ``u_collect.prime_clear_q`` (68.4 ps), also untouched
+and not among the ten worst before. The third is the multiply of the used deviation sum
+by its registered reciprocal count (``u_collect.u_lane.update_spread_high_q``,
+76.9 ps), and the seed spread's multiply follows at 90.7 ps. In every one of
+them ABC maps the final add as a ripple chain, because before buffering the
+path looks short against its delay target of 70% of the period. Forming the
+grain index a stage ahead of its compare, and splitting the reciprocal count
+into three pieces, would shorten the collector and lane paths. The reciprocal
+unit also serves the zero-DM divider and the boxcar's noise update, so its
+multiply is left to a change of that unit.
 
 Timing fixes
 ~~~~~~~~~~~~
@@ -400,7 +428,7 @@ is the worse of the two. The hit ready of nsp_cluster and the beam query of
 nsp_ingest failed only under the unit output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
-log rework. The last twelve rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
+log rework. The last sixteen rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
 toward 100 ps of setup slack, and their slack before comes from the runs in
 *Control, far and RFI rounds*.
 
@@ -614,6 +642,34 @@ toward 100 ps of setup slack, and their slack before comes from the runs in
      - -56.0
      - The mask read is registered. Its answer is awaited on its own, so
        the extra cycle only delays the feed when the mask answers last.
+   * - nsp_rfi
+     - The lane's present count (``u_collect.u_lane.present_count_q``)
+       through the reciprocal count table to the multiply of the seed spread
+       (``u_collect.u_lane.seed_spread_high_q``)
+     - 47.0
+     - The reciprocal count is looked up a stage early and registered
+       beside the sum that it multiplies. The lane keeps its latency.
+   * - nsp_rfi
+     - The used count (``u_collect.u_lane.used_count_2_q``) through the
+       reciprocal count table to the multiplies of the update
+       (``u_collect.u_lane.update_spread_high_q``)
+     - 73.4
+     - As for the seed spread, and likewise for the seed mean.
+   * - nsp_rfi
+     - The reciprocal's mantissa (``u_collect.u_lane.u_recip.mant_q``)
+       through a chain of nine buffers to the sixteen multiplies of the
+       scaling stage (``u_collect.u_lane.scaled_high_q``)
+     - 58.7
+     - The mantissa is copied into one register per pair of samples. The
+       copies differ in polarity and reset value, so synthesis keeps all
+       four. The lane gains one stage.
+   * - nsp_rfi
+     - The done flags of the RAM initialization walks through their AND to
+       ``in_ready_o``
+     - 57.0
+     - The end of initialization is registered. It rises a cycle after the
+       last walk finishes and falls in the cycle after ``init_i``, as the
+       walks' own flags do.
 
 Near engine
 ~~~~~~~~~~~
@@ -991,9 +1047,9 @@ with a 40-minute limit, and nsp_ctrl with a 55-minute limit.
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
-     - 1,431,148
-     - -30.2
-     - 50
+     - 1,433,206
+     - 0.9
+     - 0
 
 The nsp_ingest, nsp_cluster and nsp_ladder rows were taken under the port
 budgets of *Constraints*, the nsp_cluster row before times were ordered
@@ -1008,16 +1064,22 @@ this table was taken under the earlier constraints, before the fixes in
 *Timing fixes* above. The nsp_cand row includes the trigger fix, and
 the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
 add of two partial products of beam times stride (``u_request.quad_q``), 49
-bits wide on the full build. The nsp_rfi run reached its 40-minute limit
-during timing, after buffering had written its netlist. Its timing was then
-run on that netlist with the last command of the ``synth`` recipe,
-``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
-``NSP_TOP=nsp_rfi`` and ``NSP_OUT=build/synth/full/nsp_rfi``.
+bits wide on the full build.
 
-nsp_rfi failed on the full build at the collector's prime-start compare and
-at ``scrub_answer_o``, which missed its output budget by 75.6 ps. Both are
-now registered, and the unit has not been synthesized on the full build
-since.
+The nsp_rfi row was taken on the RTL of the reduced row, before the
+mantissa copies were told apart by polarity, and the run took 73 minutes.
+Its earlier run on the full build had failed at the collector's prime-start
+compare (-30.2 ps at 50 endpoints) and at ``scrub_answer_o``, which missed
+its output budget by 75.6 ps. Both are registered now. Every output meets
+its budget, the closest at 126.9 ps (``error_o``). The unit meets 600 MHz
+but misses the target of 100 ps. The 50 worst paths of its report all start
+at the input ``config_i`` and run through the select of the item's epoch and
+the shift by the channel count that forms the state address, to the
+write-back compare of the state RAMs' SECDED wrappers (``writeback_q``,
+0.9 ps). The full build has eight macros per state RAM, so the address
+reaches more loads than in the reduced build. The collector could register
+the state address, whose terms are settled several cycles before the state
+read.
 
 The nsp_ctrl row was taken on the current RTL under the port budgets of
 *Constraints*, and the run took 23 minutes. Every output meets its budget,
@@ -1033,10 +1095,7 @@ Three units of the full build have no row. nsp_fdmt_near and nsp_boxcar were
 not run. Each takes about 20 minutes at its reduced size, and their full
 builds are several times larger. The full nsp_fdmt_near also needs more than
 8 GB of memory, and with it both shared synthesis slots. nsp_fdmt_far was not
-run on the full build, and nsp_rfi was not run on it again after its current
-changes. The full nsp_rfi needs more than 8 GB and both slots for about an
-hour, and neither run could start early enough on the shared slots to finish
-in the time that was left.
+run on the full build.
 
 Not run
 -------
@@ -1046,9 +1105,9 @@ The following runs have no figure:
 * The whole reduced block, as described under *Whole block*, and therefore
   the constraints on ``nsp_top``.
 * nsp_fdmt_near and nsp_boxcar after their scrub answers were registered.
-* nsp_rfi on the full build after its last three fixes in *Timing fixes*,
-  and nsp_ingest on the reduced build after its last fix.
-* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far, nsp_rfi and
+* nsp_rfi on either build after its mantissa copies were told apart by
+  polarity, and nsp_ingest on the reduced build after its last fix.
+* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far and
   nsp_mem of the full build after their current changes, and nsp_cand on the
   full build under the current constraints.
 
