@@ -570,6 +570,7 @@ module nsp_rfi
   end
 
   assign counter_data_o = counter_data_q;
+
   // Register the end of initialization, because the done flags of every RAM otherwise reach
   // in_ready_o through one wide AND. The flag falls in the cycle after init_i, as the walks do.
   logic init_done_q;
