@@ -178,8 +178,8 @@ Units of the reduced build
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
-     - 90,285
-     - 65.4
+     - 90,371
+     - 79.9
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
@@ -222,10 +222,9 @@ Units of the reduced build
      - -118.4
      - 127
 
-The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_ladder and nsp_cand
-rows were taken on the current RTL under the port budgets of *Constraints*,
-and the nsp_rfi row on its RTL before the mantissa copies were told apart by
-polarity. *Control, far and RFI rounds* gives every run of nsp_ctrl,
+The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_rfi, nsp_ladder and
+nsp_cand rows were taken on the current RTL under the port budgets of
+*Constraints*. *Control, far and RFI rounds* gives every run of nsp_ctrl,
 nsp_fdmt_far and nsp_rfi. The worst path of nsp_cluster runs from the
 inverted copy of the fold source through the source select and the box merge
 to ``u_table.clusters_q``. Ordering times modulo 2^35 in the box and the peak
@@ -275,8 +274,8 @@ boxcar runs are described under their own headings below.
      - Current
    * - nsp_rfi
      - ``error_o``
-     - 123.8
-     - Current, before the mantissa copies were told apart by polarity
+     - 152.5
+     - Current
 
 Control, far and RFI rounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -363,6 +362,13 @@ unit is the run on the RTL before these rounds.
      - 0
      - 123.8
      - 0
+   * - nsp_rfi
+     - Also the mantissa copies told apart by polarity (current)
+     - 90,371
+     - 79.9
+     - 0
+     - 152.5
+     - 0
 
 nsp_ctrl now meets the target. Its worst path starts at the input
 ``issue_i`` and runs through the epoch busy flags to the largest live base
@@ -383,7 +389,7 @@ round ended the failure of ``in_ready_o`` (-425.7 ps) and the path from the
 sequencer's state through the beat address adds to the write queue's macro
 pins (76.2 ps).
 
-nsp_rfi had two rounds and still misses the target by 34.6 ps, although it
+nsp_rfi had two rounds and still misses the target by 20.1 ps, although it
 meets 600 MHz and every output budget. Its run before the rounds met 600 MHz
 with 34.1 ps, and ``mask_read_o`` missed its budget by 56.0 ps. The first
 round registered the drain's buffer word, the collector's grain select and
@@ -399,8 +405,14 @@ group's grain.
 That run kept the mantissa copies apart with a keep attribute. The attribute
 also kept Yosys from merging the two halves of the miter of mutant row 10,
 whose proof then ran out of time, so the copies now differ in polarity and
-reset value instead. Synthesis still gets four separate registers, but the
-current RTL has not been synthesized since that change.
+reset value instead. The run on that RTL (current) has a worst slack of
+79.9 ps, and only its worst path is under 100 ps. It runs from the
+collector's grain (``u_collect.grain_q``) through the grain add and the
+prime-start compare to ``u_collect.prime_clear_q``. The next is the shared
+reciprocal unit's multiply at 112.6 ps. The lane and collector paths move by
+up to 20 ps between runs that differ only in such details.
+
+The groups below come from the run before it.
 
 Three groups of paths remain under 100 ps. The worst runs inside the shared
 reciprocal unit, from its seed (``u_collect.u_lane.u_recip.y0_q``) through
@@ -1066,8 +1078,8 @@ the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
 add of two partial products of beam times stride (``u_request.quad_q``), 49
 bits wide on the full build.
 
-The nsp_rfi row was taken on the RTL of the reduced row, before the
-mantissa copies were told apart by polarity, and the run took 73 minutes.
+The nsp_rfi row was taken before the mantissa copies were told apart by
+polarity, and the run took 73 minutes.
 Its earlier run on the full build had failed at the collector's prime-start
 compare (-30.2 ps at 50 endpoints) and at ``scrub_answer_o``, which missed
 its output budget by 75.6 ps. Both are registered now. Every output meets
@@ -1105,7 +1117,7 @@ The following runs have no figure:
 * The whole reduced block, as described under *Whole block*, and therefore
   the constraints on ``nsp_top``.
 * nsp_fdmt_near and nsp_boxcar after their scrub answers were registered.
-* nsp_rfi on either build after its mantissa copies were told apart by
+* nsp_rfi on the full build after its mantissa copies were told apart by
   polarity, and nsp_ingest on the reduced build after its last fix.
 * The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far and
   nsp_mem of the full build after their current changes, and nsp_cand on the
