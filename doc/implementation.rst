@@ -409,12 +409,11 @@ reset value instead. The run on that RTL (current) has a worst slack of
 79.9 ps, and only its worst path is under 100 ps. It runs from the
 collector's grain (``u_collect.grain_q``) through the grain add and the
 prime-start compare to ``u_collect.prime_clear_q``. The next is the shared
-reciprocal unit's multiply at 112.6 ps. The lane and collector paths move by
-up to 20 ps between runs that differ only in such details.
+reciprocal unit's multiply at 112.6 ps, which neither change touched and
+which passed by 65.4 ps in the run before, so paths move by tens of
+picoseconds between runs of nearly the same RTL.
 
-The groups below come from the run before it.
-
-Three groups of paths remain under 100 ps. The worst runs inside the shared
+In the run before it, three groups of paths were under 100 ps. The worst runs inside the shared
 reciprocal unit, from its seed (``u_collect.u_lane.u_recip.y0_q``) through
 the 16 x 16 multiply to ``product_q`` (65.4 ps). The round did not touch it,
 and it passed by 105.3 ps in the run before. The next runs from the
