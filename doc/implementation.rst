@@ -178,8 +178,8 @@ Units of the reduced build
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
-     - 89,653
-     - 47.0
+     - 90,371
+     - 79.9
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
@@ -273,8 +273,8 @@ boxcar runs are described under their own headings below.
      - 124.7
      - Current
    * - nsp_rfi
-     - ``in_ready_o``
-     - 57.0
+     - ``error_o``
+     - 152.5
      - Current
 
 Control, far and RFI rounds
@@ -370,11 +370,25 @@ unit is the run on the RTL before these rounds.
      - 1
    * - nsp_rfi
      - Registered drain word, one-hot grain select, registered mask read
-       (current)
      - 89,653
      - 47.0
      - 0
      - 57.0
+     - 0
+   * - nsp_rfi
+     - Also the registered reciprocal counts, the mantissa copies and the
+       registered end of initialization
+     - 90,285
+     - 65.4
+     - 0
+     - 123.8
+     - 0
+   * - nsp_rfi
+     - Also the mantissa copies told apart by polarity (current)
+     - 90,371
+     - 79.9
+     - 0
+     - 152.5
      - 0
 
 nsp_ctrl meets the target in the reduced build. Its third round was made for the full build
@@ -418,20 +432,45 @@ path inside is now a buffer chain from the merge's issue register
 ``in_ready_o`` at 124.7 ps, whose skid flag reaches the port through the
 buffering of its fanout.
 
-nsp_rfi had one round and still misses the target by 53 ps, although it meets
-600 MHz and every output budget. Its run before the round met 600 MHz with
-34.1 ps, and ``mask_read_o`` missed its budget by 56.0 ps. The round
-registered the drain's buffer word, the collector's grain select and the
-mask read, which removed those paths from the worst ten. The closest paths
-now lie in the cleaning lane, which the round did not change. The worst runs
-from the lane's present count (``u_collect.u_lane.present_count_q``) through
-the reciprocal count table and the multiply of the seed spread
-(``u_collect.u_lane.seed_spread_high_q``, 47.0 ps), and the next from the
-reciprocal's mantissa (``u_collect.u_lane.u_recip.mant_q``) through its
-fanout to the sixteen multiplies of the scaling stage (58.7 ps). The lane
-paths moved by about 10 ps between the two runs without an RTL change. A
-registered reciprocal count beside the present count, and a copy of the
-mantissa register per pair of samples, would shorten both.
+nsp_rfi had two rounds and still misses the target by 20.1 ps, although it
+meets 600 MHz and every output budget. Its run before the rounds met 600 MHz
+with 34.1 ps, and ``mask_read_o`` missed its budget by 56.0 ps. The first
+round registered the drain's buffer word, the collector's grain select and
+the mask read, and a second run on that RTL gave the same figures as the
+first. The second round registered the reciprocal count ahead of each of the
+lane's three multiplies by it, copied the sigma mantissa into one register
+per pair of samples and registered the end of initialization ahead of
+``in_ready_o``. It raised the worst slack by 18.4 ps and the worst output by
+66.8 ps, and the paths that it changed now pass by 76.9 ps or more. Each
+stage that the lane gains adds one cycle to the collection of a channel
+group's grain.
+
+That run kept the mantissa copies apart with a keep attribute. The attribute
+also kept Yosys from merging the two halves of the miter of mutant row 10,
+whose proof then ran out of time, so the copies now differ in polarity and
+reset value instead. The run on that RTL (current) has a worst slack of
+79.9 ps, and only its worst path is under 100 ps. It runs from the
+collector's grain (``u_collect.grain_q``) through the grain add and the
+prime-start compare to ``u_collect.prime_clear_q``. The next is the shared
+reciprocal unit's multiply at 112.6 ps, which neither change touched and
+which passed by 65.4 ps in the run before, so paths move by tens of
+picoseconds between runs of nearly the same RTL.
+
+In the run before it, three groups of paths were under 100 ps. The worst runs inside the shared
+reciprocal unit, from its seed (``u_collect.u_lane.u_recip.y0_q``) through
+the 16 x 16 multiply to ``product_q`` (65.4 ps). The round did not touch it,
+and it passed by 105.3 ps in the run before. The next runs from the
+collector's grain (``u_collect.grain_q``) through the grain add and the
+prime-start compare to ``u_collect.prime_clear_q`` (68.4 ps), also untouched
+and not among the ten worst before. The third is the multiply of the used deviation sum
+by its registered reciprocal count (``u_collect.u_lane.update_spread_high_q``,
+76.9 ps), and the seed spread's multiply follows at 90.7 ps. In every one of
+them ABC maps the final add as a ripple chain, because before buffering the
+path looks short against its delay target of 70% of the period. Forming the
+grain index a stage ahead of its compare, and splitting the reciprocal count
+into three pieces, would shorten the collector and lane paths. The reciprocal
+unit also serves the zero-DM divider and the boxcar's noise update, so its
+multiply is left to a change of that unit.
 
 Timing fixes
 ~~~~~~~~~~~~
@@ -444,7 +483,7 @@ nsp_ingest and the memory request of nsp_fdmt_far failed only under the unit
 output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
-log rework. The last seventeen rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
+log rework. The last twenty-one rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
 toward 100 ps of setup slack, and their slack before comes from the runs in
 *Control, far and RFI rounds* and, for nsp_ctrl, from its runs in *Full
 build*.
@@ -702,6 +741,34 @@ build*.
      - -56.0
      - The mask read is registered. Its answer is awaited on its own, so
        the extra cycle only delays the feed when the mask answers last.
+   * - nsp_rfi
+     - The lane's present count (``u_collect.u_lane.present_count_q``)
+       through the reciprocal count table to the multiply of the seed spread
+       (``u_collect.u_lane.seed_spread_high_q``)
+     - 47.0
+     - The reciprocal count is looked up a stage early and registered
+       beside the sum that it multiplies. The lane keeps its latency.
+   * - nsp_rfi
+     - The used count (``u_collect.u_lane.used_count_2_q``) through the
+       reciprocal count table to the multiplies of the update
+       (``u_collect.u_lane.update_spread_high_q``)
+     - 73.4
+     - As for the seed spread, and likewise for the seed mean.
+   * - nsp_rfi
+     - The reciprocal's mantissa (``u_collect.u_lane.u_recip.mant_q``)
+       through a chain of nine buffers to the sixteen multiplies of the
+       scaling stage (``u_collect.u_lane.scaled_high_q``)
+     - 58.7
+     - The mantissa is copied into one register per pair of samples. The
+       copies differ in polarity and reset value, so synthesis keeps all
+       four. The lane gains one stage.
+   * - nsp_rfi
+     - The done flags of the RAM initialization walks through their AND to
+       ``in_ready_o``
+     - 57.0
+     - The end of initialization is registered. It rises a cycle after the
+       last walk finishes and falls in the cycle after ``init_i``, as the
+       walks' own flags do.
 
 Near engine
 ~~~~~~~~~~~
@@ -1086,9 +1153,9 @@ with a 40-minute limit, and nsp_ctrl and nsp_fdmt_far without one.
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
-     - 1,431,148
-     - -30.2
-     - 50
+     - 1,433,206
+     - 0.9
+     - 0
 
 The nsp_ingest, nsp_cluster and nsp_ladder rows were taken under the port
 budgets of *Constraints*, the nsp_cluster row before times were ordered
@@ -1103,16 +1170,22 @@ this table was taken under the earlier constraints, before the fixes in
 *Timing fixes* above. The nsp_cand row includes the trigger fix, and
 the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
 add of two partial products of beam times stride (``u_request.quad_q``), 49
-bits wide on the full build. The nsp_rfi run reached its 40-minute limit
-during timing, after buffering had written its netlist. Its timing was then
-run on that netlist with the last command of the ``synth`` recipe,
-``sta -no_splash -exit syn/timing.tcl`` with ``NSP_BUILD=full``,
-``NSP_TOP=nsp_rfi`` and ``NSP_OUT=build/synth/full/nsp_rfi``.
+bits wide on the full build.
 
-nsp_rfi failed on the full build at the collector's prime-start compare and
-at ``scrub_answer_o``, which missed its output budget by 75.6 ps. Both are
-now registered, and the unit has not been synthesized on the full build
-since.
+The nsp_rfi row was taken before the mantissa copies were told apart by
+polarity, and the run took 73 minutes.
+Its earlier run on the full build had failed at the collector's prime-start
+compare (-30.2 ps at 50 endpoints) and at ``scrub_answer_o``, which missed
+its output budget by 75.6 ps. Both are registered now. Every output meets
+its budget, the closest at 126.9 ps (``error_o``). The unit meets 600 MHz
+but misses the target of 100 ps. The 50 worst paths of its report all start
+at the input ``config_i`` and run through the select of the item's epoch and
+the shift by the channel count that forms the state address, to the
+write-back compare of the state RAMs' SECDED wrappers (``writeback_q``,
+0.9 ps). The full build has eight macros per state RAM, so the address
+reaches more loads than in the reduced build. The collector could register
+the state address, whose terms are settled several cycles before the state
+read.
 
 The nsp_ctrl row was taken on the current RTL under the port budgets of
 *Constraints*, and the run took 63 minutes on the shared machine. It meets
@@ -1156,10 +1229,7 @@ beam changes only between items.
 Two units of the full build have no row. nsp_fdmt_near and nsp_boxcar were
 not run. Each takes about 20 minutes at its reduced size, and their full
 builds are several times larger. The full nsp_fdmt_near also needs more than
-8 GB of memory, and with it both shared synthesis slots. nsp_rfi was not run
-on the full build again after its current changes. The full nsp_rfi needs
-more than 8 GB and both slots for about an hour, and neither run could start
-early enough on the shared slots to finish in the time that was left.
+8 GB of memory, and with it both shared synthesis slots.
 
 Not run
 -------
@@ -1169,11 +1239,11 @@ The following runs have no figure:
 * The whole reduced block, as described under *Whole block*, and therefore
   the constraints on ``nsp_top``.
 * nsp_fdmt_near and nsp_boxcar after their scrub answers were registered.
-* nsp_rfi on the full build after its last three fixes in *Timing fixes*,
-  and nsp_ingest on the reduced build after its last fix.
-* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_rfi and nsp_mem of
-  the full build after their current changes, and nsp_cand on the full build
-  under the current constraints.
+* nsp_rfi on the full build after its mantissa copies were told apart by
+  polarity, and nsp_ingest on the reduced build after its last fix.
+* The whole full build, nsp_boxcar, nsp_fdmt_near and nsp_mem of the full
+  build after their current changes, and nsp_cand on the full build under
+  the current constraints.
 
 Layout
 ------
