@@ -152,12 +152,86 @@ no figure.
 Whole block
 ~~~~~~~~~~~
 
-The whole reduced block has no figure. Its unit-by-unit run (``make synth``
-with ``SYNTH_TOP=nsp_top``) was started once on an earlier merge of the
-current RTL and stopped after nsp_fdmt_near, because the tree changed before
-the other units were reached. In that run nsp_fdmt_near met timing inside by
-155.9 ps, while its outputs ``scrub_answer_o`` and ``plan_read_o`` failed the
-unit output budget by up to 535.3 ps.
+``make synth`` with ``SYNTH_JOBS=3`` synthesized every unit of the reduced
+``nsp_top`` and timed the linked netlists together. The run took 2 hours and
+51 minutes on the shared machine, beside simulation and layout runs. It met
+600 MHz with no failing endpoint, and the worst path lies inside nsp_boxcar.
+The slack of a unit in the table below is that of its worst endpoint with
+every other unit connected, so the paths between units are timed as wired
+and the unit budgets of *Constraints* do not apply.
+
+.. list-table:: Reduced nsp_top, ``make synth`` with ``SYNTH_JOBS=3``
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - Part
+     - Area (um2)
+     - Worst slack (ps)
+     - Failing endpoints
+   * - Top-level logic
+     - 597
+     - 824.7
+     - 0
+   * - u_ingest
+     - 44,433
+     - 159.2
+     - 0
+   * - u_rfi
+     - 89,682
+     - 131.4
+     - 0
+   * - u_ladder
+     - 10,365
+     - 361.3
+     - 0
+   * - u_near
+     - 608,112
+     - 110.8
+     - 0
+   * - u_far
+     - 97,061
+     - 207.3
+     - 0
+   * - u_boxcar
+     - 178,632
+     - 59.6
+     - 0
+   * - u_cluster
+     - 12,061
+     - 76.5
+     - 0
+   * - u_cand
+     - 6,647
+     - 92.1
+     - 0
+   * - u_mem
+     - 44,092
+     - 175.0
+     - 0
+   * - u_ctrl
+     - 37,033
+     - 179.9
+     - 0
+   * - Block outputs
+     -
+     - 818.3
+     - 0
+   * - Whole block
+     - 1,128,715
+     - 59.6
+     - 0
+
+The run took the RTL before the third timing rounds of nsp_fdmt_far,
+nsp_ctrl and nsp_rfi, whose figures alone are under *Control, far and RFI
+rounds*, and every other unit on its current RTL. Three units stay below
+the 100 ps margin. The worst path of the block runs from the boxcar core's
+row result (``u_core.row_q``) to the write-data pins of the write queues'
+macros, the fanout named in *Closest and failing paths of nsp_boxcar*. In
+nsp_cluster it runs from the conversion stage (``u_convert.second_q``) to the
+inverted copy of the fold source, and in nsp_cand through the increment of
+the descriptor sequence number. The far engine's request path, which
+missed the unit output budget on this RTL, ends in nsp_mem inside the block
+and passes there, where the worst slack is 175.0 ps.
 
 Units of the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1236,11 +1310,12 @@ Not run
 
 The following runs have no figure:
 
-* The whole reduced block, as described under *Whole block*, and therefore
-  the constraints on ``nsp_top``.
-* nsp_fdmt_near and nsp_boxcar after their scrub answers were registered.
+* The whole reduced block on the current RTL of nsp_fdmt_far, nsp_ctrl and
+  nsp_rfi.
+* nsp_fdmt_near, nsp_boxcar and nsp_ingest alone on their current RTL,
+  whose figures inside the block are under *Whole block*.
 * nsp_rfi on the full build after its mantissa copies were told apart by
-  polarity, and nsp_ingest on the reduced build after its last fix.
+  polarity.
 * The whole full build, nsp_boxcar, nsp_fdmt_near and nsp_mem of the full
   build after their current changes, and nsp_cand on the full build under
   the current constraints.

@@ -62,7 +62,7 @@ the mutants once the tests have passed. When the run ends, `.ci/run` prints the 
 | `formal` | SymbiYosys proofs of the FIFOs, the skid buffer, nsp_mem's tag pool and read reorder, the candidate ring and the beam states, each also run as concurrent SVA in the unit tests |
 | `mutants` | The committed one-line RTL faults, each against its unit test, and an equivalence proof for every row that the table marks as proved |
 | `budget` | Outside CI. The memory, cycle and latency estimate of the top-size mode, which prints the tables of the Budgets section |
-| `perf` | Outside CI. The full build with two beams of 4,096 channels, D = 4,096 and three levels at the input rate, memory at 300-cycle latency and a 50% throttle, with beats by client, read requests and busy cycles per beam and grain period against the estimate |
+| `perf` | Outside CI. Rate, hit-storm and latency cases of the full build at the input rate, memory at 300-cycle latency and a 50% throttle, with the working, starved and blocked cycles of every handshake and the beats by client per beam and grain period |
 | `synth` | Outside CI. Yosys synthesis to ASAP7 cells and OpenSTA timing at 600 MHz at the slow corner, whole or one unit with `SYNTH_TOP` (see the Implementation section) |
 | `pnr` | Outside CI. Layout of units of the reduced build, one after another, in the OpenROAD flow on ASAP7 from one configuration and one SDC, with the report of `syn/pnr/report.py` |
 | `pnr-check` | Outside CI. The unit tests of nsp_cand on its synthesized netlist in Icarus with the platform's cell models, and a reset from unknown values that must leave every control output known |
@@ -156,15 +156,17 @@ memory at half bandwidth, resets, the trigger latency, quarantine and rejoin by 
 limit, write error and region violation, the patrol scrub, the interrupts, log overflow, the
 busy plan bank, ring write retries, a poisoned payload word, a lost grain and a lost packet on
 the deepest ladder track with both run invariants, the log store's copy words, the closing bound,
-LOG_CLOSE with a full log queue and scrub finds by word address. Their failures are known
+LOG_CLOSE with a full log queue, scrub finds by word address, the far engine against late write
+responses, a stalling port and a full tag pool, the ring's share in a candidate burst, every hit
+across a quarantine and after a reset in mid-item, and a size that overfills the near history. Their failures are known
 issues. Cases marked
 `long` in `dv/tests` run outside CI (`pytest -m long dv/tests`).
 
 ## Measured results
 
 Figures come from the logs of the named target on the reduced build, except those of `budget`,
-which are estimates for the top-size mode. Synthesis figures per unit are in the *Implementation*
-section of the specification.
+which are estimates for the top-size mode, and those of `perf`, which runs the full build.
+Synthesis figures per unit are in the *Implementation* section of the specification.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
@@ -172,8 +174,8 @@ section of the specification.
 | Cleaned samples against the model | 1,800 channel grains and four spans of 64 to 1,024 channels bit-exact | Bit-exact | `test` |
 | Ladder output at full rate | 1,353 beats in 1,366 cycles | One beat a cycle | `test` |
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
-| Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.919 with memory always ready, 0.906 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
-| Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,844 with level 0, 41,454 with levels 0 and 1, 54,340 with all three | 56,250 | `test`, `budget` |
+| Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.919 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
+| Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,743 with level 0, 41,353 with levels 0 and 1, 54,239 with all three | 56,250 | `test`, `budget` |
 | Boxcar cycles per row-sample at 300-cycle latency, level 0 | 1.002 | 1 | `test` |
 | Boxcar and far beats per item against the estimator | Equal at every level | Equal | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
@@ -181,13 +183,20 @@ section of the specification.
 | Trigger latency, two beams of 64 channels, levels 0, 1 and 2 | 14.75, 15.24 and 13.95 input intervals | 16 | `test` |
 | Memory beats per beam and grain period, top size (estimate) | 34,990 for the search clients, 37,334 with the candidate ring at its fixed share | 34,100 and 37,500 | `budget` |
 | Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 16.004, 15.0 and 13.1 input intervals with the ring at its share | 16 | `budget` |
-| On-chip SRAM of the full build (estimate) | Near history 637 Mbit per level sizes, 772.8 Mbit over all units, of which the boxcar's figure predates its level-0 record | Less than 900.2 | `budget` |
-| Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +11.1% in the model, and the block reports the model's values | 5% | `test` |
-| Line and branch coverage of the shipped RTL | 98.9% of lines and 99.3% of branches, at least 96.9% of lines in every unit, 95 of 95 named cover points hit | 90% | `coverage` |
-| Line and branch coverage per unit (% of lines, % of branches) | boxcar 96.9 and 99.6, cand 100.0 and 99.5, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.1 and 98.3, far 99.8 and 99.6, ingest 98.2 and 98.8, ladder 100.0 and 99.6, mem 100.0 and 100.0, near 98.5 and 99.3, rfi 99.6 and 99.2, top 100.0 and 100.0 | 90% | `coverage` |
-| Formal proofs | Unbounded (abc pdr) and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`. Undecided: `mem_reorder` | Every proof closed | `formal` |
-| Mutants | 41 rows: 36 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 1 waived (6) | Every survivor killed or proved, at most two waived | `mutants` |
-| Synthesis at 600 MHz, slow corner, reduced build, worst setup slack | nsp_mem 217.0, nsp_ladder 186.2, nsp_ingest 175.3, nsp_cluster 160.5, nsp_cand 139.1, nsp_fdmt_near 76.5, nsp_fdmt_far 31.9, nsp_boxcar 0.4, nsp_rfi 1.1 before its last fix, nsp_ctrl -161.1 at 5 endpoints (ps) | 100 ps | `synth` |
+| On-chip SRAM of the full build (estimate) | 772.8 Mbit over all units, of which the near history takes 639.4 Mbit with its banks sized per level | Less than 900.2 | `budget` |
+| Rate case, two beams of 4,096 channels, D = 4,096, three levels, six grain periods | Fails. Beats per beam stay at or below 34,992 in every grain period, but the far-to-boxcar stream moves 10,875 to 12,214 of the 16,390 beats that two beams need per grain period, and the last grain's packets are taken about 215,000 cycles after their delivery interval | 37,500 beats, no packet later than the reorder window (9,309 cycles) | `perf` |
+| Hit-storm case, same size, three grains of pulses at S/N 1 | Fails on input lateness (grains taken 15,074 to 41,965 cycles late) and one received packet more than the bench expects. The candidate queue fills, 106 candidates are written and 67 counted lost, 173 in all as in the model, and no beam passes 34,992 beats in a grain period | As above | `perf` |
+| Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2 | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
+| Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +12.4% in the model, and the block reports the model's values | 5% | `test` |
+| Line and branch coverage of the shipped RTL | COVERAGE_TOTAL | 90% | `coverage` |
+| Line and branch coverage per unit (% of lines, % of branches) | COVERAGE_UNITS | 90% | `coverage` |
+| Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Undecided: `mem_reorder` | Every proof closed | `formal` |
+| Mutants | MUTANT_OUTCOME | Every survivor killed or proved, at most two waived | `mutants` |
+| Synthesis at 600 MHz, slow corner, reduced build, worst setup slack of each unit alone | SYNTH_UNITS | 100 ps | `synth` |
+| Synthesis of nsp_top, reduced build, units linked and timed together | SYNTH_TOP | 100 ps | `synth` |
+| Layout of nsp_cand, reduced build | LAYOUT | Routed, no violation, no negative slack | `pnr` |
+| Gate-level checks of the synthesized nsp_cand netlist | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
+| CI on a fresh clone with an empty HOME | CI_FIGURE | About 30 minutes on 8 cores | `.ci/run` |
 
 ## Known issues
 
@@ -195,15 +204,14 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 expected failures named here stay in the suite and fail if they start to pass.
 
 1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
-2. The far engine reaches 0.919 and 0.906 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once on a copy of the unit test and is not a case of the suite.
-3. The search clients take 34,990 beats per beam and grain period at the top size against the aim of 34,100, because the level-2 pair buffer is not built. With the ring at its share the port needs 37,334 of 37,500 beats, and the level-0 latency estimate is 16.004 intervals (`test_top_size_estimate_with_ring_writes`, a strict expected failure). The SRAM per unit table of `make budget` counts the boxcar's RAMs before its level-0 record grew.
-4. `make perf` was not run on this build, so its figures and the Budgets page's measured traffic predate the streaming far engine, the level-0 record and the ring's share. Its hit-storm and latency cases, eight grain periods with assertions and the busy cycles per unit are not built.
-5. The model's S/N misses the 5% target from -13.5% to +11.1% (`test_snr_sweep_model`, a strict expected failure). The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. The pulse pulls the running noise estimate, the quantized tracks cost most at widths 1 to 4, and nsp_rfi's one-grain spread seed leaves the noise estimate high. None is fixed yet.
-6. A far-history double-bit error is logged over every grain it can change, but `test_far_word_double_bit` stays a strict expected failure because the items of beam 1 at grains 0 and 1 differ from the error-free run before the poisoned read, outside the logged grains 2 to 18. The cause is not found. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. An entry whose copy word is uncorrectable closes only after a cycle without an event. A region violation cannot be put on one beam alone, because every beam has the same layout.
-7. nsp_cluster differs from the Search page on two points: on equal S/N between levels it keeps the first hit rather than the lower level (`test_cluster[level_ties]`), and it does not compare times modulo 2^35 across the wrap (`test_cluster[time_wrap]`). Both are strict expected failures.
-8. Synthesis at 600 MHz misses the 100 ps margin on nsp_fdmt_near (76.5 ps after two rounds, its outputs `plan_read_o` and `scrub_answer_o` fail the unit output budget), nsp_fdmt_far (31.9 ps after its count rule, its output `plan_read_o` -433.0 ps), nsp_boxcar (0.4 ps, its scrub answer now registered but not synthesized again) and nsp_ctrl (-161.1 ps at 5 endpoints after one round of fixes, outputs -503.2 ps). nsp_rfi and nsp_ingest were not synthesized after their last fixes. The whole block has no figure, and of the full build only nsp_ladder (117.7 ps), nsp_ingest (144.1) and nsp_cluster (203.9) were run under the current constraints.
-9. The reorder proof of `make formal` is undecided, in 600 s unbounded and in 600 s bounded at 12 cycles, and is marked as a known issue there. The ingest reorder window and the error log's coalescing have no proof, and the FIFO proofs cover only the flop variant.
-10. Mutant 6 is waived on a written argument. Mutants 28 and 29 left the table because the boxcar's read unit no longer has their lines, and rows 54 and 55 were drawn in their place.
-11. Layout has no routed unit. The one run of nsp_cand (reduced, 48,643 cells) reached clock tree synthesis with 268.0 ps of setup and 0.5 ps of hold slack on estimated wires and was stopped at global routing. `make pnr-check` passes on the flow's synthesized nsp_cand netlist.
-12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
-13. CI time was not measured to its end. One `.ci/run` on a fresh clone with an empty HOME of this tree, before its last README and implementation-page edits, passed lint, elab, `test` (392 passed and 7 strict expected failures in 19.8 minutes), `coverage` and `formal`, and every mutant row but row 51, whose equivalence proof had reached its reduced build and was still running 25 minutes after it started when the results were due. The machine was shared with another mutant run for the first 19 minutes. The proof of row 51 is the longest step of `mutants` and keeps `.ci/run` above the aim of half an hour.
+2. The far engine reaches 0.919 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once on a copy of the unit test and is not a case of the suite.
+3. The block does not sustain the top-size rate. In the rate case of `make perf` the far engine waits for nsp_boxcar in 41% to 47% of the cycles, the row stream carries two thirds to three quarters of the work that the input brings, and back-pressure holds the input past the reorder window from the first grain on. The hit-storm case fails on the same lateness. The rate case ran with four measured grain periods instead of eight, and the latency case at the top size was not run, for lack of simulation time. The hit-storm case reads 385 received packets of beam 0 where its bench expects 384 with every loss counter at 0, which is not explained, and its three grains give a short burst, not the ring's sustained share.
+4. The search clients take 34,990 beats per beam and grain period at the top size against the aim of 34,100, because the level-2 pair buffer is not built. With the ring at its share the port needs 37,334 of 37,500 beats, and the level-0 latency estimate is 16.004 intervals (`test_top_size_estimate_with_ring_writes`, a strict expected failure). The SRAM per unit table of `make budget` counts the boxcar's RAMs before its level-0 record grew.
+5. The model's S/N misses the 5% target from -13.5% to +12.4% (`test_snr_sweep_model`, a strict expected failure) after two rounds. The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. On the pulses that reach a reference S/N of 10 the quantized tracks cost up to 26.7%, nsp_rfi's one-grain spread seed 13.0% and the pulse's pull on the clipped noise estimate 5.3%. Noise alone reads 2.7% high. Two pulses of `test_dedisperse::test_model_snr_within_five_percent` now miss by 8.2% and 7.4% and are strict expected failures.
+6. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. Commit checks accept sizes whose near history or boxcar records exceed their on-chip share (design review row r), and a change of D can leave late far writes over the new boxcar area (row s).
+7. SYNTH_ISSUE
+8. The reorder proof of `make formal` is undecided in 600 s unbounded, and is marked as a known issue there. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
+9. Mutants 6 and 24 are waived on written arguments. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
+10. LAYOUT_ISSUE
+11. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
+12. CI_ISSUE
