@@ -1444,15 +1444,41 @@ minutes.
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has been routed yet. Two ``make pnr`` runs of nsp_cand (reduced
+No unit has been routed yet. Three ``make pnr`` runs of nsp_cand (reduced
 build) were made. The first was stopped during clock tree synthesis, as
 described under *Port delays* above. The second took the new minimum input
 delay and continued from the first run's placement, because synthesis and
-placement do not read the minimum delays. It finished clock tree synthesis
-and was stopped after 20 minutes of pin access analysis at the start of
-global routing, because no run time was left for routing. All
-figures come from the flow's reports in ``build/pnr/reduced/nsp_cand``. Slack
-is the worst over both corners, with wires estimated from placement.
+placement do not read the minimum delays, and it was stopped at the start of
+global routing. The third ran the whole flow from synthesis with
+``PNR_LIMIT=215m`` and ``PNR_CORES=2`` beside other runs. It finished global
+routing and reached 10% of the detailed router's first iteration, with no
+violation so far, when the limit stopped it after 3 hours and 35 minutes.
+All figures come from the flow's reports in ``build/pnr/reduced/nsp_cand``.
+Slack is that of the flow's reports, with wires estimated from placement up
+to clock tree synthesis and from the global routes after it.
+
+.. list-table:: nsp_cand after global routing (``make pnr``, reduced build, third run)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Nets routed by the global router
+     - 48,411, with no overflow
+   * - Global route wire length
+     - 277,462 um
+   * - Cell area and utilization
+     - 7,269 um2, 42%
+   * - Worst setup slack
+     - 213.7 ps
+   * - Worst hold slack
+     - 25.0 ps
+   * - Setup, hold, slew, capacitance and fanout violations
+     - 0
+   * - Clock skew (setup)
+     - 32.5 ps
+
+The first two runs gave the figures below before routing.
 
 .. list-table:: nsp_cand before routing (``make pnr``, reduced build)
    :header-rows: 1

@@ -195,8 +195,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps. Per unit: ladder 361.3, far 207.3, ctrl 179.9, mem 175.0, ingest 159.2, rfi 131.4, near 110.8, cand 92.1, cluster 76.5, boxcar 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi | 100 ps | `synth` |
 | Synthesis of the third rounds alone, reduced build | nsp_fdmt_far 197.3 ps with every output within its budget, nsp_ctrl 109.3 ps, nsp_rfi 79.9 ps | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9, nsp_fdmt_far 0.0 ps, no failing endpoint, each on the RTL that the Implementation section names. nsp_fdmt_near and nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
-| Layout of nsp_cand, reduced build | LAYOUT | Routed, no violation, no negative slack | `pnr` |
-| Gate-level checks of the synthesized nsp_cand netlist | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
+| Layout of nsp_cand, reduced build, 48,643 cells | Global routing done with no overflow, 213.7 ps worst setup and 25.0 ps worst hold slack and no violation on global-route wires. Stopped by its 215-minute limit at 10% of detailed routing | Routed, no violation, no negative slack | `pnr` |
+| Gate-level checks of the synthesized nsp_cand netlist, earlier RTL | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
 | CI on a fresh clone with an empty HOME | CI_FIGURE | About 30 minutes on 8 cores | `.ci/run` |
 
 ## Known issues
@@ -214,6 +214,6 @@ expected failures named here stay in the suite and fail if they start to pass.
 8. Synthesis misses the 100 ps margin after two rounds. Inside the reduced block nsp_boxcar has 59.6 ps (its row result's fanout to the write queues' macros), nsp_cluster 76.5 and nsp_cand 92.1, and nsp_rfi has 79.9 ps alone after its third round. nsp_fdmt_near passes inside the block but has 64.4 ps alone under the unit input budget, on the path from `plan_ready_i` to its plan read index. On the full build nsp_fdmt_far has 0.0 ps at its 256-beam saturation count, nsp_rfi 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_fdmt_near, nsp_boxcar and the whole full block were not run. The block was linked on the RTL before the third rounds of nsp_fdmt_far, nsp_ctrl and nsp_rfi. Paths move by up to about 70 ps between runs of nearly the same RTL, as nsp_rfi's 131.4 ps inside the block against 47.0 ps alone on the same RTL shows, so one run does not settle a figure near the margin.
 9. The reorder proof of `make formal` is undecided in 600 s unbounded, and is marked as a known issue there. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
 10. Mutants 6 and 24 are waived on written arguments. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
-11. LAYOUT_ISSUE
+11. Layout has no routed unit after three runs of nsp_cand. The third finished global routing with positive setup and hold slack and was stopped by its 215-minute limit during the detailed router's first iteration, so there is no DRC, signoff or routed-netlist figure. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist of an earlier RTL and has not been run on the current one.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
 13. CI_ISSUE
