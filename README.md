@@ -185,19 +185,19 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 16.004, 15.0 and 13.1 input intervals with the ring at its share | 16 | `budget` |
 | On-chip SRAM of the full build (estimate) | 772.8 Mbit over all units, of which the near history takes 639.4 Mbit with its banks sized per level | Less than 900.2 | `budget` |
 | Rate case, two beams of 4,096 channels, D = 4,096, three levels, six grain periods | Fails. Beats per beam stay at or below 34,992 in every grain period, but the far-to-boxcar stream moves 10,875 to 12,214 of the 16,390 beats that two beams need per grain period, and the last grain's packets are taken about 215,000 cycles after their delivery interval | 37,500 beats, no packet later than the reorder window (9,309 cycles) | `perf` |
-| Hit-storm case, same size, three grains of pulses at S/N 1 | Fails on input lateness (grains taken 15,074 to 41,965 cycles late) and one received packet more than the bench expects. The candidate queue fills, 106 candidates are written and 67 counted lost, 173 in all as in the model, and no beam passes 34,992 beats in a grain period | As above | `perf` |
+| Hit-storm case, same size, three grains of noise with a candidate threshold of S/N 1 and linking lengths of 0 | Fails on input lateness (grains taken 15,074 to 41,965 cycles late) and one received packet more than the bench expects. The candidate queue fills, 106 candidates are written and 67 counted lost, 173 in all as in the model, and no beam passes 34,992 beats in a grain period | As above | `perf` |
 | Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2 | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
 | Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +12.4% in the model, and the block reports the model's values | 5% | `test` |
-| Line and branch coverage of the shipped RTL | COVERAGE_TOTAL | 90% | `coverage` |
-| Line and branch coverage per unit (% of lines, % of branches) | COVERAGE_UNITS | 90% | `coverage` |
+| Line and branch coverage of the shipped RTL | 98.9% of lines and 99.3% of branches, at least 96.9% of lines in every unit, every one of the 98 named cover points hit | 90% | `coverage` |
+| Line and branch coverage per unit (% of lines, % of branches) | boxcar 96.9 and 99.6, cand 100.0 and 99.5, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.1 and 98.4, far 99.8 and 99.6, ingest 98.2 and 98.8, ladder 100.0 and 99.6, mem 100.0 and 100.0, near 98.5 and 99.3, rfi 99.6 and 99.2, top 100.0 and 100.0 | 90% | `coverage` |
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Undecided: `mem_reorder` | Every proof closed | `formal` |
-| Mutants | MUTANT_OUTCOME | Every survivor killed or proved, at most two waived | `mutants` |
+| Mutants | 55 rows: 36 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 1 waived (6), 14 retired because their lines are gone | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps. Per unit: ladder 361.3, far 207.3, ctrl 179.9, mem 175.0, ingest 159.2, rfi 131.4, near 110.8, cand 92.1, cluster 76.5, boxcar 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi | 100 ps | `synth` |
 | Synthesis of the third rounds alone, reduced build | nsp_fdmt_far 197.3 ps with every output within its budget, nsp_ctrl 109.3 ps, nsp_rfi 79.9 ps | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9, nsp_fdmt_far 0.0 ps, no failing endpoint, each on the RTL that the Implementation section names. nsp_fdmt_near and nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cand, reduced build, 48,643 cells | Global routing done with no overflow, 213.7 ps worst setup and 25.0 ps worst hold slack and no violation on global-route wires. Stopped by its 215-minute limit at 10% of detailed routing | Routed, no violation, no negative slack | `pnr` |
 | Gate-level checks of the synthesized nsp_cand netlist, earlier RTL | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
-| CI on a fresh clone with an empty HOME | CI_FIGURE | About 30 minutes on 8 cores | `.ci/run` |
+| CI on a fresh clone with an empty HOME | Passed in 29.8 minutes of wall time and 170 minutes of CPU time, with a layout run on two threads beside it for the first 14 minutes. `test` 406 passed and 7 strict expected failures in 21.5 minutes, `mutant-proofs` 16.4, `formal` 10.0, `mutants` 7.9, `elab` of the full build 4.1 | About 30 minutes on 8 cores | `.ci/run` |
 
 ## Known issues
 
@@ -213,7 +213,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. Commit checks accept sizes whose near history or boxcar records exceed their on-chip share (design review row r), and a change of D can leave late far writes over the new boxcar area (row s).
 8. Synthesis misses the 100 ps margin after two rounds. Inside the reduced block nsp_boxcar has 59.6 ps (its row result's fanout to the write queues' macros), nsp_cluster 76.5 and nsp_cand 92.1, and nsp_rfi has 79.9 ps alone after its third round. nsp_fdmt_near passes inside the block but has 64.4 ps alone under the unit input budget, on the path from `plan_ready_i` to its plan read index. On the full build nsp_fdmt_far has 0.0 ps at its 256-beam saturation count, nsp_rfi 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_fdmt_near, nsp_boxcar and the whole full block were not run. The block was linked on the RTL before the third rounds of nsp_fdmt_far, nsp_ctrl and nsp_rfi. Paths move by up to about 70 ps between runs of nearly the same RTL, as nsp_rfi's 131.4 ps inside the block against 47.0 ps alone on the same RTL shows, so one run does not settle a figure near the margin.
 9. The reorder proof of `make formal` is undecided in 600 s unbounded, and is marked as a known issue there. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
-10. Mutants 6 and 24 are waived on written arguments. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
+10. Mutant 6 is waived on a written argument, and so is row 24, which has since retired. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired. Row 36's line was rewritten as a compare per entry candidate in the log store (`candidate_reaches_past`), so the row retired, and the same fault on the new line is not in the table.
 11. Layout has no routed unit after three runs of nsp_cand. The third finished global routing with positive setup and hold slack and was stopped by its 215-minute limit during the detailed router's first iteration, so there is no DRC, signoff or routed-netlist figure. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist of an earlier RTL and has not been run on the current one.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
-13. CI_ISSUE
+13. CI on a 2-core machine was not measured. Its CPU time of 170 minutes on 8 cores suggests well over an hour on 2, and the wall-clock limits of the proofs in `make formal`, three times their measured times, may trip on a slower machine.
