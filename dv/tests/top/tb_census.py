@@ -183,6 +183,39 @@ def ring_window_excess(cycles, window):
     return worst
 
 
+def ring_share_problems(memory, log):
+    """The problem of the ring's write requests when any window of RING_WINDOW_INTERVALS
+    intervals holds more than one request above one every RING_INTERVAL cycles."""
+    requests = sorted(cycle for kind, cycle, ident, _, _ in memory.request_log
+                      if kind == "write" and ident == RING_WRITE_ID)
+    window = RING_INTERVAL * RING_WINDOW_INTERVALS
+    excess, start = ring_window_excess(requests, window)
+    spacing = min((b - a for a, b in zip(requests, requests[1:])), default=None)
+    log.info("%d ring write requests, closest two %s cycles apart, at most %d more than one "
+             "per %d cycles in a window of %d cycles (from cycle %s)",
+             len(requests), spacing, excess, RING_INTERVAL, window, start)
+    if excess > 1:
+        return [f"{excess + window // RING_INTERVAL} ring write requests in the {window} "
+                f"cycles from cycle {start}"]
+    return []
+
+
+async def run_burst(run, log):
+    """Bring a burst run up with the host reading the ring, take the census of its hits, and
+    run it until the reader has stopped and no item is in flight. Returns the census."""
+    run.ring.poll_cycles = RING_POLL_CYCLES
+    await run.bring_up()
+    census = Census(run.config, run.plan, run.epoch, run.packets, log,
+                    range(run.config.beams))
+    run.model()
+    run.ring.start()
+    await run.send()
+    await run.check_rows()
+    await stop_reader(run)
+    await run.settle()
+    return census
+
+
 @cocotb.test()
 async def ring_share_in_candidate_burst(dut):
     """A broadband burst gives a hit on thousands of row-samples while the host reads the
@@ -196,15 +229,7 @@ async def ring_share_in_candidate_burst(dut):
     for start in range(24, grains * GRAIN_SAMPLES - 8, 4):
         sigma_units[:, :24, start:start + 2] += 6.0
     run = Run(dut, config, grains, seed, as_power(sigma_units))
-    run.ring.poll_cycles = RING_POLL_CYCLES
-    await run.bring_up()
-    census = Census(config, run.plan, run.epoch, run.packets, dut._log, range(config.beams))
-    run.model()
-    run.ring.start()
-    await run.send()
-    await run.check_rows()
-    await stop_reader(run)
-    await run.settle()
+    census = await run_burst(run, dut._log)
 
     # Count what the ring wrote and what was dropped
     dropped = await read_counter(run.bench.registers, "CountCandOverflow")
@@ -225,17 +250,7 @@ async def ring_share_in_candidate_burst(dut):
     problems += census.problems(run.ring.descriptors, dropped)
 
     # Check the ring's share of the port
-    ring_requests = sorted(cycle for kind, cycle, ident, _, _ in run.bench.memory.request_log
-                           if kind == "write" and ident == RING_WRITE_ID)
-    window = RING_INTERVAL * RING_WINDOW_INTERVALS
-    excess, start = ring_window_excess(ring_requests, window)
-    spacing = min((b - a for a, b in zip(ring_requests, ring_requests[1:])), default=None)
-    dut._log.info("%d ring write requests, closest two %s cycles apart, at most %d more than "
-                  "one per %d cycles in a window of %d cycles (from cycle %s)",
-                  len(ring_requests), spacing, excess, RING_INTERVAL, window, start)
-    if excess > 1:
-        problems.append(f"{excess + window // RING_INTERVAL} ring write requests in the "
-                        f"{window} cycles from cycle {start}")
+    problems += ring_share_problems(run.bench.memory, dut._log)
 
     # Check that every dropped candidate is logged once
     await close_log(run.bench)

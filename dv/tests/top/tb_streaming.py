@@ -15,9 +15,9 @@ from nsptb.counters import read_counter
 from nsptb.hazards import HazardMemory
 from nsptb.invariants import close_log, compare_rows, drain_log
 from tb_census import (COMMAND_QUARANTINE, COMMAND_RELEASE, FAULTED, HEALTHY, NO_LINKS,
-                       RING_INTERVAL, RING_POLL_CYCLES, RING_WINDOW_INTERVALS, RING_WRITE_ID,
-                       STATE_QUARANTINE, STATE_REJOIN, Census, as_power, command, first_item,
-                       garbage_fill, noise_power, ring_window_excess, stop_reader)
+                       RING_POLL_CYCLES, STATE_QUARANTINE, STATE_REJOIN, Census, as_power,
+                       command, first_item, garbage_fill, noise_power, ring_share_problems,
+                       run_burst, stop_reader)
 from tb_datapath import BAND, GRAIN_SAMPLES, expected_items, run_config
 from tb_e2e import CYCLE_LIMIT, Run, search_config
 
@@ -285,15 +285,7 @@ async def ring_burst_over_far_history(dut):
         sigma_units[:, :96, start:start + 2] += 6.0
     run = hazard_run(dut, 2, grains, seed, config=config, power=as_power(sigma_units),
                      latency=300, jitter=300, write_latency=600)
-    run.ring.poll_cycles = RING_POLL_CYCLES
-    await run.bring_up()
-    census = Census(config, run.plan, run.epoch, run.packets, dut._log, range(config.beams))
-    run.model()
-    run.ring.start()
-    await run.send()
-    await run.check_rows()
-    await stop_reader(run)
-    await run.settle()
+    census = await run_burst(run, dut._log)
     await run.bench.clock.cycles(LATEST_WRITE_RESPONSE)
     await run.ring.drain()
 
@@ -301,15 +293,7 @@ async def ring_burst_over_far_history(dut):
     dropped = await read_counter(run.bench.registers, "CountCandOverflow")
     problems = [] if dropped else ["no candidate was dropped, so the queue never filled"]
     problems += census.problems(run.ring.descriptors, dropped)
-    requests = sorted(cycle for kind, cycle, ident, _, _ in run.bench.memory.request_log
-                      if kind == "write" and ident == RING_WRITE_ID)
-    window = RING_INTERVAL * RING_WINDOW_INTERVALS
-    excess, start = ring_window_excess(requests, window)
-    dut._log.info("%d ring write requests, at most %d more than one per %d cycles in a window "
-                  "of %d cycles", len(requests), excess, RING_INTERVAL, window)
-    if excess > 1:
-        problems.append(f"{excess + window // RING_INTERVAL} ring write requests in the "
-                        f"{window} cycles from cycle {start}")
+    problems += ring_share_problems(run.bench.memory, dut._log)
     for problem in problems[:20]:
         dut._log.error("%s", problem)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
