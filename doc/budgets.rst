@@ -615,6 +615,10 @@ Storage
    * - Ladder, levels 1 and 2 of one beam-grain
      - 16,384 channels x 70 bits before check bits, at every packet span
      - 1.1 Mbit
+   * - Ladder grain buffer, one span of 32 samples for every beam
+     - (262,144 channels / 32 x 32 / 2 pair words + 256 x 4 header words)
+       x 9 granules x 72 bits
+     - 85.6 Mbit
    * - RFI channel state
      - 262,144 x 72 bits
      - 19 Mbit
@@ -676,14 +680,14 @@ every level held 764 Mbit.
      - 639.44
    * - nsp_boxcar
      - 89.08
+   * - nsp_ladder
+     - 87.00
    * - nsp_rfi
      - 30.69
    * - nsp_ctrl
      - 6.64
    * - nsp_fdmt_far
      - 3.11
-   * - nsp_ladder
-     - 1.40
    * - nsp_cluster
      - 1.18
    * - nsp_ingest
@@ -693,14 +697,17 @@ every level held 764 Mbit.
    * - nsp_cand
      - 0.03
    * - All units
-     - 772.83
+     - 858.43
 
 The table counts the stored bits of every RAM that sits on macros, with its
 check bits, and leaves out the arrays of 4,096 bits or less that the RAM
-wrappers keep in flops. The unit figures were checked against every RAM
-wrapper instance of the full build in the design that slang elaborates
-(``slang --ast-json`` on the full build's file list), and they match. The whole block holds 773 Mbit, 127 Mbit less
-than with the near history sized for level 0 at every level. The far
+wrappers keep in flops. The unit figures without the ladder's grain buffer
+were checked against every RAM wrapper instance of the full build in the
+design that slang elaborates (``slang --ast-json`` on the full build's file
+list), and they match. The grain buffer's 85.6 Mbit are its nine banks of
+132,096 words of 72 bits, taken from its RAM wrappers by hand. The whole
+block holds 858 Mbit, 127 Mbit less than with the near history sized for
+level 0 at every level. The far
 history and the boxcar tails and ring are in external memory.
 
 .. list-table:: Storage of the layouts at full size

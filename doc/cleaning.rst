@@ -233,6 +233,72 @@ no state between grains.
 
 In work order the ladder sends a beam-grain's level-0 item while it forms
 the level-1 and level-2 samples, and then sends the level-1 and level-2
-items. It holds those samples for one beam-grain, all channels, in buffers
-protected by SECDED. The flush flag stays on the level-0 item only, and a
-header-only item passes through unchanged.
+items. It holds those samples for one beam-grain, all channels, in level
+buffers protected by SECDED. The flush flag stays on the level-0 item only,
+and a header-only item passes through unchanged.
+
+Grain buffer
+~~~~~~~~~~~~
+
+The near engine takes a beam's items at its own pace, about one beam per
+73,000 cycles at the top size, while every beam of a grain arrives within one
+input interval. The ladder therefore takes the cleaned samples from nsp_rfi
+into a grain buffer, which holds one packet span of every configured beam, and
+forms the levels from the buffer's output. Back-pressure toward nsp_rfi and
+ingest then depends only on the room in the grain buffer.
+
+The grain buffer is a circular queue of 576-bit words, written in the order
+that nsp_rfi sends and read in the same order, which is the work order. Each
+item takes one header word and one word for every pair of samples (2k and
+2k + 1) of a channel group, the 32 values and 32 weights of each sample side
+by side. A header word holds the item header, the item's last channel group
+and whether the item is header-only, so the read side rebuilds every beat's
+group, sample and ``last`` without a tag per word. nsp_rfi puts the item's
+last channel group in the ``group`` field of its header beat for this
+purpose. A header word holds four copies of its fields in separate bank
+pairs.
+
+The words sit in nine banks of 64 data bits behind ``nsp_ecc_ram``, one
+granule each, which work in lockstep. A write takes the port first and a read
+takes the cycles that no write needs. The words of a beam's part of span s + 1
+can be written as soon as the words of that part of span s have been read, so
+the buffer never waits for a span to complete, and a read never waits for
+input of another beam. A write needs one free word, and the input is refused
+only while every word is held.
+
+.. list-table:: Grain buffer size
+   :header-rows: 1
+
+   * - Build
+     - Words
+     - Arithmetic
+     - Mbit with check bits
+   * - Full
+     - 132,096
+     - 262,144 channels / 32 x 32 samples / 2, plus 256 beams x 4 grains
+     - 85.6
+   * - Reduced
+     - 2,064
+     - 4,096 channels / 32 x 32 samples / 2, plus 4 beams x 4 grains
+     - 1.34
+
+The buffer is sized for spans of 32 samples. At a span of 8 samples a
+quarter of it, about 21 Mbit, holds a whole span. A word costs 648 stored
+bits, nine granules and their check bytes.
+
+A corrected word is written back by its bank's wrapper unless a write reaches
+the word first. An uncorrectable data word flags the samples whose bits it
+holds (value 0, weight 0) before the levels are formed, so the level sums see
+them as lost samples. The fifth bank holds bits of both samples of a pair,
+so an uncorrectable fifth bank flags both. A header word is taken from its
+first copy whose two banks decode, and it is reported as corrected when a
+later copy serves. Only when every copy is uncorrectable is the item's
+length lost. The read side then uses the first copy as it reads, and the
+stream of that beam and the items after it are no longer reliable until a
+reset.
+
+After reset the banks are written with zero codewords together with the
+level buffers, and ``in_ready`` stays low until both are done. The read side
+keeps at most six words read ahead and a beat in its output register. The
+header of an item that reaches an empty buffer leaves the ladder 7 cycles
+after it arrives (``test_ladder``, ``make test``).

@@ -36,9 +36,9 @@ asynchronous reset, ``rst_ni``. The reset is synchronized inside ``nsp_top``
        mean absolute deviation per beam and channel, excises outliers,
        applies the host and automatic masks and subtracts the zero-DM mean.
    * - nsp_ladder
-     - Forms the level-1 and level-2 samples and hands the three levels of a
-       beam-grain to the near engine in work order, holding one beam-grain
-       of levels 1 and 2 in SECDED-protected buffers.
+     - Holds one packet span of every beam's cleaned samples in a SECDED
+       grain buffer, forms the level-1 and level-2 samples and hands the
+       three levels of a beam-grain to the near engine in work order.
    * - nsp_fdmt_near
      - Stages 1 to 6 of the transform in on-chip SRAM with 16 adder lanes.
    * - nsp_fdmt_far
@@ -153,9 +153,10 @@ Within one packet span (see *Packet input*) the order is:
 
 With a packet span of 8 samples this is, per grain period, beam 0 at levels
 0, 1 and 2, then beam 1 at levels 0, 1 and 2, and so on. Every grain period
-carries the same work, so no period is heavier than another, and the ladder
-holds the level-1 and level-2 samples of one beam-grain only while it sends
-that grain's level-0 item. Beams
+carries the same work, so no period is heavier than another. The ladder's
+grain buffer holds the cleaned samples of every beam until the near engine
+reaches them, and the ladder holds the level-1 and level-2 samples of one
+beam-grain only while it sends that grain's level-0 item. Beams
 that are not searching (see *Errors, beam states and configuration*) have no items, apart from the
 header-only flush item described below.
 

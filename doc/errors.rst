@@ -78,7 +78,9 @@ Corrected far-history words change no output and keep a span of zero.
      - Channel group for a channel state word. Channel group with bit 15 set
        for a span buffer word.
    * - nsp_ladder
-     - Channel group.
+     - Channel group for a level buffer word. Channel group with bit 15 set
+       for a grain buffer data word. Bits 15 and 14 set for a grain buffer
+       header word.
    * - nsp_fdmt_near
      - 0. A row that read a corrected history, count or pointer word gives one
        ``ErrCorrectable`` event.
@@ -586,8 +588,8 @@ outstanding, and its next step comes one rotation later.
      - Channel state, one RAM per lane, then span buffer 0 and span buffer 1
      - Lane 0 to 31, then 32 and 33
    * - nsp_ladder
-     - Level-1 buffer, then level-2 buffer
-     - 0 and 1
+     - Level-1 buffer, then level-2 buffer, then grain buffer banks 0 to 8
+     - 0 and 1, then 2 to 10
    * - nsp_fdmt_near
      - History sample and count RAM of banks 0 to 7 in turn, then the two
        pointer RAMs
@@ -617,8 +619,9 @@ number as its detail. nsp_ctrl reports the scan's copy errors of
 
 A unit keeps one scrub read in flight and takes a scrub step only while it
 has room to queue what the read may find, so a scrub find is never lost.
-nsp_ladder does not write a scrub find back, because each of its buffer words
-is written again by the next item before it is read.
+nsp_ladder does not write a scrub find in a level buffer back, because each
+level buffer word is written again by the next item before it is read. Its
+grain buffer writes corrected words back like every other wrapper.
 
 A scrub read never delays a functional access. The wrapper gives its port to
 a functional request first, then to a queued write-back, and only then to the

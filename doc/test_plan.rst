@@ -180,6 +180,19 @@ Tests
      - Ladder sums, weights and work order under backpressure and reset
      - Ladder
      - present
+   * - ``test_ladder[ladder_buffer_empty]``, ``[ladder_buffer_full]``,
+       ``[ladder_back_to_back_spans]``
+     - Grain buffer empty, filled to its depth with the input refused, and
+       spans of four beams back to back with header-only items, every beat
+       against the model
+     - Grain buffer
+     - present
+   * - ``test_ladder[ladder_poisoned_words]``, ``[ladder_scrub_finds]``
+     - Single-bit and double-bit errors in grain buffer data and header
+       words, with the flagged samples and the events of the model, and scrub
+       finds in the grain buffer with the bank and the word address
+     - Grain buffer errors
+     - present
    * - ``test_near[level0_small]``, ``[levels_two_beams]``, ``[deep_lags]``,
        ``[wide_band]``
      - Rows and counts of stages 1 to 6 at three levels against the model

@@ -1,1 +1,2 @@
+rtl/ladder/nsp_ladder_buffer.sv
 rtl/ladder/nsp_ladder.sv

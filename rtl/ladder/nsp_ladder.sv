@@ -53,6 +53,12 @@ module nsp_ladder
   localparam int unsigned OutputLevelW = $clog2(OutputDepth + 1);
   localparam int unsigned ErrorDepth = 2;
   localparam int unsigned ErrorLevelW = $clog2(ErrorDepth + 1);
+  localparam int unsigned BufferBanks = 9;
+  localparam int unsigned BufferDepth = MaxBeamChannels / GroupChannels * MaxSpan / 2
+      + MaxBeams * MaxSpan / GrainSamples;
+  localparam int unsigned BufferAddrW = $clog2(BufferDepth);
+  localparam int unsigned ScrubRams = 2 + BufferBanks;
+  localparam int unsigned ScrubSpacing = 4;
 
   typedef enum logic [2:0] {
     StatePass,
@@ -92,7 +98,13 @@ module nsp_ladder
   logic pipeline_busy;
   logic [OutputLevelW:0] committed;
 
-  // Error queue
+  // Error queue and merge
+  logic core_error_valid;
+  logic core_error_ready;
+  error_event_t core_error;
+  logic pick_buffer;
+  logic pick_buffer_q;
+  logic error_waits_q;
   logic error_push;
   logic error_push_ready;
   error_event_t error_event;
@@ -108,13 +120,24 @@ module nsp_ladder
   logic init_level2;
   logic [Level1AddrW-1:0] init_end;
 
+  // Grain buffer
+  logic core_valid;
+  logic core_ready;
+  clean_beat_t core_data;
+  logic buffer_init_done;
+  logic buffer_in_ready;
+  logic buffer_error_valid;
+  logic buffer_error_ready;
+  error_event_t buffer_error;
+  logic [BufferBanks-1:0] buffer_scrub_gnt;
+
   // Patrol scrub
   logic scrub_allowed;
-  logic [1:0] scrub_req;
-  logic [1:0] scrub_gnt;
-  logic [Level1AddrW-1:0] scrub_addr;
+  logic [ScrubRams-1:0] scrub_req;
+  logic [ScrubRams-1:0] scrub_gnt;
+  logic [BufferAddrW-1:0] scrub_addr;
   logic [1:0] scrub_read_q;
-  logic [Level1AddrW-1:0] scrub_addr_q;
+  logic [BufferAddrW-1:0] scrub_addr_q;
   logic scrub_corrected;
   logic scrub_uncorrectable;
 
@@ -152,11 +175,33 @@ module nsp_ladder
   logic decode_corrected_q;
   logic decode_uncorrectable_q;
 
-  assign in_header = in_data_i.is_header;
-  assign in_sample = in_data_i.sample[2:0];
+  // Hold one packet span of every beam between nsp_rfi and the ladder
+  nsp_ladder_buffer #(
+      .FirstRam(2)
+  ) u_grain_buffer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_i       (init_i),
+      .init_done_o  (buffer_init_done),
+      .in_valid_i   (in_valid_i && init_done_o),
+      .in_ready_o   (buffer_in_ready),
+      .in_data_i    (in_data_i),
+      .out_valid_o  (core_valid),
+      .out_ready_i  (core_ready),
+      .out_data_o   (core_data),
+      .error_valid_o(buffer_error_valid),
+      .error_ready_i(buffer_error_ready),
+      .error_o      (buffer_error),
+      .scrub_req_i  (scrub_req[ScrubRams-1:2]),
+      .scrub_addr_i (scrub_addr),
+      .scrub_gnt_o  (buffer_scrub_gnt)
+  );
+
+  assign in_header = core_data.is_header;
+  assign in_sample = core_data.sample[2:0];
   assign pipeline_busy = read1_valid_q || read2_valid_q || decode_valid_q;
-  assign in_ready_o = (state_q == StatePass) && queue_ready && !pipeline_busy && init_done;
-  assign in_accept = in_valid_i && in_ready_o;
+  assign core_ready = (state_q == StatePass) && queue_ready && !pipeline_busy && init_done;
+  assign in_accept = core_valid && core_ready;
 
   // Form the level-1 and level-2 pair sums
   always_comb begin
@@ -166,8 +211,8 @@ module nsp_ladder
       logic [ Level2ValueW-1:0] sum2;
       logic [Level2WeightW-1:0] weight2;
       sum1 = Level1ValueW'($signed(even_value_q[channel])) +
-          Level1ValueW'($signed(in_data_i.value[channel]));
-      weight1 = Level1WeightW'(even_weight_q[channel]) + Level1WeightW'(in_data_i.weight[channel]);
+          Level1ValueW'($signed(core_data.value[channel]));
+      weight1 = Level1WeightW'(even_weight_q[channel]) + Level1WeightW'(core_data.weight[channel]);
       sum2 = Level2ValueW'($signed(pair1_value_q[channel])) + Level2ValueW'($signed(sum1));
       weight2 = Level2WeightW'(pair1_weight_q[channel]) + Level2WeightW'(weight1);
       level1_word[channel] = {weight1, sum1};
@@ -177,8 +222,8 @@ module nsp_ladder
 
   assign level1_write = in_accept && !in_header && in_sample[0];
   assign level2_write = level1_write && in_sample[1];
-  assign level1_write_addr = Level1AddrW'({in_data_i.group, in_sample[2:1]});
-  assign level2_write_addr = Level2AddrW'({in_data_i.group, in_sample[2]});
+  assign level1_write_addr = Level1AddrW'({core_data.group, in_sample[2:1]});
+  assign level2_write_addr = Level2AddrW'({core_data.group, in_sample[2]});
 
   // Hold the even members of each pair
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -189,8 +234,8 @@ module nsp_ladder
       pair1_weight_q <= '0;
     end else if (in_accept && !in_header) begin
       if (!in_sample[0]) begin
-        even_value_q  <= in_data_i.value;
-        even_weight_q <= in_data_i.weight;
+        even_value_q  <= core_data.value;
+        even_weight_q <= core_data.weight;
       end else if (!in_sample[1]) begin
         for (int unsigned channel = 0; channel < GroupChannels; channel++) begin
           pair1_value_q[channel]  <= level1_word[channel][Level1ValueW-1:0];
@@ -240,7 +285,8 @@ module nsp_ladder
       .addr_o(init_addr)
   );
 
-  assign init_done_o = init_done;
+  assign init_done_o = init_done && buffer_init_done;
+  assign in_ready_o = buffer_in_ready && init_done_o;
 
   // A scrub read takes a buffer only while no drain read is in flight and the error queue is
   // empty, so its report, one cycle later, never meets a drain read's report.
@@ -254,7 +300,7 @@ module nsp_ladder
       || init_level2;
   assign level1_addr = init_busy ? init_addr
                      : level1_write ? level1_write_addr
-                     : scrub_gnt[0] ? scrub_addr
+                     : scrub_gnt[0] ? Level1AddrW'(scrub_addr)
                      : Level1AddrW'({read_group_q, read_sample_q});
   assign level2_addr = init_busy ? Level2AddrW'(init_addr)
                      : level2_write ? level2_write_addr
@@ -263,11 +309,15 @@ module nsp_ladder
 
   scrub_answer_t scrub_answer;
 
-  // Walk every word of both buffers
+  assign scrub_gnt[ScrubRams-1:2] = buffer_scrub_gnt;
+
+  // Walk both level buffers, then every bank of the grain buffer. The spacing keeps one grain
+  // buffer read in flight, whose find comes three cycles after its grant.
   nsp_scrub_walk #(
-      .NumRams(2),
-      .Depth  (Level1Depth),
-      .Depths ({32'(Level2Depth), 32'(Level1Depth)})
+      .NumRams(ScrubRams),
+      .Depth  (BufferDepth),
+      .Depths ({{BufferBanks{32'(BufferDepth)}}, 32'(Level2Depth), 32'(Level1Depth)}),
+      .Spacing(ScrubSpacing)
   ) u_scrub_walk (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -293,7 +343,7 @@ module nsp_ladder
       scrub_read_q <= '0;
       scrub_addr_q <= '0;
     end else begin
-      scrub_read_q <= scrub_gnt;
+      scrub_read_q <= scrub_gnt[1:0];
       scrub_addr_q <= scrub_addr;
     end
   end
@@ -367,7 +417,7 @@ module nsp_ladder
     state_d = state_q;
     unique case (state_q)
       StatePass: begin
-        if (in_accept && in_data_i.last && !in_header) begin
+        if (in_accept && core_data.last && !in_header) begin
           state_d = StateHeader1;
         end
       end
@@ -405,10 +455,10 @@ module nsp_ladder
     end else begin
       state_q <= state_d;
       if (in_accept && in_header) begin
-        header_q <= in_data_i.header;
+        header_q <= core_data.header;
       end
       if (in_accept && !in_header) begin
-        last_group_q <= in_data_i.group;
+        last_group_q <= core_data.group;
       end
       if ((state_q == StateHeader1) || (state_q == StateHeader2)) begin
         read_group_q  <= '0;
@@ -514,16 +564,16 @@ module nsp_ladder
       queue_data.header.level = (state_q == StateHeader1) ? LevelW'(1) : LevelW'(2);
       queue_data.header.flush = 1'b0;
     end else if (state_q == StatePass) begin
-      queue_valid = in_valid_i && !pipeline_busy;
+      queue_valid = core_valid && !pipeline_busy;
       queue_data.is_header = in_header;
-      queue_data.header = in_data_i.header;
+      queue_data.header = core_data.header;
       queue_data.header.level = '0;
-      queue_data.group = in_data_i.group;
+      queue_data.group = core_data.group;
       queue_data.sample = LevelSampleW'(in_sample);
-      queue_data.last = in_data_i.last;
+      queue_data.last = core_data.last;
       for (int unsigned channel = 0; channel < GroupChannels; channel++) begin
-        queue_data.value[channel]  = LadderW'($signed(in_data_i.value[channel]));
-        queue_data.weight[channel] = LadderWeightW'(in_data_i.weight[channel]);
+        queue_data.value[channel]  = LadderW'($signed(core_data.value[channel]));
+        queue_data.weight[channel] = LadderWeightW'(core_data.weight[channel]);
       end
     end
   end
@@ -545,8 +595,9 @@ module nsp_ladder
       .level_o    (queue_level)
   );
 
-  // Report corrected and uncorrectable buffer words. A scrub find is not written back, because
-  // every buffer word is written again by the next item before it is read.
+  // Report corrected and uncorrectable level buffer words. A scrub find in a level buffer is not
+  // written back, because every level buffer word is written again by the next item before it is
+  // read.
   always_comb begin
     error_push = decode_valid_q && (decode_corrected_q || decode_uncorrectable_q);
     error_event.kind = decode_uncorrectable_q ? ErrUncorrectable : ErrCorrectable;
@@ -571,13 +622,30 @@ module nsp_ladder
       .in_valid_i (error_push),
       .in_ready_o (error_push_ready),
       .in_data_i  (error_event),
-      .out_valid_o(error_valid_o),
-      .out_ready_i(error_ready_i),
-      .out_data_o (error_o),
+      .out_valid_o(core_error_valid),
+      .out_ready_i(core_error_ready),
+      .out_data_o (core_error),
       .level_o    (error_level)
   );
 
+  // Merge the grain buffer's events behind the level buffers' events, and keep the pick while an
+  // event waits at the port
+  assign pick_buffer = error_waits_q ? pick_buffer_q : !core_error_valid;
+  assign error_valid_o = pick_buffer ? buffer_error_valid : core_error_valid;
+  assign error_o = pick_buffer ? buffer_error : core_error;
+  assign core_error_ready = error_ready_i && !pick_buffer;
+  assign buffer_error_ready = error_ready_i && pick_buffer;
   assign error_span_o = '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_buffer_q <= 1'b0;
+      error_waits_q <= 1'b0;
+    end else begin
+      pick_buffer_q <= pick_buffer;
+      error_waits_q <= error_valid_o && !error_ready_i;
+    end
+  end
 
   // Check the handshakes and the sample order
   logic [2:0] expected_sample_q;
@@ -598,7 +666,12 @@ module nsp_ladder
   `NSP_ASSERT(ScrubAlone, |scrub_read_q |-> !decode_valid_q && $onehot(scrub_read_q))
   `NSP_ASSERT(InputOnlyInPass, in_accept |-> state_q == StatePass)
   `NSP_ASSERT(LastBeatEndsGroups,
-              in_accept && !in_header && in_data_i.last |-> in_data_i.last_group)
+              in_accept && !in_header && core_data.last |-> core_data.last_group)
   `NSP_ASSERT(SamplesInOrder, in_accept && !in_header |-> in_sample == expected_sample_q)
+  `NSP_ASSERT(InputHoldsWhileStalled, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i
+                                                                                             ))
+  `NSP_ASSERT(ErrorHoldsWhileStalled, error_valid_o && !error_ready_i |=> error_valid_o && $stable
+                                      (error_o))
+  `NSP_ASSERT(NoInputBeforeInit, !init_done_o |-> !in_ready_o)
 
 endmodule

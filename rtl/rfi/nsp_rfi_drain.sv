@@ -229,6 +229,7 @@ module nsp_rfi_drain
     end else if (state_q == StateHeader) begin
       queue_valid = !read_q.valid && !fetch_q.valid;
       queue_data.is_header = 1'b1;
+      queue_data.group = span_i.last_group;
       queue_data.last = span_i.header_only;
     end
   end

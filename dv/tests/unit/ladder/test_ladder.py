@@ -1,4 +1,4 @@
-"""Ladder unit test: level items against a Python model of the decimation."""
+"""Ladder unit test: level items against a Python model of the decimation and the grain buffer."""
 
 import pathlib
 import random
@@ -9,8 +9,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 import nsp_sim
+from nsptb import svpackage
 
 HERE = pathlib.Path(__file__).resolve().parent
+PACKAGE = svpackage.nsp_pkg()
 
 # Reduced-build field widths
 BEAM_W = 2
@@ -42,6 +44,16 @@ def unpack(fields, word):
 
 
 HEADER_W = sum(width for _, width in HEADER_FIELDS)
+
+# Grain buffer of the reduced build: a header word per item and a word per sample pair of a group
+BUFFER_DEPTH = 4096 // 32 * 32 // 2 + 4 * 32 // 8
+BUFFER_BANKS = 9
+BUFFER_FIRST_RAM = 2
+LEVEL_BUFFER_WORDS = 32 * 4 + 32 * 2
+CODE_BITS = 72
+BEAT_BITS = CHANNELS * 9
+READ_AHEAD_WORDS = 12
+EMPTY_LATENCY = 10
 
 
 def pack_array(items, width):
@@ -148,9 +160,9 @@ async def initialize(dut):
 async def drive(dut, rng, items, valid_rate):
     """Drive the cleaned beats of every item with random gaps."""
     for header, samples in items:
-        beats = [pack(CLEAN_FIELDS, {"is_header": 1, "header": pack(HEADER_FIELDS, header),
-                                     "last": int(not samples)})]
         groups = len(samples)
+        beats = [pack(CLEAN_FIELDS, {"is_header": 1, "header": pack(HEADER_FIELDS, header),
+                                     "group": max(groups - 1, 0), "last": int(not samples)})]
         for group, rows in enumerate(samples):
             for sample, (values, weights) in enumerate(rows):
                 beats.append(pack(CLEAN_FIELDS, {
@@ -217,6 +229,11 @@ def check(items, beats, log):
     assert position == len(beats)
 
 
+def item_words(samples):
+    """Grain buffer words of one item: the header word and one word per sample pair."""
+    return 1 + len(samples) * 4
+
+
 def beat_count(items):
     """Count output beats of all items."""
     return sum(1 + len(samples) * (8 + 4 + 2) + (2 if samples else 0) for _, samples in items)
@@ -278,16 +295,232 @@ async def ladder_reset_mid_item(dut):
     await run_items(dut, 14, [4], 2, 1.0, 0.9)
 
 
+class BufferWord:
+    """One code word of a grain buffer bank, read and changed through the macro models."""
+
+    MACROS = {"gen_2048x39": (2048, 39), "gen_256x256": (256, 256), "gen_64x256": (64, 256),
+              "gen_256x32": (256, 32), "gen_128x64": (128, 64)}
+
+    def __init__(self, dut, bank, address):
+        ram = dut.u_grain_buffer.gen_bank[bank].u_ram.u_ram
+        first = ram.gen_macro.gen_row[0].gen_column[0]
+        scopes = [scope for scope in self.MACROS if hasattr(first, scope)]
+        assert scopes, f"no macro model found in {ram._path}"
+        depth, width = self.MACROS[scopes[0]]
+        row = ram.gen_macro.gen_row[address // depth]
+        self.columns = [(getattr(row.gen_column[column], scopes[0]).u_macro.mem[address % depth],
+                         width) for column in range(-(-CODE_BITS // width))]
+
+    def value(self):
+        word, shift = 0, 0
+        for handle, width in self.columns:
+            word |= int(handle.value) << shift
+            shift += width
+        return word & ((1 << CODE_BITS) - 1)
+
+    def flip(self, bits):
+        """Invert code bits, one write per macro column."""
+        shift = 0
+        for handle, width in self.columns:
+            mask = sum(1 << (bit - shift) for bit in bits if shift <= bit < shift + width)
+            if mask:
+                handle.value = int(handle.value) ^ mask
+            shift += width
+
+
+async def watch_errors(dut, events):
+    """Record every error event that the ladder hands over."""
+    while True:
+        await ReadOnly()
+        if int(dut.error_valid_o.value) and int(dut.error_ready_i.value):
+            events.append(PACKAGE.decode("error_event_t", int(dut.error_o.value)))
+        await RisingEdge(dut.clk_i)
+
+
+async def count_words(dut, counter):
+    """Count the grain buffer words that accepted input beats fill."""
+    while True:
+        await ReadOnly()
+        if int(dut.in_valid_i.value) and int(dut.in_ready_o.value):
+            beat = unpack(CLEAN_FIELDS, int(dut.in_data_i.value))
+            counter[0] += int(beat["is_header"] or beat["sample"] & 1)
+        await RisingEdge(dut.clk_i)
+
+
+def flag_beat(samples, group, sample):
+    """Model a lost buffer beat: every channel of the sample becomes flagged."""
+    samples[group][sample] = ([0] * CHANNELS, [False] * CHANNELS)
+
+
+def event_key(event):
+    return (event["kind"], event["unit"], event["beam"], event["grain"], event["detail"])
+
+
+@cocotb.test()
+async def ladder_buffer_empty(dut):
+    """An empty buffer offers nothing, then passes an item with a short latency."""
+    await start(dut)
+    for _ in range(100):
+        await ReadOnly()
+        assert not int(dut.out_valid_o.value), "output valid from an empty buffer"
+        assert int(dut.u_grain_buffer.fill_q.value) == 0
+        await RisingEdge(dut.clk_i)
+    dut._log.info("no output for 100 cycles from the empty buffer")
+    rng = random.Random(15)
+    items = [make_item(rng, 2, 40, 2, 0)]
+    start_time = cocotb.utils.get_sim_time(unit="ns")
+    driver = cocotb.start_soon(drive(dut, rng, items, 1.0))
+    while True:
+        await ReadOnly()
+        if int(dut.out_valid_o.value):
+            break
+        await RisingEdge(dut.clk_i)
+    latency = (cocotb.utils.get_sim_time(unit="ns") - start_time) / 2
+    dut._log.info("first output beat %d cycles after the first input beat", latency)
+    assert latency <= EMPTY_LATENCY, f"latency {latency} cycles through an empty buffer"
+    await RisingEdge(dut.clk_i)
+    beats = await collect(dut, rng, beat_count(items), 1.0)
+    await driver
+    check(items, beats, dut._log)
+
+
+@cocotb.test()
+async def ladder_buffer_full(dut):
+    """The buffer takes exactly its depth in words while the output is stalled, refuses the
+    next beat, then releases every item in order."""
+    await start(dut)
+    rng = random.Random(16)
+    items = [make_item(rng, index % 4, 200 + index // 4, MAX_GROUPS, 0) for index in range(20)]
+    words = [0]
+    counter = cocotb.start_soon(count_words(dut, words))
+    driver = cocotb.start_soon(drive(dut, rng, items, 1.0))
+    previous = -1
+    while words[0] != previous:
+        previous = words[0]
+        await ClockCycles(dut.clk_i, 200)
+    await ReadOnly()
+    fill = int(dut.u_grain_buffer.fill_q.value)
+    read_ahead = words[0] - fill
+    dut._log.info("input stopped after %d words, %d held, %d read ahead", words[0], fill,
+                  read_ahead)
+    assert fill == BUFFER_DEPTH, f"buffer holds {fill} words when it refuses input"
+    assert not int(dut.in_ready_o.value), "input ready with a full buffer"
+    assert 0 < read_ahead <= READ_AHEAD_WORDS, f"{read_ahead} words read ahead"
+    assert words[0] < sum(item_words(samples) for _, samples in items), "input never stopped"
+    await RisingEdge(dut.clk_i)
+    beats = await collect(dut, rng, beat_count(items), 0.8)
+    await driver
+    counter.cancel()
+    check(items, beats, dut._log)
+
+
+@cocotb.test()
+async def ladder_back_to_back_spans(dut):
+    """Three spans of 32 samples for four beams at full input rate, with header-only items."""
+    await start(dut)
+    rng = random.Random(17)
+    items = []
+    for span in range(3):
+        for beam in range(4):
+            groups = rng.choice([2, 4, 8])
+            if beam == 3 and span == 1:
+                header, _ = make_item(rng, beam, 4 * span, 1, 1)
+                items.append((header, []))
+                continue
+            for grain in range(4):
+                items.append(make_item(rng, beam, 4 * span + grain, groups, 0))
+    driver = cocotb.start_soon(drive(dut, rng, items, 1.0))
+    beats = await collect(dut, rng, beat_count(items), 0.7)
+    await driver
+    check(items, beats, dut._log)
+
+
+@cocotb.test()
+async def ladder_poisoned_words(dut):
+    """Single- and double-bit errors in stored grain buffer words: a corrected word passes
+    unchanged, an uncorrectable word flags its beats, and a header survives one bad copy."""
+    await start(dut)
+    rng = random.Random(18)
+    kinds = PACKAGE.constants
+    unit = kinds["UnitLadder"]
+    events = []
+    cocotb.start_soon(watch_errors(dut, events))
+    items = [make_item(rng, index, 60, 4, 0) for index in range(4)]
+    driver = cocotb.start_soon(drive(dut, rng, items, 1.0))
+    await driver
+    await ClockCycles(dut.clk_i, 20)
+    bases = [sum(item_words(samples) for _, samples in items[:index]) for index in range(4)]
+    expected = []
+
+    # Flip one bit of item 1's group 2, samples 4 and 5, in bank 6
+    BufferWord(dut, 6, bases[1] + 1 + 2 * 4 + 2).flip([17])
+    expected.append((kinds["ErrCorrectable"], unit, 1, 60, 0x8000 | 2))
+
+    # Flip two bits of item 2's group 1, samples 0 and 1, in bank 1: the even beat is lost
+    BufferWord(dut, 1, bases[2] + 1 + 1 * 4).flip([3, 40])
+    flag_beat(items[2][1], 1, 0)
+    expected.append((kinds["ErrUncorrectable"], unit, 2, 60, 0x8000 | 1))
+
+    # Flip two bits of item 3's group 3, samples 6 and 7, in bank 4, which both beats share
+    BufferWord(dut, 4, bases[3] + 1 + 3 * 4 + 3).flip([0, 63])
+    flag_beat(items[3][1], 3, 6)
+    flag_beat(items[3][1], 3, 7)
+
+    # Flip two bits of item 3's header in its first copy
+    BufferWord(dut, 0, bases[3]).flip([5, 9])
+    expected.insert(2, (kinds["ErrCorrectable"], unit, 3, 60, 0xC000))
+    expected.append((kinds["ErrUncorrectable"], unit, 3, 60, 0x8000 | 3))
+    dut._log.info("planted errors at words %s", bases)
+
+    beats = await collect(dut, rng, beat_count(items), 0.9)
+    check(items, beats, dut._log)
+    await ClockCycles(dut.clk_i, 10)
+    got = [event_key(event) for event in events]
+    dut._log.info("error events %s", got)
+    assert got == expected, f"events {got}, expected {expected}"
+
+
+@cocotb.test()
+async def ladder_scrub_finds(dut):
+    """The patrol scrub walks into the grain buffer, reports a corrected and an uncorrectable
+    word with the bank and the full word address, and writes the corrected word back."""
+    await start(dut)
+    kinds = PACKAGE.constants
+    events = []
+    cocotb.start_soon(watch_errors(dut, events))
+    single = BufferWord(dut, 0, 5)
+    original = single.value()
+    single.flip([30])
+    BufferWord(dut, 0, 7).flip([1, 2])
+    dut.scrub_req_i.value = 1
+    grants = 0
+    while grants < LEVEL_BUFFER_WORDS + 8:
+        await ReadOnly()
+        grants += int(dut.scrub_answer_o.value) >> 1
+        await RisingEdge(dut.clk_i)
+    dut.scrub_req_i.value = 0
+    await ClockCycles(dut.clk_i, 10)
+    got = [event_key(event) for event in events]
+    dut._log.info("%d scrub grants, events %s", grants, got)
+    expected = [(kinds["ErrScrubCorrectable"], kinds["UnitLadder"], 0, 5, BUFFER_FIRST_RAM),
+                (kinds["ErrScrubUncorrectable"], kinds["UnitLadder"], 0, 7, BUFFER_FIRST_RAM)]
+    assert got == expected, f"events {got}, expected {expected}"
+    assert single.value() == original, "the corrected word was not written back"
+
+
 def test_ladder():
     nsp_sim.run("ladder", "nsp_ladder",
                 nsp_sim.rtl("common/nsp_secded_pkg.sv", "common/nsp_secded_72_64_enc.sv",
                             "common/nsp_secded_72_64_dec.sv", "common/nsp_ram_pkg.sv",
                             "common/nsp_ram_1rw.sv", "common/nsp_init_walk.sv",
                             "common/nsp_ram_1r1w.sv", "common/nsp_fifo_sync.sv",
+                            "common/nsp_ecc_ram.sv", "common/nsp_scrub_walk.sv",
+                            "common/nsp_skid_buffer.sv",
                             "common/fakeram/fakeram7_2048x39.sv", "common/fakeram/fakeram7_256x256.sv",
                             "common/fakeram/fakeram7_64x256.sv", "common/fakeram/fakeram7_256x32.sv",
                             "common/fakeram/fakeram7_128x64.sv",
                             "common/fakeram/fakeregfile_128x64.sv",
                             "common/fakeram/fakeregfile_64x64.sv",
-                            "common/fakeram/fakeregfile_32x46.sv", "ladder/nsp_ladder.sv"),
+                            "common/fakeram/fakeregfile_32x46.sv", "ladder/nsp_ladder_buffer.sv",
+                            "ladder/nsp_ladder.sv"),
                 "test_ladder", HERE)
