@@ -10,3 +10,4 @@ rtl/far/nsp_fdmt_far_buffers.sv
 rtl/far/nsp_fdmt_far_output.sv
 rtl/far/nsp_fdmt_far_route.sv
 rtl/far/nsp_fdmt_far.sv
+rtl/far/nsp_fdmt_far_items.sv
