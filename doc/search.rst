@@ -362,13 +362,15 @@ Gain schedule
 -------------
 
 The reciprocal square roots are computed once per row and item, ahead of the
-row's samples, on two pipelined units that every width shares. Narrow widths
+row's samples, on four pipelined units that every width shares. Narrow widths
 whose counts cover the same items share a root. Every width up to n_s takes
 the count of a single item, so a level has 3 + L groups of narrow widths, and
 each group needs the root of its aligned count and of the larger of its two
 neighboring counts. With 1/sqrt(v) and the aligned counts of the three wide
-widths, a row needs 10 + 2L roots, which the two units deliver in 5 + L
-cycles.
+widths, a row needs 10 + 2L roots. The four units take them in issue order,
+four a cycle, so a row holds them for ceil((10 + 2L) / 4) cycles. Unit 0
+takes 1/sqrt(v) in the row's first cycle, and every count root is multiplied
+by it as it leaves its unit.
 
 .. list-table:: Boxcar rate per row
    :header-rows: 1
@@ -379,21 +381,51 @@ cycles.
      - Cycles per row
    * - 0
      - 10
-     - 5
+     - 3
      - 8
    * - 1
      - 12
-     - 6
-     - 6
+     - 3
+     - 4
    * - 2
      - 14
-     - 7
-     - 7
+     - 4
+     - 4
 
-A row therefore takes max(n_s, 5 + L) cycles, one row-sample a cycle at
-level 0 and 1.5 and 3.5 cycles per row-sample at levels 1 and 2. At the top
-size this is 47,104 root cycles and 59,392 boxcar cycles per beam and grain
-period.
+A row therefore takes max(n_s, ceil((10 + 2L) / 4)) cycles, one row-sample a
+cycle at levels 0 and 1 and two cycles per row-sample at level 2. At the top
+size this is 49,152 boxcar cycles per beam and grain period, 66% of its
+75,000 cycles (``make budget``).
+
+``test_boxcar[root_rate]`` (``make test``) runs four beams at every level in
+work order with 300-cycle reads and the memory port throttled to 50%. It
+takes each item's time as the gap between its end and the end of the item
+before it, and adds up these times per level over every grain after the
+first.
+
+.. list-table:: Boxcar rate at 300-cycle reads and a 50% throttle, D = 64
+   :header-rows: 1
+
+   * - Level
+     - Cycles per row
+     - Cycles per row-sample
+     - Target
+   * - 0
+     - 8.047
+     - 1.006
+     - 1.02 per row-sample
+   * - 1
+     - 4.031
+     - 1.008
+     - 4.1 per row
+   * - 2
+     - 3.875
+     - 1.938
+     - 4.1 per row
+
+A level-2 item appears faster than its rows allow because its rows overlap
+the end of the level-1 item before it, and that overlap is counted in the
+level-1 item's gap.
 
 An item's history reads start when its header enters the boxcar, and the
 boxcar takes headers up to 256 row beats ahead of the search, so the read

@@ -328,7 +328,7 @@ module nsp_boxcar
       .out_row_o(gather_row)
   );
 
-  // Window gains on two shared roots
+  // Window gains on four shared roots
   logic gain_valid;
   logic gain_ready;
   logic gain_marker;

@@ -31,7 +31,7 @@ module nsp_boxcar_gain
   localparam int unsigned RootInW = 32;
   localparam int unsigned RootExpW = $clog2(RootInW) - 1;
   localparam int unsigned TagW = 2 + GainIndexW + NumWidths;
-  localparam int unsigned PairW = $clog2(RootOpsMax / 2 + 1);
+  localparam int unsigned CycleW = $clog2(RootSlots / RootUnits + 1);
 
   typedef struct packed {
     logic                  first;
@@ -43,7 +43,7 @@ module nsp_boxcar_gain
   typedef logic [WindowCountW-1:0] window_count_t;
 
   // Accept a row only when the root sequencer will be free for it
-  logic [PairW-1:0] gap_q;
+  logic [CycleW-1:0] gap_q;
   logic entry_ready;
   logic accept;
   logic accept_row;
@@ -56,9 +56,9 @@ module nsp_boxcar_gain
     if (!rst_ni) begin
       gap_q <= '0;
     end else if (accept_row) begin
-      gap_q <= PairW'(level_root_pairs(in_item_i.header.level) - 4'd1);
+      gap_q <= CycleW'(level_root_cycles(in_item_i.header.level) - 4'd1);
     end else if (gap_q != '0) begin
-      gap_q <= gap_q - PairW'(1);
+      gap_q <= gap_q - CycleW'(1);
     end
   end
 
@@ -220,8 +220,9 @@ module nsp_boxcar_gain
   end
 
   // Stage 7: the search test of every width and the root operands in issue order
-  logic [RootOpsMax-1:0][RootInW-1:0] operands_7_q;
-  logic [RootOpsMax-1:0][GainIndexW-1:0] indexes_7_q;
+  logic [RootSlots-1:0][RootInW-1:0] operands_7_q;
+  logic [RootSlots-1:0][GainIndexW-1:0] indexes_7_q;
+  logic [RootSlots-1:0] used_7_q;
   logic [NumWidths-1:0] passed_7_q;
 
   always_ff @(posedge clk_i) begin
@@ -231,7 +232,10 @@ module nsp_boxcar_gain
     level = 32'(level_q[6]);
     limit = WindowCountW'(min_count_q[6]) << 8;
     operands_7_q <= '0;
-    indexes_7_q <= '0;
+    indexes_7_q  <= '0;
+    for (int unsigned slot = 0; slot < RootSlots; slot++) begin
+      used_7_q[slot] <= slot < 32'(level_roots(level_q[6]));
+    end
     operands_7_q[0] <= variance_q[6];
     for (int unsigned index = 0; index < NarrowGroups; index++) begin
       if (index <= 2 + level) begin
@@ -256,27 +260,28 @@ module nsp_boxcar_gain
     end
   end
 
-  // Issue two roots a cycle from a shifting operand list
-  logic [RootOpsMax-1:0][RootInW-1:0] operands_q;
-  logic [RootOpsMax-1:0][GainIndexW-1:0] indexes_q;
+  // Issue four roots a cycle from a shifting operand list
+  logic [RootSlots-1:0][RootInW-1:0] operands_q;
+  logic [RootSlots-1:0][GainIndexW-1:0] indexes_q;
+  logic [RootSlots-1:0] used_q;
   logic [NumWidths-1:0] passed_q;
-  logic [PairW-1:0] pairs_q;
+  logic [CycleW-1:0] cycles_q;
   logic first_q;
   logic issue;
-  tag_t [1:0] issue_tag;
+  tag_t [RootUnits-1:0] issue_tag;
 
-  assign issue = pairs_q != '0;
+  assign issue = cycles_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pairs_q <= '0;
-      first_q <= 1'b0;
+      cycles_q <= '0;
+      first_q  <= 1'b0;
     end else if (valid_q[7]) begin
-      pairs_q <= PairW'(level_root_pairs(level_q[7]));
-      first_q <= 1'b1;
+      cycles_q <= CycleW'(level_root_cycles(level_q[7]));
+      first_q  <= 1'b1;
     end else if (issue) begin
-      pairs_q <= pairs_q - PairW'(1);
-      first_q <= 1'b0;
+      cycles_q <= cycles_q - CycleW'(1);
+      first_q  <= 1'b0;
     end
   end
 
@@ -284,30 +289,33 @@ module nsp_boxcar_gain
     if (valid_q[7]) begin
       operands_q <= operands_7_q;
       indexes_q  <= indexes_7_q;
+      used_q     <= used_7_q;
       passed_q   <= passed_7_q;
     end else if (issue) begin
-      operands_q <= operands_q >> (2 * RootInW);
-      indexes_q  <= indexes_q >> (2 * GainIndexW);
+      operands_q <= operands_q >> (RootUnits * RootInW);
+      indexes_q  <= indexes_q >> (RootUnits * GainIndexW);
+      used_q     <= used_q >> RootUnits;
     end
   end
 
   always_comb begin
-    for (int unsigned unit = 0; unit < 2; unit++) begin
+    for (int unsigned unit = 0; unit < RootUnits; unit++) begin
       issue_tag[unit].first  = first_q;
-      issue_tag[unit].last   = pairs_q == PairW'(1);
+      issue_tag[unit].last   = cycles_q == CycleW'(1);
       issue_tag[unit].index  = indexes_q[unit];
       issue_tag[unit].passed = passed_q;
     end
   end
 
-  // Two shared root units. Unit 0 takes the variance in the first pair of each row.
-  logic [1:0] root_valid;
-  tag_t [1:0] root_tag;
-  logic [1:0][15:0] root_mant;
-  logic [1:0][RootExpW-1:0] root_exp;
-  logic [1:0] root_zero;
+  // Four shared root units. Unit 0 takes the variance in the first cycle of each row, and the
+  // slots past a row's last root issue nothing.
+  logic [RootUnits-1:0] root_valid;
+  tag_t [RootUnits-1:0] root_tag;
+  logic [RootUnits-1:0][15:0] root_mant;
+  logic [RootUnits-1:0][RootExpW-1:0] root_exp;
+  logic [RootUnits-1:0] root_zero;
 
-  for (genvar unit = 0; unit < 2; unit++) begin : gen_root
+  for (genvar unit = 0; unit < RootUnits; unit++) begin : gen_root
     nsp_rsqrt #(
         .InW (RootInW),
         .OutW(16),
@@ -315,7 +323,7 @@ module nsp_boxcar_gain
     ) u_root (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .in_valid_i(issue),
+        .in_valid_i(issue && used_q[unit]),
         .in_tag_i(issue_tag[unit]),
         .in_data_i(operands_q[unit]),
         .out_valid_o(root_valid[unit]),
@@ -330,11 +338,12 @@ module nsp_boxcar_gain
   logic [15:0] variance_mant_q;
   logic [RootExpW-1:0] variance_exp_q;
   logic variance_zero_q;
-  logic [1:0] root_valid_q;
-  tag_t [1:0] root_tag_q;
-  logic [1:0][15:0] root_mant_q;
-  logic [1:0][RootExpW-1:0] root_exp_q;
-  logic [1:0] root_zero_q;
+  logic [RootUnits-1:0] root_valid_q;
+  logic root_last_q;
+  tag_t [RootUnits-1:0] root_tag_q;
+  logic [RootUnits-1:0][15:0] root_mant_q;
+  logic [RootUnits-1:0][RootExpW-1:0] root_exp_q;
+  logic [RootUnits-1:0] root_zero_q;
   logic [15:0] paired_mant_q;
   logic [RootExpW-1:0] paired_exp_q;
   logic paired_zero_q;
@@ -342,9 +351,11 @@ module nsp_boxcar_gain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       root_valid_q <= '0;
+      root_last_q  <= 1'b0;
     end else begin
+      root_valid_q <= root_valid;
       root_valid_q[0] <= root_valid[0] && !root_tag[0].first;
-      root_valid_q[1] <= root_valid[1];
+      root_last_q <= root_valid[0] && root_tag[0].last;
     end
   end
 
@@ -364,11 +375,11 @@ module nsp_boxcar_gain
   end
 
   // Multiply each count's root by the variance root
-  logic [1:0] product_valid_q;
-  logic [1:0][31:0] product_q;
-  logic [1:0][GainShiftW-1:0] shift_q;
-  logic [1:0] zero_q;
-  logic [1:0][GainIndexW-1:0] index_q;
+  logic [RootUnits-1:0] product_valid_q;
+  logic [RootUnits-1:0][31:0] product_q;
+  logic [RootUnits-1:0][GainShiftW-1:0] shift_q;
+  logic [RootUnits-1:0] zero_q;
+  logic [RootUnits-1:0][GainIndexW-1:0] index_q;
   logic product_last_q;
   logic [NumWidths-1:0] product_passed_q;
 
@@ -378,18 +389,18 @@ module nsp_boxcar_gain
       product_last_q  <= 1'b0;
     end else begin
       product_valid_q <= root_valid_q;
-      product_last_q  <= root_valid_q[1] && root_tag_q[1].last;
+      product_last_q  <= root_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned unit = 0; unit < 2; unit++) begin
+    for (int unsigned unit = 0; unit < RootUnits; unit++) begin
       product_q[unit] <= paired_mant_q * root_mant_q[unit];
       shift_q[unit] <= GainShiftW'(20) + GainShiftW'(paired_exp_q) + GainShiftW'(root_exp_q[unit]);
       zero_q[unit] <= paired_zero_q || root_zero_q[unit];
       index_q[unit] <= root_tag_q[unit].index;
     end
-    product_passed_q <= root_tag_q[1].passed;
+    product_passed_q <= root_tag_q[0].passed;
   end
 
   // Round each gain to 16 bits into the row's table, then queue the table
@@ -399,11 +410,11 @@ module nsp_boxcar_gain
 
   // Rounding keeps bits 30:15 of the product
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0][31:0] rounded;
+  logic [RootUnits-1:0][31:0] rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int unsigned unit = 0; unit < 2; unit++) begin
+    for (int unsigned unit = 0; unit < RootUnits; unit++) begin
       rounded[unit] = product_q[unit] + 32'h4000;
     end
   end
@@ -417,7 +428,7 @@ module nsp_boxcar_gain
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned unit = 0; unit < 2; unit++) begin
+    for (int unsigned unit = 0; unit < RootUnits; unit++) begin
       if (product_valid_q[unit]) begin
         table_q[index_q[unit]].mant  <= rounded[unit][30:15];
         table_q[index_q[unit]].shift <= shift_q[unit];
@@ -433,10 +444,11 @@ module nsp_boxcar_gain
   assign gains_in.passed = push_passed_q;
   assign gains_in.gain = table_q;
 
-  `NSP_ASSERT(SequencerFree, valid_q[7] |-> pairs_q <= PairW'(1))
+  `NSP_ASSERT(SequencerFree, valid_q[7] |-> cycles_q <= CycleW'(1))
   `NSP_ASSERT(GainsRoom, gains_push |-> gains_ready)
   `NSP_ASSERT(GainsBehindEntries, gains_valid |-> entry_valid)
-  `NSP_ASSERT(RootsPaired, root_valid[0] == root_valid[1])
+  `NSP_ASSERT(RootsBesideUnitZero, root_valid != '0 |-> root_valid[0])
+  `NSP_ASSERT(IssueFillsUnitZero, issue |-> used_q[0])
   `NSP_ASSERT(OutputStable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(entry)
                             && $stable(out_gains_o))
   `NSP_ASSERT_KNOWN(InReadyKnown, in_ready_o)

@@ -107,6 +107,8 @@ package nsp_boxcar_pkg;
   localparam int unsigned GainIndexW = $clog2(GainEntries);
   localparam int unsigned GainShiftW = 6;
   localparam int unsigned RootOpsMax = 1 + GainEntries;
+  localparam int unsigned RootUnits = 4;
+  localparam int unsigned RootSlots = RootUnits * ((RootOpsMax + RootUnits - 1) / RootUnits);
 
   // Gain of one count, 1/sqrt(v n) = mant 2^-15 2^-(shift - 20)
   typedef struct packed {
@@ -191,9 +193,14 @@ package nsp_boxcar_pkg;
     return 3'(4 + 32'(level));
   endfunction
 
-  // Root pairs per row at a level: the variance, two per narrow group and the wide widths
-  function automatic logic [3:0] level_root_pairs(logic [LevelW-1:0] level);
-    return 4'(5 + level);
+  // Roots per row at a level: the variance, two per narrow group and the wide widths
+  function automatic logic [3:0] level_roots(logic [LevelW-1:0] level);
+    return 4'(10 + 2 * 32'(level));
+  endfunction
+
+  // Cycles of root issue per row at a level
+  function automatic logic [3:0] level_root_cycles(logic [LevelW-1:0] level);
+    return 4'((32'(level_roots(level)) + RootUnits - 1) >> $clog2(RootUnits));
   endfunction
 
   // Record lanes and lane width of a level's SRAM

@@ -21,7 +21,7 @@ ALLOWANCE_BEATS = CYCLES_PER_GRAIN // 2
 TAGS = 64
 READ_LATENCY = 350
 NEAR_LANES = 16
-RSQRT_UNITS = 2
+RSQRT_UNITS = 4
 RSQRT_PER_ROW = (11, 13, 15)
 PIPELINE_INTERVALS = 0.1
 TOP_CHANNELS = 4096
@@ -81,6 +81,11 @@ FAR_SHAPES = (FarShape(3), FarShape(5), FarShape(8))
 
 def item_samples(level):
     return GRAIN_SAMPLES >> level
+
+
+def boxcar_row_cycles(level):
+    """Cycles of one boxcar row, max(n_s, ceil((10 + 2L) / 4)) on the shared root units."""
+    return max(item_samples(level), -(-(10 + 2 * level) // RSQRT_UNITS))
 
 
 def tail_lags(level):
@@ -316,7 +321,8 @@ class Estimate:
             "near": near / NEAR_LANES,
             "far": sum(self.far[level]["rows"] for level in range(LEVELS)),
             "far_items": sum(self.far_item_cycles(level) for level in range(LEVELS)),
-            "boxcar": sum(self.searched[level] * item_samples(level) for level in range(LEVELS)),
+            "boxcar": sum(self.searched[level] * boxcar_row_cycles(level)
+                          for level in range(LEVELS)),
             "rsqrt": sum(self.searched[level] * RSQRT_PER_ROW[level]
                          for level in range(LEVELS)) / RSQRT_UNITS,
             "memory": 2 * self.total_beats,
@@ -340,8 +346,7 @@ class Estimate:
         far = self.far[level]
         boxcar = sum(part["read"] + part["write"] for part in self.boxcar[level].values())
         rows = self.searched[level]
-        return max(self.far_item_cycles(level), rows * item_samples(level),
-                   rows * RSQRT_PER_ROW[level] / RSQRT_UNITS,
+        return max(self.far_item_cycles(level), rows * boxcar_row_cycles(level),
                    2 * (far["read"] + far["write"] + boxcar))
 
     def latency(self, beams):
@@ -482,8 +487,8 @@ def report(result, beams=64, alternatives=None):
     cycles = result.unit_cycles()
     names = (("near", "Near adds on 16 lanes"), ("far", "Far rows, one row beat a cycle"),
              ("far_items", "Far engine items back to back, with uncovered input and stage drains"),
-             ("boxcar", "Boxcar row-samples, one a cycle"),
-             ("rsqrt", "Boxcar reciprocal square roots on two units"),
+             ("boxcar", "Boxcar rows, max(n_s, ceil((10 + 2L) / 4)) cycles each"),
+             ("rsqrt", "Boxcar reciprocal square roots on four units"),
              ("memory", "Memory beats at one every two cycles"))
     rows = [[label, number(cycles[key]), share(cycles[key], CYCLES_PER_GRAIN)]
             for key, label in names]

@@ -28,7 +28,8 @@ ERR_PREFIX_RESTART = PKG.enums["error_kind_e"]["ErrPrefixRestart"]
 MIN_COUNT_INDEX = REG.enums["counter_e"]["CountMinCountMiss"]
 SNR_BAND = 0.002
 NARROW = 6
-ROOT_PAIRS_BASE = 5
+ROOTS_BASE = 10
+ROOT_UNITS = 4
 STARTUP_CYCLES = 500
 
 # Beam regions of 1 MB, in beats from DATA_BASE
@@ -72,13 +73,16 @@ class Memory:
     """Boxcar client of nsp_mem: sparse beat store, reads in order after a random delay.
 
     A beat is returned poisoned while its key is in `poison`, or when a read
-    of it is issued for a grain listed in `poison_reads`.
+    of it is issued for a grain listed in `poison_reads`. With `throttle` set,
+    read and write data beats together move at most at that share of the cycles.
     """
 
-    def __init__(self, dut, rng, latency=(40, 120)):
+    def __init__(self, dut, rng, latency=(40, 120), throttle=None):
         self.dut = dut
         self.rng = rng
         self.latency = latency
+        self.throttle = throttle
+        self.credit = 0.0
         self.store = {}
         self.poison = set()
         self.poison_reads = set()
@@ -156,19 +160,28 @@ class Memory:
             self.store[key] = write["data"] & ((1 << 448) - 1)
             self.poison.discard(key)
             self.write_beats += 1
+            self.credit -= 1
             if last:
                 self.responses.append(self.cycle + self.rng.randint(5, 40))
         if int(dut.mem_read_valid_i.value) and int(dut.mem_read_ready_o.value):
             self.reads.pop(0)
             self.read_beats += 1
+            self.credit -= 1
         if int(dut.mem_response_valid_i.value):
             self.responses.pop(0)
 
     def _drive(self):
         dut = self.dut
+
+        # Earn half a beat a cycle under a throttle, with at most two beats saved up
+        beats = 2
+        if self.throttle is not None:
+            self.credit = min(self.credit + self.throttle, 2.0)
+            beats = int(self.credit)
+        read_ready = bool(self.reads) and self.reads[0][0] <= self.cycle and beats >= 1
         dut.mem_req_ready_i.value = int(self.rng.random() < 0.8)
-        dut.mem_write_ready_i.value = int(self.rng.random() < 0.8)
-        if self.reads and self.reads[0][0] <= self.cycle:
+        dut.mem_write_ready_i.value = int(self.rng.random() < 0.8 and beats >= 1 + read_ready)
+        if read_ready:
             _, key, last, poisoned = self.reads[0]
             poisoned = poisoned or key in self.poison
             self.poisoned_beats += int(poisoned)
@@ -877,10 +890,9 @@ async def long_latency(dut):
         assert tally["requests"] == read_requests, f"level {level}: read requests"
         assert tally["write_requests"] == write_requests, f"level {level}: write requests"
 
-    # Compare with the rate of the two shared root units, max(n_s, 5 + L) cycles a row
+    # Compare with the rate of the four shared root units, max(n_s, ceil((10 + 2L) / 4)) a row
     row_samples = sum(stream.rows * stream.samples for stream in streams.values()) * grains
-    bound = sum(stream.rows * max(stream.samples, ROOT_PAIRS_BASE + stream.level)
-                for stream in streams.values()) * grains
+    bound = sum(stream.rows * row_cycles(stream.level) for stream in streams.values()) * grains
     dut._log.info("%.3f cycles per row-sample, %.3f at the rate of the root units",
                   collector.last_cycle / row_samples, bound / row_samples)
     assert sum(len(hits) for _, hits in collector.items) > 0
@@ -917,6 +929,61 @@ async def sustained_level0(dut):
     dut._log.info("%.4f cycles per row-sample sustained over %d items, %.1f read beats per item",
                   rate, len(plan) - 1, memory.read_beats / len(plan))
     assert rate <= 1.0 + 1.0 / (DELAY * 8) + 0.001, f"{rate:.4f} cycles per row-sample"
+
+
+def row_cycles(level):
+    """Cycles a row at the rate of the root units and one row-sample a cycle."""
+    return max(8 >> level, -(-(ROOTS_BASE + 2 * level) // ROOT_UNITS))
+
+
+@cocotb.test()
+async def root_rate(dut):
+    """Four beams at three levels in work order, 300-cycle reads and the port throttled to 50%.
+
+    An item's time is the gap between its end and the end of the item before it. Summed per
+    level over every grain after the first, it must stay within 1.02 cycles per row-sample at
+    level 0 and 4.1 cycles per row at levels 1 and 2. Work order keeps eleven items between two
+    items of one beam and level, as a full mode keeps many more, so that the wait of an item's
+    reads for the previous one's writes does not set the pace.
+    """
+    rng = np.random.default_rng(20)
+    prng = random.Random(20)
+    threshold = int(3.5 * 64)
+    grains = 12
+    beams = 4
+    await start(dut, make_config(threshold))
+    memory = Memory(dut, prng, latency=(300, 300), throttle=0.5)
+    streams = {(beam, level): Stream(beam, level, threshold) for beam in range(beams)
+               for level in range(3)}
+    plan = []
+    for grain in range(grains):
+        for beam in range(beams):
+            for level in range(3):
+                stream = streams[(beam, level)]
+                counts = np.full(stream.rows, FULL_COUNT)
+                plan.append((stream, grain, noise(rng, stream.rows, stream.samples, counts),
+                             counts))
+    collector, memory = await run_items(dut, prng, plan, memory=memory, ready_rate=1.0)
+    dut._log.info("%.1f read and %.1f write beats per item", memory.read_beats / len(plan),
+                  memory.write_beats / len(plan))
+
+    # Add up each level's item times after the first grain
+    cycles = [0, 0, 0]
+    rows = [0, 0, 0]
+    first = beams * 3
+    for index in range(first, len(plan)):
+        stream = plan[index][0]
+        cycles[stream.level] += collector.item_cycles[index] - collector.item_cycles[index - 1]
+        rows[stream.level] += stream.rows
+    for level in range(3):
+        per_row = cycles[level] / rows[level]
+        dut._log.info("level %d: %.4f cycles per row, %.4f per row-sample, %d at the root rate",
+                      level, per_row, per_row / (8 >> level), row_cycles(level))
+    level0 = cycles[0] / rows[0] / 8
+    assert level0 <= 1.02, f"level 0: {level0:.4f} cycles per row-sample against 1.02"
+    for level in (1, 2):
+        per_row = cycles[level] / rows[level]
+        assert per_row <= 4.1, f"level {level}: {per_row:.4f} cycles per row against 4.1"
 
 
 @cocotb.test()
