@@ -323,7 +323,7 @@ Requests that meet
    * - Far, boxcar and ring requests at the memory port
      - Weighted round robin with weights 4, 3 and 1. The order between the
        clients is free. After a ring request of n beats is granted, the
-       next ring request waits at least 32 n cycles.
+       next ring request waits at least 256 n cycles.
    * - A read after a write of the same beat
      - nsp_mem does not order them. They are ordered only by the client's
        barrier, which delays history reads of an item until the previous

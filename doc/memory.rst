@@ -292,8 +292,8 @@ order between the requests of different clients, nor between a read and a
 write of the same client.
 
 The ring has a fixed share of the port. Once a ring request of n beats is
-granted, the arbiter passes over the ring for the next 32 n - 1 cycles, so
-the ring takes at most one beat in every 32 cycles (parameter
+granted, the arbiter passes over the ring for the next 256 n - 1 cycles, so
+the ring takes at most one beat in every 256 cycles (parameter
 ``RingInterval`` of nsp_mem). The share fits in the margin that the search
 clients leave below the memory allowance (see *Budgets*), so a candidate
 burst never takes the port past one beat every two cycles. The candidate

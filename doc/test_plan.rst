@@ -132,7 +132,7 @@ Tests
      - present
    * - ``test_mem[ring_share_under_burst]``
      - A candidate burst against one-beat search traffic gets one ring beat
-       every 32 cycles, no more in any window of 3,200 cycles
+       every 256 cycles, no more in any window of 2,560 cycles
      - External memory, review k
      - present
    * - ``test_mem_no_writeback``
@@ -651,8 +651,8 @@ Tests
    * - ``test_ring_share_in_candidate_burst``
      - A broadband burst on two beams of 64 channels with linking lengths
        of 0, so that every hit is a candidate of its own, while the host
-       reads the ring at once. No more than one ring write in every 32
-       cycles over any 3,200 cycles, at least one candidate dropped, written
+       reads the ring at once. No more than one ring write in every 256
+       cycles over any 5,120 cycles, at least one candidate dropped, written
        plus dropped between the model's certain and possible candidates,
        every written candidate a hit of the model with its S/N in the
        contract, consecutive sequence numbers, and the dropped candidates

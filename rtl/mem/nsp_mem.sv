@@ -10,7 +10,7 @@ module nsp_mem
     parameter int unsigned FarWeight = 4,
     parameter int unsigned BoxcarWeight = 3,
     parameter int unsigned CandWeight = 1,
-    parameter int unsigned RingInterval = 32
+    parameter int unsigned RingInterval = 256
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,

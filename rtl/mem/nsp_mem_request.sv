@@ -7,7 +7,7 @@ module nsp_mem_request
   import nsp_mem_pkg::*;
 #(
     parameter int unsigned WeightW = 4,
-    parameter int unsigned RingInterval = 32
+    parameter int unsigned RingInterval = 256
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,

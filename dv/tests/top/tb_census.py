@@ -22,8 +22,8 @@ FORCED_FLAG = 1
 FLUSHED_FLAG = 2
 SNR_LSB = 1.0 / 64
 RING_WRITE_ID = 2
-RING_INTERVAL = 32
-RING_WINDOW_INTERVALS = 100
+RING_INTERVAL = 256
+RING_WINDOW_INTERVALS = 20
 RING_POLL_CYCLES = 200
 STATE_QUARANTINE = 3
 STATE_REJOIN = 4
@@ -219,7 +219,7 @@ async def run_burst(run, log):
 @cocotb.test()
 async def ring_share_in_candidate_burst(dut):
     """A broadband burst gives a hit on thousands of row-samples while the host reads the
-    ring at once. The ring's writes keep to one beat every 32 cycles, so the candidate queue
+    ring at once. The ring's writes keep to one beat every 256 cycles, so the candidate queue
     fills, and every hit is either written as its own candidate or counted as dropped and
     logged. The row stream still equals the model."""
     seed = 61

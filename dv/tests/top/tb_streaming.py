@@ -275,7 +275,7 @@ async def ring_burst_over_far_history(dut):
     engine writes and reads its history, with write responses 600 to 900 cycles late. The
     ring's responses (ID 2) arrive among the far engine's (ID 0), and only the far engine's
     may count toward its read barrier. Rows against the model, the hazard checks, one ring
-    write in every 32 cycles at most, and written plus dropped candidates within the
+    write in every 256 cycles at most, and written plus dropped candidates within the
     model's."""
     seed = 76
     grains = 8

@@ -11,6 +11,9 @@ from cocotb.triggers import Event, FallingEdge, ReadOnly, Timer
 BEAM_W = 2
 CLIENTS = 3
 FAR, BOXCAR, CAND = 0, 1, 2
+
+# Cycles per beat of the ring's fixed share, parameter RingInterval of nsp_mem
+RING_INTERVAL = 256
 CLIENT_NAMES = ("far", "boxcar", "cand")
 BEAT_BYTES = 64
 PAGE_BEATS = 64
@@ -615,7 +618,9 @@ class Env:
                 or sum(self.expected_events.values()) != sum(self.seen_events.values()))
 
     async def drain(self, limit=60000):
-        """Run until every expected result has arrived."""
+        """Run until every expected result has arrived. The limit grows by the ring's interval
+        for every queued beat of nsp_cand, because the ring's share spaces its grants."""
+        limit += RING_INTERVAL * sum(request.beats for request in self.pending[CAND])
         start = self.cycle
         while self.busy():
             if self.cycle - start > limit:

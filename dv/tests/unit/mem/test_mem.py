@@ -5,12 +5,12 @@ import pathlib
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from mem_env import (BOXCAR, CAND, DECERR, FAR, MAX_BURST, PAGE_BEATS, SLVERR, Env,
-                     Request, encode_beat)
+from mem_env import (BOXCAR, CAND, DECERR, FAR, MAX_BURST, PAGE_BEATS, RING_INTERVAL, SLVERR,
+                     Env, Request, encode_beat)
 
 TEST_DIR = pathlib.Path(__file__).resolve().parent
 REGION_BEATS = 0x10_0000 // 64
-RING_INTERVAL = 32
+SHARE_SEARCH_REQUESTS = 16000
 
 
 def random_burst(rng, low, span, max_beats=MAX_BURST):
@@ -379,21 +379,22 @@ async def ring_share_under_burst(dut):
     cocotb.start_soon(watch_ring_writes(dut, ring_cycles))
 
     # Queue the burst of descriptors and enough short search traffic to outlast it
-    descriptors = 300
+    descriptors = 48
     for index in range(descriptors):
         env.add(Request(CAND, True, 0x6000 + index % 256, 1,
                         data=[env.rng.getrandbits(512)]))
-    for index in range(6000):
+    for index in range(SHARE_SEARCH_REQUESTS):
         client, beam = ((FAR, 0), (BOXCAR, 1))[index % 2]
         write = index % 5 == 4
         beat_addr = beam * REGION_BEATS + (256 if write else 0) + env.rng.randrange(0, 256)
         data = [env.rng.getrandbits(448)] if write else None
         env.add(Request(client, write, beat_addr, 1, beam=beam, grain=index, data=data))
-    dut._log.info("queued %d descriptors and 6000 one-beat search requests", descriptors)
+    dut._log.info("queued %d descriptors and %d one-beat search requests", descriptors,
+                  SHARE_SEARCH_REQUESTS)
     await env.drain(limit=200000)
 
-    # Check the ring's beats in every window of 100 intervals, allowing for the address queue
-    window = 100 * RING_INTERVAL
+    # Check the ring's beats in every window of 10 intervals, allowing for the address queue
+    window = 10 * RING_INTERVAL
     slack = 3
     starts = [cycle for cycle, _ in ring_cycles]
     most = 0
