@@ -186,15 +186,20 @@ which replaces the tail read at lag 1.
    * - Restart
      - 8
      - Items since the restart grain, held at 255 when no restart applies
+   * - Lagged prefix
+     - 38
+     - The low 19 bits of the prefix sum and 18 bits of the prefix count at
+       the end of item g - M - 1, and a flag set when that ring entry read
+       back uncorrectable (see *Noise estimate* in *Search*)
    * - Previous item
      - 146, 82 or 50
      - In the layout of a tail entry at the record's level
 
-The record is 259 bits at level 0, 195 at level 1 and 163 at level 2.
+The record is 297 bits at level 0, 233 at level 1 and 201 at level 2.
 
 Each level has its own record SRAM, with the record of row r of beam b at
 word b D + r at level 0 and b D / 2 + r - D / 2 at levels 1 and 2. A record
-is split into 5, 4 and 3 SECDED words of 52, 49 and 55 bits at levels 0, 1
+is split into 5, 4 and 4 SECDED words of 60, 59 and 51 bits at levels 0, 1
 and 2, which are read and written together. The boxcar reads a row's record
 when the row enters its pipeline and writes it back when the row leaves, and
 it holds a row back while 31 rows are between the two, so a read never

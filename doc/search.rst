@@ -94,44 +94,51 @@ Noise estimate
 Each row keeps a mean mu per level sample (signed Q16.8) and a variance v
 per unit of count (unsigned Q16.16) in its state record. Both are integer
 exponential averages with the shift k = ``NOISE_SHIFT``, updated once per
-item from the item sum S_g = sum of the item's samples. ``NOISE_SHIFT`` is
-bits 23:16 of the shadowed ``NOISE_MEAN_SEED`` register, and a value above 15
-acts as 15.
+item. ``NOISE_SHIFT`` is bits 23:16 of the shadowed ``NOISE_MEAN_SEED``
+register, and a value above 15 acts as 15.
 
-An item updates the estimate when c_g > 0 and none of its data came back
-uncorrectable. With the old mu,
+Item g updates the estimate from the lagged item g - M, where M = 256 / n_s
+(32, 64 and 128 items at levels 0, 1 and 2) is the widest window's length in
+items. The lagged item lies just before every window that item g searches,
+so no window is ever normalized by an estimate that its own samples have
+reached, and a pulse never pulls the estimate that measures it. Let S be the
+lagged item's sum and c its count. The boxcar takes both as differences of
+prefixes, the prefix ring's entry at lag M less the same entry of the item
+before, which the state record keeps.
+
+The update is made when c > 0 and neither prefix came back uncorrectable.
+With the old mu,
 
 .. math::
 
-   e = 256\, S_g - n_s\, \mu \qquad \text{(Q.8)}
+   e = 256\, S - n_s\, \mu \qquad \text{(Q.8)}
 
    \nu = \min\Big(\mathrm{sat}_{32}\big((e^2 \cdot m + 2^{14 + x}) \gg (15 + x)\big),\; 5 v\Big)
 
-   \mu' = \mu + ((2^{5+L} S_g - \mu + 2^{k-1}) \ggg k)
+   \mu' = \mu + ((2^{5+L} S - \mu + 2^{k-1}) \ggg k)
 
    v' = v + ((\nu - v + 2^{k-1}) \ggg k)
 
-where m and x are the reciprocal of c_g from the shared reciprocal unit
-(1/c_g = m 2^-15 2^-x, see *Cleaning*). With k = 0 the new values
-replace the old ones. The estimate the item uses for its own S/N is the one
-before the update.
+where m and x are the reciprocal of c from the shared reciprocal unit
+(1/c = m 2^-15 2^-x, see *Cleaning*). With k = 0 the new values replace the
+old ones. The estimate that item g uses for its S/N is the one before its
+own update. For the first M items after a prime start the lagged item lies
+before the prime start, reads as count 0 and leaves the estimate as it is.
 
-The item's variance nu is clipped at 5 v, so an item that holds a pulse
-raises v by at most 4 v 2^-k. Without the clip, the items of a wide or
-strong pulse would raise v for the items after them, and a window that
-spans several of them would be divided by a variance that its own pulse had
-raised. A noise level that really rises still moves v up by this step in
-every item, so the estimate follows it. On Gaussian noise alone v settles
-where it equals the mean of min(nu, 5 v), at 0.948 of the true variance, so
-S/N reads 2.7% high.
+The lagged item's variance nu is clipped at 5 v, so a lagged item that holds
+a pulse raises v by at most 4 v 2^-k for the windows after the pulse. A noise
+level that really rises still moves v up by this step in every item, so the
+estimate follows it, M items late. On Gaussian noise alone v settles where
+it equals the mean of min(nu, 5 v), at 0.948 of the true variance, so S/N
+reads 2.7% high.
 
 When an item's grain equals the prime start and the beam is in PRIME, mu and
 v are seeded from ``NOISE_MEAN_SEED`` (signed Q8.8, sign-extended) and
 ``NOISE_VAR_SEED`` (unsigned Q16.16). In REJOIN they keep their stored
 values. In PRIME and in REJOIN the item whose grain equals the prime start
-takes the row's prefix sum, prefix count and previous item as 0 and clears
-the row's restart grain, because the stored record belongs to the history
-before the prime start.
+takes the row's prefix sum, prefix count, lagged prefix and previous item as
+0 and clears the row's restart grain, because the stored record belongs to
+the history before the prime start.
 
 S/N
 ---
@@ -465,6 +472,10 @@ which the row's wide windows were withheld.
 
 Without this rule the new prefix base would be compared with ring entries on
 the old base, which gives S/N near 18 on pure noise for up to 32 grains.
+
+The restart item also writes the lagged prefix as 0, and ring entries before
+the restart grain read as 0, so the noise estimate takes no lagged item from
+before the restart.
 
 Clustering
 ----------

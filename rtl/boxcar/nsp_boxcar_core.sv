@@ -77,6 +77,8 @@ module nsp_boxcar_core
     logic                     restart;
     logic                     seed;
     logic [AverageShiftW-1:0] noise_shift;
+    lagged_t                  lagged;
+    logic                     lagged_update;
   } row_info_t;
 
   // Issue register
@@ -138,10 +140,16 @@ module nsp_boxcar_core
   logic [WideWidths-1:0][PrefixSumW-1:0] wide_ring_q[1:6];
   logic [LevelW-1:0] level_q[1:LaneStage-1];
   logic [ElapsedW-1:0] elapsed_1_q;
+  logic [CountW-1:0] lagged_count_q[1:3];
+  logic [LaggedSumW-1:0] lagged_sum_q[1:6];
 
   always_ff @(posedge clk_i) begin
     logic [GrainW-1:0] elapsed_items;
     logic [ElapsedItemsW-1:0] items;
+    ring_entry_t lagged;
+    lagged_t next_lagged;
+    logic lagged_poisoned;
+    logic [CountW-1:0] lagged_count;
     int unsigned group;
     int unsigned samples;
     int unsigned sample;
@@ -217,6 +225,19 @@ module nsp_boxcar_core
     row_q[1].restart <= issue_row_q.restart;
     row_q[1].seed <= issue_row_q.seed;
     row_q[1].noise_shift <= issue_item_q.noise_shift;
+
+    // Take the lagged item's sum and count from the widest window's prefix and the stored one
+    lagged = issue_row_q.ring[WideRingBase+32'(issue_item_q.header.level)];
+    lagged_poisoned = issue_row_q.ring_poisoned[WideRingBase+32'(issue_item_q.header.level)];
+    lagged_count = CountW'(lagged.count) - issue_row_q.record.lagged.count;
+    lagged_sum_q[1]   <= LaggedSumW'(lagged.sum) - issue_row_q.record.lagged.sum;
+    lagged_count_q[1] <= lagged_count;
+    next_lagged.poisoned = lagged_poisoned;
+    next_lagged.count = CountW'(lagged.count);
+    next_lagged.sum = LaggedSumW'(lagged.sum);
+    row_q[1].lagged <= next_lagged;
+    row_q[1].lagged_update <= lagged_count != '0 && !lagged_poisoned &&
+        !issue_row_q.record.lagged.poisoned;
   end
 
   // Stages 2 to 4: sum the lanes, the previous item and the short windows
@@ -315,15 +336,13 @@ module nsp_boxcar_core
   logic [PrefixSumW-1:0] prefix_sum_6_q;
   logic [PrefixCountW-1:0] prefix_count_6_q;
   logic [WideWidths-1:0][BoxW-1:0] wide_7_q;
-  logic [BoxW-1:0] item_sum_6_q;
   logic [BoxW-1:0] item_sum;
 
   // The item sum is the one-item window at the item's last sample
   assign item_sum = narrow_q[5][3-32'(row_q[5].level)];
 
   always_ff @(posedge clk_i) begin
-    item_sum_6_q <= item_sum;
-    prefix_sum_6_q <= row_q[5].record.sum + PrefixSumW'(item_sum);
+    prefix_sum_6_q   <= row_q[5].record.sum + PrefixSumW'(item_sum);
     prefix_count_6_q <= row_q[5].record.count + PrefixCountW'(row_q[5].current.count);
     for (int unsigned wide = 0; wide < WideWidths; wide++) begin
       wide_7_q[wide] <= BoxW'(prefix_sum_6_q - wide_ring_q[6][wide]);
@@ -483,8 +502,8 @@ module nsp_boxcar_core
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .count_valid_i(valid_q[3]),
-      .count_i(row_q[3].current.count),
-      .item_sum_i(item_sum_6_q),
+      .count_i(lagged_count_q[3]),
+      .item_sum_i(BoxW'(signed'(lagged_sum_q[6]))),
       .mean_i(row_q[6].record.mean),
       .level_i(row_q[6].level),
       .mean_shift_i(row_q[7].noise_shift),
@@ -532,6 +551,12 @@ module nsp_boxcar_core
     for (int unsigned stage = 2; stage <= LaneStage; stage++) begin
       gain_q[stage] <= gain_q[stage-1];
     end
+    for (int unsigned stage = 2; stage <= 3; stage++) begin
+      lagged_count_q[stage] <= lagged_count_q[stage-1];
+    end
+    for (int unsigned stage = 2; stage <= 6; stage++) begin
+      lagged_sum_q[stage] <= lagged_sum_q[stage-1];
+    end
     misses_q[9] <= misses_8_q;
     for (int unsigned stage = 10; stage <= ResultStage; stage++) begin
       misses_q[stage] <= misses_q[stage-1];
@@ -569,7 +594,10 @@ module nsp_boxcar_core
     result_o.record.sum = prefix_sum_q[ResultStage];
     result_o.record.count = prefix_count_q[ResultStage];
     result_o.record.previous = row.current;
-    update = row.current.count != '0 && !row.restart;
+
+    // A restart begins a new prefix, before which every lagged item reads as empty
+    result_o.record.lagged = row.restart ? '0 : row.lagged;
+    update = row.lagged_update && !row.restart;
     result_o.record.mean = update ? mean_q[ResultStage] : row.record.mean;
     result_o.record.variance = update ? variance_21_q : row.record.variance;
     next = 9'(row.record.restart) + 9'd1;

@@ -291,12 +291,14 @@ module nsp_boxcar_gather
       record.sum = '0;
       record.count = '0;
       record.previous = '0;
+      record.lagged = '0;
       record.restart = NoRestart;
       context_d.seed = item_q.header.state == BeamPrime || stored_poison;
     end else if (stored_poison) begin
       record.sum = '0;
       record.count = '0;
       record.previous = '0;
+      record.lagged = '0;
       record.restart = '0;
       context_d.restart = 1'b1;
       context_d.seed = 1'b1;

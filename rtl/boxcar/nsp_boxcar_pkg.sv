@@ -15,6 +15,7 @@ package nsp_boxcar_pkg;
   localparam int unsigned KindW = $clog2(NumKinds);
   localparam int unsigned RingEntries = 9;
   localparam int unsigned RingEntryW = 49;
+  localparam int unsigned WideRingBase = 3;
 
   // Arithmetic widths
   localparam int unsigned PrefixSumW = 24;
@@ -31,8 +32,13 @@ package nsp_boxcar_pkg;
   localparam int unsigned AverageShiftMax = 15;
   localparam int unsigned OffsetW = 24;
 
+  // Low bits of the prefix before the lagged item, enough for one item's sum and count
+  localparam int unsigned LaggedSumW = RowSampleW + $clog2(GrainSamples);
+  localparam int unsigned LaggedW = 1 + CountW + LaggedSumW;
+
   // Record SRAM, one per level, split into lanes of at most 64 bits
-  localparam int unsigned RecordBaseW = PrefixSumW + PrefixCountW + VarianceW + MeanW + RestartW;
+  localparam int unsigned RecordBaseW = PrefixSumW + PrefixCountW + VarianceW + MeanW + RestartW +
+      LaggedW;
   localparam int unsigned RecordDepth0 = (MaxBeams * MaxDelay < MaxBeamChannels) ?
       MaxBeams * MaxDelay : MaxBeamChannels;
   localparam int unsigned RecordAddrW = $clog2(RecordDepth0);
@@ -58,9 +64,17 @@ package nsp_boxcar_pkg;
     logic [GrainSamples-1:0][RowSampleW-1:0] samples;
   } tail_entry_t;
 
+  // Prefix at the end of the item before the lagged one, and whether it read back poisoned
+  typedef struct packed {
+    logic                  poisoned;
+    logic [CountW-1:0]     count;
+    logic [LaggedSumW-1:0] sum;
+  } lagged_t;
+
   // State record of one row, with its previous item
   typedef struct packed {
     tail_entry_t             previous;
+    lagged_t                 lagged;
     logic [RestartW-1:0]     restart;
     logic [MeanW-1:0]        mean;
     logic [VarianceW-1:0]    variance;

@@ -187,11 +187,13 @@ class Boxcar:
                                 int(best_code[row]), float(best_value[row])))
         hits.sort(key=lambda hit: (hit.row, hit.sample))
 
-        self._update_noise(values, counts)
+        # Update from the item just beyond the widest window, which no window of this item reads
+        self._update_noise(self.history[:, :samples], self.count_history[:, 0])
         return hits
 
     def _update_noise(self, values, counts):
-        """Update mu and v from the item sum, nu clipped at 5 v. Follows "Noise estimate"."""
+        """Update mu and v from the sum of the lagged item, nu clipped at 5 v. Follows "Noise
+        estimate"."""
         shift = min(self.config.noise_shift, 15)
         total = values.sum(axis=1)
         error = 256 * total - self.samples * self.mean

@@ -69,10 +69,11 @@ def brute_force(config, level, first_row, values, counts, prime_start=0):
                 if best is not None:
                     found[(item, row + first_row, k)] = best
 
-            # Update the estimate from the item sum
-            count = int(counts[row, item])
+            # Update the estimate from the item just beyond the widest window
+            lagged = item - 256 // samples
+            count = int(counts[row, lagged]) if lagged >= 0 else 0
             if count > 0:
-                total = int(values[row, item * samples:(item + 1) * samples].sum())
+                total = int(values[row, lagged * samples:(lagged + 1) * samples].sum())
                 error = 256 * total - samples * mean[row]
                 mantissa, exponent = (int(part[0]) for part in reciprocal([count]))
                 nu = min((error * error * mantissa + (1 << (14 + exponent))) >> (15 + exponent),

@@ -4,7 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from nspmodel.boxcar import NOISE_CLIP, VARIANCE_MAX, Boxcar, shift_round
+from nspmodel.boxcar import HISTORY_SAMPLES, NOISE_CLIP, VARIANCE_MAX, Boxcar, shift_round
 from nspmodel.config import GRAIN_SAMPLES, NUM_LEVELS, WIDTHS, Config
 from nspmodel.dedisperse import Pulse, channel_delays, inject, search, subtract_zero_dm
 from nspmodel.fdmt import Transform
@@ -197,16 +197,22 @@ class Pipeline:
         mean = np.full(values.shape[0], seed_mean, dtype=object)
         variance = np.full(values.shape[0], config.noise_var_seed, dtype=object)
         means, variances = [], []
+        lag = HISTORY_SAMPLES // samples
         for item in range(counts.shape[1]):
             means.append(mean)
             variances.append(variance)
-            total = totals[:, item]
+
+            # Take the item just beyond the widest window, none before the record
+            lagged = item - lag
+            if lagged < 0:
+                continue
+            total = totals[:, lagged]
             error = 256 * total - samples * mean
-            nu = np.minimum((error * error * mantissa[:, item]
-                             + (1 << (14 + exponent[:, item]))) >> (15 + exponent[:, item]),
+            nu = np.minimum((error * error * mantissa[:, lagged]
+                             + (1 << (14 + exponent[:, lagged]))) >> (15 + exponent[:, lagged]),
                             VARIANCE_MAX)
             nu = np.minimum(nu, NOISE_CLIP * variance)
-            update = counts[:, item] > 0
+            update = counts[:, lagged] > 0
             mean = np.where(update, mean + shift_round((total << (5 + level)) - mean, shift),
                             mean)
             variance = np.where(update, variance + shift_round(nu - variance, shift), variance)

@@ -9,7 +9,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
-from nspmodel.boxcar import Boxcar
+from nspmodel.boxcar import SNR_MAX_CODE, Boxcar
 from nspmodel.budget import boxcar_traffic
 from nspmodel.config import WIDTHS, Config
 from nspmodel.plan import compute_plan
@@ -365,7 +365,10 @@ def compare(key, got, expected, withheld=None):
         model = loose_map[(row, sample)]
         if withheld and withheld(row, sample, model.width):
             continue
-        assert abs(snr - model.value * 64) <= SNR_BAND * model.value * 64 + 1.5 or \
+        # Compare with the code range, because a window that its lagged estimate has not yet
+        # learned can saturate
+        target = min(model.value * 64, SNR_MAX_CODE)
+        assert abs(snr - target) <= SNR_BAND * target + 1.5 or \
             model.width != width, f"{key}: S/N {snr} against {model.value * 64:.1f}"
     return len(got)
 
@@ -1301,12 +1304,14 @@ def straddling_end(sums, items, pulse, start):
 async def wrap_prefixes(dut, offsets):
     """Prefix sums that pass multiples of 2^24 and prefix counts that pass 2^25 ("Boxcar area").
 
-    Beam 2 searches the levels that `offsets` names for 340 grains with 2^17 valid samples per
+    Beam 2 searches the levels that `offsets` names for 468 grains with 2^17 valid samples per
     item, the most a row can have, and the level's mean offset per level sample. Each level's
-    prefix sums pass a multiple of 2^24 and every prefix count passes 2^25 at grain 319. For
-    the first 64 grains the count is 1, so no width passes MIN_COUNT while the running mean
-    climbs from its seed with a NOISE_SHIFT of 3. From grain 150 the items carry epoch 1,
-    whose NOISE_SHIFT of 10 keeps the pulses from pulling the estimate. Every width that
+    prefix sums pass a multiple of 2^24 and every prefix count passes 2^25 at grain 447. For
+    the first 192 grains the count is 1, so no width passes MIN_COUNT while the running mean
+    climbs from its seed with a NOISE_SHIFT of 3. The estimate learns from the item 128 grains
+    back at level 2, so the mean settles by about grain 170 and the variance by grain 278. From
+    grain 278 the items carry epoch 1, whose NOISE_SHIFT of 10 keeps the pulses' lagged items
+    from pulling the estimate. Every width that
     reads the prefix ring then gets a pulse whose window straddles a wrap of the sum on one
     row and of the count on another, and all hits, the pulses' widths and S/N and the
     min-count misses must match the model.
@@ -1317,9 +1322,9 @@ async def wrap_prefixes(dut, offsets):
     noise_shift = 3
     later_shift = 10
     beam = 2
-    grains = 340
-    settle = 64
-    settled = 150
+    grains = 468
+    settle = 192
+    settled = 278
     levels = sorted(offsets)
     pulse_snr = 24
     config = make_config(threshold, noise_shift=noise_shift)
