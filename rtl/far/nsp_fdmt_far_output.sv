@@ -126,21 +126,81 @@ module nsp_fdmt_far_output
 
   // Count saturated samples per beam
 
+  // Add each item's saturations in a register of its own and write the sum into the beam's count
+  // after the item's last row. A select among every beam's count ahead of the add does not fit in
+  // a cycle on the full build, and each beam's count changes only once per item this way.
+  logic take_q;
+  logic take_end_q;
+  logic take_item_q;
+  logic [BeamW-1:0] take_beam_q;
+  logic [SaturationW-1:0] take_saturated_q;
+  logic [1:0][SaturationCountW-1:0] item_saturated_q;
+  logic [SaturationCountW-1:0] item_total;
+  logic flush_q;
+  logic [BeamW-1:0] flush_beam_q;
+  logic [SaturationCountW-1:0] flush_total_q;
+  logic write_q;
+  logic [BeamW-1:0] write_beam_q;
+  logic [SaturationCountW-1:0] write_total_q;
+  logic [SaturationCountW-1:0] write_count_q;
   logic [MaxBeams-1:0][SaturationCountW-1:0] saturated_q;
   logic counter_hit_q;
   logic [BeamW-1:0] counter_beam_q;
 
+  assign item_total = item_saturated_q[take_item_q] + SaturationCountW'(take_saturated_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      take_q <= 1'b0;
+      take_end_q <= 1'b0;
+      take_item_q <= 1'b0;
+      take_beam_q <= '0;
+      take_saturated_q <= '0;
+      item_saturated_q <= '0;
+      flush_q <= 1'b0;
+      flush_beam_q <= '0;
+      flush_total_q <= '0;
+      write_q <= 1'b0;
+      write_beam_q <= '0;
+      write_total_q <= '0;
+      write_count_q <= '0;
       saturated_q <= '0;
       counter_hit_q <= 1'b0;
       counter_beam_q <= '0;
       counter_data_o <= '0;
     end else begin
+      // Register the merged row
+      take_q <= merge_take_i;
+      take_end_q <= merge_take_i && final_stage_i && last_subband_i && merge_out_i.last;
       if (merge_take_i) begin
-        saturated_q[route_beam_i] <= saturated_q[route_beam_i]
-            + SaturationCountW'(merge_out_i.saturated);
+        take_item_q <= route_item_i;
+        take_beam_q <= route_beam_i;
+        take_saturated_q <= merge_out_i.saturated;
       end
+
+      // Add to the item's sum
+      flush_q <= take_q && take_end_q;
+      if (take_q && take_end_q) begin
+        item_saturated_q[take_item_q] <= '0;
+        flush_beam_q <= take_beam_q;
+        flush_total_q <= item_total;
+      end else if (take_q) begin
+        item_saturated_q[take_item_q] <= item_total;
+      end
+
+      // Read the beam's count
+      write_q <= flush_q;
+      if (flush_q) begin
+        write_beam_q  <= flush_beam_q;
+        write_total_q <= flush_total_q;
+        write_count_q <= saturated_q[flush_beam_q];
+      end
+
+      // Write the beam's new count
+      if (write_q) begin
+        saturated_q[write_beam_q] <= write_count_q + write_total_q;
+      end
+
       counter_hit_q  <= counter_read_i.valid && counter_read_i.index == CountSaturated;
       counter_beam_q <= counter_read_i.beam;
       counter_data_o <= counter_hit_q ? saturated_q[counter_beam_q] : '0;
@@ -152,6 +212,7 @@ module nsp_fdmt_far_output
                                           pass_take_i, merge_take_i && final_stage_i}))
   `NSP_ASSERT(OneHeaderAhead, header_pending_q |-> !header_take_i)
   `NSP_ASSERT(DeferOnlyItems, header_take_i && rows_in_flight_i |-> !in_data_i.last)
+  `NSP_ASSERT(CountReadAfterWrite, flush_q && write_q |-> flush_beam_q != write_beam_q)
   `NSP_ASSERT(
       HeaderBeforeItsRows,
       merge_take_i && final_stage_i |-> !(header_pending_q && route_item_i == pending_item_q))
