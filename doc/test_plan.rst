@@ -549,13 +549,16 @@ Tests
      - Nothing lost
      - present
    * - ``test_ring_fills_in_rfi_burst``
-     - A broadband burst fills a ring of four slots that the host reads
-       only after the run. Consecutive sequence numbers, normal descriptors
-       in the model's order, written plus ``CountCandOverflow`` equal to the
-       model's candidates, at least one dropped. The block may report a
-       window inside the S/N band of ``CAND_THRESHOLD`` or not, so the seed
-       and threshold are chosen so that the model finds no window in the
-       band, and the test checks this first.
+     - A broadband burst in nsp_rfi's input fills a ring of four slots that
+       the host reads only after the run, with linking lengths of 0 so that
+       every hit is a candidate of its own. With no item in flight the ring
+       holds three descriptors and candidates have been dropped. The model
+       lists the windows inside the S/N band of ``CAND_THRESHOLD``. Every
+       written candidate is a hit of the model with its S/N in the contract,
+       written plus ``CountCandOverflow`` lies between the model's
+       candidates outside the band and all of its candidates, the overflow
+       descriptors report every dropped candidate, each drop is logged once
+       as ``ErrCandOverflow``, and sequence numbers are consecutive.
      - Overflow, nothing lost
      - present
    * - ``test_quarantine_mode_change``

@@ -265,6 +265,92 @@ async def ring_share_in_candidate_burst(dut):
     finish(dut._log, problems)
 
 
+@cocotb.test()
+async def ring_fills_in_rfi_burst(dut):
+    """A broadband RFI burst in nsp_rfi's input fills a ring of four slots that the host reads
+    only after the run. While no item is in flight the ring holds its three descriptors and
+    candidates have been dropped. Every hit outside the S/N band of CAND_THRESHOLD is written
+    as its own candidate or counted as dropped, each window inside the band may be either, the
+    overflow descriptors carry every dropped candidate, and each drop is logged once.
+
+    Linking lengths of 0 make every hit a candidate of its own, so a window inside the band can
+    change only its own candidate and the model gives the range of the candidate count."""
+    seed = 60
+    grains = 16
+    slots = 4
+    config = search_config(2, 64, 64, seed=seed, cand_threshold=6 * 64, **NO_LINKS)
+    sigma_units = noise_power(config, grains, seed)
+    for start in range(36, grains * GRAIN_SAMPLES - 16, 4):
+        sigma_units[:, :24, start:start + 2] += 6.0
+    run = Run(dut, config, grains, seed, as_power(sigma_units), ring_slots=slots)
+    await run.bring_up()
+    census = Census(run.config, run.plan, run.epoch, run.packets, dut._log,
+                    range(config.beams))
+    run.model()
+
+    # List the windows inside the threshold band
+    band = sorted(key for key in census.allowed if key not in census.certain)
+    for key in band:
+        candidate = census.allowed[key]
+        dut._log.info("window inside the band: beam %d level %d sweep %d time %d width %d "
+                      "S/N %.3f", *key, candidate.width, candidate.value)
+    dut._log.info("model: %d candidates outside the band, %d windows inside it",
+                  len(census.certain), len(band))
+    assert len(census.certain) >= 2 * slots, \
+        f"the model has only {len(census.certain)} certain candidates, too few to fill the ring"
+    await run.send()
+    await run.check_rows()
+
+    # Check that the ring is full and candidates were dropped before the host reads
+    await run.wait_idle()
+    registers = run.bench.registers
+    write_index = await registers.read("RING_WRITE_INDEX")
+    faulted = await registers.read("RING_STATUS") & 1
+    dropped = await read_counter(registers, "CountCandOverflow")
+    dut._log.info("with no item in flight: RING_WRITE_INDEX %d, ring faulted %d, "
+                  "CountCandOverflow %d", write_index, faulted, dropped)
+    problems = []
+    if write_index != slots - 1:
+        problems.append(f"RING_WRITE_INDEX {write_index} before the host read, so the ring of "
+                        f"{slots} slots did not fill")
+    if faulted:
+        problems.append("the ring is faulted, so drops were not caused by a full queue")
+    if dropped == 0:
+        problems.append("no candidate was dropped, so the candidate queue never filled")
+
+    # Read the ring as the host would, then count what was written and dropped
+    await run.settle()
+    after = await read_counter(registers, "CountCandOverflow")
+    fields = [fields_of(descriptor) for descriptor in run.ring.descriptors]
+    reported = sum(f["lost"] for f in fields if f["type"] == OVERFLOW_TYPE)
+    sequences = [f["sequence"] for f in fields]
+    dut._log.info("%d descriptors, %d overflow descriptors reporting %d lost, "
+                  "CountCandOverflow %d", len(fields),
+                  sum(1 for f in fields if f["type"] == OVERFLOW_TYPE), reported, after)
+    if after != dropped:
+        problems.append(f"CountCandOverflow rose from {dropped} to {after} after the run")
+    if sequences != list(range(len(sequences))):
+        problems.append("descriptor sequence numbers are not consecutive from 0")
+
+    # The queue was full at the last drop and drains behind the overflow descriptor, so the
+    # descriptors report every dropped candidate
+    if reported != after:
+        problems.append(f"overflow descriptors report {reported} lost, the counter {after}")
+    problems += census.problems(run.ring.descriptors, after)
+
+    # Check that every dropped candidate is logged once
+    await close_log(run.bench)
+    entries, overflow = await drain_log(run.bench)
+    logged = sum(entry.count for entry in entries if entry.kind == "ErrCandOverflow")
+    others = [str(entry) for entry in entries if entry.kind != "ErrCandOverflow"]
+    if logged != after or overflow:
+        problems.append(f"{logged} ErrCandOverflow events logged and LOG_OVERFLOW {overflow}, "
+                        f"{after} candidates dropped")
+    if others:
+        problems.append(f"unexpected log entries: {others}")
+    finish(dut._log, problems)
+
+
 def garbage_fill(seed):
     """Power-up contents of external memory, which mostly fail their check bytes."""
     def fill(index):

@@ -15,19 +15,16 @@ from nsptb.bringup import (RESET_CHANNELS, RESET_SPAN, bring_up, commit, frame_p
 from nsptb.clocking import value_of
 from nsptb.counters import read_counter, read_counters
 from nsptb.monitors import HostRingReader, RowStreamMonitor
-from nsptb.outputs import descriptor_differences
 from nsptb.packets import PacketStream
-from tb_datapath import (DESCRIPTOR_BYTES, GRAIN_SAMPLES, NOISE_MEAN, NOISE_SIGMA,
-                         RING_BASE, RING_SLOTS, ItemChecker, check_descriptors, check_triggers,
-                         expected_items, pulse_grains, pulse_power, run_config)
+from tb_datapath import (DESCRIPTOR_BYTES, GRAIN_SAMPLES, RING_BASE, RING_SLOTS, ItemChecker,
+                         check_descriptors, check_triggers, expected_items, pulse_grains,
+                         pulse_power, run_config)
 
 CYCLE_LIMIT = 3_000_000
 DRAIN_CYCLES = 2000
 INGEST_COUNTERS = ("CountReceived", "CountFlaggedGap", "CountFlaggedReject", "CountFlaggedShort",
                    "CountFlaggedOff", "CountFlaggedQuar", "CountDuplicate", "CountLate",
                    "CountCrcFail", "CountHeaderFail", "CountDroppedOff")
-OVERFLOW_TYPE = 1
-RING_SEED = 60
 PLAN_BANK_LSB = 16
 PLAN_INDEX_LSB = 2
 PLAN_WORDS = 4
@@ -38,7 +35,6 @@ RING_IDLE_POLLS = 4
 EPOCH_BUSY_LSB = 12
 EPOCH_BUSY_MASK = 0xF
 SETTLE_LIMIT = 200_000
-LOST_OFFSET = 52
 
 
 class Run:
@@ -128,8 +124,8 @@ class Run:
         for line in self.bench.memory.report():
             self.dut._log.info("memory %s", line)
 
-    async def settle(self):
-        """Wait until no epoch has items in flight, then read the ring until it stays idle.
+    async def wait_idle(self):
+        """Wait until no epoch has items in flight.
 
         The boxcar and the cluster unit still hold items after the last row beat has passed
         the monitor, so the ring and the candidate counters are read only once STATUS.EPOCH_BUSY
@@ -140,6 +136,10 @@ class Run:
             assert self.bench.clock.cycle - start < SETTLE_LIMIT, \
                 f"STATUS.EPOCH_BUSY still set {SETTLE_LIMIT} cycles after the last row"
             await self.bench.clock.cycles(RING_POLL_CYCLES)
+
+    async def settle(self):
+        """Wait until no epoch has items in flight, then read the ring until it stays idle."""
+        await self.wait_idle()
         idle = 0
         while idle < RING_IDLE_POLLS:
             await self.bench.clock.cycles(RING_POLL_CYCLES)
@@ -385,93 +385,6 @@ async def plan_bank_busy(dut):
     for problem in problems:
         dut._log.error("%s", problem)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
-
-
-def ring_order_problem(results, normal, dropped):
-    """Why the ring's normal descriptors and the dropped count do not fit a model run: the
-    descriptors must be the model's candidates in order, and written plus dropped must equal
-    the candidates closed. None when they fit."""
-    expected = results.descriptors
-    position = 0
-    for index, raw in enumerate(normal):
-        while position < len(expected) and descriptor_differences(expected[position], raw,
-                                                                  skip=("sequence",)):
-            position += 1
-        if position == len(expected):
-            return f"normal descriptor {index} is not among the model's candidates in order"
-        position += 1
-    if len(normal) + dropped != len(results.candidates):
-        return (f"{len(normal)} written and {dropped} dropped candidates, model "
-                f"{len(results.candidates)}")
-    return None
-
-
-@cocotb.test()
-async def ring_fills_in_rfi_burst(dut):
-    """A broadband RFI burst fills a ring of four slots that the host does not read. Every
-    candidate is written in order or counted as dropped, and the overflow descriptors carry
-    the counts.
-
-    The S/N contract lets the block report a window inside its band around CAND_THRESHOLD or
-    not, and the candidate count of a burst depends on every such window. The seed and the
-    threshold are therefore chosen so that no window of the run lies inside the band, which
-    the model checks before the run."""
-    config = search_config(2, 64, 64, seed=RING_SEED, cand_threshold=6 * 64, link_sweep=1,
-                           link_time=1, link_width=0)
-    grains = 16
-    samples = grains * GRAIN_SAMPLES
-    rng = np.random.default_rng(RING_SEED)
-    sigma_units = rng.normal(0.0, 1.0, size=(config.beams, config.channels, samples))
-    for start in range(36, samples - 16, 4):
-        sigma_units[:, :24, start:start + 2] += 6.0
-    power = np.clip(np.round(NOISE_MEAN + NOISE_SIGMA * sigma_units), 0, 65535)
-    run = Run(dut, config, grains, RING_SEED, power.astype(np.uint16), ring_slots=4)
-    await run.bring_up()
-    results = run.model()
-
-    # Check that no window lies inside the threshold band
-    packets = [build_packet(packet.beam, packet.first_channel, packet.sequence, packet.power)
-               for packet in run.packets]
-    inclusive = Model(config, plan=run.plan, epoch=run.epoch,
-                      inclusive_threshold=True).run(packets)
-    exact_hits = sum(len(hits) for _, hits in results.hits)
-    band_hits = sum(len(hits) for _, hits in inclusive.hits) - exact_hits
-    dut._log.info("model: %d hits and %d candidates in the burst, %d windows inside the "
-                  "threshold band, ring of %d slots", exact_hits, len(results.candidates),
-                  band_hits, run.ring.slots)
-    assert band_hits == 0, \
-        f"{band_hits} windows lie inside the S/N band of CAND_THRESHOLD, so the count is open"
-    await run.send()
-    await run.check_rows()
-
-    # Read the ring as the host would once no item is in flight
-    await run.settle()
-    dropped = await read_counter(run.bench.registers, "CountCandOverflow")
-    written = [d["raw"].to_bytes(DESCRIPTOR_BYTES, "little") for d in run.ring.descriptors]
-    normal = [raw for raw in written if raw[4] != OVERFLOW_TYPE]
-    reported = sum(int.from_bytes(raw[LOST_OFFSET:LOST_OFFSET + 4], "little")
-                   for raw in written if raw[4] == OVERFLOW_TYPE)
-    dut._log.info("%d descriptors read, %d normal, %d overflow descriptors reporting %d lost, "
-                  "CountCandOverflow %d", len(written), len(normal), len(written) - len(normal),
-                  reported, dropped)
-
-    # Report per beam what was written
-    counted = await read_counters(run.bench.registers, ("CountCandidates",), range(config.beams))
-    for beam in range(config.beams):
-        dut._log.info("beam %d: CountCandidates %d, %d normal descriptors, model %d candidates",
-                      beam, counted[beam]["CountCandidates"],
-                      sum(1 for raw in normal if raw[6] == beam),
-                      sum(1 for candidate in results.candidates if candidate.beam == beam))
-
-    # Check sequence numbers, then the candidates against the model's in order
-    sequences = [int.from_bytes(raw[:4], "little") for raw in written]
-    assert sequences == list(range(len(written))), f"descriptor sequence numbers {sequences}"
-    assert dropped > 0, "no candidate was dropped, so the ring never filled"
-    problem = ring_order_problem(results, normal, dropped)
-    assert problem is None, problem
-    dut._log.info("%d written and %d dropped candidates, as the model's %d in order",
-                  len(normal), dropped, len(results.candidates))
-    assert reported <= dropped, f"overflow descriptors report {reported}, counter {dropped}"
 
 
 @cocotb.test()

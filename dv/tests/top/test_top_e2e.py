@@ -1,7 +1,5 @@
 """nsp_top end to end under traffic"""
 
-import pytest
-
 import nsp_sim
 from topbuild import HERE, file_list
 
@@ -20,16 +18,6 @@ def test_trigger_backpressure():
 
 def test_beam_disabled_with_open_cluster():
     run_e2e("beam_disabled_with_open_cluster")
-
-
-# The noise estimate's clip moved the model's S/N of this burst, so its check before the run now
-# finds windows inside the threshold band, where the block may report either way
-@pytest.mark.xfail(strict=True, reason=(
-    "the model puts 14 windows of the burst inside the S/N band of CAND_THRESHOLD, so the "
-    "candidate count is open, and no seed and threshold were found that fill the ring with "
-    "every window outside the band"))
-def test_ring_fills_in_rfi_burst():
-    run_e2e("ring_fills_in_rfi_burst")
 
 
 def test_memory_at_half_bandwidth():

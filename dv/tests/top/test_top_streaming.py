@@ -26,6 +26,10 @@ def test_ring_share_in_candidate_burst():
     run_case("tb_census", "ring_share_in_candidate_burst")
 
 
+def test_ring_fills_in_rfi_burst():
+    run_case("tb_census", "ring_fills_in_rfi_burst")
+
+
 def test_hits_across_quarantine_and_rejoin():
     run_case("tb_census", "hits_across_quarantine_and_rejoin")
 
