@@ -334,32 +334,7 @@ module nsp_fdmt_near_history
         .error_addr_o(aux_error_addr)
     );
 
-`ifndef SYNTHESIS
-    // Poison one sample word on its next read. The testbench arms this through the simulator's
-    // public access, because an uncorrectable word cannot be written through the RAM port.
-    logic inject_armed;
-    logic [BankAddrW-1:0] inject_addr;
-    logic [2:0] inject_pending;
-    initial begin
-      inject_armed = 1'b0;
-      inject_addr  = '0;
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        inject_pending <= '0;
-      end else begin
-        inject_pending <= {
-          inject_pending[1:0],
-          inject_armed && bank_req_q[bank] && !bank_write_q[bank] && bank_addr_q[bank] == inject_addr
-        };
-      end
-    end
-
-    assign bank_rpoison[bank] = sample_poison || aux_poison || inject_pending[2];
-`else
     assign bank_rpoison[bank] = sample_poison || aux_poison;
-`endif
 
     // Mark corrected words of a read, and pass on reports without read data as scrub finds
     assign bank_corrected[bank] = bank_rvalid[bank] && |(error_valid & ~error_uncorrectable);

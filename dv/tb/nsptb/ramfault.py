@@ -57,3 +57,49 @@ class MacroWord:
                 self.reads += kind == "read"
                 self.history.append((clock.cycle, kind, self.value(),
                                      value_of(self.macro.wd_in) if kind == "write" else None))
+
+
+class WrapperWord:
+    """One word of an nsp_ram_1rw wrapper, changed in the flops or the macro model that hold
+    it, so that a test can plant an error behind the wrapper's ECC without knowing its tiling."""
+
+    def __init__(self, ram, address):
+        self.ram = ram
+        self.address = address
+
+    def _places(self, bits):
+        """The storage array, word and bit within it of every given bit of the wrapper word."""
+        names = {sub._name for sub in self.ram}
+        if "gen_flops" in names:
+            memory = child(self.ram, "gen_flops").mem_q
+            return [(memory, self.address, bit) for bit in bits]
+        places = []
+        rows = child(child(self.ram, "gen_macro"), "gen_row")
+        for bit in bits:
+            first = self._macro(rows, 0, 0)
+            depth = len(first.mem)
+            width = len(first.mem[0].value)
+            macro = self._macro(rows, self.address // depth, bit // width)
+            places.append((macro.mem, self.address % depth, bit % width))
+        return places
+
+    @staticmethod
+    def _macro(rows, row, column):
+        columns = child(child(rows, f"gen_row[{row}]"), "gen_column")
+        tile = child(columns, f"gen_column[{column}]")
+        kind = next(sub for sub in tile if sub._name.startswith("gen_"))
+        return kind.u_macro
+
+    def flip(self, bits):
+        """Invert the given bits of the stored word.
+
+        A deposit takes effect at the end of the time step, so the bits that fall in one
+        storage word are inverted by a single write."""
+        masks = {}
+        for memory, word, bit in self._places(bits):
+            key = (memory._path, word)
+            masks.setdefault(key, [memory, word, 0])[2] |= 1 << bit
+        for memory, word, mask in masks.values():
+            before = value_of(memory[word])
+            assert before is not None, f"{self.ram._path} word {self.address} holds X bits"
+            memory[word].value = before ^ mask

@@ -5,8 +5,11 @@ import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from nspmodel.plan import high_half_lags
+from nsptb.ramfault import WrapperWord, find
 from near_bench import (BANKS, computed_row_samples, ERR_UNCORRECTABLE, UNIT_NEAR, NEAR_STAGES, NearBench, NearReference,
                         unpack_array)
+
+DOUBLE_BITS = (3, 4)
 
 
 async def run_schedule(bench, schedule, references=None):
@@ -221,11 +224,11 @@ async def uncorrectable_history(dut):
     bank = offset_in_level % BANKS
     beams_log2 = 2
     address = ((offset_in_level // BANKS) << beams_log2) | 0
-    dut._log.info(f"poisoning row {deepest} (lag {lag}) word {word} at offset {offset_in_level}, "
-                  f"bank {bank} address {address}")
-    target = dut.u_history.gen_bank[bank]
-    target.inject_addr.value = address
-    target.inject_armed.value = 1
+    dut._log.info(f"flipping two bits of row {deepest} (lag {lag}) word {word} at offset "
+                  f"{offset_in_level}, bank {bank} address {address}")
+    ram = find(dut, f"u_history.gen_bank.gen_bank[{bank}].u_sample_ram.u_ram")
+    stored = WrapperWord(ram, address)
+    stored.flip(DOUBLE_BITS)
 
     # Expect the model's rows, or rows without their high half where the word was read
     reference = references[(0, 0, 0)]
@@ -252,7 +255,6 @@ async def uncorrectable_history(dut):
         cycles += 1
         assert cycles < 2_000_000
     await ClockCycles(dut.clk_i, 20)
-    target.inject_armed.value = 0
 
     zeroed = []
 
