@@ -294,12 +294,16 @@ their status is kept.
        record SRAM (114.8 Mbit), and no outcome is specified for a record
        beyond the SRAM.
      - Medium
-     - None yet. *Design* calls every power-of-two size within the build
-       maximums legal. A commit check against the near history and record
-       capacity, or a stated limit on beams x D, is needed.
-     - ``test_near_history_over_capacity`` (present) for the near history.
-       The record case cannot be built at the reduced size, whose 4 beams
-       and D = 1,024 give no more records than its beams x channels.
+     - A commit that enables a beam is refused with PSLVERR when the plan's
+       extent entry, which gives one beam's tail and pointer words per
+       level, exceeds a beam's share, and any commit is refused when
+       beams x D exceeds the level-0 record SRAM (*Registers*, commit and
+       epochs).
+     - ``test_near_history_over_capacity`` (``make test``) for the near
+       history at the top level and ``test_plan_check`` for every extent
+       field. The record rule cannot be reached at the reduced size, whose
+       4 beams and D = 1,024 give no more records than its beams x
+       channels, so only lint and elaboration cover it.
    * - s
      - *Order and barriers* says every location is written by one client
        only. That holds within one layout, but a commit that doubles D

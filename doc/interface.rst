@@ -341,6 +341,11 @@ Requests that meet
        and changes nothing, so the pending commit applies as it was given.
    * - An APB write to a plan bank that a live epoch uses
      - PSLVERR, and the bank is unchanged.
+   * - COMMIT with enabled beams and a plan bank whose final or extent entry
+       does not suit the shadow MODE
+     - PSLVERR, and nothing becomes pending. The extent entry must fit one
+       beam's share of the near history (see *Registers*, commit and
+       epochs).
    * - A ring clear (a one written to ``RING_STATUS``) while ring writes are
        outstanding
      - No new slot is issued until every outstanding write has its

@@ -407,17 +407,26 @@ nothing. This keeps the pending commit exactly what you gave it. Setting COMMIT 
 commit is pending has no effect.
 
 A commit is refused with PSLVERR, and nothing becomes pending, when the shadow MODE or
-FRAME_GRAINS is illegal for the build or the plan does not suit the boxcar:
+FRAME_GRAINS is illegal for the build, or the plan does not suit the boxcar or the near history:
 
 - CHANNELS_LOG2 below 6 or above the log2 of the build's channel limit,
 - DELAY_LOG2 below 6 or above the log2 of the build's delay limit,
 - BEAMS_LOG2 above the log2 of the build's beam limit,
 - BEAMS_LOG2 plus CHANNELS_LOG2 above the log2 of the build's beam-channel limit,
+- BEAMS_LOG2 plus DELAY_LOG2 above the log2 of the boxcar's level-0 state records (the smaller of
+  the beam limit times the delay limit and the beam-channel limit), because the record of row r of
+  beam b lies at b D + r,
 - SPAN equal to 3,
 - FRAME_GRAINS equal to zero,
 - a beam below 2^BEAMS_LOG2 enabled in BEAM_ENABLE while entry 2^CHANNELS_LOG2 - 2 of the plan bank
   that MODE.PLAN_BANK selects does not hold max_row = 2^DELAY_LOG2 - 1 and low_row_level1 =
-  low_row_level2 = 2^(DELAY_LOG2 - 1).
+  low_row_level2 = 2^(DELAY_LOG2 - 1),
+- a beam below 2^BEAMS_LOG2 enabled while the extent entry 2^CHANNELS_LOG2 - 1 of that bank gives
+  any level more tail words or pointer words than the level's near history size shifted right by
+  BEAMS_LOG2, which is one beam's share (see *Transform*, near history).
+
+In the reduced build the record rule never applies, because its beam and delay limits give no more
+records than its beam-channel limit.
 
 Beam states
 -----------
@@ -454,7 +463,8 @@ A bank is busy while an epoch that uses it has items in flight, and the bank of 
 is busy while any beam is enabled. A PLAN_DATA write to a busy bank returns PSLVERR and changes
 nothing. STATUS.PLAN_BUSY shows which banks are busy. To replace a plan in use, write the other
 bank, commit with MODE.PLAN_BANK pointing at it, and write the old bank once its items have
-retired. An entry index at or above the build's plan entry count returns PSLVERR.
+retired. A bank holds one entry for every index that PLAN_ADDRESS can give, the merges of the
+largest plan and its extent entry.
 
 A read that meets an uncorrectable RAM error returns PSLVERR. The error is also logged.
 

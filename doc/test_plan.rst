@@ -112,8 +112,10 @@ Tests
      - present
    * - ``test_plan_check``
      - A commit that enables a beam on a plan whose final entry is not
-       D - 1 with low rows D/2 is refused.
-     - Search, plan
+       D - 1 with low rows D/2 is refused. So is one whose extent entry has
+       any field one word above a beam's share, for one beam and for two,
+       and the commit at the shares is taken.
+     - Search, plan, review (r)
      - present
    * - ``test_mem[out_of_order_reads]``, ``[writes_then_read_back]``,
        ``[mixed_random_traffic]``
@@ -699,9 +701,9 @@ Tests
      - present
    * - ``test_near_history_over_capacity``
      - Two beams of 64 channels at D = 512, whose tails exceed each beam's
-       share of the near history at every level. Both beams are quarantined
-       and the log holds only ``ErrRegion`` entries of the near engine, one
-       for each beam.
+       share of the near history at every level. The commit that enables
+       them is refused with PSLVERR, nothing is pending and both beams stay
+       OFF. The same plan with one beam configured is taken.
      - Review (r), near history
      - present
 

@@ -141,6 +141,41 @@ An entry describes the history that its merge reads. For a near merge
 that level. For a far merge (stages 7 to N) it is a beat offset into the
 beam's external region (see *External memory*).
 
+Entry C - 1 follows the merges and is the plan's extent entry. It gives the
+near history that one beam needs at each level, the tail words W_L and the
+pointer words V_L of *Near history*. The engines never read it. A commit
+that enables a beam checks it against each beam's share (see *Registers*,
+commit and epochs).
+
+.. list-table:: Extent entry
+   :header-rows: 1
+   :widths: 15 22 63
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 21:0
+     - ``tail_words_level0``
+     - W_0, tail words of one beam at level 0.
+   * - 43:22
+     - ``tail_words_level1``
+     - W_1.
+   * - 65:44
+     - ``tail_words_level2``
+     - W_2.
+   * - 85:66
+     - ``pointer_words_level0``
+     - V_0, pointer words of one beam at level 0.
+   * - 105:86
+     - ``pointer_words_level1``
+     - V_1.
+   * - 125:106
+     - ``pointer_words_level2``
+     - V_2.
+   * - 127:126
+     - reserved
+     - Zero.
+
 Computing the plan
 ------------------
 
@@ -163,6 +198,7 @@ is proportional to f_b^-2 - f_a^-2.
    low row.
 #. The software lays out the bases and depths (see *External memory*) and checks
    that every region fits.
+#. The extent entry takes the sums W_L and V_L of *Near history*.
 
 Near history
 ------------
@@ -228,9 +264,11 @@ Each level has its own number of tail words and pointer words, set by the
 near engine's parameters and shared evenly by the configured beams. A level
 takes an eighth of its tail words in every tail bank and half of its pointer
 words in each pointer bank, and its share of a bank starts where the share
-of the level below ends. A tail or pointer that falls outside its beam's
-share is neither read nor written. Its rows then contribute value 0 and
-count 0 from the high half and each raises a region error.
+of the level below ends. A commit whose extent entry does not fit the share
+is refused, so the share normally holds the whole plan. A tail or pointer
+that still falls outside its beam's share, as with an extent entry that
+understates the plan, is neither read nor written. Its rows then contribute
+value 0 and count 0 from the high half and each raises a region error.
 
 .. list-table:: Near history built per level
    :header-rows: 1

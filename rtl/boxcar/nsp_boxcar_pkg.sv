@@ -33,8 +33,7 @@ package nsp_boxcar_pkg;
 
   // Record SRAM, one per level, split into lanes of at most 64 bits
   localparam int unsigned RecordBaseW = PrefixSumW + PrefixCountW + VarianceW + MeanW + RestartW;
-  localparam int unsigned RecordDepth0 = (MaxBeams * MaxDelay < MaxBeamChannels) ?
-      MaxBeams * MaxDelay : MaxBeamChannels;
+  localparam int unsigned RecordDepth0 = MaxBeamRows;
   localparam int unsigned RecordAddrW = $clog2(RecordDepth0);
   localparam int unsigned RecordLaneW = 64;
 

@@ -95,7 +95,8 @@ module nsp_ctrl_regs
     StateCounter,
     StateBeam,
     StateCheckLow,
-    StateCheckHigh
+    StateCheckHigh,
+    StateCheckExtent
   } state_e;
 
   localparam int unsigned CounterWaitW = $clog2(CounterLatency + 1);
@@ -149,7 +150,6 @@ module nsp_ctrl_regs
   logic full_strobe;
   logic mode_legal;
   logic counter_legal;
-  logic plan_index_legal;
   logic plain_write;
   logic commit_request;
 
@@ -169,6 +169,18 @@ module nsp_ctrl_regs
   logic [12:0] final_max_row;
   logic [12:0] final_low_row;
   logic final_ok;
+
+  // Extent entry check of a commit
+  logic [PlanIndexW-1:0] extent_index;
+  logic [1:0] check_word_q;
+  logic [1:0] check_word_d;
+  logic [2:0][ApbDataW-1:0] extent_words_q;
+  logic [2:0][ApbDataW-1:0] extent_words_d;
+  // The reserved bits of the extent entry are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  plan_extent_t extent;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic extent_ok;
 
   // Expand byte strobes
   always_comb begin
@@ -253,7 +265,6 @@ module nsp_ctrl_regs
     endcase
   end
 
-  assign plan_index_legal = 32'(plan_index_q) < MaxPlanEntries;
 
   // Find the enabled beams that the shadow mode configures
   always_comb begin
@@ -265,7 +276,8 @@ module nsp_ctrl_regs
   assign any_configured = |(shadow_enable_o & beam_in_mode);
 
   // Check the final entry of the plan bank that the shadow mode selects
-  assign checking = state_q == StateCheckLow || state_q == StateCheckHigh;
+  assign checking = state_q == StateCheckLow || state_q == StateCheckHigh
+      || state_q == StateCheckExtent;
   assign final_index = PlanIndexW'((32'd1 << shadow_config_o.channels_log2) - 2);
   assign final_entry = plan_entry_t'({64'd0, plan_rdata_i, check_low_q});
   assign final_max_row = 13'((32'd1 << shadow_config_o.delay_log2) - 1);
@@ -273,6 +285,19 @@ module nsp_ctrl_regs
   assign final_ok = final_entry.max_row == final_max_row
       && final_entry.low_row_level1 == final_low_row
       && final_entry.low_row_level2 == final_low_row;
+
+  // Check the extent entry against each beam's share of the near history. The configured beams
+  // share every level evenly, so a share is the level's size shifted right by BEAMS_LOG2.
+  assign extent_index = PlanIndexW'((32'd1 << shadow_config_o.channels_log2) - 1);
+  assign extent = plan_extent_t'({
+    plan_rdata_i, extent_words_q[2], extent_words_q[1], extent_words_q[0]
+  });
+  assign extent_ok = 32'(extent.tail_words_level0) <= (NearLevel0Words >> shadow_config_o.beams_log2)
+      && 32'(extent.tail_words_level1) <= (NearLevel1Words >> shadow_config_o.beams_log2)
+      && 32'(extent.tail_words_level2) <= (NearLevel2Words >> shadow_config_o.beams_log2)
+      && 32'(extent.pointer_words_level0) <= (NearLevel0Slots >> shadow_config_o.beams_log2)
+      && 32'(extent.pointer_words_level1) <= (NearLevel1Slots >> shadow_config_o.beams_log2)
+      && 32'(extent.pointer_words_level2) <= (NearLevel2Slots >> shadow_config_o.beams_log2);
 
   // Read identification, status and the window registers
   always_comb begin
@@ -327,6 +352,8 @@ module nsp_ctrl_regs
     beam_prime_read_d = beam_prime_read_q;
     check_low_d = check_low_q;
     check_error_d = check_error_q;
+    check_word_d = check_word_q;
+    extent_words_d = extent_words_q;
     plan_request_d = 1'b0;
     plan_write_d = plan_write_q;
     mask_request_d = 1'b0;
@@ -351,8 +378,8 @@ module nsp_ctrl_regs
             response_error_o = 1'b1;
           end else if (request_addr_i == RegPlanData) begin
             response_valid_o = 1'b0;
-            if (!init_done_i || !plan_index_legal
-                || (request_write_i && (!full_strobe || plan_busy_i[plan_bank_q]))) begin
+            if (!init_done_i || (request_write_i && (!full_strobe || plan_busy_i[plan_bank_q])))
+            begin
               response_valid_o = 1'b1;
               response_error_o = 1'b1;
             end else begin
@@ -464,8 +491,28 @@ module nsp_ctrl_regs
 
       StateCheckHigh: begin
         if (plan_done_i) begin
+          if (final_ok && !check_error_q && !plan_error_i) begin
+            // Read the four words of the extent entry next
+            plan_request_d = 1'b1;
+            check_word_d = '0;
+            state_d = StateCheckExtent;
+          end else begin
+            response_valid_o = 1'b1;
+            response_error_o = 1'b1;
+            state_d = StateIdle;
+          end
+        end
+      end
+
+      StateCheckExtent: begin
+        if (plan_done_i && check_word_q != 2'd3) begin
+          extent_words_d[check_word_q] = plan_rdata_i;
+          check_error_d = check_error_q || plan_error_i;
+          check_word_d = check_word_q + 1'b1;
+          plan_request_d = 1'b1;
+        end else if (plan_done_i) begin
           response_valid_o = 1'b1;
-          if (final_ok && !check_error_q && !plan_error_i && !commit_pending_i) begin
+          if (extent_ok && !check_error_q && !plan_error_i && !commit_pending_i) begin
             commit_request = 1'b1;
           end else begin
             response_error_o = 1'b1;
@@ -508,6 +555,8 @@ module nsp_ctrl_regs
       beam_request_q <= 1'b0;
       check_low_q <= '0;
       check_error_q <= 1'b0;
+      check_word_q <= '0;
+      extent_words_q <= '0;
     end else begin
       state_q <= state_d;
       plan_bank_q <= plan_bank_d;
@@ -526,6 +575,8 @@ module nsp_ctrl_regs
       beam_request_q <= beam_request_d;
       check_low_q <= check_low_d;
       check_error_q <= check_error_d;
+      check_word_q <= check_word_d;
+      extent_words_q <= extent_words_d;
       if (plan_request_d) begin
         plan_wdata_q <= request_wdata_i;
       end
@@ -539,8 +590,26 @@ module nsp_ctrl_regs
   assign plan_request_o = plan_request_q;
   assign plan_write_o = plan_write_q;
   assign plan_bank_o = checking ? shadow_config_o.plan_bank : plan_bank_q;
-  assign plan_index_o = checking ? final_index : plan_index_q;
-  assign plan_word_o = (state_q == StateCheckHigh) ? PlanWordW'(1) : (checking ? '0 : plan_word_q);
+  always_comb begin
+    plan_index_o = plan_index_q;
+    plan_word_o  = plan_word_q;
+    unique case (state_q)
+      StateCheckLow: begin
+        plan_index_o = final_index;
+        plan_word_o  = '0;
+      end
+      StateCheckHigh: begin
+        plan_index_o = final_index;
+        plan_word_o  = PlanWordW'(1);
+      end
+      StateCheckExtent: begin
+        plan_index_o = extent_index;
+        plan_word_o  = PlanWordW'(check_word_q);
+      end
+      default: ;
+    endcase
+  end
+
   assign plan_wdata_o = plan_wdata_q;
   assign mask_request_o = mask_request_q;
   assign mask_write_o = mask_write_q;
@@ -576,5 +645,7 @@ module nsp_ctrl_regs
              && request_addr_i == RegControl && written_ones[ControlCommitBit]
              && !commit_pending_i && !mode_legal)
   `NSP_COVER(CoverErrorPlanCheck, state_q == StateCheckHigh && plan_done_i && response_error_o)
+  `NSP_COVER(CoverErrorExtentCheck, state_q == StateCheckExtent && plan_done_i && !extent_ok
+             && check_word_q == 2'd3)
 
 endmodule

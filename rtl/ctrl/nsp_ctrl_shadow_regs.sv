@@ -30,6 +30,7 @@ module nsp_ctrl_shadow_regs
   localparam int unsigned DelayLog2Max = $clog2(MaxDelay);
   localparam int unsigned DelayLog2Min = $clog2(MinDelay);
   localparam int unsigned BeamChannelsLog2Max = $clog2(MaxBeamChannels);
+  localparam int unsigned BeamRowsLog2Max = $clog2(MaxBeamRows);
 
   config_t shadow_q;
   config_t shadow_d;
@@ -53,6 +54,9 @@ module nsp_ctrl_shadow_regs
     if (32'(shadow_q.delay_log2) > DelayLog2Max) mode_legal = 1'b0;
     if (32'(shadow_q.delay_log2) < DelayLog2Min) mode_legal = 1'b0;
     if (32'(shadow_q.beams_log2) + 32'(shadow_q.channels_log2) > BeamChannelsLog2Max) begin
+      mode_legal = 1'b0;
+    end
+    if (32'(shadow_q.beams_log2) + 32'(shadow_q.delay_log2) > BeamRowsLog2Max) begin
       mode_legal = 1'b0;
     end
     if (shadow_q.span > Span32) mode_legal = 1'b0;

@@ -7,21 +7,12 @@ module nsp_fdmt_near
   import nsp_reg_pkg::*;
   import nsp_fdmt_near_pkg::*;
 #(
-`ifdef NSP_REDUCED
-    parameter int unsigned Level0Words = 1 << 15,
-    parameter int unsigned Level1Words = 3 << 13,
-    parameter int unsigned Level2Words = 3 << 13,
-    parameter int unsigned Level0Slots = 1 << 14,
-    parameter int unsigned Level1Slots = 3 << 12,
-    parameter int unsigned Level2Slots = 3 << 12
-`else
-    parameter int unsigned Level0Words = 1 << 21,
-    parameter int unsigned Level1Words = 3 << 19,
-    parameter int unsigned Level2Words = 3 << 19,
-    parameter int unsigned Level0Slots = 1 << 20,
-    parameter int unsigned Level1Slots = 3 << 18,
-    parameter int unsigned Level2Slots = 3 << 18
-`endif
+    parameter int unsigned Level0Words = NearLevel0Words,
+    parameter int unsigned Level1Words = NearLevel1Words,
+    parameter int unsigned Level2Words = NearLevel2Words,
+    parameter int unsigned Level0Slots = NearLevel0Slots,
+    parameter int unsigned Level1Slots = NearLevel1Slots,
+    parameter int unsigned Level2Slots = NearLevel2Slots
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,

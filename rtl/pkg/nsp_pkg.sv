@@ -8,11 +8,23 @@ package nsp_pkg;
   localparam int unsigned MaxChannels = 1024;
   localparam int unsigned MaxBeamChannels = 4096;
   localparam int unsigned MaxDelay = 1024;
+  localparam int unsigned NearLevel0Words = 1 << 15;
+  localparam int unsigned NearLevel1Words = 3 << 13;
+  localparam int unsigned NearLevel2Words = 3 << 13;
+  localparam int unsigned NearLevel0Slots = 1 << 14;
+  localparam int unsigned NearLevel1Slots = 3 << 12;
+  localparam int unsigned NearLevel2Slots = 3 << 12;
 `else
   localparam int unsigned MaxBeams = 256;
   localparam int unsigned MaxChannels = 16384;
   localparam int unsigned MaxBeamChannels = 262144;
   localparam int unsigned MaxDelay = 4096;
+  localparam int unsigned NearLevel0Words = 1 << 21;
+  localparam int unsigned NearLevel1Words = 3 << 19;
+  localparam int unsigned NearLevel2Words = 3 << 19;
+  localparam int unsigned NearLevel0Slots = 1 << 20;
+  localparam int unsigned NearLevel1Slots = 3 << 18;
+  localparam int unsigned NearLevel2Slots = 3 << 18;
 `endif
 
   // Fixed geometry
@@ -29,7 +41,9 @@ package nsp_pkg;
   localparam int unsigned MaxGroups = MaxChannels / GroupChannels;
   localparam int unsigned MaxStages = $clog2(MaxChannels);
   localparam int unsigned MaxFarStages = MaxStages - NearStages;
-  localparam int unsigned MaxPlanEntries = MaxChannels - 1;
+  localparam int unsigned MaxPlanEntries = MaxChannels;
+  localparam int unsigned MaxBeamRows = (MaxBeams * MaxDelay < MaxBeamChannels) ?
+      MaxBeams * MaxDelay : MaxBeamChannels;
   localparam int unsigned NumWidths = 9;
   localparam int unsigned NumEpochs = 4;
 
@@ -89,6 +103,7 @@ package nsp_pkg;
   localparam int unsigned FarShiftW = NumLevels * 8;
   localparam int unsigned PlanEntryW = 128;
   localparam int unsigned PlanBaseW = 22;
+  localparam int unsigned PlanPointerW = 20;
 
   // Beam states
   typedef enum logic [2:0] {
@@ -310,6 +325,17 @@ package nsp_pkg;
     logic [12:0]          max_row;
     logic [15:0]          ratio;
   } plan_entry_t;
+
+  // Extent entry of a plan, after its merges: one beam's near history words per level
+  typedef struct packed {
+    logic [1:0]                   reserved;
+    logic [PlanPointerW-1:0]      pointer_words_level2;
+    logic [PlanPointerW-1:0]      pointer_words_level1;
+    logic [PlanPointerW-1:0]      pointer_words_level0;
+    logic [PlanBaseW-1:0]         tail_words_level2;
+    logic [PlanBaseW-1:0]         tail_words_level1;
+    logic [PlanBaseW-1:0]         tail_words_level0;
+  } plan_extent_t;
 
   // Configuration of one epoch, as the units see it
   typedef struct packed {

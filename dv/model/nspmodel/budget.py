@@ -6,7 +6,7 @@ from functools import lru_cache
 import numpy as np
 
 from .config import GRAIN_SAMPLES, NEAR_STAGES, WIDTHS
-from .plan import compute_plan, high_half_lags, round_ratio
+from .plan import compute_plan, round_ratio
 
 BEAT_DATA_BITS = 448
 PAGE_BEATS = 64
@@ -410,11 +410,7 @@ UNIT_RAMS = {
 
 def near_history_need(plan, level):
     """Tail words and pointer words of one beam and level for a plan (W_L and V_L)."""
-    visits = 0
-    for stage in range(1, min(plan.stages, NEAR_STAGES) + 1):
-        for subband in range(plan.channels >> stage):
-            visits += len(high_half_lags(plan, level, stage, subband))
-    return plan.near_words[level], visits
+    return plan.near_words[level], plan.near_visits[level]
 
 
 def near_history_bits(words=NEAR_LEVEL_WORDS, slots=NEAR_LEVEL_SLOTS):

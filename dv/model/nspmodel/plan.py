@@ -9,6 +9,8 @@ RATIO_ONE = 1 << RATIO_BITS
 ROW_FIELD_BITS = 13
 BASE_FIELD_BITS = 22
 DEPTH_FIELD_BITS = 5
+EXTENT_TAIL_BITS = 22
+EXTENT_POINTER_BITS = 20
 
 
 def round_ratio(dt, ratio):
@@ -54,6 +56,7 @@ class Plan:
     base: list = None
     depth_log2: list = None
     near_words: list = None
+    near_visits: list = None
     boxcar_beats: list = None
     region_beats: int = 0
 
@@ -186,8 +189,9 @@ def lay_out(plan):
     plan.depth_log2 = [np.zeros(plan.channels >> stage, dtype=np.int64) if stage else None
                        for stage in range(stages + 1)]
 
-    # Near tails in entry order per level
+    # Near tails and pointers in entry order per level
     plan.near_words = [0, 0, 0]
+    plan.near_visits = [0, 0, 0]
     for stage in range(1, min(stages, NEAR_STAGE_COUNT) + 1):
         for subband in range(plan.channels >> stage):
             for level in range(3):
@@ -195,6 +199,7 @@ def lay_out(plan):
                 lags = high_half_lags(plan, level, stage, subband)
                 plan.near_words[level] += sum(-(-lag // NEAR_WORD_SAMPLES)
                                               for lag in lags.values())
+                plan.near_visits[level] += len(lags)
 
     # Boxcar area from offset 0, then far buffers
     plan.boxcar_beats = [boxcar_level_beats(plan, level) for level in range(3)]
@@ -297,6 +302,29 @@ def pack_entry(ratio, max_row, low_row_level1, low_row_level2,
         word |= value << position
         position += width
     return word
+
+
+def pack_extent(tail_words, pointer_words):
+    """Pack the extent entry of a plan: one beam's tail words and pointer words per level.
+
+    Follows "Plan table" in the Transform section of the Novara-SPS specification, the tail
+    words of level 0 in the low bits."""
+    fields = [(words, EXTENT_TAIL_BITS) for words in tail_words]
+    fields += [(words, EXTENT_POINTER_BITS) for words in pointer_words]
+    word = 0
+    position = 0
+    for value, width in fields:
+        value = int(value)
+        if not 0 <= value < (1 << width):
+            raise ValueError(f"plan extent {value} does not fit {width} bits")
+        word |= value << position
+        position += width
+    return word
+
+
+def plan_table(plan):
+    """Return every entry that a plan bank holds for a plan: the merges, then the extent."""
+    return plan_entries(plan) + [pack_extent(plan.near_words, plan.near_visits)]
 
 
 def unpack_entry(word):

@@ -3,8 +3,9 @@
 import numpy as np
 import pytest
 
-from nspmodel.plan import (RATIO_ONE, compute_plan, entry_index, entry_words, ideal_tracks,
-                           pack_entry, plan_entries, round_ratio, unpack_entry, unroll_tracks)
+from nspmodel.plan import (RATIO_ONE, compute_plan, entry_index, entry_words, high_half_lags,
+                           ideal_tracks, pack_entry, pack_extent, plan_entries, plan_table,
+                           round_ratio, unpack_entry, unroll_tracks)
 
 BAND = (1500.0, 1200.0)
 SIZES = [(64, 64), (64, 256), (128, 128), (256, 256), (256, 1024), (512, 256), (1024, 256),
@@ -108,6 +109,22 @@ def test_entry_packing():
     assert unpack_entry(word)["base_level1"] == 8
     with pytest.raises(ValueError):
         pack_entry(1 << 16, 0, 0, 0)
+
+
+def test_extent_entry():
+    """The extent entry follows the merges and gives W_L and V_L at the plan_extent_t fields."""
+    word = pack_extent((1, 2, 3), (4, 5, 6))
+    assert word == 1 | 2 << 22 | 3 << 44 | 4 << 66 | 5 << 86 | 6 << 106
+    with pytest.raises(ValueError):
+        pack_extent((1 << 22, 0, 0), (0, 0, 0))
+    plan = compute_plan(128, 256, *BAND)
+    table = plan_table(plan)
+    assert len(table) == 128 and table[:-1] == plan_entries(plan)
+    for level in range(3):
+        visits = sum(len(high_half_lags(plan, level, stage, subband))
+                     for stage in range(1, 7) for subband in range(128 >> stage))
+        assert table[-1] >> (22 * level) & ((1 << 22) - 1) == plan.near_words[level]
+        assert table[-1] >> (66 + 20 * level) & ((1 << 20) - 1) == visits
 
 
 def test_table_order():

@@ -3,7 +3,7 @@
 import numpy as np
 
 from nspmodel.config import plan_writes, register_values
-from nspmodel.plan import plan_entries
+from nspmodel.plan import plan_table
 
 from .packets import Packet
 
@@ -56,7 +56,7 @@ async def wait_applied(bench, sender=None):
 
 
 async def load_plan(bench, plan, bank):
-    entries = plan_entries(plan)
+    entries = plan_table(plan)
     for address, data in plan_writes(entries, bank):
         await bench.apb.write(address, data)
     bench.log.info("plan bank %d loaded with %d entries", bank, len(entries))

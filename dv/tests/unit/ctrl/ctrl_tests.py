@@ -177,7 +177,8 @@ class Harness:
         return unpack(value(self.dut.config_o[epoch]), CONFIG_FIELDS)
 
     async def load_final_entry(self):
-        """Give the plan bank that MODE selects the final entry that a commit with beams needs."""
+        """Give the plan bank that MODE selects the final entry that a commit with beams needs,
+        and an extent entry of zero words, which fits every share."""
         apb = self.apb
         mode = await apb.reg_read("MODE")
         beams = 1 << (mode & 0xF)
@@ -193,6 +194,9 @@ class Harness:
         if entry & mask != fields:
             await write_entry(apb, bank, final, entry & ~mask | fields)
             self.dut._log.info("final entry %d of bank %d set for D = %d", final, bank, delay)
+        if await read_entry(apb, bank, final + 1):
+            await write_entry(apb, bank, final + 1, 0)
+            self.dut._log.info("extent entry %d of bank %d cleared", final + 1, bank)
 
     async def commit(self, grain, expect_apply=True, load_plan=True):
         """Request a commit and apply it at a frame tick."""
@@ -617,13 +621,11 @@ async def plan_banks(dut):
         data, poison = await harness.plan_read(bank, index)
         assert (data, poison) == (entry, 0), f"engine read {bank}:{index} {data:#x}"
     address = await apb.reg_read("PLAN_ADDRESS")
-    assert address == ((1 << 16) | ((MAX_PLAN_ENTRIES - 1) << 2)) + 4, \
-        f"PLAN_ADDRESS did not auto-increment: {address:#x}"
+    # The last entry's last word wraps the index to entry 0 of the same bank
+    assert address == 1 << 16, f"PLAN_ADDRESS did not auto-increment: {address:#x}"
     dut._log.info("plan entries match through the window and the engine port")
 
-    # Out-of-range index and partial strobes are refused
-    await apb.reg_write("PLAN_ADDRESS", MAX_PLAN_ENTRIES << 2)
-    await apb.reg_read("PLAN_DATA", expect_error=True)
+    # Partial strobes are refused
     await apb.reg_write("PLAN_ADDRESS", 5 << 2)
     await apb.reg_write("PLAN_DATA", 0x1, strb=0x1, expect_error=True)
 

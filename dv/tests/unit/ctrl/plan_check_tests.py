@@ -1,4 +1,4 @@
-"""Commit check of the final plan entry"""
+"""Commit checks of the final and extent plan entries"""
 
 import cocotb
 
@@ -44,3 +44,64 @@ async def final_entry_check(dut):
     await write_entry(apb, 0, final, plan_entry(delay - 1, delay // 2, delay // 2))
     await harness.commit(32)
     dut._log.info("commit applied with max_row D - 1 and low rows D/2")
+
+
+# Tail words and pointer words per level of the reduced build's near history
+NEAR_TAIL_WORDS = (1 << 15, 3 << 13, 3 << 13)
+NEAR_POINTER_WORDS = (1 << 14, 3 << 12, 3 << 12)
+EXTENT_TAIL_BITS = 22
+EXTENT_POINTER_BITS = 20
+
+
+def extent_entry(tail_words, pointer_words):
+    fields = [(words, EXTENT_TAIL_BITS) for words in tail_words]
+    fields += [(words, EXTENT_POINTER_BITS) for words in pointer_words]
+    entry = 0
+    position = 0
+    for words, width in fields:
+        entry |= words << position
+        position += width
+    return entry
+
+
+@cocotb.test()
+async def extent_check(dut):
+    """A commit that enables a beam is refused when the extent entry gives any level more tail
+    or pointer words than a beam's share of the near history, and taken at the shares. Two
+    configured beams halve every share."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await harness.commit(16)
+    await apb.reg_write("BEAM_ENABLE0", 1)
+    await harness.load_final_entry()
+    mode = await apb.reg_read("MODE")
+    extent = (1 << ((mode >> 4) & 0xF)) - 1
+    dut._log.info("mode %#x: extent entry %d", mode, extent)
+
+    # Refuse one word above the share in each field, for one beam and for two
+    for beams_log2 in (1, 0):
+        await apb.reg_write("MODE", mode & ~0xF | beams_log2)
+        tails = [words >> beams_log2 for words in NEAR_TAIL_WORDS]
+        pointers = [words >> beams_log2 for words in NEAR_POINTER_WORDS]
+        for field in range(6):
+            over_tails = [words + (field == level) for level, words in enumerate(tails)]
+            over_pointers = [words + (field == 3 + level) for level, words in enumerate(pointers)]
+            await write_entry(apb, 0, extent, extent_entry(over_tails, over_pointers))
+            await apb.reg_write("CONTROL", 1, expect_error=True)
+            status = await apb.reg_read("STATUS")
+            assert not status & STATUS_PENDING, \
+                f"commit with extent field {field} over the share left STATUS {status:#x} pending"
+        dut._log.info("%d beams: each extent field one word over its share refused",
+                      1 << beams_log2)
+
+    # Take the commit with every field at a beam's share, with two beams and then one. The
+    # second commit uses plan bank 1, because bank 0 is busy once a beam runs on it.
+    for grain, beams_log2, bank in ((32, 1, 0), (48, 0, 1)):
+        await apb.reg_write("MODE", mode & ~0xF & ~(1 << 16) | beams_log2 | bank << 16)
+        await harness.load_final_entry()
+        tails = [words >> beams_log2 for words in NEAR_TAIL_WORDS]
+        pointers = [words >> beams_log2 for words in NEAR_POINTER_WORDS]
+        await write_entry(apb, bank, extent, extent_entry(tails, pointers))
+        await harness.commit(grain, load_plan=False)
+        dut._log.info("%d beams: commit applied with every extent field at its share",
+                      1 << beams_log2)

@@ -1,6 +1,8 @@
-"""Commit check of the final plan entry in nsp_ctrl"""
+"""Commit checks of the final and extent plan entries in nsp_ctrl"""
 
 import pathlib
+
+import pytest
 
 import nsp_sim
 from ctrl_bench import sources
@@ -8,7 +10,8 @@ from ctrl_bench import sources
 HERE = pathlib.Path(__file__).resolve().parent
 
 
-def test_plan_check():
-    print("running nsp_ctrl test final_entry_check")
+@pytest.mark.parametrize("testcase", ["final_entry_check", "extent_check"])
+def test_plan_check(testcase):
+    print(f"running nsp_ctrl test {testcase}")
     nsp_sim.run("ctrl_plan_check", "nsp_ctrl", sources("common.f", "common_sim.f", "ctrl.f"),
-                "plan_check_tests", HERE, testcase="final_entry_check")
+                "plan_check_tests", HERE, testcase=testcase)
