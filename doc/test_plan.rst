@@ -112,8 +112,10 @@ Tests
      - present
    * - ``test_plan_check``
      - A commit that enables a beam on a plan whose final entry is not
-       D - 1 with low rows D/2 is refused.
-     - Search, plan
+       D - 1 with low rows D/2 is refused. So is one whose extent entry has
+       any field one word above a beam's share, for one beam and for two,
+       and the commit at the shares is taken.
+     - Search, plan, review (r)
      - present
    * - ``test_mem[out_of_order_reads]``, ``[writes_then_read_back]``,
        ``[mixed_random_traffic]``
@@ -562,13 +564,16 @@ Tests
      - Nothing lost
      - present
    * - ``test_ring_fills_in_rfi_burst``
-     - A broadband burst fills a ring of four slots that the host reads
-       only after the run. Consecutive sequence numbers, normal descriptors
-       in the model's order, written plus ``CountCandOverflow`` equal to the
-       model's candidates, at least one dropped. The block may report a
-       window inside the S/N band of ``CAND_THRESHOLD`` or not, so the seed
-       and threshold are chosen so that the model finds no window in the
-       band, and the test checks this first.
+     - A broadband burst in nsp_rfi's input fills a ring of four slots that
+       the host reads only after the run, with linking lengths of 0 so that
+       every hit is a candidate of its own. With no item in flight the ring
+       holds three descriptors and candidates have been dropped. The model
+       lists the windows inside the S/N band of ``CAND_THRESHOLD``. Every
+       written candidate is a hit of the model with its S/N in the contract,
+       written plus ``CountCandOverflow`` lies between the model's
+       candidates outside the band and all of its candidates, the overflow
+       descriptors report every dropped candidate, each drop is logged once
+       as ``ErrCandOverflow``, and sequence numbers are consecutive.
      - Overflow, nothing lost
      - present
    * - ``test_quarantine_mode_change``
@@ -709,9 +714,9 @@ Tests
      - present
    * - ``test_near_history_over_capacity``
      - Two beams of 64 channels at D = 512, whose tails exceed each beam's
-       share of the near history at every level. Both beams are quarantined
-       and the log holds only ``ErrRegion`` entries of the near engine, one
-       for each beam.
+       share of the near history at every level. The commit that enables
+       them is refused with PSLVERR, nothing is pending and both beams stay
+       OFF. The same plan with one beam configured is taken.
      - Review (r), near history
      - present
 
