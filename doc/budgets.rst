@@ -489,9 +489,11 @@ beams read 0, and the cause of the extra packet was not examined.
 Trigger latency
 ---------------
 
-Every packet of a grain arrives within one input interval after the grain's
-last sample (see *Packet input*). A level-0 sample then waits at most 7
-intervals for its grain to complete and 1 for delivery. The engines handle
+The packets of a grain arrive by the input schedule of *Packet input*, so
+the last of them is taken within one input interval after the grain's last
+sample plus the reorder window's 16 slots, 0.002 intervals at the top size.
+A level-0 sample then waits at most 7 intervals for its grain to complete
+and 1.002 for delivery. The engines handle
 the beams in work order, so the last beam's items wait for the three items
 of each of the 63 earlier beams. A beam's three items take as long as their
 memory beats need at one beat every two cycles, because the memory port is
@@ -511,21 +513,21 @@ pace of their slowest unit, and one item crosses the pipeline in about
      - Total
    * - 0
      - 7
-     - 1
+     - 1.002
      - 7.84
      - 0.06
      - 0.1
      - 16.0
    * - 1
      - 6
-     - 1
+     - 1.002
      - 7.84
      - 0.09
      - 0.1
      - 15.0
    * - 2
      - 4
-     - 1
+     - 1.002
      - 7.84
      - 0.12
      - 0.1
@@ -535,7 +537,7 @@ A level-1 sample is complete after 2 input samples and a level-2 sample
 after 4, so they wait 6 and 4 intervals for the grain. The table takes the
 memory pace with the ring writes of a full candidate queue, because a burst
 of candidates is when triggers matter. **At level 0 it exceeds the target by
-0.004 intervals** (16.004 before rounding). With no candidate traffic the
+0.006 intervals** (16.006 before rounding). With no candidate traffic the
 level-0 figure is 15.5 intervals, which leaves 0.5 intervals of margin, so
 the target holds only while the memory port keeps the pace of the search
 estimate and the ring writes stay few. Once the search clients reach their

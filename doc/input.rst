@@ -63,12 +63,52 @@ may omit them.
 Input timing
 ------------
 
-Every packet of a grain must arrive within one input interval after the
-grain's last sample. With a packet span of 16 or 32 the grain is the last
-one that the packet carries. The trigger latency target holds only for a
-sender that meets this rule with a packet span of 8 (see *Budgets*). A later
-packet is still taken while its window place is open, but the latency of its
-beam's triggers is then not bounded.
+You send the packets of a span in global order, spread over the P/8 input
+intervals that follow the span's last sample. The input schedule divides
+that time evenly among the N = B x G packets of the round, so packet i of
+the round (0 to N - 1 in global order) has the slot that ends i + 1 N-ths of
+the way through it. A packet keeps the schedule when its trailer is taken no
+later than the end of its slot plus the time of the reorder window, which is
+16 slots. With t_s the end of the span's last sample interval and T the
+input interval, the deadline of packet i is
+
+.. math::
+
+   t_i = t_s + (i + 17) \cdot \frac{P}{8} \cdot \frac{T}{N}
+
+You may send faster than the schedule, and you may send a packet out of
+order within its 16 places of the window, as long as every packet meets its
+own deadline.
+
+The front end (ingest, nsp_rfi and the grain buffer of nsp_ladder) takes
+packets at no less than 1.3 times the schedule's rate, headers and trailers
+counted. It therefore takes every packet of a sender that keeps the schedule
+by the packet's deadline. The schedule's rate in beats does not depend on
+the packet span, because a packet of P samples has 2P + 2 beats and its span
+has P/8 intervals. The table gives the figures of the top-size mode at
+600 MHz.
+
+.. list-table:: Input schedule at the top size
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Packets in a round
+     - 8,192
+   * - Slot of a packet with P = 8
+     - 73.2 cycles
+   * - Reorder window with P = 8
+     - 1,172 cycles
+   * - Schedule rate
+     - 0.246 beats a cycle
+   * - Least rate of the front end
+     - 0.32 beats a cycle
+
+The trigger latency target holds only for a sender that keeps the schedule
+with a packet span of 8 (see *Budgets*). A later packet is still taken while
+its window place is open, but the latency of its beam's triggers is then not
+bounded.
 
 Checks
 ------

@@ -240,7 +240,7 @@ A beat transfers on a rising clock edge when ``s_axis_tvalid_i`` and
 ``s_axis_tready_o`` are both high. The sender holds a beat stable until it
 transfers. There are no ``tkeep``, ``tstrb``, ``tid`` or ``tuser`` signals, so
 every beat carries 32 bytes. The packet format and the rules for order,
-errors and accounting are in *Packet input*. Ingest holds ``tready`` low only
+timing, errors and accounting are in *Packet input*. Ingest holds ``tready`` low only
 while its window and output buffer are full.
 
 Register port

@@ -24,6 +24,8 @@ NEAR_LANES = 16
 RSQRT_UNITS = 2
 RSQRT_PER_ROW = (11, 13, 15)
 PIPELINE_INTERVALS = 0.1
+WINDOW_PACKETS = 16
+GROUP_CHANNELS = 32
 TOP_CHANNELS = 4096
 TOP_DELAY = 4096
 TOP_BAND = (1500.0, 1200.0)
@@ -350,12 +352,15 @@ class Estimate:
         earlier = (beams - 1) * per_beam / CYCLES_PER_INTERVAL
         rows = []
         own = 0.0
+
+        # Deliver by the input schedule, one interval plus the reorder window's slots
+        delivery = 1 + WINDOW_PACKETS / (beams * self.plan.channels // GROUP_CHANNELS)
         for level in range(LEVELS):
             wait = GRAIN_SAMPLES - (1 << level)
             own += self.item_cycles(level) / CYCLES_PER_INTERVAL
-            total = wait + 1 + earlier + own + PIPELINE_INTERVALS
-            rows.append(dict(level=level, grain=wait, delivery=1, earlier=earlier, own=own,
-                             pipeline=PIPELINE_INTERVALS, total=total))
+            total = wait + delivery + earlier + own + PIPELINE_INTERVALS
+            rows.append(dict(level=level, grain=wait, delivery=delivery, earlier=earlier,
+                             own=own, pipeline=PIPELINE_INTERVALS, total=total))
         return per_beam, rows
 
     def pair_buffer_bits(self, beams):
@@ -540,7 +545,8 @@ def report(result, beams=64, alternatives=None):
     per_beam, parts = result.latency(beams)
     rows = []
     for part in parts:
-        rows.append([part["level"], part["grain"], part["delivery"], f"{part['earlier']:.2f}",
+        rows.append([part["level"], part["grain"], f"{part['delivery']:.3f}",
+                     f"{part['earlier']:.2f}",
                      f"{part['own']:.2f}", f"{part['pipeline']:.1f}", f"{part['total']:.1f}"])
     tables.append(list_table("Worst-case trigger latency in input intervals (target 16)",
                              ["Level", "Grain", "Delivery", f"{beams - 1} earlier beams",

@@ -134,7 +134,7 @@ def test_ring_share_fits_search_margin():
 
 @pytest.mark.xfail(strict=True, reason="the search clients take 34,990 beats, above their aim of "
                    "34,100, so with the ring's share of 2,344 the port needs 37,334 of its "
-                   "37,500 and the level-0 trigger latency is 16.004 intervals against 16")
+                   "37,500 and the level-0 trigger latency is 16.006 intervals against 16")
 def test_top_size_estimate_with_ring_writes():
     result = estimate(top_plan())
     print(f"top size: {result.search_beats:,.0f} search beats and {result.ring_writes:,.0f} ring "
