@@ -20,7 +20,9 @@ eight-event queue. An event that finds its source's holder still full is
 dropped and added to ``LOG_OVERFLOW``, so no event is lost uncounted. Ingest's packet and tile events (``ErrCrc``, ``ErrHeader``,
 ``ErrLength``, ``ErrSeqJump``, ``ErrDuplicate``, ``ErrLate`` and ``ErrGap``)
 cover every grain of the packet span, so their span is P/8 - 1. Every other
-event covers one grain, except the far-history read errors below.
+event covers one grain, except the far-history read errors below and the
+uncorrectable pair buffer words of nsp_fdmt_far, whose span is D / 2 grains
+(see *Pair buffer* in *Transform*).
 
 A RAM error that a functional read finds is logged with the beam and grain of
 the work item that read the word. An error that a scrub read finds belongs to
@@ -83,7 +85,8 @@ Corrected far-history words change no output and keep a span of zero.
      - 0. A row that read a corrected history, count or pointer word gives one
        ``ErrCorrectable`` event.
    * - nsp_fdmt_far
-     - Stage buffer word address, bit 15 the bank.
+     - Stage buffer word address, bit 15 the bank. For a pair buffer word,
+       the stored row number within the item.
    * - nsp_cluster
      - See *Search*.
 

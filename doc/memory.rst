@@ -21,35 +21,44 @@ on-chip SRAM word.
 Far history beats
 -----------------
 
-A far history beat holds p rows of one item of one high half, where p
-depends on the level. Row r (0 to p - 1) of the beat is stored row q p + r
-of its group q. Its sample k (0 to n_s - 1, with n_s = 8 >> L) lies at bits
-16 (n_s r + k) upward and its 18-bit count at bit 16 n_s p + 18 r. The bits
-above the last count, up to bit 447, are zero, and so is every field of a
-row above the high half's max_row.
+A far history beat holds p rows of one high half. At levels 0 and 1 it holds
+one item of each row. At level 2 it holds a pair of items, the even item 2m
+and the odd item 2m + 1, so that a window that spans both reads one beat. Row
+r (0 to p - 1) of the beat is stored row q p + r of its group q. With n_s =
+8 >> L samples per item and i the items of the beat (1, or 2 at level 2),
+sample k (0 to n_s - 1) of the beat's item j (0 for the older item) lies at
+bits 16 (i n_s r + j n_s + k) upward, and that item's 18-bit count at bit
+16 i n_s p + 18 (i r + j). The bits above the last count, up to bit 447, are
+zero, and so is every field of a row above the high half's max_row.
 
 .. list-table:: Far history beats
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 16 16 16 22 30
 
    * - Level
      - Rows p
+     - Items i
      - Samples per row
      - Counts from bit
    * - 0
      - 3
+     - 1
      - 8
      - 384
    * - 1
      - 5
+     - 1
      - 4
      - 320
    * - 2
-     - 8
+     - 4
      - 2
+     - 4
      - 256
 
-Every beat holds one item, so a beat is always written whole. Counts travel in the same beat as their samples,
+Every beat is written whole. A level-2 pair is written once, by its odd item,
+which takes the even item from the pair buffer of nsp_fdmt_far (see *Far
+engine* in *Transform*). Counts travel in the same beat as their samples,
 because the counts that the weight plane reads for an output row belong to
 the items that the row's sample window touches.
 
@@ -234,23 +243,28 @@ Far history
 -----------
 
 Each far merge at level L keeps its high half in a circular buffer at the
-entry's base, 2^(depth_log2 + L) items deep, with item g in slot g mod depth.
-The stored rows run from the high half's low row at the level to its max_row,
-in groups of p rows. Group q occupies the beats base + q x depth to base +
-q x depth + depth - 1, one per slot. A read of one group across consecutive
-items is therefore one run of beats, cut only where the buffer wraps, at a
-4 KB page or at 16 beats.
+entry's base, 2^(depth_log2 + L) items deep. A level-0 or level-1 buffer has
+one slot per item, with item g in slot g mod depth. A level-2 buffer has one
+slot per pair, half as many slots as items, with the pair of item g in slot
+floor(g / 2) mod (depth / 2). The stored rows run from the high half's low
+row at the level to its max_row, in groups of p rows. Group q occupies the
+beats base + q x slots to base + q x slots + slots - 1, one per slot. A read
+of one group across consecutive beats is therefore one run of beats, cut
+only where the buffer wraps, at a 4 KB page or at 16 beats.
 
-For item g, a group reads every stored item that the windows and counts of
-its output rows touch. Output row dt reads samples n_s g - dt_l to
-n_s g + n_s - 1 - dt_l of high row dt_h, which lie in items g - ceil(dt_l /
-n_s) to g - floor(dt_l / n_s), and the counts of the same items.
-The current item comes from the stage buffer and is never read.
+For item g, a group reads every stored beat that holds an item that the
+windows and counts of its output rows touch. Output row dt reads samples
+n_s g - dt_l to n_s g + n_s - 1 - dt_l of high row dt_h, which lie in items
+g - ceil(dt_l / n_s) to g - floor(dt_l / n_s), and the counts of the same
+items. The current item comes from the stage buffer and is never read. At
+level 2 the beat of the current item's pair is never read either. When g is
+odd, item g - 1 comes from the stage buffer word of its row, where the pair
+buffer has placed it.
 
 The depth must exceed the largest lag in items plus one, so that the items a
 merge reads are still present and the item being written never overwrites
-one still to be read. A buffer's base is a multiple of its depth, or of 64
-beats when it is deeper, so a group never crosses a page except at a
+one still to be read. A buffer's base is a multiple of its slots, or of 64
+beats when it has more, so a group never crosses a page except at a
 multiple of 64 slots. The plan software lays the far buffers out above the
 boxcar area and checks that everything fits the beam stride.
 
@@ -330,7 +344,9 @@ Reads of history older than the beam's prime start are still issued, so
 memory traffic does not depend on beam state. The client replaces their data
 with value 0 and count 0, and nsp_mem discards their ECC results because the
 words may never have been written. An AXI error response on such a read is
-still reported.
+still reported. A level-2 beat counts as older than the prime start when its
+odd item is. When the prime start is an odd item, the beat of its pair is
+read as usual and its even item is replaced with value 0 and count 0.
 
 Errors on external data
 -----------------------

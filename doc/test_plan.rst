@@ -211,8 +211,25 @@ Tests
    * - ``test_far[streaming_rate_ready]``, ``[streaming_rate_throttled]``
      - Items back to back at 1,024 channels, with the memory always ready
        and at 300-cycle latency with a 50% throttle. At least 0.9 far rows a
-       cycle over the items, and beats per item equal to the estimator's
+       cycle over the items, and beats per item, and per pair of
+       items at level 2, equal to the estimator's
      - Budgets
+     - present
+   * - ``test_far[pair_buffer_words]``, ``[reset_mid_pair]``
+     - Level-2 items back to back through the pair buffer at 128 channels
+       with 300-cycle reads and a 50% throttle, a corrected and a poisoned
+       pair word with their events and spans, the read-ahead queue full and
+       empty, and a reset while an odd item reads ahead. Rows against the
+       model.
+     - Pair buffer, review v
+     - present
+   * - ``test_budget``
+     - The estimator's far reads against a brute-force walk, the search
+       clients within 34,100 beats and the port and the level-0 latency
+       within bounds with the ring's full share, every mode's units under
+       75% and port under 92%, and the pair buffer's share of every mode.
+       The tag pool share above one half is a strict expected failure.
+     - Budgets, review v
      - present
    * - ``test_boxcar[levels_and_widths]``
      - Every width at every level against the model, including width 256 at

@@ -505,6 +505,66 @@ reads the older item's count from the beat that holds the older item's
 samples, and it compares the newer item's count at the merge when the newer
 item is the current one, whose count arrives with its stage buffer read.
 
+Pair buffer
+~~~~~~~~~~~
+
+A level-2 history beat holds two items of each of its rows, the even item
+and the odd item after it (see *Far history beats* in *External memory*), so
+a level-2 window that spans both reads one beat instead of two, and each
+pair is written once. The pair buffer holds the even item until the odd item
+can write the pair.
+
+The buffer is an SRAM with SECDED behind the project's RAM wrapper, one word
+per stored level-2 row of every configured beam, with the row's two samples
+and its count. Its ``2 MaxBeamChannels`` words are shared equally by the
+configured beams, so beam b owns the words from b times the share onward.
+The stored rows of an item are numbered in the order in which they reach
+the history writer, which is the same in every item of a plan: the stage-6
+rows of the even blocks, then the rows of each far stage before the last
+that the next stage reads as high halves.
+
+.. list-table:: Pair buffer per item
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Action
+   * - Level 0 or 1
+     - None. Stored rows go to the history writer as before.
+   * - Even level-2 item
+     - Each stored row is written to its word and to the stage buffer, and
+       no history beat is written.
+   * - Odd level-2 item
+     - The words of the beam are read in row order ahead of the rows, into
+       an 8-word queue. Each stored row takes the next word, carries it in
+       sample slots 2 to 5 of its stage buffer word, and goes to the history
+       writer, which writes the pair.
+
+The merges of an odd item take item g - 1 of a high row from slots 2 to 5 of
+the row's stage buffer word, and only older items from history reads. The
+previous item reads as value 0 and count 0 when it lies before the beam's
+prime start. A row waits while the queue is empty, and the queue reads ahead
+only while it has room for every word in flight. The next item's start
+empties the queue, and the reads ahead stop when an item finishes, so no
+word of one item reaches another.
+
+A word that reads as uncorrectable gives the row's previous item value 0
+and count 0, in the odd item's merges and in the pair beat that it writes,
+so later items of the beam see the same values. It is reported as
+``ErrUncorrectable`` with the item's beam and grain and a span of D / 2
+grains, the largest lag of the level-2 final rows (see *Far-history read
+errors* in *Errors, beam states and configuration*). A corrected word is
+reported as ``ErrCorrectable`` with a span of zero. The detail holds the
+stored row number. A word is reported when a row takes it, so words read
+ahead past an item's last row raise nothing. The patrol scrub does not walk
+the pair buffer, because every word in use is rewritten every second grain
+period. The initialization walk writes every word.
+
+The far unit test checks a corrected and a poisoned word, a queue that runs
+full and empty, level-2 items back to back and a reset while an odd item
+reads ahead (``test_far[pair_buffer_words]``, ``[reset_mid_pair]``,
+``make test``).
+
 .. list-table:: Far rows a cycle over items back to back, far unit test (``make test``), 1,024 channels, D = 1,024, two beams
    :header-rows: 1
    :widths: 36 16 16 16 16

@@ -1,6 +1,7 @@
 rtl/far/nsp_far_pkg.sv
 rtl/far/nsp_fdmt_far_row_ram.sv
 rtl/far/nsp_fdmt_far_history.sv
+rtl/far/nsp_fdmt_far_pair.sv
 rtl/far/nsp_fdmt_far_derive.sv
 rtl/far/nsp_fdmt_far_errors.sv
 rtl/far/nsp_fdmt_far_fetch.sv

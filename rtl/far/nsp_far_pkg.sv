@@ -28,6 +28,14 @@ package nsp_far_pkg;
   localparam int unsigned LoadBuffers = 2;
   localparam int unsigned MarkW = 16;
 
+  // Level-2 pair buffer: one word per stored row, two words per configured channel
+  localparam int unsigned PairLevel = 2;
+  localparam int unsigned PairSamples = GrainSamples >> PairLevel;
+  localparam int unsigned PairDepth = 2 * MaxBeamChannels;
+  localparam int unsigned PairAddrW = $clog2(PairDepth);
+  localparam int unsigned PairSlot = PairSamples;
+  localparam int unsigned PairRows = 4;
+
   typedef logic [GrainSamples-1:0][RowSampleW-1:0] samples_t;
   typedef logic [BeatDataW-1:0] beat_t;
 
@@ -36,6 +44,49 @@ package nsp_far_pkg;
     samples_t sample;
     logic [CountW-1:0] count;
   } row_word_t;
+
+  // The previous item of a stored level-2 row, which an odd item's stage buffer word carries in
+  // the sample slots above its own
+  typedef struct packed {
+    logic [CountW-1:0] count;
+    logic [PairSamples-1:0][RowSampleW-1:0] sample;
+  } previous_t;
+
+  function automatic previous_t row_previous(samples_t sample);
+    previous_t previous;
+    for (int unsigned index = 0; index < $bits(previous_t); index++) begin
+      previous[index] = sample[PairSlot+index/RowSampleW][index%RowSampleW];
+    end
+    return previous;
+  endfunction
+
+  function automatic row_word_t with_previous(row_word_t word, previous_t previous);
+    logic [$bits(samples_t)-1:0] flat;
+    row_word_t result;
+    flat = word.sample;
+    flat[PairSlot*RowSampleW+:$bits(previous_t)] = previous;
+    result.sample = flat;
+    result.count = word.count;
+    return result;
+  endfunction
+
+  // Bits of the even item in a level-2 beat: samples 0 and 1 of every row and its first count
+  function automatic logic [BeatDataW-1:0] pair_even_mask();
+    logic [BeatDataW-1:0] mask;
+    mask = '0;
+    for (int unsigned row = 0; row < PairRows; row++) begin
+      mask[RowSampleW*(2*PairSamples*row)+:PairSamples*RowSampleW] = '1;
+      mask[PairRows*2*PairSamples*RowSampleW+CountW*2*row+:CountW] = '1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [BeatDataW-1:0] PairEvenMask = pair_even_mask();
+
+  // Items of one row in a far history beat, two at level 2
+  function automatic logic [1:0] beat_items(logic [LevelW-1:0] level);
+    return level == LevelW'(PairLevel) ? 2'd2 : 2'd1;
+  endfunction
 
   // Fields that every merge of one item shares
   typedef struct packed {

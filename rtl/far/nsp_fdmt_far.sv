@@ -108,12 +108,16 @@ module nsp_fdmt_far
   row_word_t [Buffers-1:0][Banks-1:0] ram_rdata;
   logic [Buffers-1:0][Banks-1:0] ram_rpoison;
   logic error_hold;
+  logic buffers_init_done;
+  logic buffer_error_valid;
+  logic buffer_error_ready;
+  error_event_t buffer_error;
 
   nsp_fdmt_far_buffers u_buffers (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .init_i        (init_i),
-      .init_done_o   (init_done_o),
+      .init_done_o   (buffers_init_done),
       .req_i         (ram_req),
       .write_i       (ram_write),
       .addr_i        (ram_addr),
@@ -126,13 +130,10 @@ module nsp_fdmt_far
       .beam_i        (issue_beam),
       .grain_i       (issue_grain),
       .hold_o        (error_hold),
-      .error_valid_o (error_valid_o),
-      .error_ready_i (error_ready_i),
-      .error_o       (error_o)
+      .error_valid_o (buffer_error_valid),
+      .error_ready_i (buffer_error_ready),
+      .error_o       (buffer_error)
   );
-
-  // Every stage buffer error covers the grain of its item
-  assign error_span_o = '0;
 
   // Plan entries and their derived rows
 
@@ -266,6 +267,8 @@ module nsp_fdmt_far
   row_word_t history_row;
   logic history_last;
   logic history_idle;
+  logic pair_valid;
+  logic pair_ready;
   logic [MarkW-1:0] item_mark;
   logic [MarkW-1:0] written;
   logic [MarkW-1:0] answered;
@@ -279,8 +282,8 @@ module nsp_fdmt_far
       .header_i        (header_q),
       .finish_i        (state_q == StateFinish),
       .target_i        (history_target),
-      .row_valid_i     (history_valid),
-      .row_ready_o     (history_ready),
+      .row_valid_i     (pair_valid),
+      .row_ready_o     (pair_ready),
       .row_i           (history_row),
       .row_last_i      (history_last),
       .idle_o          (history_idle),
@@ -299,6 +302,65 @@ module nsp_fdmt_far
       .response_valid_i(response_valid_i),
       .response_i      (response_i)
   );
+
+  // Level-2 pair buffer
+
+  logic pair_init_done;
+  logic pair_attach;
+  previous_t pair_previous;
+  logic pair_error_valid;
+  logic pair_error_ready;
+  error_event_t pair_error;
+  logic [EventSpanW-1:0] pair_error_span;
+  logic [3:0] beams_log2_q;
+  logic [3:0] delay_log2_q;
+
+  nsp_fdmt_far_pair u_pair (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_i       (init_i),
+      .init_done_o  (pair_init_done),
+      .start_i      (merge_start),
+      .finish_i     (state_q == StateFinish),
+      .header_i     (header_q),
+      .beams_log2_i (beams_log2_q),
+      .delay_log2_i (delay_log2_q),
+      .row_valid_i  (history_valid),
+      .row_ready_o  (history_ready),
+      .row_i        (history_row),
+      .attach_o     (pair_attach),
+      .previous_o   (pair_previous),
+      .out_valid_o  (pair_valid),
+      .out_ready_i  (pair_ready),
+      .error_valid_o(pair_error_valid),
+      .error_ready_i(pair_error_ready),
+      .error_o      (pair_error),
+      .error_span_o (pair_error_span)
+  );
+
+  assign init_done_o = buffers_init_done && pair_init_done;
+
+  // Merge the event streams, keeping an offered event until it is taken
+  logic event_locked_q;
+  logic event_pair_q;
+  logic event_pair;
+
+  assign event_pair = event_locked_q ? event_pair_q : !buffer_error_valid;
+  assign error_valid_o = event_pair ? pair_error_valid : buffer_error_valid;
+  assign error_o = event_pair ? pair_error : buffer_error;
+  assign error_span_o = event_pair ? pair_error_span : '0;
+  assign buffer_error_ready = error_ready_i && !event_pair;
+  assign pair_error_ready = error_ready_i && event_pair;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_locked_q <= 1'b0;
+      event_pair_q   <= 1'b0;
+    end else begin
+      event_locked_q <= error_valid_o && !error_ready_i;
+      event_pair_q   <= event_pair;
+    end
+  end
 
   // Merge unit
 
@@ -474,6 +536,8 @@ module nsp_fdmt_far
       .history_ready_i    (history_ready),
       .history_row_o      (history_row),
       .history_last_o     (history_last),
+      .attach_i           (pair_attach),
+      .previous_i         (pair_previous),
       .ram_req_o          (ram_req),
       .ram_write_o        (ram_write),
       .ram_addr_o         (ram_addr),
@@ -608,6 +672,8 @@ module nsp_fdmt_far
       plan_bank_q <= config_i[in_data.header.epoch].plan_bank;
       far_shift_q <= config_i[in_data.header.epoch].far_shift;
       beam_stride_q <= config_i[in_data.header.epoch].beam_stride;
+      beams_log2_q <= config_i[in_data.header.epoch].beams_log2;
+      delay_log2_q <= config_i[in_data.header.epoch].delay_log2;
     end
     if (state_q == StateConfig) begin
       stride_q <= BeatAddrW'(beam_stride_q >> $clog2(BeatBytes));

@@ -71,7 +71,11 @@ module nsp_fdmt_far_derive
       default: entry_base = BeatAddrW'(entry_bases_q[0]);
     endcase
   end
-  assign entry_depth_shift = entry_depth_q + DepthShiftW'(level_i);
+  // Count the buffer's depth in beats, of which a level-2 beat holds two items
+  logic paired;
+
+  assign paired = beat_items(level_i) == 2'd2;
+  assign entry_depth_shift = entry_depth_q + DepthShiftW'(level_i) - DepthShiftW'(paired);
 
   // Step through the read
   always_ff @(posedge clk_i or negedge rst_ni) begin

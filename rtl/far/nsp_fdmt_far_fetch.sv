@@ -60,6 +60,13 @@ module nsp_fdmt_far_fetch
     end
   end
 
+  // Count level-2 history in beats of two items. A beat holds no item at or after the prime start
+  // exactly when it lies below the beat of the prime start's odd item.
+  function automatic logic [ExtendW-1:0] beat_of(logic [LevelW-1:0] level,
+                                                 logic [GrainW-1:0] grain);
+    return beat_items(level) == 2'd2 ? ExtendW'(grain >> 1) : ExtendW'(grain);
+  endfunction
+
   // Segment stages ahead of the reads
 
   logic segment_valid_q;
@@ -100,6 +107,10 @@ module nsp_fdmt_far_fetch
     end
   end
 
+  logic [ExtendW-1:0] segment_beat;
+
+  assign segment_beat = beat_of(segment_context_q.level, segment_context_q.grain);
+
   // Register the segment with its item, then form its first item and group base
   always_ff @(posedge clk_i) begin
     if (fetch_ready_o) begin
@@ -108,7 +119,7 @@ module nsp_fdmt_far_fetch
     end
     if (segment_take) begin
       prepared_context_q <= segment_context_q;
-      prepared_item_q <= ExtendW'(segment_context_q.grain) - ExtendW'(segment_q.oldest);
+      prepared_item_q <= segment_beat - ExtendW'(segment_q.oldest);
       prepared_beats_q <= segment_q.beats;
       prepared_base_q <= segment_q.history_base
           + (BeatAddrW'(segment_q.group) << segment_q.depth_shift);
@@ -150,7 +161,7 @@ module nsp_fdmt_far_fetch
   assign unused_fetch_mark = ^fetch_context_q.barrier_mark;
   logic read_pop;
 
-  assign prime_extended = ExtendW'(fetch_context_q.prime_start);
+  assign prime_extended = beat_of(fetch_context_q.level, fetch_context_q.prime_start);
   assign slot = BeatAddrW'(fetch_item_q) & fetch_mask_q;
   assign page_limit = BeatAddrW'(PageBeats) - BeatAddrW'(fetch_addr_q[$clog2(PageBeats)-1:0]);
 
@@ -292,10 +303,23 @@ module nsp_fdmt_far_fetch
   logic [ExtendW-1:0] load_prime_q;
   logic load_done;
   logic load_zero;
+  logic load_half_q;
+  logic load_zero_even;
 
+  item_context_t use_context;
+  logic [ExtendW-1:0] use_beat;
+
+  assign use_context = context_i[use_i.item];
+
+  // Leave the item's tags to the requests
+  logic unused_use_fields;
+
+  assign unused_use_fields = ^{use_context.beam, use_context.epoch, use_context.barrier_mark};
+  assign use_beat = beat_of(use_context.level, use_context.grain);
   assign use_ready_o = !loading_q && !full_q[fill_q] && use_valid_i;
   assign read_pop = loading_q && read_word_valid && load_index_q < load_beats_q;
   assign load_zero = read_word.status == MemPoison || $signed(load_item_q - load_prime_q) < 0;
+  assign load_zero_even = load_half_q && load_item_q == load_prime_q;
   assign load_done = loading_q && load_index_q == load_beats_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -333,16 +357,19 @@ module nsp_fdmt_far_fetch
     end
   end
 
-  // Zero stale and poisoned beats as they land
+  // Zero stale and poisoned beats as they land, and the even item of the pair that holds the
+  // prime start's odd item
   always_ff @(posedge clk_i) begin
     if (use_ready_o) begin
       load_beats_q <= use_i.beats;
       oldest_q[fill_q] <= use_i.oldest;
-      load_item_q <= ExtendW'(context_i[use_i.item].grain) - ExtendW'(use_i.oldest);
-      load_prime_q <= ExtendW'(context_i[use_i.item].prime_start);
+      load_item_q <= use_beat - ExtendW'(use_i.oldest);
+      load_prime_q <= beat_of(use_context.level, use_context.prime_start);
+      load_half_q <= use_context.level == LevelW'(PairLevel) && use_context.prime_start[0];
     end else if (read_pop) begin
       load_item_q <= load_item_q + 1'b1;
-      sample_beats_q[fill_q][load_index_q[RunIndexW-1:0]] <= load_zero ? '0 : read_word.data;
+      sample_beats_q[fill_q][load_index_q[RunIndexW-1:0]] <= load_zero ? '0
+          : load_zero_even ? read_word.data & ~PairEvenMask : read_word.data;
     end
   end
 

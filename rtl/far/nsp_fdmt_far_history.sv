@@ -25,8 +25,12 @@ module nsp_fdmt_far_history
   logic [HistoryGroupW-1:0] group_q;
   logic [3:0] rows_per_beat;
   logic [1:0] sample_shift;
+  logic [1:0] sample_swap;
   logic [8:0] count_base;
+  logic paired;
+  logic [BeatAddrW-1:0] beat_index;
   logic [BeatAddrW-1:0] slot;
+  logic [CountW-1:0] previous_count;
   logic beat_full;
   logic take;
 
@@ -39,8 +43,8 @@ module nsp_fdmt_far_history
         count_base    = 9'd320;
       end
       2'd2: begin
-        rows_per_beat = 4'd8;
-        sample_shift  = 2'd1;
+        rows_per_beat = 4'd4;
+        sample_shift  = 2'd2;
         count_base    = 9'd256;
       end
       default: begin
@@ -51,19 +55,31 @@ module nsp_fdmt_far_history
     endcase
   end
 
-  assign slot = BeatAddrW'(target_i.grain) & ((BeatAddrW'(1) << target_i.depth_shift) - 1'b1);
+  // Write a level-2 pair at its odd item, into the slot of the pair
+  assign paired = beat_items(target_i.level) == 2'd2;
+  assign beat_index = paired ? BeatAddrW'(target_i.grain >> 1) : BeatAddrW'(target_i.grain);
+  assign slot = beat_index & ((BeatAddrW'(1) << target_i.depth_shift) - 1'b1);
+  assign previous_count = row_previous(row_i.sample).count;
 
-  // Place the row's samples and count in the beat
+  // Put the previous item's samples first in a pair, where the row word holds them above its own
+  assign sample_swap = paired ? 2'd2 : 2'd0;
+
+  // Place the row's samples and counts in the beat
   always_comb begin
     sample_beat_d = position_q == '0 ? '0 : sample_beat_q;
     for (int unsigned word = 0; word < BeatWords; word++) begin
       if ((word >> sample_shift) == 32'(position_q)) begin
-        sample_beat_d[RowSampleW*word+:RowSampleW] = row_i.sample[word&((32'd1<<sample_shift)-1)];
+        sample_beat_d[RowSampleW*word+:RowSampleW] =
+            row_i.sample[(word&((32'd1<<sample_shift)-1))^32'(sample_swap)];
       end
     end
     for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
-      if (32'(position_q) == row) begin
+      if (!paired && 32'(position_q) == row) begin
         sample_beat_d[32'(count_base)+CountW*row+:CountW] = row_i.count;
+      end
+      if (paired && 32'(position_q) == row / 2) begin
+        sample_beat_d[32'(count_base)+CountW*row+:CountW] =
+            row % 2 == 0 ? previous_count : row_i.count;
       end
     end
   end
@@ -112,7 +128,9 @@ module nsp_fdmt_far_history
   `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o)
   `NSP_ASSERT(LevelKnown, row_valid_i |-> target_i.level < 2'd3)
   `NSP_ASSERT(RowsOnlyForTarget, row_valid_i |-> target_i.enable)
+  `NSP_ASSERT(PairsOnlyAtOddItems, row_valid_i && paired |-> target_i.grain[0])
   `NSP_ASSERT(CountsFitBeat,
-              row_valid_i |-> 32'(count_base) + CountW * 32'(rows_per_beat) <= BeatDataW)
+              row_valid_i |-> 32'(count_base) + CountW * 32'(rows_per_beat) * 32'(beat_items(
+              target_i.level)) <= BeatDataW)
 
 endmodule

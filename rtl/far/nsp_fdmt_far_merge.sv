@@ -60,6 +60,7 @@ module nsp_fdmt_far_merge
   logic [2:0] walk_shift;
   logic [3:0] walk_samples;
   logic [3:0] rows_per_beat;
+  logic walk_paired;
   item_context_t [1:0] context_q;
   logic unused_merge_fields;
 
@@ -73,7 +74,8 @@ module nsp_fdmt_far_merge
       merge_q <= merge_i;
       walk_shift <= 3'd3 - 3'(merge_i.level);
       walk_samples <= 4'd8 >> merge_i.level;
-      rows_per_beat <= merge_i.level == 2'd2 ? 4'd8 : merge_i.level == 2'd1 ? 4'd5 : 4'd3;
+      rows_per_beat <= merge_i.level == 2'd2 ? 4'd4 : merge_i.level == 2'd1 ? 4'd5 : 4'd3;
+      walk_paired <= beat_items(merge_i.level) == 2'd2;
     end
   end
 
@@ -186,8 +188,18 @@ module nsp_fdmt_far_merge
   logic walk_token;
 
   assign walk_token = walk_valid_q[1];
-  assign lag_floor = BackW'(lag_q) >> walk_shift;
-  assign lag_ceil = (BackW'(lag_q) + BackW'(walk_samples) - 1'b1) >> walk_shift;
+  logic [BackW-1:0] item_floor;
+  logic [BackW-1:0] item_ceil;
+  logic walk_odd;
+
+  assign item_floor = BackW'(lag_q) >> walk_shift;
+  assign item_ceil = (BackW'(lag_q) + BackW'(walk_samples) - 1'b1) >> walk_shift;
+
+  // Count the items back in beats. A level-2 beat holds an even item and the odd one after it,
+  // and the beat of the current item is never read.
+  assign walk_odd = merge_q.grain[0];
+  assign lag_floor = walk_paired ? (item_floor + BackW'(!walk_odd)) >> 1 : item_floor;
+  assign lag_ceil = walk_paired ? (item_ceil + BackW'(!walk_odd)) >> 1 : item_ceil;
   assign first_newest = lag_floor == '0 ? BackW'(1) : lag_floor;
 
   assign high_step = !walk_firsts_q[1] && high_row_q != previous_high_q;
@@ -368,6 +380,12 @@ module nsp_fdmt_far_merge
   logic [2:0] item_shift;
   logic [3:0] item_samples;
   logic [8:0] count_base;
+  logic issue_paired;
+  logic issue_odd;
+  logic [BackW-1:0] newer_back;
+  logic [BackW-1:0] older_back;
+  logic newer_second;
+  logic [4:0] row_words;
 
   // Decode the level of the row at the head
   always_comb begin
@@ -412,8 +430,17 @@ module nsp_fdmt_far_merge
 
   assign floor_back = BackW'(row_head.lag) >> item_shift;
   assign offset = 3'(row_head.lag) & 3'(item_samples - 1'b1);
-  assign older_index = RunIndexW'(load_oldest - floor_back - 1'b1);
-  assign newer_index = RunIndexW'(load_oldest - floor_back);
+
+  // Find the beats of the two items that the window reads, and for a pair which item of its beat
+  assign issue_paired = beat_items(row_head.level) == 2'd2;
+  assign issue_odd = context_q[row_head.item].grain[0];
+  assign newer_back = issue_paired ? (floor_back + BackW'(!issue_odd)) >> 1 : floor_back;
+  assign older_back = issue_paired ? (floor_back + 1'b1 + BackW'(!issue_odd)) >> 1
+      : floor_back + 1'b1;
+  assign older_index = RunIndexW'(load_oldest - older_back);
+  assign newer_index = RunIndexW'(load_oldest - newer_back);
+  assign newer_second = issue_paired && (issue_odd ^ floor_back[0]);
+  assign row_words = 5'(row_head.position) * 5'(item_samples) * (issue_paired ? 5'd2 : 5'd1);
 
   typedef struct packed {
     logic                 item;
@@ -425,9 +452,15 @@ module nsp_fdmt_far_merge
     logic [8:0]           count_base;
     logic [RunIndexW-1:0] older_index;
     logic [RunIndexW-1:0] newer_index;
+    logic [4:0]           newer_word;
+    logic [4:0]           older_word;
+    logic [3:0]           newer_count_slot;
+    logic [3:0]           older_count_slot;
     samples_t             older;
     samples_t             newer;
     logic                 newer_current;
+    logic                 newer_previous;
+    logic                 older_previous;
     logic [2:0]           offset;
     logic [CountW-1:0]    reached;
     logic [CountW-1:0]    newer_count;
@@ -464,25 +497,29 @@ module nsp_fdmt_far_merge
     picked.older = '0;
     picked.newer = '0;
     for (int unsigned k = 0; k < GrainSamples; k++) begin
-      for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
-        if (32'(issue_q[1].position) == row && k < 32'(issue_q[1].samples)
-            && row * 32'(issue_q[1].samples) + k < BeatWords) begin
-          picked.older[k] = older_beat[RowSampleW*(row*32'(issue_q[1].samples)+k)+:RowSampleW];
-          picked.newer[k] = newer_beat[RowSampleW*(row*32'(issue_q[1].samples)+k)+:RowSampleW];
+      for (int unsigned word = 0; word < BeatWords; word++) begin
+        if (k < 32'(issue_q[1].samples) && 32'(issue_q[1].older_word) + k == word) begin
+          picked.older[k] = older_beat[RowSampleW*word+:RowSampleW];
+        end
+        if (k < 32'(issue_q[1].samples) && 32'(issue_q[1].newer_word) + k == word) begin
+          picked.newer[k] = newer_beat[RowSampleW*word+:RowSampleW];
         end
       end
     end
     older_count = '0;
     picked.newer_count = '0;
-    for (int unsigned row = 0; row < MaxRowsPerBeat; row++) begin
-      if (32'(issue_q[1].position) == row) begin
-        older_count = older_beat[32'(issue_q[1].count_base)+CountW*row+:CountW];
-        picked.newer_count = newer_beat[32'(issue_q[1].count_base)+CountW*row+:CountW];
+    for (int unsigned slot = 0; slot < MaxRowsPerBeat; slot++) begin
+      if (32'(issue_q[1].older_count_slot) == slot) begin
+        older_count = older_beat[32'(issue_q[1].count_base)+CountW*slot+:CountW];
+      end
+      if (32'(issue_q[1].newer_count_slot) == slot) begin
+        picked.newer_count = newer_beat[32'(issue_q[1].count_base)+CountW*slot+:CountW];
       end
     end
 
-    // Count the older item only when the window reaches into it
-    picked.reached = (issue_q[1].offset != '0) ? older_count : '0;
+    // Count the older item only when the window reaches into it. An older item from the stage
+    // buffer word is compared at the merge.
+    picked.reached = (issue_q[1].offset != '0 && !issue_q[1].older_previous) ? older_count : '0;
   end
 
   // Take the larger count of the two items that the window reads, a stage after the pick. The
@@ -490,7 +527,8 @@ module nsp_fdmt_far_merge
   // its read.
   always_comb begin
     counted = issue_q[2];
-    if (issue_q[2].newer_current || issue_q[2].newer_count < issue_q[2].reached) begin
+    if (issue_q[2].newer_current || issue_q[2].newer_previous
+        || issue_q[2].newer_count < issue_q[2].reached) begin
       counted.count = issue_q[2].reached;
     end else begin
       counted.count = issue_q[2].newer_count;
@@ -508,7 +546,15 @@ module nsp_fdmt_far_merge
     issue_q[1].count_base <= count_base;
     issue_q[1].older_index <= older_index;
     issue_q[1].newer_index <= newer_index;
+    issue_q[1].newer_word <= row_words + (newer_second ? 5'(item_samples) : 5'd0);
+    issue_q[1].older_word <= row_words + (issue_paired && !newer_second ? 5'(item_samples) : 5'd0);
+    issue_q[1].newer_count_slot <= issue_paired ? {row_head.position[2:0], newer_second}
+        : row_head.position;
+    issue_q[1].older_count_slot <= issue_paired ? {row_head.position[2:0], !newer_second}
+        : row_head.position;
     issue_q[1].newer_current <= floor_back == '0;
+    issue_q[1].newer_previous <= issue_paired && issue_odd && floor_back == BackW'(1);
+    issue_q[1].older_previous <= issue_paired && issue_odd && floor_back == '0;
     issue_q[1].offset <= offset;
     issue_q[1].shift <= row_head.shift;
     issue_q[1].source <= row_head.source;
@@ -548,7 +594,8 @@ module nsp_fdmt_far_merge
 
   assign unused_arrived_fields = ^{arrived.buffer, arrived.position, arrived.count_base,
                                    arrived.older_index, arrived.newer_index, arrived.reached,
-                                   arrived.newer_count};
+                                   arrived.newer_count, arrived.newer_word, arrived.older_word,
+                                   arrived.newer_count_slot, arrived.older_count_slot};
   assign arrive_source_o = arrived.source;
 
   // Name the item whose read arrives, for its stage buffer error events
@@ -558,7 +605,37 @@ module nsp_fdmt_far_merge
   assign high_count = high_poison_i ? '0 : high_data_i.count;
   assign low_current = low_poison_i ? '0 : low_data_i.sample;
   assign low_count = low_poison_i ? '0 : low_data_i.count;
-  assign newer_window = arrived.newer_current ? high_current : arrived.newer;
+
+  // Take the previous item of an odd level-2 item from the high half's stage buffer word
+  previous_t high_previous;
+  samples_t previous_samples;
+  samples_t older_window;
+  logic [CountW-1:0] newer_arrival_count;
+  logic [CountW-1:0] older_arrival_count;
+  logic [CountW-1:0] high_window_count;
+
+  assign high_previous = high_poison_i ? '0 : row_previous(high_data_i.sample);
+
+  always_comb begin
+    previous_samples = '0;
+    previous_samples[PairSamples-1:0] = high_previous.sample;
+  end
+
+  assign newer_window = arrived.newer_current ? high_current
+      : arrived.newer_previous ? previous_samples : arrived.newer;
+  assign older_window = arrived.older_previous ? previous_samples : arrived.older;
+
+  // Take the larger count of the two items at the merge when either comes from the stage buffer
+  assign newer_arrival_count = arrived.newer_previous ? high_previous.count : high_count;
+  assign older_arrival_count = !arrived.older_previous ? arrived.count
+      : arrived.offset != '0 ? high_previous.count : '0;
+  always_comb begin
+    high_window_count = arrived.count;
+    if (arrived.newer_current || arrived.newer_previous) begin
+      high_window_count = newer_arrival_count > older_arrival_count ? newer_arrival_count
+          : older_arrival_count;
+    end
+  end
 
   // Read the high half at t minus the lag
   always_comb begin
@@ -567,7 +644,7 @@ module nsp_fdmt_far_merge
       for (int unsigned b = 0; b < GrainSamples; b++) begin
         if (32'(arrived.offset) == b && t < 32'(arrived.samples)) begin
           if (t < b) begin
-            high_window[t] = arrived.older[(32'(arrived.samples)-b+t)%GrainSamples];
+            high_window[t] = older_window[(32'(arrived.samples)-b+t)%GrainSamples];
           end else begin
             high_window[t] = newer_window[(t-b)%GrainSamples];
           end
@@ -589,8 +666,7 @@ module nsp_fdmt_far_merge
       sum_q[t] <= t < 32'(arrived.samples) ?
           SumW'($signed(low_current[t])) + SumW'($signed(high_window[t])) : '0;
     end
-    count_q <= low_count
-        + ((arrived.newer_current && high_count > arrived.count) ? high_count : arrived.count);
+    count_q <= low_count + high_window_count;
     sum_item_q <= arrived.item;
     sum_row_q <= arrived.row;
     sum_last_q <= arrived.last;

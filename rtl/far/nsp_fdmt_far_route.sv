@@ -45,6 +45,9 @@ module nsp_fdmt_far_route
     input  logic                                                          history_ready_i,
     output row_word_t                                                     history_row_o,
     output logic                                                          history_last_o,
+    // Previous item of each stored row of an odd level-2 item
+    input  logic                                                          attach_i,
+    input  previous_t                                                     previous_i,
     // Stage buffer ports
     output logic            [    Buffers-1:0][Banks-1:0]                  ram_req_o,
     output logic            [    Buffers-1:0][Banks-1:0]                  ram_write_o,
@@ -136,20 +139,23 @@ module nsp_fdmt_far_route
   // Send rows to the history writer
   assign history_target_o = input_phase_i ? input_target_i : route_head.target;
 
+  row_word_t stored_row;
+
   always_comb begin
     history_valid_o = 1'b0;
-    history_row_o.sample = in_data_i.sample;
-    history_row_o.count = in_data_i.count;
+    stored_row.sample = in_data_i.sample;
+    stored_row.count = in_data_i.count;
     history_last_o = in_data_i.row == high_max_i;
     if (input_phase_i) begin
       history_valid_o = in_valid_i && !new_block_i && input_target_i.enable;
     end else begin
       history_valid_o = merge_out_valid_i && busy_o && route_head.target.enable
           && !route_head.final_stage;
-      history_row_o.sample = merge_out_i.sample;
-      history_row_o.count = merge_out_i.count;
+      stored_row.sample = merge_out_i.sample;
+      stored_row.count = merge_out_i.count;
       history_last_o = merge_out_i.last;
     end
+    history_row_o = attach_i ? with_previous(stored_row, previous_i) : stored_row;
   end
 
   // Select the stage buffer write
@@ -175,6 +181,9 @@ module nsp_fdmt_far_route
     // Write a merged row into the buffer its stage does not read
     if (merge_take && !route_head.final_stage) begin
       write_valid = 1'b1;
+      if (route_head.target.enable) begin
+        write_data = history_row_o;
+      end
     end
 
     // Write the next item's input into the buffer that the final stage leaves free
@@ -185,6 +194,9 @@ module nsp_fdmt_far_route
       write_addr = input_pointer_q[in_data_i.subband[0]];
       write_data.sample = in_data_i.sample;
       write_data.count = in_data_i.count;
+      if (input_target_i.enable) begin
+        write_data = history_row_o;
+      end
     end
   end
 
@@ -261,6 +273,7 @@ module nsp_fdmt_far_route
       InputClearOfMerges,
       input_phase_i && in_take_i |-> !(merge_ram_req_i && merge_ram_source_i == input_buffer_i) && !(merge_take && !route_head.final_stage))
   `NSP_ASSERT(RouteForEveryRow, merge_out_valid_i |-> busy_o)
+  `NSP_ASSERT(AttachOnlyAtLevel2, attach_i && history_valid_o |-> history_target_o.level == 2'd2)
   `NSP_ASSERT(RowOfTheRouteItem, merge_out_valid_i |-> merge_out_i.item == route_head.item)
   `NSP_ASSERT(StageRoutesCounted, 32'(stage_routes_q) <= RouteDepth)
   `NSP_ASSERT(

@@ -30,7 +30,24 @@ TOP_BAND = (1500.0, 1200.0)
 FAR_STAGE_DRAIN = 12
 
 # Cycles per beat of the candidate ring's fixed share of the memory port
-RING_INTERVAL = 32
+RING_INTERVAL = 256
+
+# Share of port time set aside for bubbles between the engines' requests
+PORT_BUBBLES = 0.05
+
+# Shares of the cycle budget that every unit and the memory port must stay under
+UNIT_LIMIT = 0.75
+PORT_LIMIT = 0.92
+
+# Fixed cycles of one item in a unit, beside its rows. The near engine's figure is the intercept
+# of its measured cycles per level-0 item at 64 and 1,024 channels. The far engine and the boxcar
+# spend a cycle on each item's header beat, which the boxcar's row-sample count carries.
+NEAR_ITEM_CYCLES = 78
+HEADER_CYCLES = 1
+ITEM_OVERHEAD = {"near": NEAR_ITEM_CYCLES, "far_items": HEADER_CYCLES, "boxcar": HEADER_CYCLES}
+
+# Units whose cycles must stay under UNIT_LIMIT
+UNITS = ("near", "far_items", "boxcar", "rsqrt")
 
 # Read-ahead queues of the far engine at full size: rows, segments, read beats, load buffers
 FAR_ROW_QUEUE_BITS = 512 * 59
@@ -75,8 +92,41 @@ class FarShape:
         return text + f", count beats of {self.count_rows} rows"
 
 
-# Far beat of the specification, one item per beat with its counts
-FAR_SHAPES = (FarShape(3), FarShape(5), FarShape(8))
+# Far beats of the specification, with two items of a level-2 row to a beat from the pair buffer
+FAR_SHAPES = (FarShape(3), FarShape(5), FarShape(4, 2))
+
+# Far beats of one item each, without the pair buffer
+UNPAIRED_SHAPES = (FarShape(3), FarShape(5), FarShape(8))
+
+# Pair buffer of the full build: one SECDED word per stored level-2 row, two words per channel of
+# the build's largest beam and channel product, shared equally by the configured beams
+PAIR_CHECK_BITS = 8
+FULL_BEAM_CHANNELS = 262_144
+PAIR_WORDS = 2 * FULL_BEAM_CHANNELS
+
+
+@dataclass(frozen=True)
+class Mode:
+    """One run-time mode: beams, channels and base sweep D."""
+
+    beams: int
+    channels: int
+    delay: int
+
+    @property
+    def cycles_per_grain(self):
+        """Cycles of one beam and grain period."""
+        return GRAIN_SAMPLES * CYCLES_PER_INTERVAL // self.beams
+
+    @property
+    def allowance(self):
+        return self.cycles_per_grain // 2
+
+    def describe(self):
+        return f"{self.beams} x {self.channels:,}, D = {self.delay:,}"
+
+
+MODES = (Mode(64, 4096, 4096), Mode(256, 1024, 1024), Mode(16, 16384, 4096))
 
 
 def item_samples(level):
@@ -178,7 +228,7 @@ def far_traffic(plan, level, shape):
     """
     samples = item_samples(level)
     traffic = dict(read=0.0, write=0.0, requests=0.0, write_requests=0.0, rows=0, stored=0,
-                   external=0, pair_bits=0)
+                   external=0, pair_bits=0, pair_words=0)
     for stage in range(NEAR_STAGES + 1, plan.stages + 1):
         for subband in range(plan.channels >> stage):
             rows = computed_rows(plan, level, stage, subband)
@@ -194,9 +244,12 @@ def far_traffic(plan, level, shape):
 
             # Sample beats, counts inside when they fit
             groups = ceil_div(stored, shape.rows)
+            if shape.items > 1:
+                traffic["pair_words"] += groups
             depth = far_depth(int(last.max()), shape.items)
-            if shape.items == 1 and plan.depth_log2 is not None:
-                depth = 1 << (int(plan.depth_log2[stage][subband]) + level)
+            if plan.depth_log2 is not None:
+                depth = max(1, (1 << (int(plan.depth_log2[stage][subband]) + level))
+                            // shape.items)
             _add_reads(traffic, (high - high_low) // shape.rows, first, last, groups, depth,
                        shape.items)
             traffic["write"] += groups / shape.items
@@ -267,6 +320,7 @@ class Estimate:
     """Every figure of the Budgets section for one plan."""
 
     plan: object
+    mode: Mode
     far: list
     boxcar: list
     near: list
@@ -291,7 +345,7 @@ class Estimate:
         The arbiter spaces the ring's grants by its share, so a candidate burst takes no more
         than the share, however short the search clients' requests are.
         """
-        return CYCLES_PER_GRAIN / RING_INTERVAL
+        return self.mode.cycles_per_grain / RING_INTERVAL
 
     @property
     def total_beats(self):
@@ -319,8 +373,21 @@ class Estimate:
             "boxcar": sum(self.searched[level] * item_samples(level) for level in range(LEVELS)),
             "rsqrt": sum(self.searched[level] * RSQRT_PER_ROW[level]
                          for level in range(LEVELS)) / RSQRT_UNITS,
-            "memory": 2 * self.total_beats,
+            "memory": self.port_cycles(self.total_beats),
         }
+
+    def unit_cycles_with_items(self):
+        """Unit cycles with every unit's fixed cycles of the period's three items."""
+        cycles = self.unit_cycles()
+        for unit, fixed in ITEM_OVERHEAD.items():
+            cycles[unit] += LEVELS * fixed
+        return cycles
+
+    @staticmethod
+    def port_cycles(beats):
+        """Cycles that the port takes for some beats, at one beat every two cycles and with
+        PORT_BUBBLES of its time lost to bubbles."""
+        return 2 * beats / (1 - PORT_BUBBLES)
 
     def far_item_cycles(self, level):
         """Far engine cycles of one item in beam-major order, its merges at one row a cycle.
@@ -340,13 +407,15 @@ class Estimate:
         far = self.far[level]
         boxcar = sum(part["read"] + part["write"] for part in self.boxcar[level].values())
         rows = self.searched[level]
-        return max(self.far_item_cycles(level), rows * item_samples(level),
+        return max(self.far_item_cycles(level) + HEADER_CYCLES,
+                   rows * item_samples(level) + HEADER_CYCLES,
                    rows * RSQRT_PER_ROW[level] / RSQRT_UNITS,
-                   2 * (far["read"] + far["write"] + boxcar))
+                   self.port_cycles(far["read"] + far["write"] + boxcar))
 
-    def latency(self, beams):
+    def latency(self, beams=None):
         """Worst trigger latency per level in input intervals, as rows of parts."""
-        per_beam = max(self.unit_cycles().values())
+        beams = self.mode.beams if beams is None else beams
+        per_beam = max(self.unit_cycles_with_items().values())
         earlier = (beams - 1) * per_beam / CYCLES_PER_INTERVAL
         rows = []
         own = 0.0
@@ -361,14 +430,19 @@ class Estimate:
     def pair_buffer_bits(self, beams):
         return beams * sum(self.far[level]["pair_bits"] for level in range(LEVELS))
 
+    def pair_buffer_words(self):
+        """Pair buffer words of every configured beam, one group of stored rows a word."""
+        return self.mode.beams * sum(self.far[level]["pair_words"] for level in range(LEVELS))
+
     def record_bits(self, beams):
         return beams * sum(self.searched[level] * record_bits(level) for level in range(LEVELS))
 
 
-def estimate(plan, shapes=FAR_SHAPES):
+def estimate(plan, shapes=FAR_SHAPES, mode=None):
     """Count every memory beat, read request and unit cycle of one beam and grain period."""
     return Estimate(
         plan=plan,
+        mode=mode or MODES[0],
         far=[far_traffic(plan, level, shapes[level]) for level in range(LEVELS)],
         boxcar=[boxcar_traffic(plan, level) for level in range(LEVELS)],
         near=[near_rows(plan, level) for level in range(LEVELS)],
@@ -381,6 +455,10 @@ def estimate(plan, shapes=FAR_SHAPES):
 def top_plan():
     """The top-size plan for the default band of the model's configuration."""
     return compute_plan(TOP_CHANNELS, TOP_DELAY, *TOP_BAND)
+
+
+def mode_plan(mode):
+    return compute_plan(mode.channels, mode.delay, *TOP_BAND)
 
 
 # Near history of the full build per level: tail words (with their count words) and pointer
@@ -397,8 +475,9 @@ UNIT_RAMS = {
     "nsp_ingest": [(72, 1024, 8), (32, 4096, 1)],
     "nsp_rfi": [(72, 8192, 32), (360, 16384, 2), (64, 256, 1)],
     "nsp_ladder": [(432, 2048, 1), (504, 1024, 1)],
-    "nsp_fdmt_far": [(72, 4352, 8), (26, 4352, 4), (59, 512, 1), (70, 128, 1), (450, 256, 1)],
-    "nsp_boxcar": [(254, 256, 1), (449, 64, 4), (449, 32, 6), (1866, 8, 1), (65, 262144, 2),
+    "nsp_fdmt_far": [(72, 4352, 8), (26, 4352, 4), (59, 512, 1), (70, 128, 1), (450, 256, 1),
+                     (2 * 16 + 18 + PAIR_CHECK_BITS, PAIR_WORDS, 1)],
+    "nsp_boxcar": [(254, 256, 1), (449, 64, 4), (449, 32, 6), (1866, 8, 1), (60, 262144, 5),
                    (57, 131072, 4), (63, 131072, 3), (578, 32, 2), (117, 48, 1), (32, 256, 2)],
     "nsp_cluster": [(72, 4096, 4)],
     "nsp_cand": [(37, 256, 1), (32, 256, 3)],
@@ -406,6 +485,18 @@ UNIT_RAMS = {
     "nsp_ctrl": [(32, 256, 1), (72, 16384, 4), (72, 512, 3), (80, 256, 1), (144, 8210, 1),
                  (72, 8210, 1), (113, 64, 1)],
 }
+
+
+# Buffers of the plan's last revision that other units add, in Mbit with check bits: the
+# ladder's grain buffer at a packet span of 32 and the far-to-boxcar item buffer
+PLANNED_BUFFERS = {"Grain buffer in nsp_ladder, P = 32": 85.0,
+                   "Item buffer between nsp_fdmt_far and nsp_boxcar": 2 * 0.55}
+
+# On-chip SRAM that the plan allows the full build at P = 32, in Mbit
+SRAM_LIMIT = 905.0
+
+# Near history against its exact tails today
+NEAR_PACKING = 2.15
 
 
 def near_history_need(plan, level):
@@ -463,9 +554,12 @@ def share(value, whole):
     return f"{100 * value / whole:.0f}%"
 
 
-def report(result, beams=64, alternatives=None):
-    """Return the tables of the Budgets section as reStructuredText."""
+def report_mode(result, alternatives=None):
+    """Return the tables of one mode as reStructuredText, with the as-built far beats beside."""
     plan = result.plan
+    mode = result.mode
+    name = mode.describe()
+    budget = mode.cycles_per_grain
     tables = []
 
     # Work per level
@@ -474,20 +568,19 @@ def report(result, beams=64, alternatives=None):
         rows.append([level, number(result.near[level]), number(result.far[level]["rows"]),
                      number(result.searched[level]),
                      number(result.searched[level] * item_samples(level))])
-    tables.append(list_table("Rows and samples", ["Level", "Near rows (stages 1 to 6)",
+    tables.append(list_table(f"Rows and samples, {name}", ["Level", "Near rows (stages 1 to 6)",
                              f"Far rows (stages 7 to {plan.stages})", "Searched rows",
                              "Row-samples searched"], rows))
 
-    # Cycles per unit
-    cycles = result.unit_cycles()
-    names = (("near", "Near adds on 16 lanes"), ("far", "Far rows, one row beat a cycle"),
-             ("far_items", "Far engine items back to back, with uncovered input and stage drains"),
+    # Cycles per unit, with the fixed cycles of three items
+    cycles = result.unit_cycles_with_items()
+    names = (("near", "Near adds on 16 lanes"),
+             ("far_items", "Far engine items back to back"),
              ("boxcar", "Boxcar row-samples, one a cycle"),
-             ("rsqrt", "Boxcar reciprocal square roots on two units"),
-             ("memory", "Memory beats at one every two cycles"))
-    rows = [[label, number(cycles[key]), share(cycles[key], CYCLES_PER_GRAIN)]
-            for key, label in names]
-    tables.append(list_table(f"Cycles per beam and grain period (budget {CYCLES_PER_GRAIN:,})",
+             ("rsqrt", "Boxcar reciprocal square roots"),
+             ("memory", "Memory port, beats and bubbles"))
+    rows = [[label, number(cycles[key]), share(cycles[key], budget)] for key, label in names]
+    tables.append(list_table(f"Cycles per beam and grain period, {name} (budget {budget:,})",
                              ["Work", "Cycles", "Share"], rows, (60, 20, 20)))
 
     # Memory beats per client and level
@@ -507,23 +600,17 @@ def report(result, beams=64, alternatives=None):
                 + [number(result.search_beats)])
     rows.append(["Candidate ring writes, queue full", "", "", "", number(result.ring_writes)])
     rows.append(["All", "", "", "", number(result.total_beats)])
-    tables.append(list_table(f"Memory beats (allowance {ALLOWANCE_BEATS:,})",
+    rows.append(["Share of the allowance", "", "", "",
+                 f"{100 * result.total_beats / mode.allowance:.1f}%"])
+    if alternatives is not None:
+        built = alternatives.search_beats
+        rows.append(["Search clients without the pair buffer", "", "", "", number(built)])
+    tables.append(list_table(f"Memory beats, {name} (allowance {mode.allowance:,})",
                              ["Client", "Level 0", "Level 1", "Level 2", "Total"], rows,
                              (32, 17, 17, 17, 17)))
 
-    # Far beat shapes
-    if alternatives:
-        rows = []
-        for level, shape, traffic, pair_bits in alternatives:
-            chosen = "yes" if shape == FAR_SHAPES[level] else "no"
-            pair = f"{pair_bits * beams / 1e6:.1f} Mbit" if pair_bits else "none"
-            rows.append([level, shape.describe(level), number(traffic["read"]),
-                         number(traffic["write"]), number(traffic["requests"]), pair, chosen])
-        tables.append(list_table("Far beat shapes per item", ["Level", "Beat", "Reads",
-                                 "Writes", "Read requests", "Pair buffer", "Chosen"], rows))
-
     # Read requests
-    sustainable = CYCLES_PER_GRAIN * TAGS / READ_LATENCY
+    sustainable = budget * TAGS / READ_LATENCY
     far_requests = sum(result.far[level]["requests"] for level in range(LEVELS))
     boxcar_requests = result.read_requests - far_requests
     rows = [["Far read requests", number(far_requests)],
@@ -533,20 +620,39 @@ def report(result, beams=64, alternatives=None):
             [f"Sustainable with {TAGS} tags at about {READ_LATENCY} cycles",
              number(sustainable)],
             ["Share of the tag pool", share(result.read_requests, sustainable)]]
-    tables.append(list_table("Read requests per beam and grain period", ["Item", "Figure"],
-                             rows, (70, 30)))
+    tables.append(list_table(f"Read requests per beam and grain period, {name}",
+                             ["Item", "Figure"], rows, (70, 30)))
 
     # Trigger latency
-    per_beam, parts = result.latency(beams)
+    _, parts = result.latency()
     rows = []
     for part in parts:
         rows.append([part["level"], part["grain"], part["delivery"], f"{part['earlier']:.2f}",
-                     f"{part['own']:.2f}", f"{part['pipeline']:.1f}", f"{part['total']:.1f}"])
-    tables.append(list_table("Worst-case trigger latency in input intervals (target 16)",
-                             ["Level", "Grain", "Delivery", f"{beams - 1} earlier beams",
+                     f"{part['own']:.2f}", f"{part['pipeline']:.1f}", f"{part['total']:.2f}"])
+    tables.append(list_table(f"Worst-case trigger latency in input intervals, {name} (target 16)",
+                             ["Level", "Grain", "Delivery", f"{mode.beams - 1} earlier beams",
                               "Own items", "Pipeline", "Total"], rows))
+    return tables
 
-    # Storage the layouts add
+
+def shape_table(plan, beams):
+    """Far beat shapes at every level of the top-size plan."""
+    rows = []
+    for level, shape in ((0, FAR_SHAPES[0]), (1, FarShape(6, 1, 24)), (1, FAR_SHAPES[1]),
+                         (2, FarShape(12, 1, 24)), (2, FarShape(6, 2, 24)),
+                         (2, UNPAIRED_SHAPES[2]), (2, FAR_SHAPES[2])):
+        traffic = far_traffic(plan, level, shape)
+        chosen = "yes" if shape == FAR_SHAPES[level] else "no"
+        pair = f"{traffic['pair_bits'] * beams / 1e6:.1f} Mbit" if traffic["pair_bits"] else "none"
+        rows.append([level, shape.describe(level), number(traffic["read"]),
+                     number(traffic["write"]), number(traffic["requests"]), pair, chosen])
+    return list_table("Far beat shapes per item", ["Level", "Beat", "Reads", "Writes",
+                      "Read requests", "Pair buffer before check bits", "Chosen"], rows)
+
+
+def storage_table(result):
+    """Storage of the layouts of the top-size mode."""
+    beams = result.mode.beams
     far_external = sum(result.far[level]["external"] for level in range(LEVELS))
     boxcar_external = 0
     for level in range(LEVELS):
@@ -561,19 +667,51 @@ def report(result, beams=64, alternatives=None):
             ["Far history, external, per beam", f"{far_external * 64 / 2**20:.1f} MB"],
             ["Boxcar tails and ring, external, per beam",
              f"{boxcar_external * 64 / 2**20:.1f} MB"]]
-    tables.append(list_table("Storage of the layouts at full size", ["Store", "Size"], rows,
-                             (70, 30)))
-    # Near history and on-chip SRAM of the full build
-    rows = near_history_table(plan, beams)
-    tables.append(list_table(f"Near history per level, {beams} beams, full build",
+    return list_table("Storage of the layouts at full size", ["Store", "Size"], rows, (70, 30))
+
+
+def pair_buffer_table(results):
+    """Stored level-2 rows of one beam in every mode against the beam's share of the words."""
+    rows = []
+    for result in results:
+        stored = result.far[2]["stored"]
+        share_words = PAIR_WORDS // result.mode.beams
+        rows.append([result.mode.describe(), number(stored), number(share_words),
+                     share(stored, share_words)])
+    return list_table("Pair buffer words per beam, full build", ["Mode", "Stored level-2 rows",
+                      "Words of a beam", "Used"], rows)
+
+
+def sram_tables(results):
+    """On-chip SRAM per unit of the full build and the total with the plan's new buffers."""
+    tables = []
+    plan = results[0].plan
+    rows = near_history_table(plan, results[0].mode.beams)
+    tables.append(list_table(f"Near history per level, {results[0].mode.beams} beams, full build",
                              ["Level", "Tail words needed", "Tail words built", "Used",
                               "Pointer words needed", "Pointer words built", "Used",
                               "Mbit"], rows))
     bits = unit_sram_bits()
     rows = [[unit, f"{bits[unit] / 1e6:.2f}"] for unit in sorted(bits, key=bits.get, reverse=True)]
-    rows.append(["All units", f"{sum(bits.values()) / 1e6:.2f}"])
+    today = sum(bits.values()) / 1e6
+    rows.append(["All units", f"{today:.2f}"])
     tables.append(list_table("On-chip SRAM per unit, full build", ["Unit", "Mbit with check bits"],
                              rows, (60, 40)))
+
+    tables.append(pair_buffer_table(results))
+    rows = [["Units of the full build, pair buffer included", f"{today:.2f}"]]
+    rows += [[name, f"{size:.2f}"] for name, size in PLANNED_BUFFERS.items()]
+    total = today + sum(PLANNED_BUFFERS.values())
+    rows.append(["All, without the lagged noise update", f"{total:.2f}"])
+    rows.append(["Limit of the plan, lagged noise update included", f"{SRAM_LIMIT:.2f}"])
+    if total > SRAM_LIMIT:
+        near = bits["nsp_fdmt_near"] / 1e6
+        allowed = near - (total - SRAM_LIMIT)
+        rows.append(["Near history that fits the limit", f"{allowed:.2f}"])
+        rows.append(["Its packing against the exact tails, today "
+                     f"{NEAR_PACKING:.2f}", f"{NEAR_PACKING * allowed / near:.2f}"])
+    tables.append(list_table("On-chip SRAM with the new buffers, full build",
+                             ["Store", "Mbit with check bits"], rows, (60, 40)))
     return tables
 
 
@@ -583,24 +721,29 @@ def main():
     def progress(text):
         print(f"budget: {text}", file=sys.stderr, flush=True)
 
-    progress("computing the top-size plan (4,096 channels, D = 4,096)")
-    plan = top_plan()
-    progress("counting beats and requests of every far merge and boxcar part")
-    result = estimate(plan)
-    progress("comparing far beat shapes at levels 1 and 2")
-    alternatives = []
-    for level, shape in ((0, FAR_SHAPES[0]), (1, FarShape(6, 1, 24)), (1, FAR_SHAPES[1]),
-                         (2, FarShape(12, 1, 24)), (2, FarShape(6, 2, 24)),
-                         (2, FAR_SHAPES[2]), (2, FarShape(4, 2))):
-        traffic = far_traffic(plan, level, shape)
-        alternatives.append((level, shape, traffic, traffic["pair_bits"]))
+    results = []
+    for mode in MODES:
+        progress(f"computing the plan of {mode.describe()} and counting every far merge and "
+                 "boxcar part")
+        plan = mode_plan(mode)
+        result = estimate(plan, FAR_SHAPES, mode)
+        built = estimate(plan, UNPAIRED_SHAPES, mode)
+        results.append(result)
+        for table in report_mode(result, built):
+            print(table)
+        cycles = result.unit_cycles_with_items()
+        over = [unit for unit in UNITS if cycles[unit] > UNIT_LIMIT * mode.cycles_per_grain]
+        port = result.total_beats / mode.allowance
+        progress(f"{mode.describe()}: {result.search_beats:,.0f} search beats and "
+                 f"{result.ring_writes:,.0f} ring writes per beam and grain period, port at "
+                 f"{100 * port:.1f}% of the allowance, units over {100 * UNIT_LIMIT:.0f}%: "
+                 f"{', '.join(over) or 'none'}")
+    progress("comparing far beat shapes at the top size")
+    print(shape_table(results[0].plan, results[0].mode.beams))
+    print(storage_table(results[0]))
     progress("sizing the near history and the on-chip SRAM of the full build")
-    for table in report(result, alternatives=alternatives):
+    for table in sram_tables(results):
         print(table)
-    verdict = "within" if result.total_beats <= ALLOWANCE_BEATS else "above"
-    progress(f"{result.search_beats:,.0f} search beats and {result.ring_writes:,.0f} ring writes "
-             f"per beam and grain period, {result.total_beats:,.0f} in all, {verdict} the "
-             f"allowance of {ALLOWANCE_BEATS:,}")
 
 
 if __name__ == "__main__":

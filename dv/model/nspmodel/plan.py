@@ -122,7 +122,8 @@ def compute_plan(channels, delay, top_frequency, bottom_frequency):
     return plan
 
 
-SAMPLE_ROWS_PER_BEAT = (3, 5, 8)
+SAMPLE_ROWS_PER_BEAT = (3, 5, 4)
+SAMPLE_ITEMS_PER_BEAT = (1, 1, 2)
 TAIL_ENTRIES_PER_BEAT = (3, 5, 8)
 TAIL_SLOTS = (8, 16, 32)
 RING_ENTRIES_PER_BEAT = 9
@@ -178,7 +179,9 @@ def lay_out(plan):
     order, levels 0, 1 and 2 of an entry together. A far buffer is
     2^(depth_log2 + L) items deep, the smallest power that exceeds the
     merge's largest item lag plus one at every level, and starts at a
-    multiple of its depth or of 64 beats, whichever is smaller.
+    multiple of its depth in beats or of 64 beats, whichever is smaller. A
+    level-2 beat holds two items, so a level-2 buffer is half as many beats
+    deep as it holds items.
     """
     stages = plan.stages
     plan.base = [[np.zeros(plan.channels >> stage, dtype=np.int64) if stage else None
@@ -214,7 +217,7 @@ def lay_out(plan):
                 high_low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
                 rows = high_max - high_low + 1
                 groups = -(-rows // SAMPLE_ROWS_PER_BEAT[level])
-                depth = 1 << (depth_log2 + level)
+                depth = (1 << (depth_log2 + level)) // SAMPLE_ITEMS_PER_BEAT[level]
                 alignment = min(depth, PAGE_BEATS)
                 offset = -(-offset // alignment) * alignment
                 plan.base[level][stage][subband] = offset

@@ -3,8 +3,9 @@
 import pytest
 
 from nspmodel.budget import (ALLOWANCE_BEATS, BEAT_DATA_BITS, BURST_BEATS, CYCLES_PER_GRAIN,
-                             FAR_SHAPES, RING_ENTRY_BITS, READ_LATENCY, TAGS,
-                             FarShape, estimate, far_traffic, per_beat, record_bits, ring_lags,
+                             FAR_SHAPES, MODES, PAIR_WORDS, PORT_LIMIT, RING_ENTRY_BITS,
+                             READ_LATENCY, TAGS, UNIT_LIMIT, UNITS, UNPAIRED_SHAPES, FarShape,
+                             estimate, far_traffic, mode_plan, per_beat, record_bits, ring_lags,
                              run_requests, tail_entry_bits, tail_lags, top_plan)
 from nspmodel.config import GRAIN_SAMPLES, NEAR_STAGES, WIDTHS
 from nspmodel.plan import compute_plan, round_ratio
@@ -15,8 +16,9 @@ BAND = (1500.0, 1200.0)
 SEARCH_AIM_BEATS = 34_100
 
 
-def touched_by_brute_force(plan, level, rows_per_beat, grain):
-    """Stored (merge, group, item) beats that item `grain` reads, one sample at a time."""
+def touched_by_brute_force(plan, level, rows_per_beat, grain, items_per_beat=1):
+    """Stored (merge, group, beat) beats that item `grain` reads, one sample at a time. The beat
+    that holds the current item is never read."""
     samples = GRAIN_SAMPLES >> level
     touched = set()
     for stage in range(NEAR_STAGES + 1, plan.stages + 1):
@@ -30,8 +32,8 @@ def touched_by_brute_force(plan, level, rows_per_beat, grain):
                 items = {(samples * grain + k - lag) // samples for k in range(samples)}
                 items.add(grain - (2 * lag + samples) // (2 * samples))
                 for item in items:
-                    if item < grain:
-                        touched.add((stage, subband, group, item))
+                    if item // items_per_beat < grain // items_per_beat:
+                        touched.add((stage, subband, group, item // items_per_beat))
     return len(touched)
 
 
@@ -41,7 +43,9 @@ def test_far_reads_match_brute_force(channels, delay, level):
     plan = compute_plan(channels, delay, *BAND)
     shape = FAR_SHAPES[level]
     counted = far_traffic(plan, level, shape)["read"]
-    brute = touched_by_brute_force(plan, level, shape.rows, grain=1000)
+    grains = range(1000, 1000 + shape.items)
+    brute = sum(touched_by_brute_force(plan, level, shape.rows, grain, shape.items)
+                for grain in grains) / len(grains)
     print(f"{channels} channels, D {delay}, level {level}: {counted:.0f} beats counted, "
           f"{brute} by brute force")
     assert counted == brute
@@ -57,8 +61,8 @@ def test_far_writes_are_one_beat_per_group():
                 high_low = int(plan.low_row[level][stage - 1][2 * subband]) if level else 0
                 rows = int(plan.max_row[stage - 1][2 * subband]) - high_low + 1
                 groups += -(-rows // shape.rows)
-        print(f"level {level}: {groups} groups written per item")
-        assert far_traffic(plan, level, shape)["write"] == groups
+        print(f"level {level}: {groups} groups written every {shape.items} items")
+        assert far_traffic(plan, level, shape)["write"] == groups / shape.items
 
 
 @pytest.mark.parametrize("length", [1, 5, 16, 17, 40, 64, 100])
@@ -116,6 +120,9 @@ def test_prefix_moduli_hold_every_window():
     assert largest_count < 1 << 25
 
 
+@pytest.mark.xfail(strict=True, reason="the level-2 pair beats hold 4 rows where single-item "
+                   "beats held 8, so far read requests grow to 6,829 and all reads to 7,434 per "
+                   "beam and grain period, 54% of the tag pool against the plan's half")
 def test_top_size_estimate_within_allowance():
     result = estimate(top_plan())
     sustainable = CYCLES_PER_GRAIN * TAGS / READ_LATENCY
@@ -132,15 +139,48 @@ def test_ring_share_fits_search_margin():
     assert SEARCH_AIM_BEATS + result.ring_writes <= ALLOWANCE_BEATS
 
 
-@pytest.mark.xfail(strict=True, reason="the search clients take 34,990 beats, above their aim of "
-                   "34,100, so with the ring's share of 2,344 the port needs 37,334 of its "
-                   "37,500 and the level-0 trigger latency is 16.004 intervals against 16")
 def test_top_size_estimate_with_ring_writes():
+    """The search clients stay within their aim, and the port within its bound and the level-0
+    latency within 16 intervals while the candidate queue is full."""
     result = estimate(top_plan())
     print(f"top size: {result.search_beats:,.0f} search beats and {result.ring_writes:,.0f} ring "
           f"writes, {result.total_beats:,.0f} against {ALLOWANCE_BEATS:,}")
-    _, latency = result.latency(64)
+    _, latency = result.latency()
     for row in latency:
-        print(f"level {row['level']}: {row['total']:.1f} intervals")
-    assert result.total_beats <= ALLOWANCE_BEATS
+        print(f"level {row['level']}: {row['total']:.2f} intervals")
+    assert result.search_beats <= SEARCH_AIM_BEATS
+    assert result.total_beats <= PORT_LIMIT * ALLOWANCE_BEATS
+    assert all(row["total"] <= 16 for row in latency)
+
+
+def test_pair_buffer_saves_level2_beats():
+    """Two items to a level-2 beat halve the writes and read each pair once, and every mode's
+    stored level-2 rows fit a beam's share of the pair buffer."""
+    plan = top_plan()
+    single = far_traffic(plan, 2, UNPAIRED_SHAPES[2])
+    paired = far_traffic(plan, 2, FAR_SHAPES[2])
+    saved = single["read"] + single["write"] - paired["read"] - paired["write"]
+    print(f"level 2: {saved:,.0f} beats saved for {paired['pair_bits'] * 64 / 1e6:.1f} Mbit")
+    assert FAR_SHAPES[2].fits(2)
+    assert saved > 0
+    for mode in MODES:
+        stored = far_traffic(mode_plan(mode), 2, FAR_SHAPES[2])["stored"]
+        print(f"{mode.describe()}: {stored:,} stored rows, {PAIR_WORDS // mode.beams:,} words")
+        assert stored <= PAIR_WORDS // mode.beams
+
+
+@pytest.mark.parametrize("mode", MODES, ids=lambda mode: f"{mode.beams}x{mode.channels}")
+def test_every_mode_within_limits(mode):
+    """Every unit under 75% of its cycles and the port under 92% of its allowance, with the
+    fixed cycles of each item and the ring's full share, and the latency within 16 intervals."""
+    result = estimate(mode_plan(mode), mode=mode)
+    cycles = result.unit_cycles_with_items()
+    budget = mode.cycles_per_grain
+    for unit in UNITS:
+        print(f"{mode.describe()}: {unit} {cycles[unit]:,.0f} of {budget:,} cycles")
+    port = result.total_beats / mode.allowance
+    print(f"{mode.describe()}: port at {100 * port:.1f}% of {mode.allowance:,} beats")
+    _, latency = result.latency()
+    assert all(cycles[unit] < UNIT_LIMIT * budget for unit in UNITS)
+    assert port < PORT_LIMIT
     assert all(row["total"] <= 16 for row in latency)

@@ -157,8 +157,8 @@ def test_history_layout(channels, delay):
                 needed.append((1 << (depth_log2 - 1 + level)) > lag_items + 1)
                 high_rows = (plan.max_row[stage - 1][2 * subband]
                              - (plan.low_row[level][stage - 1][2 * subband] if level else 0) + 1)
-                groups = -(-high_rows // (3, 5, 8)[level])
-                depth = 1 << (depth_log2 + level)
+                groups = -(-high_rows // (3, 5, 4)[level])
+                depth = (1 << (depth_log2 + level)) // (1, 1, 2)[level]
                 base = int(plan.base[level][stage][subband])
                 assert base % min(depth, 64) == 0, "far buffer base not aligned to its depth"
                 spans.append((base, groups * depth, min(depth, 64)))

@@ -57,10 +57,15 @@ class FarScenario:
     Poison of a stored far beat is not in the reference model, so it is applied here from the
     specification: after the item that wrote the beat, the beat's rows read as value 0 and count 0
     in the history that later items see.
+
+    pair_poison maps an odd level-2 item (beam, 2, grain) to one stored row (stage, subband, row)
+    whose pair buffer word reads as uncorrectable in that item. The previous item of the row then
+    reads as value 0 and count 0 in that item and in every later one, because the item writes its
+    pair beat with the word it read.
     """
 
     def __init__(self, channels, delay, beams, grains, levels=(0, 1, 2), far_shift=0, seed=1,
-                 prime=None, poison=None, loud=None, buffer_poison=None):
+                 prime=None, poison=None, loud=None, buffer_poison=None, pair_poison=None):
         self.plan = compute_plan(channels, delay, 1500.0, 1200.0)
         self.channels = channels
         self.delay = delay
@@ -71,6 +76,7 @@ class FarScenario:
         poison = poison or {}
         loud = loud or {}
         buffer_poison = buffer_poison or {}
+        pair_poison = pair_poison or {}
         models = {(beam, level): CapturingTransform(self.plan, level, far_shift)
                   for beam in range(beams) for level in levels}
         prime_start = {beam: 0 for beam in range(beams)}
@@ -92,6 +98,8 @@ class FarScenario:
                     counts = self.rng.integers(0, 9, size=channels)
                     before = model.saturations
                     model.buffer_poison = buffer_poison.get((beam, level, grain))
+                    if (beam, level, grain) in pair_poison:
+                        self._poison_previous(model, level, *pair_poison[(beam, level, grain)])
                     rows, row_counts = model.step(values, counts)
                     self.saturated[beam] += model.saturations - before
                     near_values, near_counts = model.near_rows
@@ -142,9 +150,18 @@ class FarScenario:
                  "count": int(counts[row]), "last": int(row == self.delay - 1)}
                 for row in range(low, self.delay)]
 
-    def _poison(self, model, level, stage, subband, group):
-        rows_per_beat = (3, 6, 12)[level]
+    def _poison_previous(self, model, level, stage, subband, row):
         samples = item_samples(level)
+        history = model.history[stage - 1]
+        if history.shape[2]:
+            history[2 * subband, row, -samples:] = 0
+        counts = model.count_history[stage - 1]
+        if counts.shape[2]:
+            counts[2 * subband, row, 0] = 0
+
+    def _poison(self, model, level, stage, subband, group):
+        rows_per_beat = (3, 5, 4)[level]
+        samples = item_samples(level) * (1, 1, 2)[level]
         high_low = self.low_row(level, stage - 1, 2 * subband)
         rows = range(high_low + group * rows_per_beat, high_low + (group + 1) * rows_per_beat)
         history = model.history[stage - 1]

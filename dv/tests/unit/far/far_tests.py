@@ -280,7 +280,9 @@ class Bench:
             dut.error_ready_i.value = int(self.rng.random() < self.error_ready)
             await ReadOnly()
             if dut.error_valid_o.value == 1 and dut.error_ready_i.value == 1:
-                self.errors.append(PKG.decode("error_event_t", int(dut.error_o.value)))
+                event = PKG.decode("error_event_t", int(dut.error_o.value))
+                event["span"] = int(dut.error_span_o.value)
+                self.errors.append(event)
 
     async def drive(self, items, skip_header=False):
         dut = self.dut
@@ -433,7 +435,10 @@ async def all_levels_prime_poison(dut):
 
 MACRO_DEPTH = {"gen_2048x39": 2048, "gen_256x256": 256, "gen_64x256": 64, "gen_256x32": 256,
                "gen_128x64": 128}
+STATE_CONFIG = 1
 STATE_INPUT = 4
+PAIR_ODD = 2
+PAIR_AHEAD_DEPTH = 8
 UNIT_FAR = PKG.constants["UnitFar"]
 ERR_CORRECTABLE = PKG.constants["ErrCorrectable"]
 ERR_UNCORRECTABLE = PKG.constants["ErrUncorrectable"]
@@ -462,7 +467,8 @@ async def three_stages_backpressure(dut):
 def report_traffic(dut, bench, scenario, grains):
     """Log beats, requests and rows per cycle per level and check the beats against the estimator.
 
-    Write beats must equal the estimate and read beats lie within 5% of it.
+    Write beats must equal the estimate and read beats lie within 5% of it. A level-2 beat holds
+    two items, so the grains must cover whole pairs.
     """
     plan = scenario.plan
     headers = bench.header_cycles
@@ -499,7 +505,7 @@ async def traffic_per_item(dut):
     """Beats, read requests and rows per cycle at three levels, against the budget estimator."""
     scenario = FarScenario(256, 256, beams=1, grains=12, seed=5)
     bench = await run_scenario(dut, scenario, req_ready=1.0)
-    report_traffic(dut, bench, scenario, grains=range(1, 12))
+    report_traffic(dut, bench, scenario, grains=range(2, 12))
 
 
 @cocotb.test()
@@ -740,6 +746,10 @@ async def history_read_tag_stored(dut):
     assert not outside, f"items {outside} changed by reads tagged {TAG}"
 
 
+def scenario_grains(scenario):
+    return max(item["grain"] for item in scenario.items) + 1
+
+
 STREAM_TARGET = 0.9
 STREAM_CHANNELS = 1024
 
@@ -760,13 +770,23 @@ async def measure_streaming(dut, **options):
     rows_total = 0
     cycles_total = 0
     for level in range(3):
-        estimate = far_traffic(plan, level, FAR_SHAPES[level])
+        shape = FAR_SHAPES[level]
+        estimate = far_traffic(plan, level, shape)
         rows = estimate["rows"]
-        for (beam, item_level, grain), stats in sorted(bench.memory.stats.items()):
-            if item_level == level and grain >= 1:
-                assert (stats["read_beats"], stats["write_beats"]) \
-                    == (estimate["read"], estimate["write"]), \
-                    f"beam {beam} level {level} grain {grain}: beats {stats} against {estimate}"
+
+        # Compare whole beats: one item, or at level 2 the two items of a pair together
+        for beam in range(2):
+            for first in range(1, scenario_grains(scenario) - shape.items + 1):
+                if first % shape.items:
+                    continue
+                keys = [(beam, level, grain) for grain in range(first, first + shape.items)]
+                empty = {"read_beats": 0, "write_beats": 0}
+                stats = [bench.memory.stats.get(key, empty) for key in keys]
+                beats = (sum(entry["read_beats"] for entry in stats),
+                         sum(entry["write_beats"] for entry in stats))
+                want = (estimate["read"] * shape.items, estimate["write"] * shape.items)
+                assert beats == want, \
+                    f"beam {beam} level {level} grains {keys}: beats {beats} against {want}"
         spans = [later - earlier for earlier, later, item
                  in zip(headers, headers[1:], scenario.items) if item["level"] == level
                  and item["grain"] >= 1]
@@ -791,3 +811,121 @@ async def streaming_rate_ready(dut):
 async def streaming_rate_throttled(dut):
     """Items back to back with 300-cycle reads and the port throttled to 50%."""
     await measure_streaming(dut, read_latency=300, throttle=0.5)
+
+
+def pair_word(dut, beam, row):
+    """Handle of the pair buffer's stored word for one stored row of a beam, with 4 beams."""
+    depth = 2 * PKG.constants["MaxBeamChannels"]
+    return stored_word(dut.u_pair.u_ram, beam * (depth >> 2) + row)
+
+
+async def flip_pair_word(dut, bench, beam, grain, row, mask):
+    """Flip stored bits of a pair word once the odd item that reads it has taken its header."""
+    while True:
+        await FallingEdge(dut.clk_i)
+        header = PKG.decode("item_header_t", int(dut.header_q.value))
+        if (header["beam"], header["level"], header["grain"]) == (beam, 2, grain) \
+                and int(dut.state_q.value) == STATE_CONFIG:
+            break
+    word = pair_word(dut, beam, row)
+    word.value = int(word.value) ^ mask
+    dut._log.info("flipped pair word bits %#x of beam %d row %d before grain %d at cycle %d",
+                  mask, beam, row, grain, bench.clock.cycle)
+
+
+@cocotb.test()
+async def pair_buffer_words(dut):
+    """Level-2 items back to back through the pair buffer, with a corrected and a poisoned word.
+
+    The poisoned word's row reads its previous item as value 0 and count 0 in the odd item and in
+    every later item, and its event names the item with the span of the level's largest lag.
+    Level-2 lags at 128 channels are about 20 items, so the run is long enough for a later item
+    to read the lost item. The read-ahead queue must both fill and run empty.
+    """
+    pair_row = 3
+    grains = 32
+    plan_channels = 128
+    clean = FarScenario(plan_channels, plan_channels, beams=2, grains=grains, levels=(2,), seed=14)
+    low = clean.low_row(2, NEAR_STAGES, 0)
+    poison = {(1, 2, 5): (NEAR_STAGES + 1, 0, low + pair_row)}
+    scenario = FarScenario(plan_channels, plan_channels, beams=2, grains=grains, levels=(2,),
+                           seed=14, pair_poison=poison)
+    changed = [(item["beam"], item["grain"]) for item, other in zip(scenario.items, clean.items)
+               if item["far"] != other["far"]]
+    dut._log.info("the poisoned word changes items %s of the model", changed)
+    assert changed, "the poisoned word changes nothing, so the test cannot fail"
+    assert all(beam == 1 and grain > 5 for beam, grain in changed)
+    bench = Bench(dut, scenario, read_latency=300, throttle=0.5, out_ready=0.7,
+                  idle_limit=40000)
+    await bench.start()
+
+    # Watch the read-ahead queue
+    watched = {"full": 0, "empty": 0}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            pair = dut.u_pair
+            if int(pair.mode_q.value) == PAIR_ODD:
+                level = int(pair.ahead_level.value)
+                watched["full"] += int(level == PAIR_AHEAD_DEPTH)
+                watched["empty"] += int(level == 0)
+
+    async def injections():
+        await flip_pair_word(dut, bench, 0, 3, pair_row, 0b1)
+        await flip_pair_word(dut, bench, 1, 5, pair_row, 0b11)
+
+    cocotb.start_soon(watch())
+    cocotb.start_soon(injections())
+    await bench.drive(scenario.items)
+    expected = sum(len(item["far"]) + 1 for item in scenario.items)
+    await bench.watchdog.wait_for(lambda: len(bench.received) >= expected, "all beats")
+    await bench.clock.cycles(400)
+    bench.check(scenario.items)
+    dut._log.info("read-ahead queue full in %d cycles and empty in %d cycles of odd items",
+                  watched["full"], watched["empty"])
+    assert watched["full"] > 0, "the read-ahead queue never filled"
+    assert watched["empty"] > 0, "the read-ahead queue never ran empty"
+    delay = plan_channels
+    want = [(ERR_CORRECTABLE, 0, 3, 0), (ERR_UNCORRECTABLE, 1, 5, delay // 2)]
+    got = [(event["kind"], event["beam"], event["grain"], event["span"]) for event in bench.errors]
+    dut._log.info("events (kind, beam, grain, span): %s", got)
+    assert got == want, f"events {got}, expected {want}"
+    assert all(event["unit"] == UNIT_FAR and event["detail"] == pair_row for event in bench.errors)
+
+
+@cocotb.test()
+async def reset_mid_pair(dut):
+    """Reset alone while an odd level-2 item reads the pair buffer ahead, then a fresh run from
+    the first cycle after it."""
+    before = FarScenario(256, 256, beams=2, grains=4, levels=(2,), seed=15)
+    after = FarScenario(256, 256, beams=2, grains=4, levels=(2,), seed=16)
+    bench = Bench(dut, before, out_ready=0.8)
+    await bench.start()
+    dut._log.info("driving %d level-2 items before the reset", len(before.items))
+    driver = cocotb.start_soon(bench.drive(before.items))
+    while True:
+        await FallingEdge(dut.clk_i)
+        await ReadOnly()
+        if int(dut.u_pair.mode_q.value) == PAIR_ODD and int(dut.u_pair.ahead_level.value) > 0:
+            break
+    dut._log.info("odd item holds %d words read ahead at cycle %d",
+                  int(dut.u_pair.ahead_level.value), bench.clock.cycle)
+    await FallingEdge(dut.clk_i)
+    driver.cancel()
+    await bench.clock.assert_reset()
+    dut.in_valid_i.value = 0
+    bench.memory.reset()
+    await bench.clock.cycles(4)
+    await bench.clock.release_reset()
+    await bench.initialize()
+    received = len(bench.received)
+    dut._log.info("driving %d items after the reset", len(after.items))
+    await bench.drive(after.items)
+    expected = sum(len(item["far"]) + 1 for item in after.items)
+    await bench.watchdog.wait_for(lambda: len(bench.received) >= received + expected, "all beats")
+    await bench.clock.cycles(400)
+    bench.check(after.items, received=bench.received[received:])
+    assert bench.memory.barrier_faults == 0, "history read before the previous write's response"
+    assert not bench.errors, f"unexpected error events {bench.errors}"

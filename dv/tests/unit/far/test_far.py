@@ -24,6 +24,8 @@ TESTS = [
     "history_read_tag_stored",
     "streaming_rate_ready",
     "streaming_rate_throttled",
+    "pair_buffer_words",
+    "reset_mid_pair",
 ]
 
 
