@@ -1,28 +1,41 @@
 Budgets
 =======
 
-The figures below are for the top-size mode (64 beams, 4,096 channels,
-D = 4,096) with items of 8, 4 and 2 samples at levels 0, 1 and 2 in every
-grain period. They are per beam and grain period, for which the cycle budget
-is 75,000 cycles. The port peak is one 64-byte beat a cycle, and the memory
-allowance is half of it, one beat every two cycles with reads and writes
-counted together, because the device behind the port is one DRAM channel.
+The block runs in one of three modes, and the figures below are per beam and
+grain period in each. A grain period is 8 input intervals of 600,000
+cycles, shared by the configured beams, so a beam and grain period has
+75,000 cycles at the top size (64 beams of 4,096 channels, D = 4,096),
+18,750 with 256 beams of 1,024 channels (D = 1,024) and 300,000 with 16
+beams of 16,384 channels (D = 4,096). Items of 8, 4 and 2 samples at levels
+0, 1 and 2 arrive in every grain period. The port peak is one 64-byte beat a
+cycle, and the memory allowance is half of it, one beat every two cycles
+with reads and writes counted together, because the device behind the port
+is one DRAM channel.
+
+In every mode each unit must stay under 75% of its cycles, so that its
+stalls fit in the rest, and the port under 92% of its allowance with the
+candidate ring at its full share, so that the engines' bubbles and the
+memory's jitter fit in the rest.
 
 Every table in this section is printed by ``make budget``, which runs the
 estimator of the reference model (``nspmodel.budget``) on the plan that the
-model's plan code computes for a band from 1,500 MHz at the top edge to
-1,200 MHz at the bottom edge, with levels 1 and 2 from row D/2. The estimator
-walks every far merge and every boxcar part through the layouts of
-*External memory* and counts beats and read requests per client, level and
-item. The tables are copied here from its output. They are estimates. The
-far unit test checks the far engine's beats per item against the same
-estimator on a reduced plan (``make test``), and ``make perf`` measures the
-full build against it (see *Measured traffic*).
+model's plan code computes for each mode for a band from 1,500 MHz at the
+top edge to 1,200 MHz at the bottom edge, with levels 1 and 2 from row D/2.
+The estimator walks every far merge and every boxcar part through the
+layouts of *External memory* and counts beats and read requests per client,
+level and item. The tables are copied here from its output. They are
+estimates. The far unit test checks the far engine's beats per item against
+the same estimator on a reduced plan (``make test``), and ``make perf``
+measures the full build against it (see *Measured traffic*).
 
-Work per beam and grain period
-------------------------------
+The boxcar's reciprocal square roots are counted for four root units, a row
+costing max(n_s, ceil((10 + 2L) / 4)) cycles (see *Gain schedule* in
+*Search*).
 
-.. list-table:: Rows and samples
+Top-size mode
+-------------
+
+.. list-table:: Rows and samples, 64 x 4,096, D = 4,096
    :header-rows: 1
 
    * - Level
@@ -46,7 +59,7 @@ Work per beam and grain period
      - 2,048
      - 4,096
 
-.. list-table:: Cycles per beam and grain period (budget 75,000)
+.. list-table:: Cycles per beam and grain period, 64 x 4,096, D = 4,096 (budget 75,000)
    :header-rows: 1
    :widths: 60 20 20
 
@@ -54,38 +67,32 @@ Work per beam and grain period
      - Cycles
      - Share
    * - Near adds on 16 lanes
-     - 20,419
-     - 27%
-   * - Far rows, one row beat a cycle
-     - 49,323
-     - 66%
-   * - Far engine items back to back, with uncovered input and stage drains
-     - 51,677
+     - 20,653
+     - 28%
+   * - Far engine items back to back
+     - 51,680
      - 69%
    * - Boxcar row-samples, one a cycle
-     - 45,056
+     - 45,059
      - 60%
-   * - Boxcar reciprocal square roots on two units
-     - 51,200
-     - 68%
-   * - Memory beats at one every two cycles
-     - 74,668
-     - 100%
+   * - Boxcar reciprocal square roots on four units
+     - 49,152
+     - 66%
+   * - Memory port, beats and bubbles
+     - 72,358
+     - 96%
 
-The boxcar needs a distinct g_w for the aligned and the unaligned count of
-each narrow width and one for each wide width, 11, 13 and 15 per row and
-item at levels 0, 1 and 2, so it shares two reciprocal square root units.
-The memory port is the busiest resource, and it sets the pace of a beam's
-three items. The far engine's figure assumes that its merges run at one row
-a cycle with their reads ahead, and that an item's input overlaps the final
-stage of the item before it. The far unit test measures 0.908 rows a cycle
-over items back to back at 1,024 channels with the memory throttled to 50%
-(``make test``). *Far engine* under *Transform* gives the rate of each level.
+Every unit's row carries its fixed cycles of the period's three items. The
+near engine's are 78 cycles an item, the intercept of its measured cycles
+per level-0 item at 64 and 1,024 channels (*Near engine* in *Transform*,
+``make test``), and the far engine and the boxcar spend one cycle on each
+item's header. The far engine's row also counts the input rows that the
+previous item's final stage does not cover and 12 cycles of drain between
+stages. The memory port is the busiest resource and sets the pace of a
+beam's three items. Its row counts two cycles a beat with the ring's full
+share, and sets 5% of the port's time aside for bubbles between requests.
 
-Memory beats
-------------
-
-.. list-table:: Memory beats (allowance 37,500)
+.. list-table:: Memory beats, 64 x 4,096, D = 4,096 (allowance 37,500)
    :header-rows: 1
    :widths: 32 17 17 17 17
 
@@ -97,13 +104,13 @@ Memory beats
    * - Far reads
      - 8,759
      - 3,712
-     - 4,385
-     - 16,856
+     - 3,487
+     - 15,958
    * - Far writes
      - 3,914
      - 1,198
-     - 760
-     - 5,872
+     - 745
+     - 5,857
    * - Boxcar tail reads
      - 2,732
      - 1,230
@@ -127,33 +134,39 @@ Memory beats
    * - Search clients
      - 19,051
      - 7,918
-     - 8,021
-     - 34,990
+     - 7,108
+     - 34,077
    * - Candidate ring writes, queue full
      -
      -
      -
-     - 2,344
+     - 293
    * - All
      -
      -
      -
-     - 37,334
+     - 34,370
+   * - Share of the allowance
+     -
+     -
+     -
+     - 91.7%
+   * - Search clients without the pair buffer
+     -
+     -
+     -
+     - 34,990
 
-The search clients alone take 93% of the allowance, within it but above the
-aim of about 34,100 beats that leaves room for the engines' own bubbles. The
-pair buffer below would reach that aim at a cost in SRAM that was not taken.
+With the level-2 pair buffer the search clients take 34,077 beats, within
+their aim of 34,100. The candidate ring writes one beat per descriptor, and
+nsp_mem gives the ring a fixed share of the port, one beat every 256 cycles,
+so a burst of candidates that keeps the candidate queue full takes at most
+293 beats of a beam and grain period. That is still more than two million
+descriptors a second for the block. The port then needs 34,370 beats, 91.7%
+of the allowance. In a longer burst the queue fills and nsp_cand counts every
+candidate that it cannot queue.
 
-The candidate ring writes one beat per descriptor. nsp_mem gives the ring a
-fixed share of the port, one beat every 32 cycles, so a burst of candidates
-that keeps the candidate queue full takes at most 2,344 beats. The share fits
-in the margin above the search clients' aim of 34,100 beats. The search
-clients of this estimate leave 2,510 beats, slightly more than the share, so
-with the queue full the port needs 37,334 beats, within the allowance, and
-the memory pace of a beam is 100% of its cycle budget. Without candidates
-the search beats alone set the pace at 93%.
-
-The estimate comes from four changes to the layouts, each kept because the
+The estimate comes from five changes to the layouts, each kept because the
 count shows that it pays:
 
 #. The boxcar reads only the tail items that the narrow widths reach, at the
@@ -165,19 +178,21 @@ count shows that it pays:
    which removes the tail read at lag 1. At level 0 this saves 1,366 beats
    for 38 Mbit of record SRAM. In external memory the wider record would
    cost more than the read it saves, so this pays only on chip.
-#. Far history at levels 1 and 2 uses beats of 5 and 8 rows that carry their
-   counts, instead of 6 and 12 rows with count beats of their own. A count
+#. Far history at levels 1 and 2 uses beats that carry their counts,
+   instead of beats of 6 and 12 rows with count beats of their own. A count
    beat of 24 rows spans so many lags that it is read almost once per row.
+#. A level-2 beat holds two items of 4 rows, written once from the pair
+   buffer of nsp_fdmt_far, which saves 913 beats against beats of one item
+   of 8 rows (see *Pair buffer* in *Transform*).
 
 Prefix sums and counts are stored modulo 2^24 and 2^25, which keeps every
 window sum exact and fits 9 ring entries to a beat instead of 7.
 
-Beats that hold two items of a level-2 row (the pair written once from a
-buffer on chip) save a further 913 beats but need an 18.8 Mbit pair buffer,
-because with beam-major order the previous item of every beam must be kept.
-The table below compares the shapes. Beats written in part with ``wstrb``
-were not used, because a beat whose other item is not yet written would
-read back as uncorrectable.
+The pair buffer holds the even item of every stored level-2 row of every
+beam, because with beam-major order the previous item of every beam must be
+kept. Beats written in part with ``wstrb`` were not used instead, because a
+beat whose other item is not yet written would read back as uncorrectable.
+The table below compares the shapes at the top size.
 
 .. list-table:: Far beat shapes per item
    :header-rows: 1
@@ -187,7 +202,7 @@ read back as uncorrectable.
      - Reads
      - Writes
      - Read requests
-     - Pair buffer
+     - Pair buffer before check bits
      - Chosen
    * - 0
      - 3 rows by 8 samples, counts inside
@@ -221,7 +236,7 @@ read back as uncorrectable.
      - 6 rows by 4 samples (2 items), count beats of 24 rows
      - 6,531
      - 778
-     - 1,401
+     - 1,399
      - 18.8 Mbit
      - no
    * - 2
@@ -230,36 +245,321 @@ read back as uncorrectable.
      - 760
      - 817
      - none
-     - yes
+     - no
    * - 2
      - 4 rows by 4 samples (2 items), counts inside
      - 3,487
      - 745
-     - 1,531
+     - 1,528
      - 18.8 Mbit
-     - no
+     - yes
 
-.. list-table:: Read requests per beam and grain period
+.. list-table:: Read requests per beam and grain period, 64 x 4,096, D = 4,096
    :header-rows: 1
    :widths: 70 30
 
    * - Item
      - Figure
    * - Far read requests
-     - 6,115
+     - 6,826
    * - Boxcar read requests
      - 605
    * - All read requests
-     - 6,720
+     - 7,431
    * - Average read burst
-     - 3.9 beats
+     - 3.4 beats
    * - Sustainable with 64 tags at about 350 cycles
      - 13,714
    * - Share of the tag pool
-     - 49%
+     - 54%
+
+Beats of 4 rows hold half the rows of the single-item level-2 beats, so the
+far engine issues 711 more read requests. **The reads then take 54% of the
+tag pool, above the plan's half** (``test_top_size_estimate_within_allowance``,
+a strict expected failure). The reads still average 3.4 beats, and the tag
+pool sustains the reads with room to spare.
+
+Other modes
+-----------
+
+In the mode of 256 beams every beam has a quarter of the top size's cycles
+for a quarter of its channels, so the fixed cycles of each item weigh four
+times as much. In the mode of 16 beams the far stages are deeper but every
+beam has four times the cycles.
+
+.. list-table:: Rows and samples, 256 x 1,024, D = 1,024
+   :header-rows: 1
+
+   * - Level
+     - Near rows (stages 1 to 6)
+     - Far rows (stages 7 to 10)
+     - Searched rows
+     - Row-samples searched
+   * - 0
+     - 7,146
+     - 4,107
+     - 1,024
+     - 8,192
+   * - 1
+     - 4,074
+     - 2,059
+     - 512
+     - 2,048
+   * - 2
+     - 4,074
+     - 2,059
+     - 512
+     - 1,024
+
+.. list-table:: Cycles per beam and grain period, 256 x 1,024, D = 1,024 (budget 18,750)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Work
+     - Cycles
+     - Share
+   * - Near adds on 16 lanes
+     - 5,335
+     - 28%
+   * - Far engine items back to back
+     - 8,878
+     - 47%
+   * - Boxcar row-samples, one a cycle
+     - 11,267
+     - 60%
+   * - Boxcar reciprocal square roots on four units
+     - 12,288
+     - 66%
+   * - Memory port, beats and bubbles
+     - 14,145
+     - 75%
+
+.. list-table:: Memory beats, 256 x 1,024, D = 1,024 (allowance 9,375)
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Client
+     - Level 0
+     - Level 1
+     - Level 2
+     - Total
+   * - Far reads
+     - 1,416
+     - 626
+     - 578
+     - 2,620
+   * - Far writes
+     - 637
+     - 198
+     - 122
+     - 957
+   * - Boxcar tail reads
+     - 684
+     - 309
+     - 256
+     - 1,249
+   * - Boxcar tail writes
+     - 342
+     - 103
+     - 64
+     - 509
+   * - Boxcar ring reads
+     - 456
+     - 285
+     - 342
+     - 1,083
+   * - Boxcar ring writes
+     - 114
+     - 57
+     - 57
+     - 228
+   * - Search clients
+     - 3,649
+     - 1,578
+     - 1,418
+     - 6,646
+   * - Candidate ring writes, queue full
+     -
+     -
+     -
+     - 73
+   * - All
+     -
+     -
+     -
+     - 6,719
+   * - Share of the allowance
+     -
+     -
+     -
+     - 71.7%
+   * - Search clients without the pair buffer
+     -
+     -
+     -
+     - 6,807
+
+.. list-table:: Read requests per beam and grain period, 256 x 1,024, D = 1,024
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Item
+     - Figure
+   * - Far read requests
+     - 1,122
+   * - Boxcar read requests
+     - 168
+   * - All read requests
+     - 1,291
+   * - Average read burst
+     - 3.8 beats
+   * - Sustainable with 64 tags at about 350 cycles
+     - 3,429
+   * - Share of the tag pool
+     - 38%
+
+.. list-table:: Rows and samples, 16 x 16,384, D = 4,096
+   :header-rows: 1
+
+   * - Level
+     - Near rows (stages 1 to 6)
+     - Far rows (stages 7 to 14)
+     - Searched rows
+     - Row-samples searched
+   * - 0
+     - 40,698
+     - 33,015
+     - 4,096
+     - 32,768
+   * - 1
+     - 28,410
+     - 16,631
+     - 2,048
+     - 8,192
+   * - 2
+     - 28,410
+     - 16,631
+     - 2,048
+     - 4,096
+
+.. list-table:: Cycles per beam and grain period, 16 x 16,384, D = 4,096 (budget 300,000)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Work
+     - Cycles
+     - Share
+   * - Near adds on 16 lanes
+     - 31,237
+     - 10%
+   * - Far engine items back to back
+     - 69,090
+     - 23%
+   * - Boxcar row-samples, one a cycle
+     - 45,059
+     - 15%
+   * - Boxcar reciprocal square roots on four units
+     - 49,152
+     - 16%
+   * - Memory port, beats and bubbles
+     - 90,574
+     - 30%
+
+.. list-table:: Memory beats, 16 x 16,384, D = 4,096 (allowance 150,000)
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Client
+     - Level 0
+     - Level 1
+     - Level 2
+     - Total
+   * - Far reads
+     - 11,490
+     - 5,146
+     - 4,776
+     - 21,412
+   * - Far writes
+     - 5,394
+     - 1,725
+     - 1,058
+     - 8,178
+   * - Boxcar tail reads
+     - 2,732
+     - 1,230
+     - 1,024
+     - 4,986
+   * - Boxcar tail writes
+     - 1,366
+     - 410
+     - 256
+     - 2,032
+   * - Boxcar ring reads
+     - 1,824
+     - 1,140
+     - 1,368
+     - 4,332
+   * - Boxcar ring writes
+     - 456
+     - 228
+     - 228
+     - 912
+   * - Search clients
+     - 23,262
+     - 9,879
+     - 8,710
+     - 41,851
+   * - Candidate ring writes, queue full
+     -
+     -
+     -
+     - 1,172
+   * - All
+     -
+     -
+     -
+     - 43,023
+   * - Share of the allowance
+     -
+     -
+     -
+     - 28.7%
+   * - Search clients without the pair buffer
+     -
+     -
+     -
+     - 43,082
+
+.. list-table:: Read requests per beam and grain period, 16 x 16,384, D = 4,096
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Item
+     - Figure
+   * - Far read requests
+     - 9,766
+   * - Boxcar read requests
+     - 605
+   * - All read requests
+     - 10,371
+   * - Average read burst
+     - 3.0 beats
+   * - Sustainable with 64 tags at about 350 cycles
+     - 54,857
+   * - Share of the tag pool
+     - 19%
+
+Every unit stays under 75% of its cycles and the port under 92% of its
+allowance in all three modes. The tightest figures are the top size's port
+at 91.7% and the 256-beam mode's boxcar roots at 66% and memory pace at 75%
+of its cycles, of which 3.8 points are the bubble allowance.
 
 Measured traffic
 ~~~~~~~~~~~~~~~~
+
+The figures of this section were measured on the RTL before the pair buffer
+and the ring's share of one beat every 256 cycles, so the far beats of their
+level-2 items follow the single-item beats of 8 rows.
 
 ``make perf`` runs the full build at the input rate of the requirements,
 with the memory model at 300-cycle read latency and a 50% throttle and with
@@ -493,13 +793,15 @@ Every packet of a grain arrives within one input interval after the grain's
 last sample (see *Packet input*). A level-0 sample then waits at most 7
 intervals for its grain to complete and 1 for delivery. The engines handle
 the beams in work order, so the last beam's items wait for the three items
-of each of the 63 earlier beams. A beam's three items take as long as their
-memory beats need at one beat every two cycles, because the memory port is
-the slowest resource in the cycle table. The beam's own items follow at the
-pace of their slowest unit, and one item crosses the pipeline in about
-0.1 ms. The figures in the table below come from the estimator.
+of each earlier beam. A beam's three items take as long as their memory
+beats need, with the ring's full share and 5% of the port's time for
+bubbles, because the memory port is the slowest resource in every mode. The
+beam's own items follow at the pace of their slowest unit, and one item
+crosses the pipeline in about 0.1 ms. A level-1 sample is complete after 2
+input samples and a level-2 sample after 4, so they wait 6 and 4 intervals
+for the grain. The figures come from the estimator.
 
-.. list-table:: Worst-case trigger latency in input intervals (target 16)
+.. list-table:: Worst-case trigger latency in input intervals, 64 x 4,096, D = 4,096 (target 16)
    :header-rows: 1
 
    * - Level
@@ -512,35 +814,91 @@ pace of their slowest unit, and one item crosses the pipeline in about
    * - 0
      - 7
      - 1
-     - 7.84
-     - 0.06
+     - 7.60
+     - 0.07
      - 0.1
-     - 16.0
+     - 15.76
    * - 1
      - 6
      - 1
-     - 7.84
+     - 7.60
      - 0.09
      - 0.1
-     - 15.0
+     - 14.79
    * - 2
      - 4
      - 1
-     - 7.84
+     - 7.60
      - 0.12
      - 0.1
-     - 13.1
+     - 12.82
 
-A level-1 sample is complete after 2 input samples and a level-2 sample
-after 4, so they wait 6 and 4 intervals for the grain. The table takes the
-memory pace with the ring writes of a full candidate queue, because a burst
-of candidates is when triggers matter. **At level 0 it exceeds the target by
-0.004 intervals** (16.004 before rounding). With no candidate traffic the
-level-0 figure is 15.5 intervals, which leaves 0.5 intervals of margin, so
-the target holds only while the memory port keeps the pace of the search
-estimate and the ring writes stay few. Once the search clients reach their
-aim of 34,100 beats, the port needs 36,444 beats with the ring's full share,
-within the allowance.
+.. list-table:: Worst-case trigger latency in input intervals, 256 x 1,024, D = 1,024 (target 16)
+   :header-rows: 1
+
+   * - Level
+     - Grain
+     - Delivery
+     - 255 earlier beams
+     - Own items
+     - Pipeline
+     - Total
+   * - 0
+     - 7
+     - 1
+     - 6.01
+     - 0.01
+     - 0.1
+     - 14.13
+   * - 1
+     - 6
+     - 1
+     - 6.01
+     - 0.02
+     - 0.1
+     - 13.13
+   * - 2
+     - 4
+     - 1
+     - 6.01
+     - 0.03
+     - 0.1
+     - 11.14
+
+.. list-table:: Worst-case trigger latency in input intervals, 16 x 16,384, D = 4,096 (target 16)
+   :header-rows: 1
+
+   * - Level
+     - Grain
+     - Delivery
+     - 15 earlier beams
+     - Own items
+     - Pipeline
+     - Total
+   * - 0
+     - 7
+     - 1
+     - 2.26
+     - 0.08
+     - 0.1
+     - 10.45
+   * - 1
+     - 6
+     - 1
+     - 2.26
+     - 0.12
+     - 0.1
+     - 9.48
+   * - 2
+     - 4
+     - 1
+     - 2.26
+     - 0.15
+     - 0.1
+     - 7.51
+
+The top size's level-0 figure leaves 0.24 intervals of margin with a full
+candidate queue. Bubbles above 5% of the port's time use up that margin.
 
 ``test_top_latency`` measures the latency on the reduced build with two
 beams of 64 channels and D = 64 (``make test``). The testbench sends at the
@@ -675,13 +1033,13 @@ every level held 764 Mbit.
    * - nsp_fdmt_near
      - 639.44
    * - nsp_boxcar
-     - 89.08
+     - 133.64
+   * - nsp_fdmt_far
+     - 33.52
    * - nsp_rfi
      - 30.69
    * - nsp_ctrl
      - 6.64
-   * - nsp_fdmt_far
-     - 3.11
    * - nsp_ladder
      - 1.40
    * - nsp_cluster
@@ -693,15 +1051,69 @@ every level held 764 Mbit.
    * - nsp_cand
      - 0.03
    * - All units
-     - 772.83
+     - 847.80
 
 The table counts the stored bits of every RAM that sits on macros, with its
 check bits, and leaves out the arrays of 4,096 bits or less that the RAM
-wrappers keep in flops. The unit figures were checked against every RAM
-wrapper instance of the full build in the design that slang elaborates
-(``slang --ast-json`` on the full build's file list), and they match. The whole block holds 773 Mbit, 127 Mbit less
-than with the near history sized for level 0 at every level. The far
-history and the boxcar tails and ring are in external memory.
+wrappers keep in flops. nsp_boxcar's figure counts its level-0 record in
+five lanes of 52 bits, and nsp_fdmt_far's the pair buffer, 524,288 words of
+58 bits. The far history and the boxcar tails and ring are in external
+memory.
+
+.. list-table:: Pair buffer words per beam, full build
+   :header-rows: 1
+
+   * - Mode
+     - Stored level-2 rows
+     - Words of a beam
+     - Used
+   * - 64 x 4,096, D = 4,096
+     - 5,871
+     - 8,192
+     - 72%
+   * - 256 x 1,024, D = 1,024
+     - 957
+     - 2,048
+     - 47%
+   * - 16 x 16,384, D = 4,096
+     - 8,107
+     - 32,768
+     - 25%
+
+The pair buffer's words are shared equally by the configured beams, and
+every mode's stored level-2 rows fit a beam's share.
+
+.. list-table:: On-chip SRAM with the new buffers, full build
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Store
+     - Mbit with check bits
+   * - Units of the full build, pair buffer included
+     - 847.80
+   * - Grain buffer in nsp_ladder, P = 32
+     - 85.00
+   * - Item buffer between nsp_fdmt_far and nsp_boxcar
+     - 1.10
+   * - All, without the lagged noise update
+     - 933.90
+   * - Limit of the plan, lagged noise update included
+     - 905.00
+   * - Near history that fits the limit
+     - 610.54
+   * - Its packing against the exact tails, today 2.15
+     - 2.05
+
+The grain buffer and the item buffer are the sizes that the plan gives for
+those units, and the storage of the lagged noise update is not in the
+estimate. **The full build exceeds the plan's 905 Mbit by 28.9 Mbit before
+the lagged noise update.** Against the previous total of 772.8 Mbit, 44.6
+Mbit come from the boxcar's level-0 record, which the previous table left
+out, and 30.4 Mbit from the pair buffer. Packing the near history's words
+closer to its tails is the lever. At 2.05 times its exact tails, 610.5 Mbit
+instead of 639.4 Mbit, the build fits the limit without the lagged noise
+update, and each further Mbit that update needs takes the packing down by
+about 0.0034.
 
 .. list-table:: Storage of the layouts at full size
    :header-rows: 1
@@ -714,7 +1126,7 @@ history and the boxcar tails and ring are in external memory.
    * - Far read-ahead queues and load buffers, on chip
      - 0.17 Mbit
    * - Far history, external, per beam
-     - 79.5 MB
+     - 79.3 MB
    * - Boxcar tails and ring, external, per beam
      - 8.7 MB
 

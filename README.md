@@ -61,7 +61,7 @@ the mutants once the tests have passed. When the run ends, `.ci/run` prints the 
 | `coverage` | Line and branch coverage of the shipped RTL from the models that `test` ran, merged over every unit and top-level case, per unit and in total, failing below 90% or when a named cover point was never hit |
 | `formal` | SymbiYosys proofs of the FIFOs, the skid buffer, nsp_mem's tag pool and read reorder, the candidate ring and the beam states, each also run as concurrent SVA in the unit tests |
 | `mutants` | The committed one-line RTL faults, each against its unit test, and an equivalence proof for every row that the table marks as proved |
-| `budget` | Outside CI. The memory, cycle and latency estimate of the top-size mode, which prints the tables of the Budgets section |
+| `budget` | Outside CI. The memory, cycle, latency and SRAM estimate of all three modes, which prints the tables of the Budgets section |
 | `perf` | Outside CI. Rate, hit-storm and latency cases of the full build at the input rate, memory at 300-cycle latency and a 50% throttle, with the working, starved and blocked cycles of every handshake and the beats by client per beam and grain period |
 | `synth` | Outside CI. Yosys synthesis to ASAP7 cells and OpenSTA timing at 600 MHz at the slow corner, whole or one unit with `SYNTH_TOP` (see the Implementation section) |
 | `pnr` | Outside CI. Layout of units of the reduced build, one after another, in the OpenROAD flow on ASAP7 from one configuration and one SDC, with the report of `syn/pnr/report.py` |
@@ -137,7 +137,7 @@ specification.
 | nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
 | nsp_ladder | Levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model |
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
-| nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back |
+| nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back |
 | nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
 | nsp_boxcar | Nine widths, S/N on two shared reciprocal-square-root units, noise estimate, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
@@ -181,9 +181,10 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
 | Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
 | Trigger latency, two beams of 64 channels, levels 0, 1 and 2 | 14.75, 15.24 and 13.95 input intervals | 16 | `test` |
-| Memory beats per beam and grain period, top size (estimate) | 34,990 for the search clients, 37,334 with the candidate ring at its fixed share | 34,100 and 37,500 | `budget` |
-| Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 16.004, 15.0 and 13.1 input intervals with the ring at its share | 16 | `budget` |
-| On-chip SRAM of the full build (estimate) | 772.8 Mbit over all units, of which the near history takes 639.4 Mbit with its banks sized per level | Less than 900.2 | `budget` |
+| Memory beats per beam and grain period, top size (estimate) | 34,077 for the search clients, 34,370 with the candidate ring at its fixed share (91.7% of the allowance) | 34,100, and 92% of 37,500 | `budget` |
+| Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 15.76, 14.79 and 12.82 input intervals with the ring at its share and 5% of the port's time for bubbles | 16 | `budget` |
+| Every mode (estimate) | Every unit under 75% of its cycles and the port under 92% of its allowance in the 64 x 4,096, 256 x 1,024 and 16 x 16,384 modes, worst trigger latency 15.76, 14.13 and 10.45 input intervals | 75%, 92% and 16 | `budget` |
+| On-chip SRAM of the full build (estimate) | 847.8 Mbit over all units with the pair buffer, 933.9 Mbit with the planned grain and item buffers, of which the near history takes 639.4 Mbit | 905 with the lagged noise update | `budget` |
 | Rate case, two beams of 4,096 channels, D = 4,096, three levels, six grain periods | Fails. Beats per beam stay at or below 34,992 in every grain period, but the far-to-boxcar stream moves 10,875 to 12,214 of the 16,390 beats that two beams need per grain period, and the last grain's packets are taken about 215,000 cycles after their delivery interval | 37,500 beats, no packet later than the reorder window (9,309 cycles) | `perf` |
 | Hit-storm case, same size, three grains of noise with a candidate threshold of S/N 1 and linking lengths of 0 | Fails on input lateness (grains taken 15,074 to 41,965 cycles late) and one received packet more than the bench expects. The candidate queue fills, 106 candidates are written and 67 counted lost, 173 in all as in the model, and no beam passes 34,992 beats in a grain period | As above | `perf` |
 | Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2 | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
@@ -207,7 +208,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
 2. The far engine reaches 0.919 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once on a copy of the unit test and is not a case of the suite.
 3. The block does not sustain the top-size rate. In the rate case of `make perf` the far engine waits for nsp_boxcar in 41% to 47% of the cycles, the row stream carries two thirds to three quarters of the work that the input brings, and back-pressure holds the input past the reorder window from the first grain on. The hit-storm case fails on the same lateness. The rate case ran with four measured grain periods instead of eight, and the latency case at the top size was not run, for lack of simulation time. The hit-storm case reads 385 received packets of beam 0 where its bench expects 384 with every loss counter at 0, which is not explained, and its three grains give a short burst, not the ring's sustained share.
-4. The search clients take 34,990 beats per beam and grain period at the top size against the aim of 34,100, because the level-2 pair buffer is not built. With the ring at its share the port needs 37,334 of 37,500 beats, and the level-0 latency estimate is 16.004 intervals (`test_top_size_estimate_with_ring_writes`, a strict expected failure). The SRAM per unit table of `make budget` counts the boxcar's RAMs before its level-0 record grew.
+4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure). The full build's on-chip SRAM is 933.9 Mbit with the planned grain and item buffers, 28.9 Mbit above the plan's 905 Mbit before the lagged noise update, so the near history must be packed to 2.05 times its exact tails or closer. A commit check against a beam's share of the pair buffer is missing, like the near history's (design review row r), and the patrol scrub does not walk the pair buffer.
 5. The model's S/N misses the 5% target from -13.5% to +12.4% (`test_snr_sweep_model`, a strict expected failure) after two rounds. The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. On the pulses that reach a reference S/N of 10 the quantized tracks cost up to 26.7%, nsp_rfi's one-grain spread seed 13.0% and the pulse's pull on the clipped noise estimate 5.3%. Noise alone reads 2.7% high. Two pulses of `test_dedisperse::test_model_snr_within_five_percent` now miss by 8.2% and 7.4% and are strict expected failures.
 6. `test_ring_fills_in_rfi_burst` is a strict expected failure. Since the noise estimate's clip, the model's check before the run finds 14 windows of its burst inside the S/N band of CAND_THRESHOLD, where the block may report either way, so the exact candidate count that the test compares is open, and no seed and threshold tried both fill the ring and keep every window outside the band. `test_ring_share_in_candidate_burst` fills the candidate queue in a burst and checks the written and dropped candidates against a range of the model.
 7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. Commit checks accept sizes whose near history or boxcar records exceed their on-chip share (design review row r), and a change of D can leave late far writes over the new boxcar area (row s).
