@@ -11,7 +11,9 @@ which recomputed the budgets and worked errors and restarts through the new
 layouts. Rows q to s come from a review of the streaming far engine, the
 ring's fixed share of the memory port and the on-chip buffers, which worked
 cases through the specification and then ran them at the top level against
-the reference model. Cases that found no fault have tests in the *Test plan*
+the reference model. Rows t to x come from a review of the budgets after the
+third build, which recomputed them from the measured rates. Cases that found
+no fault have tests in the *Test plan*
 but no row here. The covering tests are listed in the *Test plan*, where
 their status is kept.
 
@@ -316,3 +318,68 @@ their status is kept.
        change.
      - ``test_delay_change_under_traffic`` (present) checks that no write
        meets another client's waiting write.
+   * - t
+     - At the top size every beam's packets of a grain, 147,456 beats, arrive
+       within one 600,000-cycle interval. The engines take a beam about
+       every 73,000 cycles, and the ladder held one beam-grain, so ingest
+       holds ``tready`` low after about two beams and later packets run
+       past the reorder window. The two-beam rate cases cannot show it.
+     - High
+     - A grain buffer in nsp_ladder holds the cleaned samples and weights of
+       every configured beam for one packet span in SECDED SRAM, about 21
+       Mbit at P = 8 and 85 Mbit at P = 32, so ingest back-pressure depends
+       only on that buffer.
+     - The case of ``make perf`` with 64 beams of few channels at the input
+       rate (planned): no packet taken later than its schedule plus the
+       reorder window, and the grain buffer's peak fill reported.
+   * - u
+     - When every row-sample is a hit, the boxcar and the cluster take about
+       48,000 cycles per beam and grain period. With only a row buffer
+       between them the far engine's final stage runs at the boxcar's pace,
+       and the two in series take about 84,000 cycles against 75,000.
+     - High
+     - A double buffer of one whole item of final rows sits between the far
+       engine and the boxcar, and the boxcar gets four root units, 49,152
+       cycles or 66% at the top size (*Budgets*).
+     - The hit-storm case of ``make perf`` held over whole grain periods
+       (planned): no lateness, and the far engine blocked by the boxcar in
+       under 10% of the cycles of the rate case.
+   * - v
+     - The search clients took 34,077 beats per beam and grain period with a
+       level-2 pair buffer, and the ring's share of one beat every 32 cycles
+       took 2,344 more, which left 2.9% of the allowance for port bubbles.
+       Bubbles above 2.2% of the port's time push the level-0 trigger
+       latency past 16 intervals.
+     - Medium
+     - The ring's share drops to one beat every 256 cycles, 293 beats, and
+       the latency estimate sets 5% of the port's time aside for bubbles,
+       which gives 15.76 intervals at level 0 (*Budgets*).
+     - ``make budget`` for every mode, with
+       ``test_top_size_estimate_with_ring_writes`` and
+       ``test_every_mode_within_limits`` (present). The top-size latency
+       case of ``make perf`` with a full candidate queue (planned).
+   * - w
+     - Windows of small sweeps are searched inside PRIME from the first
+       item while nsp_rfi's spread is still 40% to 50% high, so the
+       boxcar's variance settles on the unsettled gain and the S/N of low
+       sweeps reads up to 17% low.
+     - High
+     - nsp_rfi seeds each channel's spread with a ramped shift over a first
+       span, and the boxcar then measures its mean and variance with a
+       ramped shift over a second span. A window is eligible only after
+       both spans. REJOIN keeps both estimates, so the rejoin bound does not
+       move.
+     - The S/N check on pulses placed just after the two settle spans
+       (planned), and the rejoin bound test, unchanged.
+   * - x
+     - A width-256 window at level 0 spans 32 items. The clipped noise update
+       lets each earlier item of the window raise v by 4v / 1,024, about
+       12.8% over the window (5.8% of S/N), and the mean is not clipped at
+       all. At level 2 the error is about 22%.
+     - High
+     - Each row's mean and variance are updated from the item just beyond
+       the widest window, so no window is normalized by an estimate that
+       its own samples reached. The S/N error budget gives each source a
+       share, and the shares sum below 5%.
+     - ``test_snr_sources`` with a wide pulse at every level at S/N 50
+       (planned), and the per-source shares in *Search*.
