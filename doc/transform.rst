@@ -577,12 +577,12 @@ reads ahead (``test_far[pair_buffer_words]``, ``[reset_mid_pair]``,
    * - Always ready, reads of 50 to 300 cycles
      - 0.876
      - 0.979
-     - 0.958
-     - 0.919
+     - 0.966
+     - 0.920
    * - Reads of 300 cycles, port throttled to 50%
-     - 0.857
+     - 0.854
      - 0.979
-     - 0.958
+     - 0.966
      - 0.908
 
 Rows a cycle counts the rows of every far stage of an item over the cycles
@@ -609,15 +609,15 @@ the high side.
      - Share of 56,250
    * - Level 0 only
      - 24,633
-     - 28,743
+     - 28,837
      - 51%
    * - Levels 0 and 1
      - 36,978
-     - 41,353
+     - 41,446
      - 74%
    * - Levels 0, 1 and 2
      - 49,323
-     - 54,239
+     - 54,223
      - 96%
 
 The budget of 56,250 cycles is 75% of the 75,000 cycles of a beam and grain

@@ -174,10 +174,10 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Cleaned samples against the model | 1,800 channel grains and four spans of 64 to 1,024 channels bit-exact | Bit-exact | `test` |
 | Ladder output at full rate | 1,353 beats in 1,366 cycles | One beat a cycle | `test` |
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
-| Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.919 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
-| Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,743 with level 0, 41,353 with levels 0 and 1, 54,239 with all three | 56,250 | `test`, `budget` |
+| Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.920 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
+| Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,837 with level 0, 41,446 with levels 0 and 1, 54,223 with all three | 56,250 | `test`, `budget` |
 | Boxcar cycles per row-sample at 300-cycle latency, level 0 | 1.002 | 1 | `test` |
-| Boxcar and far beats per item against the estimator | Equal at every level | Equal | `test` |
+| Boxcar and far beats per item against the estimator | Equal at every level, per pair of items at level 2 | Equal | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
 | Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
 | Trigger latency, two beams of 64 channels, levels 0, 1 and 2 | 14.75, 15.24 and 13.95 input intervals | 16 | `test` |
@@ -206,7 +206,7 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 expected failures named here stay in the suite and fail if they start to pass.
 
 1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
-2. The far engine reaches 0.919 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once on a copy of the unit test and is not a case of the suite.
+2. The far engine reaches 0.920 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once, before the pair buffer, on a copy of the unit test and is not a case of the suite.
 3. The block does not sustain the top-size rate. In the rate case of `make perf` the far engine waits for nsp_boxcar in 41% to 47% of the cycles, the row stream carries two thirds to three quarters of the work that the input brings, and back-pressure holds the input past the reorder window from the first grain on. The hit-storm case fails on the same lateness. The rate case ran with four measured grain periods instead of eight, and the latency case at the top size was not run, for lack of simulation time. The hit-storm case reads 385 received packets of beam 0 where its bench expects 384 with every loss counter at 0, which is not explained, and its three grains give a short burst, not the ring's sustained share.
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure). The full build's on-chip SRAM is 933.9 Mbit with the planned grain and item buffers, 28.9 Mbit above the plan's 905 Mbit before the lagged noise update, so the near history must be packed to 2.05 times its exact tails or closer. A commit check against a beam's share of the pair buffer is missing, like the near history's (design review row r), and the patrol scrub does not walk the pair buffer.
 5. The model's S/N misses the 5% target from -13.5% to +12.4% (`test_snr_sweep_model`, a strict expected failure) after two rounds. The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. On the pulses that reach a reference S/N of 10 the quantized tracks cost up to 26.7%, nsp_rfi's one-grain spread seed 13.0% and the pulse's pull on the clipped noise estimate 5.3%. Noise alone reads 2.7% high. Two pulses of `test_dedisperse::test_model_snr_within_five_percent` now miss by 8.2% and 7.4% and are strict expected failures.
