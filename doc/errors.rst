@@ -20,7 +20,8 @@ eight-event queue. An event that finds its source's holder still full is
 dropped and added to ``LOG_OVERFLOW``, so no event is lost uncounted. Ingest's packet and tile events (``ErrCrc``, ``ErrHeader``,
 ``ErrLength``, ``ErrSeqJump``, ``ErrDuplicate``, ``ErrLate`` and ``ErrGap``)
 cover every grain of the packet span, so their span is P/8 - 1. Every other
-event covers one grain, except the far-history read errors below.
+event covers one grain, except the far-history read errors and the item
+buffer's uncorrectable words below.
 
 A RAM error that a functional read finds is logged with the beam and grain of
 the work item that read the word. An error that a scrub read finds belongs to
@@ -65,6 +66,18 @@ span of zero, and every other event of nsp_mem keeps its span.
 
 Corrected far-history words change no output and keep a span of zero.
 
+Item buffer word errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The far engine's item buffer (see *Transform*) holds each final row of an
+item until the boxcar reads it. An uncorrectable word gives its row value 0
+and count 0, and the boxcar keeps those samples in its tails and prefixes, so
+every window that ends within the widest window of 256 level samples after
+the row loses them. nsp_fdmt_far_items reports such a word as
+``ErrUncorrectable`` of ``UnitFar`` with the grain of the item and a span of
+(256 / n_s) - 1 grains, which is 31, 63 and 127 at levels 0, 1 and 2. A
+corrected word is reported as ``ErrCorrectable`` with a span of zero.
+
 .. list-table:: Details of SRAM errors found by functional reads
    :header-rows: 1
    :widths: 20 80
@@ -83,7 +96,9 @@ Corrected far-history words change no output and keep a span of zero.
      - 0. A row that read a corrected history, count or pointer word gives one
        ``ErrCorrectable`` event.
    * - nsp_fdmt_far
-     - Stage buffer word address, bit 15 the bank.
+     - Stage buffer word address, bit 15 the bank. For the item buffer, the
+       row's address in its item in bits 11:0, bit 14 set and bit 15 the
+       half.
    * - nsp_cluster
      - See *Search*.
 
@@ -618,7 +633,8 @@ number as its detail. nsp_ctrl reports the scan's copy errors of
 A unit keeps one scrub read in flight and takes a scrub step only while it
 has room to queue what the read may find, so a scrub find is never lost.
 nsp_ladder does not write a scrub find back, because each of its buffer words
-is written again by the next item before it is read.
+is written again by the next item before it is read. The far engine's item
+buffer is not scrubbed and has no RAM number, for the same reason.
 
 A scrub read never delays a functional access. The wrapper gives its port to
 a functional request first, then to a queued write-back, and only then to the

@@ -284,8 +284,10 @@ Status bits are written with one to clear.
 Observation point
 *****************
 
-The testbench observes the stream from nsp_fdmt_far to nsp_boxcar through
-three signals of ``nsp_top``. They are not ports.
+The testbench observes the row stream at the input of nsp_boxcar through
+three signals of ``nsp_top``, and the same stream at the output of
+nsp_fdmt_far, before the item buffer, through three more. They are not
+ports.
 
 .. list-table:: Far-to-boxcar stream
    :header-rows: 1
@@ -303,9 +305,19 @@ three signals of ``nsp_top``. They are not ports.
    * - ``far_to_boxcar_data``
      - ``$bits(row_beat_t)``
      - Beat, ``row_beat_t``
+   * - ``far_to_boxcar_in_valid``
+     - 1
+     - Beat valid at the far engine's output
+   * - ``far_to_boxcar_in_ready``
+     - 1
+     - Beat accepted by the item buffer
+   * - ``far_to_boxcar_in_data``
+     - ``$bits(row_beat_t)``
+     - Beat, ``row_beat_t``
 
 A beat moves on a clock edge with valid and ready both high. The beat
-sequence and every field are defined in *Transform*.
+sequence and every field are defined in *Transform*, and both points carry
+the same beats in the same order.
 
 Requests that meet
 ******************

@@ -214,6 +214,14 @@ Tests
        cycle over the items, and beats per item equal to the estimator's
      - Budgets
      - present
+   * - ``test_far_items[back_to_back_levels]``, ``[full_and_empty]``,
+       ``[poisoned_words]``, ``[reset_mid_item]``
+     - Item buffer against its model: items of every level and flush items
+       back to back, no beat before its item is complete, both halves full,
+       poisoned and corrected words in both halves with their events, reset
+       in mid-item and a header in the first cycle after it
+     - Review (u), row invariant
+     - present
    * - ``test_boxcar[levels_and_widths]``
      - Every width at every level against the model, including width 256 at
        level 2
@@ -248,8 +256,14 @@ Tests
      - present
    * - ``test_boxcar[long_latency]``, ``[sustained_level0]``
      - Cycles per row-sample at 300-cycle read latency, against one a cycle
-       at level 0 and the rate of the two root units at every level
+       at level 0 and the rate of the four root units at every level
      - Budgets
+     - present
+   * - ``test_boxcar[root_rate]``
+     - Items of every level in work order at 300-cycle latency with a 50%
+       throttle. At most 1.02 cycles per row-sample at level 0 and 4.1
+       cycles per row at levels 1 and 2
+     - Review (u), budgets
      - present
    * - ``test_cluster[single_hits]``, ``[across_items_and_levels]``,
        ``[merges]``, ``[three_way_merge]``, ``[table_overflow]``,
@@ -638,6 +652,13 @@ Tests
        response, no write while a read of it waits for its data, and no
        write while another client's write to it waits.
      - Order and barriers, far engine
+     - present
+   * - ``test_far_items_pace``
+     - Two beams of 1,024 channels at D = 64 through the whole block. The
+       row stream at the boxcar's input against the model, the same beats
+       on both sides of the item buffer, and the far engine blocked by the
+       buffer in under 10% of the cycles from its first beat to its last
+     - Review (u), row invariant
      - present
    * - ``test_far_rejoin_reads_ahead``
      - Two beams of 256 channels with random power-up contents in external

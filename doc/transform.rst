@@ -565,14 +565,109 @@ period. The budget estimator (``make budget``) gives 51,677 cycles for a
 period with all three levels from its row counts, the input rows that the
 previous final stage does not cover and 12 cycles of drain between stages.
 
+Item buffer
+-----------
+
+nsp_fdmt_far_items sits between nsp_fdmt_far and nsp_boxcar in ``nsp_top``.
+It is a double buffer whose halves each hold one whole item of final rows.
+The far engine writes an item into the free half at its own pace, one beat
+a cycle, while the boxcar reads the item before it from the other half. The
+far engine therefore waits for the boxcar only when the boxcar is a whole
+item behind, and not whenever one of its rows does. The far engine's final
+stage runs at its own rate, and the boxcar's rows take their own time.
+
+A half is read only once its item's last beat is in, and it takes a new item
+only once its last row has been read. The halves alternate, so items leave
+in the order in which they came, and the buffer passes every beat on
+unchanged. Each half keeps the item's header and row count in registers and
+its rows in SECDED SRAM, one word per row from the item's first row up. A
+word holds the eight 16-bit sample slots and the 18-bit count in three ECC
+RAMs of 64, 64 and 18 data bits, which are read together. The reader rebuilds
+the row number, the header flag and ``last`` from the half's registers.
+
+The reader issues the header beat and then one RAM read per row. A read
+answers three cycles later, and its beat enters a four-beat output queue.
+Because the reader keeps room in the queue for every beat in flight, it moves
+at most four beats in five cycles. That is far above the boxcar's fastest
+pace, one row every four cycles at levels 1 and 2 (see *Search*).
+
+A half must hold the largest item, a level-0 item at the largest D. With D
+= 4,096, the largest that the full build supports, an item's final rows hold
+the bits below.
+
+.. list-table:: Final rows of one item at D = 4,096
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Level
+     - Rows
+     - Bits per row
+     - Bits
+   * - 0
+     - 4,096
+     - 146
+     - 598,016
+   * - 1
+     - 2,048
+     - 82
+     - 167,936
+   * - 2
+     - 2,048
+     - 50
+     - 102,400
+
+Every word is sized for the eight slots of level 0 and stores 170 bits with
+its check bits. A half of the full build holds 4,096 words, 696,320 bits in
+ten fakeram7_2048x39 macros, and the two halves take 1.39 Mbit. The reduced
+build's halves hold 1,024 words each, 348,160 bits in all, in 56
+fakeram7_256x32 macros. The wrapper picks the macro of least area for each
+RAM.
+
+An uncorrectable word leaves as a row with every sample 0 and count 0, so
+every window that reads it loses those samples, as with a poisoned history
+beat. A corrected word leaves unchanged and is written back. Both are
+reported as described in *Errors*. The buffer is not in the patrol scrub.
+Every word is written by an item before that item reads it, and the next item
+in the same half writes it again, so no word is read long after its write and
+a scrub could find nothing that the next read would not.
+
+A reset empties both halves. The buffer takes no beat in reset, in the cycle
+after it, or while its RAMs initialize, and it initializes them with the
+other SRAMs of the block.
+
+.. list-table:: Item buffer unit test (``make test``), reduced build
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - What it checks against the model
+   * - ``back_to_back_levels``
+     - Items of every level and flush items at D = 64 and at the largest D,
+       back to back with source and sink always ready, then throttled at
+       random. Every beat is passed on unchanged.
+   * - ``full_and_empty``
+     - No beat leaves before its item's last beat is in. With the sink
+       stopped, both halves fill and the buffer takes exactly the beats that
+       the model's count allows.
+   * - ``poisoned_words``
+     - Double-bit errors in every part of a word in both halves give zero
+       rows and uncorrectable events, single-bit errors unchanged rows and
+       correctable events, with a slow event port.
+   * - ``reset_mid_item``
+     - Reset while one half is written and the other read, a header offered
+       in the first cycle after it, and a clean run.
+
 Row stream to the boxcar
 ------------------------
 
-The stream from nsp_fdmt_far to nsp_boxcar carries ``row_beat_t`` and is
+The stream from the item buffer to nsp_boxcar carries ``row_beat_t`` and is
 visible at the top level as ``far_to_boxcar_valid``, ``far_to_boxcar_ready``
-and ``far_to_boxcar_data`` (see *Interface*). A beat moves when valid and
-ready are both high. Each item is one header beat followed by one beat per
-searched row in ascending row order.
+and ``far_to_boxcar_data`` (see *Interface*). The stream from nsp_fdmt_far
+into the item buffer carries the same beats in the same order and is visible
+as ``far_to_boxcar_in_valid``, ``far_to_boxcar_in_ready`` and
+``far_to_boxcar_in_data``. A beat moves when valid and ready are both high.
+Each item is one header beat followed by one beat per searched row in
+ascending row order.
 
 .. list-table:: Header beat
    :header-rows: 1

@@ -134,6 +134,9 @@ module nsp_top
   logic near_valid;
   logic near_ready;
   row_beat_t near_rows;
+  logic far_to_boxcar_in_valid;
+  logic far_to_boxcar_in_ready;
+  row_beat_t far_to_boxcar_in_data;
   logic far_to_boxcar_valid;
   logic far_to_boxcar_ready;
   row_beat_t far_to_boxcar_data;
@@ -168,14 +171,14 @@ module nsp_top
   logic [1:0] engine_plan_valid;
 
   // Error sources
-  localparam int unsigned ErrorSources = 9;
+  localparam int unsigned ErrorSources = 10;
   logic [ErrorSources-1:0] unit_error_valid;
   logic [ErrorSources-1:0] unit_error_ready;
   error_event_t [ErrorSources-1:0] unit_error;
   logic [ErrorSources-1:0][EventSpanW-1:0] unit_error_span;
 
   // Initialization and counters of the units
-  logic [7:0] unit_init_done;
+  logic [8:0] unit_init_done;
   logic [31:0] ingest_counter;
   logic [31:0] rfi_counter;
   logic [31:0] far_counter;
@@ -374,9 +377,9 @@ module nsp_top
     .in_valid_i      (near_valid),
     .in_ready_o      (near_ready),
     .in_data_i       (near_rows),
-    .out_valid_o     (far_to_boxcar_valid),
-    .out_ready_i     (far_to_boxcar_ready),
-    .out_data_o      (far_to_boxcar_data),
+    .out_valid_o     (far_to_boxcar_in_valid),
+    .out_ready_i     (far_to_boxcar_in_ready),
+    .out_data_o      (far_to_boxcar_in_data),
     .plan_read_o     (engine_plan_read[1]),
     .plan_ready_i    (engine_plan_ready[1]),
     .plan_data_i     (plan_data),
@@ -399,6 +402,24 @@ module nsp_top
     .error_span_o    (unit_error_span[4]),
     .scrub_req_i     (scrub_req[ScrubFar]),
     .scrub_answer_o  (scrub_answer[ScrubFar])
+  );
+
+  // Hold one whole item of final rows while the boxcar reads the item before it
+  nsp_fdmt_far_items u_far_items (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .init_i       (init),
+    .init_done_o  (unit_init_done[8]),
+    .in_valid_i   (far_to_boxcar_in_valid),
+    .in_ready_o   (far_to_boxcar_in_ready),
+    .in_data_i    (far_to_boxcar_in_data),
+    .out_valid_o  (far_to_boxcar_valid),
+    .out_ready_i  (far_to_boxcar_ready),
+    .out_data_o   (far_to_boxcar_data),
+    .error_valid_o(unit_error_valid[9]),
+    .error_ready_i(unit_error_ready[9]),
+    .error_o      (unit_error[9]),
+    .error_span_o (unit_error_span[9])
   );
 
   // Share the control unit's plan port between the two engines

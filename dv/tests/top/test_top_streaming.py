@@ -53,3 +53,7 @@ def test_hits_after_reset_mid_item():
 
 def test_ring_burst_over_far_history():
     run_case("tb_streaming", "ring_burst_over_far_history")
+
+
+def test_far_items_pace():
+    run_case("tb_far_items", "far_pace_1024_channels")
