@@ -222,6 +222,13 @@ Tests
        in mid-item and a header in the first cycle after it
      - Review (u), row invariant
      - present
+   * - ``test_far_pace_direct``, ``test_far_pace_buffered``
+     - The far engine at 1,024 channels and D = 1,024 against a sink at the
+       boxcar's row costs, scaled to the top size's balance, without and
+       with the item buffer. With it, the final stage is held up in under
+       10% of the cycles from the far engine's first beat to its last
+     - Review (u), budgets
+     - present
    * - ``test_boxcar[levels_and_widths]``
      - Every width at every level against the model, including width 256 at
        level 2

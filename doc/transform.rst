@@ -635,6 +635,44 @@ A reset empties both halves. The buffer takes no beat in reset, in the cycle
 after it, or while its RAMs initialize, and it initializes them with the
 other SRAMs of the block.
 
+``test_far_pace`` (``make test``) measures how long the far engine waits for
+the boxcar. It runs two beams of 1,024 channels at D = 1,024 over five grain
+periods with the memory always ready, once with the buffer and once without
+it. The sink takes up to 256 beats into a queue, as the boxcar's row queue
+does, and takes each row out at the boxcar's row cost. At this size the
+boxcar has more rows for the far engine's work than at the top size, so the
+sink's row costs are scaled by 0.687, which gives it the same share of the
+far engine's cycles per grain period as the budget estimator gives the
+boxcar at the top size (49,152 against 51,677). The far engine counts as
+held up in a cycle when a beat is refused and its four-beat output queue is
+full, so that its final stage cannot go on. A refused beat alone is not
+enough, because a header can wait at the output while the far engine works
+on the item's earlier stages.
+
+.. list-table:: Far engine against a sink at the boxcar's scaled pace, far unit test (``make test``)
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Case
+     - Cycles from first to last beat
+     - Final stage held up
+     - Beat refused
+   * - Without the buffer
+     - 127,584
+     - 24.3%
+     - 32.1%
+   * - With the buffer
+     - 93,332
+     - 9.0%
+     - 44.0%
+
+The target is under 10% with the buffer. The far engine is still held up
+where a level-0 item takes the boxcar longer than the far engine's level-1
+item after it, because the level-2 item then finds both halves full. In
+``test_far_items_pace`` (``make test``), two beams of 1,024 channels at
+D = 64 through the whole block, the near engine sets the pace, and the far
+engine's beats are never refused.
+
 .. list-table:: Item buffer unit test (``make test``), reduced build
    :header-rows: 1
    :widths: 30 70
