@@ -572,9 +572,7 @@ nsp_fdmt_far_items sits between nsp_fdmt_far and nsp_boxcar in ``nsp_top``.
 It is a double buffer whose halves each hold one whole item of final rows.
 The far engine writes an item into the free half at its own pace, one beat
 a cycle, while the boxcar reads the item before it from the other half. The
-far engine therefore waits for the boxcar only when the boxcar is a whole
-item behind, and not whenever one of its rows does. The far engine's final
-stage runs at its own rate, and the boxcar's rows take their own time.
+far engine therefore waits only when the boxcar falls a whole item behind.
 
 A half is read only once its item's last beat is in, and it takes a new item
 only once its last row has been read. The halves alternate, so items leave
@@ -635,10 +633,10 @@ A reset empties both halves. The buffer takes no beat in reset, in the cycle
 after it, or while its RAMs initialize, and it initializes them with the
 other SRAMs of the block.
 
-``test_far_pace`` (``make test``) measures how long the far engine waits for
-the boxcar. It runs two beams of 1,024 channels at D = 1,024 over five grain
-periods with the memory always ready, once with the buffer and once without
-it. The sink takes up to 256 beats into a queue, as the boxcar's row queue
+``test_far_pace_direct`` and ``test_far_pace_buffered`` (``make test``)
+measure how long the far engine waits for the boxcar. They run two beams of
+1,024 channels at D = 1,024 over five grain periods, with the memory port
+always ready and reads of 50 to 300 cycles, without and with the buffer. The sink takes up to 256 beats into a queue, as the boxcar's row queue
 does, and takes each row out at the boxcar's row cost. At this size the
 boxcar has more rows for the far engine's work than at the top size, so the
 sink's row costs are scaled by 0.687, which gives it the same share of the
@@ -666,12 +664,13 @@ on the item's earlier stages.
      - 9.0%
      - 44.0%
 
-The target is under 10% with the buffer. The far engine is still held up
+The target is under 10% with the buffer. The far engine can still be held up
 where a level-0 item takes the boxcar longer than the far engine's level-1
 item after it, because the level-2 item then finds both halves full. In
 ``test_far_items_pace`` (``make test``), two beams of 1,024 channels at
-D = 64 through the whole block, the near engine sets the pace, and the far
-engine's beats are never refused.
+D = 64 through the whole block, the near engine sets the pace, and none of
+the far engine's beats is refused in the 63,019 cycles from its first beat
+to its last.
 
 .. list-table:: Item buffer unit test (``make test``), reduced build
    :header-rows: 1
