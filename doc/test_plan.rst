@@ -195,6 +195,11 @@ Tests
        steady state (strict expected failure)
      - Budgets
      - present
+   * - ``test_near_sizes`` (model)
+     - The full build's near history holds the need of every full mode in
+       whole macro rows, and the model's sizes match the near package
+     - Budgets
+     - present
    * - ``test_far[pass_through_64]``, ``[one_stage_level0]``,
        ``[two_stages_shift_saturation]``, ``[all_levels_prime_poison]``
      - Far stages through the memory model, shift rounding, saturation

@@ -241,23 +241,30 @@ count 0 from the high half and each raises a region error.
      - Reduced build, tail and pointer words
    * - 0
      - ``Level0Words``, ``Level0Slots``
-     - 2^21 and 2^20
+     - 1,736,704 and 880,640
      - 2^15 and 2^14
    * - 1
      - ``Level1Words``, ``Level1Slots``
-     - 3 x 2^19 and 3 x 2^18
+     - 1,294,336 and 581,632
      - 3 x 2^13 and 3 x 2^12
    * - 2
      - ``Level2Words``, ``Level2Slots``
-     - 3 x 2^19 and 3 x 2^18
+     - 1,294,336 and 581,632
      - 3 x 2^13 and 3 x 2^12
 
 Levels 1 and 2 search only the upper half of the final rows, so their tails
-are about three quarters of level 0's and their visits two thirds. Each
-level holds its own tails for the band of *Budgets* with about a fifth of its
-tail words to spare (see *Storage* in *Budgets*). A level's tail words must be a
-multiple of 8 x 256 and its pointer words a multiple of 2 x 256, so that
-every power-of-two beam count divides them evenly.
+are about three quarters of level 0's and their visits two thirds. In the
+full build each level holds the largest need of the three full modes for the
+band of *Budgets* (the table below times the beams), rounded up to whole rows
+of the 2,048-word macros that the RAM wrapper picks. A row takes 16,384 tail
+words over the eight tail banks and 4,096 pointer words over the two pointer
+banks. The 64-beam mode sets every level's tail words and the pointer words
+of levels 1 and 2, and the 256-beam mode sets the pointer words of level 0.
+A band that needs more does not fit. The sizes are ``BuiltLevelWords`` and
+``BuiltLevelSlots`` of ``nsp_fdmt_near_pkg``, which the parameters take by
+default. A level's tail words must be a multiple of 8 x 256 and its pointer
+words a multiple of 2 x 256, so that every power-of-two beam count divides
+them evenly.
 
 The history of a beam and level takes 98 W_L + 47 V_L bits. The table gives
 the figures for the band of *Budgets*. They were computed from the reference
@@ -297,6 +304,18 @@ sample.
      - 2,261
      - 597,345
      - 2.09
+   * - 16 x 16,384
+     - 0
+     - 21,166
+     - 23,839
+     - 3,194,701
+     - 5.05
+   * - 16 x 16,384
+     - 1 and 2
+     - 18,247
+     - 20,975
+     - 2,774,031
+     - 5.05
 
 **The near history exceeds the 1.25 bound of the specification.** Per-row
 rounding to whole words alone gives 1.32 and 1.26, and the count and pointer

@@ -7,21 +7,12 @@ module nsp_fdmt_near
   import nsp_reg_pkg::*;
   import nsp_fdmt_near_pkg::*;
 #(
-`ifdef NSP_REDUCED
-    parameter int unsigned Level0Words = 1 << 15,
-    parameter int unsigned Level1Words = 3 << 13,
-    parameter int unsigned Level2Words = 3 << 13,
-    parameter int unsigned Level0Slots = 1 << 14,
-    parameter int unsigned Level1Slots = 3 << 12,
-    parameter int unsigned Level2Slots = 3 << 12
-`else
-    parameter int unsigned Level0Words = 1 << 21,
-    parameter int unsigned Level1Words = 3 << 19,
-    parameter int unsigned Level2Words = 3 << 19,
-    parameter int unsigned Level0Slots = 1 << 20,
-    parameter int unsigned Level1Slots = 3 << 18,
-    parameter int unsigned Level2Slots = 3 << 18
-`endif
+    parameter int unsigned Level0Words = BuiltLevelWords[0],
+    parameter int unsigned Level1Words = BuiltLevelWords[1],
+    parameter int unsigned Level2Words = BuiltLevelWords[2],
+    parameter int unsigned Level0Slots = BuiltLevelSlots[0],
+    parameter int unsigned Level1Slots = BuiltLevelSlots[1],
+    parameter int unsigned Level2Slots = BuiltLevelSlots[2]
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,

@@ -32,6 +32,26 @@ package nsp_fdmt_near_pkg;
   // Words of every level's share of a history RAM, level 0 lowest
   typedef logic [NumLevels-1:0][31:0] level_sizes_t;
 
+  // Rows of macros across the tail banks and across the pointer banks. The RAM wrapper builds
+  // the tail, count and pointer words of the full build on 2,048 x 39 macros.
+  localparam int unsigned MacroDepth = 2048;
+  localparam int unsigned TailRowWords = Banks * MacroDepth;
+  localparam int unsigned PointerRowWords = 2 * MacroDepth;
+
+  // History built per level. The full build holds the largest need of its three modes for the
+  // band of the budgets, rounded up to whole macro rows, so a band that needs more does not fit.
+`ifdef NSP_REDUCED
+  localparam level_sizes_t BuiltLevelWords = {32'(3 << 13), 32'(3 << 13), 32'(1 << 15)};
+  localparam level_sizes_t BuiltLevelSlots = {32'(3 << 12), 32'(3 << 12), 32'(1 << 14)};
+`else
+  localparam level_sizes_t BuiltLevelWords = {
+    32'(79 * TailRowWords), 32'(79 * TailRowWords), 32'(106 * TailRowWords)
+  };
+  localparam level_sizes_t BuiltLevelSlots = {
+    32'(142 * PointerRowWords), 32'(142 * PointerRowWords), 32'(215 * PointerRowWords)
+  };
+`endif
+
   // First word of each level's share of one of several banks, the levels following one another
   function automatic level_sizes_t level_starts(level_sizes_t sizes, int unsigned banks);
     level_sizes_t starts;

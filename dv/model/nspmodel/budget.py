@@ -384,9 +384,10 @@ def top_plan():
 
 
 # Near history of the full build per level: tail words (with their count words) and pointer
-# words, and the stored bits of each with its check bits
-NEAR_LEVEL_WORDS = (1 << 21, 3 << 19, 3 << 19)
-NEAR_LEVEL_SLOTS = (1 << 20, 3 << 18, 3 << 18)
+# words in whole rows of 2,048-word macros across 8 tail banks and 2 pointer banks, as in
+# nsp_fdmt_near_pkg, and the stored bits of each with its check bits
+NEAR_LEVEL_WORDS = tuple(rows * 8 * 2048 for rows in (106, 79, 79))
+NEAR_LEVEL_SLOTS = tuple(rows * 2 * 2048 for rows in (215, 142, 142))
 NEAR_TAIL_WORD_BITS = 72 + 26
 NEAR_POINTER_WORD_BITS = 47
 NEAR_STAGE_BUFFER_BITS = 8 * 2080 * 146
