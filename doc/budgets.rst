@@ -624,11 +624,11 @@ bound**. Per-row rounding of the tails to whole words gives 1.32, 1.26 and
 1.26 at levels 0, 1 and 2, and the count and pointer words add the rest (see
 *Near history* in *Transform*).
 
-Each level's near history is built for its own tails. The table below sets
-the words that the plan of this section needs for 64 beams against the
-words of the full build. Levels 1 and 2 take three quarters of level 0's
-words, so the near RAMs hold 637 Mbit, where a copy of level 0's size at
-every level held 764 Mbit.
+Each level's near history is built for the largest need of the three full
+modes, rounded up to whole rows of macros (see *Near history* in
+*Transform*). The table below sets the words that the plan of this section
+needs for 64 beams against the words of the full build. The level-0 pointer
+words are set by the 256-beam mode, which needs 879,616.
 
 .. list-table:: Near history per level, 64 beams, full build
    :header-rows: 1
@@ -643,28 +643,28 @@ every level held 764 Mbit.
      - Mbit
    * - 0
      - 1,725,184
-     - 2,097,152
-     - 82%
+     - 1,736,704
+     - 99%
      - 879,552
-     - 1,048,576
-     - 84%
-     - 254.8
+     - 880,640
+     - 100%
+     - 211.6
    * - 1
      - 1,284,672
-     - 1,572,864
-     - 82%
+     - 1,294,336
+     - 99%
      - 579,008
-     - 786,432
-     - 74%
-     - 191.1
+     - 581,632
+     - 100%
+     - 154.2
    * - 2
      - 1,284,672
-     - 1,572,864
-     - 82%
+     - 1,294,336
+     - 99%
      - 579,008
-     - 786,432
-     - 74%
-     - 191.1
+     - 581,632
+     - 100%
+     - 154.2
 
 .. list-table:: On-chip SRAM per unit, full build
    :header-rows: 1
@@ -673,7 +673,7 @@ every level held 764 Mbit.
    * - Unit
      - Mbit with check bits
    * - nsp_fdmt_near
-     - 639.44
+     - 522.38
    * - nsp_boxcar
      - 89.08
    * - nsp_rfi
@@ -693,14 +693,14 @@ every level held 764 Mbit.
    * - nsp_cand
      - 0.03
    * - All units
-     - 772.83
+     - 655.77
 
 The table counts the stored bits of every RAM that sits on macros, with its
 check bits, and leaves out the arrays of 4,096 bits or less that the RAM
 wrappers keep in flops. The unit figures were checked against every RAM
 wrapper instance of the full build in the design that slang elaborates
-(``slang --ast-json`` on the full build's file list), and they match. The whole block holds 773 Mbit, 127 Mbit less
-than with the near history sized for level 0 at every level. The far
+(``slang --ast-json`` on the full build's file list), and they match. The whole block holds 656 Mbit, 117 Mbit less
+than with the near history in power-of-two and three-times-power-of-two sizes. The far
 history and the boxcar tails and ring are in external memory.
 
 .. list-table:: Storage of the layouts at full size

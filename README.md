@@ -183,7 +183,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Trigger latency, two beams of 64 channels, levels 0, 1 and 2 | 14.75, 15.24 and 13.95 input intervals | 16 | `test` |
 | Memory beats per beam and grain period, top size (estimate) | 34,990 for the search clients, 37,334 with the candidate ring at its fixed share | 34,100 and 37,500 | `budget` |
 | Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 16.004, 15.0 and 13.1 input intervals with the ring at its share | 16 | `budget` |
-| On-chip SRAM of the full build (estimate) | 772.8 Mbit over all units, of which the near history takes 639.4 Mbit with its banks sized per level | Less than 900.2 | `budget` |
+| On-chip SRAM of the full build (estimate) | 655.8 Mbit over all units, of which the near history takes 522.4 Mbit with each level sized for the largest need of the three modes | Less than 900.2 | `budget` |
 | Rate case, two beams of 4,096 channels, D = 4,096, three levels, six grain periods | Fails. Beats per beam stay at or below 34,992 in every grain period, but the far-to-boxcar stream moves 10,875 to 12,214 of the 16,390 beats that two beams need per grain period, and the last grain's packets are taken about 215,000 cycles after their delivery interval | 37,500 beats, no packet later than the reorder window (9,309 cycles) | `perf` |
 | Hit-storm case, same size, three grains of noise with a candidate threshold of S/N 1 and linking lengths of 0 | Fails on input lateness (grains taken 15,074 to 41,965 cycles late) and one received packet more than the bench expects. The candidate queue fills, 106 candidates are written and 67 counted lost, 173 in all as in the model, and no beam passes 34,992 beats in a grain period | As above | `perf` |
 | Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2 | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
