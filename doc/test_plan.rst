@@ -195,6 +195,11 @@ Tests
        steady state (strict expected failure)
      - Budgets
      - present
+   * - ``test_near_row_sizes[levels_two_beams]``, ``[deep_lags]``
+     - Three levels and two beams, and deep lags, with history sizes that
+       are neither powers of two nor three times one
+     - Row invariant
+     - present
    * - ``test_near_sizes`` (model)
      - The full build's near history holds the need of every full mode in
        whole macro rows, and the model's sizes match the near package

@@ -25,6 +25,10 @@ def sources():
 HISTORY_SIZES = {"Level0Words": 1 << 13, "Level1Words": 3 << 11, "Level2Words": 3 << 11,
                  "Level0Slots": 1 << 12, "Level1Slots": 3 << 10, "Level2Slots": 3 << 10}
 
+# History sizes that are neither powers of two nor three times one, as the full build's are
+ROW_SIZES = {"Level0Words": 5 << 11, "Level1Words": 7 << 10, "Level2Words": 7 << 10,
+             "Level0Slots": 5 << 10, "Level1Slots": 7 << 9, "Level2Slots": 7 << 9}
+
 CASES = ["level0_small", "levels_two_beams", "deep_lags", "wide_band", "reduced_sizes",
          "header_only", "reset_mid_item", "uncorrectable_history",
          pytest.param("full_rate", marks=pytest.mark.xfail(
@@ -43,3 +47,10 @@ def run_case(case):
 @pytest.mark.parametrize("case", CASES)
 def test_near(case):
     run_case(case)
+
+
+@pytest.mark.parametrize("case", ["levels_two_beams", "deep_lags"])
+def test_near_row_sizes(case):
+    print(f"running near_tests.{case} with history sizes in whole rows", flush=True)
+    nsp_sim.run("near_row_sizes", "nsp_fdmt_near", sources(), "near_tests", HERE,
+                parameters=ROW_SIZES, reduced=True, testcase=case)
