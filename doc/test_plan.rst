@@ -210,6 +210,16 @@ Tests
        steady state (strict expected failure)
      - Budgets
      - present
+   * - ``test_near_row_sizes[levels_two_beams]``, ``[deep_lags]``
+     - Three levels and two beams, and deep lags, with history sizes that
+       are neither powers of two nor three times one
+     - Row invariant
+     - present
+   * - ``test_near_sizes`` (model)
+     - The full build's near history holds the need of every full mode in
+       whole macro rows, and the model's sizes match the near package
+     - Budgets
+     - present
    * - ``test_far[pass_through_64]``, ``[one_stage_level0]``,
        ``[two_stages_shift_saturation]``, ``[all_levels_prime_poison]``
      - Far stages through the memory model, shift rounding, saturation

@@ -32,6 +32,14 @@ package nsp_fdmt_near_pkg;
   // Words of every level's share of a history RAM, level 0 lowest
   typedef logic [NumLevels-1:0][31:0] level_sizes_t;
 
+  // History built per level, from the build maximums
+  localparam level_sizes_t BuiltLevelWords = {
+    32'(NearLevel2Words), 32'(NearLevel1Words), 32'(NearLevel0Words)
+  };
+  localparam level_sizes_t BuiltLevelSlots = {
+    32'(NearLevel2Slots), 32'(NearLevel1Slots), 32'(NearLevel0Slots)
+  };
+
   // First word of each level's share of one of several banks, the levels following one another
   function automatic level_sizes_t level_starts(level_sizes_t sizes, int unsigned banks);
     level_sizes_t starts;

@@ -2,7 +2,13 @@
 
 package nsp_pkg;
 
-  // Build maximums
+  // Rows of 2,048-word macros across the near engine's eight tail banks and two pointer banks
+  localparam int unsigned NearMacroDepth = 2048;
+  localparam int unsigned NearTailRowWords = 8 * NearMacroDepth;
+  localparam int unsigned NearPointerRowWords = 2 * NearMacroDepth;
+
+  // Build maximums. The full build's near history holds the largest need of its three modes for
+  // the band of the budgets, rounded up to whole macro rows, so a band that needs more does not fit.
 `ifdef NSP_REDUCED
   localparam int unsigned MaxBeams = 4;
   localparam int unsigned MaxChannels = 1024;
@@ -19,12 +25,12 @@ package nsp_pkg;
   localparam int unsigned MaxChannels = 16384;
   localparam int unsigned MaxBeamChannels = 262144;
   localparam int unsigned MaxDelay = 4096;
-  localparam int unsigned NearLevel0Words = 1 << 21;
-  localparam int unsigned NearLevel1Words = 3 << 19;
-  localparam int unsigned NearLevel2Words = 3 << 19;
-  localparam int unsigned NearLevel0Slots = 1 << 20;
-  localparam int unsigned NearLevel1Slots = 3 << 18;
-  localparam int unsigned NearLevel2Slots = 3 << 18;
+  localparam int unsigned NearLevel0Words = 106 * NearTailRowWords;
+  localparam int unsigned NearLevel1Words = 79 * NearTailRowWords;
+  localparam int unsigned NearLevel2Words = 79 * NearTailRowWords;
+  localparam int unsigned NearLevel0Slots = 215 * NearPointerRowWords;
+  localparam int unsigned NearLevel1Slots = 142 * NearPointerRowWords;
+  localparam int unsigned NearLevel2Slots = 142 * NearPointerRowWords;
 `endif
 
   // Fixed geometry
