@@ -968,6 +968,11 @@ bits on purpose. In simulation the RAM lemma runs as the log store
 checker's two lemmas, which excuse a word with a flipped bit, and the codec
 is checked by ``test_secded_encoder`` and ``test_secded_decoder``.
 
+The checker takes an entry as empty when its closed flag is set or on its
+way, through ``log_key_closed`` of the register package. The store's two
+reads of the flags, by the scan's copy and by the event pipeline, use the
+same function, so the proof and the RTL share one definition of the flag.
+
 The log store proof assumes that the log queue always has room, so that no
 entry is lost. A full queue is covered by the unit tests. An uncorrectable
 store word loses its entry's events and is logged as a word error, so the

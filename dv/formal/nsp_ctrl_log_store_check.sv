@@ -60,6 +60,8 @@ module nsp_ctrl_log_store_check
     input logic [       LogKeyW-1:0] write_key_i,
     input logic [              15:0] write_count_i,
     input logic [64*ClosedWords-1:0] closed_i,
+    input logic                      close_set_i,
+    input logic [       LogKeyW-1:0] close_key_i,
 
     // Store and copy RAM ports
     input logic                          ram_write_i,
@@ -248,7 +250,9 @@ module nsp_ctrl_log_store_check
     in_store = '0;
     if (watched_kept && write_valid_i && write_key_i == watched_key) begin
       in_store = OutstandingW'(write_count_i);
-    end else if (watched_kept && !closed_i[watched_key]) begin
+    end else if (watched_kept
+                 && !log_key_closed(closed_i[watched_key], close_set_i, close_key_i, watched_key))
+    begin
       in_store = OutstandingW'(shadow_q[CountLsb+:16]);
     end
   end
@@ -380,7 +384,9 @@ bind nsp_ctrl_log_store nsp_ctrl_log_store_check #(
     .write_valid_i(w_q.valid && w_q.stored),
     .write_key_i(w_q.key),
     .write_count_i(w_q.entry.count),
-    .closed_i(closed_q | (close_set_q ? $bits(closed_q)'(1) << close_key_q : '0)),
+    .closed_i(closed_q),
+    .close_set_i(close_set_q),
+    .close_key_i(close_key_q),
     .ram_write_i(ram_write),
     .ram_write_key_i(ram_write_key),
     .ram_write_entry_i(init_busy ? '0 : w_q.entry),

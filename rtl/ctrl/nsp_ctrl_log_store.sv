@@ -361,8 +361,8 @@ module nsp_ctrl_log_store
         copy_raw_q <= copy_read_code;
       end
       copy_q <= entry_t'({copy_decoded[1], copy_decoded[0]});
-      copy_closed_q <= closed_q[s2_q.key] || (scan_close && s3_q.key == s2_q.key)
-          || (close_set_q && close_key_q == s2_q.key);
+      copy_closed_q <= log_key_closed(closed_q[s2_q.key], close_set_q, close_key_q, s2_q.key)
+          || (scan_close && s3_q.key == s2_q.key);
       copy_error_q <= (copy_corrected != '0) || (copy_uncorrectable != '0);
       copy_lost_q <= copy_uncorrectable != '0;
     end
@@ -689,8 +689,8 @@ module nsp_ctrl_log_store
     end else begin
       forward_q <= (p2_q.valid && p2_q.stored) ? forward : '0;
       earlier_q <= earlier;
-      earlier_gone_q <= (forward[3:1] == '0) && ((|uncorrectable) || closed_q[p2_q.key]
-          || (close_set_q && close_key_q == p2_q.key));
+      earlier_gone_q <= (forward[3:1] == '0) && ((|uncorrectable)
+          || log_key_closed(closed_q[p2_q.key], close_set_q, close_key_q, p2_q.key));
       read_corrected_q <= p2_q.valid && p2_q.stored && (|corrected);
       read_uncorrectable_q <= p2_q.valid && p2_q.stored && (|uncorrectable);
     end

@@ -228,6 +228,13 @@ package nsp_reg_pkg;
   localparam int unsigned LogStoreDepth = LogPlainBase + LogPlainPairs;
   localparam int unsigned LogKeyW = $clog2(LogStoreDepth);
 
+  // Closed or pending flag of a log store key. The scan sets a key's closed flag a cycle after its
+  // push, so every read of the flag also takes the set still on its way.
+  function automatic logic log_key_closed(logic flag, logic set_valid, logic [LogKeyW-1:0] set_key,
+                                          logic [LogKeyW-1:0] key);
+    return flag || (set_valid && set_key == key);
+  endfunction
+
   // Detail of errors found in the control unit's own RAMs
   localparam int unsigned RamDetailTableLsb = 14;
   localparam int unsigned RamDetailAddrW = 14;
