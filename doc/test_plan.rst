@@ -1180,7 +1180,10 @@ the table, is reported as retired, neither runs nor fails, and no longer
 counts among the table's faults, so a later draw adds a row in its place.
 Rows 28 and 29, in the boxcar's read unit, are retired this way, and rows 54
 and 55 were drawn in their place. The text of row 29 still stands in the
-boxcar's write unit, which is another line and not the row's.
+boxcar's write unit, which is another line and not the row's. Row 36 retired
+when the log store's end compare was rewritten per entry candidate, and row
+56 puts the same fault on the new line (``candidate_reaches_past``).
+``test_fault[log_coalescing_random]`` kills it.
 
 A row that no test can kill carries a proof that the mutant equals the
 product, or at most two rows carry a written waiver. ``dv/mutants/prove.py``
