@@ -861,8 +861,8 @@ formal`` run on the shared machine, and at least 60 seconds. In CI the
 proofs run beside ``make test``, whose simulators run at a lower priority
 (``nice -n 10``), so the factor of three only has to cover other work of the
 same priority. A proof that reaches its limit, stays undecided or cannot
-run fails the target, unless it carries a known-issue mark. Such a proof
-is given 600 seconds, which only the reorder buffer uses.
+run fails the target, unless it carries a known-issue mark. No proof
+carries one at present.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -899,7 +899,7 @@ is given 600 seconds, which only the reorder buffer uses.
      - A tag is handed out only when free, and its read address leaves once
        and only while the tag is in use.
    * - ``mem_reorder``
-     - nsp_mem_reorder, 64 tags
+     - nsp_mem_reorder, 4 tags
      - Every tag is released once, and only after all its beats arrived.
        Every read is answered with exactly its beat count, in request order
        for its client, each beat after its data arrived and the last marked,
@@ -937,9 +937,11 @@ is given 600 seconds, which only the reorder buffer uses.
      - Every encoded word decodes to itself with a zero syndrome and no
        flag.
 
-Tag count and burst length are package constants, so the two memory proofs
-keep them. Their environment holds at most four reads in flight, so the tag
-pool hands out only its four lowest tags. The reorder proof sets the formal
+Tag count and burst length are package constants. Both memory proofs hold
+at most four reads in flight, so the tag pool hands out only its four
+lowest tags. The tag pool proof keeps the 64 tags. The reorder proof
+defines ``NSP_PROOF_READ_TAGS`` as 4, which shrinks the pool to those four
+tags, so that a bounded run fills the whole pool. It also sets the formal
 parameter ``OrderDepth`` to 10, four reads plus the issue stages, so the
 order queues take a push exactly when they do at their full depth of 64.
 The checker's ``RoomForFewReads`` shows this in the proof and the unit
@@ -991,10 +993,10 @@ the full build's 130 keys.
      - Seconds
      - Result
    * - ``mem_reorder``
-     - abc pdr
-     - unbounded
-     - 600
-     - Undecided, a known issue
+     - smtbmc bitwuzla
+     - 13 cycles
+     - 1,143
+     - Pass
    * - ``mem_tag_pool``
      - abc pdr
      - unbounded
@@ -1054,7 +1056,9 @@ the full build's 130 keys.
 The seconds are wall time of one ``make formal`` run, two proofs at a time,
 on the machine shared with the other engineers' synthesis and simulation,
 at a load average near 45 on its 8 cores, where the whole target took 10
-minutes. The time of ``mem_tag_pool`` varies most. It took 155 seconds in
+minutes. The time of ``mem_reorder`` comes from a later run of that proof
+alone, after it became bounded, so the target now takes longer. The time
+of ``mem_tag_pool`` varies most. It took 155 seconds in
 an earlier run under less load, 337 seconds in the run that sets its limit,
 83 seconds in the run above and 302 seconds when run alone, and in one run
 beside the reorder proof it reached its limit of 1,011 seconds and failed
@@ -1075,11 +1079,22 @@ read of more than one beat to reach its client. Helper invariants over the
 stored entries of the order queues, for the tag properties alone, did not
 close by k-induction either, which still found states that no run reaches,
 such as a poisoned read at the head of a queue with a beat count above the
-burst limit. ``dv/formal/run.py`` therefore keeps the known-issue mark. The
-target runs the proof, reports it as undecided without failing, and fails
-if it ever closes, so that the mark is removed. Until then the reorder
-properties are checked by their concurrent twins in the nsp_mem unit
-tests.
+burst limit. With the tag pool shrunk to four tags, abc pdr still left the
+properties undecided when it was stopped after 10 minutes, and abc bmc3
+took 168 seconds to reach 10 cycles.
+
+The reorder proof is therefore bounded, with the pool of four tags and
+smtbmc with bitwuzla, which reached 10 cycles in about two minutes. A cover
+run of the same environment found the first cycle of each state that the
+bound must include, counting from cycle 0: every tag busy in cycle 5, a read
+released and a beat delivered with the pool full in cycle 10, and a
+released tag handed out again while the others are busy in cycle 12. The
+bound of 13 cycles includes all three. It does not reach a read of 16 beats
+from a full pool, or a reused tag's whole second read, which the
+concurrent twins of the properties check in the nsp_mem unit tests.
+The bounded proof took 1,143 seconds when run alone, which makes it the
+longest proof of ``make formal``, and it fails on the planted reorder fault
+below at cycle 2.
 
 The ingest window proof is unbounded only for its counts
 (``ingest_counts``). With every property, abc pdr proved the counts and left

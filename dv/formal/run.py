@@ -93,13 +93,15 @@ LOG_STORE = ["rtl/common/nsp_secded_pkg.sv", "rtl/common/nsp_ram_pkg.sv",
 # third of the time that its attempt is given.
 PROOFS = [
     # Cut the store and every column of the client output RAMs but the first, which holds each
-    # beat's last flag and status. The order queues hold the proof's four reads in flight.
+    # beat's last flag and status. The order queues hold the proof's four reads in flight, and the
+    # tag pool shrinks to those four tags. Counting from cycle 0, the pool is first full in cycle
+    # 5, a read leaves the full pool in cycle 10 and its tag is handed out again in cycle 12, which
+    # a bound of 13 cycles includes.
     Proof("mem_reorder", "nsp_mem_reorder",
-          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_reorder_check.sv"], "abc pdr", 200,
-          parameters={"OrderDepth": 10},
+          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_reorder_check.sv"], "smtbmc bitwuzla",
+          1143, depth=13, parameters={"OrderDepth": 10}, defines=["NSP_PROOF_READ_TAGS=4"],
           cut=" ".join(["c:u_store.*"]
-                       + [f"c:*u_out*gen_column?{digit}*" for digit in range(1, 10)]),
-          known="undecided in 600 s, unbounded with helper invariants and order queues of 10"),
+                       + [f"c:*u_out*gen_column?{digit}*" for digit in range(1, 10)])),
     Proof("mem_tag_pool", "nsp_mem_read_issue",
           ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr", 337),
 

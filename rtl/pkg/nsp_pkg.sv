@@ -85,7 +85,13 @@ package nsp_pkg;
   localparam int unsigned AxiStrbW = AxiDataW / 8;
   localparam int unsigned AxiIdW = 6;
   localparam int unsigned AxiLenW = 8;
+  // The reorder proof shrinks the tag pool to the reads that its environment keeps in flight, so
+  // that a bounded run fills the whole pool
+`ifdef NSP_PROOF_READ_TAGS
+  localparam int unsigned ReadTags = `NSP_PROOF_READ_TAGS;
+`else
   localparam int unsigned ReadTags = 64;
+`endif
   localparam int unsigned BeatBytes = AxiDataW / 8;
   localparam int unsigned BeatAddrW = AxiAddrW - $clog2(BeatBytes);
   localparam int unsigned GranuleW = 64;
