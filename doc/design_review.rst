@@ -303,7 +303,8 @@ their status is kept.
        history at the top level and ``test_plan_check`` for every extent
        field. The record rule cannot be reached at the reduced size, whose
        4 beams and D = 1,024 give no more records than its beams x
-       channels, so only lint and elaboration cover it.
+       channels, so ``test_plan_check_full_build`` checks it on nsp_ctrl of
+       the full build.
    * - s
      - *Order and barriers* says every location is written by one client
        only. That holds within one layout, but a commit that doubles D

@@ -117,6 +117,13 @@ Tests
        and the commit at the shares is taken.
      - Search, plan, review (r)
      - present
+   * - ``test_plan_check_full_build``
+     - nsp_ctrl of the full build. A commit of 256 or 128 beams at
+       D = 4,096 is refused, because beams x D exceeds the 2^18 level-0
+       state records, and 64 beams at D = 4,096 and 256 beams at D = 1,024
+       are taken.
+     - Review (r)
+     - present
    * - ``test_mem[out_of_order_reads]``, ``[writes_then_read_back]``,
        ``[mixed_random_traffic]``
      - Out-of-order IDs, reorder, write-response routing

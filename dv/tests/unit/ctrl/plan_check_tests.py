@@ -2,7 +2,8 @@
 
 import cocotb
 
-from ctrl_tests import STATUS_PENDING, setup, write_entry
+from ctrl_tests import (STATUS_BLOCKED, STATUS_PENDING, Harness, setup, start_clock,
+                        write_entry)
 
 
 def plan_entry(max_row, low_level1, low_level2, ratio=0x8000):
@@ -105,3 +106,41 @@ async def extent_check(dut):
         await harness.commit(grain, load_plan=False)
         dut._log.info("%d beams: commit applied with every extent field at its share",
                       1 << beams_log2)
+
+
+BLOCKED_POLLS = 5000
+
+# Modes of the full build as BEAMS_LOG2, CHANNELS_LOG2 and DELAY_LOG2, and whether the boxcar's
+# 2^18 level-0 state records hold beams x D
+FULL_BUILD_MODES = [(8, 10, 12, False), (7, 10, 12, False), (6, 12, 12, True), (6, 10, 12, True),
+                    (8, 10, 10, True)]
+
+
+@cocotb.test()
+async def record_rule(dut):
+    """On the full build a commit is refused when beams x D exceeds the boxcar's level-0 state
+    records, whatever the beams enabled, and taken when it fits."""
+    harness = Harness(dut)
+    start_clock(dut)
+    dut.rst_ni.value = 0
+    await harness.reset()
+    await harness.wait_init(limit=200_000)
+    apb = harness.apb
+    for number, (beams_log2, channels_log2, delay_log2, fits) in enumerate(FULL_BUILD_MODES):
+        mode = beams_log2 | channels_log2 << 4 | delay_log2 << 8
+        await apb.reg_write("MODE", mode)
+        await apb.reg_write("CONTROL", 1, expect_error=not fits)
+        status = await apb.reg_read("STATUS")
+        assert bool(status & STATUS_PENDING) == fits, \
+            f"mode {mode:#x}: STATUS {status:#x}, the records {'fit' if fits else 'do not fit'}"
+        dut._log.info("%d beams, %d channels, D = %d: commit %s", 1 << beams_log2,
+                      1 << channels_log2, 1 << delay_log2, "taken" if fits else "refused")
+        if fits:
+            # Wait for the copy of the host mask, which blocks a commit of a new channel count
+            for _ in range(BLOCKED_POLLS):
+                if not status & STATUS_BLOCKED:
+                    break
+                status = await apb.reg_read("STATUS")
+            await harness.frame_tick(16 * (number + 1))
+            status = await apb.reg_read("STATUS")
+            assert not status & STATUS_PENDING, f"commit still pending, STATUS {status:#x}"

@@ -209,7 +209,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 3. The block does not sustain the top-size rate. In the rate case of `make perf` the far engine waits for nsp_boxcar in 41% to 47% of the cycles, the row stream carries two thirds to three quarters of the work that the input brings, and back-pressure holds the input past the reorder window from the first grain on. The hit-storm case fails on the same lateness. The rate case ran with four measured grain periods instead of eight, and the latency case at the top size was not run, for lack of simulation time. The hit-storm case reads 385 received packets of beam 0 where its bench expects 384 with every loss counter at 0, which is not explained, and its three grains give a short burst, not the ring's sustained share.
 4. The search clients take 34,990 beats per beam and grain period at the top size against the aim of 34,100, because the level-2 pair buffer is not built. With the ring at its share the port needs 37,334 of 37,500 beats, and the level-0 latency estimate is 16.004 intervals (`test_top_size_estimate_with_ring_writes`, a strict expected failure). The SRAM per unit table of `make budget` counts the boxcar's RAMs before its level-0 record grew.
 5. The model's S/N misses the 5% target from -13.5% to +12.4% (`test_snr_sweep_model`, a strict expected failure) after two rounds. The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. On the pulses that reach a reference S/N of 10 the quantized tracks cost up to 26.7%, nsp_rfi's one-grain spread seed 13.0% and the pulse's pull on the clipped noise estimate 5.3%. Noise alone reads 2.7% high. Two pulses of `test_dedisperse::test_model_snr_within_five_percent` now miss by 8.2% and 7.4% and are strict expected failures.
-6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so no simulation covers it. Its near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine.
+6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine.
 7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. A change of D can leave late far writes over the new boxcar area (design review row s).
 8. Synthesis misses the 100 ps margin after two rounds. Inside the reduced block nsp_boxcar has 59.6 ps (its row result's fanout to the write queues' macros), nsp_cluster 76.5 and nsp_cand 92.1, and nsp_rfi has 79.9 ps alone after its third round. nsp_fdmt_near passes inside the block but has 64.4 ps alone under the unit input budget, on the path from `plan_ready_i` to its plan read index. On the full build nsp_fdmt_far has 0.0 ps at its 256-beam saturation count, nsp_rfi 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_fdmt_near, nsp_boxcar and the whole full block were not run. The block was linked on the RTL before the third rounds of nsp_fdmt_far, nsp_ctrl and nsp_rfi. Paths move by up to about 70 ps between runs of nearly the same RTL, as nsp_rfi's 131.4 ps inside the block against 47.0 ps alone on the same RTL shows, so one run does not settle a figure near the margin.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
