@@ -59,57 +59,100 @@ module nsp_rfi_collect
 
   localparam int unsigned LaneTagW = $clog2(GroupChannels);
   localparam int unsigned Lanes = GroupChannels;
+  localparam int unsigned Slots = 2;
+  localparam int unsigned TagW = LaneTagW + 1;
+  localparam int unsigned SpanGrains = MaxSpan / GrainSamples;
 
-  typedef enum logic [3:0] {
-    StateIdle,
-    StateRead,
-    StateCollect,
-    StateFeed,
-    StateWait,
-    StateWrite,
-    StateStore,
-    StateFinish
+  // Span phases
+  typedef enum logic [1:0] {
+    PhaseIdle,
+    PhaseSpan,
+    PhaseFinish
   } phase_e;
+
+  // Stages of a grain's state bank
+  typedef enum logic [2:0] {
+    BankEmpty,
+    BankRead,
+    BankReady,
+    BankFeed,
+    BankFlight,
+    BankWrite,
+    BankStore
+  } bank_e;
 
   phase_e phase_q;
   item_header_t header_q;
   config_t active_config;
   logic header_only_q;
-  logic [GroupW-1:0] group_q;
-  logic [1:0] grain_q;
-  logic [MaxSpan/GrainSamples-1:0] grain_select_q;
+  logic [GroupW-1:0] group_mask;
+  logic [2:0] span_grains;
+  logic in_accept;
   logic [2:0] beat_q;
-  logic [LaneTagW:0] feed_q;
-  logic [LaneTagW:0] done_q;
+  logic collected_all_q;
+  logic have_previous_q;
+  logic [GroupW-1:0] previous_group_q;
+  logic [GroupW-1:0] last_group_q;
+
+  // Input side of each slot, held from the first beat to the end of the feed
+  logic fill_slot_q;
+  logic [Slots-1:0] input_full_q;
+  logic [Slots-1:0][GrainSamples-1:0][Lanes-1:0][RawW-1:0] power_q;
+  logic [Slots-1:0][GrainSamples-1:0] present_q;
+  logic [Slots-1:0][GroupW-1:0] group_q;
+  logic [Slots-1:0][1:0] grain_q;
+  logic [Slots-1:0] last_q;
+  logic [Slots-1:0] same_q;
+  logic [Slots-1:0] prime_clear_q;
+
+  // Bank side of each slot, held from the state read to the state store
+  bank_e [Slots-1:0] bank_q;
+  logic [Slots-1:0][GroupW-1:0] bank_group_q;
+  logic [Slots-1:0][1:0] bank_grain_q;
+  logic [Slots-1:0][SpanGrains-1:0] bank_select_q;
+  logic [Slots-1:0] bank_last_q;
+  logic [Slots-1:0][Lanes-1:0] mask_q;
+  channel_state_t [Slots-1:0][Lanes-1:0] lane_state_q;
+  logic [Slots-1:0][GrainSamples-1:0][Lanes-1:0][CleanW-1:0] value_q;
+  logic [Slots-1:0][GrainSamples-1:0][Lanes-1:0] weight_q;
+  logic [Slots-1:0][LaneTagW:0] done_q;
+
+  // Stage pointers, each stepping through the slots in grain order
+  logic read_slot_q;
+  logic feed_slot_q;
+  logic write_slot_q;
   logic state_pending_q;
   logic state_got_q;
+  logic mask_sent_q;
   logic mask_got_q;
-  logic [3:0] write_q;
-  logic span_last_q;
+  logic [LaneTagW:0] feed_q;
+  logic [2:0] write_q;
 
-  logic [GrainSamples-1:0][Lanes-1:0][RawW-1:0] power_q;
-  logic [GrainSamples-1:0] present_q;
-  logic [Lanes-1:0] mask_q;
-  channel_state_t [Lanes-1:0] lane_state_q;
-  logic [GrainSamples-1:0][Lanes-1:0][CleanW-1:0] value_q;
-  logic [GrainSamples-1:0][Lanes-1:0] weight_q;
   logic [MaxSpan-1:0][SumW-1:0] sum_q;
   logic [MaxSpan-1:0][CountW-1:0] count_q;
   logic [31:0] excised_q;
   logic [31:0] masked_q;
-  logic [GrainW-1:0] grain_index;
-  logic prime_clear_q;
-  logic in_accept;
-  logic [GroupW-1:0] group_mask;
-  logic [2:0] span_grains;
+
+  // Stage conditions
+  logic read_wanted;
+  logic read_ram;
+  logic read_issue;
+  logic read_done;
+  logic feed_start;
+  logic feed_forward_ready;
+  logic store_req;
+  logic feed_last;
+  logic [GroupW-1:0] state_group;
+  logic out_slot;
+  logic [LaneTagW-1:0] out_lane;
 
   // Lane pipeline ports
   logic lane_valid;
-  logic [LaneTagW-1:0] lane_tag;
+  logic [TagW-1:0] lane_tag;
   logic [GrainSamples-1:0][RawW-1:0] lane_power;
   channel_state_t lane_state;
   logic lane_out_valid;
-  logic [LaneTagW-1:0] lane_out_tag;
+  logic [TagW-1:0] lane_out_tag;
   logic [GrainSamples-1:0][CleanW-1:0] lane_out_value;
   logic [GrainSamples-1:0] lane_out_weight;
   channel_state_t lane_out_state;
@@ -117,147 +160,243 @@ module nsp_rfi_collect
   logic [3:0] lane_out_masked;
 
   assign active_config = config_i[header_q.epoch];
-  assign grain_index = header_q.grain + GrainW'(grain_q);
   assign group_mask = GroupW'((1 << (active_config.channels_log2 - 4'd5)) - 1);
 
-  // Accept headers when idle and beats while collecting a grain
+  // Accept a header when idle and the beats of a grain while its input slot is free
   assign in_ready_o = ready_i
-      && (((phase_q == StateIdle) && buffer_free_i && !span_valid_o)
-          || (phase_q == StateCollect));
+      && (((phase_q == PhaseIdle) && buffer_free_i && !span_valid_o)
+          || ((phase_q == PhaseSpan) && !collected_all_q && !input_full_q[fill_slot_q]));
   assign in_accept = in_valid_i && in_ready_o;
 
-  // Sequence the span, group by group and grain by grain
+  // Sequence the span and collect each grain into the next input slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= StateIdle;
+      phase_q <= PhaseIdle;
       header_q <= '0;
       header_only_q <= 1'b0;
+      span_valid_o <= 1'b0;
+      beat_q <= '0;
+      fill_slot_q <= 1'b0;
+      input_full_q <= '0;
+      collected_all_q <= 1'b0;
+      have_previous_q <= 1'b0;
+      previous_group_q <= '0;
+      last_group_q <= '0;
+      power_q <= '0;
+      present_q <= '0;
       group_q <= '0;
       grain_q <= '0;
-      grain_select_q <= '0;
-      beat_q <= '0;
-      feed_q <= '0;
-      write_q <= '0;
-      span_last_q <= 1'b0;
-      state_pending_q <= 1'b0;
-      state_got_q <= 1'b0;
-      mask_got_q <= 1'b0;
-      present_q <= '0;
-      power_q <= '0;
-      span_valid_o <= 1'b0;
+      last_q <= '0;
+      same_q <= '0;
+      prime_clear_q <= '0;
     end else begin
       if (span_valid_o && span_ready_i) begin
         span_valid_o <= 1'b0;
       end
       unique case (phase_q)
-        StateIdle: begin
+        PhaseIdle: begin
           if (in_accept && in_data_i.is_header) begin
             header_q <= in_data_i.header;
             header_only_q <= in_data_i.last;
+            collected_all_q <= 1'b0;
+            have_previous_q <= 1'b0;
+            beat_q <= '0;
             if (in_data_i.last) begin
               span_valid_o <= 1'b1;
             end else begin
-              phase_q <= StateCollect;
-              beat_q  <= '0;
+              phase_q <= PhaseSpan;
             end
           end
         end
-        StateCollect: begin
+        PhaseSpan: begin
           if (in_accept) begin
-            power_q[beat_q] <= in_data_i.power;
-            present_q[beat_q] <= in_data_i.present;
+            power_q[fill_slot_q][beat_q] <= in_data_i.power;
+            present_q[fill_slot_q][beat_q] <= in_data_i.present;
             beat_q <= beat_q + 1'b1;
             if (beat_q == '0) begin
-              group_q <= in_data_i.group;
-              grain_q <= in_data_i.sample[4:3];
-              grain_select_q <= (MaxSpan / GrainSamples)'(1) << in_data_i.sample[4:3];
+              group_q[fill_slot_q] <= in_data_i.group;
+              grain_q[fill_slot_q] <= in_data_i.sample[4:3];
             end
             if (beat_q == 3'(GrainSamples - 1)) begin
-              span_last_q <= in_data_i.last;
-              phase_q <= StateRead;
-              state_pending_q <= 1'b0;
-              state_got_q <= 1'b0;
-              mask_got_q <= 1'b0;
+              input_full_q[fill_slot_q] <= 1'b1;
+              fill_slot_q <= !fill_slot_q;
+              last_q[fill_slot_q] <= in_data_i.last;
+              same_q[fill_slot_q] <= have_previous_q && (in_data_i.group == previous_group_q);
+              prime_clear_q[fill_slot_q] <= (header_q.grain + GrainW'(grain_q[fill_slot_q]))
+                  == header_q.prime_start;
+              have_previous_q <= 1'b1;
+              previous_group_q <= in_data_i.group;
+              if (in_data_i.last) begin
+                collected_all_q <= 1'b1;
+                last_group_q <= in_data_i.group;
+              end
             end
           end
-        end
-        StateRead: begin
-          if (state_req_o && state_gnt_i) begin
-            state_pending_q <= 1'b1;
-          end
-          if (state_rvalid_i) begin
-            state_got_q <= 1'b1;
-          end
-          if (mask_valid_i) begin
-            mask_got_q <= 1'b1;
-          end
-          if ((state_got_q || state_rvalid_i) && (mask_got_q || mask_valid_i)) begin
-            phase_q <= StateFeed;
-          end
-          feed_q <= '0;
-        end
-        StateFeed: begin
-          feed_q <= feed_q + 1'b1;
-          if (feed_q == (LaneTagW + 1)'(Lanes - 1)) begin
-            phase_q <= StateWait;
+          if (store_req && state_gnt_i && bank_last_q[write_slot_q]) begin
+            phase_q <= PhaseFinish;
           end
         end
-        StateWait: begin
-          if (done_q == (LaneTagW + 1)'(Lanes)) begin
-            phase_q <= StateWrite;
-            write_q <= '0;
-          end
-        end
-        StateWrite: begin
-          write_q <= write_q + 1'b1;
-          if (write_q == 4'(GrainSamples - 1)) begin
-            phase_q <= StateStore;
-          end
-        end
-        StateStore: begin
-          if (state_gnt_i) begin
-            beat_q  <= '0;
-            phase_q <= span_last_q ? StateFinish : StateCollect;
-          end
-        end
-        StateFinish: begin
+        PhaseFinish: begin
           span_valid_o <= 1'b1;
-          phase_q <= StateIdle;
+          phase_q <= PhaseIdle;
         end
-        default: phase_q <= StateIdle;
+        default: phase_q <= PhaseIdle;
       endcase
+      if (feed_last) begin
+        input_full_q[feed_slot_q] <= 1'b0;
+      end
     end
   end
 
-  // Collect the channel states and the host mask of the group
+  // Read the group's states into the slot's bank, or take them from the previous grain of the
+  // same group as they leave the lanes. A read waits while the other slot still forwards from
+  // this bank.
+  assign read_wanted = (bank_q[read_slot_q] == BankEmpty) && input_full_q[read_slot_q]
+      && (phase_q == PhaseSpan);
+  assign read_ram = !same_q[read_slot_q];
+  assign read_issue = read_wanted && read_ram && !state_pending_q && !store_req
+      && !(same_q[!read_slot_q] && ((bank_q[!read_slot_q] == BankReady)
+                                    || (bank_q[!read_slot_q] == BankFeed)));
+  assign read_done = (bank_q[read_slot_q] == BankRead)
+      && (state_got_q || state_rvalid_i) && (mask_got_q || mask_valid_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_state_q <= '0;
+      read_slot_q <= 1'b0;
+      state_pending_q <= 1'b0;
+      state_got_q <= 1'b0;
+      mask_sent_q <= 1'b0;
+      mask_got_q <= 1'b0;
       mask_q <= '0;
     end else begin
-      if (state_rvalid_i) begin
-        for (int unsigned lane = 0; lane < Lanes; lane++) begin
-          lane_state_q[lane] <= state_rpoison_i[lane] ? '0 : state_rdata_i[lane];
+      if (read_done) begin
+        read_slot_q <= !read_slot_q;
+        state_pending_q <= 1'b0;
+        state_got_q <= 1'b0;
+        mask_sent_q <= 1'b0;
+        mask_got_q <= 1'b0;
+      end else begin
+        if (read_issue && state_gnt_i) begin
+          state_pending_q <= 1'b1;
+        end
+        if (read_wanted && !read_ram) begin
+          state_got_q <= 1'b1;
+        end
+        if (state_rvalid_i) begin
+          state_got_q <= 1'b1;
+        end
+        if (mask_read_q.valid) begin
+          mask_sent_q <= 1'b1;
+        end
+        if (mask_valid_i) begin
+          mask_got_q <= 1'b1;
         end
       end
       if (mask_valid_i) begin
-        mask_q <= mask_data_i;
-      end
-      if (lane_out_valid) begin
-        lane_state_q[lane_out_tag] <= lane_out_state;
+        mask_q[read_slot_q] <= mask_data_i;
       end
     end
   end
 
-  // Match the grain with the prime start a cycle after the grain is taken. The lanes are fed only
-  // after the state read, several cycles later.
+  // Register the mask read, which follows the late grant of the state RAMs. The mask answer is
+  // awaited on its own, so the extra cycle only delays the feed when the mask answers last.
+  mask_read_t mask_read_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prime_clear_q <= 1'b0;
+      mask_read_q <= '0;
     end else begin
-      prime_clear_q <= (grain_index == header_q.prime_start);
+      mask_read_q.valid <= !mask_sent_q && !mask_read_q.valid
+          && ((read_issue && state_gnt_i) || (read_wanted && !read_ram));
+      mask_read_q.epoch <= header_q.epoch;
+      mask_read_q.word <= MaskWordW'(group_q[read_slot_q]);
     end
   end
+
+  assign mask_read_o = mask_read_q;
+
+  // Feed a slot once its states are in, after the previous feed, and for a grain of the same
+  // group only after the previous grain's first channel has left the lanes
+  assign feed_forward_ready = !same_q[feed_slot_q] || (bank_q[!feed_slot_q] != BankFlight)
+      || (done_q[!feed_slot_q] != '0);
+  assign feed_start = (bank_q[feed_slot_q] == BankReady) && feed_forward_ready;
+  assign feed_last = (bank_q[feed_slot_q] == BankFeed) && (feed_q == (LaneTagW + 1)'(Lanes - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      feed_slot_q <= 1'b0;
+      feed_q <= '0;
+      bank_group_q <= '0;
+      bank_grain_q <= '0;
+      bank_select_q <= '0;
+      bank_last_q <= '0;
+    end else begin
+      if (feed_start) begin
+        feed_q <= '0;
+        bank_group_q[feed_slot_q] <= group_q[feed_slot_q];
+        bank_grain_q[feed_slot_q] <= grain_q[feed_slot_q];
+        bank_select_q[feed_slot_q] <= SpanGrains'(1) << grain_q[feed_slot_q];
+        bank_last_q[feed_slot_q] <= last_q[feed_slot_q];
+      end else if (bank_q[feed_slot_q] == BankFeed) begin
+        feed_q <= feed_q + 1'b1;
+        if (feed_last) begin
+          feed_slot_q <= !feed_slot_q;
+        end
+      end
+    end
+  end
+
+  // Step each bank through its stages
+  assign store_req = bank_q[write_slot_q] == BankStore;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= {Slots{BankEmpty}};
+      write_slot_q <= 1'b0;
+      write_q <= '0;
+    end else begin
+      if ((read_issue && state_gnt_i) || (read_wanted && !read_ram)) begin
+        bank_q[read_slot_q] <= BankRead;
+      end
+      if (read_done) begin
+        bank_q[read_slot_q] <= BankReady;
+      end
+      if (feed_start) begin
+        bank_q[feed_slot_q] <= BankFeed;
+      end
+      if (feed_last) begin
+        bank_q[feed_slot_q] <= BankFlight;
+      end
+      if ((bank_q[write_slot_q] == BankFlight) && (done_q[write_slot_q] == (LaneTagW + 1)'(Lanes)))
+      begin
+        bank_q[write_slot_q] <= BankWrite;
+        write_q <= '0;
+      end
+      if (bank_q[write_slot_q] == BankWrite) begin
+        write_q <= write_q + 1'b1;
+        if (write_q == 3'(GrainSamples - 1)) begin
+          bank_q[write_slot_q] <= BankStore;
+        end
+      end
+      if (store_req && state_gnt_i) begin
+        bank_q[write_slot_q] <= BankEmpty;
+        write_slot_q <= !write_slot_q;
+      end
+    end
+  end
+
+  // Share the state port between the store of the oldest grain and the read of the next
+  assign state_req_o = store_req || read_issue;
+  assign state_write_o = store_req;
+  assign state_group = store_req ? bank_group_q[write_slot_q] : group_q[read_slot_q];
+  assign state_addr_o = StateAddrW'((StateAddrW'(header_q.beam)
+                                     << (active_config.channels_log2 - 4'd5))
+                                    | StateAddrW'(state_group & group_mask));
+  assign state_wdata_o = lane_state_q[write_slot_q];
+
+  assign header_o = header_q;
+  assign grain_o = header_q.grain + GrainW'(grain_q[read_slot_q]);
+  assign group_o = group_q[read_slot_q];
 
   // Count the grains of the span from the configured packet span
   always_comb begin
@@ -268,54 +407,34 @@ module nsp_rfi_collect
     endcase
   end
 
-  // Read the group's states before every grain and store them after it
-  assign state_req_o = ((phase_q == StateRead) && !state_pending_q) || (phase_q == StateStore);
-  assign state_write_o = (phase_q == StateStore);
-  assign state_addr_o = StateAddrW'((StateAddrW'(header_q.beam)
-                                     << (active_config.channels_log2 - 4'd5))
-                                    | StateAddrW'(group_q & group_mask));
-  assign state_wdata_o = lane_state_q;
-
-  // Register the mask read, which follows the late grant of the state RAMs. The mask answer is
-  // awaited on its own, so the extra cycle only delays the feed when the mask answers last.
-  mask_read_t mask_read_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_read_q <= '0;
-    end else begin
-      mask_read_q.valid <= (phase_q == StateRead) && state_req_o && state_gnt_i;
-      mask_read_q.epoch <= header_q.epoch;
-      mask_read_q.word  <= MaskWordW'(group_q);
-    end
-  end
-
-  assign mask_read_o = mask_read_q;
-
-  assign header_o = header_q;
-  assign grain_o = grain_index;
-  assign group_o = group_q;
-
-  // Feed the lanes one channel a cycle
+  // Feed the lanes one channel a cycle, tagged with the slot
   always_comb begin
-    lane_valid = (phase_q == StateFeed);
-    lane_tag   = feed_q[LaneTagW-1:0];
+    logic [LaneTagW-1:0] lane;
+    lane = feed_q[LaneTagW-1:0];
+    lane_valid = bank_q[feed_slot_q] == BankFeed;
+    lane_tag = {feed_slot_q, lane};
     for (int unsigned sample = 0; sample < GrainSamples; sample ++) begin
-      lane_power[sample] = power_q[sample][lane_tag];
+      lane_power[sample] = power_q[feed_slot_q][sample][lane];
     end
-    lane_state = prime_clear_q ? '0 : lane_state_q[lane_tag];
+    if (prime_clear_q[feed_slot_q]) begin
+      lane_state = '0;
+    end else if (same_q[feed_slot_q]) begin
+      lane_state = lane_state_q[!feed_slot_q][lane];
+    end else begin
+      lane_state = lane_state_q[feed_slot_q][lane];
+    end
   end
 
   nsp_rfi_lane #(
-      .TagW(LaneTagW)
+      .TagW(TagW)
   ) u_lane (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .in_valid_i    (lane_valid),
       .in_tag_i      (lane_tag),
       .in_power_i    (lane_power),
-      .in_present_i  (present_q),
-      .in_host_mask_i(mask_q[lane_tag]),
+      .in_present_i  (present_q[feed_slot_q]),
+      .in_host_mask_i(mask_q[feed_slot_q][lane_tag[LaneTagW-1:0]]),
       .in_state_i    (lane_state),
       .config_i      (active_config),
       .out_valid_o   (lane_out_valid),
@@ -327,9 +446,13 @@ module nsp_rfi_collect
       .out_masked_o  (lane_out_masked)
   );
 
-  // Gather lane results into the grain block and the zero-DM sums
+  assign out_slot = lane_out_tag[LaneTagW];
+  assign out_lane = lane_out_tag[LaneTagW-1:0];
+
+  // Load read states and gather lane results into the slot's bank and the zero-DM sums
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      lane_state_q <= '0;
       done_q <= '0;
       value_q <= '0;
       weight_q <= '0;
@@ -338,27 +461,32 @@ module nsp_rfi_collect
       excised_q <= '0;
       masked_q <= '0;
     end else begin
-      if (phase_q == StateFeed && feed_q == '0) begin
-        done_q <= '0;
-      end else if (lane_out_valid) begin
-        done_q <= done_q + 1'b1;
+      if (state_rvalid_i) begin
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          lane_state_q[read_slot_q][lane] <= state_rpoison_i[lane] ? '0 : state_rdata_i[lane];
+        end
       end
-      if ((phase_q == StateIdle) && in_accept && in_data_i.is_header) begin
+      if (feed_start) begin
+        done_q[feed_slot_q] <= '0;
+      end
+      if ((phase_q == PhaseIdle) && in_accept && in_data_i.is_header) begin
         sum_q <= '0;
         count_q <= '0;
         excised_q <= '0;
         masked_q <= '0;
       end else if (lane_out_valid) begin
+        lane_state_q[out_slot][out_lane] <= lane_out_state;
+        done_q[out_slot] <= done_q[out_slot] + 1'b1;
         for (int unsigned sample = 0; sample < GrainSamples; sample ++) begin
-          value_q[sample][lane_out_tag]  <= lane_out_value[sample];
-          weight_q[sample][lane_out_tag] <= lane_out_weight[sample];
+          value_q[out_slot][sample][out_lane]  <= lane_out_value[sample];
+          weight_q[out_slot][sample][out_lane] <= lane_out_weight[sample];
         end
 
         // Add to every grain's sums under its own select, because the grain number would fan
         // out through a long buffer tree to the sum select and the adds behind it
-        for (int unsigned grain = 0; grain < MaxSpan / GrainSamples; grain++) begin
+        for (int unsigned grain = 0; grain < SpanGrains; grain++) begin
           for (int unsigned sample = 0; sample < GrainSamples; sample ++) begin
-            if (grain_select_q[grain] && lane_out_weight[sample]) begin
+            if (bank_select_q[out_slot][grain] && lane_out_weight[sample]) begin
               sum_q[grain*GrainSamples+sample] <= sum_q[grain*GrainSamples+sample] + SumW'($signed(
                   lane_out_value[sample]
               ));
@@ -373,12 +501,14 @@ module nsp_rfi_collect
   end
 
   // Write the cleaned grain into the span buffer
-  assign buffer_write_o = (phase_q == StateWrite);
-  assign buffer_addr_o  = SpanAddrW'({group_q, grain_q, write_q[2:0]});
+  assign buffer_write_o = bank_q[write_slot_q] == BankWrite;
+  assign buffer_addr_o = SpanAddrW'({
+    bank_group_q[write_slot_q], bank_grain_q[write_slot_q], write_q
+  });
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      buffer_wdata_o.value[lane]  = value_q[write_q[2:0]][lane];
-      buffer_wdata_o.weight[lane] = weight_q[write_q[2:0]][lane];
+      buffer_wdata_o.value[lane]  = value_q[write_slot_q][write_q][lane];
+      buffer_wdata_o.weight[lane] = weight_q[write_slot_q][write_q][lane];
     end
   end
 
@@ -386,25 +516,34 @@ module nsp_rfi_collect
   assign span_o.header = header_q;
   assign span_o.header_only = header_only_q;
   assign span_o.grains = span_grains;
-  assign span_o.last_group = group_q;
+  assign span_o.last_group = last_group_q;
   assign span_sum_o = sum_q;
   assign span_count_o = count_q;
 
-  assign counts_valid_o = (phase_q == StateFinish);
+  assign counts_valid_o = phase_q == PhaseFinish;
   assign counts_beam_o = header_q.beam;
   assign counts_excised_o = excised_q;
   assign counts_masked_o = masked_q;
 
-  // Check the sequencing
+  // Check the sequencing and the slot stages
   `NSP_ASSERT(SamplesOfGrainInOrder,
               in_accept && !in_data_i.is_header |-> in_data_i.sample[2:0] == beat_q)
-  `NSP_ASSERT(PrimeMatchSettled, (phase_q == StateFeed) |-> $stable(grain_q) && $stable(header_q))
-  `NSP_ASSERT(GrainSelectMatches,
-              phase_q == StateFeed |-> grain_select_q == (MaxSpan / GrainSamples)'(1) << grain_q)
-  `NSP_ASSERT(LaneResultsDuringWait,
-              lane_out_valid |-> (phase_q == StateFeed) || (phase_q == StateWait))
   `NSP_ASSERT(SpanEndsWithLastGroup,
               in_accept && !in_data_i.is_header && in_data_i.last |-> in_data_i.last_group)
   `NSP_ASSERT(SpanHeldUntilTaken, span_valid_o && !span_ready_i |=> span_valid_o)
+  `NSP_ASSERT(FeedContiguous, lane_valid && !feed_last |=> lane_valid)
+  `NSP_ASSERT(FeedOnlyFromFullInput, lane_valid |-> input_full_q[feed_slot_q])
+  `NSP_ASSERT(ResultsForFlyingBank,
+              lane_out_valid |-> (bank_q[out_slot] == BankFeed) || (bank_q[out_slot] == BankFlight))
+  `NSP_ASSERT(
+      ForwardedStatesArrived,
+      lane_valid && same_q[feed_slot_q] && (bank_q[!feed_slot_q] == BankFlight) |-> done_q[!feed_slot_q] > feed_q)
+  `NSP_ASSERT(ReadIntoEmptyBank, read_issue |-> bank_q[read_slot_q] == BankEmpty)
+  `NSP_ASSERT(NoWriteDuringRead, store_req |-> !read_issue)
+  `NSP_ASSERT(MaskAnswerExpected, mask_valid_i |-> bank_q[read_slot_q] == BankRead)
+  `NSP_ASSERT(StateAnswerExpected,
+              state_rvalid_i |-> state_pending_q && (bank_q[read_slot_q] == BankRead))
+  `NSP_ASSERT(LaneConfigSteady,
+              lane_valid || (bank_q != {Slots{BankEmpty}}) |-> phase_q != PhaseIdle)
 
 endmodule

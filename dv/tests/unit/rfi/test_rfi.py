@@ -30,7 +30,10 @@ SINGLE_BIT = 77
 DOUBLE_WORD = 517
 DOUBLE_BITS = [2 * 72 + 3, 2 * 72 + 40]
 RACE_WORD = 5 * 32 + 7
-COLLECT_WAIT = 4
+BANK_FLIGHT = 4
+BANK_W = 3
+GROUP_W = 5
+DONE_W = 6
 
 
 def settings_for(rng):
@@ -476,15 +479,17 @@ async def rfi_scrub_meets_fill(dut):
     cycle = 0
     while fill_cycle is None:
         await ReadOnly()
-        group = int(collect.group_q.value)
-        phase = int(collect.phase_q.value)
+        slot = int(collect.write_slot_q.value)
+        group = int(collect.bank_group_q.value) >> (slot * GROUP_W) & ((1 << GROUP_W) - 1)
+        bank = int(collect.bank_q.value) >> (slot * BANK_W) & ((1 << BANK_W) - 1)
+        done = int(collect.done_q.value) >> (slot * DONE_W) & ((1 << DONE_W) - 1)
         # The answer is registered, so the read took the port a cycle before its grant
         if PACKAGE.decode("scrub_answer_t", int(dut.scrub_answer_o.value))["gnt"]:
             grant_cycle = cycle - 1
         if group == RACE_WORD // 32 and int(dut.buffer_write.value):
             fill_cycle = cycle
-        release = (group == RACE_WORD // 32 and phase == COLLECT_WAIT
-                   and int(collect.done_q.value) == LANES - 2 and grant_cycle is None)
+        release = (group == RACE_WORD // 32 and bank == BANK_FLIGHT and done == LANES - 2
+                   and grant_cycle is None)
         await RisingEdge(dut.clk_i)
         cycle += 1
         dut.scrub_req_i.value = int(release)
