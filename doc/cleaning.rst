@@ -220,6 +220,31 @@ of the implementation. The automatic mask cannot recover the channel either,
 because excision is checked before the mask and the deviation it tests stays
 frozen.
 
+Grain pipeline
+--------------
+
+nsp_rfi cleans a grain of one channel group at a time. It takes the grain's
+eight samples, reads the group's channel states, feeds the 32 channels
+through one lane pipeline at one channel a cycle, writes the eight cleaned
+samples into the span buffer and stores the updated states. The lane
+pipeline is 34 cycles deep, so a grain handled alone takes about 90 cycles.
+
+Two grain slots overlap these steps. Each slot has an input buffer, which is
+free again once its grain has been fed, and a state bank, which is free once
+the grain's states are stored. The next grain's samples are taken and its
+states are read while the current grain is in the lanes, and its feed starts
+as soon as the lanes are free. Store and read share the state port, and the
+store goes first.
+
+Consecutive grains of one group (spans of 16 and 32 samples) would read a
+state that the grain before has not yet stored. The later grain therefore
+takes its states from the earlier grain's bank as they leave the lanes. Its
+feed starts one cycle after the earlier grain's first channel has left the
+lanes, and since both grains move one channel a cycle, every channel's state
+is in the bank before it is fed again. The slots work within one span. A
+span's last grain is stored before the next span's header is taken, because
+the zero-DM sums and the configuration belong to the span.
+
 Ladder
 ------
 
