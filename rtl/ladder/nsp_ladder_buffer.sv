@@ -169,7 +169,7 @@ module nsp_ladder_buffer
   end
 
   // Read in the cycles that no write takes, with room reserved for every read in flight
-  assign read_in_flight = $countones(in_flight_q);
+  assign read_in_flight = $bits(read_in_flight)'($countones(in_flight_q));
   assign read_committed = (ReadLevelW + 1)'(read_level) + (ReadLevelW + 1)'(read_in_flight);
   assign read_issue = !write && init_done_o && (fill_q != '0)
       && (read_committed < (ReadLevelW + 1)'(ReadDepth));

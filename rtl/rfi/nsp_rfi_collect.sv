@@ -127,6 +127,7 @@ module nsp_rfi_collect
   logic mask_got_q;
   logic [LaneTagW:0] feed_q;
   logic [2:0] write_q;
+  mask_read_t mask_read_q;
 
   logic [MaxSpan-1:0][SumW-1:0] sum_q;
   logic [MaxSpan-1:0][CountW-1:0] count_q;
@@ -300,8 +301,6 @@ module nsp_rfi_collect
 
   // Register the mask read, which follows the late grant of the state RAMs. The mask answer is
   // awaited on its own, so the extra cycle only delays the feed when the mask answers last.
-  mask_read_t mask_read_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_read_q <= '0;
