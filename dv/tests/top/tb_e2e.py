@@ -17,6 +17,7 @@ from nsptb.counters import read_counter, read_counters
 from nsptb.monitors import HostRingReader, RowStreamMonitor
 from nsptb.outputs import descriptor_differences
 from nsptb.packets import PacketStream
+from nsptb.pacing import PacedSender, by_grain, input_interval
 from tb_datapath import (DESCRIPTOR_BYTES, GRAIN_SAMPLES, NOISE_MEAN, NOISE_SIGMA,
                          RING_BASE, RING_SLOTS, ItemChecker, check_descriptors, check_triggers,
                          expected_items, pulse_grains, pulse_power, run_config)
@@ -508,16 +509,26 @@ async def reset_in_traffic_then_rerun(dut):
     first = Run(dut, config, grains, 55, power)
     await first.bring_up()
     bench = first.bench
-    sender = cocotb.start_soon(bench.axis.send(first.packets, first.stream))
+
+    # Send at the input rate, because the grain buffer takes a short run at port peak at once
+    paced = by_grain(first.packets)
+    pacer = PacedSender(bench.axis, bench.clock, dut._log,
+                        input_interval(config.beams, config.channels), bench.clock.cycle)
+    sender = cocotb.start_soon(pacer.run(paced, first.stream))
     await wait_applied(bench, sender)
     await first.wait_grain(1, 4)
     outstanding = len(bench.memory.reads) + len(bench.memory.writes)
     dut._log.info("reset at cycle %d with %d memory requests outstanding", bench.clock.cycle,
                   outstanding)
     await bench.clock.assert_reset()
+    sent = len(pacer.finished)
+    sender.cancel()
+    bench.axis.valid.value = 0
+    bench.axis.last.value = 0
     await bench.clock.cycles(6)
     await bench.clock.release_reset()
-    assert not await sender, "the packet sender finished although reset cut it"
+    dut._log.info("reset cut the input after %d of %d grains", sent, len(paced))
+    assert sent < len(paced), "every grain was sent before the reset"
     state = {"done": False}
     quiet = cocotb.start_soon(bench.watch_quiet(lambda: state["done"], "re-initialization"))
     await bench.wait_init()
