@@ -589,9 +589,10 @@ Tests
      - Review 8
      - present
    * - ``test_reset_in_traffic_then_rerun``
-     - Reset with items in flight and memory requests outstanding, quiet
-       ports during the new initialization, then a new run from bring-up
-       against the model, counters included
+     - Reset with packets arriving at the input rate, items in flight and
+       memory requests outstanding, quiet ports during the new
+       initialization, then a new run from bring-up against the model,
+       counters included
      - Reset
      - present
    * - ``test_first_cycle_after_init``
