@@ -296,9 +296,11 @@ Units of the reduced build
      - -118.4
      - 127
 
-The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_rfi, nsp_ladder and
-nsp_cand rows were taken on the current RTL under the port budgets of
-*Constraints*. *Control, far and RFI rounds* gives every run of nsp_ctrl,
+The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far and nsp_cand rows were
+taken on the current RTL under the port budgets of *Constraints*. The
+nsp_rfi and nsp_ladder rows were taken under the same budgets before
+nsp_rfi's collection overlapped two grains and before nsp_ladder's grain
+buffer, and neither unit has been synthesized since. *Control, far and RFI rounds* gives every run of nsp_ctrl,
 nsp_fdmt_far and nsp_rfi. The worst path of nsp_cluster runs from the
 inverted copy of the fold source through the source select and the box merge
 to ``u_table.clusters_q``. Ordering times modulo 2^35 in the box and the peak
@@ -321,7 +323,7 @@ boxcar runs are described under their own headings below.
    * - nsp_ladder
      - ``in_ready_o``
      - 224.7
-     - Current
+     - Before the grain buffer
    * - nsp_cand
      - ``trigger_ready_o``
      - 296.2
@@ -349,7 +351,7 @@ boxcar runs are described under their own headings below.
    * - nsp_rfi
      - ``error_o``
      - 152.5
-     - Current
+     - Before the collection overlapped two grains
 
 Control, far and RFI rounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

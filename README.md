@@ -134,7 +134,7 @@ specification.
 | Unit | What it does today | Unit test |
 |---|---|---|
 | nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps and the flush timer, tiles in global order, one issue pulse per work item, per-beam counters | 16 cases against a Python model of the window |
-| nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
+| nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters, two grains in flight in its collection, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
 | nsp_ladder | A SECDED grain buffer of one packet span for every beam, levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model, with the grain buffer full, empty, spans back to back, poisoned words and scrub finds |
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
 | nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back |
@@ -172,7 +172,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 |---|---|---|---|
 | Row stream, descriptors and triggers against the model | Every row grain bit-exact at 64 and at 256 channels, descriptors and triggers equal at 64 channels with pulses | Bit-exact | `test` |
 | Cleaned samples against the model | 1,800 channel grains and four spans of 64 to 1,024 channels bit-exact | Bit-exact | `test` |
-| Ladder output at full rate | 1,353 beats in 1,366 cycles | One beat a cycle | `test` |
+| Ladder output at full rate, through the grain buffer | 1,353 beats in 1,374 cycles | One beat a cycle | `test` |
+| Front-end intake, one span of four beams of 1,024 channels sent at port peak | 0.533 beats a cycle, 0.254 before nsp_rfi overlapped two grains | 0.322, 1.3 times the input schedule | `test` |
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
 | Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.919 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
 | Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,743 with level 0, 41,353 with levels 0 and 1, 54,239 with all three | 56,250 | `test`, `budget` |
@@ -217,3 +218,5 @@ expected failures named here stay in the suite and fail if they start to pass.
 11. Layout has no routed unit after three runs of nsp_cand. The third finished global routing with positive setup and hold slack and was stopped by its 215-minute limit during the detailed router's first iteration, so there is no DRC, signoff or routed-netlist figure. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist of an earlier RTL and has not been run on the current one.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
 13. CI on a 2-core machine was not measured. Its CPU time of 170 minutes on 8 cores suggests well over an hour on 2, and the wall-clock limits of the proofs in `make formal`, three times their measured times, may trip on a slower machine.
+14. The front-end intake was measured at four beams of 1,024 channels only. At the top size it was not run, and the rate, hit-storm and latency cases of `make perf` were not run on the grain buffer. After the change nsp_rfi's lane feed, one channel a cycle, still holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
+15. A grain buffer header word keeps four copies of its fields. If all four are uncorrectable the item's length is lost, and the beam's items read after it are not reliable until a reset. The grain buffer's SRAM figure of `make budget` was taken from its RAM wrappers by hand, not checked against the elaborated design, and nsp_ladder and nsp_rfi were not synthesized after the grain buffer and the overlapped collection.
