@@ -14,8 +14,8 @@ module nsp_ladder_buffer
 #(
     parameter int unsigned FirstRam = 0,
     localparam int unsigned Banks = 9,
-    localparam int unsigned Depth    = MaxBeamChannels / GroupChannels * MaxSpan / 2
-                                       + MaxBeams * MaxSpan / GrainSamples,
+    localparam int unsigned Depth = MaxBeamChannels / GroupChannels * MaxSpan / 2
+        + MaxBeams * MaxSpan / GrainSamples,
     localparam int unsigned AddrW = $clog2(Depth),
     localparam int unsigned FillW = $clog2(Depth + 1)
 ) (
@@ -262,8 +262,7 @@ module nsp_ladder_buffer
   always_comb begin
     logic [BeatW-1:0] half;
     half = odd_q ? head.data[WordW-1:BeatW] : head.data[BeatW-1:0];
-    beat_poison = odd_q ? (head.poison[Banks-1:LowBank+1] != '0 || head.poison[HighBank])
-                        : (head.poison[LowBank:0] != '0);
+    beat_poison = odd_q ? (head.poison[Banks-1:HighBank] != '0) : (head.poison[LowBank:0] != '0);
     beat = '0;
     if (expect_header_q) begin
       beat.is_header = 1'b1;
