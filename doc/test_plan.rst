@@ -639,14 +639,15 @@ Tests
        the gap once each.
      - Review (b)
      - present
-   * - ``test_span_at_port_peak``
-     - One span of four beams of 1,024 channels sent back to back at port
-       peak. The beats taken per cycle from the first to the last beat of
-       the span must reach 1.3 times the rate of the input schedule at that
-       size, every packet must be taken with no gap, late, duplicate or
-       rejected count, every cleaned beat must reach the grain buffer, and
-       the grain buffer must keep room. The working, blocked and starved
-       cycles of every front-end handshake are printed.
+   * - ``test_span_at_port_peak``, ``test_span_of_32_at_port_peak``
+     - One span of 8 samples of four beams of 1,024 channels, and one span
+       of 32 samples of two such beams, sent back to back at port peak. The
+       beats taken per cycle from the first to the last beat of the span
+       must reach 1.3 times the rate of the input schedule at that size,
+       every packet must be taken with no gap, late, duplicate or rejected
+       count, every cleaned beat must reach the grain buffer, and the grain
+       buffer must keep room. The working, blocked and starved cycles of
+       every front-end handshake are printed.
      - Front-end intake
      - present
    * - ``test_far_late_write_responses``, ``test_far_full_tag_pool``,

@@ -14,11 +14,9 @@ from nsptb.packets import PacketStream
 from nsptb.pacing import GRAIN_SAMPLES, input_interval
 from tb_datapath import run_config
 
-BEAMS = 4
 CHANNELS = 1024
 DELAY = 128
 GROUP_CHANNELS = 32
-SPAN = 8
 SCHEDULE_MARGIN = 1.3
 BUFFER_DEPTH = 4096 // 32 * 32 // 2 + 4 * 32 // 8
 DRAIN_LIMIT = 200_000
@@ -124,25 +122,23 @@ async def send_at_peak(bench, packets):
     axis.last.value = 0
 
 
-@cocotb.test()
-async def span_at_port_peak(dut):
-    """One span of every beam sent back to back at port peak: the intake rate must reach 1.3
-    times the input schedule's rate, and no packet may be dropped while the grain buffer has
-    room."""
-    config = run_config(BEAMS, CHANNELS, DELAY, seed=91)
+async def run_intake(dut, beams, span, seed):
+    """Send one span of every beam back to back at port peak and check the intake."""
+    config = run_config(beams, CHANNELS, DELAY, seed=seed)
+    config.span = span
     plan = compute_plan(config.channels, config.delay, config.top_frequency,
                         config.bottom_frequency)
-    bench = Bench(dut, seed=91, cycle_limit=3_000_000)
+    bench = Bench(dut, seed=seed, cycle_limit=3_000_000)
     bench.start()
     await bench.reset()
     await bench.wait_init()
     await bring_up(bench, config, plan)
-    stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=SPAN, seed=91)
+    stream = PacketStream(beams=beams, channels=CHANNELS, span=span, seed=seed)
     packets = stream.ordered(1)
     span_beats = sum(len(packet.beats()) for packet in packets)
 
     # Take the schedule's rate at this size from the input interval of the bench
-    schedule_cycles = SPAN // GRAIN_SAMPLES * input_interval(BEAMS, CHANNELS)
+    schedule_cycles = span // GRAIN_SAMPLES * input_interval(beams, CHANNELS)
     required = SCHEDULE_MARGIN * span_beats / schedule_cycles
     dut._log.info("%d packets, %d beats in the span, schedule %.0f cycles, required intake "
                   "%.4f beats a cycle", len(packets), span_beats, schedule_cycles, required)
@@ -153,7 +149,8 @@ async def span_at_port_peak(dut):
     await wait_applied(bench)
 
     # Wait for every cleaned beat of the span to reach the grain buffer
-    expected_beats = BEAMS * (1 + CHANNELS // GROUP_CHANNELS * SPAN)
+    expected_beats = beams * span // GRAIN_SAMPLES * (1 + CHANNELS // GROUP_CHANNELS
+                                                      * GRAIN_SAMPLES)
     waited = 0
     while monitor.ladder_beats < expected_beats and waited < DRAIN_LIMIT:
         await bench.clock.cycles(PROGRESS_CYCLES)
@@ -180,7 +177,7 @@ async def span_at_port_peak(dut):
                         f"expected {expected_beats}")
     if monitor.peak_fill >= BUFFER_DEPTH:
         problems.append("the grain buffer filled, so the case does not test the front end alone")
-    for beam in range(BEAMS):
+    for beam in range(beams):
         for name in LOSS_COUNTERS:
             value = await read_counter(bench.registers, name, beam)
             if value:
@@ -188,3 +185,18 @@ async def span_at_port_peak(dut):
     for problem in problems:
         dut._log.error("%s", problem)
     assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+
+
+@cocotb.test()
+async def span_at_port_peak(dut):
+    """One span of 8 samples of four beams sent back to back at port peak: the intake rate
+    must reach 1.3 times the input schedule's rate, and no packet may be dropped while the
+    grain buffer has room."""
+    await run_intake(dut, beams=4, span=8, seed=91)
+
+
+@cocotb.test()
+async def span_of_32_at_port_peak(dut):
+    """The same with a span of 32 samples of two beams, whose grains of one channel group
+    follow one another through nsp_rfi."""
+    await run_intake(dut, beams=2, span=32, seed=92)

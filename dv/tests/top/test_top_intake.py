@@ -12,3 +12,7 @@ def run_case(module, testcase):
 
 def test_span_at_port_peak():
     run_case("tb_intake", "span_at_port_peak")
+
+
+def test_span_of_32_at_port_peak():
+    run_case("tb_intake", "span_of_32_at_port_peak")

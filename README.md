@@ -173,7 +173,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Row stream, descriptors and triggers against the model | Every row grain bit-exact at 64 and at 256 channels, descriptors and triggers equal at 64 channels with pulses | Bit-exact | `test` |
 | Cleaned samples against the model | 1,800 channel grains and four spans of 64 to 1,024 channels bit-exact | Bit-exact | `test` |
 | Ladder output at full rate, through the grain buffer | 1,353 beats in 1,374 cycles | One beat a cycle | `test` |
-| Front-end intake, one span of four beams of 1,024 channels sent at port peak | 0.533 beats a cycle, 0.254 before nsp_rfi overlapped two grains | 0.322, 1.3 times the input schedule | `test` |
+| Front-end intake, one span of 8 samples of four beams of 1,024 channels sent at port peak | 0.533 beats a cycle, 0.254 before nsp_rfi overlapped two grains | 0.322, 1.3 times the input schedule | `test` |
+| Front-end intake, one span of 32 samples of two beams of 1,024 channels sent at port peak | 0.631 beats a cycle | 0.295, 1.3 times the input schedule | `test` |
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
 | Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.919 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
 | Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,743 with level 0, 41,353 with levels 0 and 1, 54,239 with all three | 56,250 | `test`, `budget` |
