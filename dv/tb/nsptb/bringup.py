@@ -5,7 +5,7 @@ import numpy as np
 from nspmodel.config import plan_writes, register_values
 from nspmodel.plan import plan_entries
 
-from .packets import Packet
+from .packets import GROUP_CHANNELS, Packet
 
 PAGE_BYTES = 4096
 BEAT_BYTES = 64
@@ -92,6 +92,20 @@ def frame_packet():
     return Packet(0, 0, 0, RESET_SPAN, power)
 
 
+def needs_frame_packet(config):
+    """True when bring_up applies the geometry with a frame packet in the reset geometry."""
+    return (config.beams, config.channels, config.span) != (1, RESET_CHANNELS, RESET_SPAN)
+
+
+def expected_received(config, sequences, beam):
+    """CountReceived of a beam after bring_up and a run of whole rounds with no packet lost.
+
+    The window stores the frame packet of bring_up like any other, so beam 0 counts it too."""
+    groups = config.channels // GROUP_CHANNELS
+    frame = 1 if beam == 0 and needs_frame_packet(config) else 0
+    return sequences * groups + frame
+
+
 async def bring_up(bench, config, plan, frame_grains=None):
     """Apply a configuration from reset and enable its beams at the next frame boundary.
 
@@ -115,7 +129,7 @@ async def bring_up(bench, config, plan, frame_grains=None):
     await set_regions(bench, plan, config.beams)
 
     # Apply a new geometry at a frame boundary of the reset geometry
-    if (config.beams, config.channels, config.span) != (1, RESET_CHANNELS, RESET_SPAN):
+    if needs_frame_packet(config):
         await commit(bench)
         assert await bench.axis.send([frame_packet()]), "reset cut the frame packet short"
         status = await wait_applied(bench)
