@@ -104,9 +104,9 @@ coverage: venv $(filter test,$(MAKECMDGOALS))
 budget: venv
 	PYTHONPATH=dv/model $(PYTHON) -m nspmodel.budget
 
-# Rate, hit-storm and latency cases of the full build at the top-size channel count, outside CI.
-# NSP_PERF_CASES picks some of the cases, and NSP_PERF_GRAINS sets the rate case's measured
-# grain periods.
+# Rate, hit-storm and latency cases of the full build at the input schedule, outside CI.
+# NSP_PERF_CASES picks some of the cases, NSP_PERF_GRAINS sets the measured grain periods of the
+# rate cases, and NSP_PERF_THREADS builds the model with Verilator threads.
 perf: venv
 	@mkdir -p build/perf
 	set -o pipefail; $(PYTHON) dv/perf/run_perf.py 2>&1 | tee build/perf/perf.log

@@ -264,11 +264,14 @@ Measured traffic
 ``make perf`` runs the full build at the input rate of the requirements,
 with the memory model at 300-cycle read latency and a 50% throttle and with
 assertions on. Every case starts from reset, loads its plan through the
-register port and sends noise in packets of 8 samples. Each grain's packets
-go in one burst that ends with the input interval after the grain's last
-sample, the latest delivery that *Packet input* allows. Grain period k
-starts at the end of grain k's last sample, so it holds that grain's
-delivery and its work.
+register port and sends noise in packets of 8 samples. The input interval is
+B x C / 0.44 cycles for B beams of C channels, so every size brings
+channel-samples at the top size's rate per cycle. The bench sends by the
+worst case of the input schedule (see *Input timing* in *Packet input*).
+Each packet is released so that its trailer is offered at its deadline, the
+end of its slot plus the reorder window, and any back-pressure therefore
+makes it late. Grain period k starts at the end of grain k's last sample, so
+it holds that grain's delivery and its work.
 
 The bench sees only the ports of nsp_top and the far-to-boxcar observation
 point. The specification gives no busy counter per unit, so for every
@@ -278,15 +281,30 @@ cycles in which the producer offers data that the consumer does not take
 Writes are charged to a client by their write ID. Reads carry a tag, so a
 read is charged to the boxcar when it falls in the boxcar area at the start
 of a beam region and to the far engine otherwise. Each beam is charged its
-own beats and half of the ring's.
+own beats and its part of the ring's.
 
-A case fails when a grain's last packet is taken later than the end of its
-delivery interval plus the time of 16 packets at the input rate, when an
-ingest counter shows input loss, when a beam takes more than 37,500 beats in
-a measured grain period, or when memory requests still run two grain
-periods after the last one. The hit-storm case measures every grain period
-up to the last one with a memory request, because the work of its last
-grains runs on past their own periods.
+A case fails on any of these:
+
+* A packet is taken after its deadline.
+* An ingest counter shows input loss. ``CountReceived`` of every beam must
+  equal the packets sent to it, where beam 0 also counts the frame packet
+  with which the bring-up applies the geometry (see *Geometry changes* in
+  *Packet input*). The gap, reject, short, duplicate, late, CRC and header
+  counters must read 0.
+* A beam takes more than its allowance in a measured grain period. The
+  allowance is 37,500 beats at 4,096 channels and scales with the channels,
+  so that every size may use half of the port's beats.
+* Memory requests still run two grain periods after the last grain's period.
+
+The hit-storm case measures every grain period up to the last one with a
+memory request. It counts a grain period as held full when
+``CountCandOverflow`` grows in each quarter of it. It also fails when fewer
+than two grain periods are held full, when the ring writes fewer than 95% of
+its share (one beat every ``RingInterval`` cycles) in a held period, when a
+window of 100 ring intervals holds more than one ring request above the
+share, or when a candidate is neither written nor counted. The latency cases
+fail when a trigger record differs from the model or leaves more than 16
+input intervals after the end of its completing sample.
 
 .. list-table:: Cases of make perf
    :header-rows: 1
@@ -296,15 +314,23 @@ grains runs on past their own periods.
      - Input
      - Length
      - Result
+   * - Many beams (``perf_many_beams``)
+     - 64 beams of 128 channels, D = 128, three levels
+     - 2 grain periods that fill the pipe and 8 measured
+     - Not run
+   * - Scaled rate (``perf_rate_scaled``)
+     - Two beams of 1,024 channels, D = 1,024, three levels
+     - As above
+     - Not run
    * - Rate (``perf_rate``)
-     - Two beams of 4,096 channels, D = 4,096, three levels, noise
-     - 6 grain periods, 2 of them filling the pipe
-     - Fails, see below
+     - Two beams of 4,096 channels, D = 4,096, three levels
+     - As above
+     - Not run
    * - Hit storm (``perf_hit_storm``)
      - As the rate case, with a candidate threshold of S/N 1 and linking
-       lengths of 0 so that the candidate queue fills
-     - 3 grain periods
-     - Fails, see below
+       lengths of 0
+     - 16 grain periods
+     - Not run
    * - Latency at the top size (``perf_latency_top``)
      - As the rate case, with 9 level-0 pulses in beam 1
      - 22 grain periods
@@ -313,15 +339,31 @@ grains runs on past their own periods.
      - Two beams of 128 channels, D = 128, with 18 pulses in beam 1 at
        levels 0, 1 and 2
      - 59 grain periods
-     - Passes, see *Trigger latency*
+     - Not run
 
-The full model takes 26 to 36 minutes to build with two compile jobs, and
-on the shared machine it simulates 130 to 400 cycles a second. The rate case
-with eight measured grain periods needs about 1.7 M cycles after its set-up,
-far more than 90 minutes, so it was run with ``NSP_PERF_GRAINS=4``, which
-measures four grain periods after the two that fill the pipe. The top-size
-latency case was not run for lack of simulation time. It needs about 3.4 M
-cycles. The hit-storm case ended at cycle 968,972.
+``NSP_PERF_CASES`` picks cases by the names without ``perf_``, and
+``NSP_PERF_GRAINS`` sets the measured grain periods of the three rate
+cases. The long test ``test_top_perf_scaled`` runs the scaled rate case on
+the reduced build (``pytest -m long``). The 64-beam case fills the grain
+buffer of nsp_ladder, but no port or observation point shows the buffer's
+fill, so the case reports how late the intake takes each grain's packets
+against their slots instead.
+
+Levels 1 and 2 search sweeps above D, so at the top size their first
+windows close more than 4,096 input samples after the prime start, over
+500 grain periods. The top-size latency case therefore carries level-0
+pulses at every position of a grain, and the levels case covers levels 1
+and 2 at 128 channels.
+
+Earlier top-size runs
+^^^^^^^^^^^^^^^^^^^^^
+
+The two subsections below come from the bench before the input schedule. It
+sent each grain's packets in one burst that ended with the input interval
+after the grain's last sample, checked only each grain's last packet
+against a reorder window of 16 packets at the pace of one grain period, and
+ran three grains in the hit-storm case. They were not repeated on the
+schedule.
 
 Rate case
 ^^^^^^^^^
@@ -480,11 +522,15 @@ descriptors that carry 67 lost candidates, equal to ``CountCandOverflow``.
 The last memory request is at cycle 948,715, 2.43 grain periods after the
 last grain's period began.
 
-The case fails two checks. The grains' last packets are taken 15,109,
+The case failed two checks. The grains' last packets were taken 15,109,
 15,074 and 41,965 cycles after their delivery intervals, past the reorder
 window of 9,309 cycles, as in the rate case. ``CountReceived`` of beam 0
-reads 385 where the bench expects 384 packets. The loss counters of both
-beams read 0, and the cause of the extra packet was not examined.
+read 385 where the bench expected 384 packets. The extra packet is the
+frame packet of beam 0 with which the bring-up applies the geometry. The
+window stores it, so ``CountReceived`` counts it as *Packet input*
+specifies, and no counter is cleared by a commit. The bench now expects it,
+and ``test_top_bringup_counts`` (``make test``) checks every ingest counter
+across the bring-up.
 
 Trigger latency
 ---------------

@@ -383,15 +383,26 @@ Tests
      - Review 10, 11
      - present
    * - ``make perf``
-     - Outside CI. The full build at the input rate with the memory
-       throttled to 50% at 300-cycle latency. The rate case sends noise to
-       two beams of 4,096 channels, D = 4,096 and three levels, and fails on
-       a packet held past its delivery interval and the reorder window, on
-       input loss, or on a beam over the memory allowance in a grain period.
-       The hit-storm case fills the candidate queue and checks the port and
-       the overflow accounting. The latency cases measure every trigger
-       against the model's completing sample (see *Budgets*).
+     - Outside CI. The full build at the input rate, sent by the worst case
+       of the input schedule, with the memory throttled to 50% at 300-cycle
+       latency. Rate cases at 64 beams of 128 channels, at two beams of
+       1,024 channels and at the top size, a hit storm that holds the
+       candidate queue full, and trigger latency cases. The cases and their
+       pass rules are in *Measured traffic* in *Budgets*.
      - Review 10, 11, (a), (g), (h), (i), (k), (q)
+     - present
+   * - ``test_top_perf_scaled``
+     - The scaled rate case of ``make perf`` (two beams of 1,024 channels,
+       D = 1,024) on the reduced build with its pass rules. Long case.
+     - Review 10, 11
+     - present
+   * - ``test_top_bringup_counts``
+     - Every ingest counter of every beam after the bring-up and after four
+       rounds without a fault, once with a geometry that the bring-up
+       applies with a frame packet of beam 0 and once in the reset geometry.
+       Beam 0 counts the frame packet as received, flagged OFF and dropped
+       OFF.
+     - Accounting invariant
      - present
    * - ``test_quarantine_and_release``
      - Two beams of 64 channels. A single-bit error in the first word of every

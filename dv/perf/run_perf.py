@@ -1,4 +1,4 @@
-"""Top-size performance run on the full build"""
+"""Performance cases on the full build"""
 
 import os
 import pathlib
@@ -18,7 +18,7 @@ from topbuild import file_list  # noqa: E402
 import nsp_sim  # noqa: E402
 
 # Cases of the bench, run one after another on one model
-CASES = ("rate", "hit_storm", "latency_top", "latency_levels")
+CASES = ("many_beams", "rate_scaled", "rate", "hit_storm", "latency_top", "latency_levels")
 
 # Seed of the random initial state
 SEED = int(os.environ.get("NSP_PERF_SEED", "1"))
@@ -27,11 +27,22 @@ SEED = int(os.environ.get("NSP_PERF_SEED", "1"))
 # built without assertions in a folder of its own.
 ASSERTIONS = os.environ.get("NSP_PERF_ASSERT", "1") != "0"
 
+# Set NSP_PERF_THREADS to build the model with that many Verilator threads, in a folder of
+# its own
+THREADS = int(os.environ.get("NSP_PERF_THREADS", "1"))
+
 
 def without_assertions(command):
     """Wrap the model's Verilator command so that it builds without assertions."""
     def wrapped(*args):
         return ["--no-assert" if word == "--assert" else word for word in command(*args)]
+    return wrapped
+
+
+def with_threads(command, threads):
+    """Wrap the model's Verilator command so that it builds with the given threads."""
+    def wrapped(*args):
+        return command(*args) + ["--threads", str(threads)]
     return wrapped
 
 
@@ -44,10 +55,19 @@ def main():
     # Make only the ports and the observation point public. Every public signal slows the
     # full build's evaluation, and the RAM arrays that the fault benches write are huge here.
     nsp_sim.VISIBILITY["nsp_top"] = ("dv/perf/perf_public.vlt", ["-fno-expand"])
+
+    # Give every variant of the model a folder of its own, because the folder's name does not
+    # see the wrapped command
+    folder = "sim"
     if not ASSERTIONS:
         print("perf: assertions are off for this run", flush=True)
         nsp_sim.verilator_command = without_assertions(nsp_sim.verilator_command)
-        nsp_sim.BUILD = nsp_sim.BUILD.parent / "sim_no_assertions"
+        folder += "_no_assertions"
+    if THREADS > 1:
+        print(f"perf: the model runs on {THREADS} threads", flush=True)
+        nsp_sim.verilator_command = with_threads(nsp_sim.verilator_command, THREADS)
+        folder += f"_threads_{THREADS}"
+    nsp_sim.BUILD = nsp_sim.BUILD.parent / folder
     sources = file_list("rtl/nsp.f") + file_list("rtl/common_sim.f")
 
     # Build the model, which takes long the first time

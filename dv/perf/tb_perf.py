@@ -1,56 +1,66 @@
-"""Top-size performance cases"""
+"""Performance cases at the input rate"""
 
 import dataclasses
 import os
+import time
 
 import cocotb
 import numpy as np
 
 from nspmodel import Model
-from nspmodel.budget import ALLOWANCE_BEATS, TOP_BAND, TOP_CHANNELS, TOP_DELAY, estimate, \
-    top_plan
+from nspmodel.budget import ALLOWANCE_BEATS, TOP_BAND, TOP_CHANNELS, TOP_DELAY, estimate
 from nspmodel.dedisperse import Pulse
 from nspmodel.packets import build_packet
 from nspmodel.plan import compute_plan
 from nsptb.bench import Bench
-from nsptb.bringup import beam_stride, bring_up, wait_applied
+from nsptb.bringup import beam_stride, bring_up, expected_received, wait_applied
 from nsptb.counters import read_counter, read_counters
 from nsptb.monitors import HostRingReader
-from nsptb.packets import WINDOW_PACKETS, PacketStream
-from nsptb.pacing import GRAIN_SAMPLES, PacedSender, by_grain, input_interval, wait_cycles
+from nsptb.packets import PacketStream
+from nsptb.pacing import GRAIN_SAMPLES, ScheduledSender, input_interval, wait_cycles
 from nsptb.svpackage import nsp_pkg
 from ports import CLIENTS, PortMonitor
+from tb_census import RING_INTERVAL, ring_share_problems
 from tb_datapath import DESCRIPTOR_BYTES, RING_BASE, RING_SLOTS, check_triggers, pulse_power, \
     run_config
 
-BEAMS = 2
-CHANNELS = TOP_CHANNELS
-DELAY = TOP_DELAY
+# Sizes as (beams, channels, D)
+TOP_SIZE = (2, TOP_CHANNELS, TOP_DELAY)
+SCALED_SIZE = (2, 1024, 1024)
+MANY_BEAMS_SIZE = (64, 128, 128)
+
 SEED = 41
 MEMORY = {"latency": 300, "share": 0.5}
 INIT_LIMIT = 50_000_000
 IDLE_LIMIT = 400_000
 POLL_CYCLES = 1000
+SPEED_CYCLES = 20_000
 QUIET_CYCLES = 20_000
 TAIL_PERIODS = 2
 GROUP_CHANNELS = 32
 
+# The long suite runs the scaled case on the reduced build, whose package differs
+REDUCED = os.environ.get("NSP_PERF_REDUCED", "0") == "1"
+
 # Grain periods before the pipe is full, and grain periods measured after it
 FILL_GRAINS = 2
 RATE_GRAINS = int(os.environ.get("NSP_PERF_GRAINS", "8"))
-STORM_GRAINS = int(os.environ.get("NSP_PERF_STORM_GRAINS", "3"))
+STORM_GRAINS = int(os.environ.get("NSP_PERF_STORM_GRAINS", "16"))
 
 # Ingest counters that show input loss, each of which must stay 0
 LOSS_COUNTERS = ("CountFlaggedGap", "CountFlaggedReject", "CountFlaggedShort", "CountDuplicate",
                  "CountLate", "CountCrcFail", "CountHeaderFail")
 
 # A candidate threshold of S/N 1 (Q10.6) lets noise pass in many searched windows, and linking
-# lengths of 0 make nearly every hit a cluster of its own, so the cluster closes candidates far
-# faster than the ring's share of the memory port can write them. Only rows whose sweep fits in
-# the samples since the prime start are searched, so in the first grains the storm is a burst
-# in the low rows of each level-0 item.
+# lengths of 0 make nearly every hit a cluster of its own. Only rows whose sweep fits in the
+# samples since the prime start are searched, so the candidates of a grain grow with the grains
+# since the prime start. The queue counts as held full through a grain period when its overflow
+# count grows in every quarter of the period, and the ring must then write at its share.
 STORM_THRESHOLD = 64
 STORM_LINK = 0
+STORM_QUARTERS = 4
+STORM_HELD_PERIODS = 2
+RING_SHARE_FLOOR = 0.95
 
 DESCRIPTOR_NORMAL = 0
 DESCRIPTOR_OVERFLOW = 1
@@ -67,8 +77,8 @@ LATENCY_WATCH = 4
 
 # Pulses as (level, sweep, input sample that completes the boxcar). With these seeds the
 # model's triggers complete at every position of a grain that each level has. Levels 1 and 2
-# need sweeps above D, thousands of samples at the top size, so they run at 128 channels and
-# D = 128, where the run takes about a fifth of the rate case's cycles.
+# search sweeps above D, so at the top size their first windows close after more than 4,096
+# input samples, over 500 grain periods. They run at 128 channels and D = 128 instead.
 LATENCY_SEED = 39
 TOP_PULSES = ((0, 12, 16), (0, 12, 33), (0, 12, 50), (0, 12, 67), (0, 12, 84), (0, 12, 101),
               (0, 12, 118), (0, 12, 135), (0, 12, 152))
@@ -80,11 +90,17 @@ LEVELS_PULSES = ((0, 12, 16), (0, 12, 33), (0, 12, 50), (0, 12, 67), (0, 12, 84)
                  (2, 360, 423), (2, 330, 443))
 
 
-def top_config(search=False, **changes):
-    """The top-size settings on the estimator's band."""
-    config = dataclasses.replace(run_config(BEAMS, CHANNELS, DELAY, SEED, search=search),
+def size_config(size, search=False, **changes):
+    """Settings of one size on the estimator's band."""
+    beams, channels, delay = size
+    config = dataclasses.replace(run_config(beams, channels, delay, SEED, search=search),
                                  top_frequency=TOP_BAND[0], bottom_frequency=TOP_BAND[1])
     return dataclasses.replace(config, **changes)
+
+
+def size_plan(config):
+    return compute_plan(config.channels, config.delay, config.top_frequency,
+                        config.bottom_frequency)
 
 
 def decode_descriptor(raw):
@@ -96,7 +112,7 @@ def decode_descriptor(raw):
 
 
 class Run:
-    """One paced run of noise at the input rate on the full build."""
+    """One run of noise at the input rate, sent by the worst case of the input schedule."""
 
     def __init__(self, dut, config, plan, grains, name):
         self.dut = dut
@@ -107,12 +123,15 @@ class Run:
         self.name = name
         self.interval = input_interval(config.beams, config.channels)
         self.period = GRAIN_SAMPLES * self.interval
-        packets_per_grain = config.beams * config.channels // GROUP_CHANNELS
-        self.window_cycles = WINDOW_PACKETS * self.period / packets_per_grain
+        self.packets_per_span = config.beams * config.channels // GROUP_CHANNELS
+
+        # Scale the top size's allowance per beam by the channels, so that every size may use
+        # half of the port's beats in a grain period
+        self.allowance = ALLOWANCE_BEATS * config.channels / TOP_CHANNELS
         cycle_limit = int((grains + 2 * TAIL_PERIODS + 4) * self.period) + INIT_LIMIT
         self.bench = Bench(dut, seed=SEED, idle_limit=IDLE_LIMIT, cycle_limit=cycle_limit,
                            memory_options=MEMORY)
-        self.bench.triggers.package = nsp_pkg(False)
+        self.bench.triggers.package = nsp_pkg(REDUCED)
         self.ring = HostRingReader(self.bench.registers, self.bench.memory, self.bench.clock,
                                    RING_BASE, RING_SLOTS, decode=decode_descriptor,
                                    watchdog=self.bench.watchdog)
@@ -121,9 +140,10 @@ class Run:
                                    (RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES))
         self.sender = None
         self.epoch = None
+        self.started = time.monotonic()
 
     async def start(self, stream):
-        """Reset, initialize and configure the block, then start the paced input."""
+        """Reset, initialize and configure the block, then start the scheduled input."""
         await self.configure()
         return await self.send(stream)
 
@@ -131,9 +151,9 @@ class Run:
         """Reset, initialize and configure the block, and keep the epoch of the run's items."""
         bench = self.bench
         self.log.info("%s: %d beams, %d channels, D = %d, %d grains, interval %.1f cycles, "
-                      "grain period %.0f cycles, reorder window %.0f cycles", self.name,
+                      "grain period %.0f cycles, %d packets a span", self.name,
                       self.config.beams, self.config.channels, self.config.delay, self.grains,
-                      self.interval, self.period, self.window_cycles)
+                      self.interval, self.period, self.packets_per_span)
         bench.start()
         await bench.reset()
         bench.watchdog.paused = True
@@ -145,7 +165,7 @@ class Run:
         self.epoch = await bring_up(bench, self.config, self.plan)
 
     async def send(self, stream):
-        """Start the paced input of the stream's first grains and wait for the commit."""
+        """Start the scheduled input of the stream's first grains and wait for the commit."""
         bench = self.bench
 
         # Build the packets in global order
@@ -153,16 +173,29 @@ class Run:
         self.log.info("%s: %d packets built", self.name, len(packets))
 
         # Count from the end of grain 0, so that window k holds grain k's delivery and work
-        self.sender = PacedSender(bench.axis, bench.clock, self.log, self.interval,
-                                  bench.clock.cycle)
-        self.monitor.start(self.sender.deadline(0) - self.interval, self.period)
-        task = cocotb.start_soon(self.sender.run(by_grain(packets, self.config.span), stream,
-                                                 progress_grains=1))
+        self.sender = ScheduledSender(bench.axis, bench.clock, self.log, self.interval,
+                                      bench.clock.cycle, self.packets_per_span,
+                                      self.config.span)
+        self.log.info("%s: schedule slot %.1f cycles, reorder window %.0f cycles, %.3f beats a "
+                      "cycle", self.name, self.sender.slot, self.sender.window,
+                      len(packets[0].beats()) / self.sender.slot)
+        self.monitor.start(self.window_start(0), self.period)
+        cocotb.start_soon(self.report_speed())
+        task = cocotb.start_soon(self.sender.run(packets, stream))
         await wait_applied(bench, task)
         return task
 
+    async def report_speed(self):
+        """Log the simulation's speed in cycles a second of wall time every SPEED_CYCLES."""
+        clock = self.bench.clock
+        while True:
+            cycle, started = clock.cycle, time.monotonic()
+            await wait_cycles(clock, SPEED_CYCLES)
+            self.log.info("%s: cycle %d, %.0f cycles a second", self.name, clock.cycle,
+                          (clock.cycle - cycle) / (time.monotonic() - started))
+
     def window_start(self, grain):
-        return self.sender.deadline(grain) - self.interval
+        return self.sender.span_end(grain)
 
     async def wait_window(self, grain):
         end = self.window_start(grain) + self.period
@@ -196,11 +229,15 @@ class Run:
                       (last_request - self.window_start(self.grains - 1)) / self.period)
         return True
 
+    def ring_beats(self, grain):
+        table = self.monitor.beats()
+        return sum(table[(grain, "cand", kind, None)] for kind in ("read", "write"))
+
     def report_window(self, grain):
-        """Log one grain period's beats and port activity. Returns the beats per beam."""
+        """Log one grain period's beats, intake and port activity. Returns the beats per beam."""
         table = self.monitor.beats()
         beams = self.config.beams
-        ring = sum(table[(grain, "cand", kind, None)] for kind in ("read", "write"))
+        ring = self.ring_beats(grain)
         per_beam = []
         for beam in range(beams):
             parts = []
@@ -212,19 +249,39 @@ class Run:
                       for kind in ("read", "write"))
             share = own + ring / beams
             per_beam.append(share)
-            self.log.info("%s: grain period %d beam %d: %s, ring share %.0f, %.0f beats of %d "
-                          "allowed", self.name, grain, beam, ", ".join(parts), ring / beams,
-                          share, ALLOWANCE_BEATS)
+            if beams <= 4 or share > self.allowance:
+                self.log.info("%s: grain period %d beam %d: %s, ring share %.0f, %.0f beats of "
+                              "%.0f allowed", self.name, grain, beam, ", ".join(parts),
+                              ring / beams, share, self.allowance)
         totals = {client: sum(table[(grain, client, kind, beam)] for beam in range(beams)
                               for kind in ("read", "write")) for client in ("far", "boxcar")}
+        cycle = self.bench.clock.cycle
+        self.log.info("%s: grain period %d reported at cycle %d, %.0f cycles a second of wall "
+                      "time since the start", self.name, grain, cycle,
+                      cycle / (time.monotonic() - self.started))
         self.log.info("%s: grain period %d all beams: far %d beats, boxcar %d, ring %d, in all "
-                      "%d", self.name, grain, totals["far"], totals["boxcar"], ring,
-                      totals["far"] + totals["boxcar"] + ring)
+                      "%d, most of one beam %.0f of %.0f allowed", self.name, grain,
+                      totals["far"], totals["boxcar"], ring,
+                      totals["far"] + totals["boxcar"] + ring, max(per_beam), self.allowance)
+        self.report_intake(grain)
         for name, producer, consumer, working, blocked, starved in self.monitor.activity(grain):
             self.log.info("%s: grain period %d %s (%s to %s): working %d, %s blocked %d, %s "
                           "starved %d cycles", self.name, grain, name, producer, consumer,
                           working, producer, blocked, consumer, starved)
         return per_beam
+
+    def report_intake(self, grain):
+        """Log how late the packets of one grain were taken against their schedule slots."""
+        first = grain * self.packets_per_span
+        taken = range(first, min(first + self.packets_per_span, len(self.sender.taken)))
+        if not taken:
+            return
+        lateness = [self.sender.lateness(index) for index in taken]
+        past = sum(1 for index in taken if self.sender.taken[index] > self.sender.deadline(index))
+        self.log.info("%s: grain %d intake: packets taken %.0f cycles after their slots on "
+                      "average and %.0f at most, %d of %d past the reorder window of %.0f cycles",
+                      self.name, grain, sum(lateness) / len(lateness), max(lateness), past,
+                      len(lateness), self.sender.window)
 
     async def report_each_window(self):
         """Log each grain period once it has ended."""
@@ -233,12 +290,15 @@ class Run:
             self.report_window(grain)
 
     async def input_loss(self):
-        """Log the ingest counters and return the beams and counters that show loss."""
+        """Log the ingest counters and return the beams and counters that show loss.
+
+        Each beam must have received every packet of the run, and beam 0 also the packet that
+        applied the geometry during the bring-up."""
         names = ("CountReceived",) + LOSS_COUNTERS
         counters = await read_counters(self.bench.registers, names, range(self.config.beams))
-        expected = self.grains * self.config.channels // GROUP_CHANNELS
         lost = []
         for beam, values in counters.items():
+            expected = expected_received(self.config, self.grains, beam)
             self.log.info("%s: ingest beam %d: %s", self.name, beam,
                           ", ".join(f"{name} {value}" for name, value in values.items()))
             if values["CountReceived"] != expected:
@@ -246,14 +306,19 @@ class Run:
             lost += [(beam, name, values[name], 0) for name in LOSS_COUNTERS if values[name]]
         return lost
 
-    def late_grains(self):
-        """Return the grains whose packets waited past delivery plus the reorder window."""
-        for grain, cycles in self.sender.late:
-            self.log.info("%s: grain %d finished %d cycles (%.2f reorder windows) after its "
-                          "delivery interval", self.name, grain, cycles,
-                          cycles / self.window_cycles)
-        return [(grain, cycles) for grain, cycles in self.sender.late
-                if cycles > self.window_cycles]
+    def late_packets(self):
+        """Return (grain, packets, worst cycles) of every grain with a packet taken after its
+        slot plus the reorder window."""
+        grains = {}
+        for index, cycles in self.sender.late():
+            grain = index // self.packets_per_span
+            count, worst = grains.get(grain, (0, 0))
+            grains[grain] = (count + 1, max(worst, round(cycles)))
+        late = [(grain, count, worst) for grain, (count, worst) in sorted(grains.items())]
+        for grain, count, worst in late:
+            self.log.info("%s: grain %d: %d packets taken past the reorder window, the worst %d "
+                          "cycles past it", self.name, grain, count, worst)
+        return late
 
     def traffic_windows(self):
         """Return the grain periods from the first to the last one that holds a memory request."""
@@ -265,63 +330,137 @@ class Run:
         over = []
         for grain in grains:
             for beam, beats in enumerate(self.report_window(grain)):
-                if beats > ALLOWANCE_BEATS:
+                if beats > self.allowance:
                     over.append((grain, beam, round(beats)))
         return over
+
+    def far_and_boxcar(self, grains):
+        """Log the far engine's blocked and the boxcar's working cycles per grain period."""
+        for grain in grains:
+            for name, _, _, working, blocked, _ in self.monitor.activity(grain):
+                if name == "far to boxcar":
+                    self.log.info("%s: grain period %d: far engine blocked %d cycles (%.1f%%), "
+                                  "boxcar taking rows %d cycles (%.1f%%)", self.name, grain,
+                                  blocked, 100 * blocked / self.period, working,
+                                  100 * working / self.period)
+
+    async def check_rate(self, task):
+        """Run to the end and return the problems of the rate rules."""
+        reporter = cocotb.start_soon(self.report_each_window())
+        drained = await self.finish(task)
+        await reporter
+
+        # Report the measured periods again with their final counts, then the totals
+        measured = range(FILL_GRAINS, self.grains)
+        self.log.info("%s: final figures of the measured grain periods", self.name)
+        over = self.over_allowance(measured)
+        self.far_and_boxcar(measured)
+        for line in self.bench.memory.report():
+            self.log.info("%s: memory port %s", self.name, line)
+        lost = await self.input_loss()
+        late = self.late_packets()
+        checks = (
+            (drained, f"memory requests still run {TAIL_PERIODS} periods after the last grain's"),
+            (not late, f"grains (grain, packets, worst cycles) with packets taken past their "
+                       f"slot plus the reorder window: {late}"),
+            (not lost, f"input lost (beam, counter, value, expected): {lost}"),
+            (not over, f"grain periods (grain, beam, beats) over {self.allowance:.0f} beats: "
+                       f"{over}"),
+        )
+        return self.problems(checks)
+
+    def problems(self, checks):
+        problems = [message for passed, message in checks if not passed]
+        for problem in problems:
+            self.log.error("%s: %s", self.name, problem)
+        self.log.info("%s: %d of %d checks failed", self.name, len(problems), len(checks))
+        return problems
+
+
+def finish_case(problems):
+    assert not problems, f"{len(problems)} checks failed, first: {problems[0]}"
+
+
+async def rate_case(dut, name, size):
+    """Noise at the input rate in FILL_GRAINS grain periods that fill the pipe and RATE_GRAINS
+    measured ones, the memory at 300-cycle latency and a 50% throttle."""
+    config = size_config(size)
+    plan = size_plan(config)
+    grains = FILL_GRAINS + RATE_GRAINS
+    run = Run(dut, config, plan, grains, name)
+    result = estimate(plan)
+    far = sum(result.far[level]["read"] + result.far[level]["write"] for level in range(3))
+    dut._log.info("%s: estimate per beam and grain period: far %.0f beats, boxcar %.0f, "
+                  "search %.0f, allowance %.0f", name, far, result.search_beats - far,
+                  result.search_beats, run.allowance)
+    dut._log.info("%s: grain periods 0 to %d fill the pipe, %d to %d are measured", name,
+                  FILL_GRAINS - 1, FILL_GRAINS, grains - 1)
+    stream = PacketStream(beams=config.beams, channels=config.channels, span=config.span,
+                          seed=SEED)
+    task = await run.start(stream)
+    finish_case(await run.check_rate(task))
+
+
+@cocotb.test()
+async def perf_many_beams(dut):
+    """64 beams of 128 channels, D = 128, which fills the grain buffer and gives three items per
+    beam and grain period. The bench cannot read the grain buffer's fill at the ports, so it
+    reports the intake's lateness against the schedule instead."""
+    await rate_case(dut, "many beams", MANY_BEAMS_SIZE)
+
+
+@cocotb.test()
+async def perf_rate_scaled(dut):
+    """Two beams of 1,024 channels, D = 1,024, the engines' rate at a quarter of the top size."""
+    await rate_case(dut, "rate scaled", SCALED_SIZE)
 
 
 @cocotb.test()
 async def perf_rate(dut):
-    """Two beams of 4,096 channels, D = 4,096, three levels, noise at the specified rate, the
-    memory at 300-cycle latency and a 50% throttle."""
-    plan = top_plan()
-    config = top_config()
-    grains = FILL_GRAINS + RATE_GRAINS
-    run = Run(dut, config, plan, grains, "rate")
-    result = estimate(plan)
-    far = sum(result.far[level]["read"] + result.far[level]["write"] for level in range(3))
-    dut._log.info("rate: estimate per beam and grain period: far %.0f beats, boxcar %.0f, "
-                  "search %.0f, allowance %d", far, result.search_beats - far,
-                  result.search_beats, ALLOWANCE_BEATS)
-    dut._log.info("rate: grain periods 0 to %d fill the pipe, %d to %d are measured",
-                  FILL_GRAINS - 1, FILL_GRAINS, grains - 1)
-    stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=config.span, seed=SEED)
-    task = await run.start(stream)
-    reporter = cocotb.start_soon(run.report_each_window())
-    drained = await run.finish(task)
-    await reporter
+    """Two beams of 4,096 channels, D = 4,096, three levels."""
+    await rate_case(dut, "rate", TOP_SIZE)
 
-    # Report the measured periods again with their final counts, then the totals
-    dut._log.info("rate: final figures of the measured grain periods")
-    over = run.over_allowance(range(FILL_GRAINS, grains))
-    for line in run.bench.memory.report():
-        dut._log.info("rate: memory port %s", line)
-    lost = await run.input_loss()
-    late = run.late_grains()
-    dut._log.info("rate: %d grains late, %d beyond the reorder window, input lost: %s",
-                  len(run.sender.late), len(late), "yes" if lost else "no")
 
-    # Check the rate
-    assert drained, f"memory requests still run {TAIL_PERIODS} periods after the last grain's"
-    assert not late, f"grains (grain, cycles) delivered past the reorder window: {late}"
-    assert not lost, f"input lost (beam, counter, value, expected): {lost}"
-    assert not over, f"grain periods (grain, beam, beats) over {ALLOWANCE_BEATS} beats: {over}"
+async def overflow_per_quarter(run):
+    """Read CountCandOverflow at every quarter of every grain period of the run and return
+    {grain: [count at the start, after each quarter]}."""
+    registers = run.bench.registers
+    clock = run.bench.clock
+    counts = {}
+    for grain in range(run.grains):
+        start = run.window_start(grain)
+        if clock.cycle < start:
+            await wait_cycles(clock, start - clock.cycle)
+        values = [await read_counter(registers, "CountCandOverflow")]
+        for quarter in range(1, STORM_QUARTERS + 1):
+            end = start + quarter * run.period / STORM_QUARTERS
+            if clock.cycle < end:
+                await wait_cycles(clock, end - clock.cycle)
+            values.append(await read_counter(registers, "CountCandOverflow"))
+        counts[grain] = values
+        run.log.info("%s: grain period %d: CountCandOverflow %s at its quarters", run.name,
+                     grain, values)
+    return counts
 
 
 @cocotb.test()
 async def perf_hit_storm(dut):
-    """The top-size run with a candidate threshold that noise passes, so the candidate queue
-    fills and the ring's writes meet the search traffic at the memory port."""
-    plan = top_plan()
-    config = top_config(search=True, cand_threshold=STORM_THRESHOLD, link_sweep=STORM_LINK,
-                        link_time=STORM_LINK, link_width=STORM_LINK)
+    """The top-size run with a candidate threshold that noise passes, long enough that the
+    candidate queue stays full through whole grain periods and the ring writes at its share
+    while the search traffic meets it at the memory port."""
+    config = size_config(TOP_SIZE, search=True, cand_threshold=STORM_THRESHOLD,
+                         link_sweep=STORM_LINK, link_time=STORM_LINK, link_width=STORM_LINK)
+    plan = size_plan(config)
     run = Run(dut, config, plan, STORM_GRAINS, "storm")
-    stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=config.span, seed=SEED + 1)
+    stream = PacketStream(beams=config.beams, channels=config.channels, span=config.span,
+                          seed=SEED + 1)
     task = await run.start(stream)
     run.ring.start()
     reporter = cocotb.start_soon(run.report_each_window())
+    quarters = cocotb.start_soon(overflow_per_quarter(run))
     drained = await run.finish(task)
     await reporter
+    overflow_counts = await quarters
 
     # Read the ring to its end and the counters of the accounting
     registers = run.bench.registers
@@ -329,10 +468,10 @@ async def perf_hit_storm(dut):
     await run.ring.drain()
     overflow = await read_counter(registers, "CountCandOverflow")
     written = {beam: await read_counter(registers, "CountCandidates", beam)
-               for beam in range(BEAMS)}
+               for beam in range(config.beams)}
     descriptors = run.ring.descriptors
     normal = {beam: sum(1 for item in descriptors if item["type"] == DESCRIPTOR_NORMAL
-                        and item["beam"] == beam) for beam in range(BEAMS)}
+                        and item["beam"] == beam) for beam in range(config.beams)}
     lost = sum(item["lost"] for item in descriptors if item["type"] == DESCRIPTOR_OVERFLOW)
     marks = sum(1 for item in descriptors if item["type"] == DESCRIPTOR_OVERFLOW)
     sequences = [item["sequence"] for item in descriptors]
@@ -340,32 +479,44 @@ async def perf_hit_storm(dut):
                   "%d lost, CountCandOverflow %d, CountCandidates %s", len(descriptors), normal,
                   marks, lost, overflow, written)
 
+    # Find the grain periods through which the queue stayed full, and the ring's beats in each
+    share = run.period / RING_INTERVAL
+    held = [grain for grain, values in overflow_counts.items()
+            if all(later > earlier for earlier, later in zip(values, values[1:]))]
+    slow = [(grain, run.ring_beats(grain)) for grain in held
+            if run.ring_beats(grain) < RING_SHARE_FLOOR * share]
+    dut._log.info("storm: queue held full through grain periods %s, ring beats %s against a "
+                  "share of %.0f", held, [run.ring_beats(grain) for grain in held], share)
+
     # Measure the port in every grain period with traffic, because the work of the last grains
-    # runs on into the periods after them
+    # runs on past their own periods
     windows = run.traffic_windows()
     dut._log.info("storm: final figures of grain periods 0 to %d, the last with memory traffic",
                   windows[-1])
     over = run.over_allowance(windows)
-    late = run.late_grains()
+    late = run.late_packets()
     input_lost = await run.input_loss()
+    ring_problems = ring_share_problems(run.bench.memory, dut._log)
 
-    # Check the port, the input and the accounting, and report every check that fails
+    # Check the port, the input and the accounting
     checks = (
         (drained, f"memory requests still run {TAIL_PERIODS} periods after the last grain's"),
-        (overflow > 0, "the storm did not fill the candidate queue"),
+        (len(held) >= STORM_HELD_PERIODS,
+         f"the queue stayed full through {len(held)} grain periods, fewer than "
+         f"{STORM_HELD_PERIODS}"),
+        (not slow, f"grain periods (grain, ring beats) held full with the ring below "
+                   f"{RING_SHARE_FLOOR:.0%} of its share of {share:.0f}: {slow}"),
+        (not ring_problems, "; ".join(ring_problems)),
         (sequences == list(range(len(sequences))), "descriptor sequence numbers skip or repeat"),
         (lost == overflow,
          f"overflow descriptors carry {lost} lost candidates, CountCandOverflow is {overflow}"),
         (normal == written, f"normal descriptors per beam {normal}, CountCandidates {written}"),
-        (not over, f"grain periods (grain, beam, beats) over {ALLOWANCE_BEATS} beats: {over}"),
-        (not late, f"grains (grain, cycles) delivered past the reorder window: {late}"),
+        (not over, f"grain periods (grain, beam, beats) over {run.allowance:.0f} beats: {over}"),
+        (not late, f"grains (grain, packets, worst cycles) with packets taken past their slot "
+                   f"plus the reorder window: {late}"),
         (not input_lost, f"input lost (beam, counter, value, expected): {input_lost}"),
     )
-    problems = [message for passed, message in checks if not passed]
-    for problem in problems:
-        dut._log.error("storm: %s", problem)
-    dut._log.info("storm: %d of %d checks failed", len(problems), len(checks))
-    assert not problems, f"{len(problems)} checks failed, first: {problems[0]}"
+    finish_case(run.problems(checks))
 
 
 async def latency_case(dut, name, beams, channels, delay, seed, pulses):
@@ -447,8 +598,9 @@ async def latency_case(dut, name, beams, channels, delay, seed, pulses):
 
     # Check the records, then each delay
     check_triggers(dut._log, expected, records)
-    late = run.late_grains()
-    assert not late, f"grains (grain, cycles) delivered past the reorder window: {late}"
+    late = run.late_packets()
+    assert not late, f"grains (grain, packets, worst cycles) with packets taken past their " \
+        f"slot plus the reorder window: {late}"
     over = [(level, sample, round(value, 2)) for level, sample, value in found
             if value > LATENCY_TARGET]
     assert not over, f"triggers (level, sample, intervals) over {LATENCY_TARGET} intervals: {over}"
@@ -458,7 +610,7 @@ async def latency_case(dut, name, beams, channels, delay, seed, pulses):
 async def perf_latency_top(dut):
     """Level-0 trigger latency at the top channel count and D. A level-1 or level-2 pulse needs
     a sweep above D, thousands of samples, so those levels run in perf_latency_levels."""
-    await latency_case(dut, "latency top", BEAMS, CHANNELS, DELAY, LATENCY_SEED, TOP_PULSES)
+    await latency_case(dut, "latency top", *TOP_SIZE, LATENCY_SEED, TOP_PULSES)
 
 
 @cocotb.test()
