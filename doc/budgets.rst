@@ -317,11 +317,11 @@ input intervals after the end of its completing sample.
    * - Many beams (``perf_many_beams``)
      - 64 beams of 128 channels, D = 128, three levels
      - 2 grain periods that fill the pipe and 8 measured
-     - Not run
+     - Fails, see below
    * - Scaled rate (``perf_rate_scaled``)
      - Two beams of 1,024 channels, D = 1,024, three levels
      - As above
-     - Not run
+     - Fails, see below
    * - Rate (``perf_rate``)
      - Two beams of 4,096 channels, D = 4,096, three levels
      - As above
@@ -354,6 +354,96 @@ windows close more than 4,096 input samples after the prime start, over
 500 grain periods. The top-size latency case therefore carries level-0
 pulses at every position of a grain, and the levels case covers levels 1
 and 2 at 128 channels.
+
+The full model takes about 32 minutes to build with two compile jobs on the
+shared machine. ``NSP_PERF_THREADS=2`` builds it with two Verilator threads
+in a folder of its own, which took 31 minutes with one compile job. The
+table gives the speeds of the 64-beam case, measured while other jobs kept
+15 to 18 of the machine's 8 cores busy, so the threaded model got about 1.2
+cores. The threads gave no gain there, and the cases run on one thread.
+
+.. list-table:: Simulation speed of the full model, 64-beam case
+   :header-rows: 1
+
+   * - Model
+     - Cycles simulated
+     - Speed
+   * - One thread
+     - 459,476 from reset
+     - 148 cycles a second
+   * - Two threads
+     - 52,639 from reset
+     - 135 to 154 cycles a second
+
+The reduced build runs the scaled rate case at 430 to 680 cycles a second.
+
+Many-beams case
+^^^^^^^^^^^^^^^
+
+The many-beams case ran with ``NSP_PERF_CASES=many_beams
+NSP_PERF_GRAINS=2``, two measured grain periods after the two that fill the
+pipe. Its first three grain periods give the same figures to within 1%,
+and the table gives those of grain period 1. Lateness is counted from the
+end of each packet's slot, against a reorder window of 1,164 cycles.
+
+.. list-table:: Many-beams case, grain period 1 (148,945 cycles)
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Figure
+     - Value
+   * - Far and boxcar beats of all beams
+     - 7,168 and 25,600
+   * - Most beats of one beam
+     - 512 of 1,172 allowed
+   * - Packets past their slot plus the window
+     - 216 of 256
+   * - Lateness of the grain's packets, average and worst
+     - 34,907 and 82,194 cycles
+   * - Sender blocked by ingest
+     - 92,588 cycles
+   * - Far engine blocked by nsp_boxcar
+     - 86,889 cycles (58%)
+
+Each beam takes 112 far and 400 boxcar beats, exactly the estimate, so
+the memory port is not the limit. The input is. Ingest takes the first 40
+packets of each grain on time and then takes the other beams only as the
+engines finish their items, so the last beam's packets are taken about
+82,000 cycles, 70 reorder windows, after their slots. The lateness does not
+grow from grain to grain, because the 192 items of a grain period finish
+within it. The grain buffer of nsp_ladder is not in this build, and no port
+shows a buffer's fill, so the case reports the intake's lateness instead.
+
+Scaled rate case
+^^^^^^^^^^^^^^^^
+
+The scaled rate case ran on the reduced build as ``test_top_perf_scaled``
+(``pytest -m long``), with eight measured grain periods of 37,236 cycles.
+It fails one check. The grains' packets are taken on time up to grain 7.
+Then back-pressure holds 8 packets of grain 8 up to 947 cycles and 8 of
+grain 9 up to 3,300 cycles past their slot plus the window.
+
+.. list-table:: Scaled rate case, measured grain periods 2 to 9
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Figure
+     - Range over the periods
+   * - Beats of one beam
+     - 5,890 to 6,807 of 9,375 allowed
+   * - Far engine blocked by nsp_boxcar
+     - 12,422 to 14,552 cycles (33% to 39%)
+   * - Far-to-boxcar beats moved
+     - 3,631 to 4,102
+   * - nsp_mem blocked on write data
+     - 2,659 to 3,286 cycles
+
+The ingest counters show no loss. ``CountReceived`` reads 321 for beam 0
+and 320 for beam 1, the 320 packets of the run and the bring-up's frame
+packet. The last memory request comes 1.85 grain periods after the last
+grain's period began, inside the limit of two. The far engine waits for the
+boxcar in over a third of the cycles, the backlog grows, and it reaches the
+input after eight grains.
 
 Earlier top-size runs
 ^^^^^^^^^^^^^^^^^^^^^

@@ -62,7 +62,7 @@ the mutants once the tests have passed. When the run ends, `.ci/run` prints the 
 | `formal` | SymbiYosys proofs of the FIFOs, the skid buffer, nsp_mem's tag pool and read reorder, the candidate ring and the beam states, each also run as concurrent SVA in the unit tests |
 | `mutants` | The committed one-line RTL faults, each against its unit test, and an equivalence proof for every row that the table marks as proved |
 | `budget` | Outside CI. The memory, cycle and latency estimate of the top-size mode, which prints the tables of the Budgets section |
-| `perf` | Outside CI. Rate, hit-storm and latency cases of the full build at the input rate, memory at 300-cycle latency and a 50% throttle, with the working, starved and blocked cycles of every handshake and the beats by client per beam and grain period |
+| `perf` | Outside CI. Rate cases at 64 beams of 128 channels, at two beams of 1,024 channels and at the top size, a hit storm and latency cases of the full build, sent by the worst case of the input schedule, memory at 300-cycle latency and a 50% throttle, with the working, starved and blocked cycles of every handshake and the beats by client per beam and grain period |
 | `synth` | Outside CI. Yosys synthesis to ASAP7 cells and OpenSTA timing at 600 MHz at the slow corner, whole or one unit with `SYNTH_TOP` (see the Implementation section) |
 | `pnr` | Outside CI. Layout of units of the reduced build, one after another, in the OpenROAD flow on ASAP7 from one configuration and one SDC, with the report of `syn/pnr/report.py` |
 | `pnr-check` | Outside CI. The unit tests of nsp_cand on its synthesized netlist in Icarus with the platform's cell models, and a reset from unknown values that must leave every control output known |
@@ -185,7 +185,9 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 16.006, 15.0 and 13.1 input intervals with the ring at its share | 16 | `budget` |
 | On-chip SRAM of the full build (estimate) | 772.8 Mbit over all units, of which the near history takes 639.4 Mbit with its banks sized per level | Less than 900.2 | `budget` |
 | Rate case, two beams of 4,096 channels, D = 4,096, three levels, six grain periods | Fails. Beats per beam stay at or below 34,992 in every grain period, but the far-to-boxcar stream moves 10,875 to 12,214 of the 16,390 beats that two beams need per grain period, and the last grain's packets are taken about 215,000 cycles after their delivery interval | 37,500 beats, no packet later than the reorder window (9,309 cycles) | `perf` |
-| Hit-storm case, same size, three grains of noise with a candidate threshold of S/N 1 and linking lengths of 0 | Fails on input lateness (grains taken 15,074 to 41,965 cycles late) and one received packet more than the bench expects. The candidate queue fills, 106 candidates are written and 67 counted lost, 173 in all as in the model, and no beam passes 34,992 beats in a grain period | As above | `perf` |
+| Hit-storm case, same size, three grains of noise with a candidate threshold of S/N 1 and linking lengths of 0 | Fails on input lateness (grains taken 15,074 to 41,965 cycles late). It also read one received packet of beam 0 more than its bench expected, which is the frame packet of the bring-up and is now expected. The candidate queue fills, 106 candidates are written and 67 counted lost, 173 in all as in the model, and no beam passes 34,992 beats in a grain period | As above | `perf` |
+| Many-beams case of `make perf`, 64 beams of 128 channels, D = 128, sent by the worst case of the input schedule | Fails. In every grain period 216 of 256 packets are taken past their slot plus the reorder window, the worst 82,194 cycles late, while each beam takes 512 beats and the far engine waits for nsp_boxcar in 58% of the cycles | No packet past its slot plus the window (1,164 cycles), 1,172 beats per beam | `perf` |
+| Scaled rate case, two beams of 1,024 channels, D = 1,024, eight measured grain periods, reduced build | Fails. Packets are on time through grain 7, then 8 packets each of grains 8 and 9 are taken up to 947 and 3,300 cycles past their slot plus the window. At most 6,807 beats per beam, and the far engine waits for nsp_boxcar in 33% to 39% of the cycles | No packet past its slot plus the window (1,164 cycles), 9,375 beats per beam | `pytest -m long` (`test_top_perf_scaled`) |
 | Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2 | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
 | Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +12.4% in the model, and the block reports the model's values | 5% | `test` |
 | Line and branch coverage of the shipped RTL | 98.9% of lines and 99.3% of branches, at least 96.9% of lines in every unit, every one of the 98 named cover points hit | 90% | `coverage` |
@@ -206,7 +208,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 
 1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
 2. The far engine reaches 0.919 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once on a copy of the unit test and is not a case of the suite.
-3. The block does not sustain the top-size rate. In the rate case of `make perf` the far engine waits for nsp_boxcar in 41% to 47% of the cycles, the row stream carries two thirds to three quarters of the work that the input brings, and back-pressure holds the input past the reorder window from the first grain on. The hit-storm case fails on the same lateness. The rate case ran with four measured grain periods instead of eight, and the latency case at the top size was not run, for lack of simulation time. The hit-storm case reads 385 received packets of beam 0 where its bench expects 384 with every loss counter at 0, which is not explained, and its three grains give a short burst, not the ring's sustained share.
+3. The block does not sustain the top-size rate. In the rate case of `make perf` the far engine waits for nsp_boxcar in 41% to 47% of the cycles, the row stream carries two thirds to three quarters of the work that the input brings, and back-pressure holds the input past the reorder window from the first grain on. The hit-storm case fails on the same lateness. The rate case ran with four measured grain periods instead of eight, and the latency case at the top size was not run, for lack of simulation time. Its three grains gave a short burst, not the ring's sustained share. These runs sent each grain in one burst before the input schedule was specified and were not repeated on it. On the schedule, the many-beams case of `make perf` takes 216 of the 256 packets of every grain past their slot plus the reorder window, because nsp_ladder holds one beam-grain and its grain buffer is not built, and the scaled rate case (`test_top_perf_scaled`, a strict expected failure in the long suite) falls behind from grain 8 with the far engine waiting for nsp_boxcar in 33% to 39% of the cycles. The top-size rate, hit-storm and latency cases were not run on the schedule.
 4. The search clients take 34,990 beats per beam and grain period at the top size against the aim of 34,100, because the level-2 pair buffer is not built. With the ring at its share the port needs 37,334 of 37,500 beats, and the level-0 latency estimate is 16.006 intervals (`test_top_size_estimate_with_ring_writes`, a strict expected failure). The SRAM per unit table of `make budget` counts the boxcar's RAMs before its level-0 record grew.
 5. The model's S/N misses the 5% target from -13.5% to +12.4% (`test_snr_sweep_model`, a strict expected failure) after two rounds. The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. On the pulses that reach a reference S/N of 10 the quantized tracks cost up to 26.7%, nsp_rfi's one-grain spread seed 13.0% and the pulse's pull on the clipped noise estimate 5.3%. Noise alone reads 2.7% high. Two pulses of `test_dedisperse::test_model_snr_within_five_percent` now miss by 8.2% and 7.4% and are strict expected failures.
 6. `test_ring_fills_in_rfi_burst` is a strict expected failure. Since the noise estimate's clip, the model's check before the run finds 14 windows of its burst inside the S/N band of CAND_THRESHOLD, where the block may report either way, so the exact candidate count that the test compares is open, and no seed and threshold tried both fill the ring and keep every window outside the band. `test_ring_share_in_candidate_burst` fills the candidate queue in a burst and checks the written and dropped candidates against a range of the model.
