@@ -564,11 +564,14 @@ level-2 items follow the single-item beats of 8 rows.
 ``make perf`` runs the full build at the input rate of the requirements,
 with the memory model at 300-cycle read latency and a 50% throttle and with
 assertions on. Every case starts from reset, loads its plan through the
-register port and sends noise in packets of 8 samples. Each grain's packets
-go in one burst that ends with the input interval after the grain's last
-sample, the latest delivery that *Packet input* allows. Grain period k
-starts at the end of grain k's last sample, so it holds that grain's
-delivery and its work.
+register port and sends noise in packets of 8 samples. The input interval is
+B x C / 0.44 cycles for B beams of C channels, so every size brings
+channel-samples at the top size's rate per cycle. The bench sends by the
+worst case of the input schedule (see *Input timing* in *Packet input*).
+Each packet is released so that its trailer is offered at its deadline, the
+end of its slot plus the reorder window, and any back-pressure therefore
+makes it late. Grain period k starts at the end of grain k's last sample, so
+it holds that grain's delivery and its work.
 
 The bench sees only the ports of nsp_top and the far-to-boxcar observation
 point. The specification gives no busy counter per unit, so for every
@@ -578,15 +581,30 @@ cycles in which the producer offers data that the consumer does not take
 Writes are charged to a client by their write ID. Reads carry a tag, so a
 read is charged to the boxcar when it falls in the boxcar area at the start
 of a beam region and to the far engine otherwise. Each beam is charged its
-own beats and half of the ring's.
+own beats and its part of the ring's.
 
-A case fails when a grain's last packet is taken later than the end of its
-delivery interval plus the time of 16 packets at the input rate, when an
-ingest counter shows input loss, when a beam takes more than 37,500 beats in
-a measured grain period, or when memory requests still run two grain
-periods after the last one. The hit-storm case measures every grain period
-up to the last one with a memory request, because the work of its last
-grains runs on past their own periods.
+A case fails on any of these:
+
+* A packet is taken after its deadline.
+* An ingest counter shows input loss. ``CountReceived`` of every beam must
+  equal the packets sent to it, where beam 0 also counts the frame packet
+  with which the bring-up applies the geometry (see *Geometry changes* in
+  *Packet input*). The gap, reject, short, duplicate, late, CRC and header
+  counters must read 0.
+* A beam takes more than its allowance in a measured grain period. The
+  allowance is 37,500 beats at 4,096 channels and scales with the channels,
+  so that every size may use half of the port's beats.
+* Memory requests still run two grain periods after the last grain's period.
+
+The hit-storm case measures every grain period up to the last one with a
+memory request. It counts a grain period as held full when
+``CountCandOverflow`` grows in each quarter of it. It also fails when fewer
+than two grain periods are held full, when the ring writes fewer than 95% of
+its share (one beat every ``RingInterval`` cycles) in a held period, when a
+window of 100 ring intervals holds more than one ring request above the
+share, or when a candidate is neither written nor counted. The latency cases
+fail when a trigger record differs from the model or leaves more than 16
+input intervals after the end of its completing sample.
 
 .. list-table:: Cases of make perf
    :header-rows: 1
@@ -596,15 +614,23 @@ grains runs on past their own periods.
      - Input
      - Length
      - Result
-   * - Rate (``perf_rate``)
-     - Two beams of 4,096 channels, D = 4,096, three levels, noise
-     - 6 grain periods, 2 of them filling the pipe
+   * - Many beams (``perf_many_beams``)
+     - 64 beams of 128 channels, D = 128, three levels
+     - 2 grain periods that fill the pipe and 8 measured
      - Fails, see below
+   * - Scaled rate (``perf_rate_scaled``)
+     - Two beams of 1,024 channels, D = 1,024, three levels
+     - As above
+     - Fails, see below
+   * - Rate (``perf_rate``)
+     - Two beams of 4,096 channels, D = 4,096, three levels
+     - As above
+     - Not run
    * - Hit storm (``perf_hit_storm``)
      - As the rate case, with a candidate threshold of S/N 1 and linking
-       lengths of 0 so that the candidate queue fills
-     - 3 grain periods
-     - Fails, see below
+       lengths of 0
+     - 16 grain periods
+     - Not run
    * - Latency at the top size (``perf_latency_top``)
      - As the rate case, with 9 level-0 pulses in beam 1
      - 22 grain periods
@@ -613,15 +639,121 @@ grains runs on past their own periods.
      - Two beams of 128 channels, D = 128, with 18 pulses in beam 1 at
        levels 0, 1 and 2
      - 59 grain periods
-     - Passes, see *Trigger latency*
+     - Not run
 
-The full model takes 26 to 36 minutes to build with two compile jobs, and
-on the shared machine it simulates 130 to 400 cycles a second. The rate case
-with eight measured grain periods needs about 1.7 M cycles after its set-up,
-far more than 90 minutes, so it was run with ``NSP_PERF_GRAINS=4``, which
-measures four grain periods after the two that fill the pipe. The top-size
-latency case was not run for lack of simulation time. It needs about 3.4 M
-cycles. The hit-storm case ended at cycle 968,972.
+``NSP_PERF_CASES`` picks cases by the names without ``perf_``, and
+``NSP_PERF_GRAINS`` sets the measured grain periods of the three rate
+cases. The long test ``test_top_perf_scaled`` runs the scaled rate case on
+the reduced build (``pytest -m long``). The 64-beam case fills the grain
+buffer of nsp_ladder, but no port or observation point shows the buffer's
+fill, so the case reports how late the intake takes each grain's packets
+against their slots instead.
+
+Levels 1 and 2 search sweeps above D, so at the top size their first
+windows close more than 4,096 input samples after the prime start, over
+500 grain periods. The top-size latency case therefore carries level-0
+pulses at every position of a grain, and the levels case covers levels 1
+and 2 at 128 channels.
+
+The full model takes about 32 minutes to build with two compile jobs on the
+shared machine. ``NSP_PERF_THREADS=2`` builds it with two Verilator threads
+in a folder of its own, which took 31 minutes with one compile job. The
+table gives the speeds of the 64-beam case, measured while other jobs kept
+15 to 18 of the machine's 8 cores busy, so the threaded model got about 1.2
+cores. The threads gave no gain there, and the cases run on one thread.
+
+.. list-table:: Simulation speed of the full model, 64-beam case
+   :header-rows: 1
+
+   * - Model
+     - Cycles simulated
+     - Speed
+   * - One thread
+     - 459,476 from reset
+     - 148 cycles a second
+   * - Two threads
+     - 52,639 from reset
+     - 135 to 154 cycles a second
+
+The reduced build runs the scaled rate case at 430 to 680 cycles a second.
+
+Many-beams case
+^^^^^^^^^^^^^^^
+
+The many-beams case ran with ``NSP_PERF_CASES=many_beams
+NSP_PERF_GRAINS=2``, two measured grain periods after the two that fill the
+pipe. Its first three grain periods give the same figures to within 1%,
+and the table gives those of grain period 1. Lateness is counted from the
+end of each packet's slot, against a reorder window of 1,164 cycles.
+
+.. list-table:: Many-beams case, grain period 1 (148,945 cycles)
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Figure
+     - Value
+   * - Far and boxcar beats of all beams
+     - 7,168 and 25,600
+   * - Most beats of one beam
+     - 512 of 1,172 allowed
+   * - Packets past their slot plus the window
+     - 216 of 256
+   * - Lateness of the grain's packets, average and worst
+     - 34,907 and 82,194 cycles
+   * - Sender blocked by ingest
+     - 92,588 cycles
+   * - Far engine blocked by nsp_boxcar
+     - 86,889 cycles (58%)
+
+Each beam takes 112 far and 400 boxcar beats, exactly the estimate, so
+the memory port is not the limit. The input is. Ingest takes the first 40
+packets of each grain on time and then takes the other beams only as the
+engines finish their items, so the last beam's packets are taken about
+82,000 cycles, 70 reorder windows, after their slots. The lateness does not
+grow from grain to grain, because the 192 items of a grain period finish
+within it. The grain buffer of nsp_ladder is not in this build, and no port
+shows a buffer's fill, so the case reports the intake's lateness instead.
+
+Scaled rate case
+^^^^^^^^^^^^^^^^
+
+The scaled rate case ran on the reduced build as ``test_top_perf_scaled``
+(``pytest -m long``), with eight measured grain periods of 37,236 cycles.
+It fails one check. The grains' packets are taken on time up to grain 7.
+Then back-pressure holds 8 packets of grain 8 up to 947 cycles and 8 of
+grain 9 up to 3,300 cycles past their slot plus the window.
+
+.. list-table:: Scaled rate case, measured grain periods 2 to 9
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Figure
+     - Range over the periods
+   * - Beats of one beam
+     - 5,890 to 6,807 of 9,375 allowed
+   * - Far engine blocked by nsp_boxcar
+     - 12,422 to 14,552 cycles (33% to 39%)
+   * - Far-to-boxcar beats moved
+     - 3,631 to 4,102
+   * - nsp_mem blocked on write data
+     - 2,659 to 3,286 cycles
+
+The ingest counters show no loss. ``CountReceived`` reads 321 for beam 0
+and 320 for beam 1, the 320 packets of the run and the bring-up's frame
+packet. The last memory request comes 1.85 grain periods after the last
+grain's period began, inside the limit of two. The far engine waits for the
+boxcar in over a third of the cycles, the backlog grows, and it reaches the
+input after eight grains.
+
+Earlier top-size runs
+^^^^^^^^^^^^^^^^^^^^^
+
+The two subsections below come from the bench before the input schedule. It
+sent each grain's packets in one burst that ended with the input interval
+after the grain's last sample, checked only each grain's last packet
+against a reorder window of 16 packets at the pace of one grain period, and
+ran three grains in the hit-storm case. They were not repeated on the
+schedule.
 
 Rate case
 ^^^^^^^^^
@@ -780,11 +912,15 @@ descriptors that carry 67 lost candidates, equal to ``CountCandOverflow``.
 The last memory request is at cycle 948,715, 2.43 grain periods after the
 last grain's period began.
 
-The case fails two checks. The grains' last packets are taken 15,109,
+The case failed two checks. The grains' last packets were taken 15,109,
 15,074 and 41,965 cycles after their delivery intervals, past the reorder
 window of 9,309 cycles, as in the rate case. ``CountReceived`` of beam 0
-reads 385 where the bench expects 384 packets. The loss counters of both
-beams read 0, and the cause of the extra packet was not examined.
+read 385 where the bench expected 384 packets. The extra packet is the
+frame packet of beam 0 with which the bring-up applies the geometry. The
+window stores it, so ``CountReceived`` counts it as *Packet input*
+specifies, and no counter is cleared by a commit. The bench now expects it,
+and ``test_top_bringup_counts`` (``make test``) checks every ingest counter
+across the bring-up.
 
 Trigger latency
 ---------------
