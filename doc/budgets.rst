@@ -382,8 +382,9 @@ Many-beams case
 
 The many-beams case ran with ``NSP_PERF_CASES=many_beams
 NSP_PERF_GRAINS=2``, two measured grain periods after the two that fill the
-pipe. Its first three grain periods give the same figures to within 1%,
-and the table gives those of grain period 1. Lateness is counted from the
+pipe. It fails one check, the lateness of the intake. Its four grain
+periods give the same figures to within 1%, and the table gives those of
+grain period 1. Lateness is counted from the
 end of each packet's slot, against a reorder window of 1,164 cycles.
 
 .. list-table:: Many-beams case, grain period 1 (148,945 cycles)
@@ -413,6 +414,13 @@ engines finish their items, so the last beam's packets are taken about
 grow from grain to grain, because the 192 items of a grain period finish
 within it. The grain buffer of nsp_ladder is not in this build, and no port
 shows a buffer's fill, so the case reports the intake's lateness instead.
+
+The other checks pass. ``CountReceived`` reads 16 for every beam and 17
+for beam 0 with the frame packet, the loss counters read 0, and the last
+memory request comes 0.81 grain periods after the last grain's period
+began. The run ended with an error of cocotb after the case's result,
+because the bench's source file was edited while it ran and cocotb reads it
+again to record the result.
 
 Scaled rate case
 ^^^^^^^^^^^^^^^^
