@@ -83,10 +83,10 @@ own deadline.
 The front end (ingest, nsp_rfi and the grain buffer of nsp_ladder) takes
 packets at no less than 1.3 times the schedule's rate, headers and trailers
 counted. It therefore takes every packet of a sender that keeps the schedule
-by the packet's deadline. The schedule's rate in beats does not depend on
-the packet span, because a packet of P samples has 2P + 2 beats and its span
-has P/8 intervals. The table gives the figures of the top-size mode at
-600 MHz.
+by the packet's deadline. A packet of P samples has 2P + 2 beats over P/8
+intervals, so the schedule's rate in beats is highest with P = 8, where the
+header and trailer weigh most. The table gives the figures of the top-size
+mode at 600 MHz with P = 8.
 
 .. list-table:: Input schedule at the top size
    :header-rows: 1
@@ -96,9 +96,9 @@ has P/8 intervals. The table gives the figures of the top-size mode at
      - Value
    * - Packets in a round
      - 8,192
-   * - Slot of a packet with P = 8
+   * - Slot of a packet
      - 73.2 cycles
-   * - Reorder window with P = 8
+   * - Reorder window
      - 1,172 cycles
    * - Schedule rate
      - 0.246 beats a cycle
