@@ -1439,7 +1439,9 @@ run.
   signal is set.
 
 These checks run outside CI, because they need the flow and take several
-minutes.
+minutes. ``PNR_CHECK_NETLIST`` takes a path inside the repository, because
+the target puts the repository's folder in front of it. To check a netlist
+from another folder, copy it into ``build/`` first.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1518,7 +1520,12 @@ The first two runs gave the figures below before routing.
      - Clock skew (setup, hold)
      - 43.3 ps, 52.9 ps
 
-.. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist)
+The gate-level checks below ran on the netlist that the flow's synthesis
+step wrote from the current nsp_cand RTL, named with
+``PNR_CHECK_NETLIST``. The run took 6 minutes. A netlist of an earlier RTL
+had passed the same checks.
+
+.. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist of the current RTL)
    :header-rows: 1
    :widths: 50 50
 

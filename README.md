@@ -196,7 +196,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Synthesis of the third rounds alone, reduced build | nsp_fdmt_far 197.3 ps with every output within its budget, nsp_ctrl 109.3 ps, nsp_rfi 79.9 ps | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9, nsp_fdmt_far 0.0 ps, no failing endpoint, each on the RTL that the Implementation section names. nsp_fdmt_near and nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cand, reduced build, 48,643 cells | Global routing done with no overflow, 213.7 ps worst setup and 25.0 ps worst hold slack and no violation on global-route wires. Stopped by its 215-minute limit at 10% of detailed routing | Routed, no violation, no negative slack | `pnr` |
-| Gate-level checks of the synthesized nsp_cand netlist, earlier RTL | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
+| Gate-level checks of the synthesized nsp_cand netlist, current RTL | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
 | CI on a fresh clone with an empty HOME | Passed in 29.8 minutes of wall time and 170 minutes of CPU time, with a layout run on two threads beside it for the first 14 minutes. `test` 406 passed and 7 strict expected failures in 21.5 minutes, `mutant-proofs` 16.4, `formal` 10.0, `mutants` 7.9, `elab` of the full build 4.1 | About 30 minutes on 8 cores | `.ci/run` |
 
 ## Known issues
@@ -214,6 +214,6 @@ expected failures named here stay in the suite and fail if they start to pass.
 8. Synthesis misses the 100 ps margin after two rounds. Inside the reduced block nsp_boxcar has 59.6 ps (its row result's fanout to the write queues' macros), nsp_cluster 76.5 and nsp_cand 92.1, and nsp_rfi has 79.9 ps alone after its third round. nsp_fdmt_near passes inside the block but has 64.4 ps alone under the unit input budget, on the path from `plan_ready_i` to its plan read index. On the full build nsp_fdmt_far has 0.0 ps at its 256-beam saturation count, nsp_rfi 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_fdmt_near, nsp_boxcar and the whole full block were not run. The block was linked on the RTL before the third rounds of nsp_fdmt_far, nsp_ctrl and nsp_rfi. Paths move by up to about 70 ps between runs of nearly the same RTL, as nsp_rfi's 131.4 ps inside the block against 47.0 ps alone on the same RTL shows, so one run does not settle a figure near the margin.
 9. The reorder proof of `make formal` is undecided in 600 s unbounded, and is marked as a known issue there. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
 10. Mutant 6 is waived on a written argument, and so is row 24, which has since retired. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired. Row 36's line was rewritten as a compare per entry candidate in the log store (`candidate_reaches_past`), so the row retired, and the same fault on the new line is not in the table.
-11. Layout has no routed unit after three runs of nsp_cand. The third finished global routing with positive setup and hold slack and was stopped by its 215-minute limit during the detailed router's first iteration, so there is no DRC, signoff or routed-netlist figure. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist of an earlier RTL and has not been run on the current one.
+11. Layout has no routed unit after three runs of nsp_cand. The third finished global routing with positive setup and hold slack and was stopped by its 215-minute limit during the detailed router's first iteration, so there is no DRC, signoff or routed-netlist figure. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist of the current RTL and has not been run on a routed netlist.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
 13. CI on a 2-core machine was not measured. Its CPU time of 170 minutes on 8 cores suggests well over an hour on 2, and the wall-clock limits of the proofs in `make formal`, three times their measured times, may trip on a slower machine.
