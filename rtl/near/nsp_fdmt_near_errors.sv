@@ -207,7 +207,10 @@ module nsp_fdmt_near_errors
       scrub_head.uncorrectable, UnitNear, DetailW'(scrub_head.ram), GrainW'(scrub_head.addr)
   );
 
-  // Keep an offered event on the port until it is taken
+  // Keep an offered event until the port's skid buffer takes it
+  logic event_valid;
+  logic event_ready;
+  error_event_t event_data;
   source_e source;
   source_e held_source_q;
   logic held_q;
@@ -227,24 +230,24 @@ module nsp_fdmt_near_errors
   always_comb begin
     unique case (source)
       SourceResult: begin
-        error_valid_o = error_head_valid;
-        error_o = error_head.event_data[error_second_q];
+        event_valid = error_head_valid;
+        event_data  = error_head.event_data[error_second_q];
       end
       SourceCorrected: begin
-        error_valid_o = corrected_head_valid;
-        error_o = corrected_head;
+        event_valid = corrected_head_valid;
+        event_data  = corrected_head;
       end
       default: begin
-        error_valid_o = scrub_head_valid;
-        error_o = scrub_event;
+        event_valid = scrub_head_valid;
+        event_data  = scrub_event;
       end
     endcase
   end
 
-  assign error_pop = source == SourceResult && error_head_valid && error_ready_i
+  assign error_pop = source == SourceResult && error_head_valid && event_ready
       && (error_second_q || !error_head.mask[1]);
-  assign corrected_pop = source == SourceCorrected && corrected_head_valid && error_ready_i;
-  assign scrub_pop = source == SourceScrub && scrub_head_valid && error_ready_i;
+  assign corrected_pop = source == SourceCorrected && corrected_head_valid && event_ready;
+  assign scrub_pop = source == SourceScrub && scrub_head_valid && event_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,18 +255,32 @@ module nsp_fdmt_near_errors
       held_q <= 1'b0;
       held_source_q <= SourceResult;
     end else begin
-      held_q <= error_valid_o && !error_ready_i;
+      held_q <= event_valid && !event_ready;
       held_source_q <= source;
-      if (source == SourceResult && error_head_valid && error_ready_i) begin
+      if (source == SourceResult && error_head_valid && event_ready) begin
         error_second_q <= !error_second_q && error_head.mask[1];
       end
     end
   end
 
+  // Send events from registers, because the source select fans out to every bit of the port
+  nsp_skid_buffer #(
+      .Width($bits(error_event_t))
+  ) u_error_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (event_valid),
+      .in_ready_o (event_ready),
+      .in_data_i  (event_data),
+      .out_valid_o(error_valid_o),
+      .out_ready_i(error_ready_i),
+      .out_data_o (error_o)
+  );
+
   `NSP_ASSERT(ErrorHasRoom, result_valid_i && error_mask != '0 |-> error_room)
   `NSP_ASSERT(CorrectedHasRoom, window_valid_i && window_corrected_i |-> corrected_room)
   `NSP_ASSERT(OneScrubFind, $onehot0(scrub_error_i))
   `NSP_ASSERT(ScrubFindFits, |scrub_error_i |-> 32'(scrub_level) < ScrubDepth)
-  `NSP_ASSERT(ErrorHeld, error_valid_o && !error_ready_i |=> error_valid_o && $stable(error_o))
+  `NSP_ASSERT(EventHeld, event_valid && !event_ready |=> event_valid && $stable(event_data))
 
 endmodule

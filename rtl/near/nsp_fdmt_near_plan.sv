@@ -60,6 +60,10 @@ module nsp_fdmt_near_plan
   logic [ChannelW-6:0] block_d;
   logic [StageW-1:0] issue_stage_d;
   logic [SubbandW-1:0] issue_sub_d;
+  logic [StageW-1:0] following_stage;
+  logic [SubbandW-1:0] following_sub;
+  logic [PlanIndexW-1:0] following_index;
+  logic [PlanIndexW-1:0] start_index;
   logic receive;
 
   // Compute the table index of a merge
@@ -91,18 +95,35 @@ module nsp_fdmt_near_plan
       issue_stage_d = 3'd1;
       issue_sub_d = '0;
     end else if (plan_issue) begin
-      if (issue_sub_q == stage_merges(issue_stage_q) - 1'b1) begin
-        issue_sub_d   = '0;
-        issue_stage_d = issue_stage_q + 1'b1;
-      end else begin
-        issue_sub_d = issue_sub_q + 1'b1;
-      end
+      issue_stage_d = following_stage;
+      issue_sub_d   = following_sub;
+    end
+  end
+
+  // Form the position after the current one from flops alone
+  always_comb begin
+    following_stage = issue_stage_q;
+    following_sub   = issue_sub_q + 1'b1;
+    if (issue_sub_q == stage_merges(issue_stage_q) - 1'b1) begin
+      following_sub   = '0;
+      following_stage = issue_stage_q + 1'b1;
     end
   end
 
   // Register the next index so that the read leaves from a flop. The shifts by the channel count
-  // and the stage take most of a cycle, more than an output budget allows.
-  assign index_d = table_index(channels_log2_d, block_d, issue_stage_d, issue_sub_d);
+  // and the stage take most of a cycle, so the index that follows an issue is formed from flops,
+  // and the late plan_ready_i only selects it.
+  assign following_index = table_index(channels_log2_q, block_q, following_stage, following_sub);
+  assign start_index = table_index(channels_log2_i, block_i, 3'd1, '0);
+
+  always_comb begin
+    index_d = index_q;
+    if (start_i) begin
+      index_d = start_index;
+    end else if (plan_issue) begin
+      index_d = following_index;
+    end
+  end
 
   assign plan_read_o.valid = fetch_q && issue_count_q != LastEntry;
   assign plan_read_o.bank = bank_q;
