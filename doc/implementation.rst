@@ -262,8 +262,8 @@ Units of the reduced build
      - 0
    * - nsp_fdmt_near
      - ``make synth SYNTH_TOP=nsp_fdmt_near``
-     - 608,090
-     - 76.5
+     - 608,141
+     - 123.7
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
@@ -304,10 +304,9 @@ inverted copy of the fold source through the source select and the box merge
 to ``u_table.clusters_q``. Ordering times modulo 2^35 in the box and the peak
 lengthened it by 92 ps. The nsp_ingest row was taken before its span's first
 grain was registered, a change that touches only the path to
-``beam_query_o``. The nsp_fdmt_near row was taken on its RTL before its plan
-read index was registered, under the earlier constraints, which gave every
-port 30% of the cycle outside. The nsp_boxcar row was taken under the current
-constraints before its epoch configuration was registered. The near, far and
+``beam_query_o``. The nsp_fdmt_near row was taken on the current RTL under
+the port budgets of *Constraints*. The nsp_boxcar row was taken under the
+current constraints before its epoch configuration was registered. The near, far and
 boxcar runs are described under their own headings below.
 
 .. list-table:: Worst output port under the unit budgets, reduced build
@@ -349,6 +348,10 @@ boxcar runs are described under their own headings below.
    * - nsp_rfi
      - ``error_o``
      - 152.5
+     - Current
+   * - nsp_fdmt_near
+     - ``out_data_o``
+     - 122.5
      - Current
 
 Control, far and RFI rounds
@@ -557,10 +560,11 @@ nsp_ingest and the memory request of nsp_fdmt_far failed only under the unit
 output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
-log rework. The last twenty-one rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
-toward 100 ps of setup slack, and their slack before comes from the runs in
-*Control, far and RFI rounds* and, for nsp_ctrl, from its runs in *Full
-build*.
+log rework. The twenty-one rows after them bring nsp_ctrl, nsp_fdmt_far and
+nsp_rfi toward 100 ps of setup slack, and their slack before comes from the
+runs in *Control, far and RFI rounds* and, for nsp_ctrl, from its runs in
+*Full build*. The last three rows fix the closest paths of nsp_fdmt_near and
+nsp_fdmt_far on the full build, whose slack before comes from *Full build*.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -843,6 +847,32 @@ build*.
      - The end of initialization is registered. It rises a cycle after the
        last walk finishes and falls in the cycle after ``init_i``, as the
        walks' own flags do.
+   * - nsp_fdmt_near
+     - ``plan_ready_i`` through the step of the issue position and the
+       table index adds to the plan read index (``u_rows.u_plan.index_q``),
+       full build
+     - -47.9
+     - The index that follows an issue is formed from the position's flops
+       every cycle, and ``plan_ready_i`` only selects it. The start index is
+       the block times 32, because stage 1 starts at the block's first entry.
+   * - nsp_fdmt_near
+     - The error queue's valid (``u_errors.u_error_fifo``) through the
+       source select of the three event queues to ``error_o``, full build
+     - 20.7
+     - Events leave through a skid buffer, so ``error_o`` and
+       ``error_valid_o`` leave from registers. An event reaches the port a
+       cycle later.
+   * - nsp_fdmt_far
+     - The route queue's head (``u_route.u_routes``) through the select of
+       the beam's saturation count among 256 beams and its increment to
+       ``u_output.saturated_q``, full build
+     - 0.0
+     - Each item's saturations are added in a register of their own, one for
+       each of the two items in flight. A cycle after the item's last final
+       row the beam's count is read into a register, and a cycle later the
+       sum is added and written back. Items of one beam end far more than two
+       cycles apart, and an assertion checks that no read meets a pending
+       write of its beam.
 
 Near engine
 ~~~~~~~~~~~
@@ -912,7 +942,7 @@ leave more margin than the target.
      - Worst slack into flops (ps)
      - Worst slack at outputs (ps)
      - Failing endpoints
-   * - Both fixes above (committed)
+   * - Both fixes above
      - 608,090
      - 76.5
      - 30.5
@@ -922,6 +952,22 @@ leave more margin than the target.
      - 5.8
      - 7.1
      - 0
+   * - Both fixes, the plan index formed from flops and the error skid
+       buffer (committed)
+     - 608,141
+     - 123.7
+     - 122.5
+     - 0
+
+The first two rows were taken under the earlier constraints, which gave
+every port 30% of the cycle outside, and the third under the port budgets of
+*Constraints* after the full build's fixes in *Timing fixes*. That run took
+18 minutes and meets the target inside the engine and at every output. Its
+worst path is still the dt increment and multiply of the row generator, the
+plan cache select follows at 125.2 ps, and the worst output is
+``out_data_o`` from the output pair select (``output_second_q``). The near
+unit test (``make test``) measures the same cycles per item as before the
+fixes, and its results stay bit-exact.
 
 The area fell from 715,363 um2 because levels 1 and 2 of the history now
 take three quarters of level 0's words, which leaves 160 history macros
@@ -958,7 +1004,10 @@ where there were 192.
      - 102.5
      - The scrub walk's request and the RAM wrapper's port select.
 
-The engine was not synthesized on the full build.
+On the full build the engine failed at three bits of the plan read index,
+on the path from ``plan_ready_i``, and ``error_o`` met its output budget with
+little to spare. Both paths are fixed in the RTL (see *Timing fixes*), and
+the run is described under *Full build*.
 
 Far engine
 ~~~~~~~~~~
@@ -1230,6 +1279,11 @@ with a 40-minute limit, and nsp_ctrl and nsp_fdmt_far without one.
      - 1,433,206
      - 0.9
      - 0
+   * - nsp_fdmt_near
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_near``
+     - 34,549,371
+     - -47.9
+     - 3
 
 The nsp_ingest, nsp_cluster and nsp_ladder rows were taken under the port
 budgets of *Constraints*, the nsp_cluster row before times were ordered
@@ -1298,12 +1352,25 @@ saturation count among the 256 beams of the full build and its increment to
 ``u_output.saturated_q``. The reduced build holds 4 beams, so the path is
 short there. A fix would add each item's saturations in one register and
 write the sum into the beam's count a cycle after the item ends, because the
-beam changes only between items.
+beam changes only between items. That fix is now in the RTL (see *Timing
+fixes*), and the far unit test (``make test``) passes with it, but the full
+build has not been synthesized again.
 
-Two units of the full build have no row. nsp_fdmt_near and nsp_boxcar were
-not run. Each takes about 20 minutes at its reduced size, and their full
-builds are several times larger. The full nsp_fdmt_near also needs more than
-8 GB of memory, and with it both shared synthesis slots.
+The nsp_fdmt_near row was taken at ``SYNTH_JOBS=1`` on the RTL before the
+two near engine fixes in *Timing fixes*, beside a layout run and
+simulations, and took 71 minutes. Yosys took 40 of them, 16 in ABC, and left
+851,053 cells, of which 10,240 are fakeram7_2048x39 history macros. The
+fanout buffering added 369,200 buffers. By samples of their resident size
+Yosys held 2.5 GB during ABC and OpenROAD 5.5 GB during buffering. The
+three failing endpoints are bits of the plan read index
+(``u_rows.u_plan.index_q``), reached from ``plan_ready_i`` through the step
+of the issue position and the table index adds. The closest output was
+``error_o``, through the select among the three event queues. Of the other
+paths, the closest run from ``scrub_req_i`` to the scrub walk's address
+(99.8 ps) and from the locate stage's valid flags to the position macros
+(126.7 ps).
+
+nsp_boxcar of the full build was not run.
 
 Not run
 -------
@@ -1316,9 +1383,9 @@ The following runs have no figure:
   whose figures inside the block are under *Whole block*.
 * nsp_rfi on the full build after its mantissa copies were told apart by
   polarity.
-* The whole full build, nsp_boxcar, nsp_fdmt_near and nsp_mem of the full
-  build after their current changes, and nsp_cand on the full build under
-  the current constraints.
+* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far and nsp_mem
+  of the full build after their current changes, and nsp_cand on the full
+  build under the current constraints.
 
 Layout
 ------
