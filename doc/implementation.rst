@@ -1228,7 +1228,8 @@ Full build
 ----------
 
 The full build was synthesized unit by unit, smallest unit first, each run
-with a 40-minute limit, and nsp_ctrl and nsp_fdmt_far without one.
+with a 40-minute limit, and nsp_ctrl, nsp_fdmt_far and nsp_fdmt_near
+without one.
 
 .. list-table:: Units synthesized alone, full build
    :header-rows: 1
@@ -1271,8 +1272,8 @@ with a 40-minute limit, and nsp_ctrl and nsp_fdmt_far without one.
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_far``
-     - 237,705
-     - 0.0
+     - 238,171
+     - 124.4
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
@@ -1293,10 +1294,10 @@ is at 270.6 ps. The worst path of nsp_cluster runs from the
 inverted copy of the fold source through the source select and the merge to
 the cluster table, and its worst output is ``hit_ready_o`` from the skid
 buffer at 125.1 ps. The worst path of nsp_ladder runs from a level-2 buffer
-read to its error queue, and its worst output is ``in_ready_o`` at 209.6 ps. Every other row of
-this table was taken under the earlier constraints, before the fixes in
-*Timing fixes* above. The nsp_cand row includes the trigger fix, and
-the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
+read to its error queue, and its worst output is ``in_ready_o`` at 209.6 ps.
+The nsp_cand and nsp_mem rows were taken under the earlier constraints,
+before the fixes in *Timing fixes* above. The nsp_cand row includes the
+trigger fix, and the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
 add of two partial products of beam times stride (``u_request.quad_q``), 49
 bits wide on the full build.
 
@@ -1343,18 +1344,18 @@ flags at 116.5 ps. A report of every endpoint under 200 ps on the current
 run's netlist finds none of these three.
 
 The nsp_fdmt_far row was taken on the current RTL under the port budgets of
-*Constraints*, and the run took about 80 minutes on the shared machine. Every
-output meets its budget, the closest being ``in_ready_o`` at 144.8 ps. The
-unit meets 600 MHz but misses the 100 ps target. Its 50 worst paths all end
-at 0.0 ps, where the buffering's setup repair stopped, and run from the route
-queue's head (``u_route.u_routes``) through the select of the beam's
-saturation count among the 256 beams of the full build and its increment to
-``u_output.saturated_q``. The reduced build holds 4 beams, so the path is
-short there. A fix would add each item's saturations in one register and
-write the sum into the beam's count a cycle after the item ends, because the
-beam changes only between items. That fix is now in the RTL (see *Timing
-fixes*), and the far unit test (``make test``) passes with it, but the full
-build has not been synthesized again.
+*Constraints*, after the saturation count fix in *Timing fixes*, and the run
+took 21 minutes beside a layout run and simulations. The unit meets the
+target, and no path needed setup repair after buffering. Every output meets
+its budget, the closest being ``in_ready_o`` at 144.8 ps. The worst path runs
+from the merge's lag register (``u_merge.lag_q``) to the level of the history
+fetch queue (``u_merge.u_fetch.level_q``), and no path to the saturation
+counts is among the ten worst. The run before the fix (237,705 um2) took
+about 80 minutes and ended at 0.0 ps on its 50 worst paths, where the
+buffering's setup repair stopped. They ran from the route queue's head
+through the select of the beam's saturation count among the 256 beams of the
+full build and its increment. The reduced build holds 4 beams, so the path
+is short there.
 
 The nsp_fdmt_near row was taken at ``SYNTH_JOBS=1`` on the RTL before the
 two near engine fixes in *Timing fixes*, beside a layout run and
@@ -1383,9 +1384,9 @@ The following runs have no figure:
   whose figures inside the block are under *Whole block*.
 * nsp_rfi on the full build after its mantissa copies were told apart by
   polarity.
-* The whole full build, nsp_boxcar, nsp_fdmt_near, nsp_fdmt_far and nsp_mem
-  of the full build after their current changes, and nsp_cand on the full
-  build under the current constraints.
+* The whole full build, nsp_boxcar, nsp_fdmt_near and nsp_mem of the full
+  build after their current changes, and nsp_cand on the full build under
+  the current constraints.
 
 Layout
 ------

@@ -195,7 +195,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps. Per unit: ladder 361.3, far 207.3, ctrl 179.9, mem 175.0, ingest 159.2, rfi 131.4, near 110.8, cand 92.1, cluster 76.5, boxcar 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi | 100 ps | `synth` |
 | Synthesis of the third rounds alone, reduced build | nsp_fdmt_far 197.3 ps with every output within its budget, nsp_ctrl 109.3 ps, nsp_rfi 79.9 ps | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis of nsp_fdmt_near alone, reduced build, after the fixes of its full build | 123.7 ps, 122.5 ps at the outputs, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
-| Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9, nsp_fdmt_far 0.0 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index. Each on the RTL that the Implementation section names, nsp_fdmt_near and nsp_fdmt_far before their latest fixes. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
+| Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index. Each on the RTL that the Implementation section names, nsp_fdmt_near before its latest fixes. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cand, reduced build, 48,643 cells | Global routing done with no overflow, 213.7 ps worst setup and 25.0 ps worst hold slack and no violation on global-route wires. Stopped by its 215-minute limit at 10% of detailed routing | Routed, no violation, no negative slack | `pnr` |
 | Gate-level checks of the synthesized nsp_cand netlist, current RTL | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
 | CI on a fresh clone with an empty HOME | Passed in 29.8 minutes of wall time and 170 minutes of CPU time, with a layout run on two threads beside it for the first 14 minutes. `test` 406 passed and 7 strict expected failures in 21.5 minutes, `mutant-proofs` 16.4, `formal` 10.0, `mutants` 7.9, `elab` of the full build 4.1 | About 30 minutes on 8 cores | `.ci/run` |
@@ -212,7 +212,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 5. The model's S/N misses the 5% target from -13.5% to +12.4% (`test_snr_sweep_model`, a strict expected failure) after two rounds. The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. On the pulses that reach a reference S/N of 10 the quantized tracks cost up to 26.7%, nsp_rfi's one-grain spread seed 13.0% and the pulse's pull on the clipped noise estimate 5.3%. Noise alone reads 2.7% high. Two pulses of `test_dedisperse::test_model_snr_within_five_percent` now miss by 8.2% and 7.4% and are strict expected failures.
 6. `test_ring_fills_in_rfi_burst` is a strict expected failure. Since the noise estimate's clip, the model's check before the run finds 14 windows of its burst inside the S/N band of CAND_THRESHOLD, where the block may report either way, so the exact candidate count that the test compares is open, and no seed and threshold tried both fill the ring and keep every window outside the band. `test_ring_share_in_candidate_burst` fills the candidate queue in a burst and checks the written and dropped candidates against a range of the model.
 7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. Commit checks accept sizes whose near history or boxcar records exceed their on-chip share (design review row r), and a change of D can leave late far writes over the new boxcar area (row s).
-8. Synthesis misses the 100 ps margin after two rounds. Inside the reduced block nsp_boxcar has 59.6 ps (its row result's fanout to the write queues' macros), nsp_cluster 76.5 and nsp_cand 92.1, and nsp_rfi has 79.9 ps alone after its third round. On the full build nsp_fdmt_far had 0.0 ps at its 256-beam saturation count and nsp_fdmt_near failed by 47.9 ps at its plan read index. Both paths are fixed in the RTL, but neither unit has been synthesized on the full build since. nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar and the whole full block were not run. The block was linked on the RTL before the third rounds of nsp_fdmt_far, nsp_ctrl and nsp_rfi. Paths move by up to about 70 ps between runs of nearly the same RTL, as nsp_rfi's 131.4 ps inside the block against 47.0 ps alone on the same RTL shows, so one run does not settle a figure near the margin.
+8. Synthesis misses the 100 ps margin after two rounds. Inside the reduced block nsp_boxcar has 59.6 ps (its row result's fanout to the write queues' macros), nsp_cluster 76.5 and nsp_cand 92.1, and nsp_rfi has 79.9 ps alone after its third round. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index. That path is fixed in the RTL, and the reduced build of the unit now meets the margin, but the full build has not been synthesized since. nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar and the whole full block were not run. The block was linked on the RTL before the third rounds of nsp_fdmt_far, nsp_ctrl and nsp_rfi. Paths move by up to about 70 ps between runs of nearly the same RTL, as nsp_rfi's 131.4 ps inside the block against 47.0 ps alone on the same RTL shows, so one run does not settle a figure near the margin.
 9. The reorder proof of `make formal` is undecided in 600 s unbounded, and is marked as a known issue there. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
 10. Mutant 6 is waived on a written argument, and so is row 24, which has since retired. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired. Row 36's line was rewritten as a compare per entry candidate in the log store (`candidate_reaches_past`), so the row retired, and the same fault on the new line is not in the table.
 11. Layout has no routed unit after three runs of nsp_cand. The third finished global routing with positive setup and hold slack and was stopped by its 215-minute limit during the detailed router's first iteration, so there is no DRC, signoff or routed-netlist figure. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist of the current RTL and has not been run on a routed netlist.
