@@ -267,8 +267,8 @@ Units of the reduced build
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 97,123
-     - 197.3
+     - 97,263
+     - 226.2
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
@@ -343,7 +343,7 @@ boxcar runs are described under their own headings below.
      - Current
    * - nsp_fdmt_far
      - ``in_ready_o``
-     - 124.7
+     - 123.3
      - Current
    * - nsp_rfi
      - ``error_o``
@@ -432,11 +432,18 @@ unit is the run on the RTL before these rounds.
      - -172.3
      - 80
    * - nsp_fdmt_far
-     - Also the request skid buffer and the plan request register (current)
+     - Also the request skid buffer and the plan request register
      - 97,123
      - 197.3
      - 0
      - 124.7
+     - 0
+   * - nsp_fdmt_far
+     - Also the item sums of the saturation counts (current)
+     - 97,263
+     - 226.2
+     - 0
+     - 123.3
      - 0
    * - nsp_rfi
      - Before the rounds
@@ -504,10 +511,13 @@ from registers. It also gives the two plan readers one request register, so
 ``plan_read_o`` leaves from flops instead of through the select between the
 readers, which helps the plan read path inside ``nsp_top``, where the plan
 arbiter of the top level lies between the far engine and nsp_ctrl. The worst
-path inside is now a buffer chain from the merge's issue register
+path inside was then a buffer chain from the merge's issue register
 (``u_merge.issue_q``) to its sums (``u_merge.sum_q``). The worst output is
-``in_ready_o`` at 124.7 ps, whose skid flag reaches the port through the
-buffering of its fanout.
+``in_ready_o``, whose skid flag reaches the port through the buffering of its
+fanout. The saturation count fix of the full build (see *Timing fixes*)
+followed, and on that RTL the worst path inside runs from the merge's lag
+register (``u_merge.lag_q``) to the write pointer of its use queue. That run
+took 8 minutes.
 
 nsp_rfi had two rounds and still misses the target by 20.1 ps, although it
 meets 600 MHz and every output budget. Its run before the rounds met 600 MHz
@@ -1030,7 +1040,7 @@ merge keeps its rate. The far unit test (``make test``) measures the rates of
 *Far engine* in *Transform* and the beats per item of the estimator at every
 level.
 
-.. list-table:: Closest paths of the far engine (``make synth SYNTH_TOP=nsp_fdmt_far``)
+.. list-table:: Closest paths of the far engine after its third round (``make synth SYNTH_TOP=nsp_fdmt_far``)
    :header-rows: 1
    :widths: 25 25 15 35
 

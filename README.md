@@ -193,7 +193,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Undecided: `mem_reorder` | Every proof closed | `formal` |
 | Mutants | 55 rows: 36 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 1 waived (6), 14 retired because their lines are gone | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps. Per unit: ladder 361.3, far 207.3, ctrl 179.9, mem 175.0, ingest 159.2, rfi 131.4, near 110.8, cand 92.1, cluster 76.5, boxcar 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi | 100 ps | `synth` |
-| Synthesis of the third rounds alone, reduced build | nsp_fdmt_far 197.3 ps with every output within its budget, nsp_ctrl 109.3 ps, nsp_rfi 79.9 ps | 100 ps | `synth` with `SYNTH_TOP` |
+| Synthesis of the third rounds alone, reduced build | nsp_fdmt_far 226.2 ps with every output within its budget after its saturation count fix, nsp_ctrl 109.3 ps, nsp_rfi 79.9 ps | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis of nsp_fdmt_near alone, reduced build, after the fixes of its full build | 123.7 ps, 122.5 ps at the outputs, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index. Each on the RTL that the Implementation section names, nsp_fdmt_near before its latest fixes. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cand, reduced build, 48,643 cells | Global routing done with no overflow, 213.7 ps worst setup and 25.0 ps worst hold slack and no violation on global-route wires. Stopped by its 215-minute limit at 10% of detailed routing | Routed, no violation, no negative slack | `pnr` |
