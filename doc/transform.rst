@@ -86,8 +86,10 @@ Stages 7 to N run in nsp_fdmt_far on 16-bit signed words. Each far stage adds
 the two halves into a 17-bit sum y, then, if its shift bit is set, halves y
 with rounding half to even, and saturates the result to -32,768 to 32,767.
 The shift bit of stage s at level L is bit 8L + (s - 7) of ``FAR_SHIFT``.
-Every saturated output sample adds one to the beam's ``CountSaturated``.
-Counts are never shifted.
+Every saturated output sample adds one to the beam's ``CountSaturated``. The
+counter takes an item's saturations together, within four cycles after the
+item's last final row leaves the far engine, so a read during an item does
+not include that item. Counts are never shifted.
 
 With 64 channels there are no far stages, and stage-6 rows pass through
 nsp_fdmt_far unchanged.
