@@ -262,13 +262,13 @@ Units of the reduced build
      - 0
    * - nsp_fdmt_near
      - ``make synth SYNTH_TOP=nsp_fdmt_near``
-     - 608,090
-     - 76.5
+     - 608,141
+     - 123.7
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 97,123
-     - 197.3
+     - 97,263
+     - 226.2
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
@@ -306,10 +306,9 @@ inverted copy of the fold source through the source select and the box merge
 to ``u_table.clusters_q``. Ordering times modulo 2^35 in the box and the peak
 lengthened it by 92 ps. The nsp_ingest row was taken before its span's first
 grain was registered, a change that touches only the path to
-``beam_query_o``. The nsp_fdmt_near row was taken on its RTL before its plan
-read index was registered, under the earlier constraints, which gave every
-port 30% of the cycle outside. The nsp_boxcar row was taken under the current
-constraints before its epoch configuration was registered. The near, far and
+``beam_query_o``. The nsp_fdmt_near row was taken on the current RTL under
+the port budgets of *Constraints*. The nsp_boxcar row was taken under the
+current constraints before its epoch configuration was registered. The near, far and
 boxcar runs are described under their own headings below.
 
 .. list-table:: Worst output port under the unit budgets, reduced build
@@ -346,12 +345,16 @@ boxcar runs are described under their own headings below.
      - Current
    * - nsp_fdmt_far
      - ``in_ready_o``
-     - 124.7
+     - 123.3
      - Current
    * - nsp_rfi
      - ``error_o``
      - 152.5
      - Before the collection overlapped two grains
+   * - nsp_fdmt_near
+     - ``out_data_o``
+     - 122.5
+     - Current
 
 Control, far and RFI rounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -431,11 +434,18 @@ unit is the run on the RTL before these rounds.
      - -172.3
      - 80
    * - nsp_fdmt_far
-     - Also the request skid buffer and the plan request register (current)
+     - Also the request skid buffer and the plan request register
      - 97,123
      - 197.3
      - 0
      - 124.7
+     - 0
+   * - nsp_fdmt_far
+     - Also the item sums of the saturation counts (current)
+     - 97,263
+     - 226.2
+     - 0
+     - 123.3
      - 0
    * - nsp_rfi
      - Before the rounds
@@ -503,10 +513,13 @@ from registers. It also gives the two plan readers one request register, so
 ``plan_read_o`` leaves from flops instead of through the select between the
 readers, which helps the plan read path inside ``nsp_top``, where the plan
 arbiter of the top level lies between the far engine and nsp_ctrl. The worst
-path inside is now a buffer chain from the merge's issue register
+path inside was then a buffer chain from the merge's issue register
 (``u_merge.issue_q``) to its sums (``u_merge.sum_q``). The worst output is
-``in_ready_o`` at 124.7 ps, whose skid flag reaches the port through the
-buffering of its fanout.
+``in_ready_o``, whose skid flag reaches the port through the buffering of its
+fanout. The saturation count fix of the full build (see *Timing fixes*)
+followed, and on that RTL the worst path inside runs from the merge's lag
+register (``u_merge.lag_q``) to the write pointer of its use queue. That run
+took 8 minutes.
 
 nsp_rfi had two rounds and still misses the target by 20.1 ps, although it
 meets 600 MHz and every output budget. Its run before the rounds met 600 MHz
@@ -559,10 +572,11 @@ nsp_ingest and the memory request of nsp_fdmt_far failed only under the unit
 output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
-log rework. The last twenty-one rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
-toward 100 ps of setup slack, and their slack before comes from the runs in
-*Control, far and RFI rounds* and, for nsp_ctrl, from its runs in *Full
-build*.
+log rework. The twenty-one rows after them bring nsp_ctrl, nsp_fdmt_far and
+nsp_rfi toward 100 ps of setup slack, and their slack before comes from the
+runs in *Control, far and RFI rounds* and, for nsp_ctrl, from its runs in
+*Full build*. The last three rows fix the closest paths of nsp_fdmt_near and
+nsp_fdmt_far on the full build, whose slack before comes from *Full build*.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -845,6 +859,32 @@ build*.
      - The end of initialization is registered. It rises a cycle after the
        last walk finishes and falls in the cycle after ``init_i``, as the
        walks' own flags do.
+   * - nsp_fdmt_near
+     - ``plan_ready_i`` through the step of the issue position and the
+       table index adds to the plan read index (``u_rows.u_plan.index_q``),
+       full build
+     - -47.9
+     - The index that follows an issue is formed from the position's flops
+       every cycle, and ``plan_ready_i`` only selects it. The start index is
+       the block times 32, because stage 1 starts at the block's first entry.
+   * - nsp_fdmt_near
+     - The error queue's valid (``u_errors.u_error_fifo``) through the
+       source select of the three event queues to ``error_o``, full build
+     - 20.7
+     - Events leave through a skid buffer, so ``error_o`` and
+       ``error_valid_o`` leave from registers. An event reaches the port a
+       cycle later.
+   * - nsp_fdmt_far
+     - The route queue's head (``u_route.u_routes``) through the select of
+       the beam's saturation count among 256 beams and its increment to
+       ``u_output.saturated_q``, full build
+     - 0.0
+     - Each item's saturations are added in a register of their own, one for
+       each of the two items in flight. A cycle after the item's last final
+       row the beam's count is read into a register, and a cycle later the
+       sum is added and written back. Items of one beam end far more than two
+       cycles apart, and an assertion checks that no read meets a pending
+       write of its beam.
 
 Near engine
 ~~~~~~~~~~~
@@ -914,7 +954,7 @@ leave more margin than the target.
      - Worst slack into flops (ps)
      - Worst slack at outputs (ps)
      - Failing endpoints
-   * - Both fixes above (committed)
+   * - Both fixes above
      - 608,090
      - 76.5
      - 30.5
@@ -924,6 +964,22 @@ leave more margin than the target.
      - 5.8
      - 7.1
      - 0
+   * - Both fixes, the plan index formed from flops and the error skid
+       buffer (committed)
+     - 608,141
+     - 123.7
+     - 122.5
+     - 0
+
+The first two rows were taken under the earlier constraints, which gave
+every port 30% of the cycle outside, and the third under the port budgets of
+*Constraints* after the full build's fixes in *Timing fixes*. That run took
+18 minutes and meets the target inside the engine and at every output. Its
+worst path is still the dt increment and multiply of the row generator, the
+plan cache select follows at 125.2 ps, and the worst output is
+``out_data_o`` from the output pair select (``output_second_q``). The near
+unit test (``make test``) measures the same cycles per item as before the
+fixes, and its results stay bit-exact.
 
 The area fell from 715,363 um2 because levels 1 and 2 of the history now
 take three quarters of level 0's words, which leaves 160 history macros
@@ -960,7 +1016,10 @@ where there were 192.
      - 102.5
      - The scrub walk's request and the RAM wrapper's port select.
 
-The engine was not synthesized on the full build.
+On the full build the engine failed at three bits of the plan read index,
+on the path from ``plan_ready_i``, and ``error_o`` met its output budget with
+little to spare. Both paths are fixed in the RTL (see *Timing fixes*), and
+the run is described under *Full build*.
 
 Far engine
 ~~~~~~~~~~
@@ -983,7 +1042,7 @@ merge keeps its rate. The far unit test (``make test``) measures the rates of
 *Far engine* in *Transform* and the beats per item of the estimator at every
 level.
 
-.. list-table:: Closest paths of the far engine (``make synth SYNTH_TOP=nsp_fdmt_far``)
+.. list-table:: Closest paths of the far engine after its third round (``make synth SYNTH_TOP=nsp_fdmt_far``)
    :header-rows: 1
    :widths: 25 25 15 35
 
@@ -1181,7 +1240,8 @@ Full build
 ----------
 
 The full build was synthesized unit by unit, smallest unit first, each run
-with a 40-minute limit, and nsp_ctrl and nsp_fdmt_far without one.
+with a 40-minute limit, and nsp_ctrl, nsp_fdmt_far and nsp_fdmt_near
+without one.
 
 .. list-table:: Units synthesized alone, full build
    :header-rows: 1
@@ -1224,14 +1284,19 @@ with a 40-minute limit, and nsp_ctrl and nsp_fdmt_far without one.
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_far``
-     - 237,705
-     - 0.0
+     - 238,171
+     - 124.4
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
      - 1,433,206
      - 0.9
      - 0
+   * - nsp_fdmt_near
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_near``
+     - 34,549,371
+     - -47.9
+     - 3
 
 The nsp_ingest, nsp_cluster and nsp_ladder rows were taken under the port
 budgets of *Constraints*, the nsp_cluster row before times were ordered
@@ -1241,10 +1306,10 @@ is at 270.6 ps. The worst path of nsp_cluster runs from the
 inverted copy of the fold source through the source select and the merge to
 the cluster table, and its worst output is ``hit_ready_o`` from the skid
 buffer at 125.1 ps. The worst path of nsp_ladder runs from a level-2 buffer
-read to its error queue, and its worst output is ``in_ready_o`` at 209.6 ps. Every other row of
-this table was taken under the earlier constraints, before the fixes in
-*Timing fixes* above. The nsp_cand row includes the trigger fix, and
-the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
+read to its error queue, and its worst output is ``in_ready_o`` at 209.6 ps.
+The nsp_cand and nsp_mem rows were taken under the earlier constraints,
+before the fixes in *Timing fixes* above. The nsp_cand row includes the
+trigger fix, and the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
 add of two partial products of beam times stride (``u_request.quad_q``), 49
 bits wide on the full build.
 
@@ -1291,21 +1356,34 @@ flags at 116.5 ps. A report of every endpoint under 200 ps on the current
 run's netlist finds none of these three.
 
 The nsp_fdmt_far row was taken on the current RTL under the port budgets of
-*Constraints*, and the run took about 80 minutes on the shared machine. Every
-output meets its budget, the closest being ``in_ready_o`` at 144.8 ps. The
-unit meets 600 MHz but misses the 100 ps target. Its 50 worst paths all end
-at 0.0 ps, where the buffering's setup repair stopped, and run from the route
-queue's head (``u_route.u_routes``) through the select of the beam's
-saturation count among the 256 beams of the full build and its increment to
-``u_output.saturated_q``. The reduced build holds 4 beams, so the path is
-short there. A fix would add each item's saturations in one register and
-write the sum into the beam's count a cycle after the item ends, because the
-beam changes only between items.
+*Constraints*, after the saturation count fix in *Timing fixes*, and the run
+took 21 minutes beside a layout run and simulations. The unit meets the
+target, and no path needed setup repair after buffering. Every output meets
+its budget, the closest being ``in_ready_o`` at 144.8 ps. The worst path runs
+from the merge's lag register (``u_merge.lag_q``) to the level of the history
+fetch queue (``u_merge.u_fetch.level_q``), and no path to the saturation
+counts is among the ten worst. The run before the fix (237,705 um2) took
+about 80 minutes and ended at 0.0 ps on its 50 worst paths, where the
+buffering's setup repair stopped. They ran from the route queue's head
+through the select of the beam's saturation count among the 256 beams of the
+full build and its increment. The reduced build holds 4 beams, so the path
+is short there.
 
-Two units of the full build have no row. nsp_fdmt_near and nsp_boxcar were
-not run. Each takes about 20 minutes at its reduced size, and their full
-builds are several times larger. The full nsp_fdmt_near also needs more than
-8 GB of memory, and with it both shared synthesis slots.
+The nsp_fdmt_near row was taken at ``SYNTH_JOBS=1`` on the RTL before the
+two near engine fixes in *Timing fixes*, beside a layout run and
+simulations, and took 71 minutes. Yosys took 40 of them, 16 in ABC, and left
+851,053 cells, of which 10,240 are fakeram7_2048x39 history macros. The
+fanout buffering added 369,200 buffers. By samples of their resident size
+Yosys held 2.5 GB during ABC and OpenROAD 5.5 GB during buffering. The
+three failing endpoints are bits of the plan read index
+(``u_rows.u_plan.index_q``), reached from ``plan_ready_i`` through the step
+of the issue position and the table index adds. The closest output was
+``error_o``, through the select among the three event queues. Of the other
+paths, the closest run from ``scrub_req_i`` to the scrub walk's address
+(99.8 ps) and from the locate stage's valid flags to the position macros
+(126.7 ps).
+
+nsp_boxcar of the full build was not run.
 
 Not run
 -------
@@ -1441,7 +1519,9 @@ run.
   signal is set.
 
 These checks run outside CI, because they need the flow and take several
-minutes.
+minutes. ``PNR_CHECK_NETLIST`` takes a path inside the repository, because
+the target puts the repository's folder in front of it. To check a netlist
+from another folder, copy it into ``build/`` first.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1520,7 +1600,12 @@ The first two runs gave the figures below before routing.
      - Clock skew (setup, hold)
      - 43.3 ps, 52.9 ps
 
-.. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist)
+The gate-level checks below ran on the netlist that the flow's synthesis
+step wrote from the current nsp_cand RTL, named with
+``PNR_CHECK_NETLIST``. The run took 6 minutes. A netlist of an earlier RTL
+had passed the same checks.
+
+.. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist of the current RTL)
    :header-rows: 1
    :widths: 50 50
 
