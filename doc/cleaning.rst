@@ -194,6 +194,24 @@ where the deviations use the old mean M. A shift of 0 replaces the value
 outright (M' = G, A' = D). Shifts run from 0 to 15, and a larger register
 value acts as 15.
 
+After a prime start both shifts ramp over a settle span of R grains, so that
+every channel's estimates settle to a running average of the span before
+they move at their configured pace. R is 2^s for ``RFI_SETTLE`` = s from 1
+to 12, and 0 when ``RFI_SETTLE`` is 0. A value above 12 acts as 12.
+``RFI_SETTLE`` is bits 19:16 of ``RFI_SHIFT``. The grain n grains after the prime
+start (n = 0 for the prime start's own grain) uses
+
+.. math::
+
+   a_n = \min(a, \lfloor \log_2 (n + 1) \rfloor), \qquad
+   b_n = \min(b, \lfloor \log_2 (n + 1) \rfloor) \qquad (n < R)
+
+and a and b from n = R on. The seed grain replaces the state as before, the
+next grain takes half of the difference, and so on. The ramp applies after
+every prime start, in PRIME and in REJOIN, because both start from cleared
+state words. nsp_boxcar starts to measure its own estimate after this span
+(see *Noise estimate* in *Search*).
+
 Automatic mask
 --------------
 

@@ -418,7 +418,7 @@ The state travels to every unit on the work-item header.
        stored history, or a sequence jump is confirmed
      - Prime start = this grain. RFI state, transform history and boxcar
        prefixes start empty, and the noise estimate is seeded from the
-       registers.
+       registers and settles before the search starts.
    * - RUN
      - PRIME or REJOIN has lasted one largest sweep, 4D input samples
      - Normal search.
@@ -442,8 +442,9 @@ searching beam was missing (a gap or a rejected packet).
 A beam that leaves the search (to OFF or QUARANTINE) sends its header-only
 flush item, so its open clusters close as flushed candidates. History older
 than the prime start reads as empty everywhere, and a row is eligible only
-once the samples since the prime start cover its sweep plus the width. A
-pulse that straddles a quarantine therefore yields no candidate, and after a
+once the samples since the prime start cover its sweep plus the width and,
+after a PRIME, once the noise estimate has settled (see *Settling* in
+*Search*). A pulse that straddles a quarantine therefore yields no candidate, and after a
 rejoin a pulse of width up to 16 at the largest sweep triggers within one
 largest sweep plus 64 input samples. No other beam is touched, so the other
 beams' outputs stay identical to an error-free run.

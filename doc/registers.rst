@@ -118,7 +118,8 @@ ignore writes.
      - RFI_SHIFT
      - SH
      - 0
-     - 7:0 mean shift, 15:8 spread shift.
+     - 7:0 mean shift, 15:8 spread shift, 19:16 RFI_SETTLE (nsp_rfi's settle span
+       after a prime start, 2^RFI_SETTLE grains, none for 0, a value above 12 acting as 12).
    * - 0x024
      - RFI_SPREAD
      - SH
@@ -164,7 +165,8 @@ ignore writes.
      - SH
      - 0
      - 15:0 noise mean seed, 23:16 NOISE_SHIFT (the boxcar noise estimator's shift, a value above
-       15 acting as 15).
+       15 acting as 15), 27:24 NOISE_SETTLE (the boxcar's settle span after a PRIME,
+       2^NOISE_SETTLE items, none for 0, a value above 12 acting as 12).
    * - 0x048
      - TRIG_HOLDOFF
      - SH

@@ -140,6 +140,45 @@ takes the row's prefix sum, prefix count, lagged prefix and previous item as
 0 and clears the row's restart grain, because the stored record belongs to
 the history before the prime start.
 
+Settling
+~~~~~~~~
+
+When a beam's history began in PRIME, its estimate settles before any of
+its windows is searched. nsp_rfi first settles its channel gains over R
+grains (see *State update* in *Cleaning*), and the boxcar then measures mu
+and v over a settle span of B lagged items, where B is 2^s for
+``NOISE_SETTLE`` = s from 1 to 12 and 0 when ``NOISE_SETTLE`` is 0. A value
+above 12 acts as 12.
+``NOISE_SETTLE`` is bits 27:24 of ``NOISE_MEAN_SEED``. The lagged item of
+item g takes the place j = g - p - M - R in the span, where p is the prime
+start.
+
+.. list-table:: Noise update in a history that began in PRIME
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Place j
+     - Update
+   * - j < 0
+     - None. The lagged item was cleaned while nsp_rfi was still settling.
+   * - 0 <= j < B
+     - Shift min(k, floor(log2(j + 1))), so the first lagged item replaces
+       the seed and the estimate is a running average of the span
+   * - j >= B
+     - Shift k
+
+With B > 0, a window of item g is searched only when j >= B, so the first
+searched item lies M + R + B items after the prime start. After a REJOIN the
+stored estimate is kept, every item updates with the shift k and no window
+waits for the spans, so the rejoin bound does not move. A measured estimate
+is only as good as the items behind it. Each item gives one degree of
+freedom, so after B items v is off by about sqrt(2 / B) of itself, and you
+should set ``NOISE_SETTLE`` to ``NOISE_SHIFT`` unless ``NOISE_VAR_SEED``
+already holds the variance of the cleaned rows. With ``NOISE_SETTLE`` = 0 the
+seeds stand until the lagged items pass nsp_rfi's span. A beam can enter RUN
+before its estimate has settled, so the boxcar keeps one bit per beam that
+says whether the beam's history began in PRIME.
+
 S/N
 ---
 
@@ -416,8 +455,11 @@ A window takes part in the search only when all of these hold:
 
 * The input samples from the prime start through the window's last input
   sample number at least S + W, where S = dt 2^L is the row's sweep and
-  W = w 2^L the width in input samples.
+  W = w 2^L the width in input samples. When the beam's history began in
+  PRIME, they number at least S + W + 8R, so that the window reads no sample
+  that nsp_rfi cleaned in its settle span of R grains.
 * The width passed the ``MIN_COUNT`` test for the item.
+* The noise estimate has settled (see *Settling*).
 * The window starts at or after the row's restart grain (see below).
 * No sample, count or prefix that the window reads came back uncorrectable.
 

@@ -102,9 +102,15 @@
 #define NSP_STATUS_EPOCH_BUSY_LSB  12u
 #define NSP_STATUS_EPOCH_BUSY_MASK (0xFu << NSP_STATUS_EPOCH_BUSY_LSB)
 
+/* RFI_SHIFT fields */
+#define NSP_RFI_SETTLE_LSB         16u
+#define NSP_RFI_SETTLE_MASK        (0xFu << NSP_RFI_SETTLE_LSB)
+
 /* NOISE_MEAN_SEED fields */
 #define NSP_NOISE_SHIFT_LSB        16u
 #define NSP_NOISE_SHIFT_MASK       (0xFFu << NSP_NOISE_SHIFT_LSB)
+#define NSP_NOISE_SETTLE_LSB       24u
+#define NSP_NOISE_SETTLE_MASK      (0xFu << NSP_NOISE_SETTLE_LSB)
 
 /* MODE fields */
 #define NSP_MODE_BEAMS_LSB         0u

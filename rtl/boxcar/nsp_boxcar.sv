@@ -86,6 +86,8 @@ module nsp_boxcar
   logic header_fifo_ready;
   logic row_fifo_ready;
   item_t new_item;
+  logic prime_item;
+  logic [MaxBeams-1:0] settling_q;
   // The boxcar reads only its own fields of the epoch configuration
   /* verilator lint_off UNUSEDSIGNAL */
   config_t [NumEpochs-1:0] config_q;
@@ -141,6 +143,8 @@ module nsp_boxcar
 
   // Look up the item's settings by its epoch
   always_comb begin
+    logic [SettleW-1:0] rfi_settle;
+    logic [SettleStartW-1:0] rfi_span;
     new_item = '0;
     new_item.header = in_data.header;
     new_item.elapsed = in_data.header.grain - in_data.header.prime_start;
@@ -152,6 +156,17 @@ module nsp_boxcar
     new_item.mean_seed = epoch_config.noise_mean_seed;
     new_item.noise_shift = (epoch_config.noise_shift > 8'(AverageShiftMax)) ?
         AverageShiftW'(AverageShiftMax) : epoch_config.noise_shift[AverageShiftW-1:0];
+    new_item.settling = prime_item ? in_data.header.state == BeamPrime :
+        settling_q[in_data.header.beam];
+    rfi_settle = (epoch_config.rfi_settle > SettleW'(SettleMax)) ? SettleW'(SettleMax) :
+        epoch_config.rfi_settle;
+    rfi_span = (rfi_settle == '0) ? '0 : SettleStartW'(1) << rfi_settle;
+    new_item.settle_start = (SettleStartW'(32) << in_data.header.level) - SettleStartW'(1) +
+        rfi_span;
+    new_item.noise_settle = (epoch_config.noise_settle > SettleW'(SettleMax)) ?
+        SettleW'(SettleMax) : epoch_config.noise_settle;
+    new_item.settle_samples = new_item.settling ?
+        ElapsedW'(rfi_span) << (2'd3 - in_data.header.level) : '0;
     // Memory requests count beats from DATA_BASE, so every address adds the beam's region base.
     new_item.region = BeatAddrW'(in_data.header.beam)
         * BeatAddrW'(epoch_config.beam_stride >> $clog2(BeatBytes));
@@ -160,6 +175,18 @@ module nsp_boxcar
         (epoch_config.delay_log2 - ((in_data.header.level == '0) ? 4'd0 : 4'd1));
     new_item.first_row = (in_data.header.level == '0) ? '0 :
         RowW'((32'(1) << epoch_config.delay_log2) >> 1);
+  end
+
+  // Remember per beam whether its history began in PRIME, which settles the noise estimate, or
+  // in REJOIN, which keeps it. The beam may reach RUN before the estimate has settled.
+  assign prime_item = in_data.header.grain == in_data.header.prime_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settling_q <= '0;
+    end else if (header_accept && !header_only && prime_item) begin
+      settling_q[in_data.header.beam] <= in_data.header.state == BeamPrime;
+    end
   end
 
   // Refuse input until the record SRAM holds valid codewords

@@ -79,6 +79,8 @@ module nsp_boxcar_core
     logic [AverageShiftW-1:0] noise_shift;
     lagged_t                  lagged;
     logic                     lagged_update;
+    logic                     noise_hold;
+    logic                     settled;
   } row_info_t;
 
   // Issue register
@@ -142,6 +144,10 @@ module nsp_boxcar_core
   logic [ElapsedW-1:0] elapsed_1_q;
   logic [CountW-1:0] lagged_count_q[1:3];
   logic [LaggedSumW-1:0] lagged_sum_q[1:6];
+  logic signed [GrainW:0] settle_count_1_q;
+  logic [ElapsedW-1:0] settle_samples_1_q;
+  logic [SettleW-1:0] noise_settle_1_q;
+  logic settling_1_q;
 
   always_ff @(posedge clk_i) begin
     logic [GrainW-1:0] elapsed_items;
@@ -238,6 +244,42 @@ module nsp_boxcar_core
     row_q[1].lagged <= next_lagged;
     row_q[1].lagged_update <= lagged_count != '0 && !lagged_poisoned &&
         !issue_row_q.record.lagged.poisoned;
+
+    // Count the lagged item's place in the noise settle span, 1 for its first item
+    settle_count_1_q <= (GrainW + 1)'(issue_item_q.elapsed) -
+        (GrainW + 1)'(issue_item_q.settle_start);
+    noise_settle_1_q <= issue_item_q.noise_settle;
+    settle_samples_1_q <= issue_item_q.settle_samples;
+    settling_1_q <= issue_item_q.settling;
+  end
+
+  // Stage 2: ramp the noise shift over the settle span and hold the estimate before it
+  logic [AverageShiftW-1:0] ramped_shift_2;
+  logic noise_hold_2;
+  logic settled_2;
+
+  always_comb begin
+    logic [AverageShiftW-1:0] ramp;
+    logic signed [GrainW:0] span;
+    logic in_span;
+    span = signed'((GrainW + 1)'(1) << noise_settle_1_q);
+    ramp = '0;
+    for (int unsigned bit_index = 1; bit_index <= AverageShiftMax; bit_index++) begin
+      if (settle_count_1_q[bit_index]) begin
+        ramp = AverageShiftW'(bit_index);
+      end
+    end
+    in_span = noise_settle_1_q != '0 && settle_count_1_q <= span;
+    ramped_shift_2 = row_q[1].noise_shift;
+    noise_hold_2 = 1'b0;
+    settled_2 = 1'b1;
+    if (settling_1_q) begin
+      noise_hold_2 = settle_count_1_q <= 0;
+      settled_2 = noise_settle_1_q == '0 || settle_count_1_q > span;
+      if (!noise_hold_2 && in_span && ramp < row_q[1].noise_shift) begin
+        ramped_shift_2 = ramp;
+      end
+    end
   end
 
   // Stages 2 to 4: sum the lanes, the previous item and the short windows
@@ -322,11 +364,12 @@ module nsp_boxcar_core
     narrow_q[7] <= narrow_q[6];
   end
 
-  // Stage 2: delay the sample count since the prime start
+  // Stage 2: delay the sample count since the prime start, less nsp_rfi's settle span after a
+  // PRIME, because a window must not read samples cleaned while nsp_rfi settled
   logic [ElapsedW-1:0] elapsed_q[2:7];
 
   always_ff @(posedge clk_i) begin
-    elapsed_q[2] <= elapsed_1_q;
+    elapsed_q[2] <= (elapsed_1_q > settle_samples_1_q) ? elapsed_1_q - settle_samples_1_q : '0;
     for (int unsigned stage = 3; stage <= 7; stage++) begin
       elapsed_q[stage] <= elapsed_q[stage-1];
     end
@@ -423,7 +466,7 @@ module nsp_boxcar_core
       end
       passed   = passed_q[7][index];
       withheld = 9'(back) > limit;
-      eligible = elapsed_q[7] >= ElapsedW'(info_q[7].row) + ElapsedW'(width);
+      eligible = elapsed_q[7] >= ElapsedW'(info_q[7].row) + ElapsedW'(width) && row_q[7].settled;
       numerator_8_q[index] <= (NumeratorW'(signed'(box)) <<< 8) -
           (NumeratorW'(signed'(record.mean)) <<< index);
       searched_8_q[index] <= passed && !withheld && eligible && !poisoned && !row_q[7].restart;
@@ -542,6 +585,9 @@ module nsp_boxcar_core
     for (int unsigned stage = 2; stage <= ResultStage; stage++) begin
       row_q[stage] <= row_q[stage-1];
     end
+    row_q[2].noise_shift <= ramped_shift_2;
+    row_q[2].noise_hold <= noise_hold_2;
+    row_q[2].settled <= settled_2;
     for (int unsigned stage = 2; stage <= LaneStage - 1; stage++) begin
       tail_poisoned_q[stage] <= tail_poisoned_q[stage-1];
       ring_poisoned_q[stage] <= ring_poisoned_q[stage-1];
@@ -597,7 +643,7 @@ module nsp_boxcar_core
 
     // A restart begins a new prefix, before which every lagged item reads as empty
     result_o.record.lagged = row.restart ? '0 : row.lagged;
-    update = row.lagged_update && !row.restart;
+    update = row.lagged_update && !row.restart && !row.noise_hold;
     result_o.record.mean = update ? mean_q[ResultStage] : row.record.mean;
     result_o.record.variance = update ? variance_21_q : row.record.variance;
     next = 9'(row.record.restart) + 9'd1;

@@ -30,6 +30,9 @@ package nsp_boxcar_pkg;
   localparam logic [RestartW-1:0] NoRestart = '1;
   localparam int unsigned AverageShiftW = 4;
   localparam int unsigned AverageShiftMax = 15;
+  localparam int unsigned SettleW = 4;
+  localparam int unsigned SettleMax = 12;
+  localparam int unsigned SettleStartW = 13;
   localparam int unsigned OffsetW = 24;
 
   // Low bits of the prefix before the lagged item, enough for one item's sum and count
@@ -108,6 +111,10 @@ package nsp_boxcar_pkg;
     logic [VarianceW-1:0]     variance_seed;
     logic [15:0]              mean_seed;
     logic [AverageShiftW-1:0] noise_shift;
+    logic                     settling;
+    logic [SettleStartW-1:0]  settle_start;
+    logic [SettleW-1:0]       noise_settle;
+    logic [ElapsedW-1:0]      settle_samples;
     logic [RowW-1:0]          first_row;
     logic [RecordAddrW-1:0]   record_base;
     logic [BeatAddrW-1:0]     region;

@@ -77,6 +77,7 @@ module nsp_ctrl_shadow_regs
       RegRfiShift: begin
         image[7:0] = shadow_q.mean_shift;
         image[RfiSpreadShiftLsb+:8] = shadow_q.spread_shift;
+        image[RfiSettleLsb+:SettleFieldW] = shadow_q.rfi_settle;
       end
       RegRfiSpread: begin
         image[15:0] = shadow_q.spread_low;
@@ -98,6 +99,7 @@ module nsp_ctrl_shadow_regs
       RegNoiseMeanSeed: begin
         image[15:0] = shadow_q.noise_mean_seed;
         image[NoiseShiftLsb+:NoiseShiftW] = shadow_q.noise_shift;
+        image[NoiseSettleLsb+:SettleFieldW] = shadow_q.noise_settle;
       end
       RegTrigHoldoff: image[15:0] = shadow_q.trigger_holdoff;
       RegDumpWindow: begin
@@ -149,6 +151,7 @@ module nsp_ctrl_shadow_regs
         RegRfiShift: begin
           shadow_d.mean_shift   = merged[7:0];
           shadow_d.spread_shift = merged[RfiSpreadShiftLsb+:8];
+          shadow_d.rfi_settle   = merged[RfiSettleLsb+:SettleFieldW];
         end
         RegRfiSpread: begin
           shadow_d.spread_low  = merged[15:0];
@@ -170,6 +173,7 @@ module nsp_ctrl_shadow_regs
         RegNoiseMeanSeed: begin
           shadow_d.noise_mean_seed = merged[15:0];
           shadow_d.noise_shift = merged[NoiseShiftLsb+:NoiseShiftW];
+          shadow_d.noise_settle = merged[NoiseSettleLsb+:SettleFieldW];
         end
         RegTrigHoldoff: shadow_d.trigger_holdoff = merged[15:0];
         RegDumpWindow: begin

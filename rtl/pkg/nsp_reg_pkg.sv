@@ -110,6 +110,8 @@ package nsp_reg_pkg;
   // Two-field registers place the second field here
   localparam int unsigned HighHalfLsb = 16;
   localparam int unsigned RfiSpreadShiftLsb = 8;
+  localparam int unsigned RfiSettleLsb = 16;
+  localparam int unsigned SettleFieldW = 4;
   localparam int unsigned RfiMaskHoldLsb = 8;
 
   // Memory addresses are beat aligned
@@ -143,6 +145,7 @@ package nsp_reg_pkg;
   // NOISE_MEAN_SEED fields
   localparam int unsigned NoiseShiftLsb = 16;
   localparam int unsigned NoiseShiftW = 8;
+  localparam int unsigned NoiseSettleLsb = 24;
 
   // BEAM_COMMAND operations
   typedef enum logic [1:0] {

@@ -99,6 +99,8 @@ module nsp_rfi_collect
   logic [31:0] masked_q;
   logic [GrainW-1:0] grain_index;
   logic prime_clear_q;
+  logic [GrainW-1:0] item_elapsed_q;
+  logic [ElapsedW-1:0] elapsed_q;
   logic in_accept;
   logic [GroupW-1:0] group_mask;
   logic [2:0] span_grains;
@@ -259,6 +261,19 @@ module nsp_rfi_collect
     end
   end
 
+  // Count grains since the prime start for the settle ramp, saturating, over two stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    logic [GrainW-1:0] elapsed;
+    if (!rst_ni) begin
+      item_elapsed_q <= '0;
+      elapsed_q <= '0;
+    end else begin
+      item_elapsed_q <= header_q.grain - header_q.prime_start;
+      elapsed = item_elapsed_q + GrainW'(grain_q);
+      elapsed_q <= (elapsed > GrainW'({ElapsedW{1'b1}})) ? '1 : ElapsedW'(elapsed);
+    end
+  end
+
   // Count the grains of the span from the configured packet span
   always_comb begin
     unique case (active_config.span)
@@ -317,6 +332,7 @@ module nsp_rfi_collect
       .in_present_i  (present_q),
       .in_host_mask_i(mask_q[lane_tag]),
       .in_state_i    (lane_state),
+      .in_elapsed_i  (elapsed_q),
       .config_i      (active_config),
       .out_valid_o   (lane_out_valid),
       .out_tag_o     (lane_out_tag),

@@ -18,6 +18,7 @@ module nsp_rfi_lane
     input logic           [GrainSamples-1:0]           in_present_i,
     input logic                                        in_host_mask_i,
     input channel_state_t                              in_state_i,
+    input logic           [    ElapsedW-1:0]           in_elapsed_i,
     input config_t                                     config_i,
 
     // Cleaned grain and new state, a fixed latency later
@@ -51,6 +52,8 @@ module nsp_rfi_lane
     logic [GrainSamples-1:0]           present;
     logic                              host_mask;
     channel_state_t                    state;
+    logic [3:0]                        mean_shift;
+    logic [3:0]                        spread_shift;
   } carry_t;
 
   carry_t  carry_q  [Latency+1];
@@ -71,6 +74,29 @@ module nsp_rfi_lane
     end
   end
 
+  // Ramp a shift over the settle span after the prime start, as floor(log2(elapsed + 1)) up to
+  // the configured shift
+  function automatic logic [3:0] ramped_shift(logic [7:0] shift, logic [ElapsedW-1:0] elapsed,
+                                              logic [3:0] settle);
+    logic [3:0] limit;
+    logic [ElapsedW:0] count;
+    logic [3:0] ramp;
+    logic [3:0] span_log2;
+    limit = (shift > 8'd15) ? 4'd15 : shift[3:0];
+    span_log2 = (settle > 4'(SettleMax)) ? 4'(SettleMax) : settle;
+    count = (ElapsedW + 1)'(elapsed) + (ElapsedW + 1)'(1);
+    ramp = '0;
+    for (int unsigned bit_index = 1; bit_index < 16; bit_index++) begin
+      if (count[bit_index]) begin
+        ramp = 4'(bit_index);
+      end
+    end
+    if (settle == '0 || (ElapsedW + 1)'(elapsed) >= ((ElapsedW + 1)'(1) << span_log2)) begin
+      return limit;
+    end
+    return (ramp < limit) ? ramp : limit;
+  endfunction
+
   // Register the input
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,6 +108,10 @@ module nsp_rfi_lane
       carry_q[0].present <= in_present_i;
       carry_q[0].host_mask <= in_host_mask_i;
       carry_q[0].state <= in_state_i;
+      carry_q[0].mean_shift <= ramped_shift(config_q.mean_shift, in_elapsed_i, config_q.rfi_settle);
+      carry_q[0].spread_shift <= ramped_shift(
+          config_q.spread_shift, in_elapsed_i, config_q.rfi_settle
+      );
     end
   end
 
@@ -539,8 +569,8 @@ module nsp_rfi_lane
   logic signed [DiffW:0] spread_step_q;
   logic [3:0] used_count_5_q;
 
-  assign mean_shift   = (config_q.mean_shift > 8'd15) ? 4'd15 : config_q.mean_shift[3:0];
-  assign spread_shift = (config_q.spread_shift > 8'd15) ? 4'd15 : config_q.spread_shift[3:0];
+  assign mean_shift   = carry_q[StageStep-1].mean_shift;
+  assign spread_shift = carry_q[StageStep-1].spread_shift;
 
   function automatic logic signed [DiffW:0] shift_round(logic signed [DiffW:0] value,
                                                         logic [3:0] shift);

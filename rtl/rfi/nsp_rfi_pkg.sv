@@ -6,6 +6,8 @@ package nsp_rfi_pkg;
 
   // Channel state word
   localparam int unsigned MeanW = 24;
+  localparam int unsigned ElapsedW = 16;
+  localparam int unsigned SettleMax = 12;
   localparam int unsigned HoldW = 8;
 
   typedef struct packed {

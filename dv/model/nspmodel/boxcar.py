@@ -6,7 +6,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from .config import GRAIN_SAMPLES, WIDTHS
-from .rfi import reciprocal
+from .rfi import reciprocal, settle_span
 
 NARROW_WIDTHS = 6
 SNR_FRACTION_BITS = 6
@@ -86,7 +86,7 @@ class Hit:
 class Boxcar:
     """nsp_boxcar for one beam and level, one item at a time.
 
-    Follows "Boxcar", "Window counts", "Noise estimate", "S/N",
+    Follows "Boxcar", "Window counts", "Noise estimate", "Settling", "S/N",
     "Eligibility" and "Hits" in the Search section of the Novara-SPS
     specification. Rows are the level's searched rows, first_row to D - 1.
     Memory errors and the lost-prefix restart are not modelled, so every
@@ -109,6 +109,7 @@ class Boxcar:
         """Empty the history at a prime start and seed the noise estimate in PRIME."""
         config = self.config
         self.prime_start = grain
+        self.settling = seed
         self.history = np.zeros((self.rows, HISTORY_SAMPLES), dtype=np.int64)
         self.count_history = np.zeros((self.rows, HISTORY_SAMPLES // self.samples + 1),
                                       dtype=np.int64)
@@ -152,6 +153,21 @@ class Boxcar:
             self.counters["CountMinCountMiss"] += int((~passed).sum())
             counted[index] = (current, previous, passed)
 
+        # Place the lagged item in the settle spans
+        lag = HISTORY_SAMPLES // samples
+        into_span = grain - self.prime_start - lag - settle_span(config.rfi_settle)
+        span = settle_span(config.noise_settle)
+        shift = min(config.noise_shift, 15)
+        hold = False
+        settled = True
+        rfi_samples = 0
+        if self.settling:
+            rfi_samples = GRAIN_SAMPLES * settle_span(config.rfi_settle)
+            hold = into_span < 0
+            settled = span == 0 or into_span >= span
+            if 0 <= into_span < span:
+                shift = min(shift, (into_span + 1).bit_length() - 1)
+
         # Evaluate every width at every sample it is defined for
         hits = []
         sweep = (np.arange(self.rows) + self.first_row) << level
@@ -171,7 +187,8 @@ class Boxcar:
                 count = current if k == samples - 1 else np.maximum(current, previous)
                 box = prefix[:, end] - prefix[:, end - width]
                 scale = variance * (count / 256.0)
-                searched = passed & (covered >= sweep + (width << level)) & (scale > 0)
+                searched = passed & (covered >= sweep + (width << level) + rfi_samples) \
+                    & (scale > 0) & settled
                 value = (box - width * mean) / np.sqrt(np.where(scale > 0, scale, 1.0)) \
                     / np.sqrt(width)
                 code = np.clip(np.floor(value * (1 << SNR_FRACTION_BITS) + 0.5), 0, SNR_MAX_CODE)
@@ -188,13 +205,13 @@ class Boxcar:
         hits.sort(key=lambda hit: (hit.row, hit.sample))
 
         # Update from the item just beyond the widest window, which no window of this item reads
-        self._update_noise(self.history[:, :samples], self.count_history[:, 0])
+        if not hold:
+            self._update_noise(self.history[:, :samples], self.count_history[:, 0], shift)
         return hits
 
-    def _update_noise(self, values, counts):
+    def _update_noise(self, values, counts, shift):
         """Update mu and v from the sum of the lagged item, nu clipped at 5 v. Follows "Noise
         estimate"."""
-        shift = min(self.config.noise_shift, 15)
         total = values.sum(axis=1)
         error = 256 * total - self.samples * self.mean
         mantissa, exponent = reciprocal(np.maximum(counts, 1))

@@ -49,6 +49,8 @@ class Config:
     noise_var_seed: int = 0
     noise_mean_seed: int = 0
     noise_shift: int = 4
+    rfi_settle: int = 0
+    noise_settle: int = 0
     trigger_holdoff: int = 0
     dump_pre: int = 0
     dump_post: int = 0
@@ -124,7 +126,8 @@ def register_values(config):
                  | field(config.plan_bank, 1) << 16),
         "FAR_SHIFT": field(config.far_shift, 24),
         "RFI_CLIP": field(config.clip_threshold, 16),
-        "RFI_SHIFT": field(config.mean_shift, 8) | field(config.spread_shift, 8) << 8,
+        "RFI_SHIFT": (field(config.mean_shift, 8) | field(config.spread_shift, 8) << 8
+                      | field(config.rfi_settle, 4) << 16),
         "RFI_SPREAD": field(config.spread_low, 16) | field(config.spread_high, 16) << 16,
         "RFI_MASK": field(config.excision_limit, 8) | field(config.mask_hold, 8) << 8,
         "CAND_THRESHOLD": field(config.cand_threshold, 16),
@@ -134,7 +137,7 @@ def register_values(config):
         "LINK_WIDTH": field(config.link_width, 4),
         "NOISE_VAR_SEED": field(config.noise_var_seed, 32),
         "NOISE_MEAN_SEED": field(config.noise_mean_seed & 0xFFFF, 16)
-        | field(min(config.noise_shift, 255), 8) << 16,
+        | field(min(config.noise_shift, 255), 8) << 16 | field(config.noise_settle, 4) << 24,
         "TRIG_HOLDOFF": field(config.trigger_holdoff, 16),
         "DUMP_WINDOW": field(config.dump_pre, 16) | field(config.dump_post, 16) << 16,
     }
@@ -160,6 +163,7 @@ def from_register_values(values, **software):
         span=spans[(mode >> 12) & 0x3], plan_bank=(mode >> 16) & 1,
         far_shift=values["FAR_SHIFT"] & 0xFFFFFF, clip_threshold=values["RFI_CLIP"] & 0xFFFF,
         mean_shift=values["RFI_SHIFT"] & 0xFF, spread_shift=(values["RFI_SHIFT"] >> 8) & 0xFF,
+        rfi_settle=(values["RFI_SHIFT"] >> 16) & 0xF,
         spread_low=values["RFI_SPREAD"] & 0xFFFF, spread_high=values["RFI_SPREAD"] >> 16,
         excision_limit=values["RFI_MASK"] & 0xFF, mask_hold=(values["RFI_MASK"] >> 8) & 0xFF,
         cand_threshold=values["CAND_THRESHOLD"] & 0xFFFF,
@@ -168,6 +172,7 @@ def from_register_values(values, **software):
         link_time=values["LINK"] >> 16, link_width=values["LINK_WIDTH"] & 0xF,
         noise_var_seed=values["NOISE_VAR_SEED"], noise_mean_seed=values["NOISE_MEAN_SEED"] & 0xFFFF,
         noise_shift=(values["NOISE_MEAN_SEED"] >> 16) & 0xFF,
+        noise_settle=(values["NOISE_MEAN_SEED"] >> 24) & 0xF,
         trigger_holdoff=values["TRIG_HOLDOFF"] & 0xFFFF, dump_pre=values["DUMP_WINDOW"] & 0xFFFF,
         dump_post=values["DUMP_WINDOW"] >> 16, enabled=enabled or (), **software)
 

@@ -92,6 +92,7 @@ class Cleaner:
 
     def clear(self):
         """Start every channel from a cleared state word, as at a prime start."""
+        self.elapsed = 0
         self.mean = np.zeros(self.channels, dtype=np.int64)
         self.spread = np.zeros(self.channels, dtype=np.int64)
         self.hold = np.zeros(self.channels, dtype=np.int64)
@@ -141,8 +142,9 @@ class Cleaner:
         updating = ~newly & self.seeded
         mean_update, spread_update, used_count = grain_estimates(power, used, self.mean)
         change = updating & (used_count > 0)
-        mean_shift = min(config.mean_shift, 15)
-        spread_shift = min(config.spread_shift, 15)
+        mean_shift = ramped_shift(config.mean_shift, self.elapsed, config.rfi_settle)
+        spread_shift = ramped_shift(config.spread_shift, self.elapsed, config.rfi_settle)
+        self.elapsed += 1
         new_mean = self.mean + _shift_round(mean_update - self.mean, mean_shift)
         new_spread = self.spread + _shift_round(spread_update - self.spread, spread_shift)
         self.mean = np.where(change, new_mean, self.mean)
@@ -156,6 +158,23 @@ class Cleaner:
                            | (integer_spread > config.spread_high)))
         self.hold = np.where(trip, config.mask_hold, np.maximum(self.hold - 1, 0))
         return values, weights
+
+
+SETTLE_MAX = 12
+
+
+def settle_span(code):
+    """Grains or items of a settle span from its register code: none for 0, else 2^code, a code
+    above 12 acting as 12."""
+    return 0 if code == 0 else 1 << min(code, SETTLE_MAX)
+
+
+def ramped_shift(shift, elapsed, code):
+    """Shift of an average in its settle span, floor(log2(elapsed + 1)) up to the register's."""
+    shift = min(shift, 15)
+    if elapsed < settle_span(code):
+        return min(shift, (elapsed + 1).bit_length() - 1)
+    return shift
 
 
 def _shift_round(value, shift):

@@ -38,7 +38,8 @@ def settings_for(rng):
     return types.SimpleNamespace(clip_threshold=rng.choice([64, 100]), mean_shift=rng.choice([2, 4]),
                                  spread_shift=rng.choice([3, 5]), spread_low=0,
                                  spread_high=rng.choice([400, 65535]),
-                                 excision_limit=rng.choice([1, 3]), mask_hold=rng.choice([2, 6]))
+                                 excision_limit=rng.choice([1, 3]), mask_hold=rng.choice([2, 6]),
+                                 rfi_settle=rng.choice([0, 1, 2]))
 
 
 class Bench:
@@ -73,7 +74,7 @@ class Bench:
             "mean_shift": self.settings.mean_shift, "spread_shift": self.settings.spread_shift,
             "spread_low": self.settings.spread_low, "spread_high": self.settings.spread_high,
             "excision_limit": self.settings.excision_limit,
-            "mask_hold": self.settings.mask_hold})
+            "mask_hold": self.settings.mask_hold, "rfi_settle": self.settings.rfi_settle})
         for epoch in range(4):
             dut.config_i[epoch].value = config
         if self.clock is None:

@@ -36,7 +36,8 @@ def random_settings(rng):
         spread_low=rng.choice([0, 1, 5]),
         spread_high=rng.choice([60, 500, 65535]),
         excision_limit=rng.choice([0, 1, 2, 8, 255]),
-        mask_hold=rng.choice([0, 3, 200]))
+        mask_hold=rng.choice([0, 3, 200]),
+        rfi_settle=rng.choice([0, 0, 2, 6, 15]))
 
 
 def random_lane(rng):
@@ -53,13 +54,15 @@ def random_lane(rng):
     mean = int(min((1 << 24) - 1, max(0, (level + rng.gauss(0, sigma)) * 256))) if seeded else 0
     spread = int(min((1 << 24) - 1, max(0, sigma * 256 * rng.uniform(0.3, 1.5)))) if seeded else 0
     hold = rng.choice([0, 0, 0, 1, 5]) if seeded else 0
-    return power, present, rng.random() < 0.1, (mean, spread, hold, seeded)
+    elapsed = rng.choice([0, 1, 2, 3, 6, 7, 63, 64, 65, 1000, 32767, 32768, 65535])
+    return power, present, rng.random() < 0.1, (mean, spread, hold, seeded), elapsed
 
 
 def expected(settings, lane):
     """Run the model's cleaner on one channel."""
-    power, present, host_mask, (mean, spread, hold, seeded) = lane
+    power, present, host_mask, (mean, spread, hold, seeded), elapsed = lane
     cleaner = rfi.Cleaner(settings, channels=1)
+    cleaner.elapsed = elapsed
     cleaner.mean[0], cleaner.spread[0], cleaner.hold[0] = mean, spread, hold
     cleaner.seeded[0] = bool(seeded)
     values, weights = cleaner.grain(np.array([power]), np.array([present]), np.array([host_mask]))
@@ -79,7 +82,7 @@ async def start(dut, settings):
         "clip_threshold": settings.clip_threshold, "mean_shift": settings.mean_shift,
         "spread_shift": settings.spread_shift, "spread_low": settings.spread_low,
         "spread_high": settings.spread_high, "excision_limit": settings.excision_limit,
-        "mask_hold": settings.mask_hold})
+        "mask_hold": settings.mask_hold, "rfi_settle": settings.rfi_settle})
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     await ClockCycles(dut.clk_i, 3)
@@ -97,13 +100,14 @@ async def run_lanes(dut, rng, settings, count):
             while rng.random() < 0.2:
                 dut.in_valid_i.value = 0
                 await RisingEdge(dut.clk_i)
-            power, present, host_mask, state = lane
+            power, present, host_mask, state, elapsed = lane
             dut.in_valid_i.value = 1
             dut.in_tag_i.value = tag % (1 << TAG_W)
             dut.in_power_i.value = sum(p << (16 * k) for k, p in enumerate(power))
             dut.in_present_i.value = sum(int(p) << k for k, p in enumerate(present))
             dut.in_host_mask_i.value = int(host_mask)
             dut.in_state_i.value = pack_state(*state)
+            dut.in_elapsed_i.value = elapsed
             await RisingEdge(dut.clk_i)
         dut.in_valid_i.value = 0
 
