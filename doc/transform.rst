@@ -164,6 +164,143 @@ is proportional to f_b^-2 - f_a^-2.
 #. The software lays out the bases and depths (see *External memory*) and checks
    that every region fits.
 
+Track accuracy
+--------------
+
+A row's track gives every channel the sample offset that the recursion reads
+it at, the sum of the dt_l lags on the channel's path. The accuracy reference
+dedisperses along the ideal sweep of each channel's bottom edge, rounded to a
+whole input sample. The table compares the two for every searched row of every
+level, channel by channel, in input samples. A deviation that is the same for
+every channel of a row only shifts the row's time, so the last column gives
+the rms about each track's mean deviation, which is what costs S/N. The
+figures come from ``test_tracks.py`` (``make test-model``), which fails when
+the table no longer matches the plan.
+
+.. list-table:: Deviation of the tracks from the rounded ideal sweeps
+   :header-rows: 1
+   :widths: 22 12 10 20 10 8 8 10
+
+   * - Plan
+     - Channels
+     - D
+     - Band
+     - Level
+     - Worst
+     - Rms
+     - Rms about the mean
+   * - Top size
+     - 4,096
+     - 4,096
+     - 1500 to 1200 MHz
+     - 0
+     - 4
+     - 1.01
+     - 0.62
+   * - Top size
+     - 4,096
+     - 4,096
+     - 1500 to 1200 MHz
+     - 1
+     - 6
+     - 1.89
+     - 1.14
+   * - Top size
+     - 4,096
+     - 4,096
+     - 1500 to 1200 MHz
+     - 2
+     - 13
+     - 3.74
+     - 2.22
+   * - Accuracy check
+     - 256
+     - 64
+     - 1450 to 1150 MHz
+     - 0
+     - 2
+     - 0.78
+     - 0.51
+   * - Accuracy check
+     - 256
+     - 64
+     - 1450 to 1150 MHz
+     - 1
+     - 4
+     - 1.54
+     - 0.90
+   * - Accuracy check
+     - 256
+     - 64
+     - 1450 to 1150 MHz
+     - 2
+     - 9
+     - 3.05
+     - 1.73
+   * - Top-level tests
+     - 256
+     - 128
+     - 1500 to 1200 MHz
+     - 0
+     - 2
+     - 0.80
+     - 0.52
+   * - Top-level tests
+     - 256
+     - 128
+     - 1500 to 1200 MHz
+     - 1
+     - 5
+     - 1.55
+     - 0.94
+   * - Top-level tests
+     - 256
+     - 128
+     - 1500 to 1200 MHz
+     - 2
+     - 10
+     - 3.05
+     - 1.83
+   * - Top-level tests
+     - 64
+     - 64
+     - 1500 to 1200 MHz
+     - 0
+     - 2
+     - 0.64
+     - 0.48
+   * - Top-level tests
+     - 64
+     - 64
+     - 1500 to 1200 MHz
+     - 1
+     - 3
+     - 1.13
+     - 0.82
+   * - Top-level tests
+     - 64
+     - 64
+     - 1500 to 1200 MHz
+     - 2
+     - 7
+     - 2.19
+     - 1.56
+
+A level-L track moves in steps of 2^L input samples, and every stage rounds
+its split to a whole level sample, so the deviation grows with the level in
+input samples, while its rms about the track's mean stays between 0.4 and 0.6
+level samples at every level. A
+channel that lands one sample off its sweep loses a pulse of width 1 at that
+channel, which is why the tracks cost most of the S/N at widths 1 to 4 (see
+*Error budget* in *Search*).
+
+The split rule dt_h = round-half-up(dt r) stays. Rounding half to even, or
+carrying the rounding remainder to the low half with dt_l = round(dt (1 - r)),
+differs from it only where dt r falls exactly on a half, and no split of
+these plans does (``test_tracks.py``). A time reference at the subband's
+middle needs a lag on both halves of every merge in both engines and is not
+built.
+
 Near history
 ------------
 
