@@ -206,203 +206,164 @@ S/N accuracy
 For injected pulses at S/N 10 and above, the reported S/N must be within 5%
 of the floating-point reference. The reference subtracts the zero-DM mean of
 every time sample from the normalized data, as nsp_rfi does, dedisperses by
-brute force along the ideal sweeps and searches the same boxcar grid, so it
-evaluates the widths from 64 up only at the last sample of an item. Its S/N
-is a window's sum over the square root of the window's valid count, in units
-of the noise sigma of the input. The target assumes ``MEAN_SHIFT`` and
-``SPREAD_SHIFT`` of 8. With both at 4 the reference model's S/N came out 4 to
-6.5% low. The model's accuracy check also uses a ``NOISE_SHIFT`` of 10.
+brute force along the ideal sweeps rounded to whole input samples and searches
+the same boxcar grid, so it evaluates the widths from 64 up only at the last
+sample of an item. Its S/N is a window's sum over the square root of the
+window's valid count, in units of the noise sigma of the input.
+
+The target assumes the settings of the accuracy check. ``MEAN_SHIFT`` and
+``SPREAD_SHIFT`` are 8, because with both at 4 the reference model's S/N
+came out 4 to 6.5% low. ``NOISE_SHIFT`` is 10. ``RFI_SETTLE`` is 5, so nsp_rfi
+settles over 32 grains, after which its channel gains are within 0.1% on
+average. ``NOISE_SETTLE`` is 0, because ``NOISE_VAR_SEED`` holds the variance
+of a cleaned row (16^2 per unit of count) and a measured estimate would need
+about 2^``NOISE_SHIFT`` items to come as close (see *Settling*).
+
+.. list-table:: Residual error of the settled estimates
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Estimate
+     - Residual at the end of its span
+   * - nsp_rfi's channel gain, ``RFI_SETTLE`` = 5
+     - Mean +0.07%, rms 5.0% from channel to channel, mean square +0.39%
+   * - Boxcar variance v, ``NOISE_SETTLE`` = 10
+     - Mean -4.6% (the clip at 5 v), rms 4.7% from row to row
+   * - Boxcar variance v, ``NOISE_SETTLE`` = 6
+     - Mean -4.8%, rms 21.9% from row to row
+
+These residuals come from ``test_settle.py`` (``make test-model``), which
+runs the model's cleaner and boxcar on Gaussian noise.
 
 Each injected pulse has a beam of its own. The highest S/N among the beam's
 candidates is compared with the highest reference S/N over every level,
 sweep and width, taken among the windows whose last input sample lies no more
-than 64 samples before the pulse's end.
+than 64 samples before the pulse's end. A pulse is checked when its reference
+S/N reaches 10. Zero-DM subtraction takes most of a wide pulse at a small
+sweep, in the reference as in the model, so some wide pulses stay below it.
 
-``test_snr_sweep_model`` (``make test``) checks the model in this way on eight
-pulses, and ``test_snr_sweep_block`` checks the block on the same pulses with
-the long top-level cases. The model misses the target on six of the eight
-pulses.
+``test_snr_sweep_model`` (``make test-model``) checks the model on 40 pulses
+in five sets of eight beams. There is one pulse for every pair of S/N 10, 15,
+25 and 50 and width 1 to 256 input samples, and four more at S/N 15 and 25
+and widths 2 to 16. Half of them start on a whole sample in every channel,
+along the reference's rounded sweep, and the others arrive at a fractional
+time with their power integrated over each sample. The sweeps reach every
+level's range. Sixteen pulses end just after the settle spans, where the
+windows that reach them are first searched, and the others at input sample
+768. ``test_snr_sweep_block`` runs the same sets through the block with the
+long top-level cases and requires the block's S/N of every beam to equal the
+model's.
 
-.. list-table:: Model S/N against the reference (``test_snr_sweep_model``)
+.. list-table:: Model S/N against the reference by width (``test_snr_sweep_model``)
    :header-rows: 1
 
-   * - Sweep
-     - Width
-     - Injected S/N
-     - Reference S/N
-     - Reference level
-     - Model S/N
-     - Error
-   * - 20
-     - 1
-     - 10
-     - 8.22
-     - 0
-     - 7.11
-     - -13.5%
-   * - 40
-     - 8
-     - 10
-     - 7.27
-     - 0
-     - 8.17
-     - +12.4%
-   * - 100
+   * - Width
+     - Pulses checked
+     - Worst error
+   * - 1
+     - 2
+     - -32.1%
+   * - 2
      - 4
-     - 12
-     - 11.54
-     - 1
-     - 11.53
-     - -0.1%
-   * - 200
-     - 16
-     - 10
-     - 8.22
-     - 2
-     - 8.97
-     - +9.2%
-   * - 60
-     - 2
-     - 30
-     - 23.73
-     - 0
-     - 23.41
-     - -1.4%
-   * - 90
-     - 32
-     - 25
-     - 16.82
-     - 1
-     - 17.91
-     - +6.4%
-   * - 150
-     - 8
-     - 50
-     - 43.36
-     - 2
-     - 40.66
-     - -6.2%
-   * - 240
+     - -33.1%
+   * - 4
      - 4
-     - 40
-     - 29.76
+     - -13.7%
+   * - 8
+     - 5
+     - -13.8%
+   * - 16
+     - 4
+     - -13.1%
+   * - 32
+     - 3
+     - +0.8%
+   * - 64
+     - 3
+     - -5.1%
+   * - 128
      - 2
-     - 28.22
-     - -5.2%
+     - +2.2%
+   * - 256
+     - 1
+     - -0.9%
 
-Error sources
-~~~~~~~~~~~~~
+The model misses the target on 17 of the 28 checked pulses, all but one of
+them at widths 1 to 16, so ``test_snr_sweep_model`` is a strict expected
+failure.
+
+Error budget
+~~~~~~~~~~~~
 
 ``test_snr_sources`` (``make test-model``) measures where the model's error
 comes from. It injects one pulse for every pair of S/N 10, 15, 25 and 50 and
 width 1, 2, 4, ..., 256 input samples, 36 pulses with seeds 23 to 58, at
 sweeps of 20 to 240 samples that fall in the ranges of all three levels. The
-record is 72 grains of 256 channels with D = 64 and the pulse ends at input
-sample 560. The test then makes one source of error at a time ideal and
-compares the result with the reference under the rule above, taking the
-highest S/N of the searched windows whether or not it reaches
-``CAND_THRESHOLD``. Zero-DM subtraction takes most of the S/N of a wide pulse
-at a small sweep, in the reference as in the model, so only 19 of the 36
-pulses reach a reference S/N of 10.
+record is 105 grains of 256 channels with D = 64, the settings are those of
+the accuracy check, and the pulse ends at input sample 768. The test takes
+the highest S/N of the searched windows whether or not it reaches
+``CAND_THRESHOLD``, and 20 of the 36 pulses reach a reference S/N of 10. It
+then leaves one source as built and makes every other one ideal. An ideal
+source is its floating-point version. Ideal normalization divides the input
+by its true mean and sigma with no 8-bit rounding. Ideal tracks are the
+rounded ideal sweeps of the reference, and ideal counts are the exact valid
+counts of each window. The ideal noise estimate is mean 0 and the expected
+variance of a cleaned sample, which follows from the gain that nsp_rfi
+applies to each channel in each grain. The ideal S/N is not rounded to the
+code. The test fails unless the model's path gives the model's own S/N on two
+pulses and the path with every source ideal gives the reference's S/N on
+every pulse.
 
-.. list-table:: Error against the reference with one source made ideal
+.. list-table:: Share of the 5% and measured error of each source alone
    :header-rows: 1
-   :widths: 35 13 13 13 13 13
+   :widths: 40 15 15 30
 
-   * - Source made ideal
-     - Worst
-     - Mean magnitude
-     - Mean
-     - Worst at reference S/N 10 and above
-     - Mean magnitude at injected S/N 50
-   * - None (the model as it is)
-     - -33.4%
-     - 8.2%
-     - -0.1%
-     - -18.9%
-     - 7.5%
+   * - Source
+     - Share
+     - Measured
+     - Note
    * - Normalization and 8-bit samples of nsp_rfi
-     - -37.4%
-     - 9.3%
-     - -7.9%
-     - -24.6%
-     - 8.9%
-   * - Quantized tracks of the transform
-     - +27.6%
-     - 8.3%
-     - +8.0%
-     - +12.0%
-     - 6.0%
-   * - Grain-resolved counts
-     - -33.6%
-     - 8.2%
-     - -0.2%
-     - -18.8%
-     - 7.4%
+     - 2.0%
+     - +1.7%
+     - After its 32-grain settle span
    * - Running noise estimate
-     - -40.2%
-     - 10.6%
-     - -9.1%
-     - -26.4%
-     - 10.1%
-   * - Noise estimate run on the same noise without the pulse
-     - -33.4%
-     - 8.9%
-     - +1.0%
-     - -18.6%
-     - 9.1%
+     - 1.0%
+     - +0.9%
+     - Lagged update, seeded variance
+   * - Grain-resolved counts
+     - 0.5%
+     - 0.0%
+     - No sample is missing in this test, and a dropout never raises an S/N
    * - Reciprocal square roots and the Q10.6 code
-     - -33.5%
-     - 8.2%
+     - 0.3%
      - -0.1%
-     - -18.9%
-     - 7.5%
+     -
+   * - Quantized tracks of the transform
+     - 1.0%
+     - -27.4%
+     - Misses its share
+   * - Total
+     - 4.8%
+     -
+     -
 
-An ideal source is its floating-point version. Ideal normalization divides
-the input by its true mean and sigma with no 8-bit rounding. Ideal tracks are
-the rounded ideal sweeps of the reference, and ideal counts are the exact
-valid counts of each window. The ideal noise estimate is mean 0 and the
-expected variance of a cleaned sample, which follows from the gain that
-nsp_rfi applies to each channel in each grain. The ideal S/N is not rounded
-to the code. The far stages add nothing here, because the check sets no
-``FAR_SHIFT`` bit, and on the pulses that the test compares with the model
-the transform's rows equal the exact sums along its tracks.
+The measured figure is the worst error among the pulses that reach a
+reference S/N of 10, with only that source as built. Every source but the
+tracks stays inside its share. With the tracks made ideal and every other
+source as built, the worst error at reference S/N 10 and above is -2.2%.
 
-The test fails unless the model's path with no source made ideal gives the
-model's own S/N on those pulses, and unless the path with every source made
-ideal gives the reference's S/N on every pulse. The single swaps do not add
-up to the total, because two of the sources cancel in part.
+The tracks cost up to 27.4% at widths 1 to 4, 7.0% at width 8 and 5.7% at
+width 16, and at most 2.7% from width 32 up. A level-L track deviates from
+the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean (see
+*Track accuracy* in *Transform*), so a narrow pulse loses the channels that
+land a sample off. No split rule of the plan brings this under the share,
+so the target is missed at widths 1 to 16 until the transform follows the
+ideal sweeps more closely.
 
-Three sources set the error. The quantized tracks set the worst error, at
-widths 1 to 4, and nsp_rfi's spread seed sets most of the rest. The pulse's
-pull on the noise estimate is small since nu is clipped.
-
-* The quantized tracks lose S/N on narrow pulses. Ten of the twelve
-  pulses of widths 1 to 4 come out low, by up to 33%, and with ideal tracks
-  all twelve come out 3.7 to 12.0% high. On the pulses that reach a reference
-  S/N of 10, the tracks cost up to 26.7%.
-* The noise estimate does not follow the gain of nsp_rfi. nsp_rfi seeds each
-  channel's spread from the 8 samples of one grain, so the variance of a
-  cleaned sample starts about 40 to 50% above 16^2 and is still about 20%
-  above it when the pulse arrives. With a ``NOISE_SHIFT`` of 10, v stays
-  near its seed of 16^2, so the gain that nsp_rfi leaves raises the S/N of
-  the pulses that reach a reference S/N of 10 by 2.3 to 13.0%.
-* The pulse still pulls the clipped noise estimate a little. At S/N 50 and
-  widths of 16 to 64 the pull costs 2.4 to 4.1%, and on the pulses that
-  reach a reference S/N of 10 it costs at most 5.3%, at S/N 50 and width
-  128.
-
-The seed's gain offsets part of the tracks' loss, so making the
-normalization or the noise estimate ideal alone makes the error larger. The
-grain-resolved counts cost nothing here, because no sample is missing, and
-the Q10.6 code costs at most half an LSB.
-
-None of the three lies in the reference or in the comparison, so the model
-cannot meet the target alone. The tracks need to come closer to the ideal
-sweeps for narrow pulses, and nsp_rfi needs a channel seed that settles
-before the search starts. Each needs a change to the block and the model
-together, and the two must land together, because either alone removes the
-offset that the other leaves.
+The pulse no longer pulls the estimate that measures it, because the
+estimate is updated from the item just beyond the widest window. The model's
+S/N with the estimate run on the same noise without the pulse equals its S/N
+with the pulse on every one of the 36 pulses.
 
 Gain schedule
 -------------

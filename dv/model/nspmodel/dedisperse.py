@@ -24,12 +24,14 @@ def channel_delays(channels, top_frequency, bottom_frequency, sweep):
 @dataclass
 class Pulse:
     """An injected pulse: sweep in input samples, width in input samples,
-    end time at the bottom edge of the band and S/N of its ideal boxcar."""
+    end time at the bottom edge of the band and S/N of its ideal boxcar. An aligned pulse
+    starts on a whole sample in every channel, along the reference's rounded sweep."""
 
     sweep: float
     width: int
     end_time: float
     snr: float
+    aligned: bool = False
 
 
 def inject(rng, channels, samples, pulse, top_frequency, bottom_frequency, mean=2000.0,
@@ -37,11 +39,15 @@ def inject(rng, channels, samples, pulse, top_frequency, bottom_frequency, mean=
     """Return (power [channels, samples] as 16-bit integers, noise-free pulse in sigma units).
 
     The pulse is a top hat of pulse.width samples in every channel, ending at
-    pulse.end_time minus the channel's delay. Fractional positions share
-    their amplitude between neighbouring samples by overlap. The amplitude
-    is chosen so that the ideal dedispersed boxcar reaches pulse.snr.
+    pulse.end_time minus the channel's delay, rounded to a whole sample for an
+    aligned pulse. Fractional positions share their amplitude between
+    neighbouring samples by overlap, so the power is integrated over each
+    sample. The amplitude is chosen so that the ideal dedispersed boxcar
+    reaches pulse.snr.
     """
     delays = channel_delays(channels, top_frequency, bottom_frequency, pulse.sweep)
+    if pulse.aligned:
+        delays = np.rint(delays)
     amplitude = pulse.snr / np.sqrt(channels * pulse.width)
     profile = np.zeros((channels, samples))
     edges = np.arange(samples + 1, dtype=np.float64)

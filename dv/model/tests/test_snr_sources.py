@@ -4,20 +4,21 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from nspmodel.accuracy import accuracy_config
 from nspmodel.boxcar import HISTORY_SAMPLES, NOISE_CLIP, VARIANCE_MAX, Boxcar, shift_round
-from nspmodel.config import GRAIN_SAMPLES, NUM_LEVELS, WIDTHS, Config
+from nspmodel.config import GRAIN_SAMPLES, NUM_LEVELS, WIDTHS
 from nspmodel.dedisperse import Pulse, channel_delays, inject, search, subtract_zero_dm
 from nspmodel.fdmt import Transform
 from nspmodel.plan import compute_plan, unroll_tracks
 from nspmodel.rfi import (SIGMA_FACTOR, SIGMA_LIMIT, Cleaner, clean_span, grain_estimates,
-                          reciprocal, zero_dm)
+                          reciprocal, settle_span, zero_dm)
 from nspmodel.tracks import row_counts
 
 BAND = (1450.0, 1150.0)
 CHANNELS = 256
 DELAY = 64
-GRAINS = 72
-END_TIME = 560
+GRAINS = 105
+END_TIME = 768
 SEARCH_FROM = END_TIME - 64
 NOISE_MEAN = 2000.0
 NOISE_SIGMA = 50.0
@@ -38,16 +39,6 @@ LABELS = {
     "noise": "Running noise estimate",
     "rounding": "Reciprocal square roots and Q10.6 code",
 }
-
-
-def accuracy_config():
-    """The settings of the model's S/N accuracy check."""
-    return Config(beams=1, channels=CHANNELS, delay=DELAY, span=8, clip_threshold=96,
-                  mean_shift=8, spread_shift=8, spread_low=0, spread_high=65535,
-                  excision_limit=8, mask_hold=0, cand_threshold=7 * 64,
-                  trigger_threshold=9 * 64, min_count=CHANNELS // 2, link_sweep=16,
-                  link_time=32, link_width=3, noise_var_seed=256 << 16, noise_mean_seed=0,
-                  noise_shift=10, top_frequency=BAND[0], bottom_frequency=BAND[1])
 
 
 def population():
@@ -186,7 +177,6 @@ class Pipeline:
         pass 63 bits."""
         config = self.config
         samples = GRAIN_SAMPLES >> level
-        shift = min(config.noise_shift, 15)
         values = np.rint(rows.values).astype(np.int64)
         totals = values.reshape(values.shape[0], -1, samples).sum(axis=2).astype(object)
         counts = np.rint(rows.item_counts if ideal_counts else rows.grain_counts).astype(np.int64)
@@ -198,14 +188,19 @@ class Pipeline:
         variance = np.full(values.shape[0], config.noise_var_seed, dtype=object)
         means, variances = [], []
         lag = HISTORY_SAMPLES // samples
+        span = settle_span(config.noise_settle)
         for item in range(counts.shape[1]):
             means.append(mean)
             variances.append(variance)
 
-            # Take the item just beyond the widest window, none before the record
+            # Take the item just beyond the widest window, once nsp_rfi has settled
             lagged = item - lag
-            if lagged < 0:
+            place = lagged - settle_span(config.rfi_settle)
+            if lagged < 0 or place < 0:
                 continue
+            shift = min(config.noise_shift, 15)
+            if place < span:
+                shift = min(shift, (place + 1).bit_length() - 1)
             total = totals[:, lagged]
             error = 256 * total - samples * mean
             nu = np.minimum((error * error * mantissa[:, lagged]
@@ -232,6 +227,7 @@ class Pipeline:
                                        np.cumsum(rows.sample_counts, axis=1)], axis=1)
         grain_prefix = np.concatenate([np.zeros((row_count, 1), dtype=np.int64),
                                        np.cumsum(rows.grain_counts, axis=1)], axis=1)
+        rfi_samples = GRAIN_SAMPLES * settle_span(config.rfi_settle)
         best = 0.0
         for index, width in enumerate(WIDTHS):
             # Find the aligned counts of every item and of the item before it
@@ -263,7 +259,8 @@ class Pipeline:
             box = prefix[:, ends + 1] - prefix[:, ends + 1 - width]
             scale = variance[:, items] / 65536.0 * count / 256.0 * width
             searched = ((aligned[:, items] >= 256 * config.min_count)
-                        & (((ends + 1) << level)[None, :] >= (sweeps[:, None] + (width << level)))
+                        & (((ends + 1) << level)[None, :]
+                           >= (sweeps[:, None] + (width << level) + rfi_samples))
                         & (scale > 0))
             value = (box - width * mean[:, items] / 256.0) / np.sqrt(np.where(searched, scale, 1))
             if not ideal_rounding:
@@ -369,12 +366,14 @@ def error_cells(errors, detected, strong):
 
 
 def test_snr_sources():
-    config = accuracy_config()
+    config = accuracy_config(1)
     pipeline = Pipeline(config)
     variants = {"model": ()}
     variants.update({source: (source,) for source in SOURCES})
     variants["noise_quiet"] = ("noise_quiet",)
     variants["ideal"] = SOURCES
+    variants.update({f"alone_{source}": tuple(other for other in SOURCES if other != source)
+                     for source in SOURCES})
     errors = {name: [] for name in variants}
     references = []
     cases = population()
@@ -432,6 +431,23 @@ def test_snr_sources():
              ("All of them (the reference)", "ideal")]
     for label, name in rows:
         print(f"{label:44s} {error_cells(errors[name], detected, strong)}")
+
+    # Print the error of each source alone, every other one made ideal
+    print(f"{'Source alone':44s}   Worst    Mean |e|  Mean e  Worst at {DETECTED_SNR:.0f}  "
+          f"At S/N {max(PULSE_SNRS):.0f}")
+    for source in SOURCES:
+        print(f"{LABELS[source]:44s} {error_cells(errors['alone_' + source], detected, strong)}")
+
+    # Print the model's and the tracks' worst error per width among the detected pulses
+    widths = np.array([pulse.width for pulse in cases])
+    for width in PULSE_WIDTHS:
+        chosen = detected & (widths == width)
+        if chosen.any():
+            worst = errors["model"][chosen][np.argmax(np.abs(errors["model"][chosen]))]
+            tracks = errors["alone_tracks"][chosen][
+                np.argmax(np.abs(errors["alone_tracks"][chosen]))]
+            print(f"width {width:3d}: {chosen.sum()} detected pulses, worst {100 * worst:+.1f}%, "
+                  f"tracks alone {100 * tracks:+.1f}%", flush=True)
 
     # Show how far the single swaps fall short of adding up
     shares = sum(errors["model"] - errors[source] for source in SOURCES)
