@@ -148,10 +148,9 @@ its windows is searched. nsp_rfi first settles its channel gains over R
 grains (see *State update* in *Cleaning*), and the boxcar then measures mu
 and v over a settle span of B lagged items, where B is 2^s for
 ``NOISE_SETTLE`` = s from 1 to 12 and 0 when ``NOISE_SETTLE`` is 0. A value
-above 12 acts as 12.
-``NOISE_SETTLE`` is bits 27:24 of ``NOISE_MEAN_SEED``. The lagged item of
-item g takes the place j = g - p - M - R in the span, where p is the prime
-start.
+above 12 acts as 12. ``NOISE_SETTLE`` is bits 27:24 of ``NOISE_MEAN_SEED``.
+The lagged item of item g takes the place j = g - p - M - R in the span,
+where p is the prime start.
 
 .. list-table:: Noise update in a history that began in PRIME
    :header-rows: 1
@@ -160,7 +159,8 @@ start.
    * - Place j
      - Update
    * - j < 0
-     - None. The lagged item was cleaned while nsp_rfi was still settling.
+     - None. The lagged item lies before the prime start or was cleaned
+       while nsp_rfi was still settling.
    * - 0 <= j < B
      - Shift min(k, floor(log2(j + 1))), so the first lagged item replaces
        the seed and the estimate is a running average of the span
