@@ -104,6 +104,8 @@ module nsp_rfi_collect
   logic [Slots-1:0] last_q;
   logic [Slots-1:0] same_q;
   logic [Slots-1:0] prime_clear_q;
+  logic [GrainW-1:0] item_elapsed_q;
+  logic [Slots-1:0][ElapsedW-1:0] elapsed_q;
 
   // Bank side of each slot, held from the state read to the state store
   bank_e [Slots-1:0] bank_q;
@@ -169,6 +171,22 @@ module nsp_rfi_collect
           || ((phase_q == PhaseSpan) && !collected_all_q && !input_full_q[fill_slot_q]));
   assign in_accept = in_valid_i && in_ready_o;
 
+  // Count grains since the prime start for the settle ramp, saturating
+  function automatic logic [ElapsedW-1:0] settle_elapsed(logic [GrainW-1:0] item_elapsed,
+                                                         logic [1:0] grain);
+    logic [GrainW-1:0] elapsed;
+    elapsed = item_elapsed + GrainW'(grain);
+    return (elapsed > GrainW'({ElapsedW{1'b1}})) ? '1 : ElapsedW'(elapsed);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_elapsed_q <= '0;
+    end else begin
+      item_elapsed_q <= header_q.grain - header_q.prime_start;
+    end
+  end
+
   // Sequence the span and collect each grain into the next input slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,6 +208,7 @@ module nsp_rfi_collect
       last_q <= '0;
       same_q <= '0;
       prime_clear_q <= '0;
+      elapsed_q <= '0;
     end else begin
       if (span_valid_o && span_ready_i) begin
         span_valid_o <= 1'b0;
@@ -225,6 +244,7 @@ module nsp_rfi_collect
               same_q[fill_slot_q] <= have_previous_q && (in_data_i.group == previous_group_q);
               prime_clear_q[fill_slot_q] <= (header_q.grain + GrainW'(grain_q[fill_slot_q]))
                   == header_q.prime_start;
+              elapsed_q[fill_slot_q] <= settle_elapsed(item_elapsed_q, grain_q[fill_slot_q]);
               have_previous_q <= 1'b1;
               previous_group_q <= in_data_i.group;
               if (in_data_i.last) begin
@@ -435,6 +455,7 @@ module nsp_rfi_collect
       .in_present_i  (present_q[feed_slot_q]),
       .in_host_mask_i(mask_q[feed_slot_q][lane_tag[LaneTagW-1:0]]),
       .in_state_i    (lane_state),
+      .in_elapsed_i  (elapsed_q[feed_slot_q]),
       .config_i      (active_config),
       .out_valid_o   (lane_out_valid),
       .out_tag_o     (lane_out_tag),
