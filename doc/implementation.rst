@@ -270,6 +270,11 @@ Units of the reduced build
      - 97,123
      - 197.3
      - 0
+   * - nsp_fdmt_far_items
+     - ``make synth SYNTH_TOP=nsp_fdmt_far_items``
+     - 21,789
+     - 237.6
+     - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
      - 12,038
@@ -292,11 +297,11 @@ Units of the reduced build
      - 0
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
-     - 178,483
-     - -118.4
-     - 127
+     - 187,870
+     - 1.8
+     - 0
 
-The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_rfi, nsp_ladder and
+The nsp_mem, nsp_cluster, nsp_ctrl, nsp_rfi, nsp_ladder and
 nsp_cand rows were taken on the current RTL under the port budgets of
 *Constraints*. *Control, far and RFI rounds* gives every run of nsp_ctrl,
 nsp_fdmt_far and nsp_rfi. The worst path of nsp_cluster runs from the
@@ -306,9 +311,34 @@ lengthened it by 92 ps. The nsp_ingest row was taken before its span's first
 grain was registered, a change that touches only the path to
 ``beam_query_o``. The nsp_fdmt_near row was taken on its RTL before its plan
 read index was registered, under the earlier constraints, which gave every
-port 30% of the cycle outside. The nsp_boxcar row was taken under the current
-constraints before its epoch configuration was registered. The near, far and
-boxcar runs are described under their own headings below.
+port 30% of the cycle outside. The near, far and boxcar runs are described
+under their own headings below.
+
+The nsp_fdmt_far_items, nsp_boxcar and nsp_fdmt_far rows were taken on the
+RTL with the item buffer between the far engine and the boxcar, the boxcar's
+four root units and the far engine's level-2 pair buffer, one run at a time
+while a layout run shared the machine. The item buffer has no parameters, so
+``SYNTH_TOP`` takes it alone. Its worst path starts at the input beat
+``in_data_i`` with the 30% input delay of a unit port and runs through the
+write select and the SECDED encoder to the write-data pins of its macros.
+Its worst output, ``in_ready_o``, leaves behind the initialization walk of
+the RAM wrappers.
+
+nsp_boxcar meets 600 MHz but misses the 100 ps target, and no path of the
+gain unit is among its 50 worst. Its worst path runs inside the
+write unit, from the head of a write queue (``u_write.gen_queue``) through
+the burst size and the run compare to ``u_write.run_left_q``. Next come the
+core's row result to the write queues' macros at 6.4 ps, the path named in
+*Closest and failing paths of nsp_boxcar*, a lane of the core at 29.4 ps and
+the input beat to the item queues of the read and gather units at 29.4 ps.
+A report of the paths into the gain unit on the run's buffered netlist
+(``report_checks`` in OpenSTA, with the constraints of the run) gives 54.2 ps
+at the worst, inside a reciprocal square root unit from its seed through the
+16 x 16 multiply to ``product_q``. The gain unit's own multiply of the two
+roots passes with 116.8 ps. In the earlier run of the gain unit alone, with
+two root units, every path had at least 185.4 ps. This round changed neither
+the root unit, which is shared RTL, nor the write unit, so synthesis alone
+moved these paths, as it did in nsp_rfi.
 
 .. list-table:: Worst output port under the unit budgets, reduced build
    :header-rows: 1
@@ -345,6 +375,14 @@ boxcar runs are described under their own headings below.
    * - nsp_fdmt_far
      - ``in_ready_o``
      - 124.7
+     - Current
+   * - nsp_fdmt_far_items
+     - ``in_ready_o``
+     - 238.3
+     - Current
+   * - nsp_boxcar
+     - ``in_ready_o``
+     - 123.3
      - Current
    * - nsp_rfi
      - ``error_o``
@@ -1312,8 +1350,9 @@ The following runs have no figure:
 
 * The whole reduced block on the current RTL of nsp_fdmt_far, nsp_ctrl and
   nsp_rfi.
-* nsp_fdmt_near, nsp_boxcar and nsp_ingest alone on their current RTL,
-  whose figures inside the block are under *Whole block*.
+* nsp_fdmt_near and nsp_ingest alone on their current RTL, whose figures
+  inside the block are under *Whole block*.
+* The parts of nsp_boxcar alone on the current RTL.
 * nsp_rfi on the full build after its mantissa copies were told apart by
   polarity.
 * The whole full build, nsp_boxcar, nsp_fdmt_near and nsp_mem of the full
