@@ -58,9 +58,10 @@ module nsp_fdmt_far_merge
   merge_t merge_q;
   logic merge_take;
   logic [2:0] walk_shift;
-  logic [3:0] walk_samples;
+  logic [2:0] walk_floor_add;
+  logic [3:0] walk_ceil_add;
   logic [3:0] rows_per_beat;
-  logic walk_paired;
+  logic walk_even_pair;
   item_context_t [1:0] context_q;
   logic unused_merge_fields;
 
@@ -68,14 +69,18 @@ module nsp_fdmt_far_merge
   assign unused_merge_fields = ^{merge_q.beam, merge_q.barrier_mark, merge_q.grain, merge_q.epoch,
                                  merge_q.prime_start};
 
-  // Take the merge and decode its level once, off the segment path
+  // Take the merge and decode its level once, off the segment path. A level-2 beat holds an even
+  // item and the odd one after it, and the beat of the current item is never read, so the walk
+  // counts level-2 items back in beats with one more shift and, at an even item, two samples more.
+  assign walk_even_pair = beat_items(merge_i.level) == 2'd2 && !merge_i.grain[0];
+
   always_ff @(posedge clk_i) begin
     if (merge_take) begin
       merge_q <= merge_i;
-      walk_shift <= 3'd3 - 3'(merge_i.level);
-      walk_samples <= 4'd8 >> merge_i.level;
+      walk_shift <= 3'd3 - 3'(merge_i.level) + 3'(beat_items(merge_i.level) == 2'd2);
+      walk_floor_add <= walk_even_pair ? 3'd2 : 3'd0;
+      walk_ceil_add <= (4'd8 >> merge_i.level) - 4'd1 + (walk_even_pair ? 4'd2 : 4'd0);
       rows_per_beat <= merge_i.level == 2'd2 ? 4'd4 : merge_i.level == 2'd1 ? 4'd5 : 4'd3;
-      walk_paired <= beat_items(merge_i.level) == 2'd2;
     end
   end
 
@@ -188,18 +193,10 @@ module nsp_fdmt_far_merge
   logic walk_token;
 
   assign walk_token = walk_valid_q[1];
-  logic [BackW-1:0] item_floor;
-  logic [BackW-1:0] item_ceil;
-  logic walk_odd;
 
-  assign item_floor = BackW'(lag_q) >> walk_shift;
-  assign item_ceil = (BackW'(lag_q) + BackW'(walk_samples) - 1'b1) >> walk_shift;
-
-  // Count the items back in beats. A level-2 beat holds an even item and the odd one after it,
-  // and the beat of the current item is never read.
-  assign walk_odd = merge_q.grain[0];
-  assign lag_floor = walk_paired ? (item_floor + BackW'(!walk_odd)) >> 1 : item_floor;
-  assign lag_ceil = walk_paired ? (item_ceil + BackW'(!walk_odd)) >> 1 : item_ceil;
+  // Count the beats back with one add and one shift
+  assign lag_floor = (BackW'(lag_q) + BackW'(walk_floor_add)) >> walk_shift;
+  assign lag_ceil = (BackW'(lag_q) + BackW'(walk_ceil_add)) >> walk_shift;
   assign first_newest = lag_floor == '0 ? BackW'(1) : lag_floor;
 
   assign high_step = !walk_firsts_q[1] && high_row_q != previous_high_q;
