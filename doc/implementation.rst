@@ -267,8 +267,8 @@ Units of the reduced build
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 97,123
-     - 197.3
+     - 124,624
+     - 144.0
      - 0
    * - nsp_fdmt_far_items
      - ``make synth SYNTH_TOP=nsp_fdmt_far_items``
@@ -340,6 +340,19 @@ two root units, every path had at least 185.4 ps. This round changed neither
 the root unit, which is shared RTL, nor the write unit, so synthesis alone
 moved these paths, as it did in nsp_rfi.
 
+nsp_fdmt_far met 600 MHz with the pair buffer but fell below the 100 ps
+target. Its worst path ran from the merge's lag through the new beat count
+of level-2 items, which added a parity add and a halving after the add and
+shift of the sample count, and through the segment compare to the load
+queue. The fix in *Timing fixes* folds the two adds into one, and the run on
+that RTL meets the target. Its worst path now runs in the history fetch,
+from the registered segment (``u_merge.u_history_reads.segment_q``) through
+the shift and add of the group base to ``prepared_base_q``. The walk's path
+to the load queue passes with 192.5 ps. The worst output is ``error_o``,
+which leaves through the select between the pair buffer's and the stage
+buffer's error events in ``nsp_fdmt_far.sv``. It meets the unit output
+budget but not the 100 ps target.
+
 .. list-table:: Worst output port under the unit budgets, reduced build
    :header-rows: 1
    :widths: 18 42 20 20
@@ -373,8 +386,8 @@ moved these paths, as it did in nsp_rfi.
      - 148.1
      - Current
    * - nsp_fdmt_far
-     - ``in_ready_o``
-     - 124.7
+     - ``error_o``
+     - 79.2
      - Current
    * - nsp_fdmt_far_items
      - ``in_ready_o``
@@ -467,11 +480,25 @@ unit is the run on the RTL before these rounds.
      - -172.3
      - 80
    * - nsp_fdmt_far
-     - Also the request skid buffer and the plan request register (current)
+     - Also the request skid buffer and the plan request register
      - 97,123
      - 197.3
      - 0
      - 124.7
+     - 0
+   * - nsp_fdmt_far
+     - Also the level-2 pair buffer
+     - 124,593
+     - 22.4
+     - 0
+     - 79.2
+     - 0
+   * - nsp_fdmt_far
+     - Also the walk's beat count in one add and one shift (current)
+     - 124,624
+     - 144.0
+     - 0
+     - 79.2
      - 0
    * - nsp_rfi
      - Before the rounds
@@ -526,8 +553,10 @@ pins of the plan macros. The same report on the current run of ``make synth
 SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl`` gives 280.0 ps, the closest ending at
 the grant register of the plan's scrub walk.
 
-nsp_fdmt_far meets the target inside and at every output after its third
-round. The second round ended the failure of ``in_ready_o`` (-425.7 ps) and
+nsp_fdmt_far met the target inside and at every output after its third
+round, and the figures of that run follow here. The pair buffer's run is
+described under *Units of the reduced build*. The second round ended the
+failure of ``in_ready_o`` (-425.7 ps) and
 the path from the sequencer's state through the beat address adds to the
 write queue's macro pins (76.2 ps). It left ``req_o`` 172.3 ps short of the
 unit output budget, on the path from the history fetch's piece register
@@ -595,7 +624,7 @@ nsp_ingest and the memory request of nsp_fdmt_far failed only under the unit
 output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
-log rework. The last twenty-one rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
+log rework. The last twenty-two rows bring nsp_ctrl, nsp_fdmt_far and nsp_rfi
 toward 100 ps of setup slack, and their slack before comes from the runs in
 *Control, far and RFI rounds* and, for nsp_ctrl, from its runs in *Full
 build*.
@@ -881,6 +910,15 @@ build*.
      - The end of initialization is registered. It rises a cycle after the
        last walk finishes and falls in the cycle after ``init_i``, as the
        walks' own flags do.
+   * - nsp_fdmt_far
+     - The merge's lag (``u_merge.lag_q``) through the beat count of the
+       level-2 pair buffer and the segment compare to the load queue
+       (``u_merge.u_use``)
+     - 22.4
+     - The walk counts level-2 items back in beats with one add and one
+       shift, whose addend and shift are decoded when the merge is taken.
+       The result is the same as the add, shift, parity add and halving
+       before it.
 
 Near engine
 ~~~~~~~~~~~
