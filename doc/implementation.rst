@@ -267,8 +267,13 @@ Units of the reduced build
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 97,263
-     - 226.2
+     - 124,624
+     - 144.0
+     - 0
+   * - nsp_fdmt_far_items
+     - ``make synth SYNTH_TOP=nsp_fdmt_far_items``
+     - 21,789
+     - 237.6
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
@@ -292,24 +297,65 @@ Units of the reduced build
      - 0
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
-     - 178,483
-     - -118.4
-     - 127
+     - 187,870
+     - 1.8
+     - 0
 
-The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far and nsp_cand rows were
-taken on the current RTL under the port budgets of *Constraints*. The
-nsp_rfi and nsp_ladder rows were taken under the same budgets before
-nsp_rfi's collection overlapped two grains and before nsp_ladder's grain
-buffer, and neither unit has been synthesized since. *Control, far and RFI rounds* gives every run of nsp_ctrl,
+The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_fdmt_far_items and
+nsp_cand rows were taken on the current RTL under the port budgets of
+*Constraints*. The nsp_rfi and nsp_ladder rows were taken under the same
+budgets before nsp_rfi's collection overlapped two grains and before
+nsp_ladder's grain buffer, and neither unit has been synthesized since.
+*Control, far and RFI rounds* gives every run of nsp_ctrl,
 nsp_fdmt_far and nsp_rfi. The worst path of nsp_cluster runs from the
 inverted copy of the fold source through the source select and the box merge
 to ``u_table.clusters_q``. Ordering times modulo 2^35 in the box and the peak
 lengthened it by 92 ps. The nsp_ingest row was taken before its span's first
 grain was registered, a change that touches only the path to
 ``beam_query_o``. The nsp_fdmt_near row was taken on the current RTL under
-the port budgets of *Constraints*. The nsp_boxcar row was taken under the
-current constraints before its epoch configuration was registered. The near, far and
-boxcar runs are described under their own headings below.
+the port budgets of *Constraints*. The nsp_boxcar row was taken with its four
+root units, before the noise update that excludes the window and the settle
+spans. The near, far and boxcar runs are described under their own headings
+below.
+
+The nsp_fdmt_far_items, nsp_boxcar and nsp_fdmt_far rows were taken on the
+RTL with the item buffer between the far engine and the boxcar, the boxcar's
+four root units and the far engine's level-2 pair buffer, one run at a time
+while a layout run shared the machine. The item buffer has no parameters, so
+``SYNTH_TOP`` takes it alone. Its worst path starts at the input beat
+``in_data_i`` with the 30% input delay of a unit port and runs through the
+write select and the SECDED encoder to the write-data pins of its macros.
+Its worst output, ``in_ready_o``, leaves behind the initialization walk of
+the RAM wrappers.
+
+nsp_boxcar meets 600 MHz but misses the 100 ps target, and no path of the
+gain unit is among its 50 worst. Its worst path runs inside the
+write unit, from the head of a write queue (``u_write.gen_queue``) through
+the burst size and the run compare to ``u_write.run_left_q``. Next come the
+core's row result to the write queues' macros at 6.4 ps, the path named in
+*Closest and failing paths of nsp_boxcar*, a lane of the core at 29.4 ps and
+the input beat to the item queues of the read and gather units at 29.4 ps.
+A report of the paths into the gain unit on the run's buffered netlist
+(``report_checks`` in OpenSTA, with the constraints of the run) gives 54.2 ps
+at the worst, inside a reciprocal square root unit from its seed through the
+16 x 16 multiply to ``product_q``. The gain unit's own multiply of the two
+roots passes with 116.8 ps. In the earlier run of the gain unit alone, with
+two root units, every path had at least 185.4 ps. This round changed neither
+the root unit, which is shared RTL, nor the write unit, so synthesis alone
+moved these paths, as it did in nsp_rfi.
+
+nsp_fdmt_far met 600 MHz with the pair buffer but fell below the 100 ps
+target. Its worst path ran from the merge's lag through the new beat count
+of level-2 items, which added a parity add and a halving after the add and
+shift of the sample count, and through the segment compare to the load
+queue. The fix in *Timing fixes* folds the two adds into one, and the run on
+that RTL meets the target. Its worst path now runs in the history fetch,
+from the registered segment (``u_merge.u_history_reads.segment_q``) through
+the shift and add of the group base to ``prepared_base_q``. The walk's path
+to the load queue passes with 192.5 ps. The worst output is ``error_o``,
+which leaves through the select between the pair buffer's and the stage
+buffer's error events in ``nsp_fdmt_far.sv``. It meets the unit output
+budget but not the 100 ps target.
 
 .. list-table:: Worst output port under the unit budgets, reduced build
    :header-rows: 1
@@ -344,6 +390,14 @@ boxcar runs are described under their own headings below.
      - 148.1
      - Current
    * - nsp_fdmt_far
+     - ``error_o``
+     - 79.2
+     - Current
+   * - nsp_fdmt_far_items
+     - ``in_ready_o``
+     - 238.3
+     - Current
+   * - nsp_boxcar
      - ``in_ready_o``
      - 123.3
      - Current
@@ -441,11 +495,25 @@ unit is the run on the RTL before these rounds.
      - 124.7
      - 0
    * - nsp_fdmt_far
-     - Also the item sums of the saturation counts (current)
+     - Also the item sums of the saturation counts
      - 97,263
      - 226.2
      - 0
      - 123.3
+     - 0
+   * - nsp_fdmt_far
+     - Also the level-2 pair buffer
+     - 124,593
+     - 22.4
+     - 0
+     - 79.2
+     - 0
+   * - nsp_fdmt_far
+     - Also the walk's beat count in one add and one shift (current)
+     - 124,624
+     - 144.0
+     - 0
+     - 79.2
      - 0
    * - nsp_rfi
      - Before the rounds
@@ -500,8 +568,10 @@ pins of the plan macros. The same report on the current run of ``make synth
 SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl`` gives 280.0 ps, the closest ending at
 the grant register of the plan's scrub walk.
 
-nsp_fdmt_far meets the target inside and at every output after its third
-round. The second round ended the failure of ``in_ready_o`` (-425.7 ps) and
+nsp_fdmt_far met the target inside and at every output after its third
+round, and the figures of that run follow here. The pair buffer's run is
+described under *Units of the reduced build*. The second round ended the
+failure of ``in_ready_o`` (-425.7 ps) and
 the path from the sequencer's state through the beat address adds to the
 write queue's macro pins (76.2 ps). It left ``req_o`` 172.3 ps short of the
 unit output budget, on the path from the history fetch's piece register
@@ -572,7 +642,7 @@ nsp_ingest and the memory request of nsp_fdmt_far failed only under the unit
 output budget of *Constraints*.
 Six paths in four units failed at 600 MHz and were fixed in the RTL, and so
 were the three failing paths and the closest path of nsp_ctrl after its error
-log rework. The twenty-one rows after them bring nsp_ctrl, nsp_fdmt_far and
+log rework. The twenty-two rows after them bring nsp_ctrl, nsp_fdmt_far and
 nsp_rfi toward 100 ps of setup slack, and their slack before comes from the
 runs in *Control, far and RFI rounds* and, for nsp_ctrl, from its runs in
 *Full build*. The last three rows fix the closest paths of nsp_fdmt_near and
@@ -859,6 +929,15 @@ nsp_fdmt_far on the full build, whose slack before comes from *Full build*.
      - The end of initialization is registered. It rises a cycle after the
        last walk finishes and falls in the cycle after ``init_i``, as the
        walks' own flags do.
+   * - nsp_fdmt_far
+     - The merge's lag (``u_merge.lag_q``) through the beat count of the
+       level-2 pair buffer and the segment compare to the load queue
+       (``u_merge.u_use``)
+     - 22.4
+     - The walk counts level-2 items back in beats with one add and one
+       shift, whose addend and shift are decoded when the merge is taken.
+       The result is the same as the add, shift, parity add and halving
+       before it.
    * - nsp_fdmt_near
      - ``plan_ready_i`` through the step of the issue position and the
        table index adds to the plan read index (``u_rows.u_plan.index_q``),
@@ -1392,8 +1471,9 @@ The following runs have no figure:
 
 * The whole reduced block on the current RTL of nsp_fdmt_far, nsp_ctrl and
   nsp_rfi.
-* nsp_fdmt_near, nsp_boxcar and nsp_ingest alone on their current RTL,
-  whose figures inside the block are under *Whole block*.
+* nsp_fdmt_near and nsp_ingest alone on their current RTL, whose figures
+  inside the block are under *Whole block*.
+* The parts of nsp_boxcar alone on the current RTL.
 * nsp_rfi on the full build after its mantissa copies were told apart by
   polarity.
 * The whole full build, nsp_boxcar, nsp_fdmt_near and nsp_mem of the full
