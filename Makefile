@@ -134,7 +134,7 @@ SYNTH_TOP ?= nsp_top
 SYNTH_JOBS ?= 2
 SYNTH_OUT := build/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
 SYNTH_ENV := NSP_BUILD=$(SYNTH_BUILD) NSP_TOP=$(SYNTH_TOP)
-SYNTH_UNITS := u_near u_boxcar u_rfi u_far u_ctrl u_mem u_ingest u_cluster u_ladder u_cand
+SYNTH_UNITS := u_near u_boxcar u_rfi u_far u_far_items u_ctrl u_mem u_ingest u_cluster u_ladder u_cand
 SYNTH_SHARED := $(wildcard rtl/pkg/* rtl/common/*) syn/synth.tcl syn/constraints.sdc
 SYNTH_UNIT_SUMMARIES := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_OUT)/$(unit)/summary.txt)
 SYNTH_UNIT_NETLISTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_OUT)/$(unit)/nsp_top_$(unit)_buffered.v)

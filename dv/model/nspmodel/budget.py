@@ -488,9 +488,9 @@ UNIT_RAMS = {
     "nsp_rfi": [(72, 8192, 32), (360, 16384, 2), (64, 256, 1)],
     "nsp_ladder": [(432, 2048, 1), (504, 1024, 1), (72, 132096, 9)],
     "nsp_fdmt_far": [(72, 4352, 8), (26, 4352, 4), (59, 512, 1), (70, 128, 1), (450, 256, 1),
-                     (2 * 16 + 18 + PAIR_CHECK_BITS, PAIR_WORDS, 1)],
-    "nsp_boxcar": [(254, 256, 1), (449, 64, 4), (449, 32, 6), (1866, 8, 1), (60, 262144, 5),
-                   (57, 131072, 4), (63, 131072, 3), (578, 32, 2), (117, 48, 1), (32, 256, 2)],
+                     (2 * 16 + 18 + PAIR_CHECK_BITS, PAIR_WORDS, 1), (72, 4096, 4), (26, 4096, 2)],
+    "nsp_boxcar": [(254, 256, 1), (449, 64, 4), (449, 32, 6), (1866, 8, 1), (68, 262144, 5),
+                   (67, 131072, 4), (59, 131072, 4), (578, 32, 2), (117, 48, 1), (32, 256, 2)],
     "nsp_cluster": [(72, 4096, 4)],
     "nsp_cand": [(37, 256, 1), (32, 256, 3)],
     "nsp_mem": [(514, 1024, 1), (515, 8, 3)],
@@ -499,14 +499,8 @@ UNIT_RAMS = {
 }
 
 
-# Buffers of the plan's last revision that the unit RAM lists leave out, in Mbit with check bits
-PLANNED_BUFFERS = {"Item buffer between nsp_fdmt_far and nsp_boxcar": 2 * 0.55}
-
 # On-chip SRAM that the plan allows the full build at P = 32, in Mbit
 SRAM_LIMIT = 905.0
-
-# Near history against its exact tails today
-NEAR_PACKING = 2.15
 
 
 def near_history_need(plan, level):
@@ -706,18 +700,10 @@ def sram_tables(results):
                              rows, (60, 40)))
 
     tables.append(pair_buffer_table(results))
-    rows = [["Units of the full build, pair buffer included", f"{today:.2f}"]]
-    rows += [[name, f"{size:.2f}"] for name, size in PLANNED_BUFFERS.items()]
-    total = today + sum(PLANNED_BUFFERS.values())
-    rows.append(["All, without the lagged noise update", f"{total:.2f}"])
-    rows.append(["Limit of the plan, lagged noise update included", f"{SRAM_LIMIT:.2f}"])
-    if total > SRAM_LIMIT:
-        near = bits["nsp_fdmt_near"] / 1e6
-        allowed = near - (total - SRAM_LIMIT)
-        rows.append(["Near history that fits the limit", f"{allowed:.2f}"])
-        rows.append(["Its packing against the exact tails, today "
-                     f"{NEAR_PACKING:.2f}", f"{NEAR_PACKING * allowed / near:.2f}"])
-    tables.append(list_table("On-chip SRAM with the new buffers, full build",
+    rows = [["All units, with the grain, pair and item buffers and the lagged noise state",
+             f"{today:.2f}"],
+            ["Limit of the plan at P = 32", f"{SRAM_LIMIT:.2f}"]]
+    tables.append(list_table("On-chip SRAM against the plan's limit, full build",
                              ["Store", "Mbit with check bits"], rows, (60, 40)))
     return tables
 

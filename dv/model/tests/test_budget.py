@@ -4,9 +4,10 @@ import pytest
 
 from nspmodel.budget import (ALLOWANCE_BEATS, BEAT_DATA_BITS, BURST_BEATS, CYCLES_PER_GRAIN,
                              FAR_SHAPES, MODES, PAIR_WORDS, PORT_LIMIT, RING_ENTRY_BITS,
-                             READ_LATENCY, TAGS, UNIT_LIMIT, UNITS, UNPAIRED_SHAPES, FarShape,
-                             estimate, far_traffic, mode_plan, per_beat, record_bits, ring_lags,
-                             run_requests, tail_entry_bits, tail_lags, top_plan)
+                             READ_LATENCY, SRAM_LIMIT, TAGS, UNIT_LIMIT, UNITS, UNPAIRED_SHAPES,
+                             FarShape, estimate, far_traffic, mode_plan, per_beat, record_bits,
+                             ring_lags, run_requests, tail_entry_bits, tail_lags, top_plan,
+                             unit_sram_bits)
 from nspmodel.config import GRAIN_SAMPLES, NEAR_STAGES, WIDTHS
 from nspmodel.plan import compute_plan, round_ratio
 
@@ -184,3 +185,10 @@ def test_every_mode_within_limits(mode):
     assert all(cycles[unit] < UNIT_LIMIT * budget for unit in UNITS)
     assert port < PORT_LIMIT
     assert all(row["total"] <= 16 for row in latency)
+
+
+def test_full_build_sram_within_limit():
+    bits = unit_sram_bits()
+    total = sum(bits.values()) / 1e6
+    print(f"on-chip SRAM of the full build: {total:,.2f} Mbit against {SRAM_LIMIT:,.2f}")
+    assert total <= SRAM_LIMIT
