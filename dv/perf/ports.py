@@ -13,10 +13,13 @@ WRITE_CLIENTS = {0: "far", 1: "boxcar", 2: "cand"}
 CLIENTS = ("far", "boxcar", "cand")
 
 # Handshakes of nsp_top as (name, producer, consumer, valid, ready). The far-to-boxcar stream
-# is the observation point of the specification, the others are ports.
+# at the boxcar's input is the observation point of the specification, the far engine's output
+# into the item buffer shows how long the far engine waits, and the others are ports.
 HANDSHAKES = (
     ("packet input", "sender", "nsp_ingest", "s_axis_tvalid_i", "s_axis_tready_o"),
-    ("far to boxcar", "nsp_fdmt_far", "nsp_boxcar", "far_to_boxcar_valid",
+    ("far to item buffer", "nsp_fdmt_far", "item buffer", "far_to_boxcar_in_valid",
+     "far_to_boxcar_in_ready"),
+    ("far to boxcar", "item buffer", "nsp_boxcar", "far_to_boxcar_valid",
      "far_to_boxcar_ready"),
     ("memory read address", "nsp_mem", "memory", "m_axi_arvalid_o", "m_axi_arready_i"),
     ("memory write address", "nsp_mem", "memory", "m_axi_awvalid_o", "m_axi_awready_i"),

@@ -337,12 +337,14 @@ class Run:
     def far_and_boxcar(self, grains):
         """Log the far engine's blocked and the boxcar's working cycles per grain period."""
         for grain in grains:
-            for name, _, _, working, blocked, _ in self.monitor.activity(grain):
-                if name == "far to boxcar":
-                    self.log.info("%s: grain period %d: far engine blocked %d cycles (%.1f%%), "
-                                  "boxcar taking rows %d cycles (%.1f%%)", self.name, grain,
-                                  blocked, 100 * blocked / self.period, working,
-                                  100 * working / self.period)
+            activity = {name: (working, blocked)
+                        for name, _, _, working, blocked, _ in self.monitor.activity(grain)}
+            _, blocked = activity["far to item buffer"]
+            working, _ = activity["far to boxcar"]
+            self.log.info("%s: grain period %d: far engine blocked %d cycles (%.1f%%), "
+                          "boxcar taking rows %d cycles (%.1f%%)", self.name, grain,
+                          blocked, 100 * blocked / self.period, working,
+                          100 * working / self.period)
 
     async def check_rate(self, task):
         """Run to the end and return the problems of the rate rules."""

@@ -9,9 +9,6 @@ from topbuild import DV, HERE, file_list
 
 
 @pytest.mark.long
-@pytest.mark.xfail(strict=True, reason="the far engine waits for nsp_boxcar in 33% to 39% of the "
-                   "cycles, so back-pressure holds packets of grains 8 and 9 past their slot plus "
-                   "the reorder window")
 def test_top_perf_scaled(monkeypatch):
     monkeypatch.setenv("NSP_PERF_REDUCED", "1")
     monkeypatch.setenv("PYTHONPATH", os.pathsep.join([str(HERE), os.environ["PYTHONPATH"]]))
