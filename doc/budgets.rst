@@ -17,19 +17,19 @@ stalls fit in the rest, and the port under 92% of its allowance with the
 candidate ring at its full share, so that the engines' bubbles and the
 memory's jitter fit in the rest.
 
-Every table in this section is printed by ``make budget``, which runs the
+Every estimate in this section is printed by ``make budget``, which runs the
 estimator of the reference model (``nspmodel.budget``) on the plan that the
 model's plan code computes for each mode for a band from 1,500 MHz at the
 top edge to 1,200 MHz at the bottom edge, with levels 1 and 2 from row D/2.
 The estimator walks every far merge and every boxcar part through the
 layouts of *External memory* and counts beats and read requests per client,
-level and item. The tables are copied here from its output. They are
-estimates. The far unit test checks the far engine's beats per item against
-the same estimator on a reduced plan (``make test``), and ``make perf``
-measures the full build against it (see *Measured traffic*).
+level and item. Its tables are copied here from its output. The far unit
+test checks the far engine's beats per item against the same estimator on a
+reduced plan (``make test``), and ``make perf`` measures the full build
+against it (see *Measured traffic*).
 
-The boxcar's reciprocal square roots are counted for four root units, a row
-costing max(n_s, ceil((10 + 2L) / 4)) cycles (see *Gain schedule* in
+The boxcar shares four reciprocal square root units among its rows, so a
+row costs max(n_s, ceil((10 + 2L) / 4)) cycles (see *Gain schedule* in
 *Search*).
 
 Top-size mode
@@ -72,12 +72,12 @@ Top-size mode
    * - Far engine items back to back
      - 51,680
      - 69%
-   * - Boxcar row-samples, one a cycle
-     - 45,059
-     - 60%
-   * - Boxcar reciprocal square roots on four units
-     - 49,152
+   * - Boxcar rows, max(n_s, ceil((10 + 2L) / 4)) cycles each
+     - 49,155
      - 66%
+   * - Boxcar reciprocal square roots on four units
+     - 25,600
+     - 34%
    * - Memory port, beats and bubbles
      - 72,358
      - 96%
@@ -324,12 +324,12 @@ beam has four times the cycles.
    * - Far engine items back to back
      - 8,878
      - 47%
-   * - Boxcar row-samples, one a cycle
-     - 11,267
-     - 60%
-   * - Boxcar reciprocal square roots on four units
-     - 12,288
+   * - Boxcar rows, max(n_s, ceil((10 + 2L) / 4)) cycles each
+     - 12,291
      - 66%
+   * - Boxcar reciprocal square roots on four units
+     - 6,400
+     - 34%
    * - Memory port, beats and bubbles
      - 14,145
      - 75%
@@ -455,12 +455,12 @@ beam has four times the cycles.
    * - Far engine items back to back
      - 69,090
      - 23%
-   * - Boxcar row-samples, one a cycle
-     - 45,059
-     - 15%
-   * - Boxcar reciprocal square roots on four units
-     - 49,152
+   * - Boxcar rows, max(n_s, ceil((10 + 2L) / 4)) cycles each
+     - 49,155
      - 16%
+   * - Boxcar reciprocal square roots on four units
+     - 25,600
+     - 9%
    * - Memory port, beats and bubbles
      - 90,574
      - 30%
@@ -551,15 +551,18 @@ beam has four times the cycles.
 
 Every unit stays under 75% of its cycles and the port under 92% of its
 allowance in all three modes. The tightest figures are the top size's port
-at 91.7% and the 256-beam mode's boxcar roots at 66% and memory pace at 75%
+at 91.7% and the 256-beam mode's boxcar rows at 66% and memory port at 75%
 of its cycles, of which 3.8 points are the bubble allowance.
 
 Measured traffic
 ~~~~~~~~~~~~~~~~
 
-The figures of this section were measured on the RTL before the pair buffer
-and the ring's share of one beat every 256 cycles, so the far beats of their
-level-2 items follow the single-item beats of 8 rows.
+The figures of this section were measured with ``make perf`` before the
+rate work merged. That RTL had no grain buffer in nsp_ladder, no item buffer
+between nsp_fdmt_far and nsp_boxcar, two root units where the boxcar now has
+four, and no level-2 pair buffer, so the far beats of its level-2 items
+follow the single-item beats of 8 rows. The runs have not been repeated on
+the present RTL.
 
 ``make perf`` runs the full build at the input rate of the requirements,
 with the memory model at 300-cycle read latency and a 50% throttle and with
@@ -959,21 +962,21 @@ for the grain. The figures come from the estimator.
      - Total
    * - 0
      - 7
-     - 1
+     - 1.002
      - 7.60
      - 0.07
      - 0.1
-     - 15.76
+     - 15.77
    * - 1
      - 6
-     - 1
+     - 1.002
      - 7.60
      - 0.09
      - 0.1
      - 14.79
    * - 2
      - 4
-     - 1
+     - 1.002
      - 7.60
      - 0.12
      - 0.1
@@ -991,23 +994,23 @@ for the grain. The figures come from the estimator.
      - Total
    * - 0
      - 7
-     - 1
+     - 1.002
      - 6.01
      - 0.01
      - 0.1
      - 14.13
    * - 1
      - 6
-     - 1
+     - 1.002
      - 6.01
      - 0.02
      - 0.1
      - 13.13
    * - 2
      - 4
-     - 1
+     - 1.002
      - 6.01
-     - 0.03
+     - 0.02
      - 0.1
      - 11.14
 
@@ -1023,27 +1026,27 @@ for the grain. The figures come from the estimator.
      - Total
    * - 0
      - 7
-     - 1
+     - 1.002
      - 2.26
      - 0.08
      - 0.1
      - 10.45
    * - 1
      - 6
-     - 1
+     - 1.002
      - 2.26
      - 0.12
      - 0.1
      - 9.48
    * - 2
      - 4
-     - 1
+     - 1.002
      - 2.26
      - 0.15
      - 0.1
      - 7.51
 
-The top size's level-0 figure leaves 0.24 intervals of margin with a full
+The top size's level-0 figure leaves 0.23 intervals of margin with a full
 candidate queue. Bubbles above 5% of the port's time use up that margin.
 
 ``test_top_latency`` measures the latency on the reduced build with two
@@ -1102,41 +1105,12 @@ them. The level-0 case at the top size, ``perf_latency_top``, was not run
 Storage
 -------
 
-.. list-table:: Storage at full size
-   :header-rows: 1
-   :widths: 40 40 20
-
-   * - Store
-     - Arithmetic
-     - Size
-   * - Near history
-     - ((26,956 + 20,073 + 20,073) tail and count words x 98 bits
-       + (13,743 + 9,047 + 9,047) pointer words x 47 bits) x 64 beams
-     - 517 Mbit
-   * - Near history with exact tails x 1.25
-     - (81,434 + 63,664 + 63,664) / 4 x 1.25 words x 72 bits x 64 beams
-     - 301 Mbit
-   * - Ladder, levels 1 and 2 of one beam-grain
-     - 16,384 channels x 70 bits before check bits, at every packet span
-     - 1.1 Mbit
-   * - Ladder grain buffer, one span of 32 samples for every beam
-     - (262,144 channels / 32 x 32 / 2 pair words + 256 x 4 header words)
-       x 9 granules x 72 bits
-     - 85.6 Mbit
-   * - RFI channel state
-     - 262,144 x 72 bits
-     - 19 Mbit
-
-The near history is 2.15 times the exact tails, so **it exceeds the 1.25
-bound**. Per-row rounding of the tails to whole words gives 1.32, 1.26 and
-1.26 at levels 0, 1 and 2, and the count and pointer words add the rest (see
-*Near history* in *Transform*).
-
-Each level's near history is built for the largest need of the three full
-modes, rounded up to whole rows of macros (see *Near history* in
+``make budget`` prints every table of this part from the RAM sizes of the
+full build. Each level's near history is built for the largest need of the
+three full modes, rounded up to whole rows of macros (see *Near history* in
 *Transform*). The table below sets the words that the plan of this section
 needs for 64 beams against the words of the full build. The level-0 pointer
-words are set by the 256-beam mode, which needs 879,616.
+words are set by the 256-beam mode, whose plan needs 879,616.
 
 .. list-table:: Near history per level, 64 beams, full build
    :header-rows: 1
@@ -1183,15 +1157,15 @@ words are set by the 256-beam mode, which needs 879,616.
    * - nsp_fdmt_near
      - 522.38
    * - nsp_boxcar
-     - 133.64
+     - 155.53
+   * - nsp_ladder
+     - 87.00
    * - nsp_fdmt_far
-     - 33.52
+     - 34.92
    * - nsp_rfi
      - 30.69
    * - nsp_ctrl
      - 6.64
-   * - nsp_ladder
-     - 1.40
    * - nsp_cluster
      - 1.18
    * - nsp_ingest
@@ -1201,14 +1175,21 @@ words are set by the 256-beam mode, which needs 879,616.
    * - nsp_cand
      - 0.03
    * - All units
-     - 847.80
+     - 839.62
 
 The table counts the stored bits of every RAM that sits on macros, with its
 check bits, and leaves out the arrays of 4,096 bits or less that the RAM
-wrappers keep in flops. nsp_boxcar's figure counts its level-0 record in
-five lanes of 52 bits, and nsp_fdmt_far's the pair buffer, 524,288 words of
-58 bits. The far history and the boxcar tails and ring are in external
-memory.
+wrappers keep in flops. The far history and the boxcar tails and ring are
+in external memory. The units hold these buffers.
+
+* nsp_ladder holds the grain buffer, one packet span of 32 samples for
+  every beam in 9 RAMs of 132,096 words of 72 bits.
+* nsp_fdmt_far holds the pair buffer, 524,288 words of 58 bits, and the item
+  buffer that it passes to nsp_boxcar, 1.39 Mbit in 4 RAMs of 4,096 x 72 and
+  2 of 4,096 x 26 bits.
+* nsp_boxcar holds the state records with the 38-bit lagged prefix of the
+  noise update, in 5, 4 and 4 words of 68, 67 and 59 bits with check bits
+  at levels 0, 1 and 2.
 
 .. list-table:: Pair buffer words per beam, full build
    :header-rows: 1
@@ -1233,37 +1214,19 @@ memory.
 The pair buffer's words are shared equally by the configured beams, and
 every mode's stored level-2 rows fit a beam's share.
 
-.. list-table:: On-chip SRAM with the new buffers, full build
+.. list-table:: On-chip SRAM against the plan's limit, full build
    :header-rows: 1
    :widths: 60 40
 
    * - Store
      - Mbit with check bits
-   * - Units of the full build, pair buffer included
-     - 847.80
-   * - Grain buffer in nsp_ladder, P = 32
-     - 85.00
-   * - Item buffer between nsp_fdmt_far and nsp_boxcar
-     - 1.10
-   * - All, without the lagged noise update
-     - 933.90
-   * - Limit of the plan, lagged noise update included
+   * - All units, with the grain, pair and item buffers and the lagged noise state
+     - 839.62
+   * - Limit of the plan at P = 32
      - 905.00
-   * - Near history that fits the limit
-     - 610.54
-   * - Its packing against the exact tails, today 2.15
-     - 2.05
 
-The grain buffer and the item buffer are the sizes that the plan gives for
-those units, and the storage of the lagged noise update is not in the
-estimate. **The full build exceeds the plan's 905 Mbit by 28.9 Mbit before
-the lagged noise update.** Against the previous total of 772.8 Mbit, 44.6
-Mbit come from the boxcar's level-0 record, which the previous table left
-out, and 30.4 Mbit from the pair buffer. Packing the near history's words
-closer to its tails is the lever. At 2.05 times its exact tails, 610.5 Mbit
-instead of 639.4 Mbit, the build fits the limit without the lagged noise
-update, and each further Mbit that update needs takes the packing down by
-about 0.0034.
+The full build's on-chip SRAM, with the grain, pair and item buffers and the
+lagged noise state, fits the plan's limit for a packet span of 32 samples.
 
 .. list-table:: Storage of the layouts at full size
    :header-rows: 1

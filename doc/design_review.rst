@@ -334,9 +334,11 @@ their status is kept.
        every configured beam for one packet span in SECDED SRAM, about 21
        Mbit at P = 8 and 85 Mbit at P = 32, so ingest back-pressure depends
        only on that buffer.
-     - The case of ``make perf`` with 64 beams of few channels at the input
-       rate (planned): no packet taken later than its schedule plus the
-       reorder window, and the grain buffer's peak fill reported.
+     - The ``many_beams`` case of ``make perf`` with 64 beams of 128
+       channels at the input rate (present): no packet taken later than its
+       schedule plus the reorder window. No port shows the grain buffer's
+       fill, so the case reports the intake's lateness instead. Its only run
+       predates the grain buffer (*Measured traffic* in *Budgets*).
    * - u
      - When every row-sample is a hit, the boxcar and the cluster take about
        48,000 cycles per beam and grain period. With only a row buffer
@@ -344,25 +346,28 @@ their status is kept.
        and the two in series take about 84,000 cycles against 75,000.
      - High
      - A double buffer of one whole item of final rows sits between the far
-       engine and the boxcar, and the boxcar gets four root units, 49,152
-       cycles or 66% at the top size (*Budgets*).
-     - The hit-storm case of ``make perf`` held over whole grain periods
-       (planned): no lateness, and the far engine blocked by the boxcar in
-       under 10% of the cycles of the rate case.
+       engine and the boxcar, and the boxcar gets four root units, so its
+       rows take 49,155 cycles or 66% at the top size (*Budgets*).
+     - ``test_far_pace_direct`` and ``test_far_pace_buffered`` (present):
+       with the item buffer the far engine's final stage is held up in under
+       10% of its cycles. The ``hit_storm`` case of ``make perf`` held over
+       whole grain periods (present, not run on this RTL).
    * - v
-     - The search clients took 34,077 beats per beam and grain period with a
-       level-2 pair buffer, and the ring's share of one beat every 32 cycles
-       took 2,344 more, which left 2.9% of the allowance for port bubbles.
+     - With a level-2 pair buffer the search clients took 34,077 beats per
+       beam and grain period, and the ring's former share of the port took
+       2,344 more, which left 2.9% of the allowance for port bubbles.
        Bubbles above 2.2% of the port's time push the level-0 trigger
        latency past 16 intervals.
      - Medium
      - The ring's share drops to one beat every 256 cycles, 293 beats, and
        the latency estimate sets 5% of the port's time aside for bubbles,
-       which gives 15.76 intervals at level 0 (*Budgets*).
+       which gives 15.77 intervals at level 0 (*Budgets*).
      - ``make budget`` for every mode, with
        ``test_top_size_estimate_with_ring_writes`` and
-       ``test_every_mode_within_limits`` (present). The top-size latency
-       case of ``make perf`` with a full candidate queue (planned).
+       ``test_every_mode_within_limits`` (present).
+       ``test_ring_share_in_candidate_burst`` checks the ring's share in a
+       burst that fills the queue (present). A top-size latency case of
+       ``make perf`` with a full candidate queue (planned).
    * - w
      - Windows of small sweeps are searched inside PRIME from the first
        item while nsp_rfi's spread is still 40% to 50% high, so the
@@ -374,8 +379,11 @@ their status is kept.
        ramped shift over a second span. A window is eligible only after
        both spans. REJOIN keeps both estimates, so the rejoin bound does not
        move.
-     - The S/N check on pulses placed just after the two settle spans
-       (planned), and the rejoin bound test, unchanged.
+     - ``test_snr_sweep_model``, whose sixteen pulses end just after the
+       settle spans, and ``test_settle.py`` in ``dv/model/tests`` for the
+       settled estimates (present). The rejoin bound in
+       ``test_quarantine_stall``, ``test_quarantine_write_response`` and
+       ``test_quarantine_error_limit``, unchanged.
    * - x
      - A width-256 window at level 0 spans 32 items. The clipped noise update
        lets each earlier item of the window raise v by 4v / 1,024, about
@@ -386,5 +394,5 @@ their status is kept.
        the widest window, so no window is normalized by an estimate that
        its own samples reached. The S/N error budget gives each source a
        share, and the shares sum below 5%.
-     - ``test_snr_sources`` with a wide pulse at every level at S/N 50
-       (planned), and the per-source shares in *Search*.
+     - ``test_snr_sources`` with pulses of widths 1 to 256 at S/N 10 to 50
+       (present), and the per-source shares in *Search*.

@@ -1296,7 +1296,9 @@ and 55 were drawn in their place. The text of row 29 still stands in the
 boxcar's write unit, which is another line and not the row's. Row 36 retired
 when the log store's end compare was rewritten per entry candidate, and row
 56 puts the same fault on the new line (``candidate_reaches_past``).
-``test_fault[log_coalescing_random]`` kills it.
+``test_fault[log_coalescing_random]`` kills it. Rows 57 to 64 put faults
+in the far engine's item buffer, pair buffer and merge and in the boxcar's
+root units.
 
 A row that no test can kill carries a proof that the mutant equals the
 product, or at most two rows carry a written waiver. ``dv/mutants/prove.py``
@@ -1343,11 +1345,20 @@ time limit counts on.
      - nsp_ctrl_plan
      - Proved equal with every plan macro input compared. Eight registers
        have no namesake and start free.
+   * - 60
+     - nsp_boxcar_gain
+     - Waived. With ``unit`` equal to ``RootUnits`` the loop indexes past
+       the end of both packed arrays. The read of ``product_q`` gives a
+       value that is never used and the write to ``rounded`` is ignored, so
+       no bit that leaves the loop changes. This is argued, not proved. A
+       proof found a counterexample from registers that the miter could not
+       pair and that start free, and the counterexample was not explained.
 
-These five rows were run with ``dv/mutants/mutate.py run``. Every one
-survived its test, rows 10, 12, 13 and 51 closed their proofs on both builds,
-and row 6 stands on its waiver, the only one in the table. The proof of row
-51 is the longest. With its two builds proved at the same time, ``mutate.py
+Rows 6, 10, 12, 13 and 51 were run with ``dv/mutants/mutate.py run``.
+Every one survived its test, rows 10, 12, 13 and 51 closed their proofs on
+both builds, and row 6 stands on its waiver. Row 60 is the table's second
+waiver. No run of rows 56 to 64 is recorded here. The proof of row 51 is the
+longest. With its two builds proved at the same time, ``mutate.py
 prove 51`` took 16.1 minutes (967 seconds for the full build and 769 for the
 reduced one), where the two builds one after the other had taken 15 and 11
 minutes.
