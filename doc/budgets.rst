@@ -557,12 +557,39 @@ of its cycles, of which 3.8 points are the bubble allowance.
 Measured traffic
 ~~~~~~~~~~~~~~~~
 
-The figures of this section were measured with ``make perf`` before the
-rate work merged. That RTL had no grain buffer in nsp_ladder, no item buffer
-between nsp_fdmt_far and nsp_boxcar, two root units where the boxcar now has
-four, and no level-2 pair buffer, so the far beats of its level-2 items
-follow the single-item beats of 8 rows. The runs have not been repeated on
-the present RTL.
+Two cases were run on the present RTL, with the grain buffer, the item
+buffer, four root units and the level-2 pair buffer. Both pass every check.
+
+.. list-table:: Rate cases on the present RTL
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Figures
+   * - Many beams, 64 x 128, D = 128, four spans, full build
+       (``make perf`` with ``NSP_PERF_CASES=many_beams NSP_PERF_GRAINS=2``)
+     - No packet of the four spans past its slot plus the window, the worst
+       taken 1,158 cycles after its slot against 1,164. At most 509 of 1,172
+       beats per beam in a grain period. Every ingest counter as expected.
+       The case took 54.5 minutes
+   * - Scaled rate, 2 x 1,024, D = 1,024, ten spans, reduced build
+       (``pytest -m long``, ``test_top_perf_scaled``)
+     - No packet of the ten spans past its slot plus the window, the worst
+       1,158 cycles after its slot. At most 6,757 of 9,375 beats per beam in
+       a grain period. Requests end within two grain periods of the last
+       grain
+
+In these two runs the far-engine figure was counted at the boxcar's input,
+behind the item buffer, so it shows the item buffer waiting for the boxcar
+and not the far engine. The bench now counts the far engine's waits at its
+own output into the item buffer. The top-size rate, hit-storm and latency
+cases were not run on the present RTL.
+
+The other figures of this section were measured with ``make perf`` before
+the rate work merged. That RTL had no grain buffer in nsp_ladder, no item
+buffer between nsp_fdmt_far and nsp_boxcar, two root units where the boxcar
+now has four, and no level-2 pair buffer, so the far beats of its level-2
+items follow the single-item beats of 8 rows.
 
 ``make perf`` runs the full build at the input rate of the requirements,
 with the memory model at 300-cycle read latency and a 50% throttle and with

@@ -340,7 +340,7 @@ A report of the paths into the gain unit on the run's buffered netlist
 at the worst, inside a reciprocal square root unit from its seed through the
 16 x 16 multiply to ``product_q``. The gain unit's own multiply of the two
 roots passes with 116.8 ps. In the earlier run of the gain unit alone, with
-two root units, every path had at least 185.4 ps. This round changed neither
+two root units, every path had at least 185.4 ps. The four root units changed neither
 the root unit, which is shared RTL, nor the write unit, so synthesis alone
 moved these paths, as it did in nsp_rfi.
 
@@ -1606,7 +1606,7 @@ from another folder, copy it into ``build/`` first.
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has been routed yet. Three ``make pnr`` runs of nsp_cand (reduced
+No unit has been routed yet. Four ``make pnr`` runs of nsp_cand (reduced
 build) were made. The first was stopped during clock tree synthesis, as
 described under *Port delays* above. The second took the new minimum input
 delay and continued from the first run's placement, because synthesis and
@@ -1615,11 +1615,20 @@ global routing. The third ran the whole flow from synthesis with
 ``PNR_LIMIT=215m`` and ``PNR_CORES=2`` beside other runs. It finished global
 routing and reached 10% of the detailed router's first iteration, with no
 violation so far, when the limit stopped it after 3 hours and 35 minutes.
+The fourth ran the whole flow from synthesis with
+``PNR_LIMIT=240m`` and ``PNR_CORES=4``. Synthesis, placement, clock tree
+synthesis and global routing gave the same figures as the third run, global
+routing took 71 minutes, and the detailed router spent about an hour on pin
+access. It had reached 40% of its first iteration with 7,921 violations
+still open when the kernel's out-of-memory handler ended it, after 79 minutes
+of detailed routing at a peak of 16.0 GB, because a CI run beside it took the
+rest of the machine's 23 GB. A detailed route of this unit therefore needs
+the machine to itself.
 All figures come from the flow's reports in ``build/pnr/reduced/nsp_cand``.
 Slack is that of the flow's reports, with wires estimated from placement up
 to clock tree synthesis and from the global routes after it.
 
-.. list-table:: nsp_cand after global routing (``make pnr``, reduced build, third run)
+.. list-table:: nsp_cand after global routing (``make pnr``, reduced build, third and fourth runs)
    :header-rows: 1
    :widths: 50 50
 
@@ -1681,11 +1690,12 @@ The first two runs gave the figures below before routing.
      - 43.3 ps, 52.9 ps
 
 The gate-level checks below ran on the netlist that the flow's synthesis
-step wrote from the current nsp_cand RTL, named with
-``PNR_CHECK_NETLIST``. The run took 6 minutes. A netlist of an earlier RTL
+step wrote from the nsp_cand RTL before the settle fields of the noise
+estimates joined the shared configuration structure, named with
+``PNR_CHECK_NETLIST``. The fourth layout run was made on the same RTL. The run took 6 minutes. A netlist of an earlier RTL
 had passed the same checks.
 
-.. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist of the current RTL)
+.. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist)
    :header-rows: 1
    :widths: 50 50
 

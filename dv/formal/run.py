@@ -17,10 +17,12 @@ WORKERS = 2
 
 # A proof's wall-clock limit is LOAD_FACTOR times the seconds it took in a make formal run on the
 # loaded machine, and at least MIN_SECONDS. The tests and mutants beside it run at a lower
-# priority, so the factor only has to cover jobs of the same priority. NSP_PROOF_SECONDS sets one
-# limit for every proof instead. A proof that times out or stays undecided fails the target.
+# priority, so the factor only has to cover jobs of the same priority. A short proof gets at
+# least five minutes, because cand_ring, 13 s alone, timed out at a limit of 60 s beside a
+# layout run. NSP_PROOF_SECONDS sets one limit for every proof instead. A proof that times out or
+# stays undecided fails the target.
 LOAD_FACTOR = 3
-MIN_SECONDS = 60
+MIN_SECONDS = 300
 OVERRIDE = os.environ.get("NSP_PROOF_SECONDS")
 
 
