@@ -955,7 +955,7 @@ at any time.
 
 ``make formal`` runs two proofs at a time, longest first. Each proof has a
 wall-clock limit of three times the seconds that it took in a ``make
-formal`` run on the shared machine, and at least 60 seconds. In CI the
+formal`` run on the shared machine, and at least 300 seconds. In CI the
 proofs run beside ``make test``, whose simulators run at a lower priority
 (``nice -n 10``), so the factor of three only has to cover other work of the
 same priority. A proof that reaches its limit, stays undecided or cannot
