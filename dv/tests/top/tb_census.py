@@ -10,9 +10,11 @@ from nspmodel.boxcar import near_threshold, snr_matches
 from nspmodel.dedisperse import Pulse, inject
 from nspmodel.packets import build_packet
 from nsptb.bench import MEMORY_RULES, Bench
+from nsptb.bringup import wait_applied
 from nsptb.counters import read_counter
 from nsptb.invariants import close_log, compare_rows, drain_log
 from nsptb.outputs import fields_of
+from nsptb.pacing import PacedSender, by_grain, input_interval
 from tb_datapath import BAND, GRAIN_SAMPLES, NOISE_MEAN, NOISE_SIGMA, expected_items
 from tb_e2e import CYCLE_LIMIT, Run, search_config
 
@@ -25,6 +27,11 @@ RING_WRITE_ID = 2
 RING_INTERVAL = 256
 RING_WINDOW_INTERVALS = 20
 RING_POLL_CYCLES = 200
+
+# Candidate threshold of the census cases, S/N 4 in Q10.6. At 2 x 64 channels the ring's share of
+# one beat every 256 cycles writes about one descriptor per input sample of both beams, and a
+# census at S/N 3 drops candidates in the bursts around a pulse even with input at the input rate.
+CENSUS_THRESHOLD = 4 * 64
 STATE_QUARANTINE = 3
 STATE_REJOIN = 4
 COMMAND_QUARANTINE = 1
@@ -370,6 +377,14 @@ def first_item(run, beam, test):
     return None
 
 
+def send_paced(run):
+    """Start sending every grain of a run at the input rate and return the sender task."""
+    pacer = PacedSender(run.bench.axis, run.bench.clock, run.bench.log,
+                        input_interval(run.config.beams, run.config.channels),
+                        run.bench.clock.cycle)
+    return cocotb.start_soon(pacer.run(by_grain(run.packets), run.stream))
+
+
 @cocotb.test()
 async def hits_across_quarantine_and_rejoin(dut):
     """External memory starts with random contents, which every read of history before a
@@ -381,8 +396,7 @@ async def hits_across_quarantine_and_rejoin(dut):
     seed = 82
     grains = 28
     quarantine_after = 8
-    release_after = 11
-    config = search_config(2, 64, 64, seed=seed, cand_threshold=3 * 64, **NO_LINKS)
+    config = search_config(2, 64, 64, seed=seed, cand_threshold=CENSUS_THRESHOLD, **NO_LINKS)
     sigma_units = noise_power(config, grains, seed)
     for beam, pulse in CENSUS_PULSES:
         _, profile = inject(np.random.default_rng(seed + beam), config.channels,
@@ -395,19 +409,21 @@ async def hits_across_quarantine_and_rejoin(dut):
     await run.bring_up()
     run.ring.start()
 
+    # Send at the input rate, because at port peak the hits of a burst outrun the ring's share
+    sender = send_paced(run)
+    await wait_applied(run.bench, sender)
+
     # Quarantine beam 1 while its items run, then release it
-    await run.send(0, quarantine_after)
     await run.wait_grain(FAULTED, quarantine_after - 4)
     await command(run.bench, FAULTED, COMMAND_QUARANTINE)
     dut._log.info("quarantine command at cycle %d", run.bench.clock.cycle)
-    await run.send(quarantine_after, release_after)
     await run.bench.watchdog.wait_for(
         lambda: first_item(run, FAULTED, lambda h: h["flush"] and
                            h["state"] == STATE_QUARANTINE) is not None,
         "the flush item of beam 1")
     await command(run.bench, FAULTED, COMMAND_RELEASE)
     dut._log.info("release command at cycle %d", run.bench.clock.cycle)
-    await run.send(release_after, grains)
+    assert await sender, "reset cut the packet input short"
     await run.bench.watchdog.wait_for(
         lambda: first_item(run, FAULTED, lambda h: h["state"] == STATE_REJOIN) is not None,
         "the first item of beam 1 in REJOIN")
@@ -469,13 +485,16 @@ async def hits_after_reset_mid_item(dut):
     is dropped and the log stays empty."""
     seed = 83
     grains = 20
-    config = search_config(2, 64, 64, seed=seed, cand_threshold=3 * 64, **NO_LINKS)
+    config = search_config(2, 64, 64, seed=seed, cand_threshold=CENSUS_THRESHOLD, **NO_LINKS)
     bench = Bench(dut, seed=seed, cycle_limit=CYCLE_LIMIT,
                   memory_options={"fill": garbage_fill(seed)})
     first = Run(dut, config, grains, seed, as_power(noise_power(config, grains, seed)),
                 bench=bench)
     await first.bring_up()
-    sender = cocotb.start_soon(bench.axis.send(first.packets, first.stream))
+    paced = by_grain(first.packets)
+    pacer = PacedSender(bench.axis, bench.clock, dut._log,
+                        input_interval(config.beams, config.channels), bench.clock.cycle)
+    sender = cocotb.start_soon(pacer.run(paced, first.stream))
     await bench.watchdog.wait_for(lambda: any(item["header"]["grain"] >= 6
                                               for item in first.monitor.items),
                                   "grain 6 on the row stream")
@@ -486,9 +505,14 @@ async def hits_after_reset_mid_item(dut):
                   header["level"], len(first.monitor.items[-1]["rows"]),
                   len(bench.memory.reads) + len(bench.memory.writes))
     await bench.clock.assert_reset()
+    sent = len(pacer.finished)
+    sender.cancel()
+    bench.axis.valid.value = 0
+    bench.axis.last.value = 0
     await bench.clock.cycles(6)
     await bench.clock.release_reset()
-    assert not await sender, "the packet sender finished although reset cut it"
+    dut._log.info("reset cut the input after %d of %d grains", sent, len(paced))
+    assert sent < len(paced), "every grain was sent before the reset"
     await bench.wait_init()
 
     # Run again from bring-up with new noise
@@ -501,7 +525,9 @@ async def hits_after_reset_mid_item(dut):
                     range(config.beams))
     second.model()
     second.ring.start()
-    await second.send()
+    sender = send_paced(second)
+    await wait_applied(bench, sender)
+    assert await sender, "reset cut the packet input short"
     await second.check_rows()
     await stop_reader(second)
     await second.settle()
