@@ -772,9 +772,11 @@ Tests
      - present
    * - ``test_hits_across_quarantine_and_rejoin``
      - Two beams of 64 channels with random power-up contents in external
-       memory, linking lengths of 0 and ``CAND_THRESHOLD`` at S/N 3. Beam 1
-       is quarantined and released through ``BEAM_COMMAND`` while its items
-       run, and pulses end soon after its rejoin. Every hit of both beams
+       memory, input at the input rate, linking lengths of 0 and
+       ``CAND_THRESHOLD`` at S/N 4, which the ring's share of one beat every
+       256 cycles can write at this size. Beam 1 is quarantined and released
+       through ``BEAM_COMMAND`` while its items run, and pulses end soon
+       after its rejoin. Every hit of both beams
        against the model, which checks the state records, their previous
        items and prefixes, and the near history around both prime starts.
        Beam 0 equals an error-free run, nothing is dropped and the log stays
@@ -783,7 +785,8 @@ Tests
      - present
    * - ``test_hits_after_reset_mid_item``
      - Two beams of 64 channels with random power-up contents in external
-       memory. Reset arrives while an item of beam 1 crosses the
+       memory, input at the input rate and ``CAND_THRESHOLD`` at S/N 4.
+       Reset arrives while an item of beam 1 crosses the
        far-to-boxcar stream with memory requests outstanding, and a new run
        from bring-up reads the first run's history and the random contents
        before its prime start. Rows and every hit of both beams against the
