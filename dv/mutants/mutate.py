@@ -45,7 +45,9 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "proof"]
 SHUF_SEED = "novara-sps mutant draw"
-TEST_SECONDS = 1800
+# Wall-clock limit of one row's test. The nsp_mem unit test takes about 20 minutes beside seven
+# other rows since the ring's share spaces its beats 256 cycles apart.
+TEST_SECONDS = 3600
 TEST_NICE = "10"
 PROOF_RESULTS = WORK / "proofs.json"
 RETIRED = "retired, line gone"
