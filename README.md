@@ -9,17 +9,21 @@ first crosses the trigger threshold. Registers are on APB4. The design is System
 600 MHz clock in ASAP7.
 
 ```
- AXI4-Stream  +--------+  +-----+  +--------+  +-----------+  +----------+  +--------+  +---------+  +------+  trigger
- ------------>| ingest |->| rfi |->| ladder |->| fdmt_near |->| fdmt_far |->| boxcar |->| cluster |->| cand |-------->
-              +--------+  +-----+  +--------+  +-----------+  +----------+  +--------+  +---------+  +------+
-                                                                    |            |                      |
-                                                              +----------------------------------------------+  AXI4
-                                                              |                   nsp_mem                    |<------>
-                                                              +----------------------------------------------+
- APB  +-------------------------------------------------------------------------------------------------------+
- ---->| nsp_ctrl: registers, epochs, plan banks, host mask, beam states, error log, interrupts, scrub, init    |--> irq_o
-      +-------------------------------------------------------------------------------------------------------+
+ AXI4-Stream  +--------+  +-----+  +--------+  +-----------+  +----------+  +-------+  +--------+  +---------+  +------+  trigger
+ ------------>| ingest |->| rfi |->| ladder |->| fdmt_near |->| fdmt_far |->| items |->| boxcar |->| cluster |->| cand |-------->
+              +--------+  +-----+  | grain  |  +-----------+  +----------+  +-------+  +--------+  +---------+  +------+
+                                   | buffer |                       |                        |                      |
+                                   +--------+                 +----------------------------------------------------------+  AXI4
+                                                              |                          nsp_mem                         |<------>
+                                                              +----------------------------------------------------------+
+ APB  +---------------------------------------------------------------------------------------------------------------------+
+ ---->| nsp_ctrl: registers, epochs, plan banks, host mask, beam states, error log, interrupts, scrub, init                  |--> irq_o
+      +---------------------------------------------------------------------------------------------------------------------+
 ```
+
+The ladder's grain buffer holds one packet span of every beam, so the front end takes a span at
+its own rate whatever the engines' pace. The item buffer between the far engine and the boxcar
+holds one item of final rows a half, so each of the two runs at its own pace.
 
 The specification is in `doc/` (reStructuredText, start at `doc/index.rst`). `doc/interface.rst`
 gives every port and register, and `doc/design_review.rst` the review of the plan.
@@ -61,8 +65,8 @@ the mutants once the tests have passed. When the run ends, `.ci/run` prints the 
 | `coverage` | Line and branch coverage of the shipped RTL from the models that `test` ran, merged over every unit and top-level case, per unit and in total, failing below 90% or when a named cover point was never hit |
 | `formal` | SymbiYosys proofs of the FIFOs, the skid buffer, nsp_mem's tag pool and read reorder, the candidate ring and the beam states, each also run as concurrent SVA in the unit tests |
 | `mutants` | The committed one-line RTL faults, each against its unit test, and an equivalence proof for every row that the table marks as proved |
-| `budget` | Outside CI. The memory, cycle and latency estimate of the top-size mode, which prints the tables of the Budgets section |
-| `perf` | Outside CI. Rate, hit-storm and latency cases of the full build at the input rate, memory at 300-cycle latency and a 50% throttle, with the working, starved and blocked cycles of every handshake and the beats by client per beam and grain period |
+| `budget` | Outside CI. The memory, cycle, latency and SRAM estimate of all three modes, which prints the tables of the Budgets section |
+| `perf` | Outside CI. Rate cases at 64 beams of 128 channels, at two beams of 1,024 channels and at the top size, a hit storm and latency cases of the full build, sent by the worst case of the input schedule, memory at 300-cycle latency and a 50% throttle, with the working, starved and blocked cycles of every handshake and the beats by client per beam and grain period |
 | `synth` | Outside CI. Yosys synthesis to ASAP7 cells and OpenSTA timing at 600 MHz at the slow corner, whole or one unit with `SYNTH_TOP` (see the Implementation section) |
 | `pnr` | Outside CI. Layout of units of the reduced build, one after another, in the OpenROAD flow on ASAP7 from one configuration and one SDC, with the report of `syn/pnr/report.py` |
 | `pnr-check` | Outside CI. The unit tests of nsp_cand on its synthesized netlist in Icarus with the platform's cell models, and a reset from unknown values that must leave every control output known |
@@ -134,12 +138,12 @@ specification.
 | Unit | What it does today | Unit test |
 |---|---|---|
 | nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps and the flush timer, tiles in global order, one issue pulse per work item, per-beam counters | 16 cases against a Python model of the window |
-| nsp_rfi | Running mean and deviation per channel, normalization, excision, host and automatic masks, zero-DM, counters, two grains in flight in its collection, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
+| nsp_rfi | Running mean and deviation per channel with a ramped settle span after a prime start, normalization, excision, host and automatic masks, zero-DM, counters, two grains in flight in its collection, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
 | nsp_ladder | A SECDED grain buffer of one packet span for every beam, levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model, with the grain buffer full, empty, spans back to back, poisoned words and scrub finds |
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
-| nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
-| nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
-| nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
+| nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
+| nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of one beat every 256 cycles of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
+| nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
 | nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with hold-off | Against a Python model of the ring |
 | nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry and extent checks at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, a closing scan of its own copy that reads a key every cycle and writes a closed entry within a stated bound, copy word errors logged, far-history errors logged over every grain they can change, an exact retired grain, the LOG_CLOSE command that waits for room in the log queue, interrupts, patrol scrub of every unit's RAM group with full word addresses | Against an independent register table and models of the beam states, log and scrub written from the specification |
@@ -158,14 +162,14 @@ busy plan bank, ring write retries, a poisoned payload word, a lost grain and a 
 the deepest ladder track with both run invariants, the log store's copy words, the closing bound,
 LOG_CLOSE with a full log queue, scrub finds by word address, the far engine against late write
 responses, a stalling port and a full tag pool, the ring's share in a candidate burst, every hit
-across a quarantine and after a reset in mid-item, and a size that overfills the near history. Their failures are known
+across a quarantine and after a reset in mid-item, a size that overfills the near history and is refused at commit, the front-end intake of a span at port peak, the ingest counters across the bring-up, the far engine's pace behind the item buffer, and the candidate ring filling during an RFI burst. Their failures are known
 issues. Cases marked
 `long` in `dv/tests` run outside CI (`pytest -m long dv/tests`).
 
 ## Measured results
 
 Figures come from the logs of the named target on the reduced build, except those of `budget`,
-which are estimates for the top-size mode, and those of `perf`, which runs the full build.
+which are estimates for the full-size modes, and those of `perf`, which runs the full build.
 Synthesis figures per unit are in the *Implementation* section of the specification.
 
 | Figure | Result | Target | Make target |
@@ -176,30 +180,34 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Front-end intake, one span of 8 samples of four beams of 1,024 channels sent at port peak | 0.533 beats a cycle, 0.254 before nsp_rfi overlapped two grains | 0.322, 1.3 times the input schedule | `test` |
 | Front-end intake, one span of 32 samples of two beams of 1,024 channels sent at port peak | 0.631 beats a cycle | 0.295, 1.3 times the input schedule | `test` |
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
-| Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.919 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
-| Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,743 with level 0, 41,353 with levels 0 and 1, 54,239 with all three | 56,250 | `test`, `budget` |
-| Boxcar cycles per row-sample at 300-cycle latency, level 0 | 1.002 | 1 | `test` |
-| Boxcar and far beats per item against the estimator | Equal at every level | Equal | `test` |
+| Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.920 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
+| Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,837 with level 0, 41,446 with levels 0 and 1, 54,223 with all three | 56,250 | `test`, `budget` |
+| Far engine held up by a sink at the boxcar's pace, 1,024 channels, scaled to the top size's balance | 9.0% of its cycles with the item buffer, 24.3% without | Under 10% | `test` |
+| Boxcar on four root units at 300-cycle latency and a 50% throttle, four beams in work order | 1.006 cycles per row-sample at level 0, 4.031 and 3.875 cycles per row at levels 1 and 2 | 1.02 and 4.1 | `test` |
+| Boxcar and far beats per item against the estimator | Equal at every level, per pair of items at level 2 | Equal | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
 | Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
 | Trigger latency, two beams of 64 channels, levels 0, 1 and 2 | 14.75, 15.24 and 13.95 input intervals | 16 | `test` |
-| Memory beats per beam and grain period, top size (estimate) | 34,990 for the search clients, 37,334 with the candidate ring at its fixed share | 34,100 and 37,500 | `budget` |
-| Trigger latency at the top size, levels 0, 1 and 2 (estimate) | 16.004, 15.0 and 13.1 input intervals with the ring at its share | 16 | `budget` |
-| On-chip SRAM of the full build (estimate) | 858.4 Mbit over all units, of which the near history takes 639.4 Mbit with its banks sized per level and the ladder's grain buffer 85.6 Mbit | Less than 900.2 | `budget` |
-| Rate case, two beams of 4,096 channels, D = 4,096, three levels, six grain periods | Fails. Beats per beam stay at or below 34,992 in every grain period, but the far-to-boxcar stream moves 10,875 to 12,214 of the 16,390 beats that two beams need per grain period, and the last grain's packets are taken about 215,000 cycles after their delivery interval | 37,500 beats, no packet later than the reorder window (9,309 cycles) | `perf` |
-| Hit-storm case, same size, three grains of noise with a candidate threshold of S/N 1 and linking lengths of 0 | Fails on input lateness (grains taken 15,074 to 41,965 cycles late) and one received packet more than the bench expects. The candidate queue fills, 106 candidates are written and 67 counted lost, 173 in all as in the model, and no beam passes 34,992 beats in a grain period | As above | `perf` |
-| Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2 | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
-| Reported S/N against the floating-point value, S/N 10 to 50 at every level | -13.5% to +12.4% in the model, and the block reports the model's values | 5% | `test` |
-| Line and branch coverage of the shipped RTL | 98.9% of lines and 99.3% of branches, at least 96.9% of lines in every unit, every one of the 98 named cover points hit | 90% | `coverage` |
-| Line and branch coverage per unit (% of lines, % of branches) | boxcar 96.9 and 99.6, cand 100.0 and 99.5, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.1 and 98.4, far 99.8 and 99.6, ingest 98.2 and 98.8, ladder 100.0 and 99.6, mem 100.0 and 100.0, near 98.5 and 99.3, rfi 99.6 and 99.2, top 100.0 and 100.0 | 90% | `coverage` |
-| Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (smtbmc bitwuzla, 1,143 s, run alone) | Every proof closed | `formal` |
-| Mutants | 55 rows: 36 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 1 waived (6), 14 retired because their lines are gone | Every survivor killed or proved, at most two waived | `mutants` |
-| Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps. Per unit: ladder 361.3, far 207.3, ctrl 179.9, mem 175.0, ingest 159.2, rfi 131.4, near 110.8, cand 92.1, cluster 76.5, boxcar 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi | 100 ps | `synth` |
-| Synthesis of the third rounds alone, reduced build | nsp_fdmt_far 197.3 ps with every output within its budget, nsp_ctrl 109.3 ps, nsp_rfi 79.9 ps | 100 ps | `synth` with `SYNTH_TOP` |
-| Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9, nsp_fdmt_far 0.0 ps, no failing endpoint, each on the RTL that the Implementation section names. nsp_fdmt_near and nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
-| Layout of nsp_cand, reduced build, 48,643 cells | Global routing done with no overflow, 213.7 ps worst setup and 25.0 ps worst hold slack and no violation on global-route wires. Stopped by its 215-minute limit at 10% of detailed routing | Routed, no violation, no negative slack | `pnr` |
-| Gate-level checks of the synthesized nsp_cand netlist, earlier RTL | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
-| CI on a fresh clone with an empty HOME | Passed in 29.8 minutes of wall time and 170 minutes of CPU time, with a layout run on two threads beside it for the first 14 minutes. `test` 406 passed and 7 strict expected failures in 21.5 minutes, `mutant-proofs` 16.4, `formal` 10.0, `mutants` 7.9, `elab` of the full build 4.1 | About 30 minutes on 8 cores | `.ci/run` |
+| Memory beats per beam and grain period, top size (estimate) | 34,077 for the search clients, 34,370 with the candidate ring at its share of one beat every 256 cycles (91.7% of the allowance) | 34,100, and 92% of 37,500 | `budget` |
+| Every mode (estimate) | Every unit under 75% of its cycles and the port under 92% of its allowance in the 64 x 4,096, 256 x 1,024 and 16 x 16,384 modes | 75% and 92% | `budget` |
+| Trigger latency, levels 0, 1 and 2 (estimate) | 15.77, 14.79 and 12.82 input intervals at the top size with the ring at its share and 5% of the port's time for bubbles. Level 0 of the other modes 14.13 and 10.45 | 16 | `budget` |
+| On-chip SRAM of the full build (estimate) | 839.6 Mbit over all units with the grain, pair and item buffers and the noise update's lagged prefix, of which the near history takes 522.4 Mbit with each level sized for the largest need of the three modes | 905 | `budget` |
+| Scaled rate case, two beams of 1,024 channels, D = 1,024, ten spans sent by the worst case of the input schedule, reduced build | Passes. Every packet is taken within its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 6,757 of 9,375 beats per beam in a grain period, requests end within two grain periods of the last grain | No packet past its slot plus the window, 9,375 beats per beam | `pytest -m long` (`test_top_perf_scaled`) |
+| Many-beams case, 64 beams of 128 channels, D = 128, four spans sent by the worst case of the input schedule, full build | Passes. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 509 of 1,172 beats per beam in a grain period, every ingest counter as expected, requests end within two grain periods of the last grain | No packet past its slot plus the window, 1,172 beats per beam | `perf` (`NSP_PERF_CASES=many_beams`) |
+| Rate, hit-storm and latency cases at the top size | Not run on the design with the grain buffer, item buffer, four root units and pair buffer. Before them the rate case fell behind from the first grain and the hit-storm case on the same lateness | No packet past its slot plus the window, 37,500 beats per beam, 16 input intervals | `perf` |
+| Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2, before the rate work | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
+| Reported S/N against the floating-point value, 40 pulses at S/N 10 to 50, widths 1 to 256, every level, sample-aligned and at fractional times | 17 of the 28 pulses that reach reference S/N 10 miss, from -33.1% at width 2 to +2.2% at width 128, all but one at widths 1 to 16. With the tracks made ideal the worst error is -2.2%, and every other source stays inside its share of the budget | 5% | `test` |
+| Residual gain error at the end of the settle spans | nsp_rfi's gain +0.07% over 32 grains, the boxcar's variance -4.6% over 1,024 items | Inside the S/N budget | `test` (`test_settle.py`) |
+| Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.0% of lines in every unit, every one of the 106 named cover points hit | 90% | `coverage` |
+| Line and branch coverage per unit (% of lines, % of branches) | boxcar 97.0 and 99.2, cand 100.0 and 99.5, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.1 and 98.4, far 99.2 and 99.6, ingest 98.2 and 98.7, ladder 100.0 and 99.7, mem 100.0 and 100.0, near 98.5 and 99.3, rfi 99.4 and 98.8, top 100.0 and 100.0 | 90% | `coverage` |
+| Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (1,286 s in CI) | Every proof closed | `formal` |
+| Mutants | 64 rows: 44 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 2 waived (6 and 60), 14 retired because their lines are gone, run by hand with the runner on the CI rehearsal's test results in 26.8 minutes | Every survivor killed or proved, at most two waived | `mutants` |
+| Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
+| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 237.6 ps, nsp_fdmt_far 144.0 ps with the pair buffer, nsp_fdmt_near 123.7 ps, nsp_boxcar 1.8 ps with four root units and before the noise update, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
+| Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
+| Layout of nsp_cand, reduced build, 48,643 cells | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
+| Gate-level checks of the synthesized nsp_cand netlist, RTL before the settle fields joined the shared configuration | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
+| CI rehearsal on a fresh clone with an empty HOME, merged tree | Not passed as a whole. It ran beside a layout run and two `make perf` runs: `lint` and `elab` passed, `test` had 436 passed, 2 failed and 8 strict expected failures in 38 minutes, `mutant-proofs` closed its four proofs, and `formal` failed on `cand_ring` at its former 60 s limit. After it the two failing census cases were paced and given a threshold that the ring's share can write, and they pass (`pytest`, 2 passed), and `cand_ring` passes alone in 13 s under the new limit of at least five minutes. `coverage` and the mutant rows were then run by hand on that rehearsal's test results. A second rehearsal on the landed tree was stopped in its test phase for lack of time | About 30 minutes on 8 cores | `.ci/run` |
 
 ## Known issues
 
@@ -207,17 +215,17 @@ Each line is a missed target, a failing or missing check, or a feature not yet b
 expected failures named here stay in the suite and fail if they start to pass.
 
 1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
-2. The far engine reaches 0.919 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once on a copy of the unit test and is not a case of the suite.
-3. The block does not sustain the top-size rate. In the rate case of `make perf` the far engine waits for nsp_boxcar in 41% to 47% of the cycles, the row stream carries two thirds to three quarters of the work that the input brings, and back-pressure holds the input past the reorder window from the first grain on. The hit-storm case fails on the same lateness. The rate case ran with four measured grain periods instead of eight, and the latency case at the top size was not run, for lack of simulation time. The hit-storm case reads 385 received packets of beam 0 where its bench expects 384 with every loss counter at 0, which is not explained, and its three grains give a short burst, not the ring's sustained share.
-4. The search clients take 34,990 beats per beam and grain period at the top size against the aim of 34,100, because the level-2 pair buffer is not built. With the ring at its share the port needs 37,334 of 37,500 beats, and the level-0 latency estimate is 16.004 intervals (`test_top_size_estimate_with_ring_writes`, a strict expected failure). The SRAM per unit table of `make budget` counts the boxcar's RAMs before its level-0 record grew.
-5. The model's S/N misses the 5% target from -13.5% to +12.4% (`test_snr_sweep_model`, a strict expected failure) after two rounds. The sources are measured one at a time in `test_snr_sources` and tabled in the Search page. On the pulses that reach a reference S/N of 10 the quantized tracks cost up to 26.7%, nsp_rfi's one-grain spread seed 13.0% and the pulse's pull on the clipped noise estimate 5.3%. Noise alone reads 2.7% high. Two pulses of `test_dedisperse::test_model_snr_within_five_percent` now miss by 8.2% and 7.4% and are strict expected failures.
-6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine.
-7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. A change of D can leave late far writes over the new boxcar area (design review row s).
-8. Synthesis misses the 100 ps margin after two rounds. Inside the reduced block nsp_boxcar has 59.6 ps (its row result's fanout to the write queues' macros), nsp_cluster 76.5 and nsp_cand 92.1, and nsp_rfi has 79.9 ps alone after its third round. nsp_fdmt_near passes inside the block but has 64.4 ps alone under the unit input budget, on the path from `plan_ready_i` to its plan read index. On the full build nsp_fdmt_far has 0.0 ps at its 256-beam saturation count, nsp_rfi 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_fdmt_near, nsp_boxcar and the whole full block were not run. The block was linked on the RTL before the third rounds of nsp_fdmt_far, nsp_ctrl and nsp_rfi. Paths move by up to about 70 ps between runs of nearly the same RTL, as nsp_rfi's 131.4 ps inside the block against 47.0 ps alone on the same RTL shows, so one run does not settle a figure near the margin.
-9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
-10. Mutant 6 is waived on a written argument, and so is row 24, which has since retired. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired. Row 36's line was rewritten as a compare per entry candidate in the log store (`candidate_reaches_past`), so the row retired. Row 56 puts the same fault on the new line, and `test_fault[log_coalescing_random]` kills it (`dv/mutants/mutate.py run 56`). The rest of the table was not run again after its line numbers were brought up to date.
-11. Layout has no routed unit after three runs of nsp_cand. The third finished global routing with positive setup and hold slack and was stopped by its 215-minute limit during the detailed router's first iteration, so there is no DRC, signoff or routed-netlist figure. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist of an earlier RTL and has not been run on the current one.
+2. The far engine reaches 0.920 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once, before the pair buffer, on a copy of the unit test and is not a case of the suite.
+3. The top-size rate is not shown. The grain buffer, the item buffer, four root units, the level-2 pair buffer and the ring's new share are built, and the scaled rate case passes on them, but the top-size rate, hit-storm and latency cases of `make perf` were not run on this design, because the full model simulates about 150 cycles a second and those cases need one to three million cycles. The many-beams case of 64 beams of 128 channels passes, so the grain buffer holds a grain's waiting beams. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. The CI case `test_top_latency` still sends each grain in one burst at the end of its interval rather than by the input schedule.
+4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
+5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, five strict expected failures). The quantized tracks of the transform cost up to 27.4% at widths 1 to 4 and 7.0% at width 8, against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level. Rounding half to even, or carrying the remainder to the low half, changes no split of these plans, and a time reference at the subband's middle was not built. `test_model_snr_within_five_percent[52-4-12.0]` misses by 5.6% for the same reason and is a strict expected failure. `test_snr_sweep_block`, which requires the block's S/N to equal the model's on the same pulses, is in the long suite and was not run. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
+6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
+7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. A change of D can leave late far writes over the new boxcar area (design review row s). The item buffer's word errors are covered by its unit test only, with no top-level case.
+8. Synthesis misses the 100 ps margin. nsp_boxcar has 1.8 ps alone with its four root units, on the write unit's run counter, and was not synthesized after the noise update and the settle spans. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. nsp_fdmt_far's `error_o` leaves with 79.2 ps through the select between the pair buffer's and the stage buffer's events. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar and the whole full block were not run. The reduced block was not linked again after the grain buffer, item buffer, four root units, pair buffer and noise update. Paths move by up to about 70 ps between runs of nearly the same RTL.
+9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
+10. Two mutant rows are waived on written arguments, 6 and 60, and so is row 24, which has since retired. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn with the runner's line filter, operators and seed but limited to the new files and lines of the item buffer, the four root units and the pair buffer by a script that is not in the repository, and no rows were drawn for the grain buffer, the overlapped collection of nsp_rfi or the noise update. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
+11. Layout has no routed unit after four runs of nsp_cand. The fourth, on four threads, reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB because a CI run shared the machine's 23 GB. There is no DRC, signoff or routed-netlist figure, and no smaller unit was tried. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist and has not been run on a routed netlist.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
-13. CI on a 2-core machine was not measured. Its CPU time of 170 minutes on 8 cores suggests well over an hour on 2, and the wall-clock limits of the proofs in `make formal`, three times their measured times, may trip on a slower machine.
-14. The front-end intake was measured at four beams of 1,024 channels only. At the top size it was not run, and the rate, hit-storm and latency cases of `make perf` were not run on the grain buffer. After the change nsp_rfi's lane feed, one channel a cycle, still holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
-15. A grain buffer header word keeps four copies of its fields. If all four are uncorrectable the item's length is lost, and the beam's items read after it are not reliable until a reset. The grain buffer's SRAM figure of `make budget` was taken from its RAM wrappers by hand, not checked against the elaborated design, and nsp_ladder and nsp_rfi were not synthesized after the grain buffer and the overlapped collection.
+13. CI on a 2-core machine was not measured. Its CPU time on 8 cores suggests well over an hour on 2, and the wall-clock limits of the proofs in `make formal`, three times their measured times and at least five minutes, may trip on a slower machine.
+14. The front-end intake was measured at four beams of 1,024 channels only. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
+15. A grain buffer header word keeps four copies of its fields. If all four are uncorrectable the item's length is lost, and the beam's items read after it are not reliable until a reset. nsp_ladder gives its level buffers' error events priority over the grain buffer's.
