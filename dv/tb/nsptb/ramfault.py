@@ -90,6 +90,15 @@ class WrapperWord:
         kind = next(sub for sub in tile if sub._name.startswith("gen_"))
         return kind.u_macro
 
+    def value(self, width):
+        """Read the low `width` bits of the stored word."""
+        word = 0
+        for index, (memory, address, bit) in enumerate(self._places(range(width))):
+            stored = value_of(memory[address])
+            assert stored is not None, f"{self.ram._path} word {self.address} holds X bits"
+            word |= ((stored >> bit) & 1) << index
+        return word
+
     def flip(self, bits):
         """Invert the given bits of the stored word.
 

@@ -10,6 +10,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 import nsp_sim
 from nsptb import svpackage
+from nsptb.ramfault import WrapperWord
 
 HERE = pathlib.Path(__file__).resolve().parent
 PACKAGE = svpackage.nsp_pkg()
@@ -295,37 +296,9 @@ async def ladder_reset_mid_item(dut):
     await run_items(dut, 14, [4], 2, 1.0, 0.9)
 
 
-class BufferWord:
-    """One code word of a grain buffer bank, read and changed through the macro models."""
-
-    MACROS = {"gen_2048x39": (2048, 39), "gen_256x256": (256, 256), "gen_64x256": (64, 256),
-              "gen_256x32": (256, 32), "gen_128x64": (128, 64)}
-
-    def __init__(self, dut, bank, address):
-        ram = dut.u_grain_buffer.gen_bank[bank].u_ram.u_ram
-        first = ram.gen_macro.gen_row[0].gen_column[0]
-        scopes = [scope for scope in self.MACROS if hasattr(first, scope)]
-        assert scopes, f"no macro model found in {ram._path}"
-        depth, width = self.MACROS[scopes[0]]
-        row = ram.gen_macro.gen_row[address // depth]
-        self.columns = [(getattr(row.gen_column[column], scopes[0]).u_macro.mem[address % depth],
-                         width) for column in range(-(-CODE_BITS // width))]
-
-    def value(self):
-        word, shift = 0, 0
-        for handle, width in self.columns:
-            word |= int(handle.value) << shift
-            shift += width
-        return word & ((1 << CODE_BITS) - 1)
-
-    def flip(self, bits):
-        """Invert code bits, one write per macro column."""
-        shift = 0
-        for handle, width in self.columns:
-            mask = sum(1 << (bit - shift) for bit in bits if shift <= bit < shift + width)
-            if mask:
-                handle.value = int(handle.value) ^ mask
-            shift += width
+def buffer_word(dut, bank, address):
+    """One code word of a grain buffer bank, behind the bank's SECDED wrapper."""
+    return WrapperWord(dut.u_grain_buffer.gen_bank[bank].u_ram.u_ram, address)
 
 
 async def watch_errors(dut, events):
@@ -453,21 +426,21 @@ async def ladder_poisoned_words(dut):
     expected = []
 
     # Flip one bit of item 1's group 2, samples 4 and 5, in bank 6
-    BufferWord(dut, 6, bases[1] + 1 + 2 * 4 + 2).flip([17])
+    buffer_word(dut, 6, bases[1] + 1 + 2 * 4 + 2).flip([17])
     expected.append((kinds["ErrCorrectable"], unit, 1, 60, 0x8000 | 2))
 
     # Flip two bits of item 2's group 1, samples 0 and 1, in bank 1: the even beat is lost
-    BufferWord(dut, 1, bases[2] + 1 + 1 * 4).flip([3, 40])
+    buffer_word(dut, 1, bases[2] + 1 + 1 * 4).flip([3, 40])
     flag_beat(items[2][1], 1, 0)
     expected.append((kinds["ErrUncorrectable"], unit, 2, 60, 0x8000 | 1))
 
     # Flip two bits of item 3's group 3, samples 6 and 7, in bank 4, which both beats share
-    BufferWord(dut, 4, bases[3] + 1 + 3 * 4 + 3).flip([0, 63])
+    buffer_word(dut, 4, bases[3] + 1 + 3 * 4 + 3).flip([0, 63])
     flag_beat(items[3][1], 3, 6)
     flag_beat(items[3][1], 3, 7)
 
     # Flip two bits of item 3's header in its first copy
-    BufferWord(dut, 0, bases[3]).flip([5, 9])
+    buffer_word(dut, 0, bases[3]).flip([5, 9])
     expected.insert(2, (kinds["ErrCorrectable"], unit, 3, 60, 0xC000))
     expected.append((kinds["ErrUncorrectable"], unit, 3, 60, 0x8000 | 3))
     dut._log.info("planted errors at words %s", bases)
@@ -488,10 +461,10 @@ async def ladder_scrub_finds(dut):
     kinds = PACKAGE.constants
     events = []
     cocotb.start_soon(watch_errors(dut, events))
-    single = BufferWord(dut, 0, 5)
-    original = single.value()
+    single = buffer_word(dut, 0, 5)
+    original = single.value(CODE_BITS)
     single.flip([30])
-    BufferWord(dut, 0, 7).flip([1, 2])
+    buffer_word(dut, 0, 7).flip([1, 2])
     dut.scrub_req_i.value = 1
     grants = 0
     while grants < LEVEL_BUFFER_WORDS + 8:
@@ -505,7 +478,7 @@ async def ladder_scrub_finds(dut):
     expected = [(kinds["ErrScrubCorrectable"], kinds["UnitLadder"], 0, 5, BUFFER_FIRST_RAM),
                 (kinds["ErrScrubUncorrectable"], kinds["UnitLadder"], 0, 7, BUFFER_FIRST_RAM)]
     assert got == expected, f"events {got}, expected {expected}"
-    assert single.value() == original, "the corrected word was not written back"
+    assert single.value(CODE_BITS) == original, "the corrected word was not written back"
 
 
 def test_ladder():
