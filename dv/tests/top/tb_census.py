@@ -260,15 +260,7 @@ async def ring_share_in_candidate_burst(dut):
     problems += ring_share_problems(run.bench.memory, dut._log)
 
     # Check that every dropped candidate is logged once
-    await close_log(run.bench)
-    entries, overflow = await drain_log(run.bench)
-    logged = sum(entry.count for entry in entries if entry.kind == "ErrCandOverflow")
-    others = [str(entry) for entry in entries if entry.kind != "ErrCandOverflow"]
-    if logged != dropped or overflow:
-        problems.append(f"{logged} ErrCandOverflow events logged and LOG_OVERFLOW {overflow}, "
-                        f"{dropped} candidates dropped")
-    if others:
-        problems.append(f"unexpected log entries: {others}")
+    problems += await overflow_log_problems(run.bench, dropped)
     finish(dut._log, problems)
 
 
@@ -346,15 +338,7 @@ async def ring_fills_in_rfi_burst(dut):
     problems += census.problems(run.ring.descriptors, after)
 
     # Check that every dropped candidate is logged once
-    await close_log(run.bench)
-    entries, overflow = await drain_log(run.bench)
-    logged = sum(entry.count for entry in entries if entry.kind == "ErrCandOverflow")
-    others = [str(entry) for entry in entries if entry.kind != "ErrCandOverflow"]
-    if logged != after or overflow:
-        problems.append(f"{logged} ErrCandOverflow events logged and LOG_OVERFLOW {overflow}, "
-                        f"{after} candidates dropped")
-    if others:
-        problems.append(f"unexpected log entries: {others}")
+    problems += await overflow_log_problems(run.bench, after)
     finish(dut._log, problems)
 
 
@@ -375,6 +359,22 @@ def first_item(run, beam, test):
         if item["header"]["beam"] == beam and test(item["header"]):
             return item["header"]
     return None
+
+
+async def overflow_log_problems(bench, dropped):
+    """Close and drain the log, and return what differs from one ErrCandOverflow count per
+    dropped candidate and no other entry."""
+    await close_log(bench)
+    entries, overflow = await drain_log(bench)
+    logged = sum(entry.count for entry in entries if entry.kind == "ErrCandOverflow")
+    others = [str(entry) for entry in entries if entry.kind != "ErrCandOverflow"]
+    problems = []
+    if logged != dropped or overflow:
+        problems.append(f"{logged} ErrCandOverflow events logged and LOG_OVERFLOW {overflow}, "
+                        f"{dropped} candidates dropped")
+    if others:
+        problems.append(f"unexpected log entries: {others}")
+    return problems
 
 
 def send_paced(run):
