@@ -552,8 +552,8 @@ not cleared by reading. Counters marked global ignore the beam field.
      - Samples removed by the host or automatic mask.
    * - 32
      - SATURATED
-     - ladder
-     - Samples that saturated.
+     - far
+     - Samples that saturated in the far engine's merge.
    * - 48
      - MIN_COUNT_MISS
      - boxcar
