@@ -262,6 +262,8 @@ The table below compares the shapes at the top size.
      - Figure
    * - Far read requests
      - 6,826
+   * - Far groups read, the least far requests of this layout
+     - 6,602
    * - Boxcar read requests
      - 605
    * - All read requests
@@ -272,12 +274,30 @@ The table below compares the shapes at the top size.
      - 13,714
    * - Share of the tag pool
      - 54%
+   * - Share of the tag pool with one request per far group
+     - 53%
 
 Beats of 4 rows hold half the rows of the single-item level-2 beats, so the
 far engine issues 711 more read requests. **The reads then take 54% of the
 tag pool, above the plan's half** (``test_top_size_estimate_within_allowance``,
 a strict expected failure). The reads still average 3.4 beats, and the tag
 pool sustains the reads with room to spare.
+
+The far engine reads the stored rows of one group of a merge as one run of
+that group's slots, so every group that a merge reads costs at least one
+request. The splits at a page or at the ring's wrap add few requests to
+that, and without them the reads would still take 53% of the pool. Only a
+read that spans several groups can bring the figure to half. Each group's
+slots form a ring of their own, and the next group's rows lie about one slot
+further back, so the beats that two neighbouring groups read are never
+adjacent. Interleaving the rings of two groups slot by slot would halve the
+level-2 requests, but each read would then cover the slots of both groups,
+and the extra beats exceed by far the 23 beats that the search clients have
+left below their aim. A layout that offsets every group's ring by its own
+lag would let one request read a slot of many groups. The history writer
+would then need each group's lag in the next stage, and the merge unit would
+take a merge's beats slot by slot instead of group by group. That is a rework
+of the far engine's fetch and merge units and was not made.
 
 Other modes
 -----------
@@ -407,6 +427,8 @@ beam has four times the cycles.
      - Figure
    * - Far read requests
      - 1,122
+   * - Far groups read, the least far requests of this layout
+     - 1,079
    * - Boxcar read requests
      - 168
    * - All read requests
@@ -417,6 +439,8 @@ beam has four times the cycles.
      - 3,429
    * - Share of the tag pool
      - 38%
+   * - Share of the tag pool with one request per far group
+     - 36%
 
 .. list-table:: Rows and samples, 16 x 16,384, D = 4,096
    :header-rows: 1
@@ -538,6 +562,8 @@ beam has four times the cycles.
      - Figure
    * - Far read requests
      - 9,766
+   * - Far groups read, the least far requests of this layout
+     - 9,236
    * - Boxcar read requests
      - 605
    * - All read requests
@@ -548,6 +574,8 @@ beam has four times the cycles.
      - 54,857
    * - Share of the tag pool
      - 19%
+   * - Share of the tag pool with one request per far group
+     - 18%
 
 Every unit stays under 75% of its cycles and the port under 92% of its
 allowance in all three modes. The tightest figures are the top size's port

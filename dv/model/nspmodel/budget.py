@@ -234,8 +234,8 @@ def far_traffic(plan, level, shape):
     external beats and the pair buffer bits of one beam.
     """
     samples = item_samples(level)
-    traffic = dict(read=0.0, write=0.0, requests=0.0, write_requests=0.0, rows=0, stored=0,
-                   external=0, pair_bits=0, pair_words=0)
+    traffic = dict(read=0.0, write=0.0, requests=0.0, group_reads=0.0, write_requests=0.0,
+                   rows=0, stored=0, external=0, pair_bits=0, pair_words=0)
     for stage in range(NEAR_STAGES + 1, plan.stages + 1):
         for subband in range(plan.channels >> stage):
             rows = computed_rows(plan, level, stage, subband)
@@ -288,6 +288,7 @@ def _add_reads(traffic, group, first, last, groups, depth, items):
             beats = _beats_touched(low_lag, high_lag, phase, items)
             traffic["read"] += beats / items
             traffic["requests"] += run_requests(beats, block) / items
+            traffic["group_reads"] += (beats > 0) / items
 
 
 def boxcar_traffic(plan, level):
@@ -613,13 +614,17 @@ def report_mode(result, alternatives=None):
     sustainable = budget * TAGS / READ_LATENCY
     far_requests = sum(result.far[level]["requests"] for level in range(LEVELS))
     boxcar_requests = result.read_requests - far_requests
+    group_reads = sum(result.far[level]["group_reads"] for level in range(LEVELS))
     rows = [["Far read requests", number(far_requests)],
+            ["Far row groups read, the fewest far requests of this layout", number(group_reads)],
             ["Boxcar read requests", number(boxcar_requests)],
             ["All read requests", number(result.read_requests)],
             ["Average read burst", f"{result.read_beats / result.read_requests:.1f} beats"],
             [f"Sustainable with {TAGS} tags at about {READ_LATENCY} cycles",
              number(sustainable)],
-            ["Share of the tag pool", share(result.read_requests, sustainable)]]
+            ["Share of the tag pool", share(result.read_requests, sustainable)],
+            ["Share of the tag pool with one request per far group",
+             share(group_reads + boxcar_requests, sustainable)]]
     tables.append(list_table(f"Read requests per beam and grain period, {name}",
                              ["Item", "Figure"], rows, (70, 30)))
 

@@ -122,8 +122,10 @@ def test_prefix_moduli_hold_every_window():
 
 
 @pytest.mark.xfail(strict=True, reason="the level-2 pair beats hold 4 rows where single-item "
-                   "beats held 8, so far read requests grow to 6,829 and all reads to 7,434 per "
-                   "beam and grain period, 54% of the tag pool against the plan's half")
+                   "beats held 8, so far read requests grow to 6,826 and all reads to 7,431 per "
+                   "beam and grain period, 54% of the tag pool against the plan's half. The far "
+                   "engine reads each row group on its own, so even without page and wrap splits "
+                   "the reads take 53%")
 def test_top_size_estimate_within_allowance():
     result = estimate(top_plan())
     sustainable = CYCLES_PER_GRAIN * TAGS / READ_LATENCY
