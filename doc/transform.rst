@@ -901,7 +901,8 @@ boxcar at the top size (49,152 against 51,677). The far engine counts as
 held up in a cycle when a beat is refused and its four-beat output queue is
 full, so that its final stage cannot go on. A refused beat alone is not
 enough, because a header can wait at the output while the far engine works
-on the item's earlier stages.
+on the item's earlier stages. The bench also counts the held-up cycles by
+the level of the far engine's waiting item and of the sink's item.
 
 .. list-table:: Far engine against a sink at the boxcar's scaled pace, far unit test (``make test``)
    :header-rows: 1
@@ -917,12 +918,17 @@ on the item's earlier stages.
      - 32.1%
    * - With the buffer
      - 93,332
-     - 9.0%
+     - 9.2%
      - 44.0%
 
-The target is under 10% with the buffer. The far engine can still be held up
-where a level-0 item takes the boxcar longer than the far engine's level-1
-item after it, because the level-2 item then finds both halves full. In
+The target is under 10% with the buffer. Every held-up cycle with the buffer
+falls while a level-2 item waits and the sink is on a level-0 item. The
+level-0 item takes the boxcar longer than the far engine's level-1 item
+after it, so the level-2 item finds both halves full, one read by the sink
+and one holding the level-1 item. Levels 1 and 2 both search from row D/2,
+so their two items together have the rows of one level-0 item. A half that
+took both would remove the wait, but it needs the state of two items in a
+half and was not built. In
 ``test_far_items_pace`` (``make test``), two beams of 1,024 channels at
 D = 64 through the whole block, the near engine sets the pace, and none of
 the far engine's beats is refused in the 63,019 cycles from its first beat

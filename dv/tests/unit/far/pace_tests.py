@@ -1,5 +1,7 @@
 """Far engine against a sink at the boxcar's pace, with and without the item buffer"""
 
+from collections import Counter
+
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
@@ -13,6 +15,7 @@ CHANNELS = 1024
 GRAINS = 5
 ROW_DEPTH = 256
 BLOCKED_LIMIT = 0.10
+HEADER_BIT = PKG.widths["row_beat_t"] - 1
 
 
 def sink_scale(plan):
@@ -38,11 +41,14 @@ class BoxcarPace(Bench):
         self.far_valid = far.out_valid_o
         self.far_ready = far.out_ready_i
         self.far_room = far.out_room
+        self.far_data = far.out_data_o
+        self.far_level = 0
+        self.by_level = Counter()
         self.first = None
         self.last = None
         self.refused = 0
         self.blocked = 0
-        self.at_last = (0, 0)
+        self.at_last = (0, 0, {})
 
     async def _output(self):
         dut = self.dut
@@ -70,15 +76,21 @@ class BoxcarPace(Bench):
                 self.watchdog.progress("output")
 
             # Count the cycles in which a beat is refused, and those in which the far engine's
-            # output queue is full as well, so that its final stage cannot go on
+            # output queue is full as well, so that its final stage cannot go on. Blocked cycles
+            # are kept by the level of the far engine's waiting item and the sink's item.
             if self.far_valid.value == 1:
+                value = int(self.far_data.value)
+                if value >> HEADER_BIT:
+                    self.far_level = PKG.decode("row_beat_t", value)["header"]["level"]
                 if self.far_ready.value == 1:
                     self.first = cycle if self.first is None else self.first
                     self.last = cycle
-                    self.at_last = (self.refused, self.blocked)
+                    self.at_last = (self.refused, self.blocked, dict(self.by_level))
                 elif self.first is not None:
                     self.refused += 1
-                    self.blocked += int(self.far_room.value == 0)
+                    if self.far_room.value == 0:
+                        self.blocked += 1
+                        self.by_level[(self.far_level, level)] += 1
 
     def share(self):
         """Cycles with the far engine's final stage held up, from its first beat to its last."""
@@ -98,10 +110,13 @@ async def far_pace(dut):
     await bench.watchdog.wait_for(lambda: len(bench.received) >= expected_beats, "all beats")
     bench.check(scenario.items)
     window = bench.last - bench.first + 1
-    refused, blocked = bench.at_last
+    refused, blocked, by_level = bench.at_last
     dut._log.info("far engine: %d cycles from its first beat to its last, a beat refused in %d "
                   "(%.1f%%), its output queue full and refused in %d (%.1f%%)", window, refused,
                   100.0 * refused / window, blocked, 100.0 * blocked / window)
+    for (far_level, sink_level), cycles in sorted(by_level.items()):
+        dut._log.info("blocked with a level-%d item waiting and the sink on a level-%d item: %d "
+                      "cycles (%.1f%%)", far_level, sink_level, cycles, 100.0 * cycles / window)
     return bench.share()
 
 

@@ -182,7 +182,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
 | Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.920 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
 | Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,837 with level 0, 41,446 with levels 0 and 1, 54,223 with all three | 56,250 | `test`, `budget` |
-| Far engine held up by a sink at the boxcar's pace, 1,024 channels, scaled to the top size's balance | 9.0% of its cycles with the item buffer, 24.3% without | Under 10% | `test` |
+| Far engine held up by a sink at the boxcar's pace, 1,024 channels, scaled to the top size's balance | 9.2% of its cycles with the item buffer, every one with a level-2 item waiting while the sink reads a level-0 item, 24.3% without | Under 10% | `test` |
 | Boxcar on four root units at 300-cycle latency and a 50% throttle, four beams in work order | 1.006 cycles per row-sample at level 0, 4.031 and 3.875 cycles per row at levels 1 and 2 | 1.02 and 4.1 | `test` |
 | Boxcar and far beats per item against the estimator | Equal at every level, per pair of items at level 2 | Equal | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
@@ -216,7 +216,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 
 1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
 2. The far engine reaches 0.920 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once, before the pair buffer, on a copy of the unit test and is not a case of the suite.
-3. The top-size rate is not shown. The grain buffer, the item buffer, four root units, the level-2 pair buffer and the ring's new share are built, and the scaled rate case passes on them, but the top-size rate, hit-storm and latency cases of `make perf` were not run on this design, because the full model simulates about 150 cycles a second and those cases need one to three million cycles. The many-beams case of 64 beams of 128 channels passes, so the grain buffer holds a grain's waiting beams. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. The CI case `test_top_latency` still sends each grain in one burst at the end of its interval rather than by the input schedule.
+3. The top-size rate is not shown. The grain buffer, the item buffer, four root units, the level-2 pair buffer and the ring's new share are built, and the scaled rate case passes on them, but the top-size rate, hit-storm and latency cases of `make perf` were not run on this design, because the full model simulates about 150 cycles a second and those cases need one to three million cycles. The many-beams case of 64 beams of 128 channels passes, so the grain buffer holds a grain's waiting beams. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, 9.2% of its cycles against the target of 10% (`test_far_pace_buffered`, `test`). The CI case `test_top_latency` still sends each grain in one burst at the end of its interval rather than by the input schedule.
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure, and `budget`). The far engine reads each group of stored rows on its own, and even one request per group would take 53%, so the half needs a layout of far history whose reads span several groups, a rework of the far engine's fetch and merge units (see *Budgets*). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, five strict expected failures). The quantized tracks of the transform cost up to 27.4% at widths 1 to 4 and 7.0% at width 8, against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level. Rounding half to even, or carrying the remainder to the low half, changes no split of these plans, and a time reference at the subband's middle was not built. `test_model_snr_within_five_percent[52-4-12.0]` misses by 5.6% for the same reason and is a strict expected failure. `test_snr_sweep_block`, which requires the block's S/N to equal the model's on the same pulses, is in the long suite and was not run. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
