@@ -710,11 +710,14 @@ Tests
        the gap once each.
      - Review (b)
      - present
-   * - ``test_span_at_port_peak``, ``test_span_of_32_at_port_peak``
-     - One span of 8 samples of four beams of 1,024 channels, and one span
-       of 32 samples of two such beams, sent back to back at port peak. The
-       beats taken per cycle from the first to the last beat of the span
-       must reach 1.3 times the rate of the input schedule at that size,
+   * - ``test_span_at_port_peak``, ``test_span_of_32_at_port_peak``,
+       ``test_many_beams_at_port_peak``
+     - One span of 8 samples of four beams of 1,024 channels, one span of 32
+       samples of two such beams, and four spans of 8 samples of four beams
+       of 256 channels, sent back to back at port peak. The last case gives
+       every beam's grain eight channel groups, as a mode of many beams of
+       few channels does. The beats taken per cycle from the first to the
+       last beat of the spans must reach 1.3 times the rate of the input schedule at that size,
        every packet must be taken with no gap, late, duplicate or rejected
        count, every cleaned beat must reach the grain buffer, and the grain
        buffer must keep room. The working, blocked and starved cycles of

@@ -1,4 +1,4 @@
-"""Front-end intake of one packet span at port peak"""
+"""Front-end intake of packet spans at port peak"""
 
 from collections import defaultdict
 
@@ -122,9 +122,9 @@ async def send_at_peak(bench, packets):
     axis.last.value = 0
 
 
-async def run_intake(dut, beams, span, seed):
-    """Send one span of every beam back to back at port peak and check the intake."""
-    config = run_config(beams, CHANNELS, DELAY, seed=seed)
+async def run_intake(dut, beams, span, seed, channels=CHANNELS, spans=1):
+    """Send spans of every beam back to back at port peak and check the intake."""
+    config = run_config(beams, channels, DELAY, seed=seed)
     config.span = span
     plan = compute_plan(config.channels, config.delay, config.top_frequency,
                         config.bottom_frequency)
@@ -133,15 +133,16 @@ async def run_intake(dut, beams, span, seed):
     await bench.reset()
     await bench.wait_init()
     await bring_up(bench, config, plan)
-    stream = PacketStream(beams=beams, channels=CHANNELS, span=span, seed=seed)
-    packets = stream.ordered(1)
+    stream = PacketStream(beams=beams, channels=channels, span=span, seed=seed)
+    packets = stream.ordered(spans)
     span_beats = sum(len(packet.beats()) for packet in packets)
 
     # Take the schedule's rate at this size from the input interval of the bench
-    schedule_cycles = span // GRAIN_SAMPLES * input_interval(beams, CHANNELS)
+    schedule_cycles = spans * span // GRAIN_SAMPLES * input_interval(beams, channels)
     required = SCHEDULE_MARGIN * span_beats / schedule_cycles
-    dut._log.info("%d packets, %d beats in the span, schedule %.0f cycles, required intake "
-                  "%.4f beats a cycle", len(packets), span_beats, schedule_cycles, required)
+    dut._log.info("%d beams of %d channels, %d packets, %d beats in %s, schedule %.0f cycles, "
+                  "required intake %.4f beats a cycle", beams, channels, len(packets), span_beats,
+                  "one span" if spans == 1 else f"{spans} spans", schedule_cycles, required)
 
     monitor = IntakeMonitor(dut, bench.clock)
     monitor.start()
@@ -149,8 +150,8 @@ async def run_intake(dut, beams, span, seed):
     await wait_applied(bench)
 
     # Wait for every cleaned beat of the span to reach the grain buffer
-    expected_beats = beams * span // GRAIN_SAMPLES * (1 + CHANNELS // GROUP_CHANNELS
-                                                      * GRAIN_SAMPLES)
+    expected_beats = spans * beams * span // GRAIN_SAMPLES * (1 + channels // GROUP_CHANNELS
+                                                              * GRAIN_SAMPLES)
     waited = 0
     while monitor.ladder_beats < expected_beats and waited < DRAIN_LIMIT:
         await bench.clock.cycles(PROGRESS_CYCLES)
@@ -200,3 +201,10 @@ async def span_of_32_at_port_peak(dut):
     """The same with a span of 32 samples of two beams, whose grains of one channel group
     follow one another through nsp_rfi."""
     await run_intake(dut, beams=2, span=32, seed=92)
+
+
+@cocotb.test()
+async def many_beams_at_port_peak(dut):
+    """The same with four spans of 8 samples of four beams of 256 channels, so that every
+    beam's grain has eight channel groups, as in a mode of many beams of few channels."""
+    await run_intake(dut, beams=4, span=8, seed=93, channels=256, spans=4)

@@ -16,3 +16,7 @@ def test_span_at_port_peak():
 
 def test_span_of_32_at_port_peak():
     run_case("tb_intake", "span_of_32_at_port_peak")
+
+
+def test_many_beams_at_port_peak():
+    run_case("tb_intake", "many_beams_at_port_peak")

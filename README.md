@@ -179,6 +179,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Ladder output at full rate, through the grain buffer | 1,353 beats in 1,374 cycles | One beat a cycle | `test` |
 | Front-end intake, one span of 8 samples of four beams of 1,024 channels sent at port peak | 0.533 beats a cycle, 0.254 before nsp_rfi overlapped two grains | 0.322, 1.3 times the input schedule | `test` |
 | Front-end intake, one span of 32 samples of two beams of 1,024 channels sent at port peak | 0.631 beats a cycle | 0.295, 1.3 times the input schedule | `test` |
+| Front-end intake, four spans of 8 samples of four beams of 256 channels sent at port peak | 0.488 beats a cycle | 0.322, 1.3 times the input schedule | `test` |
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
 | Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.920 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
 | Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,837 with level 0, 41,446 with levels 0 and 1, 54,223 with all three | 56,250 | `test`, `budget` |
@@ -227,6 +228,6 @@ expected failures named here stay in the suite and fail if they start to pass.
 11. Layout has no routed unit after four runs of nsp_cand. The fourth, on four threads, reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB because a CI run shared the machine's 23 GB. There is no DRC, signoff or routed-netlist figure, and no smaller unit was tried. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist and has not been run on a routed netlist.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
 13. CI on a 2-core machine was not measured. Its CPU time on 8 cores suggests well over an hour on 2, and the wall-clock limits of the proofs in `make formal`, three times their measured times and at least five minutes, may trip on a slower machine.
-14. The front-end intake was measured at four beams of 1,024 channels only. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
+14. The front-end intake was measured on the reduced build only, which takes at most four beams, with 1,024 and 256 channels a beam. A point of 16 beams of 256 channels needs the full build and was not run. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
 15. A grain buffer header word keeps four copies of its fields. If all four are uncorrectable the item's length is lost, and the beam's items read after it are not reliable until a reset. nsp_ladder gives its level buffers' error events priority over the grain buffer's.
 16. At two beams of 64 channels the ring's share of one beat every 256 cycles writes about one descriptor per input sample of both beams, so a census of every hit at S/N 3 drops candidates in the bursts around a pulse. The census cases `test_hits_across_quarantine_and_rejoin` and `test_hits_after_reset_mid_item` therefore send at the input rate with `CAND_THRESHOLD` at S/N 4, and check fewer hits than they did at S/N 3.
