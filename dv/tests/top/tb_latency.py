@@ -1,4 +1,4 @@
-"""Trigger latency at the input rate"""
+"""Trigger latency on the input schedule"""
 
 import dataclasses
 
@@ -13,14 +13,16 @@ from nsptb.bench import Bench
 from nsptb.bringup import bring_up, wait_applied
 from nsptb.monitors import HostRingReader
 from nsptb.packets import PacketStream
-from nsptb.pacing import GRAIN_SAMPLES, PacedSender, by_grain, input_interval, wait_cycles
+from nsptb.pacing import GRAIN_SAMPLES, ScheduledSender, input_interval, wait_cycles
 from tb_datapath import DESCRIPTOR_BYTES, RING_BASE, RING_SLOTS, check_triggers, pulse_power, \
     run_config
 
 BEAMS = 2
 CHANNELS = 64
+SHORT_WINDOW_CHANNELS = 256
 DELAY = 64
 LEVELS = 3
+GROUP_CHANNELS = 32
 SEED = 32
 PULSE_SNR = 24.0
 LATENCY_TARGET = 16
@@ -42,14 +44,20 @@ PULSES = ((0, 12, 16), (0, 32, 34), (0, 52, 52), (0, 12, 67), (0, 32, 85), (1, 9
           (0, 32, 216), (2, 200, 231))
 PULSE_BEAM = BEAMS - 1
 
+# At 256 channels the level-1 trigger of the pulse at sweep 100 completes at position 7 only when
+# the pulse ends at sample 199, and with this seed the triggers again reach every position.
+SHORT_WINDOW_SEED = 41
+SHORT_WINDOW_PULSES = tuple((1, 100, 199) if pulse == (1, 100, 201) else pulse
+                            for pulse in PULSES)
+
 # Grains after the last pulse for its trigger to leave, and intervals to watch past the target
 TAIL_GRAINS = 3
 WATCH_INTERVALS = 4
 
 
-def latency_pulses():
+def latency_pulses(table=PULSES):
     return [(level, Pulse(float(sweep), 1 << level, end, PULSE_SNR))
-            for level, sweep, end in PULSES]
+            for level, sweep, end in table]
 
 
 def level_positions(level):
@@ -66,16 +74,16 @@ def latencies(records, expected, sender):
     return found
 
 
-@cocotb.test()
-async def latency_every_position(dut):
+async def run_latency(dut, channels, seed, table):
     """Pulses completing at every position of a grain at three levels in the last beam, with
-    the input at the specified rate and the memory at 300-cycle latency and a 50% throttle."""
-    config = dataclasses.replace(run_config(BEAMS, CHANNELS, DELAY, SEED, search=True),
+    every packet sent at the latest moment of the input schedule and the memory at 300-cycle
+    latency and a 50% throttle."""
+    config = dataclasses.replace(run_config(BEAMS, channels, DELAY, seed, search=True),
                                  noise_shift=NOISE_SHIFT, link_sweep=LINK_SWEEP,
                                  link_time=LINK_TIME)
     plan = compute_plan(config.channels, config.delay, config.top_frequency,
                         config.bottom_frequency)
-    pulses = latency_pulses()
+    pulses = latency_pulses(table)
     last_end = max(pulse.end_time for _, pulse in pulses)
     grains = -(-last_end // GRAIN_SAMPLES) + TAIL_GRAINS
     for level, pulse in pulses:
@@ -83,14 +91,14 @@ async def latency_every_position(dut):
                       PULSE_BEAM, level, pulse.sweep, pulse.width, pulse.end_time)
 
     # Build the input in global order
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(seed)
     power = pulse_power(config, [(PULSE_BEAM, pulse) for _, pulse in pulses], rng,
                         grains * GRAIN_SAMPLES)
-    stream = PacketStream(beams=BEAMS, channels=CHANNELS, span=config.span, seed=SEED,
+    stream = PacketStream(beams=BEAMS, channels=channels, span=config.span, seed=seed,
                           power=power)
     packets = stream.ordered(grains)
-    interval = input_interval(BEAMS, CHANNELS)
-    bench = Bench(dut, seed=SEED, cycle_limit=int((grains + 40) * GRAIN_SAMPLES * interval)
+    interval = input_interval(BEAMS, channels)
+    bench = Bench(dut, seed=seed, cycle_limit=int((grains + 40) * GRAIN_SAMPLES * interval)
                   + 400_000, memory_options=MEMORY)
     ring = HostRingReader(bench.registers, bench.memory, bench.clock, RING_BASE, RING_SLOTS,
                           watchdog=bench.watchdog)
@@ -106,8 +114,8 @@ async def latency_every_position(dut):
     results = model.run([build_packet(packet.beam, packet.first_channel, packet.sequence,
                                       packet.power) for packet in packets])
     expected = results.triggers
-    dut._log.info("%d grains of %d beams, interval %.1f cycles, model expects %d triggers",
-                  grains, BEAMS, interval, len(expected))
+    dut._log.info("%d grains of %d beams of %d channels, interval %.1f cycles, model expects %d "
+                  "triggers", grains, BEAMS, channels, interval, len(expected))
 
     # Check that every pulse gives one trigger in its beam
     assert len(expected) == len(pulses), \
@@ -121,13 +129,17 @@ async def latency_every_position(dut):
         assert reached == level_positions(level), \
             f"level {level} triggers complete at positions {sorted(reached)}, not at every one"
 
-    # Send the grains at the input rate
-    sender = PacedSender(bench.axis, bench.clock, dut._log, interval, bench.clock.cycle)
-    task = cocotb.start_soon(sender.run(by_grain(packets, config.span), stream))
+    # Send every packet at its deadline in the input schedule
+    packets_per_span = BEAMS * channels // GROUP_CHANNELS
+    sender = ScheduledSender(bench.axis, bench.clock, dut._log, interval, bench.clock.cycle,
+                             packets_per_span, config.span)
+    dut._log.info("schedule slot %.1f cycles, reorder window %.0f cycles (%.2f intervals)",
+                  sender.slot, sender.window, sender.window / interval)
+    task = cocotb.start_soon(sender.run(packets, stream, progress_spans=4))
     await wait_applied(bench, task)
     assert await task, "reset cut the packet input short"
-    dut._log.info("all %d grains sent by cycle %d, %d late", grains, bench.clock.cycle,
-                  len(sender.late))
+    dut._log.info("all %d grains sent by cycle %d, %d packets past their deadline", grains,
+                  bench.clock.cycle, len(sender.late()))
 
     # Wait past the target for the last expected trigger
     final = sender.sample_end(expected[-1].sample_time) \
@@ -154,7 +166,20 @@ async def latency_every_position(dut):
 
     # Check the records, then each delay
     check_triggers(dut._log, expected, bench.triggers.records)
-    assert not sender.late, f"input back-pressure delayed grains past their deadline: {sender.late}"
+    late = sender.late()
+    assert not late, f"packets (index, cycles) taken past their slot plus the window: {late}"
     over = [(level, sample, round(delay, 2)) for level, sample, delay in found
             if delay > LATENCY_TARGET]
     assert not over, f"triggers (level, sample, intervals) over {LATENCY_TARGET} intervals: {over}"
+
+
+@cocotb.test()
+async def latency_every_position(dut):
+    """Two beams of 64 channels, where the reorder window lasts four input intervals."""
+    await run_latency(dut, CHANNELS, SEED, PULSES)
+
+
+@cocotb.test()
+async def latency_short_window(dut):
+    """Two beams of 256 channels, where the reorder window lasts one input interval."""
+    await run_latency(dut, SHORT_WINDOW_CHANNELS, SHORT_WINDOW_SEED, SHORT_WINDOW_PULSES)
