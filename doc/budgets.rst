@@ -1107,27 +1107,46 @@ candidate queue. Bubbles above 5% of the port's time use up that margin.
 ``test_top_latency`` measures the latency on the reduced build with two
 beams of 64 channels and D = 64 (``make test``). The testbench sends at the
 input rate of the requirements, one interval being beams x channels / 0.44
-cycles, and delivers every grain's packets at the end of the interval after
-its last sample, the last beam last. The memory model has 300-cycle read
-latency and a 50% throttle. Pulses in the last beam complete their boxcars
-at every position of a grain that each level has, and each trigger's delay
-is counted from the end of the interval of its completing sample.
+cycles, and offers every packet's trailer at its deadline in the input
+schedule of *Packet input*, the end of its slot plus the reorder window. The
+memory model has 300-cycle read latency and a 50% throttle. Pulses in the
+last beam complete their boxcars at every position of a grain that each
+level has, and each trigger's delay is counted from the end of the interval
+of its completing sample. ``test_top_latency_short_window``
+(``pytest -m long``) runs the same bench with two beams of 256 channels, a
+different seed and one level-1 pulse ending two samples earlier, so that the
+model's triggers again reach every position.
 
-.. list-table:: Measured trigger latency in input intervals (target 16)
+A round of two beams of 64 channels has four packets, so the reorder
+window's 16 slots last four intervals, and the schedule lets the last packet
+of a grain arrive five intervals after the grain's last sample. With 256
+channels a round has 16 packets and the window lasts one interval.
+
+.. list-table:: Measured trigger latency in input intervals on the worst case of the input schedule (target 16)
    :header-rows: 1
 
    * - Level
      - Triggers
-     - Worst latency
+     - Two beams of 64 channels (``make test``)
+     - Two beams of 256 channels (``pytest -m long``)
    * - 0
      - 8
-     - 14.75
+     - 18.35
+     - 11.08
    * - 1
      - 4
-     - 15.24
+     - 18.99
+     - 10.40
    * - 2
      - 2
-     - 13.95
+     - 17.33
+     - 8.57
+
+**At 64 channels the triggers leave up to 18.99 intervals after their
+sample, above the target** (``test_top_latency``, a strict expected
+failure). At 256 channels every trigger meets it, so the excess at 64
+channels is the delivery time that the schedule allows at that size. Every
+packet was taken within its slot plus the window in both cases.
 
 At this size the fixed pipeline delays of an item are a larger share of an
 interval than at the top size, so the measurement does not replace the

@@ -419,12 +419,19 @@ Tests
      - Review 4, row invariant
      - present
    * - ``test_top_latency``
-     - P = 8, two beams of 64 channels at the input rate, every grain
-       delivered at the end of the interval after its last sample, memory at
+     - P = 8, two beams of 64 channels at the input rate, every packet's
+       trailer offered at its deadline in the input schedule, memory at
        300-cycle latency and a 50% throttle. Pulses whose triggers complete
        at every position of a grain at each level in the last beam, records
-       against the model, latency in input intervals at every level
+       against the model, no packet past its slot plus the window, latency
+       in input intervals at every level. A strict expected failure, because
+       the window lasts four intervals at this size
      - Review 1, review (e), (f), (h), (i)
+     - present
+   * - ``test_top_latency_short_window``
+     - The same with two beams of 256 channels, where the window lasts one
+       interval, outside CI (``pytest -m long``)
+     - Review 1, input schedule
      - present
    * - ``test_top_noise``
      - Noise only at three levels, hit rate per level and width within the

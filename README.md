@@ -188,7 +188,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Boxcar and far beats per item against the estimator | Equal at every level, per pair of items at level 2 | Equal | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
 | Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
-| Trigger latency, two beams of 64 channels, levels 0, 1 and 2 | 14.75, 15.24 and 13.95 input intervals | 16 | `test` |
+| Trigger latency on the worst case of the input schedule, two beams of 64 channels, levels 0, 1 and 2 | 18.35, 18.99 and 17.33 input intervals, with a reorder window of four intervals at this size | 16 | `test` |
+| Trigger latency on the worst case of the input schedule, two beams of 256 channels, levels 0, 1 and 2 | 11.08, 10.40 and 8.57 input intervals, with a window of one interval | 16 | `pytest -m long` (`test_top_latency_short_window`) |
 | Memory beats per beam and grain period, top size (estimate) | 34,077 for the search clients, 34,370 with the candidate ring at its share of one beat every 256 cycles (91.7% of the allowance) | 34,100, and 92% of 37,500 | `budget` |
 | Every mode (estimate) | Every unit under 75% of its cycles and the port under 92% of its allowance in the 64 x 4,096, 256 x 1,024 and 16 x 16,384 modes | 75% and 92% | `budget` |
 | Trigger latency, levels 0, 1 and 2 (estimate) | 15.77, 14.79 and 12.82 input intervals at the top size with the ring at its share and 5% of the port's time for bubbles. Level 0 of the other modes 14.13 and 10.45 | 16 | `budget` |
@@ -217,7 +218,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 
 1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
 2. The far engine reaches 0.920 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once, before the pair buffer, on a copy of the unit test and is not a case of the suite.
-3. The top-size rate is not shown. The grain buffer, the item buffer, four root units, the level-2 pair buffer and the ring's new share are built, and the scaled rate case passes on them, but the top-size rate, hit-storm and latency cases of `make perf` were not run on this design, because the full model simulates about 150 cycles a second and those cases need one to three million cycles. The many-beams case of 64 beams of 128 channels passes, so the grain buffer holds a grain's waiting beams. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, 9.2% of its cycles against the target of 10% (`test_far_pace_buffered`, `test`). The CI case `test_top_latency` still sends each grain in one burst at the end of its interval rather than by the input schedule.
+3. The top-size rate is not shown. The grain buffer, the item buffer, four root units, the level-2 pair buffer and the ring's new share are built, and the scaled rate case passes on them, but the top-size rate, hit-storm and latency cases of `make perf` were not run on this design, because the full model simulates about 150 cycles a second and those cases need one to three million cycles. The many-beams case of 64 beams of 128 channels passes, so the grain buffer holds a grain's waiting beams. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, 9.2% of its cycles against the target of 10% (`test_far_pace_buffered`, `test`).
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure, and `budget`). The far engine reads each group of stored rows on its own, and even one request per group would take 53%, so the half needs a layout of far history whose reads span several groups, a rework of the far engine's fetch and merge units (see *Budgets*). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, five strict expected failures). The quantized tracks of the transform cost up to 27.4% at widths 1 to 4 and 7.0% at width 8, against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level. Rounding half to even, or carrying the remainder to the low half, changes no split of these plans, and a time reference at the subband's middle was not built. `test_model_snr_within_five_percent[52-4-12.0]` misses by 5.6% for the same reason and is a strict expected failure. `test_snr_sweep_block`, which requires the block's S/N to equal the model's on the same pulses, is in the long suite and was not run. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
@@ -231,3 +232,4 @@ expected failures named here stay in the suite and fail if they start to pass.
 14. The front-end intake was measured on the reduced build only, which takes at most four beams, with 1,024 and 256 channels a beam. A point of 16 beams of 256 channels needs the full build and was not run. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
 15. A grain buffer header word keeps four copies of its fields. If all four are uncorrectable the item's length is lost, and the beam's items read after it are not reliable until a reset. nsp_ladder gives its level buffers' error events priority over the grain buffer's.
 16. At two beams of 64 channels the ring's share of one beat every 256 cycles writes about one descriptor per input sample of both beams, so a census of every hit at S/N 3 drops candidates in the bursts around a pulse. The census cases `test_hits_across_quarantine_and_rejoin` and `test_hits_after_reset_mid_item` therefore send at the input rate with `CAND_THRESHOLD` at S/N 4, and check fewer hits than they did at S/N 3.
+17. The trigger latency target of 16 input intervals does not hold for a small configuration on the worst case of the input schedule, because the reorder window's 16 slots then last several intervals. At two beams of 64 channels, four packets a round, the triggers of `test_top_latency` leave later than the target at every level (a strict expected failure). At two beams of 256 channels they meet the target. The specification states the target for every size.
