@@ -211,6 +211,13 @@ The table below compares the shapes at the top size.
      - 4,052
      - none
      - yes
+   * - 0
+     - 3 rows by 8 samples, rings of 2 groups interleaved, counts inside
+     - 8,759
+     - 3,914
+     - 2,137
+     - none
+     - no
    * - 1
      - 6 rows by 4 samples, count beats of 24 rows
      - 5,475
@@ -253,6 +260,13 @@ The table below compares the shapes at the top size.
      - 1,528
      - 18.8 Mbit
      - yes
+   * - 2
+     - 4 rows by 4 samples (2 items), rings of 2 groups interleaved, counts inside
+     - 3,487
+     - 745
+     - 1,467
+     - 18.8 Mbit
+     - no
 
 .. list-table:: Read requests per beam and grain period, 64 x 4,096, D = 4,096
    :header-rows: 1
@@ -262,7 +276,7 @@ The table below compares the shapes at the top size.
      - Figure
    * - Far read requests
      - 6,826
-   * - Far groups read, the least far requests of this layout
+   * - Far row groups read, the fewest far requests of this layout
      - 6,602
    * - Boxcar read requests
      - 605
@@ -276,6 +290,8 @@ The table below compares the shapes at the top size.
      - 54%
    * - Share of the tag pool with one request per far group
      - 53%
+   * - Share of the tag pool with the level-0 rings of two groups interleaved
+     - 40%
 
 Beats of 4 rows hold half the rows of the single-item level-2 beats, so the
 far engine issues 711 more read requests. **The reads then take 54% of the
@@ -287,17 +303,21 @@ The far engine reads the stored rows of one group of a merge as one run of
 that group's slots, so every group that a merge reads costs at least one
 request. The splits at a page or at the ring's wrap add few requests to
 that, and without them the reads would still take 53% of the pool. Only a
-read that spans several groups can bring the figure to half. Each group's
-slots form a ring of their own, and the next group's rows lie about one slot
-further back, so the beats that two neighbouring groups read are never
-adjacent. Interleaving the rings of two groups slot by slot would halve the
-level-2 requests, but each read would then cover the slots of both groups,
-and the extra beats exceed by far the 23 beats that the search clients have
-left below their aim. A layout that offsets every group's ring by its own
-lag would let one request read a slot of many groups. The history writer
-would then need each group's lag in the next stage, and the merge unit would
-take a merge's beats slot by slot instead of group by group. That is a rework
-of the far engine's fetch and merge units and was not made.
+read that spans several groups can bring the figure to half.
+
+Such a read needs the beats of neighbouring groups next to one another in
+memory, but each group's slots form a ring of their own. If instead the
+rings of two neighbouring groups alternate slot by slot, slot s of the even
+group followed by slot s of the odd group, the odd group's rows, whose lags
+are larger, mostly need the slot just before the even group's, and the
+beats of the pair form one run. The shape table above counts this layout
+with each pair read as one run where its beats are adjacent and one beat
+at a time where they are not. At level 0 it reads the same beats with about
+half the requests, and the reads would take 40% of the tag pool. At level 2
+it saves few requests. The layout was not built. It moves the far history's
+addresses, so the history writer, the merge unit's segments and load
+buffers and the fetch unit's requests would all change, together with
+*External memory* and the far unit test's beat and request counts.
 
 Other modes
 -----------
@@ -427,7 +447,7 @@ beam has four times the cycles.
      - Figure
    * - Far read requests
      - 1,122
-   * - Far groups read, the least far requests of this layout
+   * - Far row groups read, the fewest far requests of this layout
      - 1,079
    * - Boxcar read requests
      - 168
@@ -441,6 +461,8 @@ beam has four times the cycles.
      - 38%
    * - Share of the tag pool with one request per far group
      - 36%
+   * - Share of the tag pool with the level-0 rings of two groups interleaved
+     - 28%
 
 .. list-table:: Rows and samples, 16 x 16,384, D = 4,096
    :header-rows: 1
@@ -562,7 +584,7 @@ beam has four times the cycles.
      - Figure
    * - Far read requests
      - 9,766
-   * - Far groups read, the least far requests of this layout
+   * - Far row groups read, the fewest far requests of this layout
      - 9,236
    * - Boxcar read requests
      - 605
@@ -576,6 +598,8 @@ beam has four times the cycles.
      - 19%
    * - Share of the tag pool with one request per far group
      - 18%
+   * - Share of the tag pool with the level-0 rings of two groups interleaved
+     - 14%
 
 Every unit stays under 75% of its cycles and the port under 92% of its
 allowance in all three modes. The tightest figures are the top size's port

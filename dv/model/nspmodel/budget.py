@@ -68,11 +68,17 @@ RING_ENTRY_BITS = PREFIX_SUM_BITS + PREFIX_COUNT_BITS
 
 @dataclass(frozen=True)
 class FarShape:
-    """One far history beat: rows by whole items, counts inside or in count beats of their own."""
+    """One far history beat: rows by whole items, counts inside or in count beats of their own.
+
+    With `interleave` above 1, the rings of that many neighbouring groups alternate slot by slot.
+    A read of the groups is then one run where the beats that they need are adjacent, and one
+    request per beat where they are not.
+    """
 
     rows: int
     items: int = 1
     count_rows: int = 0
+    interleave: int = 1
 
     @property
     def counts_inside(self):
@@ -89,6 +95,8 @@ class FarShape:
         text = f"{self.rows} rows by {samples} samples"
         if self.items > 1:
             text += f" ({self.items} items)"
+        if self.interleave > 1:
+            text += f", rings of {self.interleave} groups interleaved"
         if self.counts_inside:
             return text + ", counts inside"
         return text + f", count beats of {self.count_rows} rows"
@@ -99,6 +107,9 @@ FAR_SHAPES = (FarShape(3), FarShape(5), FarShape(4, 2))
 
 # Far beats of one item each, without the pair buffer
 UNPAIRED_SHAPES = (FarShape(3), FarShape(5), FarShape(8))
+
+# Far beats of the specification with the level-0 rings of two groups interleaved, not built
+INTERLEAVED_SHAPES = (FarShape(3, interleave=2), FarShape(5), FarShape(4, 2))
 
 # Pair buffer of the full build: one SECDED word per stored level-2 row, two words per channel of
 # the build's largest beam and channel product, shared equally by the configured beams
@@ -258,7 +269,7 @@ def far_traffic(plan, level, shape):
                 depth = max(1, (1 << (int(plan.depth_log2[stage][subband]) + level))
                             // shape.items)
             _add_reads(traffic, (high - high_low) // shape.rows, first, last, groups, depth,
-                       shape.items)
+                       shape.items, shape.interleave)
             traffic["write"] += groups / shape.items
             traffic["write_requests"] += groups / shape.items
             traffic["external"] += groups * depth
@@ -275,20 +286,41 @@ def far_traffic(plan, level, shape):
     return traffic
 
 
-def _add_reads(traffic, group, first, last, groups, depth, items):
+def _add_reads(traffic, group, first, last, groups, depth, items, interleave=1):
     """Add the reads of every group of one merge, averaged over the item's phase in its beat."""
-    block = min(depth, PAGE_BEATS)
-    for index in range(groups):
-        members = group == index
-        if not members.any():
+    block = min(depth * interleave, PAGE_BEATS)
+    for start in range(0, groups, interleave):
+        lags = []
+        for offset in range(interleave):
+            members = group == start + offset
+            if members.any():
+                lags.append((offset, int(first[members].min()), int(last[members].max())))
+        if not lags:
             continue
-        low_lag = int(first[members].min())
-        high_lag = int(last[members].max())
         for phase in range(items):
-            beats = _beats_touched(low_lag, high_lag, phase, items)
+            if interleave == 1:
+                beats = _beats_touched(lags[0][1], lags[0][2], phase, items)
+                requests = run_requests(beats, block)
+            else:
+                beats, requests = _interleaved_reads(lags, phase, items, interleave, block)
             traffic["read"] += beats / items
-            traffic["requests"] += run_requests(beats, block) / items
+            traffic["requests"] += requests / items
             traffic["group_reads"] += (beats > 0) / items
+
+
+def _interleaved_reads(lags, phase, items, interleave, block):
+    """Beats and requests of interleaved groups: one run where their beats are adjacent, one
+    request per beat where they are not."""
+    addresses = []
+    for offset, low_lag, high_lag in lags:
+        beats = {(phase - lag) // items for lag in range(max(low_lag, 1), high_lag + 1)}
+        beats.discard(0)
+        addresses += [interleave * beat + offset for beat in beats]
+    if not addresses:
+        return 0, 0.0
+    if max(addresses) - min(addresses) + 1 == len(addresses):
+        return len(addresses), run_requests(len(addresses), block)
+    return len(addresses), float(len(addresses))
 
 
 def boxcar_traffic(plan, level):
@@ -555,7 +587,7 @@ def share(value, whole):
     return f"{100 * value / whole:.0f}%"
 
 
-def report_mode(result, alternatives=None):
+def report_mode(result, alternatives=None, interleaved=None):
     """Return the tables of one mode as reStructuredText, with the as-built far beats beside."""
     plan = result.plan
     mode = result.mode
@@ -625,6 +657,9 @@ def report_mode(result, alternatives=None):
             ["Share of the tag pool", share(result.read_requests, sustainable)],
             ["Share of the tag pool with one request per far group",
              share(group_reads + boxcar_requests, sustainable)]]
+    if interleaved is not None:
+        rows.append(["Share of the tag pool with the level-0 rings of two groups interleaved",
+                     share(interleaved.read_requests, sustainable)])
     tables.append(list_table(f"Read requests per beam and grain period, {name}",
                              ["Item", "Figure"], rows, (70, 30)))
 
@@ -644,9 +679,11 @@ def report_mode(result, alternatives=None):
 def shape_table(plan, beams):
     """Far beat shapes at every level of the top-size plan."""
     rows = []
-    for level, shape in ((0, FAR_SHAPES[0]), (1, FarShape(6, 1, 24)), (1, FAR_SHAPES[1]),
+    for level, shape in ((0, FAR_SHAPES[0]), (0, FarShape(3, interleave=2)),
+                         (1, FarShape(6, 1, 24)), (1, FAR_SHAPES[1]),
                          (2, FarShape(12, 1, 24)), (2, FarShape(6, 2, 24)),
-                         (2, UNPAIRED_SHAPES[2]), (2, FAR_SHAPES[2])):
+                         (2, UNPAIRED_SHAPES[2]), (2, FAR_SHAPES[2]),
+                         (2, FarShape(4, 2, interleave=2))):
         traffic = far_traffic(plan, level, shape)
         chosen = "yes" if shape == FAR_SHAPES[level] else "no"
         pair = f"{traffic['pair_bits'] * beams / 1e6:.1f} Mbit" if traffic["pair_bits"] else "none"
@@ -726,8 +763,9 @@ def main():
         plan = mode_plan(mode)
         result = estimate(plan, FAR_SHAPES, mode)
         built = estimate(plan, UNPAIRED_SHAPES, mode)
+        interleaved = estimate(plan, INTERLEAVED_SHAPES, mode)
         results.append(result)
-        for table in report_mode(result, built):
+        for table in report_mode(result, built, interleaved):
             print(table)
         cycles = result.unit_cycles_with_items()
         over = [unit for unit in UNITS if cycles[unit] > UNIT_LIMIT * mode.cycles_per_grain]

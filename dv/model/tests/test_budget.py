@@ -3,7 +3,8 @@
 import pytest
 
 from nspmodel.budget import (ALLOWANCE_BEATS, BEAT_DATA_BITS, BURST_BEATS, CYCLES_PER_GRAIN,
-                             FAR_SHAPES, MODES, PAIR_WORDS, PORT_LIMIT, RING_ENTRY_BITS,
+                             FAR_SHAPES, INTERLEAVED_SHAPES, MODES, PAIR_WORDS, PORT_LIMIT,
+                             RING_ENTRY_BITS,
                              READ_LATENCY, SRAM_LIMIT, TAGS, UNIT_LIMIT, UNITS, UNPAIRED_SHAPES,
                              FarShape, estimate, far_traffic, mode_plan, per_beat, record_bits,
                              ring_lags, run_requests, tail_entry_bits, tail_lags, top_plan,
@@ -132,6 +133,24 @@ def test_top_size_estimate_within_allowance():
     print(f"top size: {result.search_beats:,.0f} search beats against {ALLOWANCE_BEATS:,}, "
           f"{result.read_requests:,.0f} read requests against {sustainable / 2:,.0f}")
     assert result.search_beats <= ALLOWANCE_BEATS
+    assert result.read_requests <= sustainable / 2
+
+
+def test_interleaved_level0_rings_keep_beats_within_half_the_pool():
+    """Level-0 rings of two groups interleaved slot by slot read and write the same beats as the
+    built layout, and the reads then take at most half the tag pool."""
+    plan = top_plan()
+    built = far_traffic(plan, 0, FAR_SHAPES[0])
+    interleaved = far_traffic(plan, 0, INTERLEAVED_SHAPES[0])
+    print(f"level 0: {built['read']:,.0f} and {interleaved['read']:,.0f} reads, "
+          f"{built['requests']:,.0f} and {interleaved['requests']:,.0f} read requests")
+    assert interleaved["read"] == pytest.approx(built["read"])
+    assert interleaved["write"] == pytest.approx(built["write"])
+    assert interleaved["requests"] < built["requests"]
+    result = estimate(plan, INTERLEAVED_SHAPES)
+    sustainable = CYCLES_PER_GRAIN * TAGS / READ_LATENCY
+    print(f"top size, interleaved: {result.read_requests:,.0f} read requests against "
+          f"{sustainable / 2:,.0f}")
     assert result.read_requests <= sustainable / 2
 
 
