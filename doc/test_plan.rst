@@ -260,7 +260,9 @@ Tests
        clients within 34,100 beats and the port and the level-0 latency
        within bounds with the ring's full share, every mode's units under
        75% and port under 92%, and the pair buffer's share of every mode.
-       The tag pool share above one half is a strict expected failure.
+       The tag pool share above one half is a strict expected failure. Far
+       history with the level-0 rings of two groups interleaved, which is
+       not built, keeps the level-0 beats and the reads within half the pool.
      - Budgets, review v
      - present
    * - ``test_far_items[back_to_back_levels]``, ``[full_and_empty]``,
