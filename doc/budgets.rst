@@ -302,8 +302,8 @@ pool sustains the reads with room to spare.
 The far engine reads the stored rows of one group of a merge as one run of
 that group's slots, so every group that a merge reads costs at least one
 request. The splits at a page or at the ring's wrap add few requests to
-that, and without them the reads would still take 53% of the pool. Only a
-read that spans several groups can bring the figure to half.
+that, and without them the reads would still take more than half the pool.
+Only a read that spans several groups can bring the figure to half.
 
 Such a read needs the beats of neighbouring groups next to one another in
 memory, but each group's slots form a ring of their own. If instead the
@@ -313,11 +313,12 @@ are larger, mostly need the slot just before the even group's, and the
 beats of the pair form one run. The shape table above counts this layout
 with each pair read as one run where its beats are adjacent and one beat
 at a time where they are not. At level 0 it reads the same beats with about
-half the requests, and the reads would take 40% of the tag pool. At level 2
-it saves few requests. The layout was not built. It moves the far history's
-addresses, so the history writer, the merge unit's segments and load
-buffers and the fetch unit's requests would all change, together with
-*External memory* and the far unit test's beat and request counts.
+half the requests, and the reads then fit in half the tag pool, as the last
+row of the table above shows. At level 2 it saves few requests. The layout
+was not built. It moves the far history's addresses, so the history writer,
+the merge unit's segments and load buffers and the fetch unit's requests
+would all change, together with *External memory* and the far unit test's
+counts.
 
 Other modes
 -----------
