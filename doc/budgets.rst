@@ -318,7 +318,8 @@ row of the table above shows. At level 2 it saves few requests. The layout
 was not built. It moves the far history's addresses, so the history writer,
 the merge unit's segments and load buffers and the fetch unit's requests
 would all change, together with *External memory* and the far unit test's
-counts.
+counts. A merge with an odd number of groups would also need a whole pair
+of rings, which moves the history bases of the plan and its commit checks.
 
 Other modes
 -----------
