@@ -913,9 +913,9 @@ the level of the far engine's waiting item and of the sink's item.
      - Final stage held up
      - Beat refused
    * - Without the buffer
-     - 127,584
+     - 127,442
      - 24.3%
-     - 32.1%
+     - 32.2%
    * - With the buffer
      - 93,332
      - 9.2%
