@@ -211,6 +211,13 @@ The table below compares the shapes at the top size.
      - 4,052
      - none
      - yes
+   * - 0
+     - 3 rows by 8 samples, rings of 2 groups interleaved, counts inside
+     - 8,759
+     - 3,914
+     - 2,137
+     - none
+     - no
    * - 1
      - 6 rows by 4 samples, count beats of 24 rows
      - 5,475
@@ -253,6 +260,13 @@ The table below compares the shapes at the top size.
      - 1,528
      - 18.8 Mbit
      - yes
+   * - 2
+     - 4 rows by 4 samples (2 items), rings of 2 groups interleaved, counts inside
+     - 3,487
+     - 745
+     - 1,467
+     - 18.8 Mbit
+     - no
 
 .. list-table:: Read requests per beam and grain period, 64 x 4,096, D = 4,096
    :header-rows: 1
@@ -262,6 +276,8 @@ The table below compares the shapes at the top size.
      - Figure
    * - Far read requests
      - 6,826
+   * - Far row groups read, the fewest far requests of this layout
+     - 6,602
    * - Boxcar read requests
      - 605
    * - All read requests
@@ -272,12 +288,38 @@ The table below compares the shapes at the top size.
      - 13,714
    * - Share of the tag pool
      - 54%
+   * - Share of the tag pool with one request per far group
+     - 53%
+   * - Share of the tag pool with the level-0 rings of two groups interleaved
+     - 40%
 
 Beats of 4 rows hold half the rows of the single-item level-2 beats, so the
 far engine issues 711 more read requests. **The reads then take 54% of the
 tag pool, above the plan's half** (``test_top_size_estimate_within_allowance``,
 a strict expected failure). The reads still average 3.4 beats, and the tag
 pool sustains the reads with room to spare.
+
+The far engine reads the stored rows of one group of a merge as one run of
+that group's slots, so every group that a merge reads costs at least one
+request. The splits at a page or at the ring's wrap add few requests to
+that, and without them the reads would still take more than half the pool.
+Only a read that spans several groups can bring the figure to half.
+
+Such a read needs the beats of neighbouring groups next to one another in
+memory, but each group's slots form a ring of their own. If instead the
+rings of two neighbouring groups alternate slot by slot, slot s of the even
+group followed by slot s of the odd group, the odd group's rows, whose lags
+are larger, mostly need the slot just before the even group's, and the
+beats of the pair form one run. The shape table above counts this layout
+with each pair read as one run where its beats are adjacent and one beat
+at a time where they are not. At level 0 it reads the same beats with about
+half the requests, and the reads then fit in half the tag pool, as the last
+row of the table above shows. At level 2 it saves few requests. The layout
+was not built. It moves the far history's addresses, so the history writer,
+the merge unit's segments and load buffers and the fetch unit's requests
+would all change, together with *External memory* and the far unit test's
+counts. A merge with an odd number of groups would also need a whole pair
+of rings, which moves the history bases of the plan and its commit checks.
 
 Other modes
 -----------
@@ -407,6 +449,8 @@ beam has four times the cycles.
      - Figure
    * - Far read requests
      - 1,122
+   * - Far row groups read, the fewest far requests of this layout
+     - 1,079
    * - Boxcar read requests
      - 168
    * - All read requests
@@ -417,6 +461,10 @@ beam has four times the cycles.
      - 3,429
    * - Share of the tag pool
      - 38%
+   * - Share of the tag pool with one request per far group
+     - 36%
+   * - Share of the tag pool with the level-0 rings of two groups interleaved
+     - 28%
 
 .. list-table:: Rows and samples, 16 x 16,384, D = 4,096
    :header-rows: 1
@@ -538,6 +586,8 @@ beam has four times the cycles.
      - Figure
    * - Far read requests
      - 9,766
+   * - Far row groups read, the fewest far requests of this layout
+     - 9,236
    * - Boxcar read requests
      - 605
    * - All read requests
@@ -548,6 +598,10 @@ beam has four times the cycles.
      - 54,857
    * - Share of the tag pool
      - 19%
+   * - Share of the tag pool with one request per far group
+     - 18%
+   * - Share of the tag pool with the level-0 rings of two groups interleaved
+     - 14%
 
 Every unit stays under 75% of its cycles and the port under 92% of its
 allowance in all three modes. The tightest figures are the top size's port
@@ -1079,27 +1133,46 @@ candidate queue. Bubbles above 5% of the port's time use up that margin.
 ``test_top_latency`` measures the latency on the reduced build with two
 beams of 64 channels and D = 64 (``make test``). The testbench sends at the
 input rate of the requirements, one interval being beams x channels / 0.44
-cycles, and delivers every grain's packets at the end of the interval after
-its last sample, the last beam last. The memory model has 300-cycle read
-latency and a 50% throttle. Pulses in the last beam complete their boxcars
-at every position of a grain that each level has, and each trigger's delay
-is counted from the end of the interval of its completing sample.
+cycles, and offers every packet's trailer at its deadline in the input
+schedule of *Packet input*, the end of its slot plus the reorder window. The
+memory model has 300-cycle read latency and a 50% throttle. Pulses in the
+last beam complete their boxcars at every position of a grain that each
+level has, and each trigger's delay is counted from the end of the interval
+of its completing sample. ``test_top_latency_short_window``
+(``pytest -m long``) runs the same bench with two beams of 256 channels, a
+different seed and one level-1 pulse ending two samples earlier, so that the
+model's triggers again reach every position.
 
-.. list-table:: Measured trigger latency in input intervals (target 16)
+A round of two beams of 64 channels has four packets, so the reorder
+window's 16 slots last four intervals, and the schedule lets the last packet
+of a grain arrive five intervals after the grain's last sample. With 256
+channels a round has 16 packets and the window lasts one interval.
+
+.. list-table:: Measured trigger latency in input intervals on the worst case of the input schedule (target 16)
    :header-rows: 1
 
    * - Level
      - Triggers
-     - Worst latency
+     - Two beams of 64 channels (``make test``)
+     - Two beams of 256 channels (``pytest -m long``)
    * - 0
      - 8
-     - 14.75
+     - 18.35
+     - 11.08
    * - 1
      - 4
-     - 15.24
+     - 18.99
+     - 10.40
    * - 2
      - 2
-     - 13.95
+     - 17.33
+     - 8.57
+
+**At 64 channels the triggers leave up to 18.99 intervals after their
+sample, above the target** (``test_top_latency``, a strict expected
+failure). At 256 channels every trigger meets it, so the excess at 64
+channels is the delivery time that the schedule allows at that size. Every
+packet was taken within its slot plus the window in both cases.
 
 At this size the fixed pipeline delays of an item are a larger share of an
 interval than at the top size, so the measurement does not replace the

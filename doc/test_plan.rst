@@ -260,7 +260,9 @@ Tests
        clients within 34,100 beats and the port and the level-0 latency
        within bounds with the ring's full share, every mode's units under
        75% and port under 92%, and the pair buffer's share of every mode.
-       The tag pool share above one half is a strict expected failure.
+       The tag pool share above one half is a strict expected failure. Far
+       history with the level-0 rings of two groups interleaved, which is
+       not built, keeps the level-0 beats and the reads within half the pool.
      - Budgets, review v
      - present
    * - ``test_far_items[back_to_back_levels]``, ``[full_and_empty]``,
@@ -419,12 +421,19 @@ Tests
      - Review 4, row invariant
      - present
    * - ``test_top_latency``
-     - P = 8, two beams of 64 channels at the input rate, every grain
-       delivered at the end of the interval after its last sample, memory at
+     - P = 8, two beams of 64 channels at the input rate, every packet's
+       trailer offered at its deadline in the input schedule, memory at
        300-cycle latency and a 50% throttle. Pulses whose triggers complete
        at every position of a grain at each level in the last beam, records
-       against the model, latency in input intervals at every level
+       against the model, no packet past its slot plus the window, latency
+       in input intervals at every level. A strict expected failure, because
+       the window lasts four intervals at this size
      - Review 1, review (e), (f), (h), (i)
+     - present
+   * - ``test_top_latency_short_window``
+     - The same with two beams of 256 channels, where the window lasts one
+       interval, outside CI (``pytest -m long``)
+     - Review 1, input schedule
      - present
    * - ``test_top_noise``
      - Noise only at three levels, hit rate per level and width within the
@@ -710,11 +719,14 @@ Tests
        the gap once each.
      - Review (b)
      - present
-   * - ``test_span_at_port_peak``, ``test_span_of_32_at_port_peak``
-     - One span of 8 samples of four beams of 1,024 channels, and one span
-       of 32 samples of two such beams, sent back to back at port peak. The
-       beats taken per cycle from the first to the last beat of the span
-       must reach 1.3 times the rate of the input schedule at that size,
+   * - ``test_span_at_port_peak``, ``test_span_of_32_at_port_peak``,
+       ``test_many_beams_at_port_peak``
+     - One span of 8 samples of four beams of 1,024 channels, one span of 32
+       samples of two such beams, and four spans of 8 samples of four beams
+       of 256 channels, sent back to back at port peak. The last case gives
+       every beam's grain eight channel groups, as a mode of many beams of
+       few channels does. The beats taken per cycle from the first to the
+       last beat of the spans must reach 1.3 times the rate of the input schedule at that size,
        every packet must be taken with no gap, late, duplicate or rejected
        count, every cleaned beat must reach the grain buffer, and the grain
        buffer must keep room. The working, blocked and starved cycles of
