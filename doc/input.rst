@@ -106,9 +106,12 @@ mode at 600 MHz with P = 8.
      - 0.32 beats a cycle
 
 The trigger latency target holds only for a sender that keeps the schedule
-with a packet span of 8 (see *Budgets*). A later packet is still taken while
-its window place is open, but the latency of its beam's triggers is then not
-bounded.
+with a packet span of 8 (see *Budgets*). In the three modes the reorder
+window lasts less than 0.01 input intervals. At sizes with few packets in a
+round it lasts longer, four intervals at two beams of 64 channels, and a
+sender that uses it adds that time to the latency of its beam's triggers. A
+later packet is still taken while its window place is open, but the latency
+of its beam's triggers is then not bounded.
 
 Checks
 ------

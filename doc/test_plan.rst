@@ -422,17 +422,17 @@ Tests
      - present
    * - ``test_top_latency``
      - P = 8, two beams of 64 channels at the input rate, every packet's
-       trailer offered at its deadline in the input schedule, memory at
-       300-cycle latency and a 50% throttle. Pulses whose triggers complete
-       at every position of a grain at each level in the last beam, records
-       against the model, no packet past its slot plus the window, latency
-       in input intervals at every level. A strict expected failure, because
-       the window lasts four intervals at this size
+       trailer offered at the end of its slot in the input schedule, memory
+       at 300-cycle latency and a 50% throttle. Pulses whose triggers
+       complete at every position of a grain at each level in the last
+       beam, records against the model, no packet past its slot plus the
+       window, latency in input intervals at every level against 16
      - Review 1, review (e), (f), (h), (i)
      - present
    * - ``test_top_latency_short_window``
-     - The same with two beams of 256 channels, where the window lasts one
-       interval, outside CI (``pytest -m long``)
+     - The same with two beams of 256 channels and every trailer at its
+       deadline, where the window lasts one interval, outside CI
+       (``pytest -m long``)
      - Review 1, input schedule
      - present
    * - ``test_top_noise``

@@ -79,10 +79,12 @@ class ScheduledSender:
     Packet i of the span has the slot that ends at i + 1 N-ths of that time, and it must be taken
     by the end of its slot plus the time of the reorder window, 16 slots. Each packet is released
     so that its trailer is offered at that deadline, so any back-pressure makes it late. The
-    cycle at which each trailer is taken is recorded.
+    cycle at which each trailer is taken is recorded. With `use_window` false each trailer is
+    offered at the end of its slot instead, which keeps the schedule without using the window.
     """
 
-    def __init__(self, axis, clock, log, interval, start, packets_per_span, span=GRAIN_SAMPLES):
+    def __init__(self, axis, clock, log, interval, start, packets_per_span, span=GRAIN_SAMPLES,
+                 use_window=True):
         self.axis = axis
         self.clock = clock
         self.log = log
@@ -92,6 +94,7 @@ class ScheduledSender:
         self.span = span
         self.slot = span // GRAIN_SAMPLES * interval / packets_per_span
         self.window = WINDOW_PACKETS * self.slot
+        self.use_window = use_window
         self.taken = []
 
     def sample_end(self, sample):
@@ -123,7 +126,8 @@ class ScheduledSender:
         short."""
         spans = len(packets) // self.packets_per_span
         for index, packet in enumerate(packets):
-            release = self.deadline(index) - len(packet.beats()) - PACKET_GAP - RELEASE_MARGIN
+            offered = self.deadline(index) if self.use_window else self.slot_end(index)
+            release = offered - len(packet.beats()) - PACKET_GAP - RELEASE_MARGIN
             if self.clock.cycle < release:
                 await wait_cycles(self.clock, release - self.clock.cycle)
             if not await self.axis.send([packet], stream):

@@ -74,10 +74,11 @@ def latencies(records, expected, sender):
     return found
 
 
-async def run_latency(dut, channels, seed, table):
+async def run_latency(dut, channels, seed, table, use_window):
     """Pulses completing at every position of a grain at three levels in the last beam, with
-    every packet sent at the latest moment of the input schedule and the memory at 300-cycle
-    latency and a 50% throttle."""
+    every packet sent by the input schedule and the memory at 300-cycle latency and a 50%
+    throttle. With `use_window` each trailer is offered at its deadline, otherwise at the end of
+    its slot."""
     config = dataclasses.replace(run_config(BEAMS, channels, DELAY, seed, search=True),
                                  noise_shift=NOISE_SHIFT, link_sweep=LINK_SWEEP,
                                  link_time=LINK_TIME)
@@ -129,10 +130,10 @@ async def run_latency(dut, channels, seed, table):
         assert reached == level_positions(level), \
             f"level {level} triggers complete at positions {sorted(reached)}, not at every one"
 
-    # Send every packet at its deadline in the input schedule
+    # Send every packet by the input schedule
     packets_per_span = BEAMS * channels // GROUP_CHANNELS
     sender = ScheduledSender(bench.axis, bench.clock, dut._log, interval, bench.clock.cycle,
-                             packets_per_span, config.span)
+                             packets_per_span, config.span, use_window)
     dut._log.info("schedule slot %.1f cycles, reorder window %.0f cycles (%.2f intervals)",
                   sender.slot, sender.window, sender.window / interval)
     task = cocotb.start_soon(sender.run(packets, stream, progress_spans=4))
@@ -175,11 +176,15 @@ async def run_latency(dut, channels, seed, table):
 
 @cocotb.test()
 async def latency_every_position(dut):
-    """Two beams of 64 channels, where the reorder window lasts four input intervals."""
-    await run_latency(dut, CHANNELS, SEED, PULSES)
+    """Two beams of 64 channels with every packet at the end of its slot. The reorder window
+    lasts four input intervals here against 0.002 at the top size, so a sender that used it
+    would add delivery time that no mode has."""
+    await run_latency(dut, CHANNELS, SEED, PULSES, use_window=False)
 
 
 @cocotb.test()
 async def latency_short_window(dut):
-    """Two beams of 256 channels, where the reorder window lasts one input interval."""
-    await run_latency(dut, SHORT_WINDOW_CHANNELS, SHORT_WINDOW_SEED, SHORT_WINDOW_PULSES)
+    """Two beams of 256 channels with every packet at its deadline, where the reorder window
+    lasts one input interval."""
+    await run_latency(dut, SHORT_WINDOW_CHANNELS, SHORT_WINDOW_SEED, SHORT_WINDOW_PULSES,
+                      use_window=True)
