@@ -133,43 +133,66 @@ def shuffled(items):
     return result.stdout.splitlines()
 
 
+def candidates(relative, lines, taken, keep=None):
+    """Return the control and data lines of one file that a mutant may take, as FILE:LINE.
+
+    With `keep` the draw is limited to those line numbers.
+    """
+    found = {"control": [], "data": []}
+    depth = 0
+    for number, text in enumerate(lines, start=1):
+
+        # Skip assertion macros, whose arguments may span several lines
+        code = text.split("//")[0]
+        if depth > 0 or "`NSP_" in code:
+            depth = max(0, depth + code.count("(") - code.count(")"))
+            continue
+        if SKIP_LINE.search(text) or (relative, str(number)) in taken:
+            continue
+        if keep is not None and number not in keep:
+            continue
+        if mutate_line(text) is None or not test_for(ROOT / relative):
+            continue
+        kind = "control" if CONTROL_WORDS.search(text) else "data"
+        found[kind].append(f"{relative}:{number}")
+    return found
+
+
+def pick(found, count):
+    """Return `count` shuffled picks from the candidate lines, half of them in control logic."""
+    control_count = (count + 1) // 2
+    picks = [("control", line) for line in shuffled(found["control"])[:control_count]]
+    picks += [("data", line) for line in shuffled(found["data"])[:count - len(picks)]]
+    return picks
+
+
+def add_rows(rows, picks, texts):
+    """Append the picked lines to the table rows, with texts read by file."""
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for kind, place in picks:
+        relative, number = place.rsplit(":", 1)
+        text = texts[relative][int(number) - 1]
+        rows.append({
+            "id": str(next_id), "unit": pathlib.Path(relative).parent.name, "kind": kind,
+            "file": relative, "line": number, "old": text.strip(),
+            "new": mutate_line(text).strip(), "test": test_for(ROOT / relative), "waiver": "",
+        })
+        print(f"drew mutant {next_id} ({kind}): {relative}:{number}")
+        next_id += 1
+
+
 def draw(unit, count):
     """Append `count` new rows for `unit`, half of them in control logic."""
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    candidates = {"control": [], "data": []}
+    found = {"control": [], "data": []}
+    texts = {}
     for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-        lines = path.read_text().splitlines()
-        depth = 0
-        for number, text in enumerate(lines, start=1):
-            relative = str(path.relative_to(ROOT))
-
-            # Skip assertion macros, whose arguments may span several lines
-            code = text.split("//")[0]
-            if depth > 0 or "`NSP_" in code:
-                depth = max(0, depth + code.count("(") - code.count(")"))
-                continue
-            if SKIP_LINE.search(text) or (relative, str(number)) in taken:
-                continue
-            if mutate_line(text) is None or not test_for(path):
-                continue
-            kind = "control" if CONTROL_WORDS.search(text) else "data"
-            candidates[kind].append(f"{relative}:{number}")
-    control_count = (count + 1) // 2
-    picks = shuffled(candidates["control"])[:control_count]
-    picks += shuffled(candidates["data"])[:count - len(picks)]
-    next_id = max([int(row["id"]) for row in rows], default=0) + 1
-    for pick in picks:
-        relative, number = pick.rsplit(":", 1)
-        text = (ROOT / relative).read_text().splitlines()[int(number) - 1]
-        rows.append({
-            "id": str(next_id), "unit": unit,
-            "kind": "control" if pick in candidates["control"] else "data",
-            "file": relative, "line": number, "old": text.strip(),
-            "new": mutate_line(text).strip(), "test": test_for(ROOT / relative), "waiver": "",
-        })
-        print(f"drew mutant {next_id}: {relative}:{number}")
-        next_id += 1
+        relative = str(path.relative_to(ROOT))
+        texts[relative] = path.read_text().splitlines()
+        for kind, lines in candidates(relative, texts[relative], taken).items():
+            found[kind] += lines
+    add_rows(rows, pick(found, count), texts)
     write_table(rows)
 
 
