@@ -50,10 +50,11 @@ def first_row(level):
     return 0 if level == 0 else DELAY // 2
 
 
-def make_config(threshold, min_count=1, noise_shift=4, mean_seed=0):
+def make_config(threshold, min_count=1, noise_shift=4, mean_seed=0, rfi_settle=0, noise_settle=0):
     return Config(beams=4, channels=64, delay=DELAY, cand_threshold=threshold,
                   min_count=min_count, noise_var_seed=int(UNIT_VARIANCE * 65536),
-                  noise_mean_seed=mean_seed, noise_shift=noise_shift)
+                  noise_mean_seed=mean_seed, noise_shift=noise_shift, rfi_settle=rfi_settle,
+                  noise_settle=noise_settle)
 
 
 def config_word(config, epochs=None):
@@ -64,7 +65,8 @@ def config_word(config, epochs=None):
         fields = {"beams_log2": 2, "channels_log2": 6, "delay_log2": DELAY_LOG2,
                   "cand_threshold": one.cand_threshold, "min_count": one.min_count,
                   "noise_var_seed": one.noise_var_seed, "noise_mean_seed": one.noise_mean_seed,
-                  "noise_shift": one.noise_shift, "beam_stride": BEAM_STRIDE}
+                  "noise_shift": one.noise_shift, "rfi_settle": one.rfi_settle,
+                  "noise_settle": one.noise_settle, "beam_stride": BEAM_STRIDE}
         word |= PKG.encode("config_t", fields) << (width * epoch)
     return word
 
@@ -322,14 +324,15 @@ class Collector:
 class Stream:
     """One beam and level: the model's expectations at three thresholds around the real one."""
 
-    def __init__(self, beam, level, threshold, min_count=1, noise_shift=4, mean_seed=0, prime=0):
+    def __init__(self, beam, level, threshold, min_count=1, noise_shift=4, mean_seed=0, prime=0,
+                 settle=(0, 0)):
         self.beam = beam
         self.level = level
         self.rows = DELAY - first_row(level)
         self.samples = 8 >> level
         band = SNR_BAND * threshold + 1
-        self.models = [Boxcar(make_config(int(t), min_count, noise_shift, mean_seed), level,
-                              first_row(level), self.rows)
+        self.models = [Boxcar(make_config(int(t), min_count, noise_shift, mean_seed, *settle),
+                              level, first_row(level), self.rows)
                        for t in (threshold - band, threshold, threshold + band)]
         self.state = BEAM_PRIME
         self.reprime(prime, BEAM_PRIME)
@@ -662,6 +665,49 @@ async def mid_run_prime(dut):
     collector, _ = await run_items(dut, prng, plan)
     total = sum(len(hits) for _, hits in collector.items)
     assert total > 0, "no hits to check eligibility with"
+
+
+@cocotb.test()
+async def settle_spans(dut):
+    """Settle spans after a PRIME, none after a REJOIN, and a PRIME long past.
+
+    With RFI_SETTLE 1 and NOISE_SETTLE 2, beam 0 holds its estimate until the lagged item leaves
+    nsp_rfi's span, ramps the shift over 4 items and searches from item 38. It then rejoins and
+    searches at once on the kept estimate. Beam 1 is primed and continues 2^31 grains later,
+    where the lagged items lie far past both spans.
+    """
+    rng = np.random.default_rng(8)
+    prng = random.Random(8)
+    threshold = 3 * 64
+    settle = (1, 2)
+    await start(dut, make_config(threshold, rfi_settle=settle[0], noise_settle=settle[1]))
+    streams = [Stream(beam, 0, threshold, settle=settle) for beam in range(2)]
+    far = 100 + (1 << 31)
+    grains = [list(range(0, 56)), [100] + list(range(far + 1, far + 41))]
+    plan = []
+    for step in range(max(len(beam_grains) for beam_grains in grains)):
+        for stream, beam_grains in zip(streams, grains):
+            if step >= len(beam_grains):
+                continue
+            grain = beam_grains[step]
+            counts = np.full(stream.rows, FULL_COUNT)
+            values = noise(rng, stream.rows, stream.samples, counts)
+            if (stream.beam, step) in ((0, 0), (1, 0)):
+                plan.append((stream, grain, values, counts, BEAM_PRIME))
+            elif (stream.beam, step) == (0, 44):
+                plan.append((stream, grain, values, counts, BEAM_REJOIN))
+            else:
+                plan.append((stream, grain, values, counts))
+
+    # Check that each phase has hits the model expects, so that every rule is exercised
+    collector, _ = await run_items(dut, prng, plan)
+    phases = {"settled after PRIME": (0, 38, 44), "after REJOIN": (0, 44, 56),
+              "long past PRIME": (1, 1, 41)}
+    for name, (beam, first, end) in phases.items():
+        expected = sum(len(hits[1]) for stream, grain, hits in collector.expected
+                       if stream.beam == beam and grains[beam].index(grain) in range(first, end))
+        dut._log.info("%s: %d hits expected at the middle threshold", name, expected)
+        assert expected > 0, f"no hits to check {name} with"
 
 
 MACRO_DEPTH = {"gen_2048x39": 2048, "gen_256x256": 256, "gen_64x256": 64, "gen_256x32": 256,
