@@ -381,7 +381,9 @@ their status is kept.
        move.
      - ``test_snr_sweep_model``, whose sixteen pulses end just after the
        settle spans, and ``test_settle.py`` in ``dv/model/tests`` for the
-       settled estimates (present). The rejoin bound in
+       settled estimates (present). ``test_boxcar[settle_spans]`` for the
+       boxcar's hold, ramp and eligibility after a PRIME and their absence
+       after a REJOIN (present). The rejoin bound in
        ``test_quarantine_stall``, ``test_quarantine_write_response`` and
        ``test_quarantine_error_limit``, unchanged.
    * - x

@@ -302,6 +302,16 @@ Tests
        S/N against the model
      - Review (m)
      - present
+   * - ``test_boxcar[settle_spans]``
+     - With ``RFI_SETTLE`` 1 and ``NOISE_SETTLE`` 2, a beam primed at grain
+       0 holds its estimate while the lagged item lies in nsp_rfi's span,
+       ramps the shift over the boxcar's span and is first searched at item
+       38, then rejoins and is searched at once on the kept estimate. A
+       second beam continues 2^31 grains after its prime start. Hits and
+       S/N of every item against the model, with hits in each of the three
+       phases
+     - Review (w)
+     - present
    * - ``test_boxcar[prefix_wrap]``, ``[prefix_wrap_all_levels]``
      - Prefix counts that pass 2^25 and prefix sums that pass multiples of
        2^24, upward at level 1, and in the long case upward at level 0 and
@@ -1302,6 +1312,97 @@ when the log store's end compare was rewritten per entry candidate, and row
 ``test_fault[log_coalescing_random]`` kills it. Rows 57 to 64 put faults
 in the far engine's item buffer, pair buffer and merge and in the boxcar's
 root units.
+
+``dv/mutants/draw_lines.py`` limits a draw to some lines. It uses the
+runner's line filter, operators and random source, and draws among the lines
+that ``git blame`` gives to the commits you name, or among every line of a
+file that you name without commits. Rows 65 to 72 were drawn with it, one
+control row and one data row for each area below, as
+``draw_lines.py 2`` followed by the area's files.
+
+.. list-table:: Limited draws of rows 65 to 72
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Rows
+     - Area
+     - Files and commits
+   * - 65, 66
+     - Grain buffer
+     - ``rtl/ladder/nsp_ladder_buffer.sv``, every line
+   * - 67, 68
+     - nsp_rfi's collection over two grain slots
+     - ``rtl/rfi/nsp_rfi_collect.sv:f8eeefe,999d59e``
+   * - 69, 70
+     - Noise update from the lagged item
+     - ``rtl/boxcar/nsp_boxcar_core.sv:810c88f``,
+       ``rtl/boxcar/nsp_boxcar_gather.sv:810c88f`` and
+       ``rtl/boxcar/nsp_boxcar_noise.sv``, every line
+   * - 71, 72
+     - Settle spans
+     - ``rtl/rfi/nsp_rfi_collect.sv:b294993``,
+       ``rtl/rfi/nsp_rfi_lane.sv:317450a``,
+       ``rtl/boxcar/nsp_boxcar.sv:317450a`` and
+       ``rtl/boxcar/nsp_boxcar_core.sv:317450a``
+
+The lines of the lagged update hold no control line by the runner's rule,
+so the noise area takes in the noise unit, whose scaling function holds the
+only one. The settle lines of the collection are blamed on the merge that
+joined the settle spans to the overlapped collection, so that merge is the
+file's commit. Row 66's text also stands on the reset line ten lines above
+it. An edit that adds more than five lines above both makes the runner take
+the reset line, so check the row's place after such an edit.
+
+With ``--revision e867e41^``, the tree before rows 57 to 64 were added, and
+the files and commits of the item buffer (``020516e``), the four root units
+(``2715e16``) and the pair buffer (``695c277``), the script draws rows 57 to
+63 again. Row 64 is the fourth of the far merge's data lines in the same
+shuffled order. Why the three lines ahead of it were passed over is not
+recorded.
+
+Rows 65 to 72 were run with ``mutate.py run --jobs 2`` and their numbers,
+on the results that a run of the ladder, nsp_rfi and boxcar unit tests had
+recorded for the same tree. The run took 23.9 minutes and killed every row.
+Rows 71 and 72 passed the five boxcar cases ahead of ``settle_spans``,
+which was added to kill them and passes on the product.
+
+.. list-table:: Outcome of rows 65 to 72
+   :header-rows: 1
+   :widths: 8 50 42
+
+   * - Row
+     - Fault
+     - Killed by
+   * - 65
+     - A grain buffer header copy is taken only when one of its banks is
+       poisoned
+     - ``ladder_poisoned_words`` in ``test_ladder``, by its cycle watchdog
+   * - 66
+     - The first beat after an item's header counts as an odd beat
+     - Every case of ``test_ladder`` but ``ladder_scrub_finds``, by the
+       cycle watchdog
+   * - 67
+     - A header that finds the collection idle leaves the span's sums and
+       counts as they were
+     - ``test_rfi``, cleaned values against the model
+   * - 68
+     - The fill stays in one grain slot
+     - Every case of ``test_rfi``, by the cycle watchdog
+   * - 69
+     - The noise update's scaling takes the branch of k = 0 for every other
+       shift
+     - ``test_boxcar[levels_and_widths]``
+   * - 70
+     - The lagged item updates the estimate only when its count is 0
+     - ``test_boxcar[noise_hit_rate]``, S/N against the model
+   * - 71
+     - A beam's settle bit is set by a REJOIN instead of a PRIME
+     - ``test_boxcar[settle_spans]``, a hit inside the settle span of the
+       beam primed at grain 0
+   * - 72
+     - The settle count takes the elapsed grains in 31 bits
+     - ``test_boxcar[settle_spans]``, hits missing in the beam that
+       continues 2^31 grains after its prime start
 
 A row that no test can kill carries a proof that the mutant equals the
 product, or at most two rows carry a written waiver. ``dv/mutants/prove.py``

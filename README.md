@@ -36,7 +36,7 @@ gives every port and register, and `doc/design_review.rst` the review of the pla
 | `dv/model/` | Transaction-level Python reference model (`nspmodel`) and its self-checks |
 | `dv/tb/` | cocotb environment for `nsp_top` (`nsptb`) |
 | `dv/tests/` | Unit tests (`unit/`) and top-level tests (`top/`) |
-| `dv/mutants/` | Mutant table and runner. The mutants are deliberate test bugs, each applied to a copy of the tree. |
+| `dv/mutants/` | Mutant table, runner and the script that limits a draw to some lines. The mutants are deliberate test bugs, each applied to a copy of the tree. |
 | `dv/coverage/` | Coverage report of `make coverage`, its exclusions with their reasons, and the list of named cover points |
 | `dv/formal/` | Checker modules bound into the units, and the SymbiYosys runner of `make formal` |
 | `dv/gate/` | Gate-level checks of a synthesized netlist in Icarus (`make pnr-check`) |
@@ -201,7 +201,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.0% of lines in every unit, every one of the 106 named cover points hit | 90% | `coverage` |
 | Line and branch coverage per unit (% of lines, % of branches) | boxcar 97.0 and 99.2, cand 100.0 and 99.5, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.1 and 98.4, far 99.2 and 99.6, ingest 98.2 and 98.7, ladder 100.0 and 99.7, mem 100.0 and 100.0, near 98.5 and 99.3, rfi 99.4 and 98.8, top 100.0 and 100.0 | 90% | `coverage` |
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (1,286 s in CI) | Every proof closed | `formal` |
-| Mutants | 64 rows: 44 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 2 waived (6 and 60), 14 retired because their lines are gone, run by hand with the runner on the CI rehearsal's test results in 26.8 minutes | Every survivor killed or proved, at most two waived | `mutants` |
+| Mutants | 72 rows. Of rows 1 to 64, 44 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 2 waived (6 and 60) and 14 retired because their lines are gone, run by hand with the runner on the CI rehearsal's test results in 26.8 minutes. Rows 65 to 72, in the grain buffer, nsp_rfi's overlapped collection, the noise update and the settle spans, all 8 killed, run with the runner alone on their unit tests' results for the same tree in 23.9 minutes. Rows 1 to 64 were not run again on that tree | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
 | Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 237.6 ps, nsp_fdmt_far 144.0 ps with the pair buffer, nsp_fdmt_near 123.7 ps, nsp_boxcar 1.8 ps with four root units and before the noise update, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
@@ -223,7 +223,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. A change of D can leave late far writes over the new boxcar area (design review row s). The item buffer's word errors are covered by its unit test only, with no top-level case.
 8. Synthesis misses the 100 ps margin. nsp_boxcar has 1.8 ps alone with its four root units, on the write unit's run counter, and was not synthesized after the noise update and the settle spans. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. nsp_fdmt_far's `error_o` leaves with 79.2 ps through the select between the pair buffer's and the stage buffer's events. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar and the whole full block were not run. The reduced block was not linked again after the grain buffer, item buffer, four root units, pair buffer and noise update. Paths move by up to about 70 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
-10. Two mutant rows are waived on written arguments, 6 and 60, and so is row 24, which has since retired. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn with the runner's line filter, operators and seed but limited to the new files and lines of the item buffer, the four root units and the pair buffer by a script that is not in the repository, and no rows were drawn for the grain buffer, the overlapped collection of nsp_rfi or the noise update. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
+10. Two mutant rows are waived on written arguments, 6 and 60, and so is row 24, which has since retired. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn by a limited draw whose script was not kept. `dv/mutants/draw_lines.py` draws rows 57 to 63 again from the tree before them, but row 64's line came fourth in its shuffled order, and why the three lines ahead of it were passed over is not recorded. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
 11. Layout has no routed unit after four runs of nsp_cand. The fourth, on four threads, reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB because a CI run shared the machine's 23 GB. There is no DRC, signoff or routed-netlist figure, and no smaller unit was tried. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist and has not been run on a routed netlist.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
 13. CI on a 2-core machine was not measured. Its CPU time on 8 cores suggests well over an hour on 2, and the wall-clock limits of the proofs in `make formal`, three times their measured times and at least five minutes, may trip on a slower machine.
