@@ -1404,6 +1404,14 @@ which was added to kill them and passes on the product.
      - ``test_boxcar[settle_spans]``, hits missing in the beam that
        continues 2^31 grains after its prime start
 
+Rows 3, 7 to 11, 27, 41, 52, 53 and 55 name the lines that their text now
+holds. Row 52's text, a reset branch, stands on 29 lines of the cleaning
+lane. The settle spans had added lines above it, so the runner took the
+reset branch of the power sum, the nearest copy, instead of the row's own
+branch of the seed mean 27 lines further down. Rows 7, 8, 9, 11, 52 and 53
+were run again with ``mutate.py run --jobs 2`` on their own lines and were
+all killed in 2.2 minutes.
+
 A row that no test can kill carries a proof that the mutant equals the
 product, or at most two rows carry a written waiver. ``dv/mutants/prove.py``
 builds a miter of the product and the mutant with Yosys and proves it with

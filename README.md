@@ -201,7 +201,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.0% of lines in every unit, every one of the 106 named cover points hit | 90% | `coverage` |
 | Line and branch coverage per unit (% of lines, % of branches) | boxcar 97.0 and 99.2, cand 100.0 and 99.5, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.1 and 98.4, far 99.2 and 99.6, ingest 98.2 and 98.7, ladder 100.0 and 99.7, mem 100.0 and 100.0, near 98.5 and 99.3, rfi 99.4 and 98.8, top 100.0 and 100.0 | 90% | `coverage` |
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (1,286 s in CI) | Every proof closed | `formal` |
-| Mutants | 72 rows. Of rows 1 to 64, 44 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 2 waived (6 and 60) and 14 retired because their lines are gone, run by hand with the runner on the CI rehearsal's test results in 26.8 minutes. Rows 65 to 72, in the grain buffer, nsp_rfi's overlapped collection, the noise update and the settle spans, all 8 killed, run with the runner alone on their unit tests' results for the same tree in 23.9 minutes. Rows 1 to 64 were not run again on that tree | Every survivor killed or proved, at most two waived | `mutants` |
+| Mutants | 72 rows. Of rows 1 to 64, 44 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 2 waived (6 and 60) and 14 retired because their lines are gone, run by hand with the runner on the CI rehearsal's test results in 26.8 minutes. Rows 65 to 72, in the grain buffer, nsp_rfi's overlapped collection, the noise update and the settle spans, all 8 killed, run with the runner alone on their unit tests' results for the same tree in 23.9 minutes. Rows 7, 8, 9, 11, 52 and 53, whose lines had moved, killed again in 2.2 minutes. The other rows of 1 to 64 were not run again on this tree | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
 | Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 237.6 ps, nsp_fdmt_far 144.0 ps with the pair buffer, nsp_fdmt_near 123.7 ps, nsp_boxcar 1.8 ps with four root units and before the noise update, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
