@@ -186,7 +186,8 @@ Tests
      - present
    * - ``test_ladder[ladder_random_items]``, ``[ladder_full_rate]``,
        ``[ladder_reset_mid_item]``
-     - Ladder sums, weights and work order under backpressure and reset
+     - Ladder sums, weights and work order under backpressure and reset,
+       with no error event from clean words
      - Ladder
      - present
    * - ``test_ladder[ladder_buffer_empty]``, ``[ladder_buffer_full]``,

@@ -251,10 +251,16 @@ async def run_items(dut, seed, groups_choices, count, valid_rate, ready_rate):
             items.append((header, []))
         else:
             items.append(make_item(rng, index % 4, 100 + index // 4, groups, int(rng.random() < 0.3)))
+    events = []
+    watcher = cocotb.start_soon(watch_errors(dut, events))
     driver = cocotb.start_soon(drive(dut, rng, items, valid_rate))
     beats = await collect(dut, rng, beat_count(items), ready_rate)
     await driver
     check(items, beats, dut._log)
+
+    # Check that clean words raised no error event by the last beat
+    watcher.cancel()
+    assert not events, f"error events on clean words: {[event_key(e) for e in events]}"
 
 
 @cocotb.test()
