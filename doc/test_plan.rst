@@ -1350,9 +1350,11 @@ The lines of the lagged update hold no control line by the runner's rule,
 so the noise area takes in the noise unit, whose scaling function holds the
 only one. The settle lines of the collection are blamed on the merge that
 joined the settle spans to the overlapped collection, so that merge is the
-file's commit. Row 66's text also stands on the reset line ten lines above
-it. An edit that adds more than five lines above both makes the runner take
-the reset line, so check the row's place after such an edit.
+file's commit. The texts of rows 65 and 67 to 72 stand once in their files,
+so the runner follows them wherever an edit moves them. Row 66's text also
+stands on the reset line ten lines above it. An edit that adds more than
+five lines above both makes the runner take the reset line, so check the
+row's place after such an edit.
 
 With ``--revision e867e41^``, the tree before rows 57 to 64 were added, and
 the files and commits of the item buffer (``020516e``), the four root units
