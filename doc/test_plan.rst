@@ -1392,8 +1392,8 @@ which was added to kill them and passes on the product.
      - The fill stays in one grain slot
      - Every case of ``test_rfi``, by the cycle watchdog
    * - 69
-     - The noise update's scaling takes the branch of k = 0 for every other
-       shift
+     - The noise update's scaling swaps its branches for k = 0 and for every
+       other shift
      - ``test_boxcar[levels_and_widths]``
    * - 70
      - The lagged item updates the estimate only when its count is 0
@@ -1414,6 +1414,10 @@ reset branch of the power sum, the nearest copy, instead of the row's own
 branch of the seed mean 27 lines further down. Rows 7, 8, 9, 11, 52 and 53
 were run again with ``mutate.py run --jobs 2`` on their own lines and were
 all killed in 2.2 minutes.
+Once ``test_ladder`` also checked that clean items raise no error event,
+rows 65 and 66 were run again and were killed as before, in 1.6 minutes.
+Row 65 changes nothing while no header bank is poisoned, so the new check
+does not reach it.
 
 A row that no test can kill carries a proof that the mutant equals the
 product, or at most two rows carry a written waiver. ``dv/mutants/prove.py``
