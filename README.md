@@ -143,7 +143,7 @@ specification.
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
 | nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
 | nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of one beat every 256 cycles of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
-| nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
+| nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's and the settle spans after a PRIME and a REJOIN |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
 | nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with hold-off | Against a Python model of the ring |
 | nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry and extent checks at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, a closing scan of its own copy that reads a key every cycle and writes a closed entry within a stated bound, copy word errors logged, far-history errors logged over every grain they can change, an exact retired grain, the LOG_CLOSE command that waits for room in the log queue, interrupts, patrol scrub of every unit's RAM group with full word addresses | Against an independent register table and models of the beam states, log and scrub written from the specification |
