@@ -22,8 +22,9 @@ dropped and added to ``LOG_OVERFLOW``, so no event is lost uncounted. Ingest's p
 cover every grain of the packet span, so their span is P/8 - 1. Every other
 event covers one grain, except the far-history read errors below, the
 uncorrectable pair buffer words of nsp_fdmt_far, whose span is D / 2 grains
-(see *Pair buffer* in *Transform*), and the item buffer's uncorrectable words
-below.
+(see *Pair buffer* in *Transform*), the item buffer's uncorrectable words
+below, and the boxcar's lost state records and read errors (see *Boxcar state
+errors*).
 
 A RAM error that a functional read finds is logged with the beam and grain of
 the work item that read the word. An error that a scrub read finds belongs to
@@ -169,6 +170,87 @@ corrected word is reported as ``ErrCorrectable`` with a span of zero.
 
 Errors of the control unit's own RAMs are logged with unit ``UnitCtrl`` and
 never count toward a beam's ``ERR_LIMIT``.
+
+Boxcar state errors
+~~~~~~~~~~~~~~~~~~~
+
+The boxcar carries each row's state from one item to the next. The state
+record on chip holds the prefix sum and count, the noise estimate, the
+restart count, the lagged prefix and the previous item (see *State record* in
+*External memory*). The tails and the prefix ring in external memory hold the
+items and prefixes that the wider windows reach back to. A word that reads
+back uncorrectable changes the item that read it and, through the state that
+this item leaves behind, later items of the same row. Its event therefore
+covers every grain whose output the word can change.
+
+The reach of a record field is counted in grains after the item that read the
+record. In the table, M = 256 / n_s is the widest window in items, which is
+32, 64 and 128 at levels 0, 1 and 2.
+
+.. list-table:: Reach of a lost record field
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Field
+     - Reach
+     - Reason
+   * - Previous item
+     - 0
+     - Only the windows of the item that read it use it.
+   * - Prefix sum and count
+     - M - 1
+     - The row restarts its prefix, and every window that reaches back past
+       the restart grain is withheld (see *Lost prefix* in *Search*).
+   * - Restart count
+     - M - 1
+     - The new restart replaces it, and no restart withholds windows for
+       more than M items.
+   * - Lagged prefix
+     - Unbounded
+     - The noise update that takes it is skipped.
+   * - Mean and variance
+     - Unbounded
+     - The estimate is reseeded from the registers.
+
+The noise estimate is an exponential average in integers. A reseed or a
+skipped update leaves a difference that shrinks by about 2^-k per item, for
+k = ``NOISE_SHIFT``, but need not reach zero, so the row's S/N can differ from
+an error-free run in every later item. A lost record is therefore reported
+with the largest span that an event carries, 65,535 grains.
+
+A tail entry, or a prefix ring entry at a lag below M, is read only by the
+windows of the item that reads it. The ring entry at lag M also gives the
+lagged item of the noise update, so it reaches as far as a lost lagged
+prefix. The detail of nsp_mem's read error names the client and the level but
+not the lag, so nsp_ctrl gives every ``ErrUncorrectable`` and
+``ErrReadResponse`` event of nsp_mem whose detail names the boxcar (client 1
+in bits 13:12) the largest span as it takes it. nsp_mem itself reports a span
+of zero.
+
+.. list-table:: Span of boxcar errors
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Span
+   * - ``ErrUncorrectable`` of nsp_boxcar, a lost state record
+     - The largest
+   * - ``ErrCorrectable`` of nsp_boxcar
+     - 0
+   * - ``ErrPrefixRestart``
+     - 0, with one event in every item from the restart grain for M items
+   * - ``ErrUncorrectable`` and ``ErrReadResponse`` of nsp_mem for the
+       boxcar
+     - The largest, given by nsp_ctrl
+   * - ``ErrCorrectable`` of nsp_mem for the boxcar
+     - 0
+
+A log entry whose span reaches ``LOG_SPAN_MAX`` is pushed at once, so the
+entry of such an event is pushed when the event arrives, and the next event of
+its key opens a new entry. Scrub finds in the record SRAM are reported as
+*On-chip memories* describes, because the scrub does not know whose record it
+read. The item that next reads the record reports it again with its beam and
+span.
 
 Error log
 ---------

@@ -235,11 +235,12 @@ overtakes the write of the same row by the previous item.
        level 1, then level 2.
    * - ``error_span_o``
      - out
-     - Zero, because every boxcar event covers the grain it names.
+     - The largest span with a lost record and zero with every other event
+       (see *Boxcar state errors* in *Errors, beam states and configuration*).
 
 A record that reads back uncorrectable is reported as ``ErrUncorrectable``
-with the item's beam and grain and the row in the detail, and a corrected one
-as ``ErrCorrectable``. The row then restarts as *Lost prefix* in *Search*
+with the item's beam and grain, the row in the detail and the span of a lost
+record, and a corrected one as ``ErrCorrectable`` with a span of zero. The row then restarts as *Lost prefix* in *Search*
 describes. An error that a scrub read finds is reported as
 ``ErrScrubCorrectable`` or ``ErrScrubUncorrectable`` with beam 0 and the word
 within its level in the detail.

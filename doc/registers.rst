@@ -644,6 +644,11 @@ A read error of the far engine's history in nsp_mem (kind 9 or 10, unit 5, clien
 13:12) is logged with a span of D x 2^level / 8 grains, as *Errors, beam states and configuration*
 describes.
 
+A read error of the boxcar's tails or prefix ring in nsp_mem (kind 9 or 10, unit 5, client 1 in
+detail bits 13:12) and a lost boxcar state record (kind 9, unit 6) are logged with the largest span
+that an event carries, as *Boxcar state errors* in *Errors, beam states and configuration*
+describes.
+
 Unit ports of the control unit
 ------------------------------
 

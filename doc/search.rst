@@ -503,7 +503,9 @@ restart grain is not searched and is counted in ``CountMinCountMiss``. The
 boxcar reports ``ErrPrefixRestart`` for the row in every item until no
 window reaches back past the restart grain, 32 items at level 0, 64 at level
 1 and 128 at level 2 after it, so the logged span covers the whole time in
-which the row's wide windows were withheld.
+which the row's wide windows were withheld. The record's own
+``ErrUncorrectable`` event also covers the reseeded noise estimate (see *Boxcar
+state errors* in *Errors, beam states and configuration*).
 
 Without this rule the new prefix base would be compared with ring entries on
 the old base, which gives S/N near 18 on pure noise for up to 32 grains.

@@ -99,7 +99,7 @@ Tests
        closing bound meanwhile, store and copy word errors each logged once,
        ``LOG_CLOSE``, ``LOG_CLOSE`` at every lead around the scan's read of
        key 0 and ``LOG_CLOSE`` with a full queue, the far-history
-       span at two values of D, the retired grain at packet spans of 8, 16
+       span at two values of D and the span of a boxcar read error, the retired grain at packet spans of 8, 16
        and 32, with no item in flight and with an item that ingest still
        holds one round behind, and a full queue and ingest's dropped events in
        ``LOG_OVERFLOW``
@@ -292,6 +292,12 @@ Tests
      - Poisoned state record restarts the prefix, no window before the
        restart, logged span, reset in traffic
      - Review (c)
+     - present
+   * - ``test_boxcar[record_loss_span]``
+     - Level-2 records of beam 2 read back uncorrectable and corrected. Each
+       event carries the beam, the row and the span of *Boxcar state
+       errors*, and the restart events cover the widest window's items.
+     - Errors
      - present
    * - ``test_boxcar[rejoin_wide_widths]``
      - A rejoin after 56 grains with a mean offset and a gap of 16 grains,

@@ -434,6 +434,7 @@ module nsp_boxcar
   logic record_error_valid;
   logic record_error_ready;
   error_event_t record_error;
+  logic [EventSpanW-1:0] record_error_span;
   // Records, counters and events take only the beam, grain, first row and record base of the item
   /* verilator lint_off UNUSEDSIGNAL */
   item_t result_item;
@@ -464,7 +465,8 @@ module nsp_boxcar
       .scrub_answer_o(scrub_answer_o),
       .error_valid_o(record_error_valid),
       .error_ready_i(record_error_ready),
-      .error_o(record_error)
+      .error_o(record_error),
+      .error_span_o(record_error_span)
   );
 
   // Bound the rows between a record read and its write, so that a read never overtakes the write
@@ -723,25 +725,28 @@ module nsp_boxcar
       .level_o(event_level)
   );
 
-  // Merge the SRAM's events ahead of the restarts and register them. Every event covers its own
-  // grain only.
+  // Merge the SRAM's events ahead of the restarts and register them with their spans. A restart
+  // event covers its own item, because the row reports one in every item that it withholds.
   logic event_ready;
+  error_event_t merged_event;
+  logic [EventSpanW-1:0] merged_span;
 
   assign record_error_ready = event_ready;
   assign restart_ready = event_ready && !record_error_valid;
-  assign error_span_o = '0;
+  assign merged_event = record_error_valid ? record_error : restart_queued;
+  assign merged_span = record_error_valid ? record_error_span : '0;
 
   nsp_skid_buffer #(
-      .Width($bits(error_event_t))
+      .Width(EventSpanW + $bits(error_event_t))
   ) u_error (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .in_valid_i(record_error_valid || restart_valid),
       .in_ready_o(event_ready),
-      .in_data_i(record_error_valid ? record_error : restart_queued),
+      .in_data_i({merged_span, merged_event}),
       .out_valid_o(error_valid_o),
       .out_ready_i(error_ready_i),
-      .out_data_o(error_o)
+      .out_data_o({error_span_o, error_o})
   );
 
   `NSP_ASSERT(OutRoom, out_push |-> out_level < OutLevelW'(OutDepth))

@@ -60,6 +60,28 @@ package nsp_boxcar_pkg;
   // Rows between a record read and its write stay below the fewest rows of any item
   localparam int unsigned RowsInFlightMax = 31;
 
+  // Reach of a lost record field, in grains after the item that read the record
+  localparam int unsigned WidestWidth = 1 << (NumWidths - 1);
+  localparam int unsigned PreviousReach = 0;
+
+  // The noise estimate is an exponential average in integers, so a reseed or a skipped update
+  // leaves a difference that need not die out. Give it the largest span an event carries.
+  localparam int unsigned EstimateReach = (1 << EventSpanW) - 1;
+
+  // Widest window in items, less the item that read the record
+  function automatic int unsigned prefix_reach(int unsigned level);
+    return ((WidestWidth / GrainSamples) << level) - 1;
+  endfunction
+
+  // Largest reach of the fields of a lost record
+  function automatic logic [EventSpanW-1:0] record_loss_span(logic [LevelW-1:0] level);
+    int unsigned reach;
+    reach = PreviousReach;
+    reach = (prefix_reach(32'(level)) > reach) ? prefix_reach(32'(level)) : reach;
+    reach = (EstimateReach > reach) ? EstimateReach : reach;
+    return EventSpanW'(reach);
+  endfunction
+
   // Tail entry of one row and item
   typedef struct packed {
     logic [CountW-1:0]                       count;

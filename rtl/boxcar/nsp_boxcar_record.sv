@@ -41,9 +41,10 @@ module nsp_boxcar_record
     output scrub_answer_t scrub_answer_o,
 
     // Error events of the SRAM
-    output logic         error_valid_o,
-    input  logic         error_ready_i,
-    output error_event_t error_o
+    output logic                          error_valid_o,
+    input  logic                          error_ready_i,
+    output error_event_t                  error_o,
+    output logic         [EventSpanW-1:0] error_span_o
 );
 
   localparam int unsigned HalfDepth = RecordDepth0 / 2;
@@ -271,6 +272,7 @@ module nsp_boxcar_record
 
   // Report every error the level finds, with the row for a functional read
   error_event_t found;
+  logic [EventSpanW-1:0] found_span;
   logic found_valid;
   logic uncorrectable;
 
@@ -280,11 +282,13 @@ module nsp_boxcar_record
   always_comb begin
     found = '0;
     found.unit = UnitBoxcar;
+    found_span = '0;
     if (answer.functional) begin
       found.kind   = uncorrectable ? ErrUncorrectable : ErrCorrectable;
       found.beam   = answer.beam;
       found.grain  = answer.grain;
       found.detail = DetailW'(answer.row);
+      found_span   = uncorrectable ? record_loss_span(answer.level) : '0;
     end else begin
       found =
           scrub_find_event(uncorrectable, UnitBoxcar, DetailW'(answer.level), GrainW'(answer.addr));
@@ -296,7 +300,7 @@ module nsp_boxcar_record
   assign event_room = 32'(event_level) + Latency + 1 <= EventDepth;
 
   nsp_fifo_sync #(
-      .Width($bits(error_event_t)),
+      .Width(EventSpanW + $bits(error_event_t)),
       .Depth(EventDepth)
   ) u_events (
       .clk_i(clk_i),
@@ -304,14 +308,16 @@ module nsp_boxcar_record
       .flush_i(1'b0),
       .in_valid_i(found_valid),
       .in_ready_o(),
-      .in_data_i(found),
+      .in_data_i({found_span, found}),
       .out_valid_o(error_valid_o),
       .out_ready_i(error_ready_i),
-      .out_data_o(error_o),
+      .out_data_o({error_span_o, error_o}),
       .level_o(event_level)
   );
 
   `NSP_ASSERT(EventRoom, found_valid |-> event_level < EventLevelW'(EventDepth))
+  `NSP_ASSERT(OnlyLostRecordsSpan,
+              error_valid_o && error_span_o != '0 |-> error_o.kind == ErrUncorrectable)
   `NSP_ASSERT(AccessOnlyAfterInit, write_valid_i |-> init_done_o)
   `NSP_ASSERT(OneScrubLevel, $onehot0(level_scrub_read))
   `NSP_ASSERT(ScrubOnlyIdle, level_scrub_read != '0 |-> !write_valid_i && !read_issue)

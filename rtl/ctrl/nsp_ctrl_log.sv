@@ -154,6 +154,8 @@ module nsp_ctrl_log
   // D x 2^level input samples, because the far stages store merged rows as history
   logic [NumLevels-1:0][EventSpanW-1:0] far_span_q;
   logic far_read;
+  logic boxcar_read;
+  logic read_error;
   logic [LevelW-1:0] event_level;
   logic [EventSpanW-1:0] unit_span;
 
@@ -168,10 +170,16 @@ module nsp_ctrl_log
   end
 
   assign event_level = error_i.detail[MemLevelLsb+:LevelW];
-  assign far_read = error_i.unit == UnitMem
-      && (error_i.kind == ErrUncorrectable || error_i.kind == ErrReadResponse)
-      && error_i.detail[MemClientLsb+:2] == ClientFar && 32'(event_level) < NumLevels;
-  assign unit_span = far_read ? far_span_q[event_level] : error_span_i;
+  assign read_error = error_i.unit == UnitMem
+      && (error_i.kind == ErrUncorrectable || error_i.kind == ErrReadResponse);
+  assign far_read = read_error && error_i.detail[MemClientLsb+:2] == ClientFar
+      && 32'(event_level) < NumLevels;
+
+  // Give a boxcar read error the largest span. A prefix ring entry at the widest lag feeds the
+  // row's noise estimate, whose exponential average keeps a skipped update in every later item,
+  // and the detail does not say which lag the beat held.
+  assign boxcar_read = read_error && error_i.detail[MemClientLsb+:2] == ClientBoxcar;
+  assign unit_span = far_read ? far_span_q[event_level] : boxcar_read ? '1 : error_span_i;
 
   // Pick the lowest held internal event, else the unit event
   assign any_held = |held_q;

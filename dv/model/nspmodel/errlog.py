@@ -2,9 +2,13 @@
 
 from dataclasses import dataclass
 
+from .config import GRAIN_SAMPLES, WIDTHS
+
 COUNT_MAX = 0xFFFF
 LOG_SPAN_MAX = 16
+EVENT_SPAN_MAX = 0xFFFF
 WORD_ERRORS = ("ErrCorrectable", "ErrUncorrectable")
+READ_ERRORS = ("ErrUncorrectable", "ErrReadResponse")
 
 
 @dataclass(frozen=True)
@@ -80,3 +84,27 @@ def ingest_events(events, grains_per_span):
     return [LogEvent(event.kind, "UnitIngest", event.beam, event.grain,
                      0 if event.kind in WORD_ERRORS else grains_per_span - 1, event.detail)
             for event in events]
+
+
+def boxcar_record_reach(level):
+    """Grains after the reading item whose output each field of a lost state record can change.
+
+    Follows "Boxcar state errors" in the Errors, beam states and configuration section. The
+    previous item feeds only the reading item, the prefix and restart count feed the windows up
+    to the widest one, and the noise estimate keeps a reseed or a skipped update for good."""
+    widest_items = WIDTHS[-1] // (GRAIN_SAMPLES >> level)
+    return {"previous": 0, "prefix": widest_items - 1, "restart": widest_items - 1,
+            "lagged": EVENT_SPAN_MAX, "estimate": EVENT_SPAN_MAX}
+
+
+def boxcar_span(kind, level):
+    """Span of an event of nsp_boxcar at a level. Only a lost record reaches later items."""
+    if kind == "ErrUncorrectable":
+        return max(boxcar_record_reach(level).values())
+    return 0
+
+
+def boxcar_read_span(kind):
+    """Span of a boxcar read error of nsp_mem, as nsp_ctrl logs it. The event does not say which
+    lag the beat held, and the prefix ring entry at the widest lag feeds the noise estimate."""
+    return EVENT_SPAN_MAX if kind in READ_ERRORS else 0

@@ -1,6 +1,8 @@
 """Error log coalescing model"""
 
-from nspmodel.errlog import LogEvent, coalesce
+from nspmodel.errlog import (
+    LogEvent, boxcar_read_span, boxcar_record_reach, boxcar_span, coalesce,
+)
 
 
 def event(grain, beam=1, kind="ErrGap", span=0, detail=0):
@@ -42,3 +44,20 @@ def test_span_limit_of_one_gives_every_event_an_entry():
 def test_event_span_raises_the_last_grain():
     entries = coalesce([event(4, span=1), event(6, span=1)])
     assert fields(entries) == [("ErrGap", 1, 4, 7, 2, 0)]
+
+
+def test_lost_record_prefix_reaches_the_widest_window():
+    assert [boxcar_record_reach(level)["prefix"] for level in range(3)] == [31, 63, 127]
+    assert [boxcar_record_reach(level)["previous"] for level in range(3)] == [0, 0, 0]
+
+
+def test_lost_record_span_covers_the_noise_estimate():
+    assert [boxcar_span("ErrUncorrectable", level) for level in range(3)] == [65535] * 3
+    assert boxcar_span("ErrCorrectable", 2) == 0
+    assert boxcar_span("ErrPrefixRestart", 0) == 0
+
+
+def test_boxcar_read_errors_take_the_largest_span():
+    assert boxcar_read_span("ErrUncorrectable") == 65535
+    assert boxcar_read_span("ErrReadResponse") == 65535
+    assert boxcar_read_span("ErrCorrectable") == 0

@@ -5,6 +5,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from nspmodel.errlog import LOG_SPAN_MAX
 from nspmodel.plan import unroll_tracks
 from nspmodel.tracks import row_counts, sum_along_tracks
 
@@ -199,12 +200,15 @@ def compare_rows(expected, observed, beams, log, limit=10):
     return problems
 
 
-def check_log(entries, overflow, injected, log, ignore=(), coalesced=True):
+def check_log(entries, overflow, injected, log, ignore=(), coalesced=True,
+              span_max=LOG_SPAN_MAX):
     """Every injected error lies in exactly one entry of its key, and the log holds nothing else.
 
     ignore lists (kind, unit) pairs that the run causes besides its faults and that this check
     leaves alone. With coalesced set, entries of one key must not overlap, which holds for
-    errors found before nsp_cluster retires their grain."""
+    errors found before nsp_cluster retires their grain. An entry that reached span_max grains
+    was pushed full, and the next event of its key opens a new entry even inside its span, so
+    such an entry may be overlapped."""
     problems = []
     if overflow:
         problems.append(f"LOG_OVERFLOW is {overflow}, so entries were lost")
@@ -228,7 +232,8 @@ def check_log(entries, overflow, injected, log, ignore=(), coalesced=True):
                 problems.append(f"{error}: no entry of its key covers its grains, entries "
                                 f"{[str(entry) for entry in found]}")
         spans = sorted((entry.first, entry.last) for entry in found)
-        overlaps = [first for (_, last), (first, _) in zip(spans, spans[1:]) if first <= last]
+        overlaps = [first for (start, last), (first, _) in zip(spans, spans[1:])
+                    if first <= last and last - start + 1 < max(span_max, 1)]
         if overlaps and coalesced:
             problems.append(f"{len(overlaps)} entries of {key} overlap the one before, first at "
                             f"grain {overlaps[0]}, so one grain's errors lie in several entries")

@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 from nspmodel.boxcar import SNR_MAX_CODE, Boxcar
 from nspmodel.budget import boxcar_traffic
 from nspmodel.config import WIDTHS, Config
+from nspmodel.errlog import boxcar_record_reach, boxcar_span
 from nspmodel.plan import compute_plan
 from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
 
@@ -303,7 +304,9 @@ class Collector:
             dut.out_ready_i.value = int(self.rng.random() < self.ready_rate)
             await ReadOnly()
             if int(dut.error_valid_o.value) and int(dut.error_ready_i.value):
-                self.events.append(PKG.decode("error_event_t", int(dut.error_o.value)))
+                event = PKG.decode("error_event_t", int(dut.error_o.value))
+                event["span"] = int(dut.error_span_o.value)
+                self.events.append(event)
             if int(dut.out_valid_o.value) and int(dut.out_ready_i.value):
                 beat = PKG.decode("hit_beat_t", int(dut.out_data_o.value))
                 if beat["is_header"]:
@@ -667,6 +670,7 @@ async def mid_run_prime(dut):
 MACRO_DEPTH = {"gen_2048x39": 2048, "gen_256x256": 256, "gen_64x256": 64, "gen_256x32": 256,
                "gen_128x64": 128}
 ERR_UNCORRECTABLE = PKG.enums["error_kind_e"]["ErrUncorrectable"]
+ERR_CORRECTABLE = PKG.enums["error_kind_e"]["ErrCorrectable"]
 
 
 def stored_word(ecc_ram, address):
@@ -681,11 +685,12 @@ def stored_word(ecc_ram, address):
     raise AssertionError("no RAM model found under the ECC RAM")
 
 
-async def corrupt_records(dut, targets, level=0):
-    """Flip two data bits of a record at a level right after a chosen write lands.
+async def corrupt_records(dut, targets, level=0, flip=0b11):
+    """Flip data bits of a record at a level right after a chosen write lands.
 
     `targets` maps a record address to the write count after which it is corrupted, so
-    the next read of the record finds an uncorrectable word.
+    the next read of the record finds an uncorrectable word, or a corrected one when `flip`
+    has a single bit.
     """
     record = dut.u_record
     lane = record.gen_level[level].gen_lane[0].u_ram
@@ -696,7 +701,7 @@ async def corrupt_records(dut, targets, level=0):
         await Timer(1, unit="ps")
         for address in pending:
             word = stored_word(lane, address)
-            word.value = int(word.value) ^ 0b11
+            word.value = int(word.value) ^ flip
             dut._log.info("record %d corrupted after write %d", address, targets[address])
         pending = []
         await ReadOnly()
@@ -1177,6 +1182,75 @@ async def lost_record_level1(dut):
     expected = stream.models[1].counters["CountMinCountMiss"] + withheld_misses
     dut._log.info("min-count misses %d, expected %d", got, expected)
     assert got == expected
+
+
+@cocotb.test()
+async def record_loss_span(dut):
+    """Record errors of beam 2 at level 2 are reported with the beam and the span of "Boxcar
+    state errors" in the Errors, beam states and configuration section.
+
+    Two records read back uncorrectable in the item of grain 10 and a third reads back corrected
+    in the item of grain 14. A lost record carries the largest reach of its fields, a corrected
+    one a span of zero, and the rows' restart events one event of span zero per withheld item.
+    """
+    rng = np.random.default_rng(21)
+    prng = random.Random(21)
+    threshold = 3 * 64
+    noise_shift = 15
+    beam = 2
+    level = 2
+    restart = 10
+    corrected = 14
+    lost_indexes = (2, 3)
+    corrected_index = 6
+    await start(dut, make_config(threshold, noise_shift=noise_shift))
+    stream = Stream(beam, level, threshold, noise_shift=noise_shift)
+    widest_items = WIDTHS[-1] // stream.samples
+
+    # Corrupt the records at their addresses within the level
+    base = beam * (DELAY // 2)
+    cocotb.start_soon(corrupt_records(dut, {base + index: restart for index in lost_indexes},
+                                      level=level))
+    cocotb.start_soon(corrupt_records(dut, {base + corrected_index: corrected}, level=level,
+                                      flip=0b1))
+    lost_rows = [first_row(level) + index for index in lost_indexes]
+    corrected_row = first_row(level) + corrected_index
+
+    # Drive noise past the restart's withheld items
+    plan = []
+    for grain in range(restart + widest_items + 4):
+        counts = np.full(stream.rows, FULL_COUNT)
+        plan.append((stream, grain, noise(rng, stream.rows, stream.samples, counts), counts))
+
+    def withheld(_, grain):
+        def check(row, sample, width_index):
+            back, _ = window_reach(WIDTHS[width_index], sample, stream.samples)
+            return row in lost_rows and (grain == restart or restart <= grain < restart + back)
+        return check
+
+    collector, _ = await run_items(dut, prng, plan, withheld=withheld)
+
+    # Check the record events
+    def fields(kind):
+        return sorted((event["beam"], event["grain"], event["detail"], event["span"])
+                      for event in collector.events if event["kind"] == kind)
+
+    lost = fields(ERR_UNCORRECTABLE)
+    fixed = fields(ERR_CORRECTABLE)
+    dut._log.info("uncorrectable record events %s, corrected %s", lost, fixed)
+    lost_span = boxcar_span("ErrUncorrectable", level)
+    assert lost == [(beam, restart, row, lost_span) for row in lost_rows]
+    assert fixed == [(beam, corrected, corrected_row, boxcar_span("ErrCorrectable", level))]
+
+    # Check the restart events
+    restarts = fields(ERR_PREFIX_RESTART)
+    grains = sorted({event[1] for event in restarts})
+    dut._log.info("%d restart events over grains %s..%s", len(restarts), grains[0], grains[-1])
+    assert {(event[0], event[3]) for event in restarts} == {(beam, 0)}
+    assert sorted({event[2] for event in restarts}) == lost_rows
+    assert grains == list(range(restart, restart + widest_items))
+    assert len(restarts) == len(lost_rows) * widest_items
+    assert restart + boxcar_record_reach(level)["prefix"] == grains[-1]
 
 
 # Shorten the read latency of the one-beam runs below, whose items wait for the writes of

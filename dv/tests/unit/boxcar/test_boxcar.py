@@ -11,7 +11,7 @@ TESTS = ["levels_and_widths", "noise_hit_rate", "dropout_and_min_count", "partia
          "mid_run_prime", "poisoned_beats", "long_latency", "sustained_level0",
          "root_rate",
          "reset_in_traffic", "scrub_walk",
-         "lost_record_level1", "rejoin_wide_widths", "prefix_wrap",
+         "lost_record_level1", "record_loss_span", "rejoin_wide_widths", "prefix_wrap",
          pytest.param("prefix_wrap_all_levels", marks=pytest.mark.long)]
 
 

@@ -11,6 +11,8 @@ ERR_WRITE_RESPONSE, ERR_REGION = 11, 12
 ERR_SCRUB_CORRECTABLE, ERR_SCRUB_UNCORRECTABLE = 18, 19
 UNIT_MEM, UNIT_CTRL = 5, 9
 CLIENT_FAR = 0
+CLIENT_BOXCAR = 1
+EVENT_SPAN_MAX = 0xFFFF
 
 COMMAND_QUARANTINE, COMMAND_RELEASE = 1, 2
 
@@ -178,6 +180,15 @@ def far_span(kind, unit, detail, delay_log2):
     return None
 
 
+def boxcar_span(kind, unit, detail):
+    """Span of a boxcar read error in nsp_mem, the largest an event carries, or None for any
+    other event."""
+    if unit == UNIT_MEM and kind in (ERR_UNCORRECTABLE, ERR_READ_RESPONSE) \
+            and (detail >> 12) & 3 == CLIENT_BOXCAR:
+        return EVENT_SPAN_MAX
+    return None
+
+
 class LogModel:
     """The coalescing error log with unlimited open entries and an unlimited queue."""
 
@@ -197,6 +208,8 @@ class LogModel:
     def event(self, kind, unit, beam, grain, detail, span=0):
         key = (kind, unit, beam)
         widened = far_span(kind, unit, detail, self.delay_log2)
+        if widened is None:
+            widened = boxcar_span(kind, unit, detail)
         last = grain + (span if widened is None else widened)
         if log_key(kind, unit, beam, 1 << 16) is None:
             self.closed.append({"key": key, "first": grain, "last": last, "count": 1,

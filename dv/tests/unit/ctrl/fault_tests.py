@@ -12,8 +12,8 @@ from ctrl_tests import Harness, write_entry
 from fault_model import (
     COMMAND_QUARANTINE, COMMAND_RELEASE, ERR_CORRECTABLE, ERR_READ_RESPONSE, ERR_REGION,
     ERR_SCRUB_CORRECTABLE, ERR_SCRUB_UNCORRECTABLE, ERR_SEQ_JUMP, ERR_STALL, ERR_UNCORRECTABLE,
-    ERR_WRITE_RESPONSE, LOG_BEAM_PAIRS, LOG_PLAIN_PAIRS, MASK32, OFF, PRIME, QUARANTINE, REJOIN,
-    RUN, UNIT_CTRL, BeamModel, LogModel, far_span, log_key,
+    ERR_WRITE_RESPONSE, EVENT_SPAN_MAX, LOG_BEAM_PAIRS, LOG_PLAIN_PAIRS, MASK32, OFF, PRIME,
+    QUARANTINE, REJOIN, RUN, UNIT_CTRL, BeamModel, LogModel, far_span, log_key,
 )
 
 NUM_SCRUB_GROUPS = 7
@@ -759,7 +759,8 @@ async def log_close_waits_for_room(dut):
 
 @cocotb.test()
 async def log_far_history_span(dut):
-    """A far-engine read error in nsp_mem is logged with a span of D x 2^level / 8 grains."""
+    """A far-engine read error in nsp_mem is logged with a span of D x 2^level / 8 grains, and a
+    boxcar read error with the largest span an event carries."""
     harness = await setup(dut)
     apb = harness.apb
     model = BeamModel(MAX_BEAMS)
@@ -778,9 +779,9 @@ async def log_far_history_span(dut):
         await harness.retire_grain(base + 1000)
         got = await harness.read_log()
         delay = 1 << delay_log2
+        spans = [(delay << (event[4] >> 14)) // 8 for event in events[:3]] + [EVENT_SPAN_MAX, 0]
         want = [{"key": event[:3], "first": base, "count": 1, "detail": event[4],
-                 "last": base + (delay << (event[4] >> 14)) // 8 if n < 3 else base}
-                for n, event in enumerate(events)]
+                 "last": base + span} for event, span in zip(events, spans)]
         assert sorted(got, key=str) == sorted(want, key=str), f"D = {delay}: log {got}"
         dut._log.info("D = %d: far read errors span %s grains", delay,
                       [entry["last"] - entry["first"] for entry in want[:3]])
