@@ -230,4 +230,4 @@ expected failures named here stay in the suite and fail if they start to pass.
 14. The front-end intake was measured at four beams of 1,024 channels only. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
 15. A grain buffer header word keeps four copies of its fields. If all four are uncorrectable the item's length is lost, and the beam's items read after it are not reliable until a reset. nsp_ladder gives its level buffers' error events priority over the grain buffer's.
 16. At two beams of 64 channels the ring's share of one beat every 256 cycles writes about one descriptor per input sample of both beams, so a census of every hit at S/N 3 drops candidates in the bursts around a pulse. The census cases `test_hits_across_quarantine_and_rejoin` and `test_hits_after_reset_mid_item` therefore send at the input rate with `CAND_THRESHOLD` at S/N 4, and check fewer hits than they did at S/N 3.
-17. A lost boxcar record and a boxcar read error of nsp_mem carry the largest span, 65,535 grains, because the noise estimate keeps a reseed or a skipped update in every later item. Their log entries therefore close at once, so a burst of poisoned boxcar beats takes one entry per beat and can fill the log queue. Tail entries and ring entries below the widest lag reach only their own item, but nsp_mem's event does not say which lag a beat held. Uncorrectable item buffer words and input faults also feed the noise estimate, but their spans end earlier. No top-level case compares a poisoned boxcar store with an error-free run.
+17. A lost boxcar record and a boxcar read error of nsp_mem carry the largest span, 65,535 grains, because the noise estimate keeps a reseed or a skipped update in every later item. Their log entries therefore close at once, so a burst of poisoned boxcar beats takes one entry per beat and can fill the log queue. Tail entries and ring entries below the widest lag reach only their own item, but nsp_mem's event does not say which lag a beat held. Uncorrectable item buffer words and input faults also feed the noise estimate, but their spans end earlier.
