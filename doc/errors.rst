@@ -20,10 +20,8 @@ eight-event queue. An event that finds its source's holder still full is
 dropped and added to ``LOG_OVERFLOW``, so no event is lost uncounted. Ingest's packet and tile events (``ErrCrc``, ``ErrHeader``,
 ``ErrLength``, ``ErrSeqJump``, ``ErrDuplicate``, ``ErrLate`` and ``ErrGap``)
 cover every grain of the packet span, so their span is P/8 - 1. Every other
-event covers one grain, except the far-history read errors below, the
-uncorrectable pair buffer words of nsp_fdmt_far, whose span is D / 2 grains
-(see *Pair buffer* in *Transform*), and the item buffer's uncorrectable words
-below.
+event covers one grain, except the far-history read errors and the
+uncorrectable words of nsp_fdmt_far below.
 
 A RAM error that a functional read finds is logged with the beam and grain of
 the work item that read the word. An error that a scrub read finds belongs to
@@ -67,6 +65,81 @@ span of zero, and every other event of nsp_mem keeps its span.
      - 2,048 grains
 
 Corrected far-history words change no output and keep a span of zero.
+
+Far engine word errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+The stage buffers of nsp_fdmt_far hold the rows of the current item from one
+far stage to the next (see *Far engine* in *Transform*). An uncorrectable
+stage-buffer word gives its row value 0 and count 0 in the merge that reads
+it, and so changes that merge's output rows. If the merge belongs to a stage
+before the last, these rows go on through the later stages and into far
+history, and later items of the same beam and level read them at their lags.
+Every final row that changes also stays in the boxcar's windows, as with the
+item buffer below.
+
+The event therefore carries the beam and grain of the item that read the
+word and a span that covers every grain whose output the word can change.
+Let m be the number of far stages after the stage of the merge that read the
+word, n_s = 8 >> L the samples of an item at level L, and D the base sweep of
+the item's configuration. The span in grains is
+
+.. math::
+
+   \mathrm{span} = \Big\lfloor \frac{D - 1 + m\,(n_s - 1)}{n_s} \Big\rfloor
+   + \frac{256}{n_s} - 1 \qquad (m \ge 1)
+
+and 256 / n_s - 1 for a merge of the final stage (m = 0).
+
+The first term is the history part. A merge's output row is never below its
+high half's row plus the lag at which it reads it, so along any track the
+lags of the later stages sum to at most D - 1, the largest final row. Each
+later stage can also take a count from one item later than the samples that
+it reads (see *Weight plane* in *Transform*), which adds up to n_s - 1
+samples per stage. The second term is the widest boxcar window after the last
+changed row, 256 level samples.
+
+.. list-table:: Span of an uncorrectable stage-buffer word
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Merge that reads the word
+     - Level 0
+     - Level 1
+     - Level 2
+   * - Final stage, every size
+     - 31 grains
+     - 63 grains
+     - 127 grains
+   * - One stage before the last, D = 64
+     - 39 grains
+     - 79 grains
+     - 159 grains
+   * - Stage 7 of 16,384 channels, D = 4,096
+     - 549 grains
+     - 1,092 grains
+     - 2,178 grains
+
+A merge reads a word once for every output row that uses it, and since it
+walks its rows upward, those reads follow one another in the word's bank.
+The engine reports an uncorrectable word at its first read and leaves out
+the reads of the same word that directly follow it, so a lost word gives one
+event and one log entry. A corrected word is reported at every read that
+finds it before its write-back lands, with a span of zero, because its data
+reach the merge unchanged.
+
+A pair buffer word holds the previous item of a stored level-2 row (see
+*Pair buffer* in *Transform*). Its loss changes that earlier item of the row,
+and the row can be a stage-6 row, which every far stage follows. Its event,
+logged with the odd item that reads the word, therefore carries the level-2
+span above with m = N - 6 for a configuration of N stages, less one grain
+because the changed item is the one before. At 128 channels and D = 128 this
+is 190 grains.
+
+The model's ``far_word_span`` and ``pair_word_span`` give these spans, and
+``test_derived_spans`` (``make test``) checks for a lost row at every far
+stage of three sizes and every level that no final row changes past the
+history part.
 
 Item buffer word errors
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -240,6 +240,19 @@ Tests
        estimator, write errors, stage buffer errors, rows a cycle
      - Review (g), budgets
      - present
+   * - ``test_far[stage_buffer_spans]``
+     - Double-bit errors in a stage-6 row read by the first far stage and in
+       a stage-7 row read by the final stage, planted behind the wrapper.
+       One event each with the item's beam and grain and the span of its
+       stage and level, rows against the model, and every item that the
+       model shows changed inside the span's history part
+     - Far engine word errors
+     - present
+   * - ``test_derived_spans`` (model)
+     - A row lost at every far stage of three sizes at every level changes
+       no final row past the history part of its span
+     - Far engine word errors
+     - present
    * - ``test_far[streaming_rate_ready]``, ``[streaming_rate_throttled]``
      - Items back to back at 1,024 channels, with the memory always ready
        and at 300-cycle latency with a 50% throttle. At least 0.9 far rows a

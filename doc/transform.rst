@@ -747,10 +747,9 @@ word of one item reaches another.
 A word that reads as uncorrectable gives the row's previous item value 0
 and count 0, in the odd item's merges and in the pair beat that it writes,
 so later items of the beam see the same values. It is reported as
-``ErrUncorrectable`` with the item's beam and grain and a span of D / 2
-grains, the largest lag of the level-2 final rows (see *Far-history read
-errors* in *Errors, beam states and configuration*). A corrected word is
-reported as ``ErrCorrectable`` with a span of zero. The detail holds the
+``ErrUncorrectable`` with the item's beam and grain and the span that *Far
+engine word errors* in *Errors, beam states and configuration* gives. A
+corrected word is reported as ``ErrCorrectable`` with a span of zero. The detail holds the
 stored row number. A word is reported when a row takes it, so words read
 ahead past an item's last row raise nothing. The patrol scrub does not walk
 the pair buffer, because every word in use is rewritten every second grain

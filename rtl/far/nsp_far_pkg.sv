@@ -83,6 +83,39 @@ package nsp_far_pkg;
 
   localparam logic [BeatDataW-1:0] PairEvenMask = pair_even_mask();
 
+  // Spans of derived errors
+
+  localparam int unsigned WidestItems = 256 / GrainSamples;
+
+  // Grains after an item's own whose boxcar windows still reach one of its final rows
+  function automatic logic [EventSpanW-1:0] window_span(logic [LevelW-1:0] level);
+    return EventSpanW'((WidestItems << level) - 1);
+  endfunction
+
+  // Span of a changed row with one far stage after its own: D / n_s grains of history lags, then
+  // the boxcar's windows
+  function automatic logic [EventSpanW-1:0] reach_span(logic [LevelW-1:0] level,
+                                                       logic [3:0] delay_log2);
+    return (EventSpanW'(1) << (delay_log2 + 4'(level) - 4'd3)) + window_span(level);
+  endfunction
+
+  // Grains that the later stages' count rounding adds. The lags of the later stages sum to at
+  // most D - 1 level samples, but each stage can take its count from one item later than its
+  // samples, so m later stages reach (D - 1 + m (n_s - 1)) / n_s items, rounded down.
+  function automatic logic [3:0] rounding_span(logic [LevelW-1:0] level, logic [StageW-1:0] later);
+    logic [3:0] late_samples;
+    logic [7:0] slack;
+    late_samples = (4'd8 >> level) - 4'd1;
+    slack = 8'(later) * 8'(late_samples) - 8'd1;
+    return 4'(slack >> (2'd3 - level));
+  endfunction
+
+  // Span of an uncorrectable word that changes a row with `later` far stages after its own
+  function automatic logic [EventSpanW-1:0] derived_span(
+      logic [LevelW-1:0] level, logic [EventSpanW-1:0] reach, logic [StageW-1:0] later);
+    return later == '0 ? window_span(level) : reach + EventSpanW'(rounding_span(level, later));
+  endfunction
+
   // Items of one row in a far history beat, two at level 2
   function automatic logic [1:0] beat_items(logic [LevelW-1:0] level);
     return level == LevelW'(PairLevel) ? 2'd2 : 2'd1;
@@ -111,6 +144,8 @@ package nsp_far_pkg;
     logic [RatioW-1:0]      ratio;
     logic [RowW-1:0]        low_row;
     logic [RowW-1:0]        max_row;
+    logic [StageW-1:0]      later_stages;
+    logic [EventSpanW-1:0]  reach;
     logic [RowW-1:0]        high_low_row;
     logic [RowW-1:0]        low_low_row;
     logic [BufferAddrW-1:0] high_base;

@@ -97,6 +97,8 @@ module nsp_fdmt_far
   logic merge_start;
   logic [BeamW-1:0] issue_beam;
   logic [GrainW-1:0] issue_grain;
+  logic issue_item;
+  logic [EventSpanW-1:0] issue_span;
 
   // Stage buffers
 
@@ -112,6 +114,7 @@ module nsp_fdmt_far
   logic buffer_error_valid;
   logic buffer_error_ready;
   error_event_t buffer_error;
+  logic [EventSpanW-1:0] buffer_error_span;
 
   nsp_fdmt_far_buffers u_buffers (
       .clk_i         (clk_i),
@@ -129,10 +132,13 @@ module nsp_fdmt_far
       .scrub_answer_o(scrub_answer_o),
       .beam_i        (issue_beam),
       .grain_i       (issue_grain),
+      .item_i        (issue_item),
+      .span_i        (issue_span),
       .hold_o        (error_hold),
       .error_valid_o (buffer_error_valid),
       .error_ready_i (buffer_error_ready),
-      .error_o       (buffer_error)
+      .error_o       (buffer_error),
+      .error_span_o  (buffer_error_span)
   );
 
   // Plan entries and their derived rows
@@ -316,26 +322,27 @@ module nsp_fdmt_far
   logic [3:0] delay_log2_q;
 
   nsp_fdmt_far_pair u_pair (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_i       (init_i),
-      .init_done_o  (pair_init_done),
-      .start_i      (merge_start),
-      .finish_i     (state_q == StateFinish),
-      .header_i     (header_q),
-      .beams_log2_i (beams_log2_q),
-      .delay_log2_i (delay_log2_q),
-      .row_valid_i  (history_valid),
-      .row_ready_o  (history_ready),
-      .row_i        (history_row),
-      .attach_o     (pair_attach),
-      .previous_o   (pair_previous),
-      .out_valid_o  (pair_valid),
-      .out_ready_i  (pair_ready),
-      .error_valid_o(pair_error_valid),
-      .error_ready_i(pair_error_ready),
-      .error_o      (pair_error),
-      .error_span_o (pair_error_span)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_i         (init_i),
+      .init_done_o    (pair_init_done),
+      .start_i        (merge_start),
+      .finish_i       (state_q == StateFinish),
+      .header_i       (header_q),
+      .channels_log2_i(channels_log2_q),
+      .beams_log2_i   (beams_log2_q),
+      .delay_log2_i   (delay_log2_q),
+      .row_valid_i    (history_valid),
+      .row_ready_o    (history_ready),
+      .row_i          (history_row),
+      .attach_o       (pair_attach),
+      .previous_o     (pair_previous),
+      .out_valid_o    (pair_valid),
+      .out_ready_i    (pair_ready),
+      .error_valid_o  (pair_error_valid),
+      .error_ready_i  (pair_error_ready),
+      .error_o        (pair_error),
+      .error_span_o   (pair_error_span)
   );
 
   assign init_done_o = buffers_init_done && pair_init_done;
@@ -348,7 +355,7 @@ module nsp_fdmt_far
   assign event_pair = event_locked_q ? event_pair_q : !buffer_error_valid;
   assign error_valid_o = event_pair ? pair_error_valid : buffer_error_valid;
   assign error_o = event_pair ? pair_error : buffer_error;
-  assign error_span_o = event_pair ? pair_error_span : '0;
+  assign error_span_o = event_pair ? pair_error_span : buffer_error_span;
   assign buffer_error_ready = error_ready_i && !event_pair;
   assign pair_error_ready = error_ready_i && event_pair;
 
@@ -405,6 +412,8 @@ module nsp_fdmt_far
     merge.ratio = saved_ratio_q;
     merge.low_row = saved_low_q;
     merge.max_row = saved_max_q;
+    merge.later_stages = StageW'(stages_q) - StageW'(NearStages + 1);
+    merge.reach = reach_span(header_q.level, delay_log2_q);
     merge.high_low_row = saved_high_low_q;
     merge.low_low_row = saved_low_q - saved_high_low_q;
     merge.high_base = high_base_q;
@@ -429,6 +438,8 @@ module nsp_fdmt_far
       .idle_o         (merge_idle),
       .issue_beam_o   (issue_beam),
       .issue_grain_o  (issue_grain),
+      .issue_item_o   (issue_item),
+      .issue_span_o   (issue_span),
       .ram_req_o      (merge_ram_req),
       .high_addr_o    (merge_high_addr),
       .low_addr_o     (merge_low_addr),

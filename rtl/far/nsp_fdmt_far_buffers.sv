@@ -6,28 +6,31 @@ module nsp_fdmt_far_buffers
   import nsp_pkg::*;
   import nsp_far_pkg::*;
 (
-    input  logic                                                    clk_i,
-    input  logic                                                    rst_ni,
-    input  logic                                                    init_i,
-    output logic                                                    init_done_o,
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  logic                                                       init_i,
+    output logic                                                       init_done_o,
     // One port per buffer and bank
-    input  logic          [Buffers-1:0][Banks-1:0]                  req_i,
-    input  logic          [Buffers-1:0][Banks-1:0]                  write_i,
-    input  logic          [Buffers-1:0][Banks-1:0][BufferAddrW-1:0] addr_i,
-    input  row_word_t     [Buffers-1:0][Banks-1:0]                  wdata_i,
-    output logic          [Buffers-1:0][Banks-1:0]                  rvalid_o,
-    output row_word_t     [Buffers-1:0][Banks-1:0]                  rdata_o,
-    output logic          [Buffers-1:0][Banks-1:0]                  rpoison_o,
+    input  logic          [   Buffers-1:0][Banks-1:0]                  req_i,
+    input  logic          [   Buffers-1:0][Banks-1:0]                  write_i,
+    input  logic          [   Buffers-1:0][Banks-1:0][BufferAddrW-1:0] addr_i,
+    input  row_word_t     [   Buffers-1:0][Banks-1:0]                  wdata_i,
+    output logic          [   Buffers-1:0][Banks-1:0]                  rvalid_o,
+    output row_word_t     [   Buffers-1:0][Banks-1:0]                  rdata_o,
+    output logic          [   Buffers-1:0][Banks-1:0]                  rpoison_o,
     // Patrol scrub
-    input  logic                                                    scrub_req_i,
-    output scrub_answer_t                                           scrub_answer_o,
+    input  logic                                                       scrub_req_i,
+    output scrub_answer_t                                              scrub_answer_o,
     // Error events
-    input  logic          [  BeamW-1:0]                             beam_i,
-    input  logic          [ GrainW-1:0]                             grain_i,
-    output logic                                                    hold_o,
-    output logic                                                    error_valid_o,
-    input  logic                                                    error_ready_i,
-    output error_event_t                                            error_o
+    input  logic          [     BeamW-1:0]                             beam_i,
+    input  logic          [    GrainW-1:0]                             grain_i,
+    input  logic                                                       item_i,
+    input  logic          [EventSpanW-1:0]                             span_i,
+    output logic                                                       hold_o,
+    output logic                                                       error_valid_o,
+    input  logic                                                       error_ready_i,
+    output error_event_t                                               error_o,
+    output logic          [EventSpanW-1:0]                             error_span_o
 );
 
   logic [Buffers-1:0][Banks-1:0] ram_init_done;
@@ -109,6 +112,9 @@ module nsp_fdmt_far_buffers
       .rst_ni               (rst_ni),
       .beam_i               (beam_i),
       .grain_i              (grain_i),
+      .item_i               (item_i),
+      .span_i               (span_i),
+      .ram_read_i           (rvalid_o),
       .ram_error_i          (read_error),
       .ram_uncorrectable_i  (ram_uncorrectable),
       .ram_error_addr_i     (ram_error_addr),
@@ -119,7 +125,8 @@ module nsp_fdmt_far_buffers
       .hold_o               (hold_o),
       .error_valid_o        (error_valid_o),
       .error_ready_i        (error_ready_i),
-      .error_o              (error_o)
+      .error_o              (error_o),
+      .error_span_o         (error_span_o)
   );
 
   `NSP_ASSERT(NoAccessBeforeInit, |req_i |-> init_done_o)

@@ -10,7 +10,10 @@ module nsp_fdmt_far_errors
     input logic rst_ni,
     input logic [BeamW-1:0] beam_i,
     input logic [GrainW-1:0] grain_i,
+    input logic item_i,
+    input logic [EventSpanW-1:0] span_i,
     // Stage buffer reports
+    input logic [Buffers-1:0][Banks-1:0] ram_read_i,
     input logic [Buffers-1:0][Banks-1:0] ram_error_i,
     input logic [Buffers-1:0][Banks-1:0] ram_uncorrectable_i,
     input logic [Buffers-1:0][Banks-1:0][BufferAddrW-1:0] ram_error_addr_i,
@@ -23,7 +26,8 @@ module nsp_fdmt_far_errors
     // Error events
     output logic error_valid_o,
     input logic error_ready_i,
-    output error_event_t error_o
+    output error_event_t error_o,
+    output logic [EventSpanW-1:0] error_span_o
 );
 
   localparam int unsigned ErrorDepth = 8;
@@ -46,9 +50,27 @@ module nsp_fdmt_far_errors
     logic [Banks-1:0][BufferAddrW-1:0] addr;
     logic [BeamW-1:0]                  beam;
     logic [GrainW-1:0]                 grain;
+    logic [EventSpanW-1:0]             span;
     logic                              scrub;
     logic [RamIndexW-1:0]              ram;
   } error_pair_t;
+
+  // The last uncorrectable read of a bank, while no other read of the bank has followed it
+  typedef struct packed {
+    logic                   valid;
+    logic                   item;
+    logic                   buffer;
+    logic [BufferAddrW-1:0] addr;
+  } poisoned_read_t;
+
+  poisoned_read_t [Banks-1:0] poisoned_q;
+  logic [Banks-1:0] bank_read;
+  logic [Banks-1:0] bank_buffer;
+  logic [Banks-1:0] bank_error;
+  logic [Banks-1:0] bank_uncorrectable;
+  logic [Banks-1:0][BufferAddrW-1:0] bank_addr;
+  logic [Banks-1:0] repeated;
+  logic [Banks-1:0] reported;
 
   scrub_find_t scrub_find;
   scrub_find_t scrub_head;
@@ -98,26 +120,68 @@ module nsp_fdmt_far_errors
 
   assign scrub_room_o = scrub_level == '0;
 
+  // Gather each bank's read from the buffer that the merge reads
+  always_comb begin
+    bank_read = '0;
+    bank_buffer = '0;
+    bank_error = '0;
+    bank_uncorrectable = '0;
+    bank_addr = '0;
+    for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (ram_read_i[buffer][bank]) begin
+          bank_read[bank] = 1'b1;
+          bank_buffer[bank] = 1'(buffer);
+          bank_error[bank] = ram_error_i[buffer][bank];
+          bank_uncorrectable[bank] = ram_uncorrectable_i[buffer][bank];
+          bank_addr[bank] = ram_error_addr_i[buffer][bank];
+        end
+      end
+    end
+  end
+
+  // Report an uncorrectable word once per run of reads. The rows of one merge read their
+  // half's words in address order, so the reads of one word follow each other in its bank, and
+  // every later read of a poisoned word would only repeat the event.
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      repeated[bank] = bank_uncorrectable[bank] && poisoned_q[bank].valid
+          && poisoned_q[bank].item == item_i && poisoned_q[bank].buffer == bank_buffer[bank]
+          && poisoned_q[bank].addr == bank_addr[bank];
+    end
+  end
+  assign reported = bank_error & ~repeated;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poisoned_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (bank_read[bank]) begin
+          poisoned_q[bank].valid  <= bank_error[bank] && bank_uncorrectable[bank];
+          poisoned_q[bank].item   <= item_i;
+          poisoned_q[bank].buffer <= bank_buffer[bank];
+          poisoned_q[bank].addr   <= bank_addr[bank];
+        end
+      end
+    end
+  end
+
   // Collect both banks of one read, else pass on a scrub find while the queue keeps room for
   // every read in flight
-  assign read_push = |ram_error_i;
+  assign read_push = |reported;
   assign scrub_take = !read_push && scrub_head_valid
       && (32'(error_level) + ErrorsInFlight + 1 <= ErrorDepth);
 
   always_comb begin
     error_pair = '0;
     if (read_push) begin
-      error_pair.beam  = beam_i;
+      error_pair.beam = beam_i;
       error_pair.grain = grain_i;
-      for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
-        for (int unsigned bank = 0; bank < Banks; bank++) begin
-          if (ram_error_i[buffer][bank]) begin
-            error_pair.valid[bank] = 1'b1;
-            error_pair.uncorrectable[bank] = ram_uncorrectable_i[buffer][bank];
-            error_pair.addr[bank] = ram_error_addr_i[buffer][bank];
-          end
-        end
-      end
+      error_pair.span = span_i;
+      error_pair.valid = reported;
+      error_pair.uncorrectable = bank_uncorrectable;
+      error_pair.addr = bank_addr;
     end else begin
       error_pair.grain = grain_i;
       error_pair.scrub = 1'b1;
@@ -155,6 +219,7 @@ module nsp_fdmt_far_errors
 
   always_comb begin
     error_o = '0;
+    error_span_o = '0;
     error_o.unit = UnitFar;
     error_o.beam = error_head.beam;
     error_o.grain = error_head.grain;
@@ -163,6 +228,9 @@ module nsp_fdmt_far_errors
                                  GrainW'(error_head.addr[0]));
     end else begin
       error_o.kind = error_head.uncorrectable[error_bank] ? ErrUncorrectable : ErrCorrectable;
+      if (error_head.uncorrectable[error_bank]) begin
+        error_span_o = error_head.span;
+      end
       error_o.detail = DetailW'(error_head.addr[error_bank]);
       error_o.detail[DetailW-1] = error_bank;
     end
@@ -178,7 +246,9 @@ module nsp_fdmt_far_errors
     end
   end
 
-  `NSP_ASSERT(ErrorHeld, error_valid_o && !error_ready_i |=> error_valid_o && $stable(error_o))
+  `NSP_ASSERT(ErrorHeld, error_valid_o && !error_ready_i |=> error_valid_o && $stable(error_o)
+                         && $stable(error_span_o))
+  `NSP_ASSERT(OneBufferReadPerBank, !(|(ram_read_i[0] & ram_read_i[1])))
   `NSP_ASSERT(ErrorNeverLost, error_push |-> error_room)
   `NSP_ASSERT(OneBufferRead, !(|ram_error_i[0] && |ram_error_i[1]))
   `NSP_ASSERT(OneScrubFind, $onehot0(scrub_error_i))

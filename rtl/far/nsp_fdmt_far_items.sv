@@ -4,6 +4,7 @@
 
 module nsp_fdmt_far_items
   import nsp_pkg::*;
+  import nsp_far_pkg::*;
 (
     input  logic clk_i,
     input  logic rst_ni,
@@ -39,7 +40,6 @@ module nsp_fdmt_far_items
   localparam int unsigned EventW = $bits(error_event_t) + EventSpanW;
   localparam int unsigned FillW = $clog2(OutDepth + 1);
   localparam int unsigned ItemBufferBit = 14;
-  localparam int unsigned WidestItems = 256 / GrainSamples;
 
   typedef struct packed {
     logic [GrainSamples-1:0][RowSampleW-1:0] sample;
@@ -337,7 +337,7 @@ module nsp_fdmt_far_items
     event_in.detail[DetailW-1] = slot.half;
     span_in = '0;
     if (poisoned) begin
-      span_in = EventSpanW'((WidestItems << slot.header.level) - 1);
+      span_in = window_span(slot.header.level);
     end
   end
 

@@ -21,6 +21,8 @@ module nsp_fdmt_far_merge
     output logic                           idle_o,
     output logic         [      BeamW-1:0] issue_beam_o,
     output logic         [     GrainW-1:0] issue_grain_o,
+    output logic                           issue_item_o,
+    output logic         [ EventSpanW-1:0] issue_span_o,
     // Stage buffer reads
     output logic                           ram_req_o,
     output logic                           ram_source_o,
@@ -63,11 +65,13 @@ module nsp_fdmt_far_merge
   logic [3:0] rows_per_beat;
   logic walk_even_pair;
   item_context_t [1:0] context_q;
+  logic [1:0][StageW-1:0] later_stages_q;
+  logic [1:0][EventSpanW-1:0] reach_q;
   logic unused_merge_fields;
 
   // Leave the item's shared fields to the contexts
   assign unused_merge_fields = ^{merge_q.beam, merge_q.barrier_mark, merge_q.grain, merge_q.epoch,
-                                 merge_q.prime_start};
+                                 merge_q.prime_start, merge_q.later_stages, merge_q.reach};
 
   // Take the merge and decode its level once, off the segment path. A level-2 beat holds an even
   // item and the odd one after it, and the beat of the current item is never read, so the walk
@@ -93,6 +97,8 @@ module nsp_fdmt_far_merge
       context_q[merge_i.item].epoch <= merge_i.epoch;
       context_q[merge_i.item].prime_start <= merge_i.prime_start;
       context_q[merge_i.item].barrier_mark <= merge_i.barrier_mark;
+      later_stages_q[merge_i.item] <= merge_i.later_stages;
+      reach_q[merge_i.item] <= merge_i.reach;
     end
   end
 
@@ -464,12 +470,27 @@ module nsp_fdmt_far_merge
     logic [CountW-1:0]    count;
     logic                 shift;
     logic                 source;
+    logic [StageW-1:0]    later;
   } issue_t;
 
   issue_t [RamLatency:1] issue_q;
   logic [RamLatency:1] issue_valid_q;
   issue_t picked;
   issue_t counted;
+  logic [StageW-1:0] later_q;
+  logic [StageW-1:0] row_later;
+
+  // Count the far stages after the row's own, from the item's first row on
+  assign row_later = !row_head.stage_first ? later_q
+      : row_head.input_wait ? later_stages_q[row_head.item] : later_q - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      later_q <= '0;
+    end else if (row_pop) begin
+      later_q <= row_later;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -555,6 +576,7 @@ module nsp_fdmt_far_merge
     issue_q[1].offset <= offset;
     issue_q[1].shift <= row_head.shift;
     issue_q[1].source <= row_head.source;
+    issue_q[1].later <= row_later;
     issue_q[2] <= picked;
     issue_q[3] <= counted;
     for (int unsigned stage = 4; stage <= RamLatency; stage++) begin
@@ -592,12 +614,25 @@ module nsp_fdmt_far_merge
   assign unused_arrived_fields = ^{arrived.buffer, arrived.position, arrived.count_base,
                                    arrived.older_index, arrived.newer_index, arrived.reached,
                                    arrived.newer_count, arrived.newer_word, arrived.older_word,
-                                   arrived.newer_count_slot, arrived.older_count_slot};
+                                   arrived.newer_count_slot, arrived.older_count_slot,
+                                   arrived.later};
   assign arrive_source_o = arrived.source;
 
   // Name the item whose read arrives, for its stage buffer error events
+  logic [EventSpanW-1:0] arrived_span_q;
+
+  always_ff @(posedge clk_i) begin
+    arrived_span_q <= derived_span(
+        context_q[issue_q[RamLatency-1].item].level,
+        reach_q[issue_q[RamLatency-1].item],
+        issue_q[RamLatency-1].later
+    );
+  end
+
   assign issue_beam_o = context_q[arrived.item].beam;
   assign issue_grain_o = context_q[arrived.item].grain;
+  assign issue_item_o = arrived.item;
+  assign issue_span_o = arrived_span_q;
   assign high_current = high_poison_i ? '0 : high_data_i.sample;
   assign high_count = high_poison_i ? '0 : high_data_i.count;
   assign low_current = low_poison_i ? '0 : low_data_i.sample;
@@ -758,6 +793,8 @@ module nsp_fdmt_far_merge
   `NSP_ASSERT(WalkWithinRows, walk_issue && !walk_flush_q |-> walk_row_q >= merge_q.low_row)
   `NSP_ASSERT(SegmentLoadedBeforeRow, row_pop && row_head.segment_start |-> next_loaded)
   `NSP_ASSERT(RamInStep, ram_valid_i == issue_valid_q[RamLatency])
+  `NSP_ASSERT(LaterStageLeft,
+              row_pop && row_head.stage_first && !row_head.input_wait |-> later_q != '0)
   `NSP_ASSERT(ContextKeptInFlight,
               merge_take && !merge_i.item_first |-> merge_i.item == merge_q.item)
 

@@ -16,6 +16,7 @@ module nsp_fdmt_far_pair
     input  logic                          start_i,
     input  logic                          finish_i,
     input  item_header_t                  header_i,
+    input  logic         [           3:0] channels_log2_i,
     input  logic         [           3:0] beams_log2_i,
     input  logic         [           3:0] delay_log2_i,
     // Stored rows from the route, with the previous item attached at odd items
@@ -58,6 +59,8 @@ module nsp_fdmt_far_pair
   logic zero_q;
   logic [PairAddrW-1:0] base_q;
   logic [PairAddrW-1:0] mask_q;
+  logic [EventSpanW-1:0] reach_q;
+  logic [StageW-1:0] later_q;
   logic [EventSpanW-1:0] span_q;
   logic [RowIndexW-1:0] write_row_q;
   logic [RowIndexW-1:0] read_row_q;
@@ -110,8 +113,15 @@ module nsp_fdmt_far_pair
       zero_q  <= $signed({1'b0, header_i.grain} - {1'b0, header_i.prime_start}) < 1;
       base_q  <= PairAddrW'(header_i.beam) << (PairAddrW - 32'(beams_log2_i));
       mask_q  <= (PairAddrW'(1) << (PairAddrW - 32'(beams_log2_i))) - 1'b1;
-      span_q  <= EventSpanW'(1) << (delay_log2_i - 4'd1);
+      reach_q <= reach_span(LevelW'(PairLevel), delay_log2_i) - 1'b1;
+      later_q <= StageW'(channels_log2_i) - StageW'(NearStages);
     end
+  end
+
+  // Span a lost word from the odd item that reads it. The word holds the item before, and the
+  // row can be a stage-6 row, which every far stage follows.
+  always_ff @(posedge clk_i) begin
+    span_q <= derived_span(LevelW'(PairLevel), reach_q, later_q);
   end
 
   // Count the stored rows of the item, which the odd item reads back in the same order

@@ -2,9 +2,12 @@
 
 from dataclasses import dataclass
 
+from .config import GRAIN_SAMPLES, NEAR_STAGES
+
 COUNT_MAX = 0xFFFF
 LOG_SPAN_MAX = 16
 WORD_ERRORS = ("ErrCorrectable", "ErrUncorrectable")
+WIDEST_WINDOW = 256
 
 
 @dataclass(frozen=True)
@@ -80,3 +83,31 @@ def ingest_events(events, grains_per_span):
     return [LogEvent(event.kind, "UnitIngest", event.beam, event.grain,
                      0 if event.kind in WORD_ERRORS else grains_per_span - 1, event.detail)
             for event in events]
+
+
+def window_span(level):
+    """Grains after an item's own whose boxcar windows still reach one of its final rows."""
+    return WIDEST_WINDOW // (GRAIN_SAMPLES >> level) - 1
+
+
+def far_word_span(level, delay, later):
+    """Span of an uncorrectable far-engine word that changes one row of an item.
+
+    Follows "Far engine word errors" in the Errors, beam states and configuration section.
+    later is the number of far stages after the changed row's own. Their lags sum to at most
+    D - 1 level samples, and each can take its count one item later than its samples, so the
+    final rows change up to (D - 1 + later (n_s - 1)) / n_s items later, rounded down. The
+    boxcar's windows then reach window_span(level) grains further.
+    """
+    if later == 0:
+        return window_span(level)
+    samples = GRAIN_SAMPLES >> level
+    return (delay - 1 + later * (samples - 1)) // samples + window_span(level)
+
+
+def pair_word_span(delay, channels):
+    """Span of an uncorrectable pair buffer word, counted from the odd item that reads it.
+
+    The word holds the item before, and a stage-6 row has the most far stages after it.
+    """
+    return far_word_span(2, delay, channels.bit_length() - 1 - NEAR_STAGES) - 1

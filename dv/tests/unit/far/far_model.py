@@ -11,20 +11,21 @@ NEAR_STAGES = 6
 class CapturingTransform(Transform):
     """The reference transform, keeping the stage-6 rows that the near engine hands on.
 
-    buffer_poison names one stage-6 row (subband, row) whose stage-buffer word reads as
-    uncorrectable in the next item. The first far stage then sees value 0 and count 0 for the
-    current item of that row, while its stored history keeps the true values, because the history
-    is written from the near engine's stream and not from the stage buffer.
+    buffer_poison names one row (stage, subband, row) of the stage before `stage` whose
+    stage-buffer word reads as uncorrectable in that stage's merge. The merge then sees value 0
+    and count 0 for the current item of that row, while its stored history keeps the true values,
+    because the history is written from the near engine's stream or the merge's output and not
+    from the stage buffer.
     """
 
     buffer_poison = None
 
     def _stage(self, stage, current, current_counts):
-        poison = self.buffer_poison if stage == NEAR_STAGES + 1 else None
-        if poison is None:
+        poison = self.buffer_poison
+        if poison is None or poison[0] != stage:
             merged, counts = super()._stage(stage, current, current_counts)
         else:
-            subband, row = poison
+            _, subband, row = poison
             history = self.history[stage - 1][subband, row].copy()
             count_history = self.count_history[stage - 1][subband, row].copy()
             true_values = current[subband, row].copy()

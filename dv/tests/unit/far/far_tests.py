@@ -7,8 +7,10 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from far_model import NEAR_STAGES, FarScenario
 from nspmodel.budget import FAR_SHAPES, far_traffic
+from nspmodel.errlog import far_word_span, pair_word_span, window_span
 from nspmodel.plan import plan_entries
 from nsptb.clocking import ClockReset, Watchdog, value_of
+from nsptb.ramfault import WrapperWord
 from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
 
 PKG = nsp_pkg()
@@ -591,10 +593,13 @@ async def beat_after_reset(dut):
 
 @cocotb.test()
 async def stage_buffer_ecc(dut):
-    """A single-bit and a double-bit error in one stage-buffer word, with a slow event port."""
+    """A single-bit and a double-bit error in one stage-buffer word, with a slow event port.
+
+    The poisoned word is read by several rows of one merge and reported once, with the span of a
+    row that one far stage follows."""
     row = 2
     scenario = FarScenario(256, 256, beams=2, grains=5, levels=(0,), seed=9,
-                           buffer_poison={(1, 0, 3): (0, row)})
+                           buffer_poison={(1, 0, 3): (NEAR_STAGES + 1, 0, row)})
     reads = scenario.reads_of_high_row(0, 0, row)
     dut._log.info("row %d of the first high half is read %d times per item", row, reads)
     bench = Bench(dut, scenario, error_ready=0.3)
@@ -629,12 +634,113 @@ async def stage_buffer_ecc(dut):
     lost = [event for event in bench.errors if event["kind"] == ERR_UNCORRECTABLE]
     dut._log.info("%d correctable and %d uncorrectable events", len(corrected), len(lost))
     assert len(corrected) + len(lost) == len(bench.errors), f"other events {bench.errors}"
+    assert reads > 1, "the poisoned word is read once, so a repeated event cannot show"
     assert 1 <= len(corrected) <= reads
-    assert len(lost) == reads
-    for events, beam, grain in ((corrected, 0, 2), (lost, 1, 3)):
+    assert len(lost) == 1
+    span = far_word_span(0, scenario.delay, scenario.plan.stages - NEAR_STAGES - 1)
+    for events, beam, grain, want_span in ((corrected, 0, 2, 0), (lost, 1, 3, span)):
         for event in events:
-            assert (event["unit"], event["beam"], event["grain"], event["detail"]) \
-                == (UNIT_FAR, beam, grain, row), f"event {event}"
+            assert (event["unit"], event["beam"], event["grain"], event["detail"],
+                    event["span"]) == (UNIT_FAR, beam, grain, row, want_span), f"event {event}"
+
+
+def changed_items(scenario, clean):
+    """(beam, level, grain) of the items whose rows differ between two scenarios."""
+    return [(item["beam"], item["level"], item["grain"])
+            for item, other in zip(scenario.items, clean.items) if item["far"] != other["far"]]
+
+
+@cocotb.test()
+async def stage_buffer_spans(dut):
+    """Poisoned stage-buffer words at the first far stage and at the final stage.
+
+    A low-half row of stage 6 is lost in the stage-7 merge of beam 1, so the changed stage-7 rows
+    reach later items through far history, and a low-half row of stage 7 is lost in the final
+    merge of beam 0, so only the boxcar's windows reach further. Each word gives one
+    uncorrectable event with the item's beam and grain and the span of its stage and level, and
+    every item that the model shows changed lies inside the span's history part.
+    """
+    stage6_row = 9
+    stage7_row = 30
+    grains = 6
+    kwargs = {"beams": 2, "grains": grains, "levels": (0, 1), "seed": 17}
+    clean = FarScenario(256, 256, **kwargs)
+    plan = clean.plan
+    poison = {(1, 0, 2): (NEAR_STAGES + 1, 1, stage6_row),
+              (0, 0, 3): (NEAR_STAGES + 2, 1, stage7_row)}
+    scenario = FarScenario(256, 256, buffer_poison=poison, **kwargs)
+    changed = changed_items(scenario, clean)
+    dut._log.info("the lost rows change items %s of the model", changed)
+    later = plan.stages - NEAR_STAGES - 1
+    spans = {(1, 0, 2): far_word_span(0, scenario.delay, later),
+             (0, 0, 3): far_word_span(0, scenario.delay, 0)}
+    assert spans[(0, 0, 3)] == window_span(0)
+    for (beam, level, grain), span in spans.items():
+        reach = span - window_span(level)
+        mine = [key for key in changed if key[:2] == (beam, level)]
+        assert mine, f"the row lost in item {(beam, level, grain)} changes no item"
+        assert all(grain <= key[2] <= grain + reach for key in mine), \
+            f"items {mine} changed outside grains {grain} to {grain + reach}"
+    assert any(key[:2] == (1, 0) and key[2] > 2 for key in changed), \
+        "the stage-7 rows of beam 1 reach no later item, so the history part is not shown"
+
+    bench = Bench(dut, scenario, error_ready=0.5)
+    await bench.start()
+
+    # Plant each double-bit error once the item's word is written and before its merge reads it
+    def bank_word(buffer, address):
+        ram = dut.u_buffers.gen_buffer[buffer].gen_bank[1].u_ram.u_low.u_ram
+        return WrapperWord(ram, address)
+
+    async def wait_item(beam, level, grain):
+        while True:
+            await FallingEdge(dut.clk_i)
+            header = PKG.decode("item_header_t", int(dut.header_q.value))
+            if (header["beam"], header["level"], header["grain"]) == (beam, level, grain) \
+                    and int(dut.state_q.value) == STATE_INPUT:
+                return int(dut.input_buffer_q.value)
+
+    async def inject_stage6():
+        buffer = await wait_item(1, 0, 2)
+        while int(dut.first_row_q.value) == 1 or int(dut.block_q.value) < 2:
+            await FallingEdge(dut.clk_i)
+        bank_word(buffer, stage6_row).flip((0, 1))
+        dut._log.info("flipped two bits of stage-6 row %d of beam 1 grain 2 in buffer %d at "
+                      "cycle %d", stage6_row, buffer, bench.clock.cycle)
+
+    async def inject_stage7():
+        buffer = 1 - await wait_item(0, 0, 3)
+        port = buffer * 2 + 1
+        addr_width = len(dut.ram_addr.value) // 4
+        while True:
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            writing = (int(dut.ram_req.value) & int(dut.ram_write.value)) >> port & 1
+            address = int(dut.ram_addr.value) >> (port * addr_width) & ((1 << addr_width) - 1)
+            if writing and address == stage7_row:
+                break
+        await bench.clock.cycles(4)
+        bank_word(buffer, stage7_row).flip((0, 1))
+        dut._log.info("flipped two bits of stage-7 row %d of beam 0 grain 3 in buffer %d at "
+                      "cycle %d", stage7_row, buffer, bench.clock.cycle)
+
+    async def injections():
+        await inject_stage6()
+        await inject_stage7()
+
+    cocotb.start_soon(injections())
+    await bench.drive(scenario.items)
+    expected = sum(len(item["far"]) + 1 for item in scenario.items)
+    await bench.watchdog.wait_for(lambda: len(bench.received) >= expected, "all beats")
+    await bench.clock.cycles(400)
+    bench.check(scenario.items)
+    got = [(event["kind"], event["unit"], event["beam"], event["grain"], event["detail"],
+            event["span"]) for event in bench.errors]
+    dut._log.info("events (kind, unit, beam, grain, detail, span): %s", got)
+    bank_bit = 1 << 15
+    want = [(ERR_UNCORRECTABLE, UNIT_FAR, 1, 2, bank_bit | stage6_row, spans[(1, 0, 2)]),
+            (ERR_UNCORRECTABLE, UNIT_FAR, 0, 3, bank_bit | stage7_row, spans[(0, 0, 3)])]
+    assert got == want, f"events {got}, expected {want}"
 
 
 @cocotb.test()
@@ -838,7 +944,8 @@ async def pair_buffer_words(dut):
     """Level-2 items back to back through the pair buffer, with a corrected and a poisoned word.
 
     The poisoned word's row reads its previous item as value 0 and count 0 in the odd item and in
-    every later item, and its event names the item with the span of the level's largest lag.
+    every later item, and its event names the item with the span of a lost stage-6 row of the
+    item before.
     Level-2 lags at 128 channels are about 20 items, so the run is long enough for a later item
     to read the lost item. The read-ahead queue must both fill and run empty.
     """
@@ -887,8 +994,9 @@ async def pair_buffer_words(dut):
                   watched["full"], watched["empty"])
     assert watched["full"] > 0, "the read-ahead queue never filled"
     assert watched["empty"] > 0, "the read-ahead queue never ran empty"
-    delay = plan_channels
-    want = [(ERR_CORRECTABLE, 0, 3, 0), (ERR_UNCORRECTABLE, 1, 5, delay // 2)]
+    span = pair_word_span(plan_channels, plan_channels)
+    assert all(grain <= 5 + span for _, grain in changed), f"items {changed} past the span {span}"
+    want = [(ERR_CORRECTABLE, 0, 3, 0), (ERR_UNCORRECTABLE, 1, 5, span)]
     got = [(event["kind"], event["beam"], event["grain"], event["span"]) for event in bench.errors]
     dut._log.info("events (kind, beam, grain, span): %s", got)
     assert got == want, f"events {got}, expected {want}"

@@ -18,6 +18,7 @@ TESTS = [
     "reset_mid_item",
     "beat_after_reset",
     "stage_buffer_ecc",
+    "stage_buffer_spans",
     "write_error_isolated",
     "slow_memory_count_beats",
     "history_read_tag_final",
