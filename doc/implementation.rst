@@ -267,8 +267,8 @@ Units of the reduced build
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
-     - 124,624
-     - 144.0
+     - 124,785
+     - 155.2
      - 0
    * - nsp_fdmt_far_items
      - ``make synth SYNTH_TOP=nsp_fdmt_far_items``
@@ -355,7 +355,9 @@ the shift and add of the group base to ``prepared_base_q``. The walk's path
 to the load queue passes with 192.5 ps. The worst output is ``error_o``,
 which leaves through the select between the pair buffer's and the stage
 buffer's error events in ``nsp_fdmt_far.sv``. It meets the unit output
-budget but not the 100 ps target.
+budget but not the 100 ps target. Since the stage buffer's events carry
+spans, ``error_span_o`` leaves through the same select and is now the worst
+output.
 
 .. list-table:: Worst output port under the unit budgets, reduced build
    :header-rows: 1
@@ -390,8 +392,8 @@ budget but not the 100 ps target.
      - 148.1
      - Current
    * - nsp_fdmt_far
-     - ``error_o``
-     - 79.2
+     - ``error_span_o``
+     - 51.9
      - Current
    * - nsp_fdmt_far_items
      - ``in_ready_o``
@@ -509,11 +511,18 @@ unit is the run on the RTL before these rounds.
      - 79.2
      - 0
    * - nsp_fdmt_far
-     - Also the walk's beat count in one add and one shift (current)
+     - Also the walk's beat count in one add and one shift
      - 124,624
      - 144.0
      - 0
      - 79.2
+     - 0
+   * - nsp_fdmt_far
+     - Also the spans of stage-buffer and pair-buffer words (current)
+     - 124,785
+     - 155.2
+     - 0
+     - 51.9
      - 0
    * - nsp_rfi
      - Before the rounds

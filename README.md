@@ -141,7 +141,7 @@ specification.
 | nsp_rfi | Running mean and deviation per channel with a ramped settle span after a prime start, normalization, excision, host and automatic masks, zero-DM, counters, two grains in flight in its collection, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
 | nsp_ladder | A SECDED grain buffer of one packet span for every beam, levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model, with the grain buffer full, empty, spans back to back, poisoned words and scrub finds |
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
-| nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
+| nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads, stage-buffer and pair-buffer word errors logged over every grain that their rows can change, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
 | nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of one beat every 256 cycles of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
 | nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
@@ -203,7 +203,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (1,286 s in CI) | Every proof closed | `formal` |
 | Mutants | 64 rows: 44 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 2 waived (6 and 60), 14 retired because their lines are gone, run by hand with the runner on the CI rehearsal's test results in 26.8 minutes | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
-| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 237.6 ps, nsp_fdmt_far 144.0 ps with the pair buffer, nsp_fdmt_near 123.7 ps, nsp_boxcar 1.8 ps with four root units and before the noise update, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
+| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 237.6 ps, nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, nsp_fdmt_near 123.7 ps, nsp_boxcar 1.8 ps with four root units and before the noise update, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cand, reduced build, 48,643 cells | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
 | Gate-level checks of the synthesized nsp_cand netlist, RTL before the settle fields joined the shared configuration | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
@@ -221,7 +221,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, five strict expected failures). The quantized tracks of the transform cost up to 27.4% at widths 1 to 4 and 7.0% at width 8, against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level. Rounding half to even, or carrying the remainder to the low half, changes no split of these plans, and a time reference at the subband's middle was not built. `test_model_snr_within_five_percent[52-4-12.0]` misses by 5.6% for the same reason and is a strict expected failure. `test_snr_sweep_block`, which requires the block's S/N to equal the model's on the same pulses, is in the long suite and was not run. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
 7. The boxcar's poisoned tails and records change later items, which their spans do not cover. nsp_ctrl widens a far-history read error by the history lags alone (D x 2^L / 8 grains), while the far engine's own word errors also cover the later stages' count rounding and the boxcar's widest window. A region violation cannot be put on one beam alone, because every beam has the same layout. A change of D can leave late far writes over the new boxcar area (design review row s). The item buffer's word errors are covered by its unit test only, and the spans of stage-buffer and pair-buffer words by the far unit test and the model, with no top-level case.
-8. Synthesis misses the 100 ps margin. nsp_boxcar has 1.8 ps alone with its four root units, on the write unit's run counter, and was not synthesized after the noise update and the settle spans. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. nsp_fdmt_far's `error_o` leaves with 79.2 ps through the select between the pair buffer's and the stage buffer's events. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar and the whole full block were not run. The reduced block was not linked again after the grain buffer, item buffer, four root units, pair buffer and noise update. Paths move by up to about 70 ps between runs of nearly the same RTL.
+8. Synthesis misses the 100 ps margin. nsp_boxcar has 1.8 ps alone with its four root units, on the write unit's run counter, and was not synthesized after the noise update and the settle spans. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. nsp_fdmt_far's `error_span_o` leaves with 51.9 ps through the select between the pair buffer's and the stage buffer's events. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar and the whole full block were not run. The reduced block was not linked again after the grain buffer, item buffer, four root units, pair buffer and noise update. Paths move by up to about 70 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
 10. Two mutant rows are waived on written arguments, 6 and 60, and so is row 24, which has since retired. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn with the runner's line filter, operators and seed but limited to the new files and lines of the item buffer, the four root units and the pair buffer by a script that is not in the repository, and no rows were drawn for the grain buffer, the overlapped collection of nsp_rfi or the noise update. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
 11. Layout has no routed unit after four runs of nsp_cand. The fourth, on four threads, reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB because a CI run shared the machine's 23 GB. There is no DRC, signoff or routed-netlist figure, and no smaller unit was tried. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist and has not been run on a routed netlist.
