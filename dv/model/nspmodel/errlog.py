@@ -2,13 +2,14 @@
 
 from dataclasses import dataclass
 
-from .config import GRAIN_SAMPLES, WIDTHS
+from .config import GRAIN_SAMPLES, NEAR_STAGES, WIDTHS
 
 COUNT_MAX = 0xFFFF
 LOG_SPAN_MAX = 16
 EVENT_SPAN_MAX = 0xFFFF
 WORD_ERRORS = ("ErrCorrectable", "ErrUncorrectable")
 READ_ERRORS = ("ErrUncorrectable", "ErrReadResponse")
+WIDEST_WINDOW = 256
 
 
 @dataclass(frozen=True)
@@ -108,3 +109,31 @@ def boxcar_read_span(kind):
     """Span of a boxcar read error of nsp_mem, as nsp_ctrl logs it. The event does not say which
     lag the beat held, and the prefix ring entry at the widest lag feeds the noise estimate."""
     return EVENT_SPAN_MAX if kind in READ_ERRORS else 0
+
+
+def window_span(level):
+    """Grains after an item's own whose boxcar windows still reach one of its final rows."""
+    return WIDEST_WINDOW // (GRAIN_SAMPLES >> level) - 1
+
+
+def far_word_span(level, delay, later):
+    """Span of an uncorrectable far-engine word that changes one row of an item.
+
+    Follows "Far engine word errors" in the Errors, beam states and configuration section.
+    later is the number of far stages after the changed row's own. Their lags sum to at most
+    D - 1 level samples, and each can take its count one item later than its samples, so the
+    final rows change up to (D - 1 + later (n_s - 1)) / n_s items later, rounded down. The
+    boxcar's windows then reach window_span(level) grains further.
+    """
+    if later == 0:
+        return window_span(level)
+    samples = GRAIN_SAMPLES >> level
+    return (delay - 1 + later * (samples - 1)) // samples + window_span(level)
+
+
+def pair_word_span(delay, channels):
+    """Span of an uncorrectable pair buffer word, counted from the odd item that reads it.
+
+    The word holds the item before, and a stage-6 row has the most far stages after it.
+    """
+    return far_word_span(2, delay, channels.bit_length() - 1 - NEAR_STAGES) - 1
