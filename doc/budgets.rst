@@ -79,7 +79,7 @@ Top-size mode
      - 25,600
      - 34%
    * - Memory port, beats and bubbles
-     - 72,358
+     - 72,285
      - 96%
 
 Every unit's row carries its fixed cycles of the period's three items. The
@@ -102,15 +102,15 @@ share, and sets 5% of the port's time aside for bubbles between requests.
      - Level 2
      - Total
    * - Far reads
-     - 8,759
-     - 3,712
-     - 3,487
-     - 15,958
+     - 8,744
+     - 3,703
+     - 3,486
+     - 15,932
    * - Far writes
-     - 3,914
-     - 1,198
-     - 745
-     - 5,857
+     - 3,910
+     - 1,195
+     - 743
+     - 5,848
    * - Boxcar tail reads
      - 2,732
      - 1,230
@@ -132,10 +132,10 @@ share, and sets 5% of the port's time aside for bubbles between requests.
      - 228
      - 912
    * - Search clients
-     - 19,051
-     - 7,918
-     - 7,108
-     - 34,077
+     - 19,032
+     - 7,906
+     - 7,104
+     - 34,042
    * - Candidate ring writes, queue full
      -
      -
@@ -145,24 +145,24 @@ share, and sets 5% of the port's time aside for bubbles between requests.
      -
      -
      -
-     - 34,370
+     - 34,335
    * - Share of the allowance
      -
      -
      -
-     - 91.7%
+     - 91.6%
    * - Search clients without the pair buffer
      -
      -
      -
-     - 34,990
+     - 34,952
 
-With the level-2 pair buffer the search clients take 34,077 beats, within
+With the level-2 pair buffer the search clients take 34,042 beats, within
 their aim of 34,100. The candidate ring writes one beat per descriptor, and
 nsp_mem gives the ring a fixed share of the port, one beat every 256 cycles,
 so a burst of candidates that keeps the candidate queue full takes at most
 293 beats of a beam and grain period. That is still more than two million
-descriptors a second for the block. The port then needs 34,370 beats, 91.7%
+descriptors a second for the block. The port then needs 34,335 beats, 91.6%
 of the allowance. In a longer burst the queue fills and nsp_cand counts every
 candidate that it cannot queue.
 
@@ -206,51 +206,51 @@ The table below compares the shapes at the top size.
      - Chosen
    * - 0
      - 3 rows by 8 samples, counts inside
-     - 8,759
-     - 3,914
-     - 4,052
+     - 8,744
+     - 3,910
+     - 4,047
      - none
      - yes
    * - 1
      - 6 rows by 4 samples, count beats of 24 rows
-     - 5,475
-     - 1,280
-     - 1,363
+     - 5,480
+     - 1,278
+     - 1,361
      - none
      - no
    * - 1
      - 5 rows by 4 samples, counts inside
-     - 3,712
-     - 1,198
-     - 1,246
+     - 3,703
+     - 1,195
+     - 1,243
      - none
      - yes
    * - 2
      - 12 rows by 2 samples, count beats of 24 rows
-     - 7,669
+     - 7,691
      - 793
      - 931
      - none
      - no
    * - 2
      - 6 rows by 4 samples (2 items), count beats of 24 rows
-     - 6,531
-     - 778
-     - 1,399
+     - 6,546
+     - 777
+     - 1,397
      - 18.8 Mbit
      - no
    * - 2
      - 8 rows by 2 samples, counts inside
-     - 4,385
-     - 760
-     - 817
+     - 4,380
+     - 758
+     - 815
      - none
      - no
    * - 2
      - 4 rows by 4 samples (2 items), counts inside
-     - 3,487
-     - 745
-     - 1,528
+     - 3,486
+     - 743
+     - 1,524
      - 18.8 Mbit
      - yes
 
@@ -261,11 +261,11 @@ The table below compares the shapes at the top size.
    * - Item
      - Figure
    * - Far read requests
-     - 6,826
+     - 6,815
    * - Boxcar read requests
      - 605
    * - All read requests
-     - 7,431
+     - 7,420
    * - Average read burst
      - 3.4 beats
    * - Sustainable with 64 tags at about 350 cycles
@@ -331,7 +331,7 @@ beam has four times the cycles.
      - 6,400
      - 34%
    * - Memory port, beats and bubbles
-     - 14,145
+     - 14,147
      - 75%
 
 .. list-table:: Memory beats, 256 x 1,024, D = 1,024 (allowance 9,375)
@@ -344,9 +344,9 @@ beam has four times the cycles.
      - Level 2
      - Total
    * - Far reads
-     - 1,416
-     - 626
-     - 578
+     - 1,418
+     - 623
+     - 580
      - 2,620
    * - Far writes
      - 637
@@ -374,9 +374,9 @@ beam has four times the cycles.
      - 57
      - 228
    * - Search clients
-     - 3,649
-     - 1,578
-     - 1,418
+     - 3,651
+     - 1,575
+     - 1,420
      - 6,646
    * - Candidate ring writes, queue full
      -
@@ -387,7 +387,7 @@ beam has four times the cycles.
      -
      -
      -
-     - 6,719
+     - 6,720
    * - Share of the allowance
      -
      -
@@ -397,7 +397,7 @@ beam has four times the cycles.
      -
      -
      -
-     - 6,807
+     - 6,808
 
 .. list-table:: Read requests per beam and grain period, 256 x 1,024, D = 1,024
    :header-rows: 1
@@ -462,7 +462,7 @@ beam has four times the cycles.
      - 25,600
      - 9%
    * - Memory port, beats and bubbles
-     - 90,574
+     - 90,519
      - 30%
 
 .. list-table:: Memory beats, 16 x 16,384, D = 4,096 (allowance 150,000)
@@ -475,14 +475,14 @@ beam has four times the cycles.
      - Level 2
      - Total
    * - Far reads
-     - 11,490
-     - 5,146
-     - 4,776
-     - 21,412
+     - 11,448
+     - 5,164
+     - 4,773
+     - 21,385
    * - Far writes
-     - 5,394
-     - 1,725
-     - 1,058
+     - 5,400
+     - 1,722
+     - 1,056
      - 8,178
    * - Boxcar tail reads
      - 2,732
@@ -505,10 +505,10 @@ beam has four times the cycles.
      - 228
      - 912
    * - Search clients
-     - 23,262
-     - 9,879
-     - 8,710
-     - 41,851
+     - 23,226
+     - 9,894
+     - 8,704
+     - 41,824
    * - Candidate ring writes, queue full
      -
      -
@@ -518,7 +518,7 @@ beam has four times the cycles.
      -
      -
      -
-     - 43,023
+     - 42,996
    * - Share of the allowance
      -
      -
@@ -528,7 +528,7 @@ beam has four times the cycles.
      -
      -
      -
-     - 43,082
+     - 43,063
 
 .. list-table:: Read requests per beam and grain period, 16 x 16,384, D = 4,096
    :header-rows: 1
@@ -537,11 +537,11 @@ beam has four times the cycles.
    * - Item
      - Figure
    * - Far read requests
-     - 9,766
+     - 9,759
    * - Boxcar read requests
      - 605
    * - All read requests
-     - 10,371
+     - 10,364
    * - Average read burst
      - 3.0 beats
    * - Sustainable with 64 tags at about 350 cycles
@@ -551,7 +551,7 @@ beam has four times the cycles.
 
 Every unit stays under 75% of its cycles and the port under 92% of its
 allowance in all three modes. The tightest figures are the top size's port
-at 91.7% and the 256-beam mode's boxcar rows at 66% and memory port at 75%
+at 91.6% and the 256-beam mode's boxcar rows at 66% and memory port at 75%
 of its cycles, of which 3.8 points are the bubble allowance.
 
 Measured traffic
@@ -990,24 +990,24 @@ for the grain. The figures come from the estimator.
    * - 0
      - 7
      - 1.002
-     - 7.60
+     - 7.59
      - 0.07
      - 0.1
-     - 15.77
+     - 15.76
    * - 1
      - 6
      - 1.002
-     - 7.60
+     - 7.59
      - 0.09
      - 0.1
      - 14.79
    * - 2
      - 4
      - 1.002
-     - 7.60
+     - 7.59
      - 0.12
      - 0.1
-     - 12.82
+     - 12.81
 
 .. list-table:: Worst-case trigger latency in input intervals, 256 x 1,024, D = 1,024 (target 16)
    :header-rows: 1
@@ -1136,8 +1136,8 @@ Storage
 full build. Each level's near history is built for the largest need of the
 three full modes, rounded up to whole rows of macros (see *Near history* in
 *Transform*). The table below sets the words that the plan of this section
-needs for 64 beams against the words of the full build. The level-0 pointer
-words are set by the 256-beam mode, whose plan needs 879,616.
+needs for 64 beams against the words of the full build. The 64-beam mode
+sets every level.
 
 .. list-table:: Near history per level, 64 beams, full build
    :header-rows: 1
@@ -1151,29 +1151,29 @@ words are set by the 256-beam mode, whose plan needs 879,616.
      - Used
      - Mbit
    * - 0
-     - 1,725,184
-     - 1,736,704
+     - 1,660,544
+     - 1,671,168
      - 99%
-     - 879,552
-     - 880,640
+     - 929,472
+     - 929,792
      - 100%
-     - 211.6
+     - 207.5
    * - 1
-     - 1,284,672
+     - 1,282,240
      - 1,294,336
      - 99%
-     - 579,008
-     - 581,632
+     - 591,936
+     - 593,920
      - 100%
-     - 154.2
+     - 154.8
    * - 2
-     - 1,284,672
+     - 1,282,240
      - 1,294,336
      - 99%
-     - 579,008
-     - 581,632
+     - 591,936
+     - 593,920
      - 100%
-     - 154.2
+     - 154.8
 
 .. list-table:: On-chip SRAM per unit, full build
    :header-rows: 1
@@ -1182,7 +1182,7 @@ words are set by the 256-beam mode, whose plan needs 879,616.
    * - Unit
      - Mbit with check bits
    * - nsp_fdmt_near
-     - 522.38
+     - 519.42
    * - nsp_boxcar
      - 155.53
    * - nsp_ladder
@@ -1202,7 +1202,7 @@ words are set by the 256-beam mode, whose plan needs 879,616.
    * - nsp_cand
      - 0.03
    * - All units
-     - 839.62
+     - 836.66
 
 The table counts the stored bits of every RAM that sits on macros, with its
 check bits, and leaves out the arrays of 4,096 bits or less that the RAM
@@ -1226,15 +1226,15 @@ in external memory. The units hold these buffers.
      - Words of a beam
      - Used
    * - 64 x 4,096, D = 4,096
-     - 5,871
+     - 5,860
      - 8,192
      - 72%
    * - 256 x 1,024, D = 1,024
-     - 957
+     - 956
      - 2,048
      - 47%
    * - 16 x 16,384, D = 4,096
-     - 8,107
+     - 8,098
      - 32,768
      - 25%
 
@@ -1248,7 +1248,7 @@ every mode's stored level-2 rows fit a beam's share.
    * - Store
      - Mbit with check bits
    * - All units, with the grain, pair and item buffers and the lagged noise state
-     - 839.62
+     - 836.66
    * - Limit of the plan at P = 32
      - 905.00
 

@@ -361,7 +361,7 @@ their status is kept.
      - Medium
      - The ring's share drops to one beat every 256 cycles, 293 beats, and
        the latency estimate sets 5% of the port's time aside for bubbles,
-       which gives 15.77 intervals at level 0 (*Budgets*).
+       which gives 15.76 intervals at level 0 (*Budgets*).
      - ``make budget`` for every mode, with
        ``test_top_size_estimate_with_ring_writes`` and
        ``test_every_mode_within_limits`` (present).

@@ -189,18 +189,38 @@ c lies between edges c and c + 1. The dispersion delay from edge a to edge b
 is proportional to f_b^-2 - f_a^-2.
 
 #. For subband j of stage s, with top edge a = j 2^s, middle edge
-   m = a + 2^(s-1) and bottom edge b = a + 2^s, the ratio is the high half's
-   share of the subband's delay,
+   m = a + 2^(s-1) and bottom edge b = a + 2^s, the share q_j is the high
+   half's part of the subband's delay,
    round-half-up(65,536 (f_m^-2 - f_a^-2) / (f_b^-2 - f_a^-2)), limited to
    65,535.
 #. The final merge gets max_row = D - 1, low_row_level1 = low_row_level2 =
    D/2. Level 0 always starts at row 0.
 #. Going down the stages, each half takes as its max_row the row that its
-   parent's max_row asks of it (dt_h or dt_l), and likewise for each level's
-   low row.
+   parent's max_row asks of it (dt_h or dt_l) with the shares as ratios, and
+   likewise for each level's low row. Call the max_row found this way M_j.
+#. The software fits the ratios to the ideal sweeps, described below, and
+   then repeats step 3 with the fitted ratios.
 #. The software lays out the bases and depths (see *External memory*) and checks
    that every region fits.
 #. The extent entry takes the sums W_L and V_L of *Near history*.
+
+The fit runs from stage 1 up, and each stage uses the tracks that the fitted
+stages below it give. Subband j has 81 candidates r = q_j + k u_j for k from
+-40 to 40, limited to 0 to 65,535, where u_j = floor(65,536 / (160
+max(M_j, 1))) + 1. A candidate gives every row dt from 0 to M_j its split
+dt_h = round-half-up(dt r) and so a track over the subband's channels.
+Candidates that split any of these rows more than one sample away from the
+share's split are dropped. The subband takes the candidate with the least
+sum over these rows and channels of the squared deviation e, and on equal
+sums the smallest |k|, with k < 0 ahead of k > 0.
+
+Below the last stage, e of channel c is the channel's offset less
+dt (f_b^-2 - f_{c+1}^-2) / (f_b^-2 - f_a^-2), the ideal delay of its bottom
+edge above the subband's bottom edge. At the last stage, e is the offset less
+the rounded ideal offset of *Track accuracy*, taken about the track's mean
+deviation, because a deviation that every channel shares only moves the row
+in time. Any ratio gives a valid plan, since dt_h and dt_l never decrease as
+dt grows, so the fit changes no rule that the design relies on.
 
 Track accuracy
 --------------
@@ -209,15 +229,17 @@ A row's track gives every channel the sample offset that the recursion reads
 it at, the sum of the dt_l lags on the channel's path. The accuracy reference
 dedisperses along the ideal sweep of each channel's bottom edge, rounded to a
 whole input sample. The table compares the two for every searched row of every
-level, channel by channel, in input samples. A deviation that is the same for
-every channel of a row only shifts the row's time, so the last column gives
-the rms about each track's mean deviation, which is what costs S/N. The
-figures come from ``test_tracks.py`` (``make test-model``), which fails when
-the table no longer matches the plan.
+level, channel by channel, in input samples, for plans with fitted ratios. A
+deviation that is the same for every channel of a row only shifts the row's
+time, so the rms about each track's mean deviation is what costs S/N. The last
+column gives the share of channels whose deviation differs from the one that
+most channels of their track share. A pulse one input sample wide loses about
+that share of its channels. The figures come from ``test_tracks.py``
+(``make test-model``), which fails when the table no longer matches the plan.
 
 .. list-table:: Deviation of the tracks from the rounded ideal sweeps
    :header-rows: 1
-   :widths: 22 12 10 20 10 8 8 10
+   :widths: 20 10 8 18 8 8 8 10 10
 
    * - Plan
      - Channels
@@ -227,117 +249,134 @@ the table no longer matches the plan.
      - Worst
      - Rms
      - Rms about the mean
+     - Off the common deviation
    * - Top size
      - 4,096
      - 4,096
      - 1500 to 1200 MHz
      - 0
-     - 4
-     - 1.01
+     - 3
+     - 0.66
      - 0.62
+     - 40.5%
    * - Top size
      - 4,096
      - 4,096
-     - 1500 to 1200 MHz
-     - 1
-     - 6
-     - 1.89
-     - 1.14
-   * - Top size
-     - 4,096
-     - 4,096
-     - 1500 to 1200 MHz
-     - 2
-     - 13
-     - 3.74
-     - 2.22
-   * - Accuracy check
-     - 256
-     - 64
-     - 1450 to 1150 MHz
-     - 0
-     - 2
-     - 0.78
-     - 0.51
-   * - Accuracy check
-     - 256
-     - 64
-     - 1450 to 1150 MHz
-     - 1
-     - 4
-     - 1.54
-     - 0.90
-   * - Accuracy check
-     - 256
-     - 64
-     - 1450 to 1150 MHz
-     - 2
-     - 9
-     - 3.05
-     - 1.73
-   * - Top-level tests
-     - 256
-     - 128
-     - 1500 to 1200 MHz
-     - 0
-     - 2
-     - 0.80
-     - 0.52
-   * - Top-level tests
-     - 256
-     - 128
      - 1500 to 1200 MHz
      - 1
      - 5
-     - 1.55
-     - 0.94
+     - 1.22
+     - 1.14
+     - 66.7%
+   * - Top size
+     - 4,096
+     - 4,096
+     - 1500 to 1200 MHz
+     - 2
+     - 11
+     - 2.38
+     - 2.23
+     - 82.4%
+   * - Accuracy check
+     - 256
+     - 64
+     - 1450 to 1150 MHz
+     - 0
+     - 2
+     - 0.55
+     - 0.49
+     - 29.7%
+   * - Accuracy check
+     - 256
+     - 64
+     - 1450 to 1150 MHz
+     - 1
+     - 3
+     - 0.99
+     - 0.89
+     - 58.8%
+   * - Accuracy check
+     - 256
+     - 64
+     - 1450 to 1150 MHz
+     - 2
+     - 6
+     - 1.91
+     - 1.71
+     - 77.8%
+   * - Top-level tests
+     - 256
+     - 128
+     - 1500 to 1200 MHz
+     - 0
+     - 2
+     - 0.56
+     - 0.52
+     - 31.2%
+   * - Top-level tests
+     - 256
+     - 128
+     - 1500 to 1200 MHz
+     - 1
+     - 3
+     - 1.03
+     - 0.93
+     - 60.6%
    * - Top-level tests
      - 256
      - 128
      - 1500 to 1200 MHz
      - 2
-     - 10
-     - 3.05
-     - 1.83
+     - 7
+     - 1.99
+     - 1.81
+     - 78.3%
    * - Top-level tests
      - 64
      - 64
      - 1500 to 1200 MHz
      - 0
-     - 2
-     - 0.64
-     - 0.48
+     - 1
+     - 0.53
+     - 0.47
+     - 27.5%
    * - Top-level tests
      - 64
      - 64
      - 1500 to 1200 MHz
      - 1
      - 3
-     - 1.13
-     - 0.82
+     - 0.95
+     - 0.80
+     - 54.0%
    * - Top-level tests
      - 64
      - 64
      - 1500 to 1200 MHz
      - 2
-     - 7
-     - 2.19
-     - 1.56
+     - 5
+     - 1.84
+     - 1.54
+     - 73.1%
 
 A level-L track moves in steps of 2^L input samples, and every stage rounds
 its split to a whole level sample, so the deviation grows with the level in
 input samples, while its rms about the track's mean stays between 0.4 and 0.6
-level samples at every level. A
-channel that lands one sample off its sweep loses a pulse of width 1 at that
-channel, which is why the tracks cost most of the S/N at widths 1 to 4 (see
-*Error budget* in *Search*).
+level samples at every level. At levels 1 and 2 most channels therefore sit
+off any single deviation in input samples. A channel that lands one sample
+off its sweep loses a pulse of width 1 at that channel, which is why the
+tracks cost most of the S/N at widths 1 to 4 (see *Error budget* in
+*Search*).
 
-The split rule dt_h = round-half-up(dt r) stays. Rounding half to even, or
-carrying the rounding remainder to the low half with dt_l = round(dt (1 - r)),
-differs from it only where dt r falls exactly on a half, and no split of
-these plans does (``test_tracks.py``). A time reference at the subband's
-middle needs a lag on both halves of every merge in both engines and is not
-built.
+The fit chooses, for each subband, where the roundings of its rows fall, so
+that the errors of the stages below partly cancel. With the f^-2 shares as
+ratios the same plans put 37.3% (accuracy check), 39.5% and 33.9% (top-level
+tests) and 42.2% (top size) of the level-0 channels off the common deviation,
+and their rms about the mean is within 0.03 samples of the table's at every
+level. ``test_tracks.py`` prints both and fails unless the fit lowers the
+share at level 0 for every plan. The fit costs near history pointer words,
+because the fitted splits reach more distinct high-half rows (see *Near history
+built per level*).
 
 Near history
 ------------
@@ -418,15 +457,15 @@ value 0 and count 0 from the high half and each raises a region error.
      - Reduced build, tail and pointer words
    * - 0
      - ``Level0Words``, ``Level0Slots``
-     - 1,736,704 and 880,640
+     - 1,671,168 and 929,792
      - 2^15 and 2^14
    * - 1
      - ``Level1Words``, ``Level1Slots``
-     - 1,294,336 and 581,632
+     - 1,294,336 and 593,920
      - 3 x 2^13 and 3 x 2^12
    * - 2
      - ``Level2Words``, ``Level2Slots``
-     - 1,294,336 and 581,632
+     - 1,294,336 and 593,920
      - 3 x 2^13 and 3 x 2^12
 
 Levels 1 and 2 search only the upper half of the final rows, so their tails
@@ -435,8 +474,7 @@ full build each level holds the largest need of the three full modes for the
 band of *Budgets* (the table below times the beams), rounded up to whole rows
 of the 2,048-word macros that the RAM wrapper picks. A row takes 16,384 tail
 words over the eight tail banks and 4,096 pointer words over the two pointer
-banks. The 64-beam mode sets every level's tail words and the pointer words
-of levels 1 and 2, and the 256-beam mode sets the pointer words of level 0.
+banks. The 64-beam mode sets every level's tail and pointer words.
 A band that needs more does not fit. The sizes are ``BuiltLevelWords`` and
 ``BuiltLevelSlots`` of ``nsp_fdmt_near_pkg``, which the parameters take by
 default. A level's tail words must be a multiple of 8 x 256 and its pointer
@@ -459,43 +497,43 @@ sample.
      - Times the exact tails
    * - 64 x 4,096
      - 0
-     - 26,956
-     - 13,743
-     - 3,287,609
-     - 2.24
+     - 25,946
+     - 14,523
+     - 3,225,289
+     - 2.30
    * - 64 x 4,096
      - 1 and 2
-     - 20,073
-     - 9,047
-     - 2,392,363
-     - 2.09
+     - 20,035
+     - 9,249
+     - 2,398,133
+     - 2.16
    * - 256 x 1,024
      - 0
-     - 6,730
-     - 3,436
-     - 821,032
-     - 2.24
+     - 6,484
+     - 3,605
+     - 804,867
+     - 2.29
    * - 256 x 1,024
      - 1 and 2
-     - 5,011
-     - 2,261
-     - 597,345
-     - 2.09
+     - 4,970
+     - 2,290
+     - 594,690
+     - 2.16
    * - 16 x 16,384
      - 0
-     - 21,166
-     - 23,839
-     - 3,194,701
-     - 5.05
+     - 16,716
+     - 27,718
+     - 2,940,914
+     - 5.63
    * - 16 x 16,384
      - 1 and 2
-     - 18,247
-     - 20,975
-     - 2,774,031
-     - 5.05
+     - 14,457
+     - 22,316
+     - 2,465,638
+     - 5.40
 
 **The near history exceeds the 1.25 bound of the specification.** Per-row
-rounding to whole words alone gives 1.32 and 1.26, and the count and pointer
+rounding to whole words alone gives 1.33 and 1.30, and the count and pointer
 words add the rest.
 
 Prime start and errors in the near engine

@@ -25,12 +25,12 @@ package nsp_pkg;
   localparam int unsigned MaxChannels = 16384;
   localparam int unsigned MaxBeamChannels = 262144;
   localparam int unsigned MaxDelay = 4096;
-  localparam int unsigned NearLevel0Words = 106 * NearTailRowWords;
+  localparam int unsigned NearLevel0Words = 102 * NearTailRowWords;
   localparam int unsigned NearLevel1Words = 79 * NearTailRowWords;
   localparam int unsigned NearLevel2Words = 79 * NearTailRowWords;
-  localparam int unsigned NearLevel0Slots = 215 * NearPointerRowWords;
-  localparam int unsigned NearLevel1Slots = 142 * NearPointerRowWords;
-  localparam int unsigned NearLevel2Slots = 142 * NearPointerRowWords;
+  localparam int unsigned NearLevel0Slots = 227 * NearPointerRowWords;
+  localparam int unsigned NearLevel1Slots = 145 * NearPointerRowWords;
+  localparam int unsigned NearLevel2Slots = 145 * NearPointerRowWords;
 `endif
 
   // Fixed geometry

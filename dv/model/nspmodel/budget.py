@@ -475,8 +475,8 @@ def mode_plan(mode):
 # Near history of the full build per level: tail words (with their count words) and pointer
 # words in whole rows of 2,048-word macros across 8 tail banks and 2 pointer banks, as in
 # nsp_fdmt_near_pkg, and the stored bits of each with its check bits
-NEAR_LEVEL_WORDS = tuple(rows * 8 * 2048 for rows in (106, 79, 79))
-NEAR_LEVEL_SLOTS = tuple(rows * 2 * 2048 for rows in (215, 142, 142))
+NEAR_LEVEL_WORDS = tuple(rows * 8 * 2048 for rows in (102, 79, 79))
+NEAR_LEVEL_SLOTS = tuple(rows * 2 * 2048 for rows in (227, 145, 145))
 NEAR_TAIL_WORD_BITS = 72 + 26
 NEAR_POINTER_WORD_BITS = 47
 NEAR_STAGE_BUFFER_BITS = 8 * 2080 * 146

@@ -11,6 +11,8 @@ BASE_FIELD_BITS = 22
 DEPTH_FIELD_BITS = 5
 EXTENT_TAIL_BITS = 22
 EXTENT_POINTER_BITS = 20
+FIT_STEPS = 40
+FIT_BLOCK = 1 << 22
 
 
 def round_ratio(dt, ratio):
@@ -83,13 +85,14 @@ class Plan:
         return np.where(valid, high, -1), np.where(valid, low, -1)
 
 
-def compute_plan(channels, delay, top_frequency, bottom_frequency):
+def compute_plan(channels, delay, top_frequency, bottom_frequency, fit=True):
     """Compute the plan from the band edges the way host software does.
 
     Follows "Computing the plan" in the Transform section of the Novara-SPS
-    specification. Each subband's ratio is its high half's share of its f^-2 delay, rounded to
-    unsigned Q0.16. The final subband's largest row is D - 1 and each child's
-    largest row is the largest row its parent asks of it. Levels 1 and 2
+    specification. Each subband's ratio starts as its high half's share of its f^-2 delay,
+    rounded to unsigned Q0.16, and is then fitted to the ideal sweeps unless fit is False,
+    which the track measurements use for comparison. The final subband's largest row is D - 1
+    and each child's largest row is the largest row its parent asks of it. Levels 1 and 2
     search final rows D/2 to D - 1, and each child's lowest row is the one
     its parent's lowest row asks of it. Both rules hold because dt_high and
     dt_low never decrease as dt grows.
@@ -111,7 +114,19 @@ def compute_plan(channels, delay, top_frequency, bottom_frequency):
         scaled = np.floor(high_share / whole * RATIO_ONE + 0.5).astype(np.int64)
         ratio[stage] = np.clip(scaled, 0, RATIO_ONE - 1)
 
-    # Largest and lowest rows, top down
+    # Fit the ratios to the ideal sweeps, then place the rows again
+    _place_rows(delay, ratio, max_row, low_row)
+    if fit:
+        ratio = fit_ratios(edges, delay, ratio, max_row)
+        _place_rows(delay, ratio, max_row, low_row)
+    plan = Plan(channels, delay, ratio, max_row, low_row)
+    lay_out(plan)
+    return plan
+
+
+def _place_rows(delay, ratio, max_row, low_row):
+    """Fill the largest and lowest rows of every subband, top down."""
+    stages = len(ratio) - 1
     max_row[stages] = np.array([delay - 1], dtype=np.int64)
     low_row[0][stages] = np.array([0], dtype=np.int64)
     low_row[1][stages] = np.array([delay // 2], dtype=np.int64)
@@ -120,9 +135,111 @@ def compute_plan(channels, delay, top_frequency, bottom_frequency):
         max_row[stage - 1] = _child_rows(max_row[stage], ratio[stage])
         for level in range(3):
             low_row[level][stage - 1] = _child_rows(low_row[level][stage], ratio[stage])
-    plan = Plan(channels, delay, ratio, max_row, low_row)
-    lay_out(plan)
-    return plan
+
+
+def ratio_candidates(share, max_row):
+    """Candidate ratios of every subband of a stage, shape [subbands, candidates].
+
+    The candidates step away from the f^-2 share in both directions, nearest first, and reach
+    a quarter of a sample at the subband's largest row.
+    """
+    step = RATIO_ONE // (4 * FIT_STEPS * np.maximum(max_row, 1)) + 1
+    order = np.zeros(2 * FIT_STEPS + 1, dtype=np.int64)
+    order[1::2] = -np.arange(1, FIT_STEPS + 1)
+    order[2::2] = np.arange(1, FIT_STEPS + 1)
+    return np.clip(share[:, None] + step[:, None] * order[None, :], 0, RATIO_ONE - 1)
+
+
+def fit_ratios(edges, delay, share, max_row):
+    """Return the ratio of every subband that brings its tracks closest to the ideal sweeps.
+
+    Follows "Computing the plan" in the Transform section of the Novara-SPS specification.
+    The stages are fitted bottom up, each on the tracks that the stages below it already
+    give. A subband takes, among its candidates, the ratio with the least sum of squared
+    deviations of its tracks over rows 0 to its largest row of the f^-2 plan. Below the last
+    stage a track is compared with the ideal sweep of the subband's channels, referenced to
+    the subband's bottom edge. The last stage compares with the reference's rounded ideal
+    sweep about each track's mean deviation, because a deviation common to every channel
+    only moves the row in time. Equal sums go to the candidate nearest the share.
+    """
+    stages = len(share) - 1
+    inverse = edges ** -2.0
+    candidates = [None] + [ratio_candidates(share[stage], max_row[stage])
+                           for stage in range(1, stages + 1)]
+
+    # Bound the rows that any candidate can ask of each stage
+    bound = [0] * (stages + 1)
+    bound[stages] = delay
+    for stage in range(stages, 0, -1):
+        top = bound[stage] - 1
+        high = round_ratio(top, candidates[stage]).max()
+        low = top - round_ratio(top, candidates[stage]).min()
+        bound[stage - 1] = int(max(high, low)) + 1 if stage > 1 else 1
+
+    # Fit each stage on the tracks of the stage below
+    tracks = np.zeros((len(edges) - 1, 1, 1), dtype=np.int32)
+    fitted = [None]
+    for stage in range(1, stages + 1):
+        size = 1 << stage
+        subbands = (len(edges) - 1) >> stage
+        rows = np.arange(bound[stage], dtype=np.int64)
+        top = np.arange(subbands) * size
+        channel = top[:, None] + np.arange(size)[None, :]
+        bottom = top + size
+        fraction = ((inverse[bottom][:, None] - inverse[channel + 1])
+                    / (inverse[bottom] - inverse[top])[:, None])
+        nearest = round_ratio(rows[None, :], share[stage][:, None])
+        weighted = rows[None, :] <= max_row[stage][:, None]
+
+        # Cost every split within a sample of the share's, a block of rows at a time
+        costs = np.zeros((subbands, len(rows), 3))
+        block = max(1, FIT_BLOCK // (subbands * size))
+        for first in range(0, len(rows), block):
+            part = slice(first, first + block)
+            ideal = rows[None, part, None] * fraction[:, None, :]
+            if stage == stages:
+                ideal = np.rint(ideal)
+            for index, offset in enumerate((-1, 0, 1)):
+                high = np.clip(nearest[:, part] + offset, 0, rows[None, part])
+                error = _merge_tracks(tracks, stage, high, rows[part]) - ideal
+                cost = (error ** 2).sum(axis=2)
+                if stage == stages:
+                    cost -= error.sum(axis=2) ** 2 / size
+                costs[:, part, index] = np.where(high - nearest[:, part] == offset, cost,
+                                                 np.inf)
+
+        # Pick the candidate of least cost over the weighted rows
+        high = round_ratio(rows[None, None, :], candidates[stage][:, :, None])
+        offset = high - nearest[:, None, :]
+        inside = (np.abs(offset) <= 1) | ~weighted[:, None, :]
+        taken = np.take_along_axis(costs[:, None, :, :], np.clip(offset + 1, 0, 2)[..., None],
+                                   axis=3)[..., 0]
+        total = np.where(weighted[:, None, :], taken, 0.0).sum(axis=2)
+        total = np.where(inside.all(axis=2), total, np.inf)
+        choice = np.argmin(total, axis=1)
+        ratio = candidates[stage][np.arange(subbands), choice]
+        fitted.append(ratio)
+        if stage < stages:
+            tracks = _merge_tracks(tracks, stage, round_ratio(rows[None, :], ratio[:, None]),
+                                   rows)
+    return fitted
+
+
+def _merge_tracks(tracks, stage, high, rows):
+    """Tracks of every subband of a stage, [subbands, rows, channels], from the tracks of the
+    stage below and the high half's row of every row. Rows past a half's tracks are clipped,
+    and the fit never takes them."""
+    low = rows[None, :] - high
+    if stage == 1:
+        high_rows = np.zeros_like(high)
+        low_rows = np.zeros_like(low)
+    else:
+        high_rows = np.minimum(high, tracks.shape[1] - 1)
+        low_rows = np.minimum(low, tracks.shape[1] - 1)
+    subband = np.arange(high.shape[0])[:, None]
+    high_tracks = tracks[2 * subband, high_rows] + low[:, :, None].astype(np.int32)
+    low_tracks = tracks[2 * subband + 1, low_rows]
+    return np.concatenate([high_tracks, low_tracks], axis=2)
 
 
 SAMPLE_ROWS_PER_BEAT = (3, 5, 4)

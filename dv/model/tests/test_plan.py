@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from nspmodel.plan import (RATIO_ONE, compute_plan, entry_index, entry_words, high_half_lags,
+from nspmodel.plan import (FIT_STEPS, RATIO_ONE, compute_plan, entry_index, entry_words, high_half_lags,
                            ideal_tracks, pack_entry, pack_extent, plan_entries, plan_table,
                            round_ratio, unpack_entry, unroll_tracks)
 
@@ -84,7 +84,8 @@ def test_rows_stay_in_plan(channels, delay):
 
 def test_ratio_matches_band():
     channels = 256
-    plan = compute_plan(channels, 256, *BAND)
+    plan = compute_plan(channels, 256, *BAND, fit=False)
+    fitted = compute_plan(channels, 256, *BAND)
     top, bottom = BAND
     width = (top - bottom) / channels
     for stage in (1, 4, plan.stages):
@@ -95,6 +96,11 @@ def test_ratio_matches_band():
             low_edge = high_edge - size * width
             share = (middle ** -2 - high_edge ** -2) / (low_edge ** -2 - high_edge ** -2)
             assert abs(plan.ratio[stage][subband] / RATIO_ONE - share) <= 0.5 / RATIO_ONE
+
+            # Check the fitted ratio among the candidates of the share
+            step = RATIO_ONE // (4 * FIT_STEPS * max(int(plan.max_row[stage][subband]), 1)) + 1
+            offset = int(fitted.ratio[stage][subband]) - int(plan.ratio[stage][subband])
+            assert offset % step == 0 and abs(offset) <= FIT_STEPS * step
 
 
 def test_entry_packing():

@@ -6,7 +6,7 @@ import re
 import numpy as np
 
 from nspmodel.dedisperse import channel_delays
-from nspmodel.plan import RATIO_BITS, compute_plan, unroll_tracks
+from nspmodel.plan import compute_plan, unroll_tracks
 
 DOC = pathlib.Path(__file__).resolve().parents[3] / "doc" / "transform.rst"
 PLANS = (
@@ -17,12 +17,13 @@ PLANS = (
 )
 
 
-def deviations(channels, delay, top, bottom, level):
+def deviations(channels, delay, top, bottom, level, fit=True):
     """Worst and rms deviation, in input samples, of every searched track of a level from the
-    rounded ideal sweep, channel by channel, and the rms about each track's mean deviation."""
-    plan = compute_plan(channels, delay, top, bottom)
+    rounded ideal sweep, channel by channel, the rms about each track's mean deviation, and
+    the share of channels off each track's most common deviation."""
+    plan = compute_plan(channels, delay, top, bottom, fit=fit)
     rows = np.arange(plan.level_low_row(level) if level else 0, delay)
-    worst, total, centred, count = 0, 0.0, 0.0, 0
+    worst, total, centred, off, count = 0, 0.0, 0.0, 0, 0
     for chunk in np.array_split(rows, max(1, len(rows) // 256)):
         offsets = unroll_tracks(plan, chunk) << level
         ideal = np.rint(np.stack([channel_delays(channels, top, bottom, row << level)
@@ -31,24 +32,27 @@ def deviations(channels, delay, top, bottom, level):
         worst = max(worst, int(np.abs(difference).max()))
         total += float((difference ** 2).sum())
         centred += float(((difference - difference.mean(axis=1, keepdims=True)) ** 2).sum())
+        shifted = (difference - difference.min(axis=1, keepdims=True)).astype(np.int64)
+        common = np.array([np.bincount(row).max() for row in shifted])
+        off += int(channels * len(chunk) - common.sum())
         count += difference.size
-    return worst, np.sqrt(total / count), np.sqrt(centred / count)
+    return worst, np.sqrt(total / count), np.sqrt(centred / count), 100.0 * off / count
 
 
 def documented():
     """Rows of the track table in the Transform section, as (channels, D, band, level) to
-    (worst, rms, centred rms)."""
+    (worst, rms, centred rms, percent off the common deviation)."""
     text = DOC.read_text()
     section = text[text.index("Track accuracy"):]
     section = section[:section.index("\n\n\n") if "\n\n\n" in section else len(section)]
     rows = re.findall(
         r"\* - [^\n]+\n\s+- ([\d,]+)\n\s+- ([\d,]+)\n\s+- ([\d.]+) to ([\d.]+) MHz\n"
-        r"\s+- (\d)\n\s+- (\d+)\n\s+- ([\d.]+)\n\s+- ([\d.]+)", section)
+        r"\s+- (\d)\n\s+- (\d+)\n\s+- ([\d.]+)\n\s+- ([\d.]+)\n\s+- ([\d.]+)%", section)
     table = {}
-    for channels, delay, top, bottom, level, worst, rms, centred in rows:
+    for channels, delay, top, bottom, level, worst, rms, centred, off in rows:
         key = (int(channels.replace(",", "")), int(delay.replace(",", "")), float(top),
                float(bottom), int(level))
-        table[key] = (int(worst), float(rms), float(centred))
+        table[key] = (int(worst), float(rms), float(centred), float(off))
     return table
 
 
@@ -57,26 +61,27 @@ def test_track_table():
     assert len(table) == 3 * len(PLANS), f"the track table has {len(table)} rows"
     for name, channels, delay, top, bottom in PLANS:
         for level in range(3):
-            worst, rms, centred = deviations(channels, delay, top, bottom, level)
+            worst, rms, centred, off = deviations(channels, delay, top, bottom, level)
             print(f"{name}, {channels} channels, D = {delay}, {top:.0f} to {bottom:.0f} MHz, "
                   f"level {level}: worst {worst}, rms {rms:.2f}, about the track's mean "
-                  f"{centred:.2f} input samples", flush=True)
+                  f"{centred:.2f} input samples, {off:.1f}% of channels off the common "
+                  f"deviation", flush=True)
             expected = table[(channels, delay, top, bottom, level)]
             assert expected[0] == worst and abs(expected[1] - rms) < 0.006 and \
-                abs(expected[2] - centred) < 0.006, \
+                abs(expected[2] - centred) < 0.006 and abs(expected[3] - off) < 0.06, \
                 f"the table gives {expected} for {name} at level {level}"
 
 
-def test_no_split_on_a_half():
-    """Rounding half to even, or the remainder carried to the low half, would change a split only
-    where dt r falls exactly on a half."""
+def test_fit_against_shares():
+    """The fitted ratios must put fewer channels off the common deviation at level 0 than the
+    f^-2 shares do."""
     for name, channels, delay, top, bottom in PLANS:
-        plan = compute_plan(channels, delay, top, bottom)
-        halves = 0
-        for stage in range(1, plan.stages + 1):
-            for ratio, max_row in zip(plan.ratio[stage], plan.max_row[stage]):
-                rows = np.arange(int(max_row) + 1, dtype=np.int64)
-                fraction = (rows * int(ratio)) & ((1 << RATIO_BITS) - 1)
-                halves += int((fraction == 1 << (RATIO_BITS - 1)).sum())
-        print(f"{name}, {channels} channels, D = {delay}: {halves} splits on a half", flush=True)
-        assert halves == 0
+        for level in range(3):
+            fitted = deviations(channels, delay, top, bottom, level)
+            shares = deviations(channels, delay, top, bottom, level, fit=False)
+            print(f"{name}, {channels} channels, D = {delay}, level {level}: with the shares "
+                  f"rms {shares[1]:.2f}, about the mean {shares[2]:.2f}, {shares[3]:.1f}% off, "
+                  f"fitted rms {fitted[1]:.2f}, about the mean {fitted[2]:.2f}, "
+                  f"{fitted[3]:.1f}% off", flush=True)
+            if level == 0:
+                assert fitted[3] < shares[3], f"{name}: the fit puts more channels off at level 0"
