@@ -1,5 +1,6 @@
 """S/N error sources"""
 
+import functools
 from dataclasses import dataclass
 
 import numpy as np
@@ -9,7 +10,7 @@ from nspmodel.boxcar import HISTORY_SAMPLES, NOISE_CLIP, VARIANCE_MAX, Boxcar, s
 from nspmodel.config import GRAIN_SAMPLES, NUM_LEVELS, WIDTHS
 from nspmodel.dedisperse import Pulse, channel_delays, inject, search, subtract_zero_dm
 from nspmodel.fdmt import Transform
-from nspmodel.plan import compute_plan, unroll_tracks
+from nspmodel.plan import channel_edges, compute_plan, round_ratio, unroll_tracks
 from nspmodel.rfi import (SIGMA_FACTOR, SIGMA_LIMIT, Cleaner, clean_span, grain_estimates,
                           reciprocal, settle_span, zero_dm)
 from nspmodel.tracks import row_counts
@@ -70,6 +71,88 @@ def track_sums(data, offsets):
     return sums
 
 
+def row_fit_tracks(plan, rows):
+    """Tracks [rows, channels] when every row of every subband takes its own split, the share's
+    or a sample either side, by the least squares of the plan's fit. The engines read one
+    ratio per subband, so this rule is only measured here."""
+    channels, delay = plan.channels, plan.delay
+    inverse = channel_edges(channels, *BAND) ** -2.0
+    share = compute_plan(channels, delay, *BAND, fit=False).ratio
+    every = np.arange(delay, dtype=np.int64)
+    tracks = np.zeros((channels, delay, 1), dtype=np.int64)
+    for stage in range(1, plan.stages + 1):
+        size = 1 << stage
+        subbands = channels >> stage
+        top = np.arange(subbands) * size
+        channel = top[:, None] + np.arange(size)[None, :]
+        fraction = ((inverse[top + size][:, None] - inverse[channel + 1])
+                    / (inverse[top + size] - inverse[top])[:, None])
+        ideal = every[None, :, None] * fraction[:, None, :]
+        if stage == plan.stages:
+            ideal = np.rint(ideal)
+        nearest = round_ratio(every[None, :], share[stage][:, None])
+        subband = np.arange(subbands)[:, None]
+        best, chosen = None, None
+
+        # Keep the share's split unless a sample either side costs less
+        for offset in (0, -1, 1):
+            high = np.clip(nearest + offset, 0, every[None, :])
+            low = every[None, :] - high
+            high_row, low_row = (0 * high, 0 * low) if stage == 1 else (high, low)
+            merged = np.concatenate([tracks[2 * subband, high_row] + low[:, :, None],
+                                     tracks[2 * subband + 1, low_row]], axis=2)
+            error = merged - ideal
+            cost = (error ** 2).sum(axis=2)
+            if stage == plan.stages:
+                cost -= error.sum(axis=2) ** 2 / size
+            if best is None:
+                best, chosen = cost, merged
+            else:
+                better = cost < best
+                best = np.where(better, cost, best)
+                chosen = np.where(better[:, :, None], merged, chosen)
+        tracks = chosen
+    return tracks[0, rows]
+
+
+def middle_tracks(plan, rows):
+    """Tracks [rows, channels] when each subband's time is referenced to its middle edge, and
+    each half's row and lag are rounded on their own. Only measured here, because it needs a
+    lag on both halves of every merge."""
+    inverse = channel_edges(plan.channels, *BAND) ** -2.0
+
+    @functools.lru_cache(maxsize=None)
+    def subband_offsets(stage, subband, row):
+        size = 1 << stage
+        top = subband * size
+        middle, bottom = top + size // 2, top + size
+        whole = inverse[bottom] - inverse[top]
+
+        def rounded(start, stop):
+            return int(np.floor(row * (inverse[stop] - inverse[start]) / whole + 0.5))
+        if stage == 1:
+            return (0, -rounded(middle, bottom))
+        high_row, low_row = rounded(top, middle), rounded(middle, bottom)
+        high_lag = rounded(top + size // 4, middle)
+        low_lag = rounded(middle, middle + size // 4)
+        return (tuple(high_lag + offset
+                      for offset in subband_offsets(stage - 1, 2 * subband, high_row))
+                + tuple(offset - low_lag
+                        for offset in subband_offsets(stage - 1, 2 * subband + 1, low_row)))
+
+    offsets = np.array([subband_offsets(plan.stages, 0, int(row)) for row in rows])
+    offsets -= offsets[:, -1:]
+    return offsets - min(0, int(offsets.min()))
+
+
+TRACK_RULES = {
+    "fitted": unroll_tracks,
+    "shares": unroll_tracks,
+    "rows": row_fit_tracks,
+    "middle": middle_tracks,
+}
+
+
 @dataclass
 class Rows:
     """One level's searched rows and counts as the boxcar sees them."""
@@ -87,15 +170,15 @@ class Pipeline:
     tracks, which they equal while no far-stage shift is set. The model
     check in the test compares the two on the checked pulses."""
 
-    def __init__(self, config):
+    def __init__(self, config, rule="fitted"):
         self.config = config
         self.plan = compute_plan(config.channels, config.delay, config.top_frequency,
-                                 config.bottom_frequency)
+                                 config.bottom_frequency, fit=rule != "shares")
         self.quantized = {}
         self.ideal = {}
         for level in range(NUM_LEVELS):
             searched = np.arange(self.first_row(level), config.delay)
-            self.quantized[level] = unroll_tracks(self.plan, searched)
+            self.quantized[level] = TRACK_RULES[rule](self.plan, searched)
             self.ideal[level] = np.stack([
                 np.rint(channel_delays(config.channels, *BAND, row << level)).astype(np.int64)
                 for row in searched])
@@ -368,13 +451,14 @@ def error_cells(errors, detected, strong):
 def test_snr_sources():
     config = accuracy_config(1)
     pipeline = Pipeline(config)
+    others = {rule: Pipeline(config, rule) for rule in TRACK_RULES if rule != "fitted"}
     variants = {"model": ()}
     variants.update({source: (source,) for source in SOURCES})
     variants["noise_quiet"] = ("noise_quiet",)
     variants["ideal"] = SOURCES
     variants.update({f"alone_{source}": tuple(other for other in SOURCES if other != source)
                      for source in SOURCES})
-    errors = {name: [] for name in variants}
+    errors = {name: [] for name in list(variants) + list(others)}
     references = []
     cases = population()
     print(f"measuring {len(cases)} pulses, seeds {SEED} to {SEED + len(cases) - 1}", flush=True)
@@ -390,6 +474,8 @@ def test_snr_sources():
         references.append(reference)
         beam = Beam(pipeline, power, quiet_power)
         results = {name: beam.snr(ideal) for name, ideal in variants.items()}
+        for rule, other in others.items():
+            results[rule] = Beam(other, power, quiet_power).snr(variants["alone_tracks"])
 
         # Check the measurement against the model on pulses that it reports
         if number in CHECKED:
@@ -446,8 +532,19 @@ def test_snr_sources():
             worst = errors["model"][chosen][np.argmax(np.abs(errors["model"][chosen]))]
             tracks = errors["alone_tracks"][chosen][
                 np.argmax(np.abs(errors["alone_tracks"][chosen]))]
+            rules = ", ".join(
+                f"{rule} {100 * errors[rule][chosen][np.argmax(np.abs(errors[rule][chosen]))]:+.1f}%"
+                for rule in others)
             print(f"width {width:3d}: {chosen.sum()} detected pulses, worst {100 * worst:+.1f}%, "
-                  f"tracks alone {100 * tracks:+.1f}%", flush=True)
+                  f"tracks alone {100 * tracks:+.1f}%, other rules alone: {rules}", flush=True)
+
+    # Print the tracks' loss at widths 1 to 4 under every split rule
+    narrow = widths <= 4
+    for rule, name in (("fitted", "alone_tracks"),) + tuple((rule, rule) for rule in others):
+        loss = errors[name][narrow]
+        print(f"split rule {rule:7s}: widths 1 to 4, mean {100 * loss.mean():+.1f}%, worst "
+              f"{100 * loss.min():+.1f}%, worst at reference S/N {DETECTED_SNR:.0f} "
+              f"{100 * errors[name][narrow & detected].min():+.1f}%", flush=True)
 
     # Show how far the single swaps fall short of adding up
     shares = sum(errors["model"] - errors[source] for source in SOURCES)
