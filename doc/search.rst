@@ -243,7 +243,7 @@ S/N reaches 10. Zero-DM subtraction takes most of a wide pulse at a small
 sweep, in the reference as in the model, so some wide pulses stay below it.
 
 ``test_snr_sweep_model`` (``make test-model``) checks the model on 40 pulses
-in five sets of eight beams. There is one pulse for every pair of S/N 10, 15,
+in ten sets of four beams. There is one pulse for every pair of S/N 10, 15,
 25 and 50 and width 1 to 256 input samples, and four more at S/N 15 and 25
 and widths 2 to 16. Half of them start on a whole sample in every channel,
 along the reference's rounded sweep, and the others arrive at a fractional
@@ -261,36 +261,39 @@ model's.
      - Pulses checked
      - Worst error
    * - 1
-     - 2
-     - -32.1%
+     - 3
+     - -33.5%
    * - 2
      - 4
-     - -33.1%
+     - -31.0%
    * - 4
      - 4
-     - -13.7%
+     - -18.5%
    * - 8
      - 5
-     - -13.8%
+     - -14.1%
    * - 16
      - 4
-     - -13.1%
+     - -8.7%
    * - 32
      - 3
-     - +0.8%
+     - -1.9%
    * - 64
      - 3
-     - -5.1%
+     - -1.6%, and one pulse without a candidate
    * - 128
      - 2
-     - +2.2%
+     - -2.5%
    * - 256
      - 1
-     - -0.9%
+     - +1.4%
 
-The model misses the target on 17 of the 28 checked pulses, all but one of
-them at widths 1 to 16, so ``test_snr_sweep_model`` is a strict expected
-failure.
+The model misses the target on 15 of the 29 checked pulses, 14 of them at
+widths 1 to 16 through the tracks (see *Error budget*), so
+``test_snr_sweep_model`` is a strict expected failure on eight of its ten
+sets. The fifteenth is the width-64 pulse of S/N 50 at sweep 240 in set 3.
+Its beam triggers, but its cluster is still open when the record ends, so the
+beam has no candidate to compare.
 
 Error budget
 ~~~~~~~~~~~~
@@ -340,8 +343,8 @@ every pulse.
      -
    * - Quantized tracks of the transform
      - 1.0%
-     - -27.4%
-     - Misses its share
+     - -24.2%
+     - Misses its share, with the fitted ratios
    * - Total
      - 4.8%
      -
@@ -352,13 +355,108 @@ reference S/N of 10, with only that source as built. Every source but the
 tracks stays inside its share. With the tracks made ideal and every other
 source as built, the worst error at reference S/N 10 and above is -2.2%.
 
-The tracks cost up to 27.4% at widths 1 to 4, 7.0% at width 8 and 5.7% at
-width 16, and at most 2.7% from width 32 up. A level-L track deviates from
-the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean (see
-*Track accuracy* in *Transform*), so a narrow pulse loses the channels that
-land a sample off. No split rule of the plan brings this under the share,
-so the target is missed at widths 1 to 16 until the transform follows the
-ideal sweeps more closely.
+The tracks' share is missed at widths 1 to 4 alone. The table gives, for
+each width, the worst error of the pulses that reach a reference S/N of 10,
+with every source as built, with the tracks as the only source, and with the
+tracks alone under the f^-2 shares as ratios.
+
+.. list-table:: Worst error by width (``test_snr_sources``)
+   :header-rows: 1
+
+   * - Width
+     - Pulses
+     - Model
+     - Tracks alone
+     - Tracks alone, f^-2 shares
+   * - 1
+     - 3
+     - -23.7%
+     - -22.5%
+     - -24.2%
+   * - 2
+     - 3
+     - -20.8%
+     - -21.4%
+     - -27.4%
+   * - 4
+     - 3
+     - -24.1%
+     - -24.2%
+     - -25.6%
+   * - 8
+     - 3
+     - -3.0%
+     - -2.9%
+     - -7.0%
+   * - 16
+     - 3
+     - -4.3%
+     - -4.5%
+     - -5.7%
+   * - 32
+     - 2
+     - -0.8%
+     - -1.3%
+     - -1.4%
+   * - 64
+     - 2
+     - -1.9%
+     - -0.7%
+     - -2.7%
+   * - 128
+     - 1
+     - +0.7%
+     - -0.4%
+     - -1.0%
+
+The test also measures the tracks alone under two split rules that the
+engines cannot run. In the first, every row of every subband takes its own
+split, the share's or a sample either side, by the least squares of the fit,
+which would need a split table per row in the plan. In the second, each
+subband's time is referenced to its middle edge and each half's row and lag
+are rounded separately, which would need a lag on both halves of every merge.
+The table gives the tracks' error at widths 1 to 4 over all twelve pulses of
+those widths, and the worst among the nine that reach a reference S/N of 10.
+
+.. list-table:: Tracks alone at widths 1 to 4 by split rule (``test_snr_sources``)
+   :header-rows: 1
+
+   * - Split rule
+     - Mean error
+     - Worst error
+     - Worst at S/N 10
+   * - Fitted ratios (built)
+     - -15.2%
+     - -25.0%
+     - -24.2%
+   * - f^-2 shares
+     - -15.1%
+     - -27.4%
+     - -27.4%
+   * - Least squares per row
+     - -13.5%
+     - -26.5%
+     - -26.3%
+   * - Time referenced to the middle
+     - -24.5%
+     - -37.7%
+     - -37.1%
+
+The fitted ratios give the smallest worst error at widths 1 to 4 and keep
+the plan format, so they are the plan's rule. A split per row would lower
+the mean loss by 1.7 points and raise the worst loss, and the middle
+reference loses more on every measure.
+
+A level-L track deviates from the rounded ideal sweep by 0.4 to 0.6 level
+samples rms about its mean (see *Track accuracy* in *Transform*), so a narrow
+pulse loses the channels that land a sample off. At levels 1 and 2 a level
+sample spans 2 or 4 input samples, and a pulse of 1 or 2 input samples falls
+in one level sample or the next depending on where it lands in each channel,
+which no split rule of the plan can follow. Of the twelve pulses of widths 1
+to 4, the four at sweeps of 20 and 45 (level 0) lose 3.4% to 20.0% in the
+model, and the eight at sweeps of 90 to 240 lose 2.6% to 25.1%. The target
+therefore stays missed at widths 1 to 4 until the transform follows the ideal
+sweeps more closely than whole level samples.
 
 The pulse no longer pulls the estimate that measures it, because the
 estimate is updated from the item just beyond the widest window. The model's

@@ -434,9 +434,10 @@ Tests
    * - ``test_snr_sweep_model``, ``test_snr_sweep_block``
      - Four beams of 256 channels at D = 64, one pulse per beam at S/N 10 to
        50 over widths and sweeps at every level, with ``MEAN_SHIFT`` and
-       ``SPREAD_SHIFT`` of 8. The highest S/N of each beam, from the model
-       and from the host ring, within 5% of the floating-point reference.
-       Both are strict expected failures, and the block case is long.
+       ``SPREAD_SHIFT`` of 8. The highest S/N of each beam from the model
+       within 5% of the floating-point reference, a strict expected failure
+       on eight of the ten sets. The block case is long and requires the
+       host ring's S/N of every beam to equal the model's.
      - Review 2
      - present
    * - ``test_snr_sources``

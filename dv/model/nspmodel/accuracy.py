@@ -31,7 +31,7 @@ WIDE_SWEEPS = (150, 200, 240, 240)
 FRACTIONS = (0.5, 0.25, 0.75, 0.375)
 EXTRA_PULSES = ((45, 2, 15.0, True), (150, 4, 15.0, False), (90, 8, 25.0, True),
                 (200, 16, 25.0, False))
-SET_BEAMS = 8
+SET_BEAMS = 4
 
 
 def accuracy_config(beams):

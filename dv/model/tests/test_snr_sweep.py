@@ -4,23 +4,25 @@ import pytest
 
 from nspmodel import accuracy
 
-# Misses of each set, width and error, all from the quantized tracks (see test_snr_sources)
+# Misses of each set, width and error, and their cause
+TRACKS = "because the transform's tracks deviate from the rounded ideal sweeps"
 MISSES = {
-    "set0": "3 of 6 checked pulses: width 2 -9.9%, width 4 -13.7%, width 8 -11.9%",
-    "set1": "2 of 4 checked pulses: width 8 -13.8%, width 2 -15.2%",
-    "set2": "4 of 5 checked pulses: width 8 -12.2%, width 16 -6.5%, width 1 -32.1%, "
-            "width 4 -12.6%",
-    "set3": "4 of 7 checked pulses: width 16 -5.8%, width 1 -24.3%, width 2 -33.1%, "
-            "width 8 -8.3%",
-    "set4": "4 of 6 checked pulses: width 2 -14.0%, width 64 -5.1%, width 4 -8.0%, "
-            "width 16 -13.1%",
+    "set0": f"1 of 3 checked pulses, width 4 -18.1%, {TRACKS}",
+    "set1": f"2 of 3 checked pulses, width 4 -5.5% and width 8 -5.2%, {TRACKS}",
+    "set2": f"1 of 3 checked pulses, width 8 -14.1%, {TRACKS}",
+    "set3": "1 of 4 checked pulses, width 64 with no candidate, because the beam's cluster is "
+            "still open when the record ends",
+    "set6": f"1 of 1 checked pulses, width 2 -19.8%, {TRACKS}",
+    "set7": f"2 of 2 checked pulses, width 1 -33.5% and width 4 -18.5%, {TRACKS}",
+    "set8": f"3 of 3 checked pulses, width 1 -28.2%, width 2 -31.0% and width 8 -12.1%, {TRACKS}",
+    "set9": f"4 of 4 checked pulses, width 1 -11.3%, width 2 -9.8%, width 4 -11.5% and "
+            f"width 16 -8.7%, {TRACKS}",
 }
 
 
 def sets():
     return [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=(
-        f"the model misses the reference by more than 5% on {MISSES[name]}, because the "
-        f"transform's tracks deviate from the rounded ideal sweeps")))
+        f"the model misses the reference by more than 5% on {MISSES[name]}")))
         if name in MISSES else name for name in accuracy.SETS]
 
 

@@ -188,15 +188,15 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
 | Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
 | Trigger latency, two beams of 64 channels, levels 0, 1 and 2 | 14.75, 15.24 and 13.95 input intervals | 16 | `test` |
-| Memory beats per beam and grain period, top size (estimate) | 34,077 for the search clients, 34,370 with the candidate ring at its share of one beat every 256 cycles (91.7% of the allowance) | 34,100, and 92% of 37,500 | `budget` |
+| Memory beats per beam and grain period, top size (estimate) | 34,042 for the search clients, 34,335 with the candidate ring at its share of one beat every 256 cycles (91.6% of the allowance) | 34,100, and 92% of 37,500 | `budget` |
 | Every mode (estimate) | Every unit under 75% of its cycles and the port under 92% of its allowance in the 64 x 4,096, 256 x 1,024 and 16 x 16,384 modes | 75% and 92% | `budget` |
-| Trigger latency, levels 0, 1 and 2 (estimate) | 15.77, 14.79 and 12.82 input intervals at the top size with the ring at its share and 5% of the port's time for bubbles. Level 0 of the other modes 14.13 and 10.45 | 16 | `budget` |
-| On-chip SRAM of the full build (estimate) | 839.6 Mbit over all units with the grain, pair and item buffers and the noise update's lagged prefix, of which the near history takes 522.4 Mbit with each level sized for the largest need of the three modes | 905 | `budget` |
+| Trigger latency, levels 0, 1 and 2 (estimate) | 15.76, 14.79 and 12.81 input intervals at the top size with the ring at its share and 5% of the port's time for bubbles. Level 0 of the other modes 14.13 and 10.45 | 16 | `budget` |
+| On-chip SRAM of the full build (estimate) | 836.7 Mbit over all units with the grain, pair and item buffers and the noise update's lagged prefix, of which the near history takes 519.4 Mbit with each level sized for the largest need of the three modes | 905 | `budget` |
 | Scaled rate case, two beams of 1,024 channels, D = 1,024, ten spans sent by the worst case of the input schedule, reduced build | Passes. Every packet is taken within its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 6,757 of 9,375 beats per beam in a grain period, requests end within two grain periods of the last grain | No packet past its slot plus the window, 9,375 beats per beam | `pytest -m long` (`test_top_perf_scaled`) |
 | Many-beams case, 64 beams of 128 channels, D = 128, four spans sent by the worst case of the input schedule, full build | Passes. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 509 of 1,172 beats per beam in a grain period, every ingest counter as expected, requests end within two grain periods of the last grain | No packet past its slot plus the window, 1,172 beats per beam | `perf` (`NSP_PERF_CASES=many_beams`) |
 | Rate, hit-storm and latency cases at the top size | Not run on the design with the grain buffer, item buffer, four root units and pair buffer. Before them the rate case fell behind from the first grain and the hit-storm case on the same lateness | No packet past its slot plus the window, 37,500 beats per beam, 16 input intervals | `perf` |
 | Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2, before the rate work | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
-| Reported S/N against the floating-point value, 40 pulses at S/N 10 to 50, widths 1 to 256, every level, sample-aligned and at fractional times | 17 of the 28 pulses that reach reference S/N 10 miss, from -33.1% at width 2 to +2.2% at width 128, all but one at widths 1 to 16. With the tracks made ideal the worst error is -2.2%, and every other source stays inside its share of the budget | 5% | `test` |
+| Reported S/N against the floating-point value, 40 pulses at S/N 10 to 50, widths 1 to 256, every level, sample-aligned and at fractional times, plan ratios fitted to the ideal sweeps | 15 of the 29 pulses that reach reference S/N 10 miss, from -33.5% at width 1 to -8.7% at width 16, and one pulse of width 64 has no candidate because its cluster is still open when the record ends. With the tracks made ideal the worst error is -2.2%, and every other source stays inside its share of the budget. The tracks alone cost up to 24.2% at widths 1 to 4 and 4.5% at widths 8 and 16 | 5% | `test` |
 | Residual gain error at the end of the settle spans | nsp_rfi's gain +0.07% over 32 grains, the boxcar's variance -4.6% over 1,024 items | Inside the S/N budget | `test` (`test_settle.py`) |
 | Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.0% of lines in every unit, every one of the 106 named cover points hit | 90% | `coverage` |
 | Line and branch coverage per unit (% of lines, % of branches) | boxcar 97.0 and 99.2, cand 100.0 and 99.5, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.1 and 98.4, far 99.2 and 99.6, ingest 98.2 and 98.7, ladder 100.0 and 99.7, mem 100.0 and 100.0, near 98.5 and 99.3, rfi 99.4 and 98.8, top 100.0 and 100.0 | 90% | `coverage` |
@@ -218,7 +218,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 2. The far engine reaches 0.920 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once, before the pair buffer, on a copy of the unit test and is not a case of the suite.
 3. The top-size rate is not shown. The grain buffer, the item buffer, four root units, the level-2 pair buffer and the ring's new share are built, and the scaled rate case passes on them, but the top-size rate, hit-storm and latency cases of `make perf` were not run on this design, because the full model simulates about 150 cycles a second and those cases need one to three million cycles. The many-beams case of 64 beams of 128 channels passes, so the grain buffer holds a grain's waiting beams. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. The CI case `test_top_latency` still sends each grain in one burst at the end of its interval rather than by the input schedule.
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
-5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, five strict expected failures). The quantized tracks of the transform cost up to 27.4% at widths 1 to 4 and 7.0% at width 8, against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level. Rounding half to even, or carrying the remainder to the low half, changes no split of these plans, and a time reference at the subband's middle was not built. `test_model_snr_within_five_percent[52-4-12.0]` misses by 5.6% for the same reason and is a strict expected failure. `test_snr_sweep_block`, which requires the block's S/N to equal the model's on the same pulses, is in the long suite and was not run. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
+5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, eight strict expected failures in ten sets). The quantized tracks of the transform cost up to 24.2% at widths 1 to 4 against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level, and at levels 1 and 2 a pulse narrower than a level sample falls in one level sample or the next. The plan's ratios are fitted to the ideal sweeps, which brought the worst loss at widths 1 to 4 down from 27.4% and at width 8 from 7.0%. A split per row by least squares and a time reference at each subband's middle were measured in `test_snr_sources` and give larger worst losses, and the first would need a split table that the engines do not read. With the fit, `test_model_snr_within_five_percent[100-16-15.0]` misses by 7.3% and is a strict expected failure, while `[52-4-12.0]` now passes. In set 3 of the sweep a width-64 pulse's cluster is still open when the record ends, so its beam has no candidate. The fit needs more near history pointer words, so the full build's level-0 pointer rows grow from 215 to 227 and those of levels 1 and 2 from 142 to 145, while its level-0 tail rows shrink from 106 to 102. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
 7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. A change of D can leave late far writes over the new boxcar area (design review row s). The item buffer's word errors are covered by its unit test only, with no top-level case.
 8. Synthesis misses the 100 ps margin. nsp_boxcar has 1.8 ps alone with its four root units, on the write unit's run counter, and was not synthesized after the noise update and the settle spans. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. nsp_fdmt_far's `error_o` leaves with 79.2 ps through the select between the pair buffer's and the stage buffer's events. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar and the whole full block were not run. The reduced block was not linked again after the grain buffer, item buffer, four root units, pair buffer and noise update. Paths move by up to about 70 ps between runs of nearly the same RTL.
