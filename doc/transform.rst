@@ -233,8 +233,8 @@ level, channel by channel, in input samples, for plans with fitted ratios. A
 deviation that is the same for every channel of a row only shifts the row's
 time, so the rms about each track's mean deviation is what costs S/N. The last
 column gives the share of channels whose deviation differs from the one that
-most channels of their track share. A pulse one input sample wide loses about
-that share of its channels. The figures come from ``test_tracks.py``
+most channels of their track share. At level 0 a pulse one input sample wide
+loses about that share of its channels. The figures come from ``test_tracks.py``
 (``make test-model``), which fails when the table no longer matches the plan.
 
 .. list-table:: Deviation of the tracks from the rounded ideal sweeps

@@ -1,5 +1,6 @@
 """Transform tracks against the reference's rounded ideal sweeps"""
 
+import functools
 import pathlib
 import re
 
@@ -17,6 +18,7 @@ PLANS = (
 )
 
 
+@functools.lru_cache(maxsize=None)
 def deviations(channels, delay, top, bottom, level, fit=True):
     """Worst and rms deviation, in input samples, of every searched track of a level from the
     rounded ideal sweep, channel by channel, the rms about each track's mean deviation, and
