@@ -355,7 +355,8 @@ reference S/N of 10, with only that source as built. Every source but the
 tracks stays inside its share. With the tracks made ideal and every other
 source as built, the worst error at reference S/N 10 and above is -2.2%.
 
-The tracks' share is missed at widths 1 to 4 alone. The table gives, for
+The tracks alone stay within 5% from width 8 up but miss their share of 1.0%
+up to width 32, and they miss the target at widths 1 to 4. The table gives, for
 each width, the worst error of the pulses that reach a reference S/N of 10,
 with every source as built, with the tracks as the only source, and with the
 tracks alone under the f^-2 shares as ratios.
