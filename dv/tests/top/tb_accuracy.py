@@ -96,3 +96,28 @@ async def set3(dut):
 @cocotb.test()
 async def set4(dut):
     await block_sweep(dut, "set4")
+
+
+@cocotb.test()
+async def set5(dut):
+    await block_sweep(dut, "set5")
+
+
+@cocotb.test()
+async def set6(dut):
+    await block_sweep(dut, "set6")
+
+
+@cocotb.test()
+async def set7(dut):
+    await block_sweep(dut, "set7")
+
+
+@cocotb.test()
+async def set8(dut):
+    await block_sweep(dut, "set8")
+
+
+@cocotb.test()
+async def set9(dut):
+    await block_sweep(dut, "set9")
