@@ -213,8 +213,8 @@ The table below compares the shapes at the top size.
      - yes
    * - 0
      - 3 rows by 8 samples, rings of 2 groups interleaved, counts inside
-     - 8,759
-     - 3,914
+     - 8,744
+     - 3,910
      - 2,137
      - none
      - no
@@ -262,9 +262,9 @@ The table below compares the shapes at the top size.
      - yes
    * - 2
      - 4 rows by 4 samples (2 items), rings of 2 groups interleaved, counts inside
-     - 3,487
-     - 745
-     - 1,467
+     - 3,486
+     - 743
+     - 1,452
      - 18.8 Mbit
      - no
 
@@ -277,7 +277,7 @@ The table below compares the shapes at the top size.
    * - Far read requests
      - 6,815
    * - Far row groups read, the fewest far requests of this layout
-     - 6,602
+     - 6,591
    * - Boxcar read requests
      - 605
    * - All read requests
@@ -289,7 +289,7 @@ The table below compares the shapes at the top size.
    * - Share of the tag pool
      - 54%
    * - Share of the tag pool with one request per far group
-     - 53%
+     - 52%
    * - Share of the tag pool with the level-0 rings of two groups interleaved
      - 40%
 
@@ -587,7 +587,7 @@ beam has four times the cycles.
    * - Far read requests
      - 9,759
    * - Far row groups read, the fewest far requests of this layout
-     - 9,236
+     - 9,233
    * - Boxcar read requests
      - 605
    * - All read requests
