@@ -1335,6 +1335,11 @@ mutant tests, like ``make test``, run at a lower priority (``nice -n 10``)
 than the proofs, so that the simulators never take the cores that a proof's
 time limit counts on.
 
+A mutant's test stops at its first failing case, and each bench of that
+run stops at its first failing cocotb test, because one failure already
+kills the row. Without the second stop a killed mutant of nsp_mem ran all
+eleven tests of ``test_mem``. The baseline runs always run every test.
+
 .. list-table:: Rows closed by proof or waiver
    :header-rows: 1
    :widths: 8 22 70

@@ -60,6 +60,9 @@ STAMP = "model.json"
 # Line, branch and cover-property counts of every run, which make coverage merges
 COVERAGE = pathlib.Path(os.environ.get("NSP_COVERAGE_DIR", ROOT / "build" / "coverage"))
 
+# Set to 1 to end each cocotb regression at its first failing test, as the mutant runner does
+FIRST_FAILURE = "NSP_FIRST_FAILURE"
+
 # Test results of the last run on each tree, which the mutant runner takes as its baseline
 RESULTS = ROOT / "build" / "test" / "results.json"
 TREE_PARTS = ["rtl", "dv", "doc", "sw", "pytest.ini"]
@@ -289,19 +292,23 @@ def run(name, toplevel, sources, test_module, test_dir, parameters=None,
     """Build `toplevel` from the packages and `sources`, then run `test_module` on it.
 
     Every run starts from random initial register and RAM state with assertions on.
-    A failing cocotb test makes the runner raise, which fails the calling pytest case.
+    A failing cocotb test makes the runner raise, which fails the calling pytest case. With
+    NSP_FIRST_FAILURE set to 1 the tests after the first failing one do not run.
     The signals that a model shows depend on its top level alone (VISIBILITY), so `name` and
     `public` no longer select a build and are kept for the existing callers. An absolute
     `results_xml` keeps the results of runs that share a test folder apart.
     """
     model_dir = build(toplevel, sources, parameters, reduced)
+    modules = [test_module]
+    if os.environ.get(FIRST_FAILURE) == "1":
+        modules.insert(0, "nsp_first_failure")
     COVERAGE.mkdir(parents=True, exist_ok=True)
     coverage_file = COVERAGE / f"{toplevel}_{os.getpid()}_{time.time_ns()}.dat"
     runner = get_runner("verilator")
     runner.test(
         hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",
-        test_module=test_module,
+        test_module=modules,
         test_dir=str(test_dir),
         build_dir=str(model_dir),
         seed=seed,

@@ -190,15 +190,17 @@ def make_copy(name):
     return copy
 
 
-def test_environment(baseline):
+def test_environment(baseline, first_failure):
     """Return the environment of a test run in a copy.
 
     Every copy compiles through the product's object cache. A baseline copy has the product's
     sources, so it builds into and reuses the product's model folder. A mutant copy only reads
     the product's models and builds the mutated ones in its own folder, removed after the run.
+    A run that stops at its first failing case also stops each bench at its first failing test.
     """
     environment = dict(os.environ, CCACHE_DIR=str(OBJECT_CACHE), NSP_SIM_BUILD_JOBS="2")
     environment["NSP_SIM_MODELS" if baseline else "NSP_SIM_SHARED"] = str(MODELS)
+    environment[nsp_sim.FIRST_FAILURE] = "1" if first_failure else "0"
     return environment
 
 
@@ -215,7 +217,8 @@ def run_test(copy, test, first_failure, baseline):
 
     # Run the test in its own session so that a time-out also stops the simulator
     process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               text=True, start_new_session=True, env=test_environment(baseline))
+                               text=True, start_new_session=True,
+                               env=test_environment(baseline, first_failure))
     try:
         log, _ = process.communicate(timeout=TEST_SECONDS)
     except subprocess.TimeoutExpired:
