@@ -37,7 +37,9 @@ CHECKERS = {
 # needs. A top level without an entry gets every signal readable and writable, which is simple
 # but slow for a large model. Verilator's expansion of wide expressions took over 11 GB on
 # nsp_top once most signals were read-only, so that build turns it off.
-VISIBILITY = {"nsp_top": ("dv/nsp_top_public.vlt", ["-fno-expand"])}
+VISIBILITY = {"nsp_top": ("dv/nsp_top_public.vlt", ["-fno-expand"]),
+              "nsp_mem": ("dv/nsp_mem_public.vlt", [])}
+BLOCK_TOP = "nsp_top"
 
 VERILATOR_ARGS = [
     "--assert",
@@ -243,7 +245,7 @@ def build(toplevel, sources, parameters=None, reduced=True):
     parameters = {name: str(value) for name, value in (parameters or {}).items()}
     defines = {"NSP_REDUCED": "1"} if reduced else {}
     names = list(dict.fromkeys(relative(path) for path in PACKAGES + list(sources)))
-    if toplevel not in VISIBILITY:
+    if toplevel != BLOCK_TOP:
         names += [CHECKERS[name] for name in names if name in CHECKERS]
     config = {"toplevel": toplevel, "sources": names, "headers": headers(),
               "parameters": parameters, "defines": defines,

@@ -92,7 +92,8 @@ top-level case. The file names signals by their suffix, because a pattern that m
 also makes genvars visible, and cocotb then no longer indexes the blocks of a generate loop. A bench
 that reads or writes a further signal needs it added to the control file. Verilator's expansion of
 wide expressions is turned off for this model, because it runs out of memory once most signals are
-no longer writable. The unit models keep every signal readable and writable.
+no longer writable. The benches of `nsp_mem` reach only its ports, which `dv/nsp_mem_public.vlt`
+makes visible. The other unit models keep every signal readable and writable.
 
 The clock of the shared bench components in `dv/tb/nsptb` toggles inside cocotb's simulator
 interface, the cycle count follows from the simulation time, and the watchdog sleeps until the first
