@@ -10,5 +10,6 @@ rtl/far/nsp_fdmt_far_port.sv
 rtl/far/nsp_fdmt_far_buffers.sv
 rtl/far/nsp_fdmt_far_output.sv
 rtl/far/nsp_fdmt_far_route.sv
+rtl/far/nsp_fdmt_far_drain.sv
 rtl/far/nsp_fdmt_far.sv
 rtl/far/nsp_fdmt_far_items.sv

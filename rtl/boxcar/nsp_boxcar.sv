@@ -44,6 +44,9 @@ module nsp_boxcar
     input  logic                mem_response_valid_i,
     input  mem_write_response_t mem_response_i,
 
+    // Items retired with every write answered, for the far engine's layout barrier
+    output logic [RetireCountW-1:0] retired_o,
+
     // Counter reads
     input counter_read_t counter_read_i,
     output logic [31:0] counter_data_o,
@@ -593,6 +596,28 @@ module nsp_boxcar
       items_q[free_slot] <= new_item;
     end
   end
+
+  // Count the items retired. A slot is freed once its last row is done and every write of it has
+  // its response, and its reads were all taken before its rows.
+  logic [RetireCountW-1:0] retired_q;
+  logic [RetireCountW-1:0] freed;
+
+  always_comb begin
+    freed = '0;
+    for (int unsigned slot = 0; slot < ItemSlots; slot++) begin
+      freed = freed + RetireCountW'(free[slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_q <= '0;
+    end else begin
+      retired_q <= retired_q + freed;
+    end
+  end
+
+  assign retired_o = retired_q;
 
   // Gate the pipeline on room for everything it may still produce
   logic [  OutLevelW-1:0] out_level;

@@ -7,43 +7,45 @@ module nsp_fdmt_far
   import nsp_reg_pkg::*;
   import nsp_far_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  config_t             [ NumEpochs-1:0] config_i,
-    input  logic                                 init_i,
-    output logic                                 init_done_o,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  config_t             [   NumEpochs-1:0] config_i,
+    input  logic                                   init_i,
+    output logic                                   init_done_o,
     // Rows from the near engine
-    input  logic                                 in_valid_i,
-    output logic                                 in_ready_o,
-    input  row_beat_t                            in_data_i,
+    input  logic                                   in_valid_i,
+    output logic                                   in_ready_o,
+    input  row_beat_t                              in_data_i,
     // Rows to the boxcar
-    output logic                                 out_valid_o,
-    input  logic                                 out_ready_i,
-    output row_beat_t                            out_data_o,
+    output logic                                   out_valid_o,
+    input  logic                                   out_ready_i,
+    output row_beat_t                              out_data_o,
     // Plan entries
-    output plan_read_t                           plan_read_o,
-    input  logic                                 plan_ready_i,
-    input  plan_entry_t                          plan_data_i,
+    output plan_read_t                             plan_read_o,
+    input  logic                                   plan_ready_i,
+    input  plan_entry_t                            plan_data_i,
     // Memory client
-    output logic                                 req_valid_o,
-    input  logic                                 req_ready_i,
-    output mem_request_t                         req_o,
-    output logic                                 write_valid_o,
-    input  logic                                 write_ready_i,
-    output mem_write_t                           write_o,
-    input  logic                                 read_valid_i,
-    output logic                                 read_ready_o,
-    input  mem_read_t                            read_i,
-    input  logic                                 response_valid_i,
-    input  mem_write_response_t                  response_i,
+    output logic                                   req_valid_o,
+    input  logic                                   req_ready_i,
+    output mem_request_t                           req_o,
+    output logic                                   write_valid_o,
+    input  logic                                   write_ready_i,
+    output mem_write_t                             write_o,
+    input  logic                                   read_valid_i,
+    output logic                                   read_ready_o,
+    input  mem_read_t                              read_i,
+    input  logic                                   response_valid_i,
+    input  mem_write_response_t                    response_i,
+    // Items that the boxcar has retired
+    input  logic                [RetireCountW-1:0] boxcar_retired_i,
     // Counters
-    input  counter_read_t                        counter_read_i,
-    output logic                [          31:0] counter_data_o,
+    input  counter_read_t                          counter_read_i,
+    output logic                [            31:0] counter_data_o,
     // Error events
-    output logic                                 error_valid_o,
-    input  logic                                 error_ready_i,
-    output error_event_t                         error_o,
-    output logic                [EventSpanW-1:0] error_span_o,
+    output logic                                   error_valid_o,
+    input  logic                                   error_ready_i,
+    output error_event_t                           error_o,
+    output logic                [  EventSpanW-1:0] error_span_o,
 
     // Patrol scrub of the stage buffers
     input  logic          scrub_req_i,
@@ -550,8 +552,9 @@ module nsp_fdmt_far
   // pass-through takes do not wait for the input's block compare.
   logic idle_ready;
   logic pass_take;
+  logic drain_hold;
 
-  assign idle_ready = init_done_o && !header_pending
+  assign idle_ready = init_done_o && !header_pending && !drain_hold
       && (draining ? in_data.is_header && !in_data.last : out_room);
 
   always_comb begin
@@ -685,6 +688,23 @@ module nsp_fdmt_far
       end
     end
   end
+
+  // Layout barrier
+
+  nsp_fdmt_far_drain u_drain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .config_i        (config_i),
+      .header_valid_i  (state_q == StateIdle && in_valid && in_data.is_header),
+      .header_epoch_i  (in_data.header.epoch),
+      .header_last_i   (in_data.last),
+      .header_take_i   (header_take),
+      .busy_i          (draining),
+      .written_i       (written),
+      .answered_i      (answered),
+      .boxcar_retired_i(boxcar_retired_i),
+      .hold_o          (drain_hold)
+  );
 
   // Merge sequencer, which runs ahead of the item's input so that its history reads go out early
 

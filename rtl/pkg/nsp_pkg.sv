@@ -69,6 +69,7 @@ package nsp_pkg;
   localparam int unsigned WidthIndexW = 4;
   localparam int unsigned SpanIndexW = $clog2(MaxSpan);
   localparam int unsigned LevelSampleW = 3;
+  localparam int unsigned RetireCountW = 8;
 
   // Sample formats
   localparam int unsigned RawW = 16;

@@ -182,6 +182,7 @@ module nsp_top
   logic [31:0] ingest_counter;
   logic [31:0] rfi_counter;
   logic [31:0] far_counter;
+  logic [RetireCountW-1:0] boxcar_retired;
   logic [31:0] boxcar_counter;
   logic [31:0] cand_counter;
 
@@ -394,6 +395,7 @@ module nsp_top
     .read_i          (mem_read[ClientFar]),
     .response_valid_i(mem_response_valid[ClientFar]),
     .response_i      (mem_response[ClientFar]),
+    .boxcar_retired_i(boxcar_retired),
     .counter_read_i  (counter_read),
     .counter_data_o  (far_counter),
     .error_valid_o   (unit_error_valid[4]),
@@ -459,6 +461,7 @@ module nsp_top
     .mem_read_i          (mem_read[ClientBoxcar]),
     .mem_response_valid_i(mem_response_valid[ClientBoxcar]),
     .mem_response_i      (mem_response[ClientBoxcar]),
+    .retired_o           (boxcar_retired),
     .counter_read_i      (counter_read),
     .counter_data_o      (boxcar_counter),
     .scrub_req_i         (scrub_req[ScrubBoxcar]),

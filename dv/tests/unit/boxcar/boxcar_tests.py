@@ -31,6 +31,7 @@ NARROW = 6
 ROOTS_BASE = 10
 ROOT_UNITS = 4
 STARTUP_CYCLES = 500
+RETIRE_CYCLES = 5000
 
 # Beam regions of 1 MB, in beats from DATA_BASE
 BEAM_STRIDE = 0x10_0000
@@ -868,6 +869,19 @@ async def long_latency(dut):
 
     # Let the final items' writes leave, which follow their last hits
     await ClockCycles(dut.clk_i, 1000)
+
+    # Check that every item has retired, its writes answered
+    items = grains * beams * 3
+    for _ in range(RETIRE_CYCLES):
+        if int(dut.retired_o.value) == items:
+            break
+        await RisingEdge(dut.clk_i)
+    dut._log.info("%d of %d items retired at cycle %d", int(dut.retired_o.value), items,
+                  collector.cycle)
+    assert int(dut.retired_o.value) == items, \
+        f"{int(dut.retired_o.value)} of {items} items retired"
+    waiting = len(memory.writes) + len(memory.responses)
+    assert waiting == 0, f"{waiting} write beats or responses still waiting"
 
     # Compare every level's traffic with the estimator and the layout
     budget_plan = compute_plan(DELAY, DELAY, 1500.0, 1200.0)

@@ -118,6 +118,7 @@ class Bench:
         self.out_ready = out_ready
         self.req_ready = req_ready
         self.received = []
+        self.retired = 0
         self.errors = []
         self.responses = []
         self.unwritten_reads = 0
@@ -139,7 +140,7 @@ class Bench:
         for name in ("in_valid_i", "in_data_i", "out_ready_i", "plan_ready_i", "plan_data_i",
                      "req_ready_i", "write_ready_i", "read_valid_i", "read_i",
                      "response_valid_i", "response_i", "counter_read_i", "error_ready_i",
-                     "init_i", "scrub_req_i"):
+                     "init_i", "scrub_req_i", "boxcar_retired_i"):
             getattr(dut, name).value = 0
         dut.config_i.value = self.config()
         self.clock.start()
@@ -261,6 +262,9 @@ class Bench:
         while True:
             await FallingEdge(dut.clk_i)
             dut.out_ready_i.value = int(self.rng.random() < self.out_ready)
+            if self.clock.in_reset:
+                self.retired = 0
+            dut.boxcar_retired_i.value = self.retired
             await ReadOnly()
             if dut.out_valid_o.value == 1 and dut.out_ready_i.value == 1:
                 beat = PKG.decode("row_beat_t", int(dut.out_data_o.value))
@@ -272,6 +276,10 @@ class Bench:
                     self.row_spans[-1][1] = self.clock.cycle
                 self.received.append(beat)
                 self.watchdog.progress("output")
+
+                # Retire each item at its last row, as a boxcar with no memory traffic would
+                if not beat["is_header"] and beat["last"]:
+                    self.retired = (self.retired + 1) % (1 << PKG.constants["RetireCountW"])
 
     async def _errors(self):
         dut = self.dut

@@ -61,7 +61,10 @@ class BoxcarPace(Bench):
                     free_at = max(free_at, cycle) + 1
                 else:
                     free_at = max(free_at, cycle) + boxcar_row_cycles(level) * self.scale
+                if not beat["is_header"] and beat["last"]:
+                    self.retired = (self.retired + 1) % (1 << PKG.constants["RetireCountW"])
             dut.out_ready_i.value = int(len(queue) < ROW_DEPTH)
+            dut.boxcar_retired_i.value = self.retired
             await ReadOnly()
             if dut.out_valid_o.value == 1 and dut.out_ready_i.value == 1:
                 beat = PKG.decode("row_beat_t", int(dut.out_data_o.value))
