@@ -19,10 +19,19 @@ class HazardMemory(AxiMemory):
     regions only. Writes of different IDs may complete in either order. The ring's beats are
     left out, because the host reads them straight from the model. For every beat that two
     write IDs share, the shortest time from a write of one ID to a write of the other is
-    kept."""
+    kept.
 
-    def __init__(self, *args, **kwargs):
+    write_delays adds cycles to the write responses of the IDs it names, so that one client's
+    writes stay invisible long after another's. The model keeps, for every beat of the beam
+    regions, the ID whose write it holds and the cycle and ID of every write that reached it,
+    and the writer of every beat that a read takes."""
+
+    def __init__(self, *args, write_delays=None, **kwargs):
         super().__init__(*args, **kwargs)
+        self.write_delays = dict(write_delays or {})
+        self.owner = {}
+        self.writers = defaultdict(list)
+        self.read_owners = []
         self.pending_writes = defaultdict(int)
         self.pending_writers = defaultdict(lambda: defaultdict(int))
         self.pending_reads = defaultdict(int)
@@ -53,6 +62,7 @@ class HazardMemory(AxiMemory):
         for index in self._beats(burst):
             if not self._searched(index * BEAT_BYTES):
                 continue
+            self.read_owners.append((cycle, index, self.owner.get(index)))
             self.pending_reads[index] += 1
             if self.pending_writes[index]:
                 self.read_after_write.append((cycle, burst.id, index * BEAT_BYTES))
@@ -93,11 +103,16 @@ class HazardMemory(AxiMemory):
             self.last_writer[index] = (burst.id, cycle)
 
     def _match_writes(self, cycle):
+        waiting = len(self.responses)
         self._deferring = True
         try:
             super()._match_writes(cycle)
         finally:
             self._deferring = False
+
+        # Delay the responses of the named IDs
+        for burst in list(self.responses)[waiting:]:
+            burst.due += self.write_delays.get(burst.id, 0)
 
     def write_beat(self, address, data):
         if not self._deferring:
@@ -109,6 +124,10 @@ class HazardMemory(AxiMemory):
             address = burst.beat_address(beat)
             if response == OKAY:
                 super().write_beat(address, data)
+                if self._searched(address):
+                    index = address // BEAT_BYTES
+                    self.writers[index].append((self.clock.cycle, burst.id))
+                    self.owner[index] = burst.id
             if self._searched(address):
                 self.pending_writes[address // BEAT_BYTES] -= 1
                 self.pending_writers[address // BEAT_BYTES][burst.id] -= 1

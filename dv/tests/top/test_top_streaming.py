@@ -51,6 +51,16 @@ def test_delay_change_under_traffic():
     run_case("tb_streaming", "delay_change_under_traffic")
 
 
+@pytest.mark.long
+def test_delay_doubling_barrier():
+    run_case("tb_streaming", "delay_doubling_barrier")
+
+
+@pytest.mark.long
+def test_delay_halving_barrier():
+    run_case("tb_streaming", "delay_halving_barrier")
+
+
 def test_hits_after_reset_mid_item():
     run_case("tb_census", "hits_after_reset_mid_item")
 
