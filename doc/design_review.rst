@@ -316,12 +316,22 @@ their status is kept.
        completes after the boxcar's rewrite of the same beat would leave a
        valid codeword of far data in the boxcar's tail or ring.
      - Low
-     - None yet. In ``test_delay_change_under_traffic`` (``make test``) the
-       two clients shared 32 beats, the closest writes 21,952 cycles apart,
-       so the hazard needs a write response later than an item. The barrier
-       would have to cover the other client's writes across a layout
-       change.
-     - ``test_delay_change_under_traffic`` (present) checks that no write
+     - The far engine holds the first item of an epoch that changes the
+       channel count, D, the plan bank, the data base or the beam stride
+       until its own merges are idle, every far write has its response and
+       the boxcar has retired every item sent to it, with every boxcar write
+       answered (*External memory*, Order and barriers). No request of
+       either client under the new layout leaves before the old layout has
+       drained.
+     - ``test_delay_doubling_barrier`` and ``test_delay_halving_barrier``
+       (long) delay one client's write responses by 8,000 cycles and check
+       the order of the two layouts' requests and that no beat written
+       under the new layout takes the other client's data. Without the
+       barrier both fail (``pytest -m long``). In the doubling case a far write of the new
+       layout left 1,321 cycles before the response to the boxcar's last
+       old write, and in the halving case the far engine read boxcar data
+       as history and rows of beam 0 at grain 6 differed from the model.
+       ``test_delay_change_under_traffic`` (long) checks that no write
        meets another client's waiting write.
    * - t
      - At the top size every beam's packets of a grain, 147,456 beats, arrive

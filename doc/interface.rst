@@ -342,6 +342,12 @@ Requests that meet
        item's writes of the same beam and level have their responses.
    * - A write after a write of the same beat by one client
      - In order, because the client uses one write ID.
+   * - An access of one client under a new memory layout and a write of
+       the other client under the old layout to the same beat
+     - Ordered. The first item of an epoch that changes the channel count,
+       D, the plan bank, the data base or the beam stride waits at the far
+       engine's input until every write of the old layout has its response
+       (see *External memory*, Order and barriers).
    * - A corrected external word and a client's rewrite of it
      - No conflict. nsp_mem never writes a corrected word back.
    * - COMMIT while items are in flight

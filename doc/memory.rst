@@ -334,8 +334,8 @@ its own accesses to one location. The far engine and the boxcar start
 reading history for an item only after every write of the same beam and
 level's previous item has its response. With 64 beams in rotation the
 previous item of a beam and level finished a whole grain period earlier, so
-the barrier costs nothing at the top size. Every location is written by one
-client only.
+the barrier costs nothing at the top size. Within one layout every location
+is written by one client only.
 
 The far engine counts the history beats it queues and the write responses it
 receives. When an item has queued its last beat, the count becomes the mark
@@ -344,6 +344,35 @@ with its header, and none of its reads is issued before as many responses
 have arrived. Reads of any other item are not held back, so the far engine
 issues the reads of the next item while the current one still runs and
 while the current item's writes still wait in its write queue.
+
+A commit that changes MODE.CHANNELS_LOG2, MODE.DELAY_LOG2, MODE.PLAN_BANK,
+``DATA_BASE`` or ``BEAM_STRIDE`` moves the areas of the layout, so a location
+that the old layout gave one client can belong to the other client under the
+new one. When D doubles, for example, the boxcar area grows over the far
+history of the old layout. The two clients write with different IDs, and
+neither nsp_mem nor the memory orders them. A far write of the old layout
+that completes late would leave a valid codeword of far data in the boxcar's
+tails or prefix ring. The far engine therefore holds the first item of such
+an epoch at its input until the old layout has drained:
+
+- the far engine's merges have finished, so every history read of the old
+  layout has its data,
+- every far write has its response, and
+- the boxcar has retired every item that the far engine sent it. The boxcar
+  retires an item once its last row is done and every write of the item has
+  its response.
+
+No request of either client under the new layout is issued before the last
+response to a write of the other client under the old layout. The far
+engine compares the layout fields of the waiting item's epoch with those of
+the last item it took. A commit that changes none of them costs nothing, and
+an epoch that passed no item through the engine hides no change.
+
+The drain takes the boxcar's items in flight and the latency of the last
+write responses, once per such commit. A change of a MODE field also puts
+every enabled beam in PRIME, whose settle spans outlast the drain. A change
+of ``DATA_BASE`` or ``BEAM_STRIDE`` alone primes no beam, and the triggers of
+the first items after it can be late by the drain.
 
 Reads of history older than the beam's prime start are still issued, so
 memory traffic does not depend on beam state. The client replaces their data

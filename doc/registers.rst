@@ -404,6 +404,12 @@ stays pending, STATUS.COMMIT_BLOCKED is high, and the commit is applied at the f
 boundary after the slot drains. A commit that changes the host mask is also blocked until the
 mask copy described under `Host mask`_ has finished.
 
+A commit that changes MODE.CHANNELS_LOG2, MODE.DELAY_LOG2, MODE.PLAN_BANK, the data base or the
+beam stride (DATA_BASE_LOW, DATA_BASE_HIGH, BEAM_STRIDE_LOW, BEAM_STRIDE_HIGH) moves the areas of
+external memory. It is applied at the frame boundary like any other, and STATUS shows it there, but
+the first item of its epoch waits at the far engine's input until the items of the old layout have
+finished their memory accesses (see Order and barriers in *External memory*).
+
 While a commit is pending, a write to an SH register or to MASK_DATA returns PSLVERR and changes
 nothing. This keeps the pending commit exactly what you gave it. Setting COMMIT again while a
 commit is pending has no effect.

@@ -800,6 +800,23 @@ Tests
        hazard checks above.
      - Review (s), commit and epochs
      - present
+   * - ``test_delay_doubling_barrier``
+     - Two beams of 256 channels. A commit under traffic doubles D and
+       switches the plan bank, with the far engine's write responses 8,000
+       cycles later than the boxcar's. No request of either client under
+       the new layout starts before the response to the other client's
+       last write under the old layout. Every beat that a client writes
+       under the new layout keeps that client's data, and every read of it
+       finds that data. Rows against the model of each epoch and the
+       hazard checks above.
+     - Review (s), order and barriers
+     - present
+   * - ``test_delay_halving_barrier``
+     - As ``test_delay_doubling_barrier``, with a commit that halves D, so
+       that the new far history lies over the old boxcar area, and the
+       boxcar's write responses 8,000 cycles later than the far engine's.
+     - Review (s), order and barriers
+     - present
    * - ``test_near_history_over_capacity``
      - Two beams of 64 channels at D = 512, whose tails exceed each beam's
        share of the near history at every level. The commit that enables
@@ -838,6 +855,9 @@ You run them with
      - Two plans of 256 channels are loaded and the items after the switch
        run at D = 128, which took three to six minutes in a ``pytest -n 2``
        run.
+   * - ``test_delay_doubling_barrier``, ``test_delay_halving_barrier``
+     - As ``test_delay_change_under_traffic``, and each grain waits for the
+       delayed write responses of 8,000 cycles.
    * - ``test_quarantine_error_limit``, ``test_quarantine_write_response``
      - After the rejoin the beam needs one largest sweep before its trigger,
        so each run takes about ten minutes. ``test_quarantine_stall`` checks

@@ -680,6 +680,9 @@ once the current item's merges are all handed over, its rows before the
 final stage have left the merge unit and every history beat of the item is
 in the write queue. It records the item's barrier mark at that point. The
 header reaches the boxcar stream behind the last row of the item before it.
+The first header of an epoch that moves the memory layout also waits until
+the old layout has drained, as Order and barriers in *External memory*
+describes.
 
 History writes wait in a 64-beat queue, and each queued beat carries the
 beam, level and grain of its item, so the port still drains an item's

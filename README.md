@@ -141,7 +141,7 @@ specification.
 | nsp_rfi | Running mean and deviation per channel with a ramped settle span after a prime start, normalization, excision, host and automatic masks, zero-DM, counters, two grains in flight in its collection, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
 | nsp_ladder | A SECDED grain buffer of one packet span for every beam, levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model, with the grain buffer full, empty, spans back to back, poisoned words and scrub finds |
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
-| nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, stale and poisoned reads, the larger count of the two items a window reads, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
+| nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, a drain of the old layout before the first item of a commit that moves the memory layout, stale and poisoned reads, the larger count of the two items a window reads, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
 | nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of one beat every 256 cycles of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
 | nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
@@ -161,7 +161,8 @@ limit, write error and region violation, the patrol scrub, the interrupts, log o
 busy plan bank, ring write retries, a poisoned payload word, a lost grain and a lost packet on
 the deepest ladder track with both run invariants, the log store's copy words, the closing bound,
 LOG_CLOSE with a full log queue, scrub finds by word address, the far engine against late write
-responses, a stalling port and a full tag pool, the ring's share in a candidate burst, every hit
+responses, a stalling port and a full tag pool, the order of the far engine's and the boxcar's
+accesses across a commit that doubles or halves D, the ring's share in a candidate burst, every hit
 across a quarantine and after a reset in mid-item, a size that overfills the near history and is refused at commit, the front-end intake of a span at port peak, the ingest counters across the bring-up, the far engine's pace behind the item buffer, and the candidate ring filling during an RFI burst. Their failures are known
 issues. Cases marked
 `long` in `dv/tests` run outside CI (`pytest -m long dv/tests`).
@@ -196,6 +197,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Many-beams case, 64 beams of 128 channels, D = 128, four spans sent by the worst case of the input schedule, full build | Passes. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 509 of 1,172 beats per beam in a grain period, every ingest counter as expected, requests end within two grain periods of the last grain | No packet past its slot plus the window, 1,172 beats per beam | `perf` (`NSP_PERF_CASES=many_beams`) |
 | Rate, hit-storm and latency cases at the top size | Not run on the design with the grain buffer, item buffer, four root units and pair buffer. Before them the rate case fell behind from the first grain and the hit-storm case on the same lateness | No packet past its slot plus the window, 37,500 beats per beam, 16 input intervals | `perf` |
 | Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2, before the rate work | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
+| Memory layout change under traffic, two beams of 256 channels, D doubled and halved, one client's write responses 8,000 cycles late | Both pass. Every request of either client under the new layout leaves after the response to the other client's last write under the old layout, the closest 23 cycles after it, and no beat written under the new layout takes the other client's data. Before the barrier both failed, the doubling case on a far write 1,321 cycles early and the halving case on far history rows that held boxcar data | No request before the old layout's last write response | `pytest -m long` (`test_delay_doubling_barrier`, `test_delay_halving_barrier`) |
 | Reported S/N against the floating-point value, 40 pulses at S/N 10 to 50, widths 1 to 256, every level, sample-aligned and at fractional times | 17 of the 28 pulses that reach reference S/N 10 miss, from -33.1% at width 2 to +2.2% at width 128, all but one at widths 1 to 16. With the tracks made ideal the worst error is -2.2%, and every other source stays inside its share of the budget | 5% | `test` |
 | Residual gain error at the end of the settle spans | nsp_rfi's gain +0.07% over 32 grains, the boxcar's variance -4.6% over 1,024 items | Inside the S/N budget | `test` (`test_settle.py`) |
 | Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.0% of lines in every unit, every one of the 106 named cover points hit | 90% | `coverage` |
@@ -220,7 +222,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, five strict expected failures). The quantized tracks of the transform cost up to 27.4% at widths 1 to 4 and 7.0% at width 8, against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level. Rounding half to even, or carrying the remainder to the low half, changes no split of these plans, and a time reference at the subband's middle was not built. `test_model_snr_within_five_percent[52-4-12.0]` misses by 5.6% for the same reason and is a strict expected failure. `test_snr_sweep_block`, which requires the block's S/N to equal the model's on the same pulses, is in the long suite and was not run. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
-7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. A change of D can leave late far writes over the new boxcar area (design review row s). The item buffer's word errors are covered by its unit test only, with no top-level case.
+7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. The item buffer's word errors are covered by its unit test only, with no top-level case.
 8. Synthesis misses the 100 ps margin. nsp_boxcar has 1.8 ps alone with its four root units, on the write unit's run counter, and was not synthesized after the noise update and the settle spans. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. nsp_fdmt_far's `error_o` leaves with 79.2 ps through the select between the pair buffer's and the stage buffer's events. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar and the whole full block were not run. The reduced block was not linked again after the grain buffer, item buffer, four root units, pair buffer and noise update. Paths move by up to about 70 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
 10. Two mutant rows are waived on written arguments, 6 and 60, and so is row 24, which has since retired. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn with the runner's line filter, operators and seed but limited to the new files and lines of the item buffer, the four root units and the pair buffer by a script that is not in the repository, and no rows were drawn for the grain buffer, the overlapped collection of nsp_rfi or the noise update. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
