@@ -742,6 +742,16 @@ Tests
        buffer in under 10% of the cycles from its first beat to its last
      - Review (u), row invariant
      - present
+   * - ``test_item_buffer_word_error``
+     - Two beams of 64 channels at D = 64. A double-bit error is planted in
+       the item buffer word of one row of beam 1's level-0 item of grain 2,
+       after the far engine has written it. That row reaches the boxcar
+       with every sample 0 and count 0, every other row of both beams
+       against the model, and exactly one log entry, ``ErrUncorrectable``
+       of ``UnitFar`` for beam 1 over grains 2 to 33, with the row's
+       address and half in the detail.
+     - Item buffer word errors, error invariant
+     - present
    * - ``test_far_rejoin_reads_ahead``
      - Two beams of 256 channels with random power-up contents in external
        memory and late write responses. Beam 1 is quarantined and released

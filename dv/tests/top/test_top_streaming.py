@@ -71,3 +71,7 @@ def test_ring_burst_over_far_history():
 
 def test_far_items_pace():
     run_case("tb_far_items", "far_pace_1024_channels")
+
+
+def test_item_buffer_word_error():
+    run_case("tb_far_items", "item_word_error")
