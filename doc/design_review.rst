@@ -322,17 +322,22 @@ their status is kept.
        the boxcar has retired every item sent to it, with every boxcar write
        answered (*External memory*, Order and barriers). No request of
        either client under the new layout leaves before the old layout has
-       drained.
+       drained. This also covers the reverse case, a commit that halves D
+       and puts the new far history over the old boxcar area while the far
+       engine runs ahead of the boxcar.
      - ``test_delay_doubling_barrier`` and ``test_delay_halving_barrier``
        (long) delay one client's write responses by 8,000 cycles and check
        the order of the two layouts' requests and that no beat written
        under the new layout takes the other client's data. Without the
-       barrier both fail (``pytest -m long``). In the doubling case a far write of the new
-       layout left 1,321 cycles before the response to the boxcar's last
-       old write, and in the halving case the far engine read boxcar data
-       as history and rows of beam 0 at grain 6 differed from the model.
-       ``test_delay_change_under_traffic`` (long) checks that no write
-       meets another client's waiting write.
+       barrier both fail (``pytest -m long``). In the doubling case a far
+       write of the new layout left 1,321 cycles before the response to
+       the boxcar's last old write. In the halving case the far engine read
+       boxcar data as history, and rows of beam 0 at grain 6 differed from
+       the model. In neither run did the boxcar's first access of the new
+       layout come before the last old far write response, because the far
+       engine's own barrier and its limit of outstanding writes held the
+       new item back. ``test_delay_change_under_traffic`` (long) checks that
+       no write meets another client's waiting write.
    * - t
      - At the top size every beam's packets of a grain, 147,456 beats, arrive
        within one 600,000-cycle interval. The engines take a beam about
