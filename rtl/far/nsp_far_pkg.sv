@@ -36,6 +36,15 @@ package nsp_far_pkg;
   localparam int unsigned PairSlot = PairSamples;
   localparam int unsigned PairRows = 4;
 
+  // Configuration fields that place a client's data in external memory
+  typedef struct packed {
+    logic [3:0]          channels_log2;
+    logic [3:0]          delay_log2;
+    logic                plan_bank;
+    logic [AxiAddrW-1:0] data_base;
+    logic [AxiAddrW-1:0] beam_stride;
+  } layout_t;
+
   typedef logic [GrainSamples-1:0][RowSampleW-1:0] samples_t;
   typedef logic [BeatDataW-1:0] beat_t;
 

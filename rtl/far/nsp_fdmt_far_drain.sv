@@ -22,15 +22,6 @@ module nsp_fdmt_far_drain
     output logic                       hold_o
 );
 
-  // Fields that place a client's data in external memory
-  typedef struct packed {
-    logic [3:0]          channels_log2;
-    logic [3:0]          delay_log2;
-    logic                plan_bank;
-    logic [AxiAddrW-1:0] data_base;
-    logic [AxiAddrW-1:0] beam_stride;
-  } layout_t;
-
   // The layout takes a few fields of the configuration
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic layout_t layout_of(config_t config_word);
