@@ -785,6 +785,16 @@ Tests
        buffer in under 10% of the cycles from its first beat to its last
      - Review (u), row invariant
      - present
+   * - ``test_item_buffer_word_error``
+     - Two beams of 64 channels at D = 64. A double-bit error is planted in
+       the item buffer word of one row of beam 1's level-0 item of grain 2,
+       after the far engine has written it. That row reaches the boxcar
+       with every sample 0 and count 0, every other row of both beams
+       against the model, and exactly one log entry, ``ErrUncorrectable``
+       of ``UnitFar`` for beam 1 over grains 2 to 33, with the row's
+       address and half in the detail.
+     - Item buffer word errors, error invariant
+     - present
    * - ``test_far_rejoin_reads_ahead``
      - Two beams of 256 channels with random power-up contents in external
        memory and late write responses. Beam 1 is quarantined and released
@@ -843,6 +853,23 @@ Tests
        hazard checks above.
      - Review (s), commit and epochs
      - present
+   * - ``test_delay_doubling_barrier``
+     - Two beams of 256 channels. A commit under traffic doubles D and
+       switches the plan bank, with the far engine's write responses 8,000
+       cycles later than the boxcar's. No request of either client under
+       the new layout starts before the response to the other client's
+       last write under the old layout. Every beat that a client writes
+       under the new layout keeps that client's data, and every read of it
+       finds that data. Rows against the model of each epoch and the
+       hazard checks above.
+     - Review (s), order and barriers
+     - present
+   * - ``test_delay_halving_barrier``
+     - As ``test_delay_doubling_barrier``, with a commit that halves D, so
+       that the new far history lies over the old boxcar area, and the
+       boxcar's write responses 8,000 cycles later than the far engine's.
+     - Review (s), order and barriers
+     - present
    * - ``test_near_history_over_capacity``
      - Two beams of 64 channels at D = 512, whose tails exceed each beam's
        share of the near history at every level. The commit that enables
@@ -881,6 +908,9 @@ You run them with
      - Two plans of 256 channels are loaded and the items after the switch
        run at D = 128, which took three to six minutes in a ``pytest -n 2``
        run.
+   * - ``test_delay_doubling_barrier``, ``test_delay_halving_barrier``
+     - As ``test_delay_change_under_traffic``, and each grain waits for the
+       delayed write responses of 8,000 cycles.
    * - ``test_quarantine_error_limit``, ``test_quarantine_write_response``
      - After the rejoin the beam needs one largest sweep before its trigger,
        so each run takes about ten minutes. ``test_quarantine_stall`` checks
