@@ -528,6 +528,41 @@ Tests
        paired by grain and level and rows by their fields.
      - Corner case, poisoned beat, read response
      - present
+   * - ``test_far_stage_buffer_input_word``,
+       ``test_far_stage_buffer_merged_word``, ``test_far_pair_buffer_word``,
+       ``test_far_item_buffer_word``
+     - Two beams run the same input twice, error-free and then, after a
+       reset, with two bits flipped in one word that beam 1's item writes
+       and a later read of the same RAM takes. The word holds a stage-6 row
+       or a first far stage row in a stage buffer (256 channels), a stored
+       row of an even level-2 item in the pair buffer (128 channels), or the
+       first row of an item in the item buffer (64 channels). The planted
+       word must be read. Exactly one ``ErrUncorrectable`` entry of the far
+       engine is logged, on beam 1, every item of beam 1 whose rows or hits
+       differ from the error-free run lies inside that entry's grains, and
+       beam 0's rows and hits equal the error-free run. Both runs set the
+       candidate threshold to S/N 1, so that nearly every row-sample gives a
+       hit, stop the patrol scrub, and raise ``ERR_LIMIT`` to 65,535 so that
+       an event on every read of the word cannot quarantine the beam.
+     - Each error once, error spans of derived data
+     - present
+   * - ``test_boxcar_record_word``, ``test_boxcar_tail_beat``,
+       ``test_noise_lagged_prefix_beat``
+     - The same two runs at 64 channels with one error read by beam 1's
+       boxcar: two bits of the first SECDED word of a row's state record,
+       or two bits of the level-0 tail beat read at a lag of 2 items or of
+       the prefix ring beat that the noise update reads at a lag of 32
+       items. The noise update's lagged prefix is a field of the state
+       record, not a store of its own, so its case poisons the ring beat
+       that the prefix is taken from. The record gives one
+       ``ErrUncorrectable`` entry of the boxcar, and its differing items
+       must lie inside that entry or the row's ``ErrPrefixRestart``
+       entries. The beats give one ``ErrUncorrectable`` entry of nsp_mem,
+       whose grains must hold every differing item. A word that changes no
+       output is reported in the test's log, and then only the entry's beam
+       and unit are checked.
+     - Each error once, error spans of derived data
+     - present
    * - ``test_payload_word_double_bit``
      - The head packet of grain 3 is held back while two bits of one stored
        payload word of beam 1 are flipped in the macro model. The sample's
@@ -842,6 +877,11 @@ You run them with
      - After the rejoin the beam needs one largest sweep before its trigger,
        so each run takes about ten minutes. ``test_quarantine_stall`` checks
        the same rejoin in CI.
+   * - ``test_far_stage_buffer_input_word`` and the other cases of
+       ``test_top_derived_spans.py``
+     - Each case runs its input twice, error-free and faulted, over 16 to
+       56 grains. In a ``pytest`` run of two cases side by side a case took
+       6 to 15 minutes.
    * - ``test_boxcar[prefix_wrap_all_levels]``
      - The prefix counts pass 2^25 only after 256 items at the largest
        count, so the case runs 340 grains at three levels.

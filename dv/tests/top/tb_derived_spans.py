@@ -310,6 +310,7 @@ class WordPlant:
         self.place = None
         self.planted = None
         self.reads = 0
+        self.read_cycles = []
         self.rewritten = None
 
     def describe(self):
@@ -331,8 +332,10 @@ class WordPlant:
                     self.rewritten = clock.cycle
                     break
                 self.reads += 1
+                self.read_cycles.append(clock.cycle)
             await FallingEdge(clock.clk)
-        span.log.info("%s word %d read %d times before %s", self.place, address, self.reads,
+        span.log.info("%s word %d read %d times (cycles %s) before %s", self.place, address,
+                      self.reads, self.read_cycles,
                       f"its rewrite at cycle {self.rewritten}" if self.rewritten
                       else f"{WATCH_LIMIT} cycles had passed")
 
@@ -398,8 +401,13 @@ class PairBufferPlant(WordPlant):
 
 
 class ItemBufferPlant(WordPlant):
-    """A word of the item buffer between the far engine and the boxcar, written by a chosen
-    item and read once when the boxcar takes the row."""
+    """A word of the item buffer between the far engine and the boxcar, written for one row of
+    a chosen item and read once when the boxcar takes the row. Rows are written in stream
+    order, so the row is chosen by counting the item's writes."""
+
+    def __init__(self, beam, grain, level, row):
+        super().__init__(beam, grain, level)
+        self.row = row
 
     async def run(self, span, first_item):
         rams = [find(span.dut, ITEM_BUFFER_RAM.format(half=half)) for half in range(2)]
@@ -417,6 +425,8 @@ class ItemBufferPlant(WordPlant):
                                                                   self.grain):
                 break
         half, address = await next_write(clock, rams, lambda index, address: True)
+        for _ in range(self.row):
+            half, address = await next_write(clock, rams, lambda index, address: index == half)
         self.place = f"item buffer half {half}"
         await self._poison(span, rams[half], address)
 
@@ -552,8 +562,9 @@ async def run_case(dut, case, plant, kind, unit, extra=()):
 @cocotb.test()
 async def far_stage_buffer_input_word(dut):
     """A double-bit error in the stage buffer word that holds a stage-6 row of beam 1, grain 3,
-    level 0, at 256 channels and D = 64, where two far stages run."""
-    plant = StageBufferPlant(FAULTED, 3, 0, merged=False)
+    level 1, at 256 channels and D = 64, where two far stages run. The item before it is beam
+    1's level-0 item, so the word belongs to beam 1 whichever of the two wrote it."""
+    plant = StageBufferPlant(FAULTED, 3, 1, merged=False)
     await run_case(dut, Case(256, 64, 16, 71), plant, "ErrUncorrectable", "UnitFar")
 
 
@@ -576,10 +587,10 @@ async def far_pair_buffer_word(dut):
 
 @cocotb.test()
 async def far_item_buffer_word(dut):
-    """A double-bit error in the item buffer word of the first row of beam 1, grain 12, level
-    0, at 64 channels, which the boxcar keeps in its tails and prefixes as value 0 and count
-    0."""
-    plant = ItemBufferPlant(FAULTED, 12, 0)
+    """A double-bit error in the item buffer word of row 10 of beam 1, grain 12, level 0, at
+    64 channels, which the boxcar keeps in its tails and prefixes as value 0 and count 0. Row 0
+    would show nothing, because zero-DM subtraction leaves it near 0 and without hits."""
+    plant = ItemBufferPlant(FAULTED, 12, 0, row=10)
     await run_case(dut, Case(64, 64, 56, 77), plant, "ErrUncorrectable", "UnitFar")
 
 
