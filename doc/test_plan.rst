@@ -533,10 +533,12 @@ Tests
        ``test_far_item_buffer_word``
      - Two beams run the same input twice, error-free and then, after a
        reset, with two bits flipped in one word that beam 1's item writes
-       and a later read of the same RAM takes. The word holds a stage-6 row
-       or a first far stage row in a stage buffer (256 channels), a stored
-       row of an even level-2 item in the pair buffer (128 channels), or the
-       first row of an item in the item buffer (64 channels). The planted
+       and a later read of the same RAM takes. The word is a high-half word
+       of a stage buffer (256 channels), written by the first far stage of
+       the level-0 item of grain 3 or just after the level-1 item's first
+       input row, a stored row of an even level-2 item in the pair buffer
+       (128 channels), or row 10 of an item in the item buffer (64
+       channels). The planted
        word must be read. Exactly one ``ErrUncorrectable`` entry of the far
        engine is logged, on beam 1, every item of beam 1 whose rows or hits
        differ from the error-free run lies inside that entry's grains, and

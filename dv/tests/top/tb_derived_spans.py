@@ -561,9 +561,10 @@ async def run_case(dut, case, plant, kind, unit, extra=()):
 
 @cocotb.test()
 async def far_stage_buffer_input_word(dut):
-    """A double-bit error in the stage buffer word that holds a stage-6 row of beam 1, grain 3,
-    level 1, at 256 channels and D = 64, where two far stages run. The item before it is beam
-    1's level-0 item, so the word belongs to beam 1 whichever of the two wrote it."""
+    """A double-bit error in the first high-half stage buffer word written after beam 1's
+    level-1 item of grain 3 passes its first stage-6 row, at 256 channels and D = 64, where two
+    far stages run. The item before it is beam 1's level-0 item, so the word belongs to beam 1
+    whichever of the two wrote it. On the RTL of this tree it is a word of the level-0 item."""
     plant = StageBufferPlant(FAULTED, 3, 1, merged=False)
     await run_case(dut, Case(256, 64, 16, 71), plant, "ErrUncorrectable", "UnitFar")
 
