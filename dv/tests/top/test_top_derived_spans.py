@@ -5,11 +5,9 @@ import pytest
 import nsp_sim
 from topbuild import HERE, file_list
 
-# Each case runs its stimulus twice, error-free and faulted, which takes 6 to 15 minutes
+# Each case runs its input twice, error-free and faulted, for 6 to 30 minutes
 pytestmark = pytest.mark.long
 
-SPAN_ZERO = ("The far engine logs an uncorrectable stage-buffer word with a span of zero, but "
-             "the rows it poisons reach far history and change the next item of the beam")
 NOISE_AFTER_SPAN = ("A lost lagged item or a restarted row leaves the row's noise estimate "
                     "changed for every later item, so hits change after the logged span")
 
@@ -25,7 +23,6 @@ def test_far_stage_buffer_input_word():
     run_span("far_stage_buffer_input_word")
 
 
-@pytest.mark.xfail(strict=True, reason=SPAN_ZERO)
 def test_far_stage_buffer_merged_word():
     run_span("far_stage_buffer_merged_word")
 
