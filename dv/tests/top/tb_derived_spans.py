@@ -47,6 +47,7 @@ IGNORED = {("ErrCandOverflow", "UnitCand")}
 
 # Boxcar area of level 0 at D = 64 (External memory, Boxcar area): 64 searched rows, three tail
 # entries a beat over 8 slots, then nine ring entries a beat over 64 slots
+LEVEL0_ROWS = 64
 TAIL_ENTRIES = 3
 TAIL_SLOTS = 8
 RING_ENTRIES = 9
@@ -54,8 +55,8 @@ RING_SLOTS_LEVEL0 = 64
 WIDEST_ITEMS = 32
 
 # RAM wrappers behind the ECC wrappers of the planted words. Bank 0 of a stage buffer holds high
-# halves, part 0 of an item buffer half holds a row's first samples, and lane 0 is the first
-# SECDED word of a level-0 state record.
+# halves, part 0 is the first slice of an item buffer word, and lane 0 is the first SECDED word
+# of a level-0 state record.
 STAGE_BUFFER_RAM = ("u_far.u_buffers.gen_buffer.gen_buffer[{buffer}].gen_bank.gen_bank[0]."
                     "u_ram.u_low.u_ram")
 PAIR_RAM = "u_far.u_pair.u_ram.u_ram"
@@ -476,13 +477,14 @@ class BeatPlant:
 
 
 def level0_tail_beat(grain, row):
-    rows_per_slot = -(-64 // TAIL_ENTRIES)
-    return rows_per_slot * (grain % TAIL_SLOTS) + row // TAIL_ENTRIES
+    beats = -(-LEVEL0_ROWS // TAIL_ENTRIES)
+    return beats * (grain % TAIL_SLOTS) + row // TAIL_ENTRIES
 
 
 def level0_ring_beat(grain, row):
-    tails = -(-64 // TAIL_ENTRIES) * TAIL_SLOTS
-    return tails + -(-64 // RING_ENTRIES) * (grain % RING_SLOTS_LEVEL0) + row // RING_ENTRIES
+    tails = -(-LEVEL0_ROWS // TAIL_ENTRIES) * TAIL_SLOTS
+    beats = -(-LEVEL0_ROWS // RING_ENTRIES)
+    return tails + beats * (grain % RING_SLOTS_LEVEL0) + row // RING_ENTRIES
 
 
 def log_problems(span, runs, plant, kind, unit, extra=()):
