@@ -9,7 +9,7 @@ from topbuild import HERE, file_list
 pytestmark = pytest.mark.long
 
 NOISE_AFTER_SPAN = ("A lost lagged item or a restarted row leaves the row's noise estimate "
-                    "changed for every later item, so hits change after the logged span")
+                    "changed for every later item, so its hits change after the logged span")
 
 
 def run_span(testcase):
@@ -31,6 +31,7 @@ def test_far_pair_buffer_word():
     run_span("far_pair_buffer_word")
 
 
+@pytest.mark.xfail(strict=True, reason=NOISE_AFTER_SPAN)
 def test_far_item_buffer_word():
     run_span("far_item_buffer_word")
 
