@@ -5,7 +5,7 @@ import pytest
 import nsp_sim
 from topbuild import HERE, file_list
 
-# Each case runs its input twice, error-free and faulted, for 6 to 30 minutes
+# Each case runs its input twice, error-free and faulted, for 6 to 15 minutes
 pytestmark = pytest.mark.long
 
 NOISE_AFTER_SPAN = ("A lost lagged item or a restarted row leaves the row's noise estimate "
