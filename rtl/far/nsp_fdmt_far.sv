@@ -340,25 +340,34 @@ module nsp_fdmt_far
 
   assign init_done_o = buffers_init_done && pair_init_done;
 
-  // Merge the event streams, keeping an offered event until it is taken
-  logic event_locked_q;
-  logic event_pair_q;
+  // Merge the event streams into an output register. The stage buffers' event leaves their
+  // queue through a bank and scrub select, so the register keeps that logic off the output.
+  logic event_take;
   logic event_pair;
+  logic event_valid_q;
+  error_event_t event_q;
+  logic [EventSpanW-1:0] event_span_q;
 
-  assign event_pair = event_locked_q ? event_pair_q : !buffer_error_valid;
-  assign error_valid_o = event_pair ? pair_error_valid : buffer_error_valid;
-  assign error_o = event_pair ? pair_error : buffer_error;
-  assign error_span_o = event_pair ? pair_error_span : '0;
-  assign buffer_error_ready = error_ready_i && !event_pair;
-  assign pair_error_ready = error_ready_i && event_pair;
+  assign event_take = !event_valid_q || error_ready_i;
+  assign event_pair = !buffer_error_valid;
+  assign buffer_error_ready = event_take && !event_pair;
+  assign pair_error_ready = event_take && event_pair;
+  assign error_valid_o = event_valid_q;
+  assign error_o = event_q;
+  assign error_span_o = event_span_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_locked_q <= 1'b0;
-      event_pair_q   <= 1'b0;
-    end else begin
-      event_locked_q <= error_valid_o && !error_ready_i;
-      event_pair_q   <= event_pair;
+      event_valid_q <= 1'b0;
+    end else if (event_take) begin
+      event_valid_q <= buffer_error_valid || pair_error_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (event_take) begin
+      event_q <= event_pair ? pair_error : buffer_error;
+      event_span_q <= event_pair ? pair_error_span : '0;
     end
   end
 
@@ -823,6 +832,7 @@ module nsp_fdmt_far
   `NSP_ASSERT(PlanHeld, plan_read_o.valid && !plan_ready_i |=> $stable(plan_read_o))
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
+  `NSP_ASSERT(ErrorHeld, error_valid_o && !error_ready_i |=> error_valid_o && $stable(error_o))
   `NSP_ASSERT(NoInputBeforeInit, in_ready_o |-> init_done_o)
   `NSP_ASSERT(MergeHeld, merge_valid && !merge_ready |=> merge_valid && $stable(merge))
   `NSP_ASSERT(MergesOnlyOfTheInputItem, merge_push |-> state_q inside {StateInput, StateDrain})
