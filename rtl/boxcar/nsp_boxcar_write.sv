@@ -53,6 +53,7 @@ module nsp_boxcar_write
   localparam int unsigned DataDepth = 2;
   localparam int unsigned PageBeats = 64;
   localparam int unsigned KindSelectW = $clog2(NumWriteKinds);
+  localparam int unsigned QueueLevelW = $clog2(Depth + 1);
 
   // Write beat with the run it belongs to
   typedef struct packed {
@@ -233,10 +234,33 @@ module nsp_boxcar_write
   assign push_beats_o = 2'(emit[WriteTail]) + 2'(emit[WriteRing]);
   assign done_valid_o = result_valid_i && result_i.last;
 
+  // Register each beat before its queue. The level of the row result fans out to every entry
+  // position of the beats, so the macros' write pins must start at a flop. The credit level
+  // counts a registered beat, and the burst size sees only the beats in the queue.
+  logic [NumWriteKinds-1:0] emit_q;
+  write_beat_t [NumWriteKinds-1:0] emit_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_q <= '0;
+    end else begin
+      emit_q <= emit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned kind = 0; kind < NumWriteKinds; kind++) begin
+      if (emit[kind]) begin
+        emit_beat_q[kind] <= emit_beat[kind];
+      end
+    end
+  end
+
   // Queue the beats per kind
   logic [NumWriteKinds-1:0] queue_valid;
   logic [NumWriteKinds-1:0] queue_pop;
   logic [NumWriteKinds-1:0] queue_ready;
+  logic [NumWriteKinds-1:0][QueueLevelW-1:0] queue_level;
   write_beat_t [NumWriteKinds-1:0] queue_beat;
 
   for (genvar kind = 0; kind < NumWriteKinds; kind++) begin : gen_queue
@@ -247,37 +271,46 @@ module nsp_boxcar_write
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .flush_i(1'b0),
-        .in_valid_i(emit[kind]),
+        .in_valid_i(emit_q[kind]),
         .in_ready_o(queue_ready[kind]),
-        .in_data_i(emit_beat[kind]),
+        .in_data_i(emit_beat_q[kind]),
         .out_valid_o(queue_valid[kind]),
         .out_ready_i(queue_pop[kind]),
         .out_data_o(queue_beat[kind]),
-        .level_o(level_o[kind])
+        .level_o(queue_level[kind])
     );
+
+    assign level_o[kind] = queue_level[kind] + QueueLevelW'(emit_q[kind]);
   end
 
-  // Size the next burst of each kind: up to 16 beats of its run, within the page
+  // Size the next burst of each kind: up to 16 beats of its run, within the page. The run left
+  // after the burst is formed beside the compare with the cap, so that no subtract follows the
+  // burst's select on the way to the run counter.
   logic [NumWriteKinds-1:0][OffsetW-1:0] run_left_q;
-  logic [NumWriteKinds-1:0][OffsetW-1:0] remaining;
+  logic [NumWriteKinds-1:0][OffsetW-1:0] run_left;
   logic [NumWriteKinds-1:0][BurstW-1:0] burst;
   logic [NumWriteKinds-1:0] burst_ready;
 
   always_comb begin
-    logic [OffsetW-1:0] size;
-    logic [OffsetW-1:0] page_room;
+    logic [OffsetW-1:0] remaining;
+    logic [6:0] page_room;
+    logic [BurstW-1:0] cap;
     for (int unsigned kind = 0; kind < NumWriteKinds; kind++) begin
-      remaining[kind] = queue_beat[kind].first ? queue_beat[kind].run_beats : run_left_q[kind];
-      page_room = OffsetW'(PageBeats) - OffsetW'(queue_beat[kind].addr[5:0]);
-      size = remaining[kind];
-      if (size > OffsetW'(MaxBurstBeats)) begin
-        size = OffsetW'(MaxBurstBeats);
+      remaining = queue_beat[kind].first ? queue_beat[kind].run_beats : run_left_q[kind];
+
+      // Cap the burst at 16 beats and at the page end
+      page_room = 7'(PageBeats) - 7'(queue_beat[kind].addr[5:0]);
+      cap = (page_room < 7'(MaxBurstBeats)) ? BurstW'(page_room) : BurstW'(MaxBurstBeats);
+
+      // Take the cap from a longer run, else the whole run
+      if (remaining > OffsetW'(cap)) begin
+        burst[kind] = cap;
+        run_left[kind] = remaining - OffsetW'(cap);
+      end else begin
+        burst[kind] = BurstW'(remaining);
+        run_left[kind] = '0;
       end
-      if (size > page_room) begin
-        size = page_room;
-      end
-      burst[kind] = BurstW'(size);
-      burst_ready[kind] = queue_valid[kind] && 32'(level_o[kind]) >= 32'(burst[kind]);
+      burst_ready[kind] = queue_valid[kind] && 32'(queue_level[kind]) >= 32'(burst[kind]);
     end
   end
 
@@ -340,7 +373,7 @@ module nsp_boxcar_write
         sending_q <= 1'b1;
         send_kind_q <= issue_kind;
         send_left_q <= burst[issue_kind];
-        run_left_q[issue_kind] <= remaining[issue_kind] - OffsetW'(burst[issue_kind]);
+        run_left_q[issue_kind] <= run_left[issue_kind];
       end else if (send) begin
         send_left_q <= send_left_q - BurstW'(1);
         if (send_left_q == BurstW'(1)) begin
@@ -413,7 +446,9 @@ module nsp_boxcar_write
   );
   assign ack_valid_o = response_valid_i;
 
-  `NSP_ASSERT(NoLostBeat, (emit & ~queue_ready) == '0)
+  `NSP_ASSERT(NoLostBeat, (emit_q & ~queue_ready) == '0)
+  `NSP_ASSERT(TailCreditFits, 32'(queue_level[WriteTail]) + 32'(emit_q[WriteTail]) <= Depth)
+  `NSP_ASSERT(RingCreditFits, 32'(queue_level[WriteRing]) + 32'(emit_q[WriteRing]) <= Depth)
   `NSP_ASSERT(SendHasBeat, send |-> queue_valid[send_kind_q])
   `NSP_ASSERT(ReleaseOnePending, released_i |-> sending_q && !released_q)
   `NSP_ASSERT(ResponseExpected, response_valid_i |-> u_ack.out_valid_o)
