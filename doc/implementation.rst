@@ -238,95 +238,108 @@ Units of the reduced build
 
 .. list-table:: Units synthesized alone, reduced build
    :header-rows: 1
-   :widths: 18 37 15 15 15
+   :widths: 16 26 26 12 12 8
 
    * - Unit
      - Command
+     - RTL
      - Area (um2)
      - Worst slack (ps)
      - Failing endpoints
    * - nsp_ingest
      - ``make synth SYNTH_TOP=nsp_ingest``
+     - Before the span's first grain was registered
      - 44,439
      - 175.3
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
+     - Before the overlapped collection and the settle span
      - 90,371
      - 79.9
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
+     - Before the grain buffer
      - 10,358
      - 186.2
      - 0
    * - nsp_fdmt_near
      - ``make synth SYNTH_TOP=nsp_fdmt_near``
+     - Before the history was sized for the full modes
      - 608,141
      - 123.7
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
+     - Before the error output register
      - 124,624
      - 144.0
      - 0
    * - nsp_fdmt_far_items
      - ``make synth SYNTH_TOP=nsp_fdmt_far_items``
+     - Current
      - 21,789
      - 237.6
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
+     - Current
      - 12,038
      - 68.5
      - 0
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
+     - Current
      - 6,651
      - 139.1
      - 0
    * - nsp_mem
      - ``make synth SYNTH_TOP=nsp_mem``
+     - Before the ring's share of one beat every 256 cycles
      - 44,164
      - 217.0
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_TOP=nsp_ctrl``
+     - Before the settle spans and the commit checks of the near history
+       and record share
      - 37,009
      - 109.3
      - 0
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
+     - Four root units, before the noise update and the settle spans
      - 187,870
      - 1.8
      - 0
+   * - nsp_boxcar
+     - ``make synth SYNTH_TOP=nsp_boxcar``
+     - After the noise update and the settle spans, before the write
+       unit's two fixes
+     - 188,320
+     - 14.4
+     - 0
 
-The nsp_mem, nsp_cluster, nsp_ctrl, nsp_fdmt_far, nsp_fdmt_far_items and
-nsp_cand rows were taken on the current RTL under the port budgets of
-*Constraints*. The nsp_rfi and nsp_ladder rows were taken under the same
-budgets before nsp_rfi's collection overlapped two grains and before
-nsp_ladder's grain buffer, and neither unit has been synthesized since.
-*Control, far and RFI rounds* gives every run of nsp_ctrl,
-nsp_fdmt_far and nsp_rfi. The worst path of nsp_cluster runs from the
-inverted copy of the fold source through the source select and the box merge
-to ``u_table.clusters_q``. Ordering times modulo 2^35 in the box and the peak
-lengthened it by 92 ps. The nsp_ingest row was taken before its span's first
-grain was registered, a change that touches only the path to
-``beam_query_o``. The nsp_fdmt_near row was taken on the current RTL under
-the port budgets of *Constraints*. The nsp_boxcar row was taken with its four
-root units, before the noise update that excludes the window and the settle
-spans. The near, far and boxcar runs are described under their own headings
-below.
+Every row was taken under the port budgets of *Constraints*, on the RTL that
+its row names. A row marked current was taken on the RTL of this tree.
+*Control, far and RFI rounds* gives every run of nsp_ctrl, nsp_fdmt_far and
+nsp_rfi. The worst path of nsp_cluster runs from the inverted copy of the
+fold source through the source select and the box merge to
+``u_table.clusters_q``. Ordering times modulo 2^35 in the box and the peak
+lengthened it by 92 ps. The first grain of nsp_ingest's span, registered
+since its run, touches only the path to ``beam_query_o``. The near, far and
+boxcar runs are described under their own headings below.
 
-The nsp_fdmt_far_items, nsp_boxcar and nsp_fdmt_far rows were taken on the
-RTL with the item buffer between the far engine and the boxcar, the boxcar's
-four root units and the far engine's level-2 pair buffer, one run at a time
-while a layout run shared the machine. The item buffer has no parameters, so
-``SYNTH_TOP`` takes it alone. Its worst path starts at the input beat
-``in_data_i`` with the 30% input delay of a unit port and runs through the
-write select and the SECDED encoder to the write-data pins of its macros.
-Its worst output, ``in_ready_o``, leaves behind the initialization walk of
-the RAM wrappers.
+The nsp_fdmt_far_items, nsp_fdmt_far and first nsp_boxcar rows were taken on
+the RTL with the item buffer between the far engine and the boxcar, the
+boxcar's four root units and the far engine's level-2 pair buffer, one run
+at a time while a layout run shared the machine. The item buffer has no
+parameters, so ``SYNTH_TOP`` takes it alone. Its worst path starts at the
+input beat ``in_data_i`` with the 30% input delay of a unit port and runs
+through the write select and the SECDED encoder to the write-data pins of
+its macros. Its worst output, ``in_ready_o``, leaves behind the
+initialization walk of the RAM wrappers.
 
 nsp_boxcar meets 600 MHz but misses the 100 ps target, and no path of the
 gain unit is among its 50 worst. Its worst path runs inside the
@@ -344,6 +357,20 @@ two root units, every path had at least 185.4 ps. The four root units changed ne
 the root unit, which is shared RTL, nor the write unit, so synthesis alone
 moved these paths, as it did in nsp_rfi.
 
+The second nsp_boxcar row was taken after the noise update and the settle
+spans, beside the run of the whole block and simulations, and the run took
+about two hours, 55 minutes of them in ABC. It meets 600 MHz with no failing
+endpoint but misses the 100 ps target. Its worst path again runs from the
+head of a write queue through the burst size and the run compare to
+``u_write.run_left_q``. Next come a lane of the core, from
+``numerator_1_q`` to the partial product ``part_low_q``, at 25.6 ps, the
+core's row result through the write unit's beat decision to the ring beat
+count (``u_write.ring_group_q``) at 52.7 ps, the row result to the write
+queues' macros at 72.7 ps, and a reciprocal square root unit of the gain
+unit, from its seed ``y0_q`` to ``y1_q``, at 80.2 ps. The two fixes of the
+write unit in *Timing fixes* address the first and the fourth of these, and
+the core lane, the ring beat count and the root unit are unchanged.
+
 nsp_fdmt_far met 600 MHz with the pair buffer but fell below the 100 ps
 target. Its worst path ran from the merge's lag through the new beat count
 of level-2 items, which added a parity add and a halving after the add and
@@ -355,7 +382,8 @@ the shift and add of the group base to ``prepared_base_q``. The walk's path
 to the load queue passes with 192.5 ps. The worst output is ``error_o``,
 which leaves through the select between the pair buffer's and the stage
 buffer's error events in ``nsp_fdmt_far.sv``. It meets the unit output
-budget but not the 100 ps target.
+budget but not the 100 ps target. The output register in *Timing fixes* now
+sends the event from flops, and no run has been made on that RTL.
 
 .. list-table:: Worst output port under the unit budgets, reduced build
    :header-rows: 1
@@ -376,11 +404,11 @@ budget but not the 100 ps target.
    * - nsp_ingest
      - ``beam_query_o``
      - 5.9
-     - Before the first grain was registered
+     - Before the span's first grain was registered
    * - nsp_mem
      - ``write_ready_o``
      - 126.7
-     - Current
+     - Before the ring's share of one beat every 256 cycles
    * - nsp_cluster
      - ``hit_ready_o``
      - 196.0
@@ -388,27 +416,29 @@ budget but not the 100 ps target.
    * - nsp_ctrl
      - ``mask_data_o``
      - 148.1
-     - Current
+     - Before the settle spans and the commit checks of the near history
+       and record share
    * - nsp_fdmt_far
      - ``error_o``
      - 79.2
-     - Current
+     - Before the error output register
    * - nsp_fdmt_far_items
      - ``in_ready_o``
      - 238.3
      - Current
    * - nsp_boxcar
      - ``in_ready_o``
-     - 123.3
-     - Current
+     - 115.2
+     - After the noise update and the settle spans, before the write unit's
+       two fixes
    * - nsp_rfi
      - ``error_o``
      - 152.5
-     - Before the collection overlapped two grains
+     - Before the overlapped collection and the settle span
    * - nsp_fdmt_near
      - ``out_data_o``
      - 122.5
-     - Current
+     - Before the history was sized for the full modes
 
 Control, far and RFI rounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -645,8 +675,12 @@ were the three failing paths and the closest path of nsp_ctrl after its error
 log rework. The twenty-two rows after them bring nsp_ctrl, nsp_fdmt_far and
 nsp_rfi toward 100 ps of setup slack, and their slack before comes from the
 runs in *Control, far and RFI rounds* and, for nsp_ctrl, from its runs in
-*Full build*. The last three rows fix the closest paths of nsp_fdmt_near and
+*Full build*. The next three rows fix the closest paths of nsp_fdmt_near and
 nsp_fdmt_far on the full build, whose slack before comes from *Full build*.
+The last three rows fix the closest paths of nsp_boxcar and the worst output
+of nsp_fdmt_far in the reduced build, whose slack before comes from *Units of
+the reduced build*. No synthesis run was made on their RTL, so their effect
+is not measured.
 
 .. list-table:: Paths fixed in the RTL
    :header-rows: 1
@@ -964,6 +998,31 @@ nsp_fdmt_far on the full build, whose slack before comes from *Full build*.
        sum is added and written back. Items of one beam end far more than two
        cycles apart, and an assertion checks that no read meets a pending
        write of its beam.
+   * - nsp_boxcar
+     - The head of a write queue (``u_write.gen_queue``) through the burst
+       size and the run compare to the run counter (``u_write.run_left_q``)
+     - 14.4
+     - The burst's cap of 16 beats and the page end is formed from the head's
+       address alone, and the run left after the cap is subtracted beside the
+       compare with it. The run counter then only selects the result.
+   * - nsp_boxcar
+     - The core's row result (``u_core.row_q``) through the fanout of its
+       level to the entry positions of the beats and to the write-data pins
+       of the write queues' macros (``u_write.gen_queue``)
+     - 72.7
+     - Each beat is registered before its queue, so the macro pins start at a
+       flop. The credit level that the boxcar checks before it admits a row
+       counts a registered beat, and the burst size counts only the beats in
+       the queue. A beat reaches its queue a cycle later.
+   * - nsp_fdmt_far
+     - The stage buffers' error queue through the bank and scrub select and
+       the select between the pair buffer's and the stage buffers' events to
+       ``error_o``
+     - 79.2
+     - The merged event waits in an output register, so ``error_o``,
+       ``error_span_o`` and ``error_valid_o`` leave from flops. The stage
+       buffers' events keep their priority, and an event reaches nsp_ctrl a
+       cycle later.
 
 Near engine
 ~~~~~~~~~~~
@@ -1324,76 +1383,86 @@ without one.
 
 .. list-table:: Units synthesized alone, full build
    :header-rows: 1
-   :widths: 18 37 15 15 15
+   :widths: 16 28 26 12 10 8
 
    * - Unit
      - Command
+     - RTL
      - Area (um2)
      - Worst slack (ps)
      - Failing endpoints
    * - nsp_cand
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cand``
+     - Earlier constraints, before the sequence number fix
      - 8,949
      - 107.4
      - 0
    * - nsp_mem
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_mem``
+     - Earlier constraints, before the split region adds and the ring's
+       share of one beat every 256 cycles
      - 45,658
      - 6.7
      - 0
    * - nsp_ingest
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ingest``
+     - Before scrub finds were reported in full
      - 52,464
      - 144.1
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cluster``
+     - Before times were ordered modulo 2^35
      - 63,598
      - 203.9
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ladder``
+     - Before the grain buffer
      - 67,768
      - 117.7
      - 0
    * - nsp_ctrl
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ctrl``
+     - Before the log store's closed-flag changes, the commit checks and
+       the settle spans
      - 354,936
      - 66.5
      - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_far``
+     - Before the item buffer, the pair buffer and the error output
+       register
      - 238,171
      - 124.4
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
+     - Before the mantissa copies were told apart by polarity, the
+       overlapped collection and the settle span
      - 1,433,206
      - 0.9
      - 0
    * - nsp_fdmt_near
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_near``
+     - Before the plan index and error output fixes and the history
+       sizing
      - 34,549,371
      - -47.9
      - 3
 
-The nsp_ingest, nsp_cluster and nsp_ladder rows were taken under the port
-budgets of *Constraints*, the nsp_cluster row before times were ordered
-modulo 2^35 and equal peaks went to the lower level, and the other two on
-the current RTL. The worst output of nsp_ingest
-is at 270.6 ps. The worst path of nsp_cluster runs from the
-inverted copy of the fold source through the source select and the merge to
-the cluster table, and its worst output is ``hit_ready_o`` from the skid
-buffer at 125.1 ps. The worst path of nsp_ladder runs from a level-2 buffer
-read to its error queue, and its worst output is ``in_ready_o`` at 209.6 ps.
-The nsp_cand and nsp_mem rows were taken under the earlier constraints,
-before the fixes in *Timing fixes* above. The nsp_cand row includes the
-trigger fix, and the nsp_mem row the lookups by epoch. The worst path of nsp_mem was then an
-add of two partial products of beam times stride (``u_request.quad_q``), 49
-bits wide on the full build.
+Every row but those of nsp_cand and nsp_mem was taken under the port budgets
+of *Constraints*. The worst output of nsp_ingest is at 270.6 ps. The worst
+path of nsp_cluster runs from the inverted copy of the fold source through
+the source select and the merge to the cluster table, and its worst output
+is ``hit_ready_o`` from the skid buffer at 125.1 ps. The worst path of
+nsp_ladder runs from a level-2 buffer read to its error queue, and its worst
+output is ``in_ready_o`` at 209.6 ps. The nsp_cand row includes the trigger
+fix, and the nsp_mem row the lookups by epoch. The worst path of nsp_mem was
+then an add of two partial products of beam times stride
+(``u_request.quad_q``), 49 bits wide on the full build.
 
-The nsp_rfi row was taken before the mantissa copies were told apart by
-polarity, and the run took 73 minutes.
+The nsp_rfi run took 73 minutes.
 Its earlier run on the full build had failed at the collector's prime-start
 compare (-30.2 ps at 50 endpoints) and at ``scrub_answer_o``, which missed
 its output budget by 75.6 ps. Both are registered now. Every output meets
@@ -1407,22 +1476,22 @@ reaches more loads than in the reduced build. The collector could register
 the state address, whose terms are settled several cycles before the state
 read.
 
-The nsp_ctrl row was taken on the current RTL under the port budgets of
-*Constraints*, and the run took 63 minutes on the shared machine. It meets
-600 MHz but misses the target of 100 ps by 33.5 ps. Every output meets its
-budget, the closest (``mask_data_o``) at 148.1 ps. The worst path starts at
-the input ``issue_i`` and runs through the epoch busy flags and the chain of
-compares that finds the largest live base sweep to ``far_delay_log2_q``. Its
-RTL did not change in the third round, and a report of the paths into
+The nsp_ctrl row was taken under the port budgets of *Constraints*, and the
+run took 63 minutes on the shared machine. It meets 600 MHz but misses the
+target of 100 ps by 33.5 ps. Every output meets its budget, the closest
+(``mask_data_o``) at 148.1 ps. The worst path starts at the input
+``issue_i`` and runs through the epoch busy flags and the chain of compares
+that finds the largest live base sweep to ``far_delay_log2_q``. Its RTL did
+not change in the third round, and a report of the paths into
 ``far_delay_log2_q`` (``report_checks`` in OpenSTA) on the netlist of the
-run before the round gave 137.5 ps, so synthesis alone moved it. The next paths run inside the
-log store, from the registered event (``u_log.u_store.in_q``) through the
-span end and span limit adds to ``u_log.u_store.p1_q`` at 110.3 ps, and into
-the decision stage (``u_log.u_store.w_q``) at 131.9 ps. A fourth round would
-find the largest base sweep of the epochs with items in flight from their
-counters alone, and let the epoch of an item being issued join it only in a
-last compare, which gives the same maximum with the input one compare from
-its flop.
+run before the round gave 137.5 ps, so synthesis alone moved it. The next
+paths run inside the log store, from the registered event
+(``u_log.u_store.in_q``) through the span end and span limit adds to
+``u_log.u_store.p1_q`` at 110.3 ps, and into the decision stage
+(``u_log.u_store.w_q``) at 131.9 ps. A fourth round would find the largest
+base sweep of the epochs with items in flight from their counters alone, and
+let the epoch of an item being issued join it only in a last compare, which
+gives the same maximum with the input one compare from its flop.
 
 The run before the third round, on the RTL of the third nsp_ctrl row of
 *Control, far and RFI rounds*, gave 355,995 um2 and 87.2 ps. Its worst path
@@ -1434,19 +1503,19 @@ records. The next were ``epoch_o`` at 112.5 ps and the log store's closed
 flags at 116.5 ps. A report of every endpoint under 200 ps on the current
 run's netlist finds none of these three.
 
-The nsp_fdmt_far row was taken on the current RTL under the port budgets of
-*Constraints*, after the saturation count fix in *Timing fixes*, and the run
-took 21 minutes beside a layout run and simulations. The unit meets the
-target, and no path needed setup repair after buffering. Every output meets
-its budget, the closest being ``in_ready_o`` at 144.8 ps. The worst path runs
-from the merge's lag register (``u_merge.lag_q``) to the level of the history
-fetch queue (``u_merge.u_fetch.level_q``), and no path to the saturation
-counts is among the ten worst. The run before the fix (237,705 um2) took
-about 80 minutes and ended at 0.0 ps on its 50 worst paths, where the
-buffering's setup repair stopped. They ran from the route queue's head
-through the select of the beam's saturation count among the 256 beams of the
-full build and its increment. The reduced build holds 4 beams, so the path
-is short there.
+The nsp_fdmt_far row was taken under the port budgets of *Constraints*,
+after the saturation count fix in *Timing fixes*, and the run took 21
+minutes beside a layout run and simulations. The unit meets the target, and
+no path needed setup repair after buffering. Every output meets its budget,
+the closest being ``in_ready_o`` at 144.8 ps. The worst path runs from the
+merge's lag register (``u_merge.lag_q``) to the level of the history fetch
+queue (``u_merge.u_fetch.level_q``), and no path to the saturation counts is
+among the ten worst. The run before the fix (237,705 um2) took about 80
+minutes and ended at 0.0 ps on its 50 worst paths, where the buffering's
+setup repair stopped. They ran from the route queue's head through the
+select of the beam's saturation count among the 256 beams of the full build
+and its increment. The reduced build holds 4 beams, so the path is short
+there.
 
 The nsp_fdmt_near row was taken at ``SYNTH_JOBS=1`` on the RTL before the
 two near engine fixes in *Timing fixes*, beside a layout run and
@@ -1462,23 +1531,20 @@ paths, the closest run from ``scrub_req_i`` to the scrub walk's address
 (99.8 ps) and from the locate stage's valid flags to the position macros
 (126.7 ps).
 
-nsp_boxcar of the full build was not run.
-
 Not run
 -------
 
 The following runs have no figure:
 
-* The whole reduced block on the current RTL of nsp_fdmt_far, nsp_ctrl and
-  nsp_rfi.
-* nsp_fdmt_near and nsp_ingest alone on their current RTL, whose figures
-  inside the block are under *Whole block*.
-* The parts of nsp_boxcar alone on the current RTL.
-* nsp_rfi on the full build after its mantissa copies were told apart by
-  polarity.
-* The whole full build, nsp_boxcar, nsp_fdmt_near and nsp_mem of the full
-  build after their current changes, and nsp_cand on the full build under
-  the current constraints.
+* The whole reduced block on the current RTL. Its last run predates the
+  grain buffer, the item buffer, the four root units, the pair buffer, the
+  noise update and the third rounds of nsp_fdmt_far, nsp_ctrl and nsp_rfi.
+* nsp_boxcar and nsp_fdmt_far alone on the current RTL, with the fixes of
+  the last three rows of *Timing fixes*.
+* nsp_ingest, nsp_rfi, nsp_ladder, nsp_fdmt_near, nsp_mem and nsp_ctrl alone
+  on the current RTL, in either build, and the parts of nsp_boxcar alone.
+* nsp_boxcar and nsp_fdmt_far_items of the full build, every other unit of
+  the full build on the current RTL, and the whole full build.
 
 Layout
 ------

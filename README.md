@@ -203,8 +203,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (1,286 s in CI) | Every proof closed | `formal` |
 | Mutants | 64 rows: 44 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 2 waived (6 and 60), 14 retired because their lines are gone, run by hand with the runner on the CI rehearsal's test results in 26.8 minutes | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
-| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 237.6 ps, nsp_fdmt_far 144.0 ps with the pair buffer, nsp_fdmt_near 123.7 ps, nsp_boxcar 1.8 ps with four root units and before the noise update, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
-| Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
+| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 237.6 ps, nsp_fdmt_far 144.0 ps with the pair buffer and before its error output register, nsp_fdmt_near 123.7 ps, nsp_boxcar 14.4 ps after the noise update and before its write unit's two fixes, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
+| Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar and nsp_fdmt_far_items not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cand, reduced build, 48,643 cells | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
 | Gate-level checks of the synthesized nsp_cand netlist, RTL before the settle fields joined the shared configuration | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
 | CI rehearsal on a fresh clone with an empty HOME, merged tree | Not passed as a whole. It ran beside a layout run and two `make perf` runs: `lint` and `elab` passed, `test` had 436 passed, 2 failed and 8 strict expected failures in 38 minutes, `mutant-proofs` closed its four proofs, and `formal` failed on `cand_ring` at its former 60 s limit. After it the two failing census cases were paced and given a threshold that the ring's share can write, and they pass (`pytest`, 2 passed), and `cand_ring` passes alone in 13 s under the new limit of at least five minutes. `coverage` and the mutant rows were then run by hand on that rehearsal's test results. A second rehearsal on the landed tree was stopped in its test phase for lack of time | About 30 minutes on 8 cores | `.ci/run` |
@@ -221,7 +221,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, five strict expected failures). The quantized tracks of the transform cost up to 27.4% at widths 1 to 4 and 7.0% at width 8, against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level. Rounding half to even, or carrying the remainder to the low half, changes no split of these plans, and a time reference at the subband's middle was not built. `test_model_snr_within_five_percent[52-4-12.0]` misses by 5.6% for the same reason and is a strict expected failure. `test_snr_sweep_block`, which requires the block's S/N to equal the model's on the same pulses, is in the long suite and was not run. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
 7. Uncorrectable errors in the far engine's own stage buffers reach stored history but are logged with a span of zero, and the boxcar's poisoned tails and records also change later items. A region violation cannot be put on one beam alone, because every beam has the same layout. A change of D can leave late far writes over the new boxcar area (design review row s). The item buffer's word errors are covered by its unit test only, with no top-level case.
-8. Synthesis misses the 100 ps margin. nsp_boxcar has 1.8 ps alone with its four root units, on the write unit's run counter, and was not synthesized after the noise update and the settle spans. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. nsp_fdmt_far's `error_o` leaves with 79.2 ps through the select between the pair buffer's and the stage buffer's events. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar and the whole full block were not run. The reduced block was not linked again after the grain buffer, item buffer, four root units, pair buffer and noise update. Paths move by up to about 70 ps between runs of nearly the same RTL.
+8. Synthesis misses the 100 ps margin. nsp_boxcar alone has 14.4 ps after the noise update and the settle spans, on the write unit's run counter. That path and the row result's path to the write queues' macros (72.7 ps) are fixed in the RTL, and nsp_fdmt_far's `error_o` (79.2 ps) now leaves from an output register, but neither unit was synthesized after these fixes. The boxcar's core lanes (25.6 ps), ring beat count (52.7 ps) and root units (80.2 ps) are not fixed. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar, nsp_fdmt_far_items and the whole full block were not run. The reduced block was not linked again on the RTL of this tree. Paths move by up to about 70 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
 10. Two mutant rows are waived on written arguments, 6 and 60, and so is row 24, which has since retired. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn with the runner's line filter, operators and seed but limited to the new files and lines of the item buffer, the four root units and the pair buffer by a script that is not in the repository, and no rows were drawn for the grain buffer, the overlapped collection of nsp_rfi or the noise update. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
 11. Layout has no routed unit after four runs of nsp_cand. The fourth, on four threads, reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB because a CI run shared the machine's 23 GB. There is no DRC, signoff or routed-netlist figure, and no smaller unit was tried. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist and has not been run on a routed netlist.
