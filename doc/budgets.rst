@@ -611,10 +611,13 @@ of its cycles, of which 3.8 points are the bubble allowance.
 Measured traffic
 ~~~~~~~~~~~~~~~~
 
-Two cases were run on the present RTL, with the grain buffer, the item
-buffer, four root units and the level-2 pair buffer. Both pass every check.
+Five cases were run on the RTL with the grain buffer, the item buffer, four
+root units and the level-2 pair buffer, before the spans of derived errors,
+the layout drain and the fitted plans joined it. The many-beams, scaled rate
+and latency cases pass. The top-size rate case and the shortened hit storm
+fail.
 
-.. list-table:: Rate cases on the present RTL
+.. list-table:: Cases run on the RTL of the rate work
    :header-rows: 1
    :widths: 40 60
 
@@ -622,22 +625,48 @@ buffer, four root units and the level-2 pair buffer. Both pass every check.
      - Figures
    * - Many beams, 64 x 128, D = 128, four spans, full build
        (``make perf`` with ``NSP_PERF_CASES=many_beams NSP_PERF_GRAINS=2``)
-     - No packet of the four spans past its slot plus the window, the worst
-       taken 1,158 cycles after its slot against 1,164. At most 509 of 1,172
-       beats per beam in a grain period. Every ingest counter as expected.
-       The case took 54.5 minutes
+     - Passes. No packet of the four spans past its slot plus the window,
+       the worst taken 1,158 cycles after its slot against 1,164. At most
+       509 of 1,172 beats per beam in a grain period. Every ingest counter as
+       expected. The case took 54.5 minutes
    * - Scaled rate, 2 x 1,024, D = 1,024, ten spans, reduced build
        (``pytest -m long``, ``test_top_perf_scaled``)
-     - No packet of the ten spans past its slot plus the window, the worst
-       1,158 cycles after its slot. At most 6,757 of 9,375 beats per beam in
-       a grain period. Requests end within two grain periods of the last
-       grain
+     - Passes. No packet of the ten spans past its slot plus the window, the
+       worst 1,158 cycles after its slot. At most 6,757 of 9,375 beats per
+       beam in a grain period. Requests end within two grain periods of the
+       last grain
+   * - Rate, 2 x 4,096, D = 4,096, ten spans, full build
+       (``NSP_PERF_CASES=rate``)
+     - **Fails.** No packet past its slot plus the window, the worst 1,158
+       cycles after its slot. At most 34,803 of 37,500 beats per beam in a
+       measured grain period. The two beams together move 55,600 to 57,800
+       beats in each measured period, where the input brings work for about
+       68,000, so the block falls behind and its memory requests still run
+       two grain periods after the last grain's. The far engine is held up
+       in 5.2% to 10.9% of each period, and the boxcar takes rows in 8.0% to
+       11.0%. The case took 122 minutes
+   * - Hit storm, as the rate case with six grains instead of 16, full build
+       (``NSP_PERF_CASES=hit_storm NSP_PERF_STORM_GRAINS=6``)
+     - **Fails** on one of ten checks. No packet late, 306 candidates
+       written, 888 lost and counted by ``CountCandOverflow`` and by 10
+       overflow descriptors, no two ring writes closer than 256 cycles, at
+       most 34,830 beats per beam. ``CountCandOverflow`` grew in bursts
+       (by 65, 1, 190, 18, 221 and 50 in single quarters), so no grain period of
+       the six was held full in every quarter
+   * - Latency at every level, 2 x 128, D = 128, full build
+       (``NSP_PERF_CASES=latency_levels``)
+     - Passes. 17 triggers at every grain position equal to the model, worst
+       latency 15.06, 15.94 and 14.28 input intervals at levels 0, 1 and 2.
+       The reorder window lasts two intervals at this size, and the bench
+       uses all of it
 
-In these two runs the far-engine figure was counted at the boxcar's input,
-behind the item buffer, so it shows the item buffer waiting for the boxcar
-and not the far engine. The bench now counts the far engine's waits at its
-own output into the item buffer. The top-size rate, hit-storm and latency
-cases were not run on the present RTL.
+The rate case shows that the block does not sustain the top-size rate. The
+intake keeps the schedule because the grain buffer holds the waiting
+samples, but the engines behind it take about 83% of the work that arrives.
+Which engine holds the rate at this size was not found in this run. The
+near engine's 13.9 row-samples a cycle against 16 (*Transform*) is 87% of
+its need and is the nearest figure. The top-size latency case was not run,
+because it needs about 3.4 million cycles.
 
 The other figures of this section were measured with ``make perf`` before
 the rate work merged. That RTL had no grain buffer in nsp_ladder, no item
@@ -701,20 +730,20 @@ input intervals after the end of its completing sample.
    * - Many beams (``perf_many_beams``)
      - 64 beams of 128 channels, D = 128, three levels
      - 2 grain periods that fill the pipe and 8 measured
-     - Fails, see below
+     - Passes with 2 measured
    * - Scaled rate (``perf_rate_scaled``)
      - Two beams of 1,024 channels, D = 1,024, three levels
      - As above
-     - Fails, see below
+     - Passes
    * - Rate (``perf_rate``)
      - Two beams of 4,096 channels, D = 4,096, three levels
      - As above
-     - Not run
+     - Fails
    * - Hit storm (``perf_hit_storm``)
      - As the rate case, with a candidate threshold of S/N 1 and linking
        lengths of 0
      - 16 grain periods
-     - Not run
+     - Fails with 6
    * - Latency at the top size (``perf_latency_top``)
      - As the rate case, with 9 level-0 pulses in beam 1
      - 22 grain periods
@@ -723,7 +752,7 @@ input intervals after the end of its completing sample.
      - Two beams of 128 channels, D = 128, with 18 pulses in beam 1 at
        levels 0, 1 and 2
      - 59 grain periods
-     - Not run
+     - Passes
 
 ``NSP_PERF_CASES`` picks cases by the names without ``perf_``, and
 ``NSP_PERF_GRAINS`` sets the measured grain periods of the three rate
@@ -760,6 +789,8 @@ cores. The threads gave no gain there, and the cases run on one thread.
      - 135 to 154 cycles a second
 
 The reduced build runs the scaled rate case at 430 to 680 cycles a second.
+The top-size rate and hit-storm cases ran at 220 to 390 cycles a second on
+one thread, with their runs given a larger share of the loaded machine.
 
 Many-beams case
 ^^^^^^^^^^^^^^^

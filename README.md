@@ -198,8 +198,10 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | On-chip SRAM of the full build (estimate) | 836.7 Mbit over all units with the grain, pair and item buffers and the noise update's lagged prefix, of which the near history takes 519.4 Mbit with each level sized for the largest need of the three modes | 905 | `budget` |
 | Scaled rate case, two beams of 1,024 channels, D = 1,024, ten spans sent by the worst case of the input schedule, reduced build | Passes. Every packet is taken within its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 6,757 of 9,375 beats per beam in a grain period, requests end within two grain periods of the last grain | No packet past its slot plus the window, 9,375 beats per beam | `pytest -m long` (`test_top_perf_scaled`) |
 | Many-beams case, 64 beams of 128 channels, D = 128, four spans sent by the worst case of the input schedule, full build | Passes. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 509 of 1,172 beats per beam in a grain period, every ingest counter as expected, requests end within two grain periods of the last grain | No packet past its slot plus the window, 1,172 beats per beam | `perf` (`NSP_PERF_CASES=many_beams`) |
-| Rate, hit-storm and latency cases at the top size | Not run on the design with the grain buffer, item buffer, four root units and pair buffer. Before them the rate case fell behind from the first grain and the hit-storm case on the same lateness | No packet past its slot plus the window, 37,500 beats per beam, 16 input intervals | `perf` |
-| Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2, before the rate work | 13.34, 13.99 and 12.63 input intervals over 17 triggers at every grain position | 16 | `perf` |
+| Rate case at the top size, two beams of 4,096 channels, D = 4,096, two grains to fill and eight measured, sent by the worst case of the input schedule, full build | Fails. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles) and no beam passes 34,803 of 37,500 beats in a grain period, but the two beams move 55,600 to 57,800 beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain. The far engine is held up 5.2% to 10.9% of each measured period, the boxcar takes rows in 8.0% to 11.0%. About 340 cycles a second | No packet past its slot plus the window, 37,500 beats per beam, requests end within two grain periods of the last grain, far engine held up under 10% | `perf` (`NSP_PERF_CASES=rate`) |
+| Hit-storm case at the top size, six grains instead of sixteen | Fails on one of its ten checks. No packet late, 888 candidates lost and counted in `CountCandOverflow` and in 10 overflow descriptors, 306 written, ring writes never closer than 256 cycles, at most 34,830 beats per beam, but the candidate queue is not full through a whole grain period in six grains | Queue full through two grain periods, every candidate written or counted | `perf` (`NSP_PERF_CASES=hit_storm NSP_PERF_STORM_GRAINS=6`) |
+| Latency case at the top size | Not run. It needs about 3.4 million cycles, nearly three hours at the 340 cycles a second that the full model reached beside the other runs | 16 input intervals | `perf` (`NSP_PERF_CASES=latency_top`) |
+| Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2, sent by the worst case of the input schedule | 15.06, 15.94 and 14.28 input intervals over 17 triggers at every grain position, with a reorder window of two intervals at this size | 16 | `perf` (`NSP_PERF_CASES=latency_levels`) |
 | Memory layout change under traffic, two beams of 256 channels, D doubled and halved, one client's write responses 8,000 cycles late | Both pass. Every request of either client under the new layout leaves after the response to the other client's last write under the old layout, the closest 23 cycles after it, and no beat written under the new layout takes the other client's data. Before the barrier both failed, the doubling case on a far write 1,321 cycles early and the halving case on far history rows that held boxcar data | No request before the old layout's last write response | `pytest -m long` (`test_delay_doubling_barrier`, `test_delay_halving_barrier`) |
 | Reported S/N against the floating-point value, 40 pulses at S/N 10 to 50, widths 1 to 256, every level, sample-aligned and at fractional times, plan ratios fitted to the ideal sweeps | 15 of the 29 pulses that reach reference S/N 10 miss, from -33.5% at width 1 to -8.7% at width 16, and one pulse of width 64 has no candidate because its cluster is still open when the record ends. With the tracks made ideal the worst error is -2.2%, and every other source stays inside its share of the budget. The tracks alone cost up to 24.2% at widths 1 to 4 and 4.5% at widths 8 and 16 | 5% | `test` |
 | Residual gain error at the end of the settle spans | nsp_rfi's gain +0.07% over 32 grains, the boxcar's variance -4.6% over 1,024 items | Inside the S/N budget | `test` (`test_settle.py`) |
