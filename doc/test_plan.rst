@@ -586,6 +586,9 @@ Tests
        candidate threshold to S/N 1, so that nearly every row-sample gives a
        hit, stop the patrol scrub, and raise ``ERR_LIMIT`` to 65,535 so that
        an event on every read of the word cannot quarantine the beam.
+       ``test_far_item_buffer_word`` is a strict expected failure, because
+       the zeroed row's skipped noise update changes hits after the logged
+       span.
      - Each error once, error spans of derived data
      - present
    * - ``test_boxcar_record_word``, ``test_boxcar_tail_beat``,

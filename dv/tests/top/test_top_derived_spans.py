@@ -8,8 +8,8 @@ from topbuild import HERE, file_list
 # Each case runs its input twice, error-free and faulted, for 6 to 15 minutes
 pytestmark = pytest.mark.long
 
-NOISE_AFTER_SPAN = ("A lost lagged item or a restarted row leaves the row's noise estimate "
-                    "changed for every later item, so its hits change after the logged span")
+NOISE_AFTER_SPAN = ("A zeroed item buffer row is a lagged item of count 0, whose skipped noise "
+                    "update leaves the row's estimate changed after the logged span")
 
 
 def run_span(testcase):
@@ -36,7 +36,6 @@ def test_far_item_buffer_word():
     run_span("far_item_buffer_word")
 
 
-@pytest.mark.xfail(strict=True, reason=NOISE_AFTER_SPAN)
 def test_boxcar_record_word():
     run_span("boxcar_record_word")
 
@@ -45,6 +44,5 @@ def test_boxcar_tail_beat():
     run_span("boxcar_tail_beat")
 
 
-@pytest.mark.xfail(strict=True, reason=NOISE_AFTER_SPAN)
 def test_noise_lagged_prefix_beat():
     run_span("noise_lagged_prefix_beat")

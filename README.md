@@ -202,6 +202,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Hit-storm case at the top size, six grains instead of sixteen | Fails on one of its ten checks. No packet late, 888 candidates lost and counted in `CountCandOverflow` and in 10 overflow descriptors, 306 written, ring writes never closer than 256 cycles, at most 34,830 beats per beam, but the candidate queue is not full through a whole grain period in six grains | Queue full through two grain periods, every candidate written or counted | `perf` (`NSP_PERF_CASES=hit_storm NSP_PERF_STORM_GRAINS=6`) |
 | Latency case at the top size | Not run. It needs about 3.4 million cycles, nearly three hours at the 340 cycles a second that the full model reached beside the other runs | 16 input intervals | `perf` (`NSP_PERF_CASES=latency_top`) |
 | Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2, sent by the worst case of the input schedule | 15.06, 15.94 and 14.28 input intervals over 17 triggers at every grain position, with a reorder window of two intervals at this size | 16 | `perf` (`NSP_PERF_CASES=latency_levels`) |
+| Spans of derived errors, one double-bit error planted in a far stage buffer, the pair buffer, the item buffer, a boxcar state record, a tail beat and a prefix ring beat, against an error-free run of the same input | Six of seven pass, every differing item of beam 1 inside the one logged entry and beam 0 unchanged. The item buffer case fails (strict expected failure), its hits differing three to nine grains past the span | Every differing grain inside the logged span | `pytest -m long` (`test_top_derived_spans.py`) |
 | Memory layout change under traffic, two beams of 256 channels, D doubled and halved, one client's write responses 8,000 cycles late | Both pass. Every request of either client under the new layout leaves after the response to the other client's last write under the old layout, the closest 23 cycles after it, and no beat written under the new layout takes the other client's data. Before the barrier both failed, the doubling case on a far write 1,321 cycles early and the halving case on far history rows that held boxcar data | No request before the old layout's last write response | `pytest -m long` (`test_delay_doubling_barrier`, `test_delay_halving_barrier`) |
 | Reported S/N against the floating-point value, 40 pulses at S/N 10 to 50, widths 1 to 256, every level, sample-aligned and at fractional times, plan ratios fitted to the ideal sweeps | 15 of the 29 pulses that reach reference S/N 10 miss, from -33.5% at width 1 to -8.7% at width 16, and one pulse of width 64 has no candidate because its cluster is still open when the record ends. With the tracks made ideal the worst error is -2.2%, and every other source stays inside its share of the budget. The tracks alone cost up to 24.2% at widths 1 to 4 and 4.5% at widths 8 and 16 | 5% | `test` |
 | Residual gain error at the end of the settle spans | nsp_rfi's gain +0.07% over 32 grains, the boxcar's variance -4.6% over 1,024 items | Inside the S/N budget | `test` (`test_settle.py`) |
@@ -227,7 +228,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure, and `budget`). The far engine reads each group of stored rows on its own, and even one request per group would take 52%. Level-0 far history whose rings of two groups alternate slot by slot would read the same beats and bring the reads to 40% of the pool by the estimate, but it changes the far engine's history writes, segments, load buffers and fetch and was not built (see *Budgets*). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, eight strict expected failures in ten sets). The quantized tracks of the transform cost up to 24.2% at widths 1 to 4 against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level, and at levels 1 and 2 a pulse narrower than a level sample falls in one level sample or the next. The plan's ratios are fitted to the ideal sweeps, which brought the worst loss at widths 1 to 4 down from 27.4% and at width 8 from 7.0%. A split per row by least squares and a time reference at each subband's middle were measured in `test_snr_sources` and give larger worst losses, and the first would need a split table that the engines do not read. With the fit, `test_model_snr_within_five_percent[100-16-15.0]` misses by 7.3% and is a strict expected failure, while `[52-4-12.0]` now passes. In set 3 of the sweep a width-64 pulse's cluster is still open when the record ends, so its beam has no candidate. The fit needs more near history pointer words, so the full build's level-0 pointer rows grow from 215 to 227 and those of levels 1 and 2 from 142 to 145, while its level-0 tail rows shrink from 106 to 102. `test_snr_sweep_block` could not run on the reduced build while the sets held eight beams, because a commit for more beams than the build's four is refused. With sets of four beams it was started on this tree. Sets 1 and 3 pass, so the block's S/N equals the model's on their eight beams, after about 77 minutes each on a shared machine. The other eight sets were not run to the end. The row stream of `test_lost_grain_counts` and `test_deep_track_loss` equals the model with the fitted plans, and no count falls below the samples that its window reads. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
-7. nsp_ctrl widens a far-history read error by the history lags alone (D x 2^L / 8 grains), while the far engine's own word errors also cover the later stages' count rounding and the boxcar's widest window. A region violation cannot be put on one beam alone, because every beam has the same layout. The spans of stage-buffer and pair-buffer words are checked by the far unit test and the model, with no top-level case.
+7. nsp_ctrl widens a far-history read error by the history lags alone (D x 2^L / 8 grains), while the far engine's own word errors also cover the later stages' count rounding and the boxcar's widest window. A region violation cannot be put on one beam alone, because every beam has the same layout. An uncorrectable item buffer word is logged over the boxcar window of its row (grains 12 to 43 in `test_far_item_buffer_word`), but the zeroed row skips its noise update and changes hits later (grains 46 to 52), so that long case is a strict expected failure.
 8. Synthesis misses the 100 ps margin. nsp_boxcar alone has 14.4 ps after the noise update and the settle spans, on the write unit's run counter. That path and the row result's path to the write queues' macros (72.7 ps) are fixed in the RTL, and nsp_fdmt_far's `error_o` (79.2 ps) now leaves from an output register, but neither unit was synthesized after these fixes. The boxcar's core lanes (25.6 ps), ring beat count (52.7 ps) and root units (80.2 ps) are not fixed. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar, nsp_fdmt_far_items and the whole full block were not run. The reduced block was not linked again on the RTL of this tree. Paths move by up to about 70 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
 10. Two mutant rows are waived on written arguments, 6 and 60, and so is row 24, which has since retired. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn by a limited draw whose script was not kept. `dv/mutants/draw_lines.py` draws rows 57 to 63 again from the tree before them, but row 64's line came fourth in its shuffled order, and why the three lines ahead of it were passed over is not recorded. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
