@@ -1681,8 +1681,42 @@ from another folder, copy it into ``build/`` first.
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit has been routed yet. Four ``make pnr`` runs of nsp_cand (reduced
-build) were made. The first was stopped during clock tree synthesis, as
+One module has been routed, the table store of nsp_cluster, which holds
+the cluster table in eight SECDED RAM banks on fakeram macros with their
+encoders, decoders, scrub and error events. It was laid out with
+``make pnr PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=2 PNR_LIMIT=200m``
+from the RTL before the derived-error spans, the layout drain and the
+timing fixes merged (none of which touch the module), beside other runs. The
+flow's steps took 115 minutes. The detailed router closed its last violations in its
+fifth iteration. The table gives the report of ``syn/pnr/report.py``.
+
+.. list-table:: nsp_cluster_store, routed (``make pnr``, reduced build)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Standard cells and macros
+     - 9,220 and 8
+   * - Area and utilization
+     - 4,143.1 um2, 41.2%
+   * - Worst setup and hold slack, slow corner (WC)
+     - 227.7 ps and 63.2 ps
+   * - Worst setup and hold slack, fast corner (BC)
+     - 469.4 ps and 13.4 ps
+   * - DRC violations and unrouted nets
+     - 0 and 0
+   * - Power, the flow's total at its final step
+     - 16.97 mW, of which the macro models take 88%
+
+The gate-level checks of ``make pnr-check`` exist for nsp_cand only and were
+not run on this netlist. A unit of the block has not been routed. A run of
+nsp_ladder (reduced build) was stopped after 30 minutes in macro placement,
+where the hierarchical macro placer worked on 252 macros and 97,610 cells on
+a die of 510.5 um a side, so that the machine's cores went to the other runs.
+
+Four ``make pnr`` runs of nsp_cand (reduced
+build) were made before. The first was stopped during clock tree synthesis, as
 described under *Port delays* above. The second took the new minimum input
 delay and continued from the first run's placement, because synthesis and
 placement do not read the minimum delays, and it was stopped at the start of
@@ -1786,5 +1820,5 @@ had passed the same checks.
 Not laid out
 ~~~~~~~~~~~~
 
-nsp_ladder and nsp_ingest have not been laid out yet, because no run time
-was left after nsp_cand. They follow nsp_cand in ``PNR_UNITS``.
+nsp_ingest has not been laid out, and nsp_ladder was stopped in macro
+placement as described above. Both follow nsp_cand in ``PNR_UNITS``.

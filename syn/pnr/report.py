@@ -17,6 +17,7 @@ METRICS = {
     "area": ("6_report.json", "finish__design__instance__area"),
     "utilization": ("6_report.json", "finish__design__instance__utilization"),
     "drc": ("5_2_route.json", "detailedroute__route__drc_errors"),
+    "power": ("6_report.json", "finish__power__total"),
 }
 
 
@@ -65,7 +66,7 @@ def main(runs):
     if not runs:
         fail("no run folders given")
     header = ("unit", "build", "cells", "macros", "area_um2", "util_%", "WC_setup_ps",
-              "WC_hold_ps", "BC_setup_ps", "BC_hold_ps", "drc", "unrouted")
+              "WC_hold_ps", "BC_setup_ps", "BC_hold_ps", "drc", "unrouted", "power_mW")
     rows = []
     passed = True
     for run in map(pathlib.Path, runs):
@@ -78,7 +79,7 @@ def main(runs):
         rows.append((unit, build, metrics["cells"], metrics["macros"],
                      f"{metrics['area']:.1f}", f"{100 * metrics['utilization']:.1f}",
                      *(f"{slack[corner][index]:.1f}" for corner in CORNERS for index in (0, 1)),
-                     metrics["drc"], unrouted))
+                     metrics["drc"], unrouted, f"{1000 * metrics['power']:.2f}"))
         clean = metrics["drc"] == 0 and unrouted == 0 and nets > 0
         clean = clean and all(value >= 0 for pair in slack.values() for value in pair)
         passed = passed and clean

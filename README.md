@@ -144,7 +144,7 @@ specification.
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
 | nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, a drain of the old layout before the first item of a commit that moves the memory layout, stale and poisoned reads, the larger count of the two items a window reads, stage-buffer and pair-buffer word errors logged over every grain that their rows can change, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
 | nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of one beat every 256 cycles of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
-| nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's and the settle spans after a PRIME and a REJOIN |
+| nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, lost records logged over every grain they can change, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's and the settle spans after a PRIME and a REJOIN |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
 | nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with hold-off | Against a Python model of the ring |
 | nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry and extent checks at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, a closing scan of its own copy that reads a key every cycle and writes a closed entry within a stated bound, copy word errors logged, far-history errors logged over every grain they can change, an exact retired grain, the LOG_CLOSE command that waits for room in the log queue, interrupts, patrol scrub of every unit's RAM group with full word addresses | Against an independent register table and models of the beam states, log and scrub written from the specification |
@@ -213,6 +213,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
 | Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 237.6 ps, nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_boxcar 14.4 ps after the noise update and before its write unit's two fixes, no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_ladder 117.7, nsp_cand 107.4, nsp_ctrl 66.5, nsp_mem 6.7, nsp_rfi 0.9 ps, no failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar and nsp_fdmt_far_items not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
+| Layout of nsp_cluster_store, the table store of nsp_cluster, reduced build | Routed. 9,220 cells and 8 macros, 4,143.1 um2 at 41.2% utilization, setup and hold slack 227.7 and 63.2 ps at the slow corner and 469.4 and 13.4 ps at the fast corner, 0 DRC violations, 0 unrouted nets, 16.97 mW | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cluster_store:reduced`) |
 | Layout of nsp_cand, reduced build, 48,643 cells | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
 | Gate-level checks of the synthesized nsp_cand netlist, RTL before the settle fields joined the shared configuration | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
 | CI rehearsal on a fresh clone with an empty HOME, merged tree | Not passed as a whole. It ran beside a layout run and two `make perf` runs: `lint` and `elab` passed, `test` had 436 passed, 2 failed and 8 strict expected failures in 38 minutes, `mutant-proofs` closed its four proofs, and `formal` failed on `cand_ring` at its former 60 s limit. After it the two failing census cases were paced and given a threshold that the ring's share can write, and they pass (`pytest`, 2 passed), and `cand_ring` passes alone in 13 s under the new limit of at least five minutes. `coverage` and the mutant rows were then run by hand on that rehearsal's test results. A second rehearsal on the landed tree was stopped in its test phase for lack of time | About 30 minutes on 8 cores | `.ci/run` |
@@ -224,7 +225,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 
 1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
 2. The far engine reaches 0.920 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once, before the pair buffer, on a copy of the unit test and is not a case of the suite.
-3. The top-size rate is not shown. The grain buffer, the item buffer, four root units, the level-2 pair buffer and the ring's new share are built, and the scaled rate case passes on them, but the top-size rate, hit-storm and latency cases of `make perf` were not run on this design, because the full model simulates about 150 cycles a second and those cases need one to three million cycles. The many-beams case of 64 beams of 128 channels passes, so the grain buffer holds a grain's waiting beams. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, and their share stays under the target of 10% (`test_far_pace_buffered`, `test`).
+3. The block does not sustain the top-size rate. In the top-size rate case of `make perf` (two beams of 4,096 channels, D = 4,096, full build, before the derived-error spans, layout drain and fitted plans merged) the intake keeps the input schedule, because the grain buffer holds the waiting samples, but the two beams move 55,600 to 57,800 memory beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain, and the far engine is held up in up to 10.9% of a grain period against 10%. Which engine holds the rate was not found. The near engine's 13.9 row-samples a cycle against 16 (issue 1) is the nearest figure. The shortened hit storm (six grains instead of 16) fails because its candidate queue overflows in bursts and is never full through a whole grain period, and the top-size latency case was not run, because it needs about 3.4 million cycles. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, and their share stays under the target of 10% (`test_far_pace_buffered`, `test`).
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure, and `budget`). The far engine reads each group of stored rows on its own, and even one request per group would take 52%. Level-0 far history whose rings of two groups alternate slot by slot would read the same beats and bring the reads to 40% of the pool by the estimate, but it changes the far engine's history writes, segments, load buffers and fetch and was not built (see *Budgets*). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, eight strict expected failures in ten sets). The quantized tracks of the transform cost up to 24.2% at widths 1 to 4 against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level, and at levels 1 and 2 a pulse narrower than a level sample falls in one level sample or the next. The plan's ratios are fitted to the ideal sweeps, which brought the worst loss at widths 1 to 4 down from 27.4% and at width 8 from 7.0%. A split per row by least squares and a time reference at each subband's middle were measured in `test_snr_sources` and give larger worst losses, and the first would need a split table that the engines do not read. With the fit, `test_model_snr_within_five_percent[100-16-15.0]` misses by 7.3% and is a strict expected failure, while `[52-4-12.0]` now passes. In set 3 of the sweep a width-64 pulse's cluster is still open when the record ends, so its beam has no candidate. The fit needs more near history pointer words, so the full build's level-0 pointer rows grow from 215 to 227 and those of levels 1 and 2 from 142 to 145, while its level-0 tail rows shrink from 106 to 102. `test_snr_sweep_block` could not run on the reduced build while the sets held eight beams, because a commit for more beams than the build's four is refused. With sets of four beams it was started on this tree. Sets 1 and 3 pass, so the block's S/N equals the model's on their eight beams, after about 77 minutes each on a shared machine. The other eight sets were not run to the end. The row stream of `test_lost_grain_counts` and `test_deep_track_loss` equals the model with the fitted plans, and no count falls below the samples that its window reads. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
@@ -232,9 +233,9 @@ expected failures named here stay in the suite and fail if they start to pass.
 8. Synthesis misses the 100 ps margin. nsp_boxcar alone has 14.4 ps after the noise update and the settle spans, on the write unit's run counter. That path and the row result's path to the write queues' macros (72.7 ps) are fixed in the RTL, and nsp_fdmt_far's `error_o` (79.2 ps) now leaves from an output register, but neither unit was synthesized after these fixes. The boxcar's core lanes (25.6 ps), ring beat count (52.7 ps) and root units (80.2 ps) are not fixed. nsp_rfi and nsp_ladder were not synthesized after nsp_rfi's collection came to overlap two grains and nsp_ladder took its grain buffer. On the full build nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_rfi has 0.9 ps on the RTL before its last round, nsp_ctrl 66.5 ps and nsp_mem 6.7 ps under the earlier constraints, and nsp_boxcar, nsp_fdmt_far_items and the whole full block were not run. The reduced block was not linked again on the RTL of this tree. Paths move by up to about 70 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant.
 10. Two mutant rows are waived on written arguments, 6 and 60, and so is row 24, which has since retired. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn by a limited draw whose script was not kept. `dv/mutants/draw_lines.py` draws rows 57 to 63 again from the tree before them, but row 64's line came fourth in its shuffled order, and why the three lines ahead of it were passed over is not recorded. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
-11. Layout has no routed unit after four runs of nsp_cand. The fourth, on four threads, reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB because a CI run shared the machine's 23 GB. There is no DRC, signoff or routed-netlist figure, and no smaller unit was tried. nsp_ladder and nsp_ingest were not laid out. `make pnr-check` passed on the flow's synthesized nsp_cand netlist and has not been run on a routed netlist.
+11. No unit of the block has been routed. The routed module is nsp_cluster_store, the table store of nsp_cluster with eight macros, which routes with no violation and positive slack at both corners. nsp_cand reached 40% of the detailed router's first iteration in its fourth run before the out-of-memory handler ended it at 16.0 GB beside a CI run, and nsp_ladder (252 macros, 97,610 cells) was stopped in macro placement. nsp_ingest was not laid out. `make pnr-check` covers nsp_cand only, passed on its synthesized netlist and has run on no routed netlist.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
-13. CI on a 2-core machine was not measured. Its CPU time on 8 cores suggests well over an hour on 2, and the wall-clock limits of the proofs in `make formal`, three times their measured times and at least five minutes, may trip on a slower machine.
+13. CI on two cores misses its target of 100 minutes. `.ci/run` on the tree before the derived-error spans, the layout drain, the fitted plans and mutant rows 65 to 72, restricted to two cores with `taskset` beside other jobs on the other six, passed in 124.7 minutes (`test` 77.2, the mutants 42.8 after it, `formal` and `mutant-proofs` beside the tests). Mutant benches now stop at their first failing case and nsp_mem's models show only their ports, which the measurements on the affected tests put at about 10 minutes saved, while the cases added since then lengthen the run. Three surviving rows that run their whole test folders (6, 51 and 60) take about 30 minutes of worker time.
 14. The front-end intake was measured on the reduced build only, which takes at most four beams, with 1,024 and 256 channels a beam. A point of 16 beams of 256 channels needs the full build and was not run. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
 15. A grain buffer header word keeps four copies of its fields. If all four are uncorrectable the item's length is lost, and the beam's items read after it are not reliable until a reset. nsp_ladder gives its level buffers' error events priority over the grain buffer's.
 16. At two beams of 64 channels the ring's share of one beat every 256 cycles writes about one descriptor per input sample of both beams, so a census of every hit at S/N 3 drops candidates in the bursts around a pulse. The census cases `test_hits_across_quarantine_and_rejoin` and `test_hits_after_reset_mid_item` therefore send at the input rate with `CAND_THRESHOLD` at S/N 4, and check fewer hits than they did at S/N 3.
