@@ -1627,7 +1627,8 @@ After the flow has finished, ``syn/pnr/signoff.tcl`` loads the routed design
 with its extracted parasitics. It writes the worst setup and hold slack of
 each corner and the number of signal nets without a wire to
 ``6_signoff.rpt``. ``syn/pnr/report.py`` then prints one row per unit from that
-report and from the flow's metrics. The report fails when a report or a
+report and from the flow's metrics, among them the total power that the
+flow's final step reports. The report fails when a report or a
 figure is missing, when a line cannot be parsed, and when a unit has negative
 slack, a DRC violation left by the detailed router or an unrouted net. You
 can print the table again with ``make pnr-report``.
