@@ -202,7 +202,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Hit-storm case at the top size, six grains instead of sixteen | Fails on one of its ten checks. No packet late, 888 candidates lost and counted in `CountCandOverflow` and in 10 overflow descriptors, 306 written, ring writes never closer than 256 cycles, at most 34,830 beats per beam, but the candidate queue is not full through a whole grain period in six grains | Queue full through two grain periods, every candidate written or counted | `perf` (`NSP_PERF_CASES=hit_storm NSP_PERF_STORM_GRAINS=6`) |
 | Latency case at the top size | Not run. It needs about 3.4 million cycles, nearly three hours at the 340 cycles a second that the full model reached beside the other runs | 16 input intervals | `perf` (`NSP_PERF_CASES=latency_top`) |
 | Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2, sent by the worst case of the input schedule | 15.06, 15.94 and 14.28 input intervals over 17 triggers at every grain position, with a reorder window of two intervals at this size | 16 | `perf` (`NSP_PERF_CASES=latency_levels`) |
-| Spans of derived errors, one double-bit error planted in a far stage buffer, the pair buffer, the item buffer, a boxcar state record, a tail beat and a prefix ring beat, against an error-free run of the same input | Six of seven pass, every differing item of beam 1 inside the one logged entry and beam 0 unchanged. The item buffer case fails (strict expected failure), its hits differing three to nine grains past the span | Every differing grain inside the logged span | `pytest -m long` (`test_top_derived_spans.py`) |
+| Spans of derived errors, one double-bit error planted in a far stage buffer, the pair buffer, the item buffer, a boxcar state record, a tail beat and a prefix ring beat, against an error-free run of the same input | On the tree before the timing fixes merged, six of seven pass, every differing item of beam 1 inside the one logged entry and beam 0 unchanged. The tail beat changed no output, so that case checks only beam and unit. The item buffer case fails (strict expected failure), its hits differing three to nine grains past the span | Every differing grain inside the logged span | `pytest -m long` (`test_top_derived_spans.py`) |
 | Memory layout change under traffic, two beams of 256 channels, D doubled and halved, one client's write responses 8,000 cycles late | Both pass. Every request of either client under the new layout leaves after the response to the other client's last write under the old layout, the closest 23 cycles after it, and no beat written under the new layout takes the other client's data. Before the barrier both failed, the doubling case on a far write 1,321 cycles early and the halving case on far history rows that held boxcar data | No request before the old layout's last write response | `pytest -m long` (`test_delay_doubling_barrier`, `test_delay_halving_barrier`) |
 | Reported S/N against the floating-point value, 40 pulses at S/N 10 to 50, widths 1 to 256, every level, sample-aligned and at fractional times, plan ratios fitted to the ideal sweeps | 15 of the 29 pulses that reach reference S/N 10 miss, from -33.5% at width 1 to -8.7% at width 16, and one pulse of width 64 has no candidate because its cluster is still open when the record ends. With the tracks made ideal the worst error is -2.2%, and every other source stays inside its share of the budget. The tracks alone cost up to 24.2% at widths 1 to 4 and 4.5% at widths 8 and 16 | 5% | `test` |
 | Residual gain error at the end of the settle spans | nsp_rfi's gain +0.07% over 32 grains, the boxcar's variance -4.6% over 1,024 items | Inside the S/N budget | `test` (`test_settle.py`) |
