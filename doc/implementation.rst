@@ -320,6 +320,12 @@ Units of the reduced build
      - 188,320
      - 14.4
      - 0
+   * - nsp_boxcar
+     - ``make synth SYNTH_TOP=nsp_boxcar``
+     - Current
+     - 188,959
+     - 18.7
+     - 0
 
 Every row was taken under the port budgets of *Constraints*, on the RTL that
 its row names. A row marked current was taken on the RTL of this tree.
@@ -370,6 +376,15 @@ queues' macros at 72.7 ps, and a reciprocal square root unit of the gain
 unit, from its seed ``y0_q`` to ``y1_q``, at 80.2 ps. The two fixes of the
 write unit in *Timing fixes* address the first and the fourth of these, and
 the core lane, the ring beat count and the root unit are unchanged.
+
+The third nsp_boxcar row was taken on the RTL of this tree, with both fixes
+of the write unit, again beside other runs. It meets 600 MHz with no failing
+endpoint and its worst output, ``in_ready_o``, has 115.5 ps. Its worst path
+is now the core's row result through the write unit's beat decision to the
+ring beat count (``u_write.ring_group_q``) at 18.7 ps, one of the paths that
+the fixes left. The count adds the beat flag after the first-row select, and
+adding to the count's flop value and letting the flag select would shorten
+it. That change was not made.
 
 nsp_fdmt_far met 600 MHz with the pair buffer but fell below the 100 ps
 target. Its worst path ran from the merge's lag through the new beat count
@@ -1413,6 +1428,12 @@ without one.
      - 45,658
      - 6.7
      - 0
+   * - nsp_mem
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_mem``
+     - Current
+     - 45,730
+     - 194.5
+     - 0
    * - nsp_ingest
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ingest``
      - Before scrub finds were reported in full
@@ -1460,8 +1481,10 @@ without one.
      - -47.9
      - 3
 
-Every row but those of nsp_cand and nsp_mem was taken under the port budgets
-of *Constraints*. The worst output of nsp_ingest is at 270.6 ps. The worst
+Every row but those of nsp_cand and the first of nsp_mem was taken under the
+port budgets of *Constraints*. The second nsp_mem row, on the RTL of this
+tree, was taken beside a CI run, and its worst output is ``write_ready_o``
+at 126.7 ps. The worst output of nsp_ingest is at 270.6 ps. The worst
 path of nsp_cluster runs from the inverted copy of the fold source through
 the source select and the merge to the cluster table, and its worst output
 is ``hit_ready_o`` from the skid buffer at 125.1 ps. The worst path of
