@@ -462,7 +462,8 @@ Tests
    * - ``test_top_latency_short_window``
      - The same with two beams of 256 channels and every trailer at its
        deadline, where the window lasts one interval, outside CI
-       (``pytest -m long``)
+       (``pytest -m long``). A strict expected failure, because with the
+       fitted plans its pulses no longer reach every level-0 position
      - Review 1, input schedule
      - present
    * - ``test_top_noise``

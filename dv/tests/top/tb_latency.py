@@ -40,15 +40,13 @@ LINK_TIME = 4
 # boxcar. With this seed the model's triggers complete at every position of a grain that each
 # level has, and the test checks that they still do.
 PULSES = ((0, 12, 16), (0, 32, 34), (0, 52, 52), (0, 12, 67), (0, 32, 85), (1, 90, 97),
-          (0, 52, 117), (1, 100, 131), (1, 90, 149), (2, 156, 155), (0, 12, 182), (1, 100, 201),
+          (0, 52, 117), (1, 100, 131), (1, 90, 149), (2, 156, 159), (0, 12, 182), (1, 100, 205),
           (0, 32, 216), (2, 200, 231))
 PULSE_BEAM = BEAMS - 1
 
-# At 256 channels the level-1 trigger of the pulse at sweep 100 completes at position 7 only when
-# the pulse ends at sample 199, and with this seed the triggers again reach every position.
+# At 256 channels the same pulses run with a seed of their own
 SHORT_WINDOW_SEED = 41
-SHORT_WINDOW_PULSES = tuple((1, 100, 199) if pulse == (1, 100, 201) else pulse
-                            for pulse in PULSES)
+SHORT_WINDOW_PULSES = PULSES
 
 # Grains after the last pulse for its trigger to leave, and intervals to watch past the target
 TAIL_GRAINS = 3

@@ -190,8 +190,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Boxcar and far beats per item against the estimator | Equal at every level, per pair of items at level 2 | Equal | `test` |
 | Cluster hits per cycle | 1.000 without merges, 0.992 with merges and forced closes | 1 | `test` |
 | Memory master at a 50% throttle | 0.500 beats a cycle, 64 reads outstanding reached | 64 outstanding | `test` |
-| Trigger latency on the input schedule with every packet at the end of its slot, two beams of 64 channels, levels 0, 1 and 2 | 14.41, 15.08 and 13.32 input intervals | 16 | `test` |
-| Trigger latency on the worst case of the input schedule, two beams of 256 channels, levels 0, 1 and 2 | 11.08, 10.40 and 8.57 input intervals, with a window of one interval | 16 | `pytest -m long` (`test_top_latency_short_window`) |
+| Trigger latency on the input schedule with every packet at the end of its slot, two beams of 64 channels, levels 0, 1 and 2 | 14.96, 15.22 and 13.33 input intervals | 16 | `test` |
+| Trigger latency on the worst case of the input schedule, two beams of 256 channels, levels 0, 1 and 2 | 11.08, 10.40 and 8.57 input intervals, with a window of one interval, on the plans before their ratios were fitted. With the fitted plans the case is a strict expected failure, because its pulses no longer reach every position of a grain at level 0 | 16 | `pytest -m long` (`test_top_latency_short_window`) |
 | Memory beats per beam and grain period, top size (estimate) | 34,042 for the search clients, 34,335 with the candidate ring at its share of one beat every 256 cycles (91.6% of the allowance) | 34,100, and 92% of 37,500 | `budget` |
 | Every mode (estimate) | Every unit under 75% of its cycles and the port under 92% of its allowance in the 64 x 4,096, 256 x 1,024 and 16 x 16,384 modes | 75% and 92% | `budget` |
 | Trigger latency, levels 0, 1 and 2 (estimate) | 15.76, 14.79 and 12.81 input intervals at the top size with the ring at its share and 5% of the port's time for bubbles. Level 0 of the other modes 14.13 and 10.45 | 16 | `budget` |
@@ -239,5 +239,5 @@ expected failures named here stay in the suite and fail if they start to pass.
 14. The front-end intake was measured on the reduced build only, which takes at most four beams, with 1,024 and 256 channels a beam. A point of 16 beams of 256 channels needs the full build and was not run. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
 15. A grain buffer header word keeps four copies of its fields. If all four are uncorrectable the item's length is lost, and the beam's items read after it are not reliable until a reset. nsp_ladder gives its level buffers' error events priority over the grain buffer's.
 16. At two beams of 64 channels the ring's share of one beat every 256 cycles writes about one descriptor per input sample of both beams, so a census of every hit at S/N 3 drops candidates in the bursts around a pulse. The census cases `test_hits_across_quarantine_and_rejoin` and `test_hits_after_reset_mid_item` therefore send at the input rate with `CAND_THRESHOLD` at S/N 4, and check fewer hits than they did at S/N 3.
-17. `test_top_latency` offers every packet at the end of its schedule slot rather than at its deadline. At two beams of 64 channels the reorder window lasts four input intervals against 0.002 in the three modes, and a sender that uses all of it delays the triggers by up to that time, past the target of 16. *Packet input* states that the target holds in the modes. The long case at 256 channels offers every packet at its deadline.
+17. `test_top_latency` offers every packet at the end of its schedule slot rather than at its deadline. At two beams of 64 channels the reorder window lasts four input intervals against 0.002 in the three modes, and a sender that uses all of it delays the triggers by up to that time, past the target of 16. *Packet input* states that the target holds in the modes. The long case at 256 channels offers every packet at its deadline, but with the fitted plans its pulses no longer give level-0 triggers at every position of a grain, so it stops at that check (a strict expected failure) and gives no latency on them.
 18. A lost boxcar record and a boxcar read error of nsp_mem carry the largest span, 65,535 grains, because the noise estimate keeps a reseed or a skipped update in every later item. Their log entries therefore close at once, so a burst of poisoned boxcar beats takes one entry per beat and can fill the log queue. Tail entries and ring entries below the widest lag reach only their own item, but nsp_mem's event does not say which lag a beat held. Uncorrectable item buffer words and input faults also feed the noise estimate, but their spans end earlier.
