@@ -1473,6 +1473,12 @@ without one.
      - 1,433,206
      - 0.9
      - 0
+   * - nsp_fdmt_far_items
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_far_items``
+     - Current
+     - 69,624
+     - 293.9
+     - 0
    * - nsp_fdmt_near
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_near``
      - Before the plan index and error output fixes and the history
@@ -1484,7 +1490,8 @@ without one.
 Every row but those of nsp_cand and the first of nsp_mem was taken under the
 port budgets of *Constraints*. The second nsp_mem row, on the RTL of this
 tree, was taken beside a CI run, and its worst output is ``write_ready_o``
-at 126.7 ps. The worst output of nsp_ingest is at 270.6 ps. The worst
+at 126.7 ps. The worst output of nsp_fdmt_far_items on the full build is at
+183.7 ps. The worst output of nsp_ingest is at 270.6 ps. The worst
 path of nsp_cluster runs from the inverted copy of the fold source through
 the source select and the merge to the cluster table, and its worst output
 is ``hit_ready_o`` from the skid buffer at 125.1 ps. The worst path of
