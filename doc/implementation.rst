@@ -1479,6 +1479,18 @@ without one.
      - 69,624
      - 293.9
      - 0
+   * - nsp_rfi
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_rfi``
+     - Current
+     - 1,441,299
+     - 21.6
+     - 0
+   * - nsp_ladder
+     - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_ladder``
+     - Current, with the grain buffer
+     - 4,004,518
+     - 73.0
+     - 0
    * - nsp_fdmt_near
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_fdmt_near``
      - Before the plan index and error output fixes and the history
@@ -1491,7 +1503,14 @@ Every row but those of nsp_cand and the first of nsp_mem was taken under the
 port budgets of *Constraints*. The second nsp_mem row, on the RTL of this
 tree, was taken beside a CI run, and its worst output is ``write_ready_o``
 at 126.7 ps. The worst output of nsp_fdmt_far_items on the full build is at
-183.7 ps. The worst output of nsp_ingest is at 270.6 ps. The worst
+183.7 ps. The full build's nsp_ladder area is almost all macros, 1,182 of
+2,048 x 39 for the grain buffer and 8 of 256 x 256, and its worst output,
+``error_o`` behind the error wait register, has 39.4 ps, which meets the
+unit output budget but not the 100 ps target. The worst path of the full
+build's nsp_rfi on the RTL of this tree starts at the input ``config_i`` and
+ends at the address pins of a channel-state macro, as in its earlier run.
+These four runs on the RTL of this tree ran beside a CI run, one core
+each. The worst output of nsp_ingest is at 270.6 ps. The worst
 path of nsp_cluster runs from the inverted copy of the fold source through
 the source select and the merge to the cluster table, and its worst output
 is ``hit_ready_o`` from the skid buffer at 125.1 ps. The worst path of
