@@ -104,8 +104,10 @@ PROOFS = [
           1143, depth=13, parameters={"OrderDepth": 10}, defines=["NSP_PROOF_READ_TAGS=4"],
           cut=" ".join(["c:u_store.*"]
                        + [f"c:*u_out*gen_column?{digit}*" for digit in range(1, 10)])),
+    # The tag pool proof has taken from 74 s alone to more than 1,011 s beside a full test run
+    # on eight cores, so its time is set at 600 s rather than from one run.
     Proof("mem_tag_pool", "nsp_mem_read_issue",
-          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr", 337),
+          ["rtl/common.f", "rtl/mem.f", "dv/formal/nsp_mem_read_issue_check.sv"], "abc pdr", 600),
 
     # Keep one beam pair, so the store holds six keys. Cut both RAMs' read data, which the checker
     # ties to the last word written to the watched key by the lemma that ram_1r1w proves, and
