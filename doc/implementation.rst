@@ -264,6 +264,12 @@ Units of the reduced build
      - 10,358
      - 186.2
      - 0
+   * - nsp_ladder
+     - ``make synth SYNTH_TOP=nsp_ladder``
+     - Current, with the grain buffer
+     - 100,806
+     - 184.2
+     - 0
    * - nsp_fdmt_near
      - ``make synth SYNTH_TOP=nsp_fdmt_near``
      - Before the history was sized for the full modes
@@ -414,6 +420,10 @@ from flops, and no run has been made on that RTL.
      - ``in_ready_o``
      - 224.7
      - Before the grain buffer
+   * - nsp_ladder
+     - ``error_o``
+     - 49.9
+     - Current, with the grain buffer
    * - nsp_cand
      - ``trigger_ready_o``
      - 296.2
@@ -1510,7 +1520,10 @@ unit output budget but not the 100 ps target. The worst path of the full
 build's nsp_rfi on the RTL of this tree starts at the input ``config_i`` and
 ends at the address pins of a channel-state macro, as in its earlier run.
 These four runs on the RTL of this tree ran beside a CI run, one core
-each. The worst output of nsp_ingest is at 270.6 ps. The worst
+each. The reduced nsp_ladder with its grain buffer, taken the same way, has
+184.2 ps inside, but its ``error_o`` leaves with 49.9 ps from the error wait
+register through the select of the level buffers' and the grain buffer's
+events, which meets the unit output budget but not the 100 ps target. The worst output of nsp_ingest is at 270.6 ps. The worst
 path of nsp_cluster runs from the inverted copy of the fold source through
 the source select and the merge to the cluster table, and its worst output
 is ``hit_ready_o`` from the skid buffer at 125.1 ps. The worst path of
