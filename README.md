@@ -227,7 +227,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 2. The far engine reaches 0.920 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once, before the pair buffer, on a copy of the unit test and is not a case of the suite.
 3. The block does not sustain the top-size rate. In the top-size rate case of `make perf` (two beams of 4,096 channels, D = 4,096, full build, before the derived-error spans, layout drain and fitted plans merged) the intake keeps the input schedule, because the grain buffer holds the waiting samples, but the two beams move 55,600 to 57,800 memory beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain, and the far engine is held up in up to 10.9% of a grain period against 10%. Which engine holds the rate was not found. The near engine's 13.9 row-samples a cycle against 16 (issue 1) is the nearest figure. The shortened hit storm (six grains instead of 16) fails because its candidate queue overflows in bursts and is never full through a whole grain period, and the top-size latency case was not run, because it needs about 3.4 million cycles. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, and their share stays under the target of 10% (`test_far_pace_buffered`, `test`).
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure, and `budget`). The far engine reads each group of stored rows on its own, and even one request per group would take 52%. Level-0 far history whose rings of two groups alternate slot by slot would read the same beats and bring the reads to 40% of the pool by the estimate, but it changes the far engine's history writes, segments, load buffers and fetch and was not built (see *Budgets*). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
-5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, eight strict expected failures in ten sets). The quantized tracks of the transform cost up to 24.2% at widths 1 to 4 against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level, and at levels 1 and 2 a pulse narrower than a level sample falls in one level sample or the next. The plan's ratios are fitted to the ideal sweeps, which brought the worst loss at widths 1 to 4 down from 27.4% and at width 8 from 7.0%. A split per row by least squares and a time reference at each subband's middle were measured in `test_snr_sources` and give larger worst losses, and the first would need a split table that the engines do not read. With the fit, `test_model_snr_within_five_percent[100-16-15.0]` misses by 7.3% and is a strict expected failure, while `[52-4-12.0]` now passes. In set 3 of the sweep a width-64 pulse's cluster is still open when the record ends, so its beam has no candidate. The fit needs more near history pointer words, so the full build's level-0 pointer rows grow from 215 to 227 and those of levels 1 and 2 from 142 to 145, while its level-0 tail rows shrink from 106 to 102. `test_snr_sweep_block` could not run on the reduced build while the sets held eight beams, because a commit for more beams than the build's four is refused. With sets of four beams it was started on this tree. Sets 1 and 3 pass, so the block's S/N equals the model's on their eight beams, after about 77 minutes each on a shared machine. The other eight sets were not run to the end. The row stream of `test_lost_grain_counts` and `test_deep_track_loss` equals the model with the fitted plans, and no count falls below the samples that its window reads. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
+5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, eight strict expected failures in ten sets). The quantized tracks of the transform cost up to 24.2% at widths 1 to 4 against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level, and at levels 1 and 2 a pulse narrower than a level sample falls in one level sample or the next. The plan's ratios are fitted to the ideal sweeps, which brought the worst loss at widths 1 to 4 down from 27.4% and at width 8 from 7.0%. A split per row by least squares and a time reference at each subband's middle were measured in `test_snr_sources` and give larger worst losses, and the first would need a split table that the engines do not read. With the fit, `test_model_snr_within_five_percent[100-16-15.0]` misses by 7.3% and is a strict expected failure, while `[52-4-12.0]` now passes. In set 3 of the sweep a width-64 pulse's cluster is still open when the record ends, so its beam has no candidate. The fit needs more near history pointer words, so the full build's level-0 pointer rows grow from 215 to 227 and those of levels 1 and 2 from 142 to 145, while its level-0 tail rows shrink from 106 to 102. `test_snr_sweep_block` could not run on the reduced build while the sets held eight beams, because a commit for more beams than the build's four is refused. With sets of four beams it was started on the tree before the derived-error spans, the layout drain and the timing fixes merged. Sets 1 and 3 pass, so the block's S/N equals the model's on their eight beams, after about 77 minutes each on a shared machine. The other eight sets were not run to the end. The row stream of `test_lost_grain_counts` and `test_deep_track_loss` equals the model with the fitted plans, and no count falls below the samples that its window reads. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
 7. nsp_ctrl widens a far-history read error by the history lags alone (D x 2^L / 8 grains), while the far engine's own word errors also cover the later stages' count rounding and the boxcar's widest window. A region violation cannot be put on one beam alone, because every beam has the same layout. An uncorrectable item buffer word is logged over the boxcar window of its row (grains 12 to 43 in `test_far_item_buffer_word`), but the zeroed row skips its noise update and changes hits later (grains 46 to 52), so that long case is a strict expected failure.
 8. Synthesis misses the 100 ps margin. nsp_boxcar alone has 18.7 ps on the RTL of this tree, on the path from the core's row result to the write unit's ring beat count, after the write unit's two fixes moved its worst path off the run counter (14.4 ps before). Its core lanes and root units had 25.6 and 80.2 ps before the fixes and are unchanged. nsp_fdmt_far's error events now leave from an output register, which was not synthesized. In the reduced build nsp_ladder with its grain buffer has 184.2 ps inside but 49.9 ps at its `error_o` output, and nsp_rfi was not synthesized after its collection came to overlap two grains. On the full build, on the RTL of this tree, nsp_fdmt_far_items has 293.9 ps, nsp_mem 194.5 ps, nsp_ladder 73.0 ps (its `error_o` output 39.4 ps) and nsp_rfi 21.6 ps, from `config_i` to a channel-state macro's address pins. nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_ctrl has 66.5 ps on earlier RTL, and nsp_boxcar and the whole full block were not run. The reduced block was last linked and timed as a whole at 59.6 ps on RTL before the rate work. A run on the RTL before the timing fixes was stopped after 2 hours 20 minutes, with six of eleven units in synthesis, to free the machine for CI. Paths move by up to about 70 ps between runs of nearly the same RTL.
