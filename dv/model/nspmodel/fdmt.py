@@ -167,3 +167,44 @@ class Transform:
 
         valid = table["valid"]
         return np.where(valid[:, :, None], merged, 0), np.where(valid, merged_counts, 0)
+
+
+class PoisonedReadTransform(Transform):
+    """The transform with one lost stage-buffer word, as "Far engine word errors" in the Errors,
+    beam states and configuration section describes it.
+
+    buffer_poison names one row (stage, subband, row) of the stage before `stage` whose word
+    reads as uncorrectable in that stage's merge of the next item. The merge then sees value 0 and
+    count 0 for that row, while stored history keeps the true row, because history is written from
+    the near engine's stream or the merge's output and not from the stage buffer.
+    """
+
+    buffer_poison = None
+
+    def _stage(self, stage, current, current_counts):
+        poison = self.buffer_poison
+        if poison is None or poison[0] != stage:
+            return super()._stage(stage, current, current_counts)
+        self.buffer_poison = None
+        _, subband, row = poison
+        history = self.history[stage - 1][subband, row].copy()
+        count_history = self.count_history[stage - 1][subband, row].copy()
+        true_values = current[subband, row].copy()
+        true_count = current_counts[subband, row]
+
+        # Merge with the lost row read as zero
+        current = current.copy()
+        current_counts = current_counts.copy()
+        current[subband, row] = 0
+        current_counts[subband, row] = 0
+        merged, counts = super()._stage(stage, current, current_counts)
+
+        # Put the true row back into stored history
+        depth = self.history[stage - 1].shape[2]
+        if depth:
+            self.history[stage - 1][subband, row] = np.concatenate([history, true_values])[-depth:]
+        items = self.count_history[stage - 1].shape[2]
+        if items:
+            self.count_history[stage - 1][subband, row] = \
+                np.concatenate([[true_count], count_history])[:items]
+        return merged, counts

@@ -5,49 +5,18 @@ import pytest
 
 from nspmodel.config import NEAR_STAGES
 from nspmodel.errlog import far_word_span, pair_word_span, window_span
-from nspmodel.fdmt import Transform, item_samples
+from nspmodel.fdmt import PoisonedReadTransform, Transform, item_samples
 from nspmodel.plan import compute_plan
 
 SHAPES = [(256, 64), (512, 128), (1024, 256)]
 POISON_ITEM = 3
 
 
-class PoisonedRead(Transform):
-    """The transform with one row of the stage before `stage` read as value 0 and count 0 by
-    that stage's merge in one item, as a lost stage-buffer word gives. Stored history keeps the
-    true row, because it is written from the merge's output and not from the stage buffer."""
-
-    poison = None
-
-    def _stage(self, stage, current, current_counts):
-        if self.poison is None or self.poison[0] != stage:
-            return super()._stage(stage, current, current_counts)
-        _, subband, row = self.poison
-        self.poison = None
-        history = self.history[stage - 1][subband, row].copy()
-        count_history = self.count_history[stage - 1][subband, row].copy()
-        true_values = current[subband, row].copy()
-        true_count = current_counts[subband, row]
-        current = current.copy()
-        current_counts = current_counts.copy()
-        current[subband, row] = 0
-        current_counts[subband, row] = 0
-        merged, counts = super()._stage(stage, current, current_counts)
-        depth = self.history[stage - 1].shape[2]
-        if depth:
-            self.history[stage - 1][subband, row] = np.concatenate([history, true_values])[-depth:]
-        items = self.count_history[stage - 1].shape[2]
-        if items:
-            self.count_history[stage - 1][subband, row] = \
-                np.concatenate([[true_count], count_history])[:items]
-        return merged, counts
-
-
 def last_changed_item(plan, level, poison, items, seed):
     """The last item whose final rows differ from an error-free run, or None."""
     rng = np.random.default_rng(seed)
     clean = Transform(plan, level)
-    poisoned = PoisonedRead(plan, level)
+    poisoned = PoisonedReadTransform(plan, level)
     samples = item_samples(level)
     limit = 1 << (7 + level)
     last = None
@@ -55,7 +24,7 @@ def last_changed_item(plan, level, poison, items, seed):
         values = rng.integers(-limit, limit, size=(plan.channels, samples))
         counts = rng.integers(1, 9, size=plan.channels)
         if item == POISON_ITEM:
-            poisoned.poison = poison
+            poisoned.buffer_poison = poison
         want_rows, want_counts = clean.step(values, counts)
         got_rows, got_counts = poisoned.step(values, counts)
         if not (np.array_equal(want_rows, got_rows) and np.array_equal(want_counts, got_counts)):

@@ -2,48 +2,18 @@
 
 import numpy as np
 
-from nspmodel.fdmt import Transform, item_samples
+from nspmodel.fdmt import PoisonedReadTransform, item_samples
 from nspmodel.plan import compute_plan, round_ratio
 
 NEAR_STAGES = 6
 
 
-class CapturingTransform(Transform):
-    """The reference transform, keeping the stage-6 rows that the near engine hands on.
-
-    buffer_poison names one row (stage, subband, row) of the stage before `stage` whose
-    stage-buffer word reads as uncorrectable in that stage's merge. The merge then sees value 0
-    and count 0 for the current item of that row, while its stored history keeps the true values,
-    because the history is written from the near engine's stream or the merge's output and not
-    from the stage buffer.
-    """
-
-    buffer_poison = None
+class CapturingTransform(PoisonedReadTransform):
+    """The reference transform with an optional lost stage-buffer word (buffer_poison), keeping
+    the stage-6 rows that the near engine hands on."""
 
     def _stage(self, stage, current, current_counts):
-        poison = self.buffer_poison
-        if poison is None or poison[0] != stage:
-            merged, counts = super()._stage(stage, current, current_counts)
-        else:
-            _, subband, row = poison
-            history = self.history[stage - 1][subband, row].copy()
-            count_history = self.count_history[stage - 1][subband, row].copy()
-            true_values = current[subband, row].copy()
-            true_count = current_counts[subband, row]
-            current = current.copy()
-            current_counts = current_counts.copy()
-            current[subband, row] = 0
-            current_counts[subband, row] = 0
-            merged, counts = super()._stage(stage, current, current_counts)
-            depth = self.history[stage - 1].shape[2]
-            if depth:
-                self.history[stage - 1][subband, row] = \
-                    np.concatenate([history, true_values])[-depth:]
-            items = self.count_history[stage - 1].shape[2]
-            if items:
-                self.count_history[stage - 1][subband, row] = \
-                    np.concatenate([[true_count], count_history])[:items]
-            self.buffer_poison = None
+        merged, counts = super()._stage(stage, current, current_counts)
         if stage == NEAR_STAGES:
             self.near_rows = (merged.copy(), counts.copy())
         return merged, counts
