@@ -443,6 +443,17 @@ def window_reach(width, sample, samples):
     return back, counts
 
 
+def withheld_after_restart(rows, restart, samples):
+    """Withhold the windows of the restarted rows that end at the restart grain or reach back
+    past it."""
+    def withheld(_, grain):
+        def check(row, sample, width_index):
+            back, _ = window_reach(WIDTHS[width_index], sample, samples)
+            return row in rows and (grain == restart or restart <= grain < restart + back)
+        return check
+    return withheld
+
+
 @cocotb.test()
 async def levels_and_widths(dut):
     """A pulse of every width at every level, width 256 at level 2 included: each is reported."""
@@ -1213,12 +1224,7 @@ async def lost_record_level1(dut):
         counts = np.full(stream.rows, FULL_COUNT)
         plan.append((stream, grain, noise(rng, stream.rows, stream.samples, counts), counts))
 
-    def withheld(_, grain):
-        def check(row, sample, width_index):
-            back, _ = window_reach(WIDTHS[width_index], sample, stream.samples)
-            return row in rows and (grain == restart or restart <= grain < restart + back)
-        return check
-
+    withheld = withheld_after_restart(rows, restart, stream.samples)
     collector, _ = await run_items(dut, prng, plan, withheld=withheld)
     lost = sorted((event["grain"], event["detail"]) for event in collector.events
                   if event["kind"] == ERR_UNCORRECTABLE)
@@ -1282,12 +1288,7 @@ async def record_loss_span(dut):
         counts = np.full(stream.rows, FULL_COUNT)
         plan.append((stream, grain, noise(rng, stream.rows, stream.samples, counts), counts))
 
-    def withheld(_, grain):
-        def check(row, sample, width_index):
-            back, _ = window_reach(WIDTHS[width_index], sample, stream.samples)
-            return row in lost_rows and (grain == restart or restart <= grain < restart + back)
-        return check
-
+    withheld = withheld_after_restart(lost_rows, restart, stream.samples)
     collector, _ = await run_items(dut, prng, plan, withheld=withheld)
 
     # Check the record events
