@@ -216,7 +216,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Layout of nsp_cluster_store, the table store of nsp_cluster, reduced build | Routed. 9,220 cells and 8 macros, 4,143.1 um2 at 41.2% utilization, setup and hold slack 227.7 and 63.2 ps at the slow corner and 469.4 and 13.4 ps at the fast corner, 0 DRC violations, 0 unrouted nets, 16.97 mW | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cluster_store:reduced`) |
 | Layout of nsp_cand, reduced build, 48,643 cells | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
 | Gate-level checks of the synthesized nsp_cand netlist, RTL before the settle fields joined the shared configuration | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
-| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 30.8 minutes, 226 CPU minutes: `lint`, `elab`, `test` 459 passed and 11 strict expected failures, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. Only the README and the Implementation section changed after it | About 30 minutes on 8 cores | `.ci/run` |
+| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 30.8 minutes, 226 CPU minutes: `lint`, `elab`, `test` 459 passed and 11 strict expected failures, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. After it the README and the Implementation section changed, and two test-model duplicates became shared code, after which the far unit tests (25 passed), the span model test (10 passed) and the two boxcar record-loss cases (2 passed) ran again | About 30 minutes on 8 cores | `.ci/run` |
 | CI on two cores, `taskset -c 0,1`, on the tree before the derived-error spans, layout drain, fitted plans and mutant rows 65 to 72 | Passes in 124.7 minutes: `test` 77.2 with `formal` and `mutant-proofs` beside it, `mutants` 42.8 after it | Under 100 minutes | `.ci/run` |
 
 ## Known issues
