@@ -249,7 +249,8 @@ than the reset one, you:
 #. send one packet in the reset geometry (beam 0, first channel 0,
    sequence 0), whose release makes the frame boundary,
 #. wait until ``STATUS.COMMIT_PENDING`` is clear,
-#. write ``BEAM_ENABLE``, set ``COMMIT`` and send the packets of the new
+#. write ``BEAM_ENABLE``, set ``COMMIT``, wait until
+   ``STATUS.COMMIT_BLOCKED`` is clear and send the packets of the new
    geometry from a round whose first grain starts a frame.
 
 The beams then prime at the first grain of the new packets. A later change

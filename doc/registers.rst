@@ -402,7 +402,11 @@ between their issue by ingest and their retirement by the last unit. A slot is r
 its count is zero. If the next slot still has items in flight at a frame boundary, the commit
 stays pending, STATUS.COMMIT_BLOCKED is high, and the commit is applied at the first frame
 boundary after the slot drains. A commit that changes the host mask is also blocked until the
-mask copy described under `Host mask`_ has finished.
+mask copy described under `Host mask`_ has finished. After a commit is applied or a sequence jump
+is confirmed, the control unit stamps the prime starts one beam a cycle over every beam of the
+build, and a new commit is blocked for those 256 cycles (4 in the reduced build) and up to one cycle
+more for each REJOIN prime start that an ingest lookup writes meanwhile. A frame boundary in that
+time passes without the commit, even with every beam off and no item in flight.
 
 A commit that changes MODE.CHANNELS_LOG2, MODE.DELAY_LOG2, MODE.PLAN_BANK, the data base or the
 beam stride (DATA_BASE_LOW, DATA_BASE_HIGH, BEAM_STRIDE_LOW, BEAM_STRIDE_HIGH) moves the areas of
