@@ -389,7 +389,9 @@ Commit and epochs
 
 You change the run-time configuration by writing the SH registers and then setting
 CONTROL.COMMIT. The units keep working with the applied values until the next frame boundary, the
-cycle in which ingest reports that its grain counter reached a multiple of FRAME_GRAINS. At that
+cycle in which ingest reports that its grain counter reached a multiple of FRAME_GRAINS. With a
+span of 16 or 32 samples, the round whose span holds a multiple of FRAME_GRAINS is the boundary,
+and the new epoch and any prime start begin at that span's first grain. At that
 boundary every shadow value is applied at once, and STATUS.COMMIT_PENDING falls. Ingest counts
 grains as it releases packets, so a commit made while no packets arrive stays pending. How you
 apply a new beam count, channel count or packet span is described under Geometry changes in
