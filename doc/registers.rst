@@ -478,7 +478,8 @@ is busy while any beam is enabled. A PLAN_DATA write to a busy bank returns PSLV
 nothing. STATUS.PLAN_BUSY shows which banks are busy. To replace a plan in use, write the other
 bank, commit with MODE.PLAN_BANK pointing at it, and write the old bank once its items have
 retired. A bank holds one entry for every index that PLAN_ADDRESS can give, the merges of the
-largest plan and its extent entry.
+largest plan and its extent entry. After the last entry index the address wraps to entry 0 of the
+same bank.
 
 A read that meets an uncorrectable RAM error returns PSLVERR. The error is also logged.
 

@@ -135,7 +135,8 @@
 #define NSP_ADDR_LOW_MASK          0xFFFFFFC0u
 #define NSP_ADDR_HIGH_MASK         0xFFu
 
-/* PLAN_ADDRESS fields */
+/* PLAN_ADDRESS fields. Each PLAN_DATA access advances the word, carrying into the entry, and the
+   last entry wraps to entry 0 of the same bank. */
 #define NSP_PLAN_WORD_LSB          0u
 #define NSP_PLAN_WORD_MASK         0x3u
 #define NSP_PLAN_INDEX_LSB         2u
