@@ -10,13 +10,48 @@ Memory beat
 Every search transfer moves whole 64-byte beats, and each beat is checked on
 its own. A beat has eight 64-bit granules. Granules 0 to 6 (bits 0 to 447)
 carry data, and byte k of granule 7 (bits 448 + 8k to 455 + 8k) holds the
-check bits of granule k. Byte 7 of granule 7 is zero.
+check bits of granule k. Byte 7 of granule 7 is written as zero and not
+checked.
 
 The code is a Hsiao SECDED (72,64) code. Data bits 0 to 55 of a granule take
 the 56 eight-bit columns of weight 3 in increasing numeric order, and data
 bits 56 to 63 take 8'h1F rotated left by 0 to 7. Check bit j is the XOR of
 the data bits whose column has bit j set. The same code protects every
 on-chip SRAM word.
+
+nsp_beat_decode decodes one beat in combinational logic, with the ports
+below. nsp_mem decodes its read beats with the same granule decoders as they
+leave its reorder buffer and does not instantiate it.
+
+.. list-table:: nsp_beat_decode ports
+   :header-rows: 1
+   :widths: 24 12 10 54
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``beat_i``
+     - in
+     - 512
+     - Beat as read from memory
+   * - ``data_o``
+     - out
+     - 448
+     - Granules 0 to 6, with a single-bit error corrected
+   * - ``corrected_o``
+     - out
+     - 1
+     - A granule was corrected
+   * - ``uncorrectable_o``
+     - out
+     - 1
+     - A granule has an uncorrectable error
+   * - ``granule_error_o``
+     - out
+     - 7
+     - One bit per data granule with an uncorrectable error, none for a
+       corrected one
 
 Far history beats
 -----------------
