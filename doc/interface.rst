@@ -272,8 +272,8 @@ Trigger port
 A record transfers when ``trig_valid_o`` and ``trig_ready_i`` are both high.
 The block holds a record stable until it transfers. Records leave in the
 order their events were made, and the queue behind the port counts what it
-cannot take (see *Search*). ``trig_data_o`` is ``trigger_t`` packed as
-in the shared package.
+cannot take (see *Search*). ``trig_data_o`` is ``trigger_t``, packed as the
+Trigger record table of *Search* gives it.
 
 Interrupt
 *********

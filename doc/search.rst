@@ -833,21 +833,52 @@ clears the count. Every dropped candidate is therefore counted once.
 Trigger records
 ---------------
 
-A trigger event becomes a ``trigger_t`` record for the trigger port.
+A trigger event becomes a ``trigger_t`` record for the trigger port. The
+table gives its fields from the top bit down, 131 bits in the full build and
+121 in the reduced build. The peak is the cluster's peak when it reached the
+trigger threshold.
 
 .. list-table:: Trigger record
    :header-rows: 1
-   :widths: 20 80
+   :widths: 18 12 12 58
 
    * - Field
+     - Bits, full build
+     - Bits, reduced build
      - Value
-   * - ``beam``, ``level``, ``sweep``, ``sample_time``, ``width``, ``snr``
-     - The cluster's peak when it reached the trigger threshold, as in the
-       candidate.
+   * - ``beam``
+     - 8
+     - 2
+     - Beam of the peak
+   * - ``level``
+     - 2
+     - 2
+     - Level of the peak
+   * - ``sweep``
+     - 15
+     - 13
+     - Sweep of the peak
+   * - ``sample_time``
+     - 35
+     - 35
+     - Sample time of the peak
+   * - ``width``
+     - 4
+     - 4
+     - Width index of the peak
+   * - ``snr``
+     - 16
+     - 16
+     - S/N of the peak
    * - ``dump_start``
-     - sample_time - sweep - ``DUMP_PRE``, modulo 2^35.
+     - 35
+     - 35
+     - sample_time - sweep - ``DUMP_PRE``, modulo 2^35
    * - ``dump_length``
-     - sweep + ``DUMP_PRE`` + ``DUMP_POST`` + 1, saturated to the field.
+     - 16
+     - 14
+     - sweep + ``DUMP_PRE`` + ``DUMP_POST`` + 1, saturated at the largest
+       value of the field
 
 The dump window thus runs from the pulse's arrival at the top of the band,
 less the margin, to the margin after its end at the bottom.
