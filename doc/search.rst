@@ -888,7 +888,8 @@ time of the beam's last queued trigger plus ``TRIGGER_HOLDOFF`` is not sent
 and is counted in ``CountTriggerHoldoff``. The two sample times are compared
 by their difference modulo 2^35, as in *Clustering*. A hold-off starts only when a
 record enters the trigger queue, so a trigger lost to a full queue starts
-none. A trigger that passes the hold-off but finds the trigger queue full is
+none. A hold-off lasts the ``TRIGGER_HOLDOFF`` of the epoch of the record
+that starts it. A trigger that passes the hold-off but finds the trigger queue full is
 counted in ``CountTriggerOverflow`` and logged as ``ErrTriggerOverflow``
 against its beam and grain with detail 0. Records leave in the order their events
 were made, and ``CountTriggers`` counts the records sent.
