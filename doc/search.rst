@@ -799,8 +799,11 @@ error response is logged as ``ErrRingWrite`` against the candidate's beam
 and grain, with bits 15:0 of the slot index as detail. A ring error never
 quarantines a beam.
 
-You set the ring up again by writing one to ``RING_STATUS``. nsp_cand then
-clears the ring as follows:
+You set the ring up again by writing one to ``RING_STATUS``. Do this only
+while the fault bit reads 1, because in a clear of a running ring the slots
+acknowledged meanwhile advance the write index just before it returns to 0,
+and you cannot tell which descriptors you have read. nsp_cand clears the
+ring as follows:
 
 #. It issues no new slot until every outstanding write has its response.
 #. Acknowledged slots at the head retire as usual and advance the write

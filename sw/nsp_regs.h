@@ -148,7 +148,7 @@
 #define NSP_COUNTER_INDEX_LSB      16u
 #define NSP_COUNTER_INDEX_MASK     0xFFu
 
-/* RING_STATUS fields */
+/* RING_STATUS fields. Write NSP_RING_FAULT to set the ring up again only while it reads 1. */
 #define NSP_RING_FAULT             (1u << 0)
 
 /* BEAM_STATE values */
