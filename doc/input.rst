@@ -282,11 +282,14 @@ channel-samples.
      - Channel-samples of an empty slot marked rejected, and of stored
        samples lost to an uncorrectable payload word.
    * - ``CountFlaggedShort``
-     - Samples n to P - 1 of a stored packet, 32 channels each.
+     - Samples n to P - 1 of a stored packet of a searching beam, 32 channels
+       each.
    * - ``CountFlaggedOff``
-     - Channel-samples of a stored packet while the beam is OFF.
+     - Channel-samples of a stored packet, short or not, while the beam is
+       OFF.
    * - ``CountFlaggedQuar``
-     - Channel-samples of a stored packet while the beam is QUARANTINE.
+     - Channel-samples of a stored packet, short or not, while the beam is
+       QUARANTINE.
 
 The payload store keeps each time sample of a packet in eight SECDED words.
 When a searching beam's tile is released and one of a sample's words reads
