@@ -179,6 +179,8 @@ handled as follows.
    * - i >= h + J or i < h - J
      - Sequence jump, see below.
 
+After reset, as after a geometry change, the first packet stored sets the
+head to the first index of its round.
 The head slot is released as soon as it is full, and the head then moves on.
 Released slots leave in global order, full or empty. An empty slot becomes a
 tile of flagged samples, logged as ``ErrGap`` except in the cases listed
@@ -238,7 +240,11 @@ packet's round.
 Packets taken before the change were checked against the old values, so a
 packet of a beam at or above the old B is rejected with ``ErrHeader``.
 Positions of the old order past the newest full slot produce no tile and are
-not counted as gaps.
+not counted as gaps. Ingest holds up to four received packets ahead of its
+window, and a packet that the window takes after the commit is applied is
+checked in the new geometry. The commit is applied up to 35 cycles after
+the release that makes the boundary, and a packet that the window takes in
+that time is still checked in the old one.
 
 Ingest raises a frame boundary only when it releases a round, so a commit is
 applied only while packets arrive. To bring the block up in a geometry other
