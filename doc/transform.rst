@@ -408,8 +408,9 @@ extra read.
 Every high-half row also has a pointer word, with the next write position in
 the tail, the tail length in words and the number of items written since the
 tail last restarted (saturating at 16,383). The engine numbers the rows of a beam
-and level in the order it visits them (V_L in all) and keeps their pointer
-words in a RAM of their own. A visit reads the pointer before its first
+and level in the order it visits them (V_L in all), merge by merge in
+plan-entry order and with rows ascending within a merge, and keeps their
+pointer words in a RAM of their own. A visit reads the pointer before its first
 window, and its last row writes the advanced pointer and the item's samples
 and count. When the stored tail length differs from the one the plan gives,
 as after initialization, or the pointer word is uncorrectable, the tail
@@ -443,10 +444,12 @@ near engine's parameters and shared evenly by the configured beams. A level
 takes an eighth of its tail words in every tail bank and half of its pointer
 words in each pointer bank, and its share of a bank starts where the share
 of the level below ends. A commit whose extent entry does not fit the share
-is refused, so the share normally holds the whole plan. A tail or pointer
-that still falls outside its beam's share, as with an extent entry that
-understates the plan, is neither read nor written. Its rows then contribute
-value 0 and count 0 from the high half and each raises a region error.
+is refused, so the share normally holds the whole plan. A tail with any word
+past its beam's share, or a pointer whose visit number lies past the share,
+as with an extent entry that understates the plan, is not used. No word of
+the tail is read or written, and the pointer is not written back. Its rows
+then contribute value 0 and count 0 from the high half and each raises a
+region error.
 
 .. list-table:: Near history built per level
    :header-rows: 1
