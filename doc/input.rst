@@ -179,6 +179,8 @@ handled as follows.
    * - i >= h + J or i < h - J
      - Sequence jump, see below.
 
+After reset, as after a geometry change, the first packet stored sets the
+head to the first index of its round.
 The head slot is released as soon as it is full, and the head then moves on.
 Released slots leave in global order, full or empty. An empty slot becomes a
 tile of flagged samples, logged as ``ErrGap`` except in the cases listed
@@ -238,7 +240,11 @@ packet's round.
 Packets taken before the change were checked against the old values, so a
 packet of a beam at or above the old B is rejected with ``ErrHeader``.
 Positions of the old order past the newest full slot produce no tile and are
-not counted as gaps.
+not counted as gaps. Ingest holds up to four received packets ahead of its
+window, and a packet that the window takes after the commit is applied is
+checked in the new geometry. The commit is applied up to 35 cycles after
+the release that makes the boundary, and a packet that the window takes in
+that time is still checked in the old one.
 
 Ingest raises a frame boundary only when it releases a round, so a commit is
 applied only while packets arrive. To bring the block up in a geometry other
@@ -249,7 +255,8 @@ than the reset one, you:
 #. send one packet in the reset geometry (beam 0, first channel 0,
    sequence 0), whose release makes the frame boundary,
 #. wait until ``STATUS.COMMIT_PENDING`` is clear,
-#. write ``BEAM_ENABLE``, set ``COMMIT`` and send the packets of the new
+#. write ``BEAM_ENABLE``, set ``COMMIT``, wait until
+   ``STATUS.COMMIT_BLOCKED`` is clear and send the packets of the new
    geometry from a round whose first grain starts a frame.
 
 The beams then prime at the first grain of the new packets. A later change
@@ -281,11 +288,14 @@ channel-samples.
      - Channel-samples of an empty slot marked rejected, and of stored
        samples lost to an uncorrectable payload word.
    * - ``CountFlaggedShort``
-     - Samples n to P - 1 of a stored packet, 32 channels each.
+     - Samples n to P - 1 of a stored packet of a searching beam, 32 channels
+       each.
    * - ``CountFlaggedOff``
-     - Channel-samples of a stored packet while the beam is OFF.
+     - Channel-samples of a stored packet, short or not, while the beam is
+       OFF.
    * - ``CountFlaggedQuar``
-     - Channel-samples of a stored packet while the beam is QUARANTINE.
+     - Channel-samples of a stored packet, short or not, while the beam is
+       QUARANTINE.
 
 The payload store keeps each time sample of a packet in eight SECDED words.
 When a searching beam's tile is released and one of a sample's words reads

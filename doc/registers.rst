@@ -389,7 +389,9 @@ Commit and epochs
 
 You change the run-time configuration by writing the SH registers and then setting
 CONTROL.COMMIT. The units keep working with the applied values until the next frame boundary, the
-cycle in which ingest reports that its grain counter reached a multiple of FRAME_GRAINS. At that
+cycle in which ingest reports that its grain counter reached a multiple of FRAME_GRAINS. With a
+span of 16 or 32 samples, the round whose span holds a multiple of FRAME_GRAINS is the boundary,
+and the new epoch and any prime start begin at that span's first grain. At that
 boundary every shadow value is applied at once, and STATUS.COMMIT_PENDING falls. Ingest counts
 grains as it releases packets, so a commit made while no packets arrive stays pending. How you
 apply a new beam count, channel count or packet span is described under Geometry changes in
@@ -402,7 +404,11 @@ between their issue by ingest and their retirement by the last unit. A slot is r
 its count is zero. If the next slot still has items in flight at a frame boundary, the commit
 stays pending, STATUS.COMMIT_BLOCKED is high, and the commit is applied at the first frame
 boundary after the slot drains. A commit that changes the host mask is also blocked until the
-mask copy described under `Host mask`_ has finished.
+mask copy described under `Host mask`_ has finished. After a commit is applied or a sequence jump
+is confirmed, the control unit stamps the prime starts one beam a cycle over every beam of the
+build, and a new commit is blocked for those 256 cycles (4 in the reduced build) and up to one cycle
+more for each REJOIN prime start that an ingest lookup writes meanwhile. A frame boundary in that
+time passes without the commit, even with every beam off and no item in flight.
 
 A commit that changes MODE.CHANNELS_LOG2, MODE.DELAY_LOG2, MODE.PLAN_BANK, the data base or the
 beam stride (DATA_BASE_LOW, DATA_BASE_HIGH, BEAM_STRIDE_LOW, BEAM_STRIDE_HIGH) moves the areas of
@@ -472,7 +478,8 @@ is busy while any beam is enabled. A PLAN_DATA write to a busy bank returns PSLV
 nothing. STATUS.PLAN_BUSY shows which banks are busy. To replace a plan in use, write the other
 bank, commit with MODE.PLAN_BANK pointing at it, and write the old bank once its items have
 retired. A bank holds one entry for every index that PLAN_ADDRESS can give, the merges of the
-largest plan and its extent entry.
+largest plan and its extent entry. After the last entry index the address wraps to entry 0 of the
+same bank.
 
 A read that meets an uncorrectable RAM error returns PSLVERR. The error is also logged.
 

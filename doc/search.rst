@@ -799,8 +799,11 @@ error response is logged as ``ErrRingWrite`` against the candidate's beam
 and grain, with bits 15:0 of the slot index as detail. A ring error never
 quarantines a beam.
 
-You set the ring up again by writing one to ``RING_STATUS``. nsp_cand then
-clears the ring as follows:
+You set the ring up again by writing one to ``RING_STATUS``. Do this only
+while the fault bit reads 1, because in a clear of a running ring the slots
+acknowledged meanwhile advance the write index just before it returns to 0,
+and you cannot tell which descriptors you have read. nsp_cand clears the
+ring as follows:
 
 #. It issues no new slot until every outstanding write has its response.
 #. Acknowledged slots at the head retire as usual and advance the write
@@ -833,21 +836,52 @@ clears the count. Every dropped candidate is therefore counted once.
 Trigger records
 ---------------
 
-A trigger event becomes a ``trigger_t`` record for the trigger port.
+A trigger event becomes a ``trigger_t`` record for the trigger port. The
+table gives its fields from the top bit down, 131 bits in the full build and
+121 in the reduced build. The peak is the cluster's peak when it reached the
+trigger threshold.
 
 .. list-table:: Trigger record
    :header-rows: 1
-   :widths: 20 80
+   :widths: 18 12 12 58
 
    * - Field
+     - Bits, full build
+     - Bits, reduced build
      - Value
-   * - ``beam``, ``level``, ``sweep``, ``sample_time``, ``width``, ``snr``
-     - The cluster's peak when it reached the trigger threshold, as in the
-       candidate.
+   * - ``beam``
+     - 8
+     - 2
+     - Beam of the peak
+   * - ``level``
+     - 2
+     - 2
+     - Level of the peak
+   * - ``sweep``
+     - 15
+     - 13
+     - Sweep of the peak
+   * - ``sample_time``
+     - 35
+     - 35
+     - Sample time of the peak
+   * - ``width``
+     - 4
+     - 4
+     - Width index of the peak
+   * - ``snr``
+     - 16
+     - 16
+     - S/N of the peak
    * - ``dump_start``
-     - sample_time - sweep - ``DUMP_PRE``, modulo 2^35.
+     - 35
+     - 35
+     - sample_time - sweep - ``DUMP_PRE``, modulo 2^35
    * - ``dump_length``
-     - sweep + ``DUMP_PRE`` + ``DUMP_POST`` + 1, saturated to the field.
+     - 16
+     - 14
+     - sweep + ``DUMP_PRE`` + ``DUMP_POST`` + 1, saturated at the largest
+       value of the field
 
 The dump window thus runs from the pulse's arrival at the top of the band,
 less the margin, to the margin after its end at the bottom.
@@ -857,7 +891,8 @@ time of the beam's last queued trigger plus ``TRIGGER_HOLDOFF`` is not sent
 and is counted in ``CountTriggerHoldoff``. The two sample times are compared
 by their difference modulo 2^35, as in *Clustering*. A hold-off starts only when a
 record enters the trigger queue, so a trigger lost to a full queue starts
-none. A trigger that passes the hold-off but finds the trigger queue full is
+none. A hold-off lasts the ``TRIGGER_HOLDOFF`` of the epoch of the record
+that starts it. A trigger that passes the hold-off but finds the trigger queue full is
 counted in ``CountTriggerOverflow`` and logged as ``ErrTriggerOverflow``
 against its beam and grain with detail 0. Records leave in the order their events
 were made, and ``CountTriggers`` counts the records sent.
