@@ -75,6 +75,7 @@ module nsp_fdmt_far_fetch
   logic segment_take;
   logic prepared_valid_q;
   logic prepared_take;
+  logic prepared_load;
   item_context_t prepared_context_q;
   logic [ExtendW-1:0] prepared_item_q;
   logic [RunW-1:0] prepared_beats_q;
@@ -89,6 +90,10 @@ module nsp_fdmt_far_fetch
   assign segment_take = segment_valid_q
       && (segment_q.beats == '0 || !prepared_valid_q || prepared_take);
 
+  // Load only a segment with beats. A beatless segment is taken while a prepared segment waits
+  // and must leave it alone.
+  assign prepared_load = segment_take && segment_q.beats != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       segment_valid_q  <= 1'b0;
@@ -99,7 +104,7 @@ module nsp_fdmt_far_fetch
       end else if (segment_take) begin
         segment_valid_q <= 1'b0;
       end
-      if (segment_take && segment_q.beats != '0) begin
+      if (prepared_load) begin
         prepared_valid_q <= 1'b1;
       end else if (prepared_take) begin
         prepared_valid_q <= 1'b0;
@@ -117,7 +122,7 @@ module nsp_fdmt_far_fetch
       segment_q <= fetch_i;
       segment_context_q <= context_i[fetch_i.item];
     end
-    if (segment_take) begin
+    if (prepared_load) begin
       prepared_context_q <= segment_context_q;
       prepared_item_q <= segment_beat - ExtendW'(segment_q.oldest);
       prepared_beats_q <= segment_q.beats;
@@ -384,6 +389,10 @@ module nsp_fdmt_far_fetch
   `NSP_ASSERT(RunFitsBuffer, use_ready_o |-> use_i.beats <= RunW'(RunBeats))
   `NSP_ASSERT(CreditsNeverExceeded, credit_q <= ReadLevelW'(ReadDepth))
   `NSP_ASSERT(SegmentHeld, segment_valid_q && !segment_take |=> $stable(segment_q))
+  `NSP_ASSERT(PreparedHeld, prepared_valid_q && !prepared_take |=> $stable(prepared_base_q))
+  `NSP_ASSERT(PreparedRunHeld, prepared_valid_q && !prepared_take |=> $stable(prepared_beats_q))
+  `NSP_ASSERT(PreparedItemHeld, prepared_valid_q && !prepared_take |=> $stable(prepared_item_q))
+  `NSP_ASSERT(PreparedHasBeats, prepared_valid_q |-> prepared_beats_q != '0)
   `NSP_ASSERT(PieceWithinSegment, issue |-> fetch_piece_q != '0 && fetch_piece_q <= fetch_left_q)
 
 

@@ -124,6 +124,25 @@ def compute_plan(channels, delay, top_frequency, bottom_frequency, fit=True):
     return plan
 
 
+def replace_ratios(plan, ratios):
+    """Return a copy of plan with the given ratios, its rows placed again and laid out.
+
+    ratios maps (stage, subband) to an unsigned Q0.16 ratio. Follows "Computing the plan" in
+    the Transform section of the Novara-SPS specification, by which any ratio gives a valid
+    plan.
+    """
+    stages = plan.stages
+    ratio = [None] + [np.array(plan.ratio[stage], dtype=np.int64) for stage in range(1, stages + 1)]
+    for (stage, subband), value in ratios.items():
+        ratio[stage][subband] = value
+    max_row = [None] * (stages + 1)
+    low_row = [[None] * (stages + 1) for _ in range(3)]
+    _place_rows(plan.delay, ratio, max_row, low_row)
+    replaced = Plan(plan.channels, plan.delay, ratio, max_row, low_row)
+    lay_out(replaced)
+    return replaced
+
+
 def _place_rows(delay, ratio, max_row, low_row):
     """Fill the largest and lowest rows of every subband, top down."""
     stages = len(ratio) - 1

@@ -29,6 +29,8 @@ class FarScenario:
     specification: after the item that wrote the beat, the beat's rows read as value 0 and count 0
     in the history that later items see.
 
+    plan replaces the fitted plan of the band 1,500 to 1,200 MHz.
+
     pair_poison maps an odd level-2 item (beam, 2, grain) to one stored row (stage, subband, row)
     whose pair buffer word reads as uncorrectable in that item. The previous item of the row then
     reads as value 0 and count 0 in that item and in every later one, because the item writes its
@@ -36,8 +38,9 @@ class FarScenario:
     """
 
     def __init__(self, channels, delay, beams, grains, levels=(0, 1, 2), far_shift=0, seed=1,
-                 prime=None, poison=None, loud=None, buffer_poison=None, pair_poison=None):
-        self.plan = compute_plan(channels, delay, 1500.0, 1200.0)
+                 prime=None, poison=None, loud=None, buffer_poison=None, pair_poison=None,
+                 plan=None):
+        self.plan = plan if plan is not None else compute_plan(channels, delay, 1500.0, 1200.0)
         self.channels = channels
         self.delay = delay
         self.rng = np.random.default_rng(seed)

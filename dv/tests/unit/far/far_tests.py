@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from far_model import NEAR_STAGES, FarScenario
 from nspmodel.budget import FAR_SHAPES, far_traffic
 from nspmodel.errlog import far_word_span, pair_word_span, window_span
-from nspmodel.plan import plan_entries
+from nspmodel.plan import compute_plan, plan_entries, replace_ratios
 from nsptb.clocking import ClockReset, Watchdog, value_of
 from nsptb.ramfault import WrapperWord
 from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
@@ -441,6 +441,24 @@ async def all_levels_prime_poison(dut):
                   poisoned, stale_after_prime)
     assert poisoned > 0, "the poisoned beat was never read"
     assert stale_after_prime > 0, "no read reached back before the prime start"
+
+
+@cocotb.test()
+async def beatless_groups_pass_waiting_segment(dut):
+    """512 channels, D = 128, f^-2 shares with the two stage-8 ratios raised.
+
+    The stage-8 merge of subband 1 starts with groups that need no history beats while a
+    segment of the subband-0 merge still waits for the fetch, so every level-0 row checks that
+    the beatless groups pass the waiting segment without disturbing it.
+    """
+    shares = compute_plan(512, 128, 1500.0, 1200.0, fit=False)
+    plan = replace_ratios(shares, {(8, 0): 48662, (8, 1): 60512})
+    dut._log.info("stage-8 ratios %s, largest rows %s, depths %s",
+                  [int(ratio) for ratio in plan.ratio[8]],
+                  [int(row) for row in plan.max_row[8]],
+                  [int(depth) for depth in plan.depth_log2[8]])
+    scenario = FarScenario(512, 128, beams=1, grains=5, seed=22, plan=plan)
+    await run_scenario(dut, scenario)
 
 
 MACRO_DEPTH = {"gen_2048x39": 2048, "gen_256x256": 256, "gen_64x256": 64, "gen_256x32": 256,
