@@ -400,4 +400,8 @@ module nsp_fdmt_far_fetch
   `NSP_COVER(CoverPoisonedBeat, read_pop && read_word.status == MemPoison)
   `NSP_COVER(CoverBeforePrimeStart, read_pop && $signed(load_item_q - load_prime_q) < 0)
 
+  // Pass a waiting prepared segment with a beatless one
+  `NSP_COVER(CoverBeatlessPassesPrepared,
+             segment_take && segment_q.beats == '0 && prepared_valid_q && !prepared_take)
+
 endmodule
