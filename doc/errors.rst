@@ -564,12 +564,22 @@ push from the scan and one from the event pipeline in the same cycle. An entry
 that an event pushes while the queue is full is lost, its event count is
 added to ``LOG_OVERFLOW`` and the log-overflow interrupt is raised. Events
 dropped in ingest's holders and internal events lost while one of their own
-kind waits are added and raise the interrupt the same way. The count of a
-lost entry follows the lost push by one cycle, so you see it one cycle after
-the entry would have reached the queue, and a drop in ingest reaches the
-count within four cycles. A clear of ``LOG_OVERFLOW`` in that cycle leaves
-the late count in the register. The log-not-empty interrupt is raised while
-the queue holds an entry.
+kind waits are added and raise the interrupt the same way.
+
+nsp_cand can also lose events before they reach the log. It queues its
+``ErrCandOverflow``, ``ErrTriggerOverflow`` and ``ErrRingWrite`` events in a
+queue of four events for each kind ahead of its event port, and an event that
+finds its queue full is dropped. In a burst of dropped candidates or
+triggers most of their events can be lost this way, while
+``CountCandOverflow`` and ``CountTriggerOverflow`` still count every lost
+candidate and trigger. Every event that nsp_cand drops is added to
+``LOG_OVERFLOW`` and raises the log-overflow interrupt.
+
+The count of a lost entry follows the lost push by one cycle, so you see it
+one cycle after the entry would have reached the queue, and a drop in ingest
+or nsp_cand reaches the count within four cycles. A clear of
+``LOG_OVERFLOW`` in that cycle leaves the late count in the register. The
+log-not-empty interrupt is raised while the queue holds an entry.
 
 Beam states
 -----------

@@ -737,6 +737,10 @@ valid to the cycle in which the answer is valid.
      - in
      - Running count of the events that ingest's event holders dropped, saturating at
        0xFFFFFFFF. Each increase is added to LOG_OVERFLOW.
+   * - cand_event_lost_i
+     - in
+     - Running count of the events that nsp_cand's event queues dropped, saturating at
+       0xFFFFFFFF. Each increase is added to LOG_OVERFLOW.
    * - scrub_req_o, scrub_answer_i
      - out, in
      - Patrol scrub bus, one request and scrub_answer_t per scrub_group_e, as described in *Errors,

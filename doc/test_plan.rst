@@ -93,7 +93,8 @@ Tests
        ``[log_close_command]``, ``[log_close_at_first_key]``,
        ``[log_close_waits_for_room]``, ``[log_far_history_span]``,
        ``[log_retired_grain_exact]``, ``[log_retired_grain_idle]``,
-       ``[log_retired_grain_pending]``, ``[log_ingest_drops_counted]``
+       ``[log_retired_grain_pending]``, ``[log_ingest_drops_counted]``,
+       ``[log_cand_drops_counted]``
      - Coalescing, closing rules, every key of the store open at once, an
        event taken in every cycle with closed entries queued within the
        closing bound meanwhile, store and copy word errors each logged once,
@@ -101,8 +102,8 @@ Tests
        key 0 and ``LOG_CLOSE`` with a full queue, the far-history
        span at two values of D and the span of a boxcar read error, the retired grain at packet spans of 8, 16
        and 32, with no item in flight and with an item that ingest still
-       holds one round behind, and a full queue and ingest's dropped events in
-       ``LOG_OVERFLOW``
+       holds one round behind, and a full queue and the dropped events of
+       ingest and nsp_cand in ``LOG_OVERFLOW``
      - Error log
      - present
    * - ``test_fault[scrub_pacing]``, ``[scrub_repairs_mask_word]``
@@ -229,9 +230,11 @@ Tests
      - Budgets
      - present
    * - ``test_far[pass_through_64]``, ``[one_stage_level0]``,
-       ``[two_stages_shift_saturation]``, ``[all_levels_prime_poison]``
+       ``[two_stages_shift_saturation]``, ``[all_levels_prime_poison]``,
+       ``[beatless_groups_pass_waiting_segment]``
      - Far stages through the memory model, shift rounding, saturation
-       counts, history before prime start and poisoned words read as 0
+       counts, history before prime start and poisoned words read as 0, and
+       history groups without beats that pass a segment waiting for its reads
      - Row invariant
      - present
    * - ``test_far[throttled_memory]``, ``[slow_memory_count_beats]``,
@@ -401,8 +404,9 @@ Tests
      - Review 8
      - present
    * - ``test_cand[trigger_holdoff]``, ``[trigger_backpressure]``,
-       ``[reset_in_traffic]``
-     - Trigger hold-off, queue overflow counts, reset in traffic
+       ``[event_queues_overflow]``, ``[reset_in_traffic]``
+     - Trigger hold-off, queue overflow counts, overflow events that find
+       their event queue full counted on ``error_lost_o``, reset in traffic
      - Overflow
      - present
 

@@ -55,11 +55,12 @@ module nsp_cand
     input  counter_read_t                counter_read_i,
     output logic          [CounterW-1:0] counter_data_o,
 
-    // Error events
+    // Error events, and the running count of those dropped before the port
     output logic                          error_valid_o,
     input  logic                          error_ready_i,
     output error_event_t                  error_o,
-    output logic         [EventSpanW-1:0] error_span_o
+    output logic         [EventSpanW-1:0] error_span_o,
+    output logic         [          31:0] error_lost_o
 );
 
   localparam int unsigned NumEventSources = 3;
@@ -255,7 +256,7 @@ module nsp_cand
       .rst_ni(rst_ni),
       .event_valid_i(event_valid),
       .event_i(events),
-      .event_dropped_o(),
+      .error_lost_o(error_lost_o),
       .error_valid_o(error_valid_o),
       .error_ready_i(error_ready_i),
       .error_o(error_o)

@@ -11,10 +11,10 @@ module nsp_cand_events
     input logic clk_i,
     input logic rst_ni,
 
-    // Events, dropped when their queue is full
+    // Events, dropped and counted when their queue is full
     input  logic         [NumSources-1:0] event_valid_i,
     input  error_event_t [NumSources-1:0] event_i,
-    output logic         [NumSources-1:0] event_dropped_o,
+    output logic         [          31:0] error_lost_o,
 
     // Event port to the control unit
     output logic         error_valid_o,
@@ -25,6 +25,7 @@ module nsp_cand_events
   localparam int unsigned EventW = $bits(error_event_t);
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
+  localparam int unsigned LostW = $clog2(NumSources + 1);
 
   logic [NumSources-1:0] source_ready;
   logic [NumSources-1:0] source_valid;
@@ -54,7 +55,28 @@ module nsp_cand_events
     );
   end
 
-  assign event_dropped_o = event_valid_i & ~source_ready;
+  logic [NumSources-1:0] dropped;
+  logic [LostW-1:0] lost_now;
+
+  assign dropped = event_valid_i & ~source_ready;
+
+  // Count the drops, saturating
+  always_comb begin
+    lost_now = '0;
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      lost_now = lost_now + LostW'(dropped[source]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_lost_o <= '0;
+    end else if (error_lost_o > ~32'(lost_now)) begin
+      error_lost_o <= '1;
+    end else begin
+      error_lost_o <= error_lost_o + 32'(lost_now);
+    end
+  end
 
   // Take one source a cycle into the output queue
   nsp_rr_arbiter #(
@@ -98,5 +120,9 @@ module nsp_cand_events
   `NSP_ASSERT(PopOnlyValid, (source_pop & ~source_valid) == '0)
   `NSP_ASSERT(OutBound, 32'(out_level) <= OutDepth)
   `NSP_ASSERT_KNOWN(ErrorValidKnown, error_valid_o)
+
+
+  // Drop an event at a full queue
+  `NSP_COVER(CoverEventDropped, dropped != '0)
 
 endmodule

@@ -67,10 +67,11 @@ module nsp_ctrl
     input  logic         [EventSpanW-1:0] error_span_i,
 
     // Span arrival from ingest, the grain of the latest item leaving nsp_cluster, and the
-    // running count of the events that ingest's holders dropped
+    // running counts of the events that ingest's holders and nsp_cand's queues dropped
     input span_report_t              span_report_i,
     input logic         [GrainW-1:0] retire_grain_i,
     input logic         [      31:0] event_lost_i,
+    input logic         [      31:0] cand_event_lost_i,
 
     // Patrol scrub of the units' RAM groups
     output logic          [NumScrubGroups-1:0] scrub_req_o,
@@ -566,6 +567,7 @@ module nsp_ctrl
       .close_all_i(log_close),
       .close_busy_o(log_close_busy),
       .event_lost_i(event_lost_i),
+      .cand_event_lost_i(cand_event_lost_i),
       .ready_o(log_ready),
       .error_valid_i(error_take),
       .error_i(error_event),

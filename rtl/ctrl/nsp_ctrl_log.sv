@@ -27,8 +27,9 @@ module nsp_ctrl_log
     input  logic close_all_i,
     output logic close_busy_o,
 
-    // Running count of the events that ingest's holders dropped
+    // Running counts of the events that ingest's holders and nsp_cand's queues dropped
     input logic [31:0] event_lost_i,
+    input logic [31:0] cand_event_lost_i,
 
     // Unit error events, taken in the cycle they are valid
     output logic                          ready_o,
@@ -283,22 +284,28 @@ module nsp_ctrl_log
       .level_o(level_o)
   );
 
-  // Take the new drops of ingest's running count
+  // Take the new drops of ingest's and nsp_cand's running counts
   logic [31:0] event_lost_q;
   logic [31:0] event_lost_new_q;
+  logic [31:0] cand_event_lost_q;
+  logic [ 1:0] cand_event_lost_new_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_lost_q <= '0;
       event_lost_new_q <= '0;
+      cand_event_lost_q <= '0;
+      cand_event_lost_new_q <= '0;
     end else begin
       event_lost_q <= event_lost_i;
       event_lost_new_q <= event_lost_i - event_lost_q;
+      cand_event_lost_q <= cand_event_lost_i;
+      cand_event_lost_new_q <= 2'(cand_event_lost_i - cand_event_lost_q);
     end
   end
 
   // Count lost events: entries that found the queue full, internal events lost in a held slot
-  // and events that ingest's holders dropped
+  // and events that ingest's holders and nsp_cand's queues dropped
   localparam int unsigned DropW = 17;
 
   logic [DropW-1:0] drops;
@@ -311,6 +318,7 @@ module nsp_ctrl_log
       drops = drops + DropW'(held_drop[i]);
     end
     drops = drops + DropW'(event_lost_new_q);
+    drops = drops + DropW'(cand_event_lost_new_q);
   end
 
   // Register the drops before the counter. The push decision ends late in the cycle and leaves
@@ -342,6 +350,7 @@ module nsp_ctrl_log
   `NSP_ASSERT(NoUnitEventWhileHeld, any_held |-> !error_valid_i)
   `NSP_ASSERT(DrainOnlyIntoStore, drain != '0 |-> store_ready)
   `NSP_ASSERT(IngestDropsFewPerCycle, event_lost_new_q < 32'd16)
+  `NSP_ASSERT(CandDropsFewPerCycle, cand_event_lost_i - cand_event_lost_q < 32'd4)
 
 
   // Fill the log queue

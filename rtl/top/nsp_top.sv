@@ -105,6 +105,7 @@ module nsp_top
   logic [EventSpanW-1:0] error_span;
   logic [GrainW-1:0] retire_grain;
   logic [31:0] ingest_error_lost;
+  logic [31:0] cand_error_lost;
   logic [NumScrubGroups-1:0] scrub_req;
   scrub_answer_t [NumScrubGroups-1:0] scrub_answer;
   epoch_pulse_t issue;
@@ -241,6 +242,7 @@ module nsp_top
     .span_report_i     (span_report),
     .retire_grain_i    (retire_grain),
     .event_lost_i      (ingest_error_lost),
+    .cand_event_lost_i (cand_error_lost),
     .scrub_req_o       (scrub_req),
     .scrub_answer_i    (scrub_answer),
     .ring_config_o     (ring_config),
@@ -535,7 +537,8 @@ module nsp_top
     .error_valid_o       (unit_error_valid[7]),
     .error_ready_i       (unit_error_ready[7]),
     .error_o             (unit_error[7]),
-    .error_span_o        (unit_error_span[7])
+    .error_span_o        (unit_error_span[7]),
+    .error_lost_o        (cand_error_lost)
   );
 
   assign trig_data_o = trigger_record;

@@ -26,6 +26,7 @@ COUNT_CAND_OVERFLOW = REG.constants["CountCandOverflow"]
 COUNT_TRIGGER_OVERFLOW = REG.constants["CountTriggerOverflow"]
 COUNT_RECEIVED = REG.constants["CountReceived"]
 NUM_EPOCHS = PKG.constants["NumEpochs"]
+EVENT_SOURCES = 3
 RING_BASE = 0x12_3456_7000
 BEAT = 64
 
@@ -63,6 +64,7 @@ class Bench:
         self.records = []
         self.errors = []
         self.overflow_pulses = 0
+        self.error_lost = 0
         self.mem_ready = 0.7
         self.write_ready = 0.7
         self.delay = (1, 20)
@@ -237,6 +239,12 @@ class Bench:
             self.errors.append(PKG.decode("error_event_t", int(dut.error_o.value)))
         if dut.cand_overflow_o.value == 1:
             self.overflow_pulses += 1
+
+        # Dropped events only add up, at most one per source a cycle
+        lost = int(dut.error_lost_o.value)
+        assert 0 <= lost - self.error_lost <= EVENT_SOURCES, \
+            f"error_lost_o stepped from {self.error_lost} to {lost}"
+        self.error_lost = lost
         self.counter_trace[cycle] = int(dut.counter_data_o.value)
 
     def complete_write(self, request, data):
@@ -574,6 +582,66 @@ async def trigger_backpressure(dut):
 
 
 @cocotb.test()
+async def event_queues_overflow(dut):
+    """Candidate and trigger overflows while the event port is blocked: every overflow event
+    either leaves on the port or is counted on error_lost_o."""
+    size = 6
+    bench = Bench(dut, seed=17, ring_size=size)
+    bench.host_blocked = True
+    bench.trig_ready = 0.0
+    bench.error_ready = 0.0
+    await bench.start()
+    rng = random.Random(18)
+    burst = [random_candidate(rng) for _ in range(48)]
+    events = [random_candidate(rng, time=2000 + 8 * index) for index in range(30)]
+    bench.send(burst)
+    bench.send_triggers(events)
+    await bench.run(400)
+    assert bench.errors == [], "events left while the event port was blocked"
+    dut._log.info("%d overflow events counted as lost while the port was blocked",
+                  bench.error_lost)
+
+    bench.host_blocked = False
+    bench.trig_ready = 1.0
+    bench.error_ready = 1.0
+    await bench.drain()
+
+    # Candidates and triggers lost, from what the host and the trigger port saw
+    seen = bench.checker.seen
+    kind, lost = seen[size - 1]
+    assert kind == 1, "no overflow descriptor after the ring drained"
+    kept = len(burst) - lost
+    assert bench.checker.next_candidate == kept and bench.checker.skipped == []
+    dropped = burst[kept:]
+    records = len(bench.records)
+    assert bench.records == [TriggerModel(0, 0, 0).record(event) for event in events[:records]]
+    lost_triggers = events[records:]
+
+    # Each queue keeps its oldest events, and the rest are counted
+    cand_events = bench.errors_of(ERR_CAND_OVERFLOW)
+    trigger_events = bench.errors_of(ERR_TRIGGER_OVERFLOW)
+    assert [(event["beam"], event["grain"]) for event in cand_events] == \
+        [(c["beam"], grain_of(c)) for c in dropped[:len(cand_events)]]
+    assert [(event["beam"], event["grain"]) for event in trigger_events] == \
+        [(e["beam"], grain_of(e)) for e in lost_triggers[:len(trigger_events)]]
+    cand_missing = len(dropped) - len(cand_events)
+    trigger_missing = len(lost_triggers) - len(trigger_events)
+    dut._log.info("%d candidates lost, %d logged; %d triggers lost, %d logged; error_lost_o %d",
+                  len(dropped), len(cand_events), len(lost_triggers), len(trigger_events),
+                  bench.error_lost)
+    assert cand_missing > 0, "the candidate overflow queue never overflowed"
+    assert trigger_missing > 0, "the trigger overflow queue never overflowed"
+    assert bench.error_lost == cand_missing + trigger_missing, \
+        f"error_lost_o {bench.error_lost}, expected {cand_missing + trigger_missing}"
+
+    triggers = {}
+    for record in bench.records:
+        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
+    await bench.check_counters(bench.checker.normals_per_beam, lost, triggers, {},
+                               len(lost_triggers))
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
     """Reset in mid-traffic, then inputs offered in the first cycle after reset."""
     bench = Bench(dut, seed=cocotb.RANDOM_SEED, ring_size=5, holdoff=10)
@@ -592,7 +660,8 @@ async def reset_in_traffic(dut):
         await FallingEdge(dut.clk_i)
         await ReadOnly()
         for name in ("cand_ready_o", "trigger_ready_o", "mem_req_valid_o", "mem_write_valid_o",
-                     "trig_valid_o", "error_valid_o", "ring_fault_o", "init_done_o"):
+                     "trig_valid_o", "error_valid_o", "ring_fault_o", "init_done_o",
+                     "error_lost_o"):
             assert getattr(dut, name).value == 0, f"{name} high in reset"
     bench.cand_pending.clear()
     bench.trigger_pending.clear()
@@ -609,6 +678,7 @@ async def reset_in_traffic(dut):
     bench.errors.clear()
     bench.held_record = None
     bench.overflow_pulses = 0
+    bench.error_lost = 0
 
     # Offer a candidate and a trigger in the first cycle after the release
     first = random_candidate(rng)

@@ -8,7 +8,8 @@ from nsp_sim import ROOT, run
 
 HERE = pathlib.Path(__file__).resolve().parent
 TESTS = ["descriptors_random", "ring_full_burst", "ring_retry_recovers", "ring_fault_and_clear",
-         "trigger_holdoff", "trigger_epochs", "trigger_backpressure", "reset_in_traffic"]
+         "trigger_holdoff", "trigger_epochs", "trigger_backpressure", "event_queues_overflow",
+         "reset_in_traffic"]
 
 
 def sources():

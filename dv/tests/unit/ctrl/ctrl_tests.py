@@ -53,6 +53,7 @@ class Harness:
         dut.span_report_i.value = 0
         dut.retire_grain_i.value = 0
         dut.event_lost_i.value = 0
+        dut.cand_event_lost_i.value = 0
         dut.scrub_answer_i.value = 0
         dut.ring_write_index_i.value = 0
         dut.ring_fault_i.value = 0

@@ -990,6 +990,29 @@ async def log_ingest_drops_counted(dut):
 
 
 @cocotb.test()
+async def log_cand_drops_counted(dut):
+    """Events that nsp_cand's queues drop add to LOG_OVERFLOW beside ingest's drops."""
+    harness = await setup(dut)
+    apb = harness.apb
+    ingest_total = 0
+    cand_total = 0
+    for ingest_step, cand_step in ((0, 1), (2, 3), (0, 2), (1, 1), (0, 3)):
+        await FallingEdge(dut.clk_i)
+        ingest_total += ingest_step
+        cand_total += cand_step
+        dut.event_lost_i.value = ingest_total
+        dut.cand_event_lost_i.value = cand_total
+        await ClockCycles(dut.clk_i, random.randint(0, 3))
+    await ClockCycles(dut.clk_i, 4)
+    got = await apb.reg_read("LOG_OVERFLOW")
+    dut._log.info("LOG_OVERFLOW %d after %d drops in ingest and %d in nsp_cand", got,
+                  ingest_total, cand_total)
+    assert got == ingest_total + cand_total, "LOG_OVERFLOW misses nsp_cand's drops"
+    status = await apb.reg_read("IRQ_STATUS")
+    assert status >> IRQ_LOG_OVERFLOW & 1, f"IRQ_STATUS {status:#x}"
+
+
+@cocotb.test()
 async def scrub_pacing(dut):
     """One scrub step every SCRUB_INTERVAL cycles, to the targets in turn, held until granted."""
     harness = await setup(dut)

@@ -45,6 +45,7 @@ FAULT_TESTS = [
     "log_retired_grain_idle",
     "log_retired_grain_pending",
     "log_ingest_drops_counted",
+    "log_cand_drops_counted",
     "scrub_pacing",
     "scrub_repairs_mask_word",
     "reset_mid_events",
