@@ -1732,8 +1732,8 @@ run.
   state is known to be X. It then asserts ``rst_ni`` for four cycles, releases
   it and requires every control output to be known in each of the 32 cycles
   that follow. The control outputs are the valid and ready signals,
-  ``init_done_o``, ``ring_write_index_o``, ``ring_fault_o`` and
-  ``cand_overflow_o``. Data outputs may stay unknown until their valid
+  ``init_done_o``, ``ring_write_index_o``, ``ring_fault_o``,
+  ``cand_overflow_o`` and ``error_lost_o``. Data outputs may stay unknown until their valid
   signal is set.
 
 These checks run outside CI, because they need the flow and take several

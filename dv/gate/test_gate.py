@@ -13,10 +13,11 @@ HERE = pathlib.Path(__file__).resolve().parent
 UNIT = "nsp_cand"
 UNIT_TESTS = ROOT / "dv" / "tests" / "unit" / "cand"
 UNIT_CASES = ["descriptors_random", "ring_full_burst", "ring_retry_recovers", "ring_fault_and_clear",
-              "trigger_holdoff", "trigger_epochs", "trigger_backpressure", "reset_in_traffic"]
+              "trigger_holdoff", "trigger_epochs", "trigger_backpressure", "event_queues_overflow",
+              "reset_in_traffic"]
 CONTROLS = ["init_done_o", "cand_ready_o", "trigger_ready_o", "mem_req_valid_o",
             "mem_write_valid_o", "trig_valid_o", "ring_write_index_o", "ring_fault_o",
-            "cand_overflow_o", "error_valid_o"]
+            "cand_overflow_o", "error_valid_o", "error_lost_o"]
 NETLIST = pathlib.Path(os.environ.get(
     "NSP_GATE_NETLIST",
     ROOT / "build" / "pnr" / "reduced" / UNIT / "results" / "asap7" / f"{UNIT}_reduced" / "base"
