@@ -5,7 +5,7 @@ import pytest
 
 from nspmodel.plan import (FIT_STEPS, RATIO_ONE, compute_plan, entry_index, entry_words, high_half_lags,
                            ideal_tracks, pack_entry, pack_extent, plan_entries, plan_table,
-                           round_ratio, unpack_entry, unroll_tracks)
+                           replace_ratios, round_ratio, unpack_entry, unroll_tracks)
 
 BAND = (1500.0, 1200.0)
 SIZES = [(64, 64), (64, 256), (128, 128), (256, 256), (256, 1024), (512, 256), (1024, 256),
@@ -65,7 +65,11 @@ def test_last_row_spans_band(channels, delay):
 
 @pytest.mark.parametrize("channels,delay", SIZES)
 def test_rows_stay_in_plan(channels, delay):
-    plan = compute_plan(channels, delay, *BAND)
+    check_rows_stay_in_plan(compute_plan(channels, delay, *BAND))
+
+
+def check_rows_stay_in_plan(plan):
+    delay = plan.delay
     low_row = delay // 2
 
     # Walk every final row down and check each subband row against its entry
@@ -146,7 +150,28 @@ def test_table_order():
 
 @pytest.mark.parametrize("channels,delay", [(64, 64), (256, 256), (1024, 256), (1024, 1024)])
 def test_history_layout(channels, delay):
-    plan = compute_plan(channels, delay, *BAND)
+    check_history_layout(compute_plan(channels, delay, *BAND))
+
+
+def test_replaced_ratios():
+    """Single ratios replaced in the f^-2 plan give a plan whose rows and layout follow them."""
+    shares = compute_plan(512, 128, *BAND, fit=False)
+    plan = replace_ratios(shares, {(8, 0): 48662, (8, 1): 60512})
+    for stage in range(1, plan.stages + 1):
+        expected = np.array(shares.ratio[stage])
+        if stage == 8:
+            expected[:] = [48662, 60512]
+        assert np.array_equal(plan.ratio[stage], expected)
+    assert [int(row) for row in plan.max_row[8]] == [53, 74]
+    assert [int(row) for row in plan.max_row[7]] == [39, 14, 68, 6]
+    assert [int(row) for row in plan.low_row[1][7]] == [20, 7, 34, 3]
+    assert [int(ratio) for ratio in shares.ratio[8]] != [48662, 60512]
+    check_rows_stay_in_plan(plan)
+    check_history_layout(plan)
+
+
+def check_history_layout(plan):
+    channels = plan.channels
     stages = plan.stages
 
     # Recount each near merge's tail words from its rows
