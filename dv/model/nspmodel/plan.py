@@ -132,7 +132,8 @@ def replace_ratios(plan, ratios):
     plan.
     """
     stages = plan.stages
-    ratio = [None] + [np.array(plan.ratio[stage], dtype=np.int64) for stage in range(1, stages + 1)]
+    ratio = [None] + [np.array(plan.ratio[stage], dtype=np.int64)
+                      for stage in range(1, stages + 1)]
     for (stage, subband), value in ratios.items():
         ratio[stage][subband] = value
     max_row = [None] * (stages + 1)

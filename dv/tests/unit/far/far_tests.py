@@ -448,8 +448,8 @@ async def beatless_groups_pass_waiting_segment(dut):
     """512 channels, D = 128, f^-2 shares with the two stage-8 ratios raised.
 
     The stage-8 merge of subband 1 starts with groups that need no history beats while a
-    segment of the subband-0 merge still waits for the fetch, so every level-0 row checks that
-    the beatless groups pass the waiting segment without disturbing it.
+    segment of the subband-0 merge still waits for the fetch. The rows, compared with the model,
+    show whether the beatless groups pass the waiting segment without disturbing it.
     """
     shares = compute_plan(512, 128, 1500.0, 1200.0, fit=False)
     plan = replace_ratios(shares, {(8, 0): 48662, (8, 1): 60512})
