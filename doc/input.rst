@@ -60,6 +60,12 @@ within 16 places of its position in this order. Packets of beams that are
 configured but not enabled keep their places in the order, and the sender
 may omit them.
 
+Sequence numbers wrap at 2^32, and the global order wraps with them, so the
+round of sequence 0 follows the round of sequence 2^32 - 1. Ingest takes
+every position and distance in the rules below modulo the length of the
+order, 2^32 x B x G, and counts a distance from the head as negative when it
+lies more than half of that length ahead.
+
 Input timing
 ------------
 
@@ -211,7 +217,7 @@ single jump record.
 
 A later jump packet of a different configured beam confirms the jump. The
 window then releases every slot, empty ones as gaps, the head moves to the
-first index of the round that holds the lower of the two recorded indices,
+first index of the round that holds the earlier of the two recorded indices,
 and the confirming packet is stored. ``ErrSeqJump`` is logged once more with
 detail 1. Every beam that was searching re-enters PRIME at the first grain of
 the new head (see *Errors, beam states and configuration*), because its history no longer joins the

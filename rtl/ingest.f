@@ -1,6 +1,7 @@
 rtl/ingest/nsp_ingest_pkg.sv
 rtl/ingest/nsp_ingest_parser.sv
 rtl/ingest/nsp_ingest_check.sv
+rtl/ingest/nsp_ingest_distance.sv
 rtl/ingest/nsp_ingest_window.sv
 rtl/ingest/nsp_ingest_release.sv
 rtl/ingest/nsp_ingest_store.sv

@@ -32,6 +32,7 @@ module nsp_ingest_check
 
   geometry_t geometry_new;
   logic [3:0] groups_log2_new;
+  logic [ShiftW-1:0] shift_new;
   logic [3:0] groups_log2_q;
   logic [FieldBeamW-1:0] beam_limit_mask_q;
   logic [FieldChannelW-1:0] channel_limit_mask_q;
@@ -73,6 +74,7 @@ module nsp_ingest_check
   assign geometry_change_o = geometry_new != shape_o.geometry;
   assign groups_log2_new = (geometry_new.channels_log2 > 4'd5)
       ? geometry_new.channels_log2 - 4'd5 : 4'd0;
+  assign shift_new = ShiftW'(geometry_new.beams_log2) + ShiftW'(groups_log2_new);
 
   // Derive the window order once the window has drained under the old geometry
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -80,16 +82,20 @@ module nsp_ingest_check
       shape_o <= '0;
       shape_o.round_mask <= '1;
       shape_o.jump_mask <= '1;
+      shape_o.order_mask <= (DistanceW'(1) << SeqW) - 1'b1;
+      shape_o.sign_mask <= DistanceW'(1) << (SeqW - 1);
       groups_log2_q <= '0;
       beam_limit_mask_q <= '0;
       channel_limit_mask_q <= '0;
       span_samples_q <= SampleCountW'(8);
     end else if (geometry_take_i) begin
       shape_o.geometry <= geometry_new;
-      shape_o.shift <= ShiftW'(geometry_new.beams_log2) + ShiftW'(groups_log2_new);
+      shape_o.shift <= shift_new;
       shape_o.round_mask <= '1 << (geometry_new.beams_log2 + groups_log2_new);
       shape_o.jump_mask <= '1 << ((geometry_new.beams_log2 + groups_log2_new > 4'(JumpMinLog2))
           ? geometry_new.beams_log2 + groups_log2_new : 4'(JumpMinLog2));
+      shape_o.order_mask <= (DistanceW'(1) << (SeqW + 32'(shift_new))) - 1'b1;
+      shape_o.sign_mask <= DistanceW'(1) << (SeqW - 1 + 32'(shift_new));
       shape_o.beams_last <= BeamW'((32'd1 << geometry_new.beams_log2) - 1);
       shape_o.groups_last <= GroupW'((32'd1 << groups_log2_new) - 1);
       groups_log2_q <= groups_log2_new;

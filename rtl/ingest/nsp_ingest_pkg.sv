@@ -26,6 +26,7 @@ package nsp_ingest_pkg;
 
   // Global packet order
   localparam int unsigned IndexW = SeqW + BeamW + GroupW;
+  localparam int unsigned DistanceW = IndexW + 1;
   localparam int unsigned RoundW = BeamW + GroupW + 1;
   localparam int unsigned ShiftW = $clog2(BeamW + GroupW + 1);
 
@@ -76,6 +77,8 @@ package nsp_ingest_pkg;
     logic [ShiftW-1:0] shift;
     logic [IndexW-1:0] round_mask;
     logic [IndexW:0]   jump_mask;
+    logic [IndexW:0]   order_mask;
+    logic [IndexW:0]   sign_mask;
     logic [BeamW-1:0]  beams_last;
     logic [GroupW-1:0] groups_last;
   } window_shape_t;

@@ -41,9 +41,6 @@ module nsp_ingest_window
     output logic         [EventSpanW-1:0] event_span_o
 );
 
-  localparam int unsigned LowW = 24;
-  localparam int unsigned HighW = IndexW - LowW;
-  localparam int unsigned DistanceW = IndexW + 1;
   localparam int unsigned OffsetW = RingW + 1;
 
   typedef enum logic [2:0] {
@@ -83,18 +80,15 @@ module nsp_ingest_window
   logic [GroupW-1:0] release_group_q;
   logic [OffsetW-1:0] top_q;
   logic [RoundW-1:0] advance_q;
-  logic [LowW:0] distance_low_q;
-  logic [DistanceW-1:0] distance_q;
+  logic [DistanceW-1:0] distance;
   logic jump_valid_q;
-  logic [LowW:0] record_low_q;
-  logic [HighW-1:0] record_high_q;
-  logic [HighW-1:0] head_high_q;
-  logic [DistanceW-1:0] record_distance_q;
+  logic [DistanceW-1:0] record_distance;
   logic [1:0] record_fresh_q;
   logic [DistanceW-1:0] record_high;
   logic record_stale;
   logic record_live;
   logic record_change;
+  logic record_earlier;
   logic [BeamW-1:0] jump_beam_q;
   logic [IndexW-1:0] jump_index_q;
   logic [IndexW-1:0] resync_index_q;
@@ -150,21 +144,20 @@ module nsp_ingest_window
   logic count_free;
 
   // Check in the background that the jump record still meets the jump rule for the head
+  nsp_ingest_distance u_record_distance (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .index_i(jump_index_q),
+      .head_i(head_q),
+      .order_mask_i(shape.order_mask),
+      .sign_mask_i(shape.sign_mask),
+      .distance_o(record_distance)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_low_q <= '0;
-      record_high_q <= '0;
-      head_high_q <= '0;
-      record_distance_q <= '0;
       record_fresh_q <= '0;
     end else begin
-      record_low_q <= {1'b0, jump_index_q[LowW-1:0]} - {1'b0, head_q[LowW-1:0]};
-      record_high_q <= jump_index_q[IndexW-1:LowW];
-      head_high_q <= head_q[IndexW-1:LowW];
-      record_distance_q <= {
-        ({1'b0, record_high_q} - {1'b0, head_high_q} - (HighW + 1)'(record_low_q[LowW])),
-        record_low_q[LowW-1:0]
-      };
       record_fresh_q <= {record_fresh_q[0], 1'b1};
       if (record_change) begin
         record_fresh_q <= '0;
@@ -172,10 +165,11 @@ module nsp_ingest_window
     end
   end
 
-  assign record_high = record_distance_q & shape.jump_mask;
+  assign record_high = record_distance & shape.jump_mask;
   assign record_stale  = record_fresh_q[1] && ((record_high == '0) || (record_high == shape.jump_mask));
   assign record_live = jump_valid_q && !record_stale;
   assign record_change = act && act_done && count_free && act_jump_record;
+  assign record_earlier = $signed(record_distance) < $signed(distance);
 
   // Check packets against the applied geometry
   nsp_ingest_check #(
@@ -227,11 +221,23 @@ module nsp_ingest_window
   assign enter_slot = head_q[RingW-1:0] + RingW'(WindowSlots);
   assign enter_mask = (move_ones << enter_slot) | (move_ones >> (RingW'(RingSlots - 1) - enter_slot + 1'b1));
 
+  // Measure the packet's distance from the head while the state machine passes StDiffLow and
+  // StDiffHigh, in which neither index moves
+  nsp_ingest_distance u_packet_distance (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .index_i(checked.index),
+      .head_i(head_q),
+      .order_mask_i(shape.order_mask),
+      .sign_mask_i(shape.sign_mask),
+      .distance_o(distance)
+  );
+
   // Classify the distance from the head
-  assign distance_high = distance_q & shape.jump_mask;
-  assign ahead = !distance_q[DistanceW-1];
-  assign in_window = ahead && (distance_q < DistanceW'(WindowSlots));
-  assign just_behind = !ahead && (&distance_q[DistanceW-1:$clog2(WindowSlots)]);
+  assign distance_high = distance & shape.jump_mask;
+  assign ahead = !distance[DistanceW-1];
+  assign in_window = ahead && (distance < DistanceW'(WindowSlots));
+  assign just_behind = !ahead && (&distance[DistanceW-1:$clog2(WindowSlots)]);
   assign in_round = (distance_high == '0) || (distance_high == shape.jump_mask);
 
   assign count_free = !count_valid_o || count_ready_i;
@@ -322,8 +328,6 @@ module nsp_ingest_window
       top_q <= '0;
       advance_q <= '0;
       step_q <= '0;
-      distance_low_q <= '0;
-      distance_q <= '0;
       jump_valid_q <= 1'b0;
       jump_beam_q <= '0;
       jump_index_q <= '0;
@@ -381,16 +385,10 @@ module nsp_ingest_window
         end
 
         StDiffLow: begin
-          distance_low_q <= {1'b0, checked.index[LowW-1:0]} - {1'b0, head_q[LowW-1:0]};
           state_q <= StDiffHigh;
         end
 
         StDiffHigh: begin
-          distance_q <= {
-            ({1'b0, checked.index[IndexW-1:LowW]} - {1'b0, head_q[IndexW-1:LowW]}
-                          - (HighW + 1)'(distance_low_q[LowW])),
-            distance_low_q[LowW-1:0]
-          };
           state_q <= StAct;
         end
 
@@ -425,8 +423,8 @@ module nsp_ingest_window
               if (act_fill) begin
                 ring_filled_q[fill_slot] <= 1'b1;
                 idle_count_q <= '0;
-                if (distance_q[OffsetW-1:0] >= top_q) begin
-                  top_q <= distance_q[OffsetW-1:0] + 1'b1;
+                if (distance[OffsetW-1:0] >= top_q) begin
+                  top_q <= distance[OffsetW-1:0] + 1'b1;
                 end
               end
               state_q <= StIdle;
@@ -439,7 +437,7 @@ module nsp_ingest_window
             ring_rejected_q <= '0;
             state_q <= StDiffLow;
           end else if (in_round) begin
-            advance_q <= RoundW'(distance_q - DistanceW'(WindowSlots - 1));
+            advance_q <= RoundW'(distance - DistanceW'(WindowSlots - 1));
             after_q   <= AfterClassify;
             state_q   <= StAdvance;
           end else if (count_free) begin
@@ -451,7 +449,7 @@ module nsp_ingest_window
             event_o.grain <= span_grain(checked.seq, shape.geometry.span);
             event_o.detail <= DetailW'(1);
             event_span_o <= span_extra_grains(shape.geometry.span);
-            resync_index_q <= (record_live && jump_index_q < checked.index) ? jump_index_q : checked.index;
+            resync_index_q <= (record_live && record_earlier) ? jump_index_q : checked.index;
             jump_valid_q <= 1'b0;
             advance_q <= RoundW'(WindowSlots);
             after_q <= AfterResync;

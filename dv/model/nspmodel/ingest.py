@@ -11,6 +11,7 @@ from .packets import FORMAT_CODE, global_index, index_fields
 
 MAX_BEATS = 66
 MIN_JUMP = 32
+SEQUENCES = 1 << 32
 SEARCHING = ("prime", "run", "rejoin")
 SLOT_COUNTERS = ("CountFlaggedGap", "CountFlaggedReject")
 PACKET_COUNTERS = ("CountFlaggedShort", "CountFlaggedOff", "CountFlaggedQuar")
@@ -115,6 +116,7 @@ class Ingest:
         self.beam_state = beam_state if beam_state is not None else {}
         self.poisoned = set(poisoned)
         self.jump_distance = max(config.beams * config.groups, MIN_JUMP)
+        self.order = SEQUENCES * config.beams * config.groups
         self.passed = Counter()
         self.head = 0
         self.slots = {}
@@ -156,7 +158,7 @@ class Ingest:
             counter = "CountCrcFail" if checked.kind == "ErrCrc" else "CountHeaderFail"
             self.counters[log_beam][counter] += 1
             self.events.append(Event(checked.kind, log_beam, grain, detail))
-            if index is not None and self.head <= index < self.head + WINDOW_SLOTS:
+            if index is not None and 0 <= self._distance(index) < WINDOW_SLOTS:
                 self.rejected.add(index)
             return False
 
@@ -170,13 +172,16 @@ class Ingest:
                 self.counters[checked.beam]["CountHeaderFail"] += 1
                 self.events.append(Event("ErrSeqJump", checked.beam, grain, 0))
                 return False
-            lowest = index if self.jump is None else min(index, self.jump[1])
+            lowest = index
+            if self.jump is not None and self._distance(self.jump[1]) < self._distance(index):
+                lowest = self.jump[1]
             self._resynchronize(lowest)
             self.events.append(Event("ErrSeqJump", checked.beam, grain, 1))
 
         # Drop duplicates and late packets
-        if index < self.head:
-            if index >= self.head - WINDOW_SLOTS and self.filled_below.get(index, False):
+        distance = self._distance(index)
+        if distance < 0:
+            if distance >= -WINDOW_SLOTS and self.filled_below.get(index, False):
                 kind, counter = "ErrDuplicate", "CountDuplicate"
             else:
                 kind, counter = "ErrLate", "CountLate"
@@ -190,7 +195,7 @@ class Ingest:
             return False
 
         # Advance past the window if needed, then store
-        while index >= self.head + WINDOW_SLOTS:
+        while self._distance(index) >= WINDOW_SLOTS:
             self._release_head()
         self.slots[index] = (checked.power, checked.samples)
         self.stored += 1
@@ -201,12 +206,19 @@ class Ingest:
     def input_stopped(self):
         """Expire the flush timer: release up to the newest full slot."""
         if self.slots:
-            newest = max(self.slots)
-            while self.head <= newest:
+            newest = max(self.slots, key=self._distance)
+            while self._distance(newest) >= 0:
                 self._release_head()
 
+    def _distance(self, index):
+        """Signed distance of index from the head. The global order wraps with the sequence
+        number, so the distance is taken modulo the order."""
+        step = (index - self.head) % self.order
+        return step - self.order if step >= self.order // 2 else step
+
     def _is_jump(self, index):
-        return index >= self.head + self.jump_distance or index < self.head - self.jump_distance
+        distance = self._distance(index)
+        return distance >= self.jump_distance or distance < -self.jump_distance
 
     def _expire_jump(self):
         """Clear a jump record whose index has come within J of the head."""
@@ -282,7 +294,7 @@ class Ingest:
                 self.events.append(Event("ErrGap", beam, self.first_grain(sequence), group))
         self.rejected.discard(index)
         self.filled_below[index] = slot is not None
-        self.filled_below.pop(index - WINDOW_SLOTS, None)
+        self.filled_below.pop((index - WINDOW_SLOTS) % self.order, None)
         self.released.append(Tile(index, sequence, beam, group, power, present))
-        self.head += 1
+        self.head = (self.head + 1) % self.order
         self._expire_jump()

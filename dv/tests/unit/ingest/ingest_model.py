@@ -5,6 +5,7 @@ import zlib
 FORMAT = 0x4E
 WINDOW = 16
 GROUP_CHANNELS = 32
+SEQUENCES = 1 << 32
 
 # Beam states
 OFF, PRIME, RUN, QUARANTINE, REJOIN = range(5)
@@ -69,6 +70,7 @@ class IngestModel:
         self.channels = channels
         self.groups = channels // GROUP_CHANNELS
         self.round = beams * self.groups
+        self.order = SEQUENCES * self.round
         self.jump_distance = max(self.round, 2 * WINDOW)
         self.span = span
         self.prime_start = prime_start
@@ -95,9 +97,17 @@ class IngestModel:
         self.frame_grains = frame_grains
         self.ticks = []
 
-    # Global order
+    # Global order, which wraps with the sequence number
     def index(self, seq, beam, channel):
         return (seq * self.beams + beam) * self.groups + channel // GROUP_CHANNELS
+
+    def distance(self, index, base):
+        """Signed distance from base to index, modulo the order."""
+        step = (index - base) % self.order
+        return step - self.order if step >= self.order // 2 else step
+
+    def after(self, index, steps):
+        return (index + steps) % self.order
 
     def decode(self, index):
         group = index % self.groups
@@ -126,13 +136,14 @@ class IngestModel:
         if packet is not None:
             self.full_behind.add(index)
             self.released_stored[beam] += self.span
-        self.head += 1
-        self.full_behind = {i for i in self.full_behind if i >= self.head - WINDOW}
+        self.head = self.after(self.head, 1)
+        self.full_behind = {i for i in self.full_behind if self.distance(i, self.head) >= -WINDOW}
         self.check_record()
         self.emit_tile(index, seq, beam, group, packet, rejected)
 
     def is_jump(self, index):
-        return index >= self.head + self.jump_distance or index < self.head - self.jump_distance
+        distance = self.distance(index, self.head)
+        return distance >= self.jump_distance or distance < -self.jump_distance
 
     def check_record(self):
         """Clear a jump record that no longer meets the jump rule for the head."""
@@ -140,7 +151,7 @@ class IngestModel:
             self.jump = None
 
     def release_to(self, new_head):
-        while self.head < new_head:
+        while self.distance(new_head, self.head) > 0:
             self.release_one()
 
     def chase(self):
@@ -244,7 +255,7 @@ class IngestModel:
             self.count(beam, CRC_FAIL if cause == ERR_CRC else HEADER_FAIL)
             if fields_ok and self.head is not None:
                 index = self.index(packet.seq, packet.beam, packet.channel)
-                if 0 <= index - self.head < WINDOW and index not in self.slots:
+                if 0 <= self.distance(index, self.head) < WINDOW and index not in self.slots:
                     self.rejected.add(index)
             return
         index = self.index(packet.seq, packet.beam, packet.channel)
@@ -256,7 +267,7 @@ class IngestModel:
         beam = packet.beam
         grain = self.grain(packet.seq)
         group = packet.channel // GROUP_CHANNELS
-        distance = index - self.head
+        distance = self.distance(index, self.head)
         if 0 <= distance < WINDOW:
             if index in self.slots:
                 self.count(beam, DUPLICATE)
@@ -274,13 +285,15 @@ class IngestModel:
             self.count(beam, LATE)
             self.log(ERR_LATE, beam, grain, group)
         elif WINDOW <= distance < self.jump_distance:
-            self.release_to(index - (WINDOW - 1))
+            self.release_to(self.after(index, 1 - WINDOW))
             self.store(packet, index)
         elif self.beams == 1 or (self.jump is not None and self.jump[0] != beam):
             self.log(ERR_SEQ_JUMP, beam, grain, 1)
-            lower = index if self.jump is None else min(self.jump[1], index)
+            lower = index
+            if self.jump is not None and self.distance(self.jump[1], index) < 0:
+                lower = self.jump[1]
             self.jump = None
-            self.release_to(self.head + WINDOW)
+            self.release_to(self.after(self.head, WINDOW))
             self.jump = None
             self.head = lower - lower % self.round
             self.slots.clear()
@@ -301,7 +314,8 @@ class IngestModel:
     def flush(self):
         """Apply the flush timer: release through the newest full slot."""
         if self.slots:
-            self.release_to(max(self.slots) + 1)
+            newest = max(self.slots, key=lambda index: self.distance(index, self.head))
+            self.release_to(self.after(newest, 1))
 
     def reconfigure(self, beams, channels, span):
         """Apply a new mode: release through the newest full slot and start the window afresh."""
@@ -310,6 +324,7 @@ class IngestModel:
         self.channels = channels
         self.groups = channels // GROUP_CHANNELS
         self.round = beams * self.groups
+        self.order = SEQUENCES * self.round
         self.jump_distance = max(self.round, 2 * WINDOW)
         self.span = span
         self.head = None

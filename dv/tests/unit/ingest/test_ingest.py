@@ -670,10 +670,51 @@ async def event_backpressure(dut):
     await bench.finish()
 
 
+def check_no_loss(bench):
+    kinds = {event[0] for event in bench.events}
+    assert not kinds & {im.ERR_SEQ_JUMP, im.ERR_GAP, im.ERR_LATE}, sorted(kinds)
+    missing = [(beat["beam"], beat["grain"], beat["group"]) for beat in bench.beats
+               if not beat["is_header"] and not beat["present"]]
+    assert not missing, f"samples lost across the wrap: {sorted(set(missing))[:8]}"
+    assert all(beat["prime_start"] == 0 for beat in bench.beats), "a beam was primed again"
+
+
+@cocotb.test()
+async def wrap_in_order(dut):
+    """An in-order send across the wrap of the sequence number gives no jump, gap or loss."""
+    bench = Bench(dut, 18, beams=1, channels=64, span=8)
+    await bench.start()
+    stream = []
+    for seq in range(-16, 16):
+        stream += round_packets(bench, seq % im.SEQUENCES)
+    await bench.run(stream)
+    await bench.finish()
+    check_no_loss(bench)
+    grains = sorted({beat["grain"] for beat in bench.beats})
+    assert grains == list(range(16)) + list(range(im.SEQUENCES - 16, im.SEQUENCES)), grains
+
+
+@cocotb.test()
+async def wrap_permuted(dut):
+    """Packets permuted across the wrap, with a duplicate and a late packet on either side."""
+    bench = Bench(dut, 19, beams=2, channels=128, span=8, ready_rate=0.8)
+    await bench.start()
+    rounds = [round_packets(bench, seq % im.SEQUENCES) for seq in range(-6, 6)]
+    stream = shuffle_within(bench.rng, [packet for packets in rounds[:7] for packet in packets])
+    stream += [rounds[5][3], rounds[4][0]]
+    stream += shuffle_within(bench.rng, [packet for packets in rounds[7:] for packet in packets])
+    await bench.run(stream)
+    await bench.finish()
+    kinds = sorted(event[0] for event in bench.events)
+    assert kinds == [im.ERR_DUPLICATE, im.ERR_LATE], kinds
+    missing = [beat for beat in bench.beats if not beat["is_header"] and not beat["present"]]
+    assert not missing, "samples lost across the wrap"
+
+
 TESTS = ["in_order_throughput", "permuted_order", "rejections", "duplicates_and_late",
          "late_within_round",
          "stalled_beam", "flush_timer", "sequence_jump", "sequence_restart", "beam_states", "reset_mid_traffic",
-         "long_random", "mode_change", "event_backpressure"]
+         "long_random", "mode_change", "event_backpressure", "wrap_in_order", "wrap_permuted"]
 
 
 def ingest_sources():
