@@ -165,6 +165,11 @@ Tests
      - A jump of one beam is rejected, a second beam confirms it
      - Review (b)
      - present
+   * - ``test_ingest[wrap_in_order]``, ``[wrap_permuted]``
+     - Packets across the wrap of the sequence number, in order and permuted
+       with a duplicate and a late packet, give no jump, gap or loss
+     - Packet input
+     - present
    * - ``test_ingest[stalled_beam]``, ``[beam_states]``, ``[mode_change]``,
        ``[long_random]``, ``[reset_mid_traffic]``, ``[event_backpressure]``
      - Accounting under loss, corruption, beam states and mode changes, reset
