@@ -666,8 +666,11 @@ one beam are all counted.
    * - ``ErrWriteResponse`` or ``ErrRegion`` of a searching beam
      - Quarantine.
    * - Confirmed ``ErrSeqJump`` (detail bit 0 set)
-     - Every searching beam enters PRIME with the event's grain as its prime
-       start. The event is taken only once the reactions to every earlier
+     - Every searching beam enters PRIME with the first grain of the new
+       head, the event's grain, as its prime start. The spans that the jump
+       releases are earlier than the jump, so their lookups, reports and
+       frame boundaries, and any commit applied at those boundaries, come
+       first. The event is taken only once the reactions to every earlier
        event, span and command have reached the beam states, so a beam
        quarantined just before the jump stays quarantined.
    * - Host quarantine command

@@ -155,7 +155,8 @@ the first channel is a multiple of 32 below the channel count, because these
 fields and the sequence number place the packet in the global order. The
 format code and the sample count take no part in this. The logged grain is the
 packet's first grain when the header fields are in range, and the window
-head's grain otherwise.
+head's grain otherwise. A confirmed jump is logged as *Sequence jumps*
+describes.
 
 Reorder window
 --------------
@@ -216,13 +217,17 @@ i >= h + J or i < h - J, the rule of the window table. It is rejected as
 single jump record.
 
 A later jump packet of a different configured beam confirms the jump. The
-window then releases every slot, empty ones as gaps, the head moves to the
-first index of the round that holds the earlier of the two recorded indices,
-and the confirming packet is stored. ``ErrSeqJump`` is logged once more with
-detail 1. Every beam that was searching re-enters PRIME at the first grain of
-the new head (see *Errors, beam states and configuration*), because its history no longer joins the
-new samples. The skipped sequence numbers produce no items and no sample
-counts. With one configured beam a jump is confirmed at once.
+window then releases every slot, empty ones as gaps, and the head moves to
+the first index of the round that holds the earlier of the two recorded
+indices. Once every released slot has been looked up, reported and has
+raised its frame boundary, ``ErrSeqJump`` is logged once more, with detail 1
+and the first grain of the new head. Every beam that was searching re-enters
+PRIME at the first grain of the new head (see *Errors, beam states and
+configuration*), because its history no longer joins the new samples. The
+window waits until the beam states have taken the jump, and then stores the
+confirming packet and the later packets of the new head's round. The skipped
+sequence numbers produce no items and no sample counts. With one configured
+beam a jump is confirmed at once.
 
 A jump packet of the same beam as the record replaces the record. The record
 is cleared when its index no longer meets the jump rule for the current head,

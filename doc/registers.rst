@@ -691,6 +691,11 @@ valid to the cycle in which the answer is valid.
        state and grain wires to ingest and hold the prime starts in flops. The prime starts sit in
        a 256 x 32 RAM. The fault reactions note whether each beam's latest lookup saw
        QUARANTINE, to tell the spans that count toward QUAR_GRAINS.
+   * - jump_taken_o
+     - out
+     - A one-cycle pulse in the cycle after the control unit takes a confirmed ``ErrSeqJump``
+       event, when every lookup already sees the new prime starts. Ingest looks up no span of the
+       new head before this pulse.
    * - plan_read_i, plan_valid_o, plan_data_o, plan_poison_o
      - in, out
      - The transform engines read one plan entry (plan_read_t) and get it 3 cycles later, with

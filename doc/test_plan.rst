@@ -81,10 +81,11 @@ Tests
      - present
    * - ``test_fault[beam_states_random]``, ``[error_limit_burst]``,
        ``[stall_and_rejoin]``, ``[reset_mid_events]``,
-       ``[jump_after_quarantine]``
+       ``[jump_after_quarantine]``, ``[jump_behind_release]``
      - Every transition of the beam state machine, stall, ``ERR_LIMIT``,
        rejoin conditions, reset among events, a confirmed jump right behind
-       a quarantine, against a model of the specification
+       a quarantine, and right behind the stall and the commit that the
+       spans of its release carry, against a model of the specification
      - Beam states
      - present
    * - ``test_fault[log_coalescing_random]``, ``[log_queue_overflow]``,
@@ -164,6 +165,14 @@ Tests
    * - ``test_ingest[sequence_jump]``, ``[sequence_restart]``
      - A jump of one beam is rejected, a second beam confirms it
      - Review (b)
+     - present
+   * - ``test_ingest[jump_after_released_spans]``, ``[jump_primes_new_head]``
+     - A confirmed jump leaves after every lookup, span report and frame
+       boundary of the slots that it releases, and no span of the new head is
+       looked up before the beam states take it. The beams prime at the first
+       grain of the new head, and that round's packets stored after the
+       confirmation are searched.
+     - Packet input
      - present
    * - ``test_ingest[wrap_in_order]``, ``[wrap_permuted]``
      - Packets across the wrap of the sequence number, in order and permuted

@@ -36,9 +36,10 @@ module nsp_ctrl
     input epoch_pulse_t              pending_i,
     input logic         [GrainW-1:0] pending_grain_i,
 
-    // Beam state lookup
+    // Beam state lookup, and the end of the reaction to a confirmed jump
     input  beam_query_t beam_query_i,
     output beam_reply_t beam_reply_o,
+    output logic        jump_taken_o,
 
     // Plan banks
     input  plan_read_t  plan_read_i,
@@ -157,6 +158,7 @@ module nsp_ctrl
   logic jump_event;
   logic jump_ready;
   logic jump_clear;
+  logic jump_taken_q;
   logic fault_busy;
   logic fault_ready;
   logic fault_init_done;
@@ -467,12 +469,24 @@ module nsp_ctrl
   assign error_event_span = error_held_valid ? error_held_span : error_span_i;
 
   // Take an event after initialization when the log, the fault pipeline and, for a confirmed
-  // jump, the prime walk can all take it. A jump also waits until the fault pipeline is empty,
-  // because it primes the beams that are searching once every earlier reaction has landed.
+  // jump, the prime walk can all take it. Ingest sends a confirmed jump only after the spans and
+  // frame boundaries that it released, so a jump also waits until the fault pipeline is empty and
+  // primes the beams that are searching once every earlier reaction has landed.
   assign jump_event = error_event.kind == ErrSeqJump && error_event.detail[0];
   assign jump_clear = jump_ready && !fault_busy;
   assign error_event_ready = !init_busy && log_ready && fault_ready && (!jump_event || jump_clear);
   assign error_take = error_event_valid && error_event_ready;
+
+  // Tell ingest that the beams are primed, so that it looks up the new head only after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jump_taken_q <= 1'b0;
+    end else begin
+      jump_taken_q <= jump_event && error_take;
+    end
+  end
+
+  assign jump_taken_o = jump_taken_q;
 
   nsp_ctrl_fault u_fault (
       .clk_i(clk_i),
@@ -617,6 +631,9 @@ module nsp_ctrl
   `NSP_ASSERT(NoIssueDuringInit, init_busy |-> !issue_i.valid)
   `NSP_ASSERT(NoEngineReadDuringInit, init_busy |-> !plan_read_i.valid && !mask_read_i.valid)
   `NSP_ASSERT(ApplyOnlyWhenPending, apply |-> commit_pending)
+  `NSP_ASSERT(
+      JumpAfterReactions,
+      jump_event && error_take |-> !fault_busy && !span_report_i.valid && !apply && beam_ready)
   `NSP_ASSERT(EpochPortFollows, epoch_o == epoch)
   `NSP_ASSERT(ErrorHeldUntilReady, error_valid_i && !error_ready_o |=> error_valid_i && $stable
                                    (error_i))

@@ -24,9 +24,10 @@ module nsp_ingest
     input logic init_i,
     output logic init_done_o,
 
-    // Beam state lookup
+    // Beam state lookup, and the end of the beam states' reaction to a confirmed jump
     output beam_query_t beam_query_o,
     input  beam_reply_t beam_reply_i,
+    input  logic        jump_taken_i,
 
     // Tile stream
     output logic       tile_valid_o,
@@ -85,6 +86,8 @@ module nsp_ingest
   logic tile_valid;
   logic tile_ready;
   tile_t tile;
+  logic release_idle;
+  logic jump_wait;
 
   // Release and store
   logic desc_valid;
@@ -215,6 +218,10 @@ module nsp_ingest
       .tile_valid_o(tile_valid),
       .tile_ready_i(tile_ready),
       .tile_o(tile),
+      .release_idle_i(release_idle),
+      .events_empty_i(events_empty),
+      .jump_taken_i(jump_taken_i),
+      .jump_wait_o(jump_wait),
       .count_valid_o(count_valid[0]),
       .count_ready_i(count_ready[0]),
       .count_o(count[0]),
@@ -222,6 +229,9 @@ module nsp_ingest
       .event_o(events[0]),
       .event_span_o(event_spans[0])
   );
+
+  // Release is done when it holds no tile and the frame counter has decided its boundary
+  assign release_idle = tile_ready && frame_ready;
 
   nsp_ingest_release u_release (
       .clk_i(clk_i),
@@ -348,6 +358,10 @@ module nsp_ingest
       .empty_o(events_empty)
   );
 
+  // A confirmed jump follows every span that it released, and the new head waits for the beams
+  `NSP_ASSERT(JumpAfterRelease, jump_wait |-> release_idle && !tile_valid)
+  `NSP_ASSERT(NoLookupBeforePrime,
+              jump_wait |-> !beam_query_o.valid && !span_valid_o && !frame_start && !frame_tick_o)
   `NSP_ASSERT(FreeOnlyHeld, (free_q & freed) == '0)
   `NSP_ASSERT(FreeNotAllocated, alloc_valid_q |-> !freed[alloc_buffer_q])
   `NSP_ASSERT(NoDoubleFree,

@@ -30,6 +30,14 @@ module nsp_ingest_window
     input  logic  tile_ready_i,
     output tile_t tile_o,
 
+    // Release finished, with its lookups, span reports and frame boundaries, and no event held
+    input logic release_idle_i,
+    input logic events_empty_i,
+
+    // Confirmed jump taken by the beam states
+    input  logic jump_taken_i,
+    output logic jump_wait_o,
+
     // Counter increments
     output logic         count_valid_o,
     input  logic         count_ready_i,
@@ -50,7 +58,8 @@ module nsp_ingest_window
     StAct,
     StAdvance,
     StMove,
-    StDrain
+    StDrain,
+    StJump
   } state_e;
 
   typedef enum logic [1:0] {
@@ -92,6 +101,7 @@ module nsp_ingest_window
   logic [BeamW-1:0] jump_beam_q;
   logic [IndexW-1:0] jump_index_q;
   logic [IndexW-1:0] resync_index_q;
+  logic confirm_send;
   logic [31:0] idle_count_q;
 
   // Slot ring, kept for the released slots behind the head as well
@@ -242,6 +252,12 @@ module nsp_ingest_window
 
   assign count_free = !count_valid_o || count_ready_i;
   assign act = state_q == StAct;
+
+  // Send a confirmed jump only after every released slot has been looked up, reported and has
+  // raised its frame boundary, and only into an empty event queue, where it cannot be lost
+  assign confirm_send = (state_q == StDrain) && (after_q == AfterResync) && drained
+      && !tile_valid_o && release_idle_i && events_empty_i;
+  assign jump_wait_o = state_q == StJump;
 
   always_comb begin
     act_done = 1'b0;
@@ -441,14 +457,7 @@ module nsp_ingest_window
             after_q   <= AfterClassify;
             state_q   <= StAdvance;
           end else if (count_free) begin
-            // Confirm the jump, log it, release every slot and restart at the lower round
-            event_valid_o <= 1'b1;
-            event_o.kind <= ErrSeqJump;
-            event_o.unit <= UnitIngest;
-            event_o.beam <= checked.beam;
-            event_o.grain <= span_grain(checked.seq, shape.geometry.span);
-            event_o.detail <= DetailW'(1);
-            event_span_o <= span_extra_grains(shape.geometry.span);
+            // Confirm the jump and release every slot, then restart at the earlier round
             resync_index_q <= (record_live && record_earlier) ? jump_index_q : checked.index;
             jump_valid_q <= 1'b0;
             advance_q <= RoundW'(WindowSlots);
@@ -479,18 +488,30 @@ module nsp_ingest_window
         end
 
         StDrain: begin
-          if (drained && !tile_valid_o) begin
-            if (after_q == AfterGeometry) begin
-              head_valid_q <= 1'b0;
-              jump_valid_q <= 1'b0;
-              state_q <= StIdle;
-            end else begin
-              head_q <= resync_base;
-              top_q <= '0;
-              ring_filled_q <= '0;
-              ring_rejected_q <= '0;
-              state_q <= StDiffLow;
-            end
+          if (drained && !tile_valid_o && after_q == AfterGeometry) begin
+            head_valid_q <= 1'b0;
+            jump_valid_q <= 1'b0;
+            state_q <= StIdle;
+          end else if (confirm_send) begin
+            event_valid_o <= 1'b1;
+            event_o.kind <= ErrSeqJump;
+            event_o.unit <= UnitIngest;
+            event_o.beam <= checked.beam;
+            event_o.grain <= span_grain(SeqW'(resync_index_q >> shape.shift), shape.geometry.span);
+            event_o.detail <= DetailW'(1);
+            event_span_o <= span_extra_grains(shape.geometry.span);
+            state_q <= StJump;
+          end
+        end
+
+        // Hold the new head's lookups until the beams have been primed
+        StJump: begin
+          if (jump_taken_i) begin
+            head_q <= resync_base;
+            top_q <= '0;
+            ring_filled_q <= '0;
+            ring_rejected_q <= '0;
+            state_q <= StDiffLow;
           end
         end
 
@@ -526,7 +547,7 @@ module nsp_ingest_window
         release_seq_q <= checked.seq;
         release_beam_q <= '0;
         release_group_q <= '0;
-      end else if (state_q == StDrain && drained && !tile_valid_o && after_q == AfterResync) begin
+      end else if (state_q == StJump && jump_taken_i) begin
         release_q <= resync_base;
         release_seq_q <= SeqW'(resync_index_q >> shape.shift);
         release_beam_q <= '0;
@@ -577,6 +598,8 @@ module nsp_ingest_window
   `NSP_COVER(CoverFlush, state_q == StIdle && flush_due && !geometry_change)
   `NSP_COVER(CoverRejectMark, act && act_done && count_free && act_reject_mark)
 
+  `NSP_ASSERT(JumpTakenOnlyWhenWaiting, jump_taken_i |-> state_q == StJump)
+  `NSP_ASSERT(NoReleaseWhileJumping, state_q == StJump |-> drained && !tile_valid_o)
   `NSP_ASSERT(NoMoveWhileChasing, state_q == StIdle && chase |=> state_q != StAdvance)
   `NSP_ASSERT(ReleaseBehindHead, used <= OffsetW'(WindowSlots))
   `NSP_ASSERT(TopWithinWindow, top_q <= OffsetW'(WindowSlots))

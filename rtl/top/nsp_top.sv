@@ -87,6 +87,7 @@ module nsp_top
   // Control unit side ports
   beam_query_t beam_query;
   beam_reply_t beam_reply;
+  logic jump_taken;
   plan_read_t plan_read;
   logic plan_valid;
   plan_entry_t plan_data;
@@ -222,6 +223,7 @@ module nsp_top
     .retire_i          (retire),
     .beam_query_i      (beam_query),
     .beam_reply_o      (beam_reply),
+    .jump_taken_o      (jump_taken),
     .plan_read_i       (plan_read),
     .plan_valid_o      (plan_valid),
     .plan_data_o       (plan_data),
@@ -270,6 +272,7 @@ module nsp_top
     .init_done_o    (unit_init_done[0]),
     .beam_query_o   (beam_query),
     .beam_reply_i   (beam_reply),
+    .jump_taken_i   (jump_taken),
     .tile_valid_o   (tile_valid),
     .tile_ready_i   (tile_ready),
     .tile_o         (tile),

@@ -176,7 +176,7 @@ class Ingest:
             if self.jump is not None and self._distance(self.jump[1]) < self._distance(index):
                 lowest = self.jump[1]
             self._resynchronize(lowest)
-            self.events.append(Event("ErrSeqJump", checked.beam, grain, 1))
+            self.events.append(Event("ErrSeqJump", checked.beam, self.resyncs[-1], 1))
 
         # Drop duplicates and late packets
         distance = self._distance(index)

@@ -269,6 +269,72 @@ async def beam_states_random(dut):
 
 
 @cocotb.test()
+async def jump_behind_release(dut):
+    """A confirmed jump right behind the spans and the frame boundary that its release carries.
+    The stall of those spans and the commit applied at the boundary land first, then every
+    searching beam primes at the jump's grain, and the control unit tells ingest once, when a
+    lookup already sees the new prime start."""
+    harness = await setup(dut)
+    model = BeamModel(MAX_BEAMS)
+    model.stall_grains = 2
+    await configure(harness, model, 0b0011, 100)
+    await harness.set_grain(200)
+    await harness.apb.reg_write("BEAM_ENABLE0", 0b0111)
+    await harness.apb.reg_write("CONTROL", 1)
+    jump_grain = 900
+
+    # Release two missing spans of beam 1, a frame boundary and a span of beam 0, back to back
+    await FallingEdge(dut.clk_i)
+    assert not value(dut.jump_taken_o), "jump taken before any jump"
+    for beam, grain, missing in ((1, 202, 1), (1, 203, 1)):
+        dut.span_report_i.value = pack_span(beam, grain, missing, 0)
+        model.span(beam, grain, missing, 0)
+        await FallingEdge(dut.clk_i)
+    dut.span_report_i.value = 0
+    dut.grain_i.value = 204
+    dut.frame_tick_i.value = 1
+    model.frame_tick()
+    model.commit(0b0111, 2, False, 204)
+    await FallingEdge(dut.clk_i)
+    dut.frame_tick_i.value = 0
+
+    # Offer the jump in the cycle of the last span report
+    dut.span_report_i.value = pack_span(0, 204, 0, 1)
+    model.span(0, 204, 0, 1)
+    dut.error_i.value = pack_event(ERR_SEQ_JUMP, UNIT_INGEST, 0, jump_grain, 1)
+    dut.error_span_i.value = 0
+    dut.error_valid_i.value = 1
+    model.jump(jump_grain)
+    offered = 0
+    taken = []
+    for cycle in range(200):
+        await ReadOnly()
+        if value(dut.jump_taken_o):
+            taken.append(cycle)
+            break
+        ready = value(dut.error_ready_o)
+        await FallingEdge(dut.clk_i)
+        dut.span_report_i.value = 0
+        if ready:
+            dut.error_valid_i.value = 0
+            offered = cycle
+    assert len(taken) == 1, "the jump was never reported as taken"
+    dut._log.info("jump offered at cycle 0, taken from the port at cycle %d, reported at %d",
+                  offered, taken[0])
+
+    # Look every beam up from the cycle of the report on, as ingest does for the new head
+    for beam in range(MAX_BEAMS):
+        want = model.lookup(beam, jump_grain)
+        got = await harness.query(beam, jump_grain)
+        assert got == want, (f"beam {beam}: {STATE_NAMES.get(got[0])} {got[1]}, "
+                             f"model {STATE_NAMES[want[0]]} {want[1]}")
+    assert model.quarantined[1] and model.prime[2] == jump_grain, "the case tests nothing"
+    for _ in range(4 * MAX_BEAMS):
+        await FallingEdge(dut.clk_i)
+        assert not value(dut.jump_taken_o), "jump reported as taken twice"
+
+
+@cocotb.test()
 async def jump_after_quarantine(dut):
     """A confirmed jump right behind a quarantining event leaves the quarantined beam alone."""
     harness = await setup(dut)

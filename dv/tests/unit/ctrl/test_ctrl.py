@@ -28,6 +28,7 @@ CTRL_TESTS = [
 FAULT_TESTS = [
     "beam_states_random",
     "jump_after_quarantine",
+    "jump_behind_release",
     "error_limit_burst",
     "stall_and_rejoin",
     "quarantine_serves_looked_up_spans",

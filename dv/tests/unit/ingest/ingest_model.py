@@ -73,7 +73,7 @@ class IngestModel:
         self.order = SEQUENCES * self.round
         self.jump_distance = max(self.round, 2 * WINDOW)
         self.span = span
-        self.prime_start = prime_start
+        self.prime_start = list(prime_start)
         self.epoch = epoch
         self.state = [RUN] * beams
         self.searching = [False] * beams
@@ -288,7 +288,6 @@ class IngestModel:
             self.release_to(self.after(index, 1 - WINDOW))
             self.store(packet, index)
         elif self.beams == 1 or (self.jump is not None and self.jump[0] != beam):
-            self.log(ERR_SEQ_JUMP, beam, grain, 1)
             lower = index
             if self.jump is not None and self.distance(self.jump[1], index) < 0:
                 lower = self.jump[1]
@@ -296,6 +295,13 @@ class IngestModel:
             self.release_to(self.after(self.head, WINDOW))
             self.jump = None
             self.head = lower - lower % self.round
+            # Log the jump after the released slots and prime the searching beams at the new head
+            new_grain = self.grain(self.head // self.round)
+            self.log(ERR_SEQ_JUMP, beam, new_grain, 1)
+            for other in range(self.beams):
+                if self.state[other] in SEARCHING:
+                    self.state[other] = PRIME
+                    self.prime_start[other] = new_grain
             self.slots.clear()
             self.rejected.clear()
             self.full_behind.clear()

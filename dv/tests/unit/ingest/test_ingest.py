@@ -100,9 +100,11 @@ class Bench:
         self.ticks = []
         self.error_ready_rate = error_ready_rate
         self.spans = []
-        self.prime_start = prime_start or [0] * beams
+        self.initial_prime_start = list(prime_start or [0] * beams)
+        self.prime_start = list(self.initial_prime_start)
         self.model = im.IngestModel(beams, channels, span, self.prime_start, EPOCH, frame_grains)
         self.states = [im.RUN] * MAX_BEAMS
+        self.timeline = []
         self.beats = []
         self.events = []
         self.issues = 0
@@ -112,8 +114,10 @@ class Bench:
 
     def clear(self):
         """Start the model and every record afresh, as after a reset."""
+        self.prime_start = list(self.initial_prime_start)
         self.model = im.IngestModel(self.beams, self.channels, self.span, self.prime_start, EPOCH,
                                     self.frame_grains)
+        self.timeline = []
         self.beats = []
         self.events = []
         self.spans = []
@@ -142,6 +146,7 @@ class Bench:
             query = unpack(QUERY_FIELDS, int(dut.beam_query_o.value))
             if query["valid"]:
                 beam = query["beam"]
+                self.timeline.append((self.cycle(), "query", query["grain"]))
                 due[cycle + BEAM_LOOKUP_LATENCY] = pack(REPLY_FIELDS, {
                     "valid": 1, "state": self.states[beam],
                     "prime_start": self.prime_start[beam] if beam < self.beams else 0})
@@ -164,6 +169,7 @@ class Bench:
         dut.init_i.value = 0
         dut.scrub_req_i.value = 0
         dut.beam_reply_i.value = 0
+        dut.jump_taken_i.value = 0
         dut.flush_cycles_i.value = self.flush_cycles
         dut.frame_grains_i.value = self.frame_grains
         dut.tile_ready_i.value = 0
@@ -208,11 +214,13 @@ class Bench:
                 self.beats.append(decode_beat(int(dut.tile_o.value)))
             if int(dut.frame_tick_o.value):
                 self.ticks.append(int(dut.grain_o.value))
+                self.timeline.append((self.cycle(), "tick", int(dut.grain_o.value)))
             if int(dut.issue_o.value) >> 2:
                 self.issues += 1
             if int(dut.span_valid_o.value):
                 self.spans.append((int(dut.span_beam_o.value), int(dut.span_grain_o.value),
                                    int(dut.span_missing_o.value), int(dut.span_complete_o.value)))
+                self.timeline.append((self.cycle(), "span", int(dut.span_grain_o.value)))
             await RisingEdge(dut.clk_i)
 
     async def watch_events(self):
@@ -224,7 +232,23 @@ class Bench:
                 event = unpack(ERROR_FIELDS, int(dut.error_o.value))
                 self.events.append((event["kind"], event["unit"], event["beam"], event["grain"],
                                     event["detail"], int(dut.error_span_o.value)))
+                if event["kind"] == im.ERR_SEQ_JUMP and event["detail"] & 1:
+                    self.timeline.append((self.cycle(), "jump", event["grain"]))
+                    cocotb.start_soon(self.prime_after_jump(event["grain"]))
             await RisingEdge(dut.clk_i)
+
+    async def prime_after_jump(self, grain):
+        """Prime the searching beams at the jump's grain as the control unit does, then tell
+        ingest a few cycles later."""
+        for beam in range(self.beams):
+            if self.states[beam] in im.SEARCHING:
+                self.states[beam] = im.PRIME
+                self.prime_start[beam] = grain
+        await ClockCycles(self.dut.clk_i, self.rng.randint(1, 8))
+        self.dut.jump_taken_i.value = 1
+        self.timeline.append((self.cycle(), "taken", grain))
+        await RisingEdge(self.dut.clk_i)
+        self.dut.jump_taken_i.value = 0
 
     async def send_packet(self, packet):
         dut = self.dut
@@ -521,7 +545,7 @@ async def sequence_jump(dut):
                if beat["beam"] not in (1, 2) and not beat["is_header"] and beat["grain"] < 8]
     assert all(beat["present"] for beat in healthy), "a healthy beam lost samples"
     confirmed = [event for event in bench.events if event[0] == im.ERR_SEQ_JUMP and event[4] == 1]
-    assert confirmed and all(event[3] >= 100 for event in confirmed), confirmed
+    assert confirmed and confirmed[-1][3] == 100, confirmed
 
 
 @cocotb.test()
@@ -670,6 +694,75 @@ async def event_backpressure(dut):
     await bench.finish()
 
 
+def check_jump_order(bench, old_end, new_first):
+    """Released spans are looked up, reported and framed before the confirmed jump leaves, and
+    the new head's spans are looked up only after the beams have taken it."""
+    log = bench.dut._log
+    jumps = [entry for entry in bench.timeline if entry[1] == "jump"]
+    taken = [entry for entry in bench.timeline if entry[1] == "taken"]
+    assert len(jumps) == 1 and len(taken) == 1, (jumps, taken)
+    jump_cycle, taken_cycle = jumps[0][0], taken[0][0]
+    steps = [entry for entry in bench.timeline if entry[1] in ("query", "span", "tick")]
+    released = [entry for entry in steps if entry[2] < old_end]
+    later = [entry for entry in steps if entry[2] >= new_first]
+    assert released and later, (released, later)
+    assert all(cycle < jump_cycle for cycle, _, _ in released), \
+        f"released steps after the jump at cycle {jump_cycle}: " \
+        f"{[entry for entry in released if entry[0] >= jump_cycle]}"
+    assert all(cycle > taken_cycle for cycle, _, _ in later), \
+        f"new head steps before the beams took the jump at cycle {taken_cycle}: " \
+        f"{[entry for entry in later if entry[0] <= taken_cycle]}"
+    log.info("%d released steps before the jump at cycle %d, %d new head steps after cycle %d",
+             len(released), jump_cycle, len(later), taken_cycle)
+
+
+@cocotb.test()
+async def jump_after_released_spans(dut):
+    """A confirmed jump leaves after every released span's lookup, report and frame boundary."""
+    bench = Bench(dut, 16, beams=4, channels=64, span=8, frame_grains=2, ready_rate=0.7,
+                  prime_start=[0, 0, 0, 1])
+    await bench.start()
+    stream = [("state", 3, im.QUARANTINE)]
+    for seq in range(3):
+        stream += round_packets(bench, seq)
+    stream += [("sync",)]
+    jump = 5000
+    ahead = round_packets(bench, jump + 5)
+    behind = round_packets(bench, jump + 2)
+    # Beam 1 records a jump, beam 2 confirms it lower down, and the head moves to that round
+    stream += [ahead[2], behind[4]] + behind[:4] + behind[5:]
+    for seq in range(jump + 3, jump + 7):
+        stream += round_packets(bench, seq)
+    await bench.run(stream)
+    await bench.finish()
+    check_jump_order(bench, 3 + 2 * im.WINDOW // 8, jump + 2)
+    primes = {(beat["beam"], beat["prime_start"]) for beat in bench.beats
+              if beat["grain"] >= jump + 2}
+    assert primes == {(0, jump + 2), (1, jump + 2), (2, jump + 2)}, primes
+
+
+@cocotb.test()
+async def jump_primes_new_head(dut):
+    """The beams prime at the first grain of the new head, whose later packets are searched."""
+    bench = Bench(dut, 17, beams=2, channels=64, span=8)
+    await bench.start()
+    stream = round_packets(bench, 0) + round_packets(bench, 1) + [("sync",)]
+    jump = 40000
+    first = round_packets(bench, jump + 1)
+    second = round_packets(bench, jump + 2)
+    # Beam 0 records the jump, beam 1 confirms it, and the rest of the new head's round follows
+    stream += [first[0], second[2]] + first[1:] + second[:2] + second[3:]
+    for seq in range(jump + 3, jump + 6):
+        stream += round_packets(bench, seq)
+    await bench.run(stream)
+    await bench.finish()
+    check_jump_order(bench, 2 + 2 * im.WINDOW // 4, jump + 1)
+    head = [beat for beat in bench.beats if beat["grain"] == jump + 1]
+    assert head and all(beat["prime_start"] == jump + 1 for beat in head), head[:2]
+    kept = [beat for beat in head if not beat["is_header"] and (beat["beam"], beat["group"]) != (0, 0)]
+    assert kept and all(beat["present"] for beat in kept), "packets of the new head were lost"
+
+
 def check_no_loss(bench):
     kinds = {event[0] for event in bench.events}
     assert not kinds & {im.ERR_SEQ_JUMP, im.ERR_GAP, im.ERR_LATE}, sorted(kinds)
@@ -714,7 +807,8 @@ async def wrap_permuted(dut):
 TESTS = ["in_order_throughput", "permuted_order", "rejections", "duplicates_and_late",
          "late_within_round",
          "stalled_beam", "flush_timer", "sequence_jump", "sequence_restart", "beam_states", "reset_mid_traffic",
-         "long_random", "mode_change", "event_backpressure", "wrap_in_order", "wrap_permuted"]
+         "long_random", "mode_change", "event_backpressure", "jump_after_released_spans",
+         "jump_primes_new_head", "wrap_in_order", "wrap_permuted"]
 
 
 def ingest_sources():
