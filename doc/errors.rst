@@ -668,11 +668,10 @@ one beam are all counted.
    * - Confirmed ``ErrSeqJump`` (detail bit 0 set)
      - Every searching beam enters PRIME with the first grain of the new
        head, the event's grain, as its prime start. The spans that the jump
-       releases are earlier than the jump, so their lookups, reports and
-       frame boundaries, and any commit applied at those boundaries, come
-       first. The event is taken only once the reactions to every earlier
-       event, span and command have reached the beam states, so a beam
-       quarantined just before the jump stays quarantined.
+       releases are earlier than the jump, and so is a commit applied at
+       their frame boundaries. The event is taken only once the reactions to
+       every earlier event, span and command have reached the beam states,
+       so a beam quarantined just before the jump stays quarantined.
    * - Host quarantine command
      - Quarantine, if the beam is searching.
    * - Host release command

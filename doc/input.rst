@@ -64,7 +64,7 @@ Sequence numbers wrap at 2^32, and the global order wraps with them, so the
 round of sequence 0 follows the round of sequence 2^32 - 1. Ingest takes
 every position and distance in the rules below modulo the length of the
 order, 2^32 x B x G, and counts a distance from the head as negative when it
-lies more than half of that length ahead.
+lies half of that length or more ahead.
 
 Input timing
 ------------
