@@ -470,14 +470,14 @@ module nsp_ctrl
 
   // Take an event after initialization when the log, the fault pipeline and, for a confirmed
   // jump, the prime walk can all take it. Ingest sends a confirmed jump only after the spans and
-  // frame boundaries that it released, so a jump also waits until the fault pipeline is empty and
-  // primes the beams that are searching once every earlier reaction has landed.
+  // frame boundaries that it releases. The jump also waits until the fault pipeline is empty, so
+  // it primes the beams that are searching once every earlier reaction has landed.
   assign jump_event = error_event.kind == ErrSeqJump && error_event.detail[0];
   assign jump_clear = jump_ready && !fault_busy;
   assign error_event_ready = !init_busy && log_ready && fault_ready && (!jump_event || jump_clear);
   assign error_take = error_event_valid && error_event_ready;
 
-  // Tell ingest that the beams are primed, so that it looks up the new head only after it
+  // Tell ingest that the beams are primed, so that it looks up the new head after the re-prime
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       jump_taken_q <= 1'b0;
