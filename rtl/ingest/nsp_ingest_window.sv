@@ -30,6 +30,14 @@ module nsp_ingest_window
     input  logic  tile_ready_i,
     output tile_t tile_o,
 
+    // Release finished, with its lookups, span reports and frame boundaries, and no event held
+    input logic release_idle_i,
+    input logic events_empty_i,
+
+    // Confirmed jump taken by the beam states
+    input  logic jump_taken_i,
+    output logic jump_wait_o,
+
     // Counter increments
     output logic         count_valid_o,
     input  logic         count_ready_i,
@@ -41,9 +49,6 @@ module nsp_ingest_window
     output logic         [EventSpanW-1:0] event_span_o
 );
 
-  localparam int unsigned LowW = 24;
-  localparam int unsigned HighW = IndexW - LowW;
-  localparam int unsigned DistanceW = IndexW + 1;
   localparam int unsigned OffsetW = RingW + 1;
 
   typedef enum logic [2:0] {
@@ -53,7 +58,8 @@ module nsp_ingest_window
     StAct,
     StAdvance,
     StMove,
-    StDrain
+    StDrain,
+    StJump
   } state_e;
 
   typedef enum logic [1:0] {
@@ -83,21 +89,19 @@ module nsp_ingest_window
   logic [GroupW-1:0] release_group_q;
   logic [OffsetW-1:0] top_q;
   logic [RoundW-1:0] advance_q;
-  logic [LowW:0] distance_low_q;
-  logic [DistanceW-1:0] distance_q;
+  logic [DistanceW-1:0] distance;
   logic jump_valid_q;
-  logic [LowW:0] record_low_q;
-  logic [HighW-1:0] record_high_q;
-  logic [HighW-1:0] head_high_q;
-  logic [DistanceW-1:0] record_distance_q;
+  logic [DistanceW-1:0] record_distance;
   logic [1:0] record_fresh_q;
   logic [DistanceW-1:0] record_high;
   logic record_stale;
   logic record_live;
   logic record_change;
+  logic record_earlier;
   logic [BeamW-1:0] jump_beam_q;
   logic [IndexW-1:0] jump_index_q;
   logic [IndexW-1:0] resync_index_q;
+  logic confirm_send;
   logic [31:0] idle_count_q;
 
   // Slot ring, kept for the released slots behind the head as well
@@ -150,21 +154,20 @@ module nsp_ingest_window
   logic count_free;
 
   // Check in the background that the jump record still meets the jump rule for the head
+  nsp_ingest_distance u_record_distance (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .index_i(jump_index_q),
+      .head_i(head_q),
+      .order_mask_i(shape.order_mask),
+      .sign_mask_i(shape.sign_mask),
+      .distance_o(record_distance)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_low_q <= '0;
-      record_high_q <= '0;
-      head_high_q <= '0;
-      record_distance_q <= '0;
       record_fresh_q <= '0;
     end else begin
-      record_low_q <= {1'b0, jump_index_q[LowW-1:0]} - {1'b0, head_q[LowW-1:0]};
-      record_high_q <= jump_index_q[IndexW-1:LowW];
-      head_high_q <= head_q[IndexW-1:LowW];
-      record_distance_q <= {
-        ({1'b0, record_high_q} - {1'b0, head_high_q} - (HighW + 1)'(record_low_q[LowW])),
-        record_low_q[LowW-1:0]
-      };
       record_fresh_q <= {record_fresh_q[0], 1'b1};
       if (record_change) begin
         record_fresh_q <= '0;
@@ -172,10 +175,11 @@ module nsp_ingest_window
     end
   end
 
-  assign record_high = record_distance_q & shape.jump_mask;
+  assign record_high = record_distance & shape.jump_mask;
   assign record_stale  = record_fresh_q[1] && ((record_high == '0) || (record_high == shape.jump_mask));
   assign record_live = jump_valid_q && !record_stale;
   assign record_change = act && act_done && count_free && act_jump_record;
+  assign record_earlier = $signed(record_distance) < $signed(distance);
 
   // Check packets against the applied geometry
   nsp_ingest_check #(
@@ -227,15 +231,33 @@ module nsp_ingest_window
   assign enter_slot = head_q[RingW-1:0] + RingW'(WindowSlots);
   assign enter_mask = (move_ones << enter_slot) | (move_ones >> (RingW'(RingSlots - 1) - enter_slot + 1'b1));
 
+  // Measure the packet's distance from the head while the state machine passes StDiffLow and
+  // StDiffHigh, in which neither index moves
+  nsp_ingest_distance u_packet_distance (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .index_i(checked.index),
+      .head_i(head_q),
+      .order_mask_i(shape.order_mask),
+      .sign_mask_i(shape.sign_mask),
+      .distance_o(distance)
+  );
+
   // Classify the distance from the head
-  assign distance_high = distance_q & shape.jump_mask;
-  assign ahead = !distance_q[DistanceW-1];
-  assign in_window = ahead && (distance_q < DistanceW'(WindowSlots));
-  assign just_behind = !ahead && (&distance_q[DistanceW-1:$clog2(WindowSlots)]);
+  assign distance_high = distance & shape.jump_mask;
+  assign ahead = !distance[DistanceW-1];
+  assign in_window = ahead && (distance < DistanceW'(WindowSlots));
+  assign just_behind = !ahead && (&distance[DistanceW-1:$clog2(WindowSlots)]);
   assign in_round = (distance_high == '0) || (distance_high == shape.jump_mask);
 
   assign count_free = !count_valid_o || count_ready_i;
   assign act = state_q == StAct;
+
+  // Send a confirmed jump only after every released slot has been looked up, reported and has
+  // raised its frame boundary, and only into an empty event queue, where it cannot be lost
+  assign confirm_send = (state_q == StDrain) && (after_q == AfterResync) && drained
+      && !tile_valid_o && release_idle_i && events_empty_i;
+  assign jump_wait_o = state_q == StJump;
 
   always_comb begin
     act_done = 1'b0;
@@ -322,8 +344,6 @@ module nsp_ingest_window
       top_q <= '0;
       advance_q <= '0;
       step_q <= '0;
-      distance_low_q <= '0;
-      distance_q <= '0;
       jump_valid_q <= 1'b0;
       jump_beam_q <= '0;
       jump_index_q <= '0;
@@ -381,16 +401,10 @@ module nsp_ingest_window
         end
 
         StDiffLow: begin
-          distance_low_q <= {1'b0, checked.index[LowW-1:0]} - {1'b0, head_q[LowW-1:0]};
           state_q <= StDiffHigh;
         end
 
         StDiffHigh: begin
-          distance_q <= {
-            ({1'b0, checked.index[IndexW-1:LowW]} - {1'b0, head_q[IndexW-1:LowW]}
-                          - (HighW + 1)'(distance_low_q[LowW])),
-            distance_low_q[LowW-1:0]
-          };
           state_q <= StAct;
         end
 
@@ -425,8 +439,8 @@ module nsp_ingest_window
               if (act_fill) begin
                 ring_filled_q[fill_slot] <= 1'b1;
                 idle_count_q <= '0;
-                if (distance_q[OffsetW-1:0] >= top_q) begin
-                  top_q <= distance_q[OffsetW-1:0] + 1'b1;
+                if (distance[OffsetW-1:0] >= top_q) begin
+                  top_q <= distance[OffsetW-1:0] + 1'b1;
                 end
               end
               state_q <= StIdle;
@@ -439,19 +453,12 @@ module nsp_ingest_window
             ring_rejected_q <= '0;
             state_q <= StDiffLow;
           end else if (in_round) begin
-            advance_q <= RoundW'(distance_q - DistanceW'(WindowSlots - 1));
+            advance_q <= RoundW'(distance - DistanceW'(WindowSlots - 1));
             after_q   <= AfterClassify;
             state_q   <= StAdvance;
           end else if (count_free) begin
-            // Confirm the jump, log it, release every slot and restart at the lower round
-            event_valid_o <= 1'b1;
-            event_o.kind <= ErrSeqJump;
-            event_o.unit <= UnitIngest;
-            event_o.beam <= checked.beam;
-            event_o.grain <= span_grain(checked.seq, shape.geometry.span);
-            event_o.detail <= DetailW'(1);
-            event_span_o <= span_extra_grains(shape.geometry.span);
-            resync_index_q <= (record_live && jump_index_q < checked.index) ? jump_index_q : checked.index;
+            // Confirm the jump and release every slot, then restart at the earlier round
+            resync_index_q <= (record_live && record_earlier) ? jump_index_q : checked.index;
             jump_valid_q <= 1'b0;
             advance_q <= RoundW'(WindowSlots);
             after_q <= AfterResync;
@@ -481,18 +488,30 @@ module nsp_ingest_window
         end
 
         StDrain: begin
-          if (drained && !tile_valid_o) begin
-            if (after_q == AfterGeometry) begin
-              head_valid_q <= 1'b0;
-              jump_valid_q <= 1'b0;
-              state_q <= StIdle;
-            end else begin
-              head_q <= resync_base;
-              top_q <= '0;
-              ring_filled_q <= '0;
-              ring_rejected_q <= '0;
-              state_q <= StDiffLow;
-            end
+          if (drained && !tile_valid_o && after_q == AfterGeometry) begin
+            head_valid_q <= 1'b0;
+            jump_valid_q <= 1'b0;
+            state_q <= StIdle;
+          end else if (confirm_send) begin
+            event_valid_o <= 1'b1;
+            event_o.kind <= ErrSeqJump;
+            event_o.unit <= UnitIngest;
+            event_o.beam <= checked.beam;
+            event_o.grain <= span_grain(SeqW'(resync_index_q >> shape.shift), shape.geometry.span);
+            event_o.detail <= DetailW'(1);
+            event_span_o <= span_extra_grains(shape.geometry.span);
+            state_q <= StJump;
+          end
+        end
+
+        // Hold the new head's lookups until the beams have been primed
+        StJump: begin
+          if (jump_taken_i) begin
+            head_q <= resync_base;
+            top_q <= '0;
+            ring_filled_q <= '0;
+            ring_rejected_q <= '0;
+            state_q <= StDiffLow;
           end
         end
 
@@ -528,7 +547,7 @@ module nsp_ingest_window
         release_seq_q <= checked.seq;
         release_beam_q <= '0;
         release_group_q <= '0;
-      end else if (state_q == StDrain && drained && !tile_valid_o && after_q == AfterResync) begin
+      end else if (state_q == StJump && jump_taken_i) begin
         release_q <= resync_base;
         release_seq_q <= SeqW'(resync_index_q >> shape.shift);
         release_beam_q <= '0;
@@ -579,6 +598,8 @@ module nsp_ingest_window
   `NSP_COVER(CoverFlush, state_q == StIdle && flush_due && !geometry_change)
   `NSP_COVER(CoverRejectMark, act && act_done && count_free && act_reject_mark)
 
+  `NSP_ASSERT(JumpTakenOnlyWhenWaiting, jump_taken_i |-> state_q == StJump)
+  `NSP_ASSERT(NoReleaseWhileJumping, state_q == StJump |-> drained && !tile_valid_o)
   `NSP_ASSERT(NoMoveWhileChasing, state_q == StIdle && chase |=> state_q != StAdvance)
   `NSP_ASSERT(ReleaseBehindHead, used <= OffsetW'(WindowSlots))
   `NSP_ASSERT(TopWithinWindow, top_q <= OffsetW'(WindowSlots))
