@@ -185,7 +185,10 @@ has the fields of ``item_header_t`` in the shared package.
      - Beam state at the item's grain (``beam_state_e``).
    * - ``prime_start``
      - The beam's prime start grain. History of grains before it reads as
-       empty.
+       empty. Grains wrap at 2^32, so a grain lies before the prime start
+       when the grain minus the prime start, taken modulo 2^32, is 2^31 or
+       more. An item whose own grain lies before its prime start reads all
+       of its history as empty and is never searched.
    * - ``flush``
      - Asks the cluster to close every open cluster of the beam before it
        takes the item's hits.

@@ -213,6 +213,14 @@ Tests
      - Header-only items, reset in an item, poisoned history read as 0
      - Row invariant
      - present
+   * - ``test_near[before_prime_start]``
+     - Gap items and an item of samples before a later prime start, as a
+       sequence jump releases them, on two beams with their history across
+       the wrap of the grain index. Every lag reads as value 0 and count 0,
+       so a gap item's rows are all 0, and the rows from the later prime
+       start on match the model
+     - Transform, History before prime start
+     - present
    * - ``test_near[reduced_sizes]``, ``[full_rate]``
      - Cycles per item at the reduced sizes, and 16 row-samples a cycle in
        steady state (strict expected failure)

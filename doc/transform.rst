@@ -73,7 +73,9 @@ History before prime start
 
 A read of a high-half sample or count that belongs to an item before the
 beam's prime start returns value 0 and count 0. This holds in the near engine
-and the far engine, and in the boxcar (see *Search*). It also holds for
+and the far engine, and in the boxcar (see *Search*). An item whose own grain
+lies before the prime start (see *Design*, Work-item header) reads its
+whole history this way, so its rows come from its own samples alone. It also holds for
 a word that turns out uncorrectable (see *Errors, beam states and configuration*).
 
 Arithmetic
@@ -541,7 +543,8 @@ Prime start and errors in the near engine
 
 A history sample of item g - k, or a count taken from it, reads as 0 when
 k exceeds the item's grain minus the beam's prime start, or the number of
-items the row's tail holds since it last restarted. The pointer word is read
+items the row's tail holds since it last restarted. For an item before the
+prime start that difference counts as 0. The pointer word is read
 and written as usual, so the tail fills again from the prime start.
 
 A row whose window uses a sample or count from an uncorrectable tail or

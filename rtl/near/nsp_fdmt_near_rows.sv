@@ -203,6 +203,7 @@ module nsp_fdmt_near_rows
   // the item before it drain, and its header waits until they have left.
   logic block_ready;
   logic [GrainW-1:0] item_age;
+  logic item_before;
   logic pipeline_empty;
   logic header_step;
 
@@ -214,7 +215,11 @@ module nsp_fdmt_near_rows
   assign fetch_block = (state_q == GenIdle) ? '0 : block_q + 1'b1;
   assign plan_start = (item_accept && !item_header_only_i)
       || (state_q == GenFetch && block_ready && block_q + 1'b1 != blocks_q);
+
+  // Age an item by its grains since the prime start. Grains wrap at 2^32, so a difference of 2^31
+  // or more puts the item before the prime start, where it reads no history.
   assign item_age = item_header_i.grain - item_header_i.prime_start;
+  assign item_before = item_age[GrainW-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,7 +246,13 @@ module nsp_fdmt_near_rows
           if (item_accept) begin
             header_q <= item_header_i;
             header_only_q <= item_header_only_i;
-            age_q <= (item_age >= GrainW'((1 << AgeW) - 1)) ? '1 : AgeW'(item_age);
+            if (item_before) begin
+              age_q <= '0;
+            end else if (item_age >= GrainW'((1 << AgeW) - 1)) begin
+              age_q <= '1;
+            end else begin
+              age_q <= AgeW'(item_age);
+            end
             channels_log2_q <= item_channels_log2_i;
             plan_bank_q <= item_plan_bank_i;
             beams_log2_q <= item_beams_log2_i;
@@ -496,5 +507,6 @@ module nsp_fdmt_near_rows
               form_pair |-> second.dt_high == head.dt_high && second.dt_low == head.dt_low + 1'b1)
   `NSP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_token_o))
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
+  `NSP_ASSERT(BeforePrimeStartHasNoAge, item_accept && item_before |=> age_q == '0)
 
 endmodule

@@ -279,3 +279,59 @@ async def uncorrectable_history(dut):
     for event in bench.errors:
         assert event["kind"] == ERR_UNCORRECTABLE and event["unit"] == UNIT_NEAR
         assert event["beam"] == 0 and event["grain"] == 6
+
+
+@cocotb.test()
+async def before_prime_start(dut):
+    """Items whose grain precedes their prime start read no history, across the grain wrap.
+
+    Each beam searches from one prime start, then takes items before a later prime start, as a
+    sequence jump releases them, and then the items from that prime start on. An item before
+    its prime start reads every lag as value 0 and count 0, so its rows are the transform of
+    its own samples alone, and a gap item's rows are all 0.
+    """
+    bench = NearBench(dut, 8)
+    plan = bench.configure(0, 0, 64, 128)
+    await bench.start()
+    first = [0xFFFF_FFF8, 0xFFFF_FFE8]
+    later = [12, 1]
+    before = [[4, 5, 6], [0xFFFF_FFF7, 0xFFFF_FFF8, 0xFFFF_FFF9]]
+    levels_sent = [0, 1]
+    references = {}
+    for beam in range(2):
+        grain = first[beam]
+        schedule = []
+        for _ in range(12):
+            schedule.append((beam, grain, 0, first[beam], levels_sent))
+            grain = (grain + 1) & 0xFFFF_FFFF
+        await run_schedule(bench, schedule, references)
+
+    # Send gap items and one item of samples before the later prime start
+    for beam in range(2):
+        for position, grain in enumerate(before[beam]):
+            gap = position < 2
+            _, levels = bench.make_item(beam, grain, 0, 0, later[beam])
+            for level in levels_sent:
+                values, weights = levels[level]
+                if gap:
+                    values = np.zeros_like(values)
+                    weights = np.zeros_like(weights)
+                header = {"beam": beam, "grain": grain, "level": level, "epoch": 0, "state": 1,
+                          "prime_start": later[beam], "flush": 0}
+                alone = NearReference(plan, level)
+                rows = alone.step(grain, grain, values, weights.sum(axis=1))
+                if gap:
+                    assert all(count == 0 and not any(samples)
+                               for _, _, samples, count in rows), "gap rows not empty"
+                bench.expect(header, rows)
+                await bench.send(header, values, weights)
+            dut._log.info("sent beam %d grain %#x before prime start %d (%s)", beam, grain,
+                          later[beam], "gap" if gap else "samples")
+
+    # Search again from the later prime start
+    for beam in range(2):
+        schedule = [(beam, (later[beam] + step) & 0xFFFF_FFFF, 0, later[beam], levels_sent)
+                    for step in range(3)]
+        await run_schedule(bench, schedule, references)
+    await bench.wait_done()
+    assert not bench.errors, f"error events: {bench.errors}"

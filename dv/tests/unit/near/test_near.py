@@ -30,7 +30,7 @@ ROW_SIZES = {"Level0Words": 5 << 11, "Level1Words": 7 << 10, "Level2Words": 7 <<
              "Level0Slots": 5 << 10, "Level1Slots": 7 << 9, "Level2Slots": 7 << 9}
 
 CASES = ["level0_small", "levels_two_beams", "deep_lags", "wide_band", "reduced_sizes",
-         "header_only", "reset_mid_item", "uncorrectable_history",
+         "header_only", "reset_mid_item", "uncorrectable_history", "before_prime_start",
          pytest.param("full_rate", marks=pytest.mark.xfail(
              strict=True, reason="pairs form only within one visit, so about 1.85 rows leave "
              "per token and the steady state reaches about 14 row-samples a cycle"))]
