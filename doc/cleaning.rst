@@ -199,7 +199,7 @@ every channel's estimates settle to a running average of the span before
 they move at their configured pace. R is 2^s for ``RFI_SETTLE`` = s from 1
 to 12, and 0 when ``RFI_SETTLE`` is 0. A value above 12 acts as 12.
 ``RFI_SETTLE`` is bits 19:16 of ``RFI_SHIFT``. The grain n grains after the prime
-start (n = 0 for the prime start's own grain) uses
+start (n = 0 for the prime start's own grain and for a grain before it) uses
 
 .. math::
 

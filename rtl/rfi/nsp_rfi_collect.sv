@@ -171,11 +171,15 @@ module nsp_rfi_collect
           || ((phase_q == PhaseSpan) && !collected_all_q && !input_full_q[fill_slot_q]));
   assign in_accept = in_valid_i && in_ready_o;
 
-  // Count grains since the prime start for the settle ramp, saturating
+  // Count grains since the prime start for the settle ramp, saturating. Grains wrap at 2^32, so a
+  // difference of 2^31 or more puts the grain before the prime start, where the count is 0.
   function automatic logic [ElapsedW-1:0] settle_elapsed(logic [GrainW-1:0] item_elapsed,
                                                          logic [1:0] grain);
     logic [GrainW-1:0] elapsed;
     elapsed = item_elapsed + GrainW'(grain);
+    if (elapsed[GrainW-1]) begin
+      return '0;
+    end
     return (elapsed > GrainW'({ElapsedW{1'b1}})) ? '1 : ElapsedW'(elapsed);
   endfunction
 
