@@ -67,6 +67,23 @@ module nsp_fdmt_far_fetch
     return beat_items(level) == 2'd2 ? ExtendW'(grain >> 1) : ExtendW'(grain);
   endfunction
 
+  // Measure a beat's distance from the prime start's beat in the level's beat space. Grains wrap
+  // at 2^32, so beats of two items wrap at 2^31, and a distance in the upper half of the space
+  // puts the beat before the prime start.
+  function automatic logic [ExtendW-1:0] beat_distance(
+      logic [LevelW-1:0] level, logic [ExtendW-1:0] from_beat, logic [ExtendW-1:0] to_beat);
+    logic [GrainW-1:0] distance;
+    distance = GrainW'(to_beat - from_beat);
+    return beat_items(level) == 2'd2 ? ExtendW'(distance[GrainW-2:0]) : ExtendW'(distance);
+  endfunction
+
+  function automatic logic beat_before(logic [LevelW-1:0] level, logic [ExtendW-1:0] beat,
+                                       logic [ExtendW-1:0] prime_beat);
+    logic [ExtendW-1:0] half;
+    half = (beat_items(level) == 2'd2) ? ExtendW'(1) << (GrainW - 2) : ExtendW'(1) << (GrainW - 1);
+    return beat_distance(level, prime_beat, beat) >= half;
+  endfunction
+
   // Segment stages ahead of the reads
 
   logic segment_valid_q;
@@ -229,8 +246,8 @@ module nsp_fdmt_far_fetch
     if (fetch_state_q == FetchAddress) begin
       fetch_addr_q <= fetch_group_base_q + slot;
       wrap_limit_q <= fetch_depth_q - slot;
-      fetch_stale_q <= $signed(fetch_item_q - prime_extended) < 0;
-      fetch_to_prime_q <= prime_extended - fetch_item_q;
+      fetch_stale_q <= beat_before(fetch_context_q.level, fetch_item_q, prime_extended);
+      fetch_to_prime_q <= beat_distance(fetch_context_q.level, fetch_item_q, prime_extended);
     end
     if (fetch_state_q == FetchLimit) begin
       fetch_piece_q <= RunW'(piece);
@@ -304,6 +321,8 @@ module nsp_fdmt_far_fetch
   logic load_done;
   logic load_zero;
   logic load_half_q;
+  logic load_pair_q;
+  logic load_before;
   logic load_zero_even;
 
   item_context_t use_context;
@@ -318,8 +337,11 @@ module nsp_fdmt_far_fetch
   assign use_beat = beat_of(use_context.level, use_context.grain);
   assign use_ready_o = !loading_q && !full_q[fill_q] && use_valid_i;
   assign read_pop = loading_q && read_word_valid && load_index_q < load_beats_q;
-  assign load_zero = read_word.status == MemPoison || $signed(load_item_q - load_prime_q) < 0;
-  assign load_zero_even = load_half_q && load_item_q == load_prime_q;
+  assign load_before = beat_before(
+      load_pair_q ? LevelW'(PairLevel) : '0, load_item_q, load_prime_q
+  );
+  assign load_zero = read_word.status == MemPoison || load_before;
+  assign load_zero_even = load_half_q && load_item_q[GrainW-2:0] == load_prime_q[GrainW-2:0];
   assign load_done = loading_q && load_index_q == load_beats_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,6 +388,7 @@ module nsp_fdmt_far_fetch
       load_item_q <= use_beat - ExtendW'(use_i.oldest);
       load_prime_q <= beat_of(use_context.level, use_context.prime_start);
       load_half_q <= use_context.level == LevelW'(PairLevel) && use_context.prime_start[0];
+      load_pair_q <= beat_items(use_context.level) == 2'd2;
     end else if (read_pop) begin
       load_item_q <= load_item_q + 1'b1;
       sample_beats_q[fill_q][load_index_q[RunIndexW-1:0]] <= load_zero ? '0
@@ -389,6 +412,6 @@ module nsp_fdmt_far_fetch
 
   // Zero a poisoned beat and a beat before prime start
   `NSP_COVER(CoverPoisonedBeat, read_pop && read_word.status == MemPoison)
-  `NSP_COVER(CoverBeforePrimeStart, read_pop && $signed(load_item_q - load_prime_q) < 0)
+  `NSP_COVER(CoverBeforePrimeStart, read_pop && load_before)
 
 endmodule

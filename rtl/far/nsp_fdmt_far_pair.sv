@@ -105,12 +105,16 @@ module nsp_fdmt_far_pair
   end
 
   // Give each beam an equal share of the words, and read the previous item as zero when it lies
-  // before the prime start
+  // before the prime start. Grains wrap at 2^32, so a difference of 2^31 or more puts the item
+  // before the prime start.
+  logic [GrainW-1:0] since_prime;
+  assign since_prime = header_i.grain - header_i.prime_start;
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       beam_q  <= header_i.beam;
       grain_q <= header_i.grain;
-      zero_q  <= $signed({1'b0, header_i.grain} - {1'b0, header_i.prime_start}) < 1;
+      zero_q  <= since_prime[GrainW-1] || since_prime == '0;
       base_q  <= PairAddrW'(header_i.beam) << (PairAddrW - 32'(beams_log2_i));
       mask_q  <= (PairAddrW'(1) << (PairAddrW - 32'(beams_log2_i))) - 1'b1;
       reach_q <= reach_span(LevelW'(PairLevel), delay_log2_i) - 1'b1;
