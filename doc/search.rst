@@ -8,7 +8,8 @@ nsp_boxcar takes each searched row of an item from the row stream and sums
 its samples over windows of w level samples. Let x(t) be the row's samples
 at the level, n_s = 8 >> L the samples per item, and c_g the row's count for
 item g. Samples of items before the prime start are 0, and so are their
-counts.
+counts. An item whose own grain lies before the prime start therefore reads
+no stored history, and none of its windows is eligible.
 
 Level 0 searches rows 0 to D - 1, and levels 1 and 2 search rows D/2 to
 D - 1. The boxcar area and the boxcar's reads are laid out for these rows

@@ -144,13 +144,19 @@ module nsp_boxcar
     end
   end
 
+  // Count the item's grains since the prime start. Grains wrap at 2^32, so a difference of 2^31
+  // or more puts the item before the prime start, where it counts as 0 and reads no history.
+  logic [GrainW-1:0] since_prime;
+  assign since_prime = in_data.header.grain - in_data.header.prime_start;
+
   // Look up the item's settings by its epoch
   always_comb begin
     logic [SettleW-1:0] rfi_settle;
     logic [SettleStartW-1:0] rfi_span;
     new_item = '0;
     new_item.header = in_data.header;
-    new_item.elapsed = in_data.header.grain - in_data.header.prime_start;
+    new_item.before_prime = since_prime[GrainW-1];
+    new_item.elapsed = new_item.before_prime ? '0 : since_prime;
     new_item.header_only = header_only;
     new_item.slot = free_slot;
     new_item.threshold = epoch_config.cand_threshold;

@@ -215,12 +215,12 @@ module nsp_boxcar_core
     ring_poisoned_q[1] <= issue_row_q.ring_poisoned;
     level_q[1] <= issue_item_q.header.level;
 
-    // Count level samples since the prime start through this sample
+    // Count level samples since the prime start through this sample, none before it
     elapsed_items = issue_item_q.elapsed;
     items = (elapsed_items >= GrainW'(1 << ElapsedItemsW) - GrainW'(1)) ? '1 :
         ElapsedItemsW'(elapsed_items);
-    elapsed_1_q <= (ElapsedW'(items) << (3 - issue_item_q.header.level)) +
-        ElapsedW'(issue_sample_q) + ElapsedW'(1);
+    elapsed_1_q <= issue_item_q.before_prime ? '0 : (ElapsedW'(items) << (3 - issue_item_q.header.level))
+        + ElapsedW'(issue_sample_q) + ElapsedW'(1);
 
     row_q[1].slot <= issue_item_q.slot;
     row_q[1].level <= issue_item_q.header.level;

@@ -125,6 +125,7 @@ package nsp_boxcar_pkg;
   typedef struct packed {
     item_header_t             header;
     logic [GrainW-1:0]        elapsed;
+    logic                     before_prime;
     logic                     header_only;
     logic [ItemSlotW-1:0]     slot;
     logic [SnrW-1:0]          threshold;

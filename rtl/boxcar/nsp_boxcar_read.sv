@@ -343,6 +343,8 @@ module nsp_boxcar_read
   `NSP_ASSERT(ReadHasOrder, read_valid_i && read_ready_o |-> order_valid)
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(PopHasBeat, (beat_pop_i & ~beat_valid_o) == '0)
+  `NSP_ASSERT(BeforePrimeStartReadsStale,
+              item_valid_i && item_ready_o && item_i.before_prime |=> &stale_q)
   `NSP_ASSERT(RegionPageAligned, stage_q == 2'd3 |-> item_q.region[5:0] == '0)
   `NSP_ASSERT(BurstInPage,
               req_valid_o |-> 32'(req_o.beat_addr[5:0]) + 32'(req_o.beats) <= PageBeats)

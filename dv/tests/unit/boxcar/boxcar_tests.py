@@ -79,13 +79,18 @@ class Memory:
     A beat is returned poisoned while its key is in `poison`, or when a read
     of it is issued for a grain listed in `poison_reads`. With `throttle` set,
     read and write data beats together move at most at that share of the cycles.
+    With `power_up` set, a beat never written holds power-up contents. A read of
+    it that is not marked stale returns it poisoned and is kept in
+    `unwritten_reads`, because nsp_mem would report its ECC result as an error.
     """
 
-    def __init__(self, dut, rng, latency=(40, 120), throttle=None):
+    def __init__(self, dut, rng, latency=(40, 120), throttle=None, power_up=False):
         self.dut = dut
         self.rng = rng
         self.latency = latency
         self.throttle = throttle
+        self.power_up = power_up
+        self.unwritten_reads = []
         self.credit = 0.0
         self.store = {}
         self.poison = set()
@@ -154,6 +159,10 @@ class Memory:
                 for beat in range(request["beats"]):
                     address = request["beat_addr"] + beat
                     poisoned = (request["beam"], address, request["grain"]) in self.poison_reads
+                    if self.power_up and (request["beam"], address) not in self.store \
+                            and not request["stale"]:
+                        self.unwritten_reads.append((request["beam"], address, request["grain"]))
+                        poisoned = True
                     self.reads.append((ready, (request["beam"], address),
                                        beat == request["beats"] - 1, poisoned))
         if int(dut.mem_write_valid_o.value) and int(dut.mem_write_ready_i.value):
@@ -397,7 +406,8 @@ async def run_items(dut, rng, plan, ready_rate=0.7, memory=None, withheld=None, 
     """Drive items in work order and check the hits of each against the model.
 
     A plan entry is (stream, grain, values, counts) or, to start the history
-    again first, (stream, grain, values, counts, state).
+    again first, (stream, grain, values, counts, state). A sixth field gives a
+    prime start other than the item's grain.
     """
     memory = memory or Memory(dut, rng)
     cocotb.start_soon(memory.run())
@@ -408,7 +418,7 @@ async def run_items(dut, rng, plan, ready_rate=0.7, memory=None, withheld=None, 
     for entry in plan:
         stream, grain, values, counts = entry[:4]
         if len(entry) > 4:
-            stream.reprime(grain, entry[4])
+            stream.reprime(entry[5] if len(entry) > 5 else grain, entry[4])
         beats.extend(row_beats(stream.header(grain), values, counts, stream.level))
         expected.append((stream, grain, stream.step(grain, values, counts)))
     dut._log.info("driving %d items, %d beats", len(expected), len(beats))
@@ -688,8 +698,9 @@ async def settle_spans(dut):
 
     With RFI_SETTLE 1 and NOISE_SETTLE 2, beam 0 holds its estimate until the lagged item leaves
     nsp_rfi's span, ramps the shift over 4 items and searches from item 38. It then rejoins and
-    searches at once on the kept estimate. Beam 1 is primed and continues 2^31 grains later,
-    where the lagged items lie far past both spans.
+    searches at once on the kept estimate. Beam 1 is primed and continues nearly 2^31 grains
+    later, at the last grains that still lie after its prime start, where the lagged items lie
+    far past both spans.
     """
     rng = np.random.default_rng(8)
     prng = random.Random(8)
@@ -697,7 +708,7 @@ async def settle_spans(dut):
     settle = (1, 2)
     await start(dut, make_config(threshold, rfi_settle=settle[0], noise_settle=settle[1]))
     streams = [Stream(beam, 0, threshold, settle=settle) for beam in range(2)]
-    far = 100 + (1 << 31)
+    far = 100 + (1 << 31) - 64
     grains = [list(range(0, 56)), [100] + list(range(far + 1, far + 41))]
     plan = []
     for step in range(max(len(beam_grains) for beam_grains in grains)):
@@ -723,6 +734,56 @@ async def settle_spans(dut):
                        if stream.beam == beam and grains[beam].index(grain) in range(first, end))
         dut._log.info("%s: %d hits expected at the middle threshold", name, expected)
         assert expected > 0, f"no hits to check {name} with"
+
+
+@cocotb.test()
+async def before_prime_start(dut):
+    """Items before their prime start read no history and are never searched.
+
+    Beam 0 searches from grain 0 over memory with power-up contents, then takes
+    items before a later prime start, as a sequence jump releases them, two gap
+    items and one with a strong pulse. Every read of such an item lies before
+    the prime start, so it is marked stale and no never-written beat is read as
+    history. The items give no hit, and from the later prime start on the hits
+    equal the model's from an empty history.
+    """
+    rng = np.random.default_rng(9)
+    prng = random.Random(9)
+    threshold = 3 * 64
+    await start(dut, make_config(threshold))
+    stream = Stream(0, 0, threshold)
+    later = 40
+    plan = []
+    for grain in range(20):
+        counts = np.full(stream.rows, FULL_COUNT)
+        values = noise(rng, stream.rows, stream.samples, counts)
+        plan.append((stream, grain, values, counts) + ((BEAM_PRIME,) if grain == 0 else ()))
+    for position, grain in enumerate(range(20, 23)):
+        counts = np.full(stream.rows, 0 if position < 2 else FULL_COUNT)
+        values = noise(rng, stream.rows, stream.samples, counts)
+        if position == 2:
+            values[:, :] += 200
+        plan.append((stream, grain, values, counts)
+                    + ((BEAM_PRIME, later) if position == 0 else ()))
+    for grain in range(later, later + 24):
+        counts = np.full(stream.rows, FULL_COUNT)
+        values = noise(rng, stream.rows, stream.samples, counts)
+        plan.append((stream, grain, values, counts) + ((BEAM_PRIME,) if grain == later else ()))
+    memory = Memory(dut, prng, power_up=True)
+    collector, _ = await run_items(dut, prng, plan, memory=memory)
+
+    # Check the items before the prime start and the reads of never-written beats
+    for header, hits in collector.items:
+        if 20 <= header["grain"] < 23:
+            assert header["prime_start"] == later
+            assert not hits, f"grain {header['grain']} before its prime start has hits {hits[:3]}"
+    searched = sum(len(hits) for header, hits in collector.items if header["grain"] >= later)
+    dut._log.info("%d hits after the later prime start, %d reads of never-written beats, "
+                  "%d error events", searched, len(memory.unwritten_reads), len(collector.events))
+    assert searched > 0, "no hits to check the search after the prime start with"
+    assert not memory.unwritten_reads, \
+        f"never-written beats read as history: {memory.unwritten_reads[:4]}"
+    assert not collector.events, f"error events: {collector.events[:4]}"
 
 
 MACRO_DEPTH = {"gen_2048x39": 2048, "gen_256x256": 256, "gen_64x256": 64, "gen_256x32": 256,
