@@ -590,8 +590,8 @@ The state travels to every unit on the work-item header.
      - Reset, or a commit clears the beam's enable
      - No items. Stored packets are counted as flagged (off) and dropped.
    * - PRIME
-     - A commit enables the beam, a commit changes the shape or scale of
-       stored history, or a sequence jump is confirmed
+     - A commit enables the beam, a commit changes the shape, scale or
+       place of stored history, or a sequence jump is confirmed
      - Prime start = this grain. RFI state, transform history and boxcar
        prefixes start empty, and the noise estimate is seeded from the
        registers and settles before the search starts.
@@ -611,7 +611,8 @@ The state travels to every unit on the work-item header.
      - Prime start = this grain. The boxcar noise estimate is kept.
 
 The shape or scale of stored history changes when a commit changes the mode
-(beams, channels, D or packet span), the plan bank or a far shift bit. A
+(beams, channels, D or packet span), the plan bank or a far shift bit, and
+its place changes when a commit changes ``DATA_BASE`` or ``BEAM_STRIDE``. A
 stall is ``STALL_GRAINS`` consecutive grains in which every tile of a
 searching beam was missing (a gap or a rejected packet).
 
@@ -697,8 +698,8 @@ each unit looks its settings up by the item's epoch.
 
 Four epochs can be live. A commit waits while all four are in use, and the
 status register shows that it is pending and why. Thresholds, masks, linking
-lengths and the dump window apply without re-priming. Changes to the shape
-or scale of stored history put every enabled beam in PRIME, and beams that
+lengths and the dump window apply without re-priming. Changes to the shape,
+scale or place of stored history put every enabled beam in PRIME, and beams that
 the new mode no longer configures stop, with their clusters closed as
 flushed at the first item of the new epoch.
 

@@ -370,10 +370,11 @@ the last item it took. A commit that changes none of them costs nothing, and
 an epoch that passed no item through the engine hides no change.
 
 The drain takes the boxcar's items in flight and the latency of the last
-write responses, once per such commit. A change of a MODE field also puts
-every enabled beam in PRIME, whose settle spans outlast the drain. A change
-of ``DATA_BASE`` or ``BEAM_STRIDE`` alone primes no beam, and the triggers of
-the first items after it can be late by the drain.
+write responses, once per such commit. Every such commit also puts every
+enabled beam in PRIME at its frame boundary, so no item under the new layout
+reads history that the old layout wrote, and the settle spans of PRIME
+outlast the drain. The drain is still needed, because the new layout's
+writes must not be overtaken by late writes of the old one.
 
 Reads of history older than the beam's prime start are still issued, so
 memory traffic does not depend on beam state. The client replaces their data

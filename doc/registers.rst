@@ -408,7 +408,8 @@ A commit that changes MODE.CHANNELS_LOG2, MODE.DELAY_LOG2, MODE.PLAN_BANK, the d
 beam stride (DATA_BASE_LOW, DATA_BASE_HIGH, BEAM_STRIDE_LOW, BEAM_STRIDE_HIGH) moves the areas of
 external memory. It is applied at the frame boundary like any other, and STATUS shows it there, but
 the first item of its epoch waits at the far engine's input until the items of the old layout have
-finished their memory accesses (see Order and barriers in *External memory*).
+finished their memory accesses (see Order and barriers in *External memory*). Such a commit also
+puts every enabled beam in PRIME (see `Beam states`_).
 
 While a commit is pending, a write to an SH register or to MASK_DATA returns PSLVERR and changes
 nothing. This keeps the pending commit exactly what you gave it. Setting COMMIT again while a
@@ -442,9 +443,10 @@ Beam states
 A beam is OFF when its BEAM_ENABLE bit is clear or its number is at or above 2^BEAMS_LOG2 in the
 applied configuration. An enabled beam enters PRIME at the frame boundary where the commit that
 enables it is applied. Every enabled beam enters PRIME again when an applied commit changes any
-MODE field or FAR_SHIFT, because these change the shape or scale of the stored history. A commit
-that changes only thresholds, RFI settings, linking lengths, seeds, addresses or the host mask
-leaves the beam states alone.
+MODE field or FAR_SHIFT, because these change the shape or scale of the stored history, or changes
+DATA_BASE or BEAM_STRIDE, because the history then lies at the old place and the new place holds
+none of it. A commit that changes only thresholds, RFI settings, linking lengths, seeds or the host
+mask leaves the beam states alone.
 
 The prime start is the grain of that frame boundary. A beam stays in PRIME for one largest sweep,
 4 x D input samples or D / 2 grains with D = 2^DELAY_LOG2, and reads as RUN from grain

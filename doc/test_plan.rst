@@ -60,6 +60,12 @@ Tests
      - Commit at frame boundaries, four live epochs, PRIME on shape changes
      - Review 5
      - present
+   * - ``test_ctrl[prime_on_layout_move]``
+     - Each change of ``DATA_BASE`` or ``BEAM_STRIDE`` puts every enabled
+       beam in PRIME at its frame boundary, a disabled beam stays off, and a
+       commit of the same addresses changes no prime start
+     - Registers
+     - present
    * - ``test_ctrl[plan_banks]``, ``[host_mask]``, ``[counters]``
      - Table windows, busy bank refuses writes with PSLVERR
      - Review 5

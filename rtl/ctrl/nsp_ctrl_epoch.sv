@@ -75,12 +75,15 @@ module nsp_ctrl_epoch
   assign slot_free = !epoch_busy_o[next_epoch];
   assign apply = pending_q && frame_tick_i && slot_free && mask_ready_i && beam_ready_i;
 
+  // Prime every enabled beam when stored history changes shape or scale, or moves in memory
   assign shape_change = (shadow_config_i.beams_log2 != config_q[epoch_q].beams_log2)
       || (shadow_config_i.channels_log2 != config_q[epoch_q].channels_log2)
       || (shadow_config_i.delay_log2 != config_q[epoch_q].delay_log2)
       || (shadow_config_i.span != config_q[epoch_q].span)
       || (shadow_config_i.plan_bank != config_q[epoch_q].plan_bank)
-      || (shadow_config_i.far_shift != config_q[epoch_q].far_shift);
+      || (shadow_config_i.far_shift != config_q[epoch_q].far_shift)
+      || (shadow_config_i.data_base != config_q[epoch_q].data_base)
+      || (shadow_config_i.beam_stride != config_q[epoch_q].beam_stride);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

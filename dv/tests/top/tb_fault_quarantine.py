@@ -232,8 +232,9 @@ async def straddling_pulse(dut):
 async def region_violation(dut):
     """A commit that shrinks BEAM_STRIDE below the beam layout puts every beam's traffic
     outside its region. The layout is the same for every beam, so no setting can push one
-    beam alone out. Every searching beam is quarantined and logged with ErrRegion, and the
-    row stream follows the model up to the quarantine."""
+    beam alone out. The commit primes every beam at its frame boundary, every searching beam
+    is then quarantined and logged with ErrRegion, and the row stream follows the model up to
+    the quarantine."""
     run = FaultRun(dut, seed=45, grains=REGION_PAUSE + 2)
     registers = fault_registers()
     registers["QUAR_GRAINS"] = REGION_QUAR_GRAINS
@@ -259,8 +260,9 @@ async def region_violation(dut):
     run.log.info("beams left the search at grains %s", leave)
     changes = {}
     for beam, grain in leave.items():
-        assert REGION_FRAME <= grain <= REGION_PAUSE, \
-            f"beam {beam} left at grain {grain}, before the commit or after the pause"
+        assert REGION_FRAME < grain <= REGION_PAUSE, \
+            f"beam {beam} left at grain {grain}, at or before the commit or after the pause"
+        changes.setdefault(REGION_FRAME, {})[beam] = "prime"
         changes.setdefault(grain, {})[beam] = "quarantine"
     expected = items_of(run.model(changes))
     for item in expected:

@@ -587,6 +587,58 @@ async def prime_on_shape_change(dut):
     await check(grain)
 
 
+@cocotb.test()
+async def prime_on_layout_move(dut):
+    """A commit that moves DATA_BASE or BEAM_STRIDE primes every enabled beam at its boundary.
+
+    The moved areas hold no history of the beams, so each enabled beam starts again from the
+    frame boundary, while a disabled beam stays off and a commit that writes the same addresses
+    again leaves the prime starts alone.
+    """
+    harness = await setup(dut)
+    apb = harness.apb
+    delay_log2 = 6
+    enabled = [beam in (0, 1, 3) for beam in range(MAX_BEAMS)]
+    prime = [0] * MAX_BEAMS
+    sweep = (1 << delay_log2) // 2
+
+    async def check(grain):
+        for beam in range(MAX_BEAMS):
+            want = beam_state(enabled[beam], prime[beam], grain, delay_log2)
+            got = await harness.query(beam, grain)
+            assert got == want, f"beam {beam} grain {grain}: {got}, expected {want}"
+
+    # Enable three of the four beams and let them reach RUN
+    grain = 2000
+    await apb.reg_write("MODE", 2 | (6 << 4) | (delay_log2 << 8))
+    await apb.reg_write("DATA_BASE_LOW", 0x0100_0000)
+    await apb.reg_write("BEAM_STRIDE_LOW", 0x0010_0000)
+    await apb.reg_write("BEAM_ENABLE0", 0b1011)
+    await harness.commit(grain)
+    for beam in range(MAX_BEAMS):
+        if enabled[beam]:
+            prime[beam] = grain
+    await check(grain + sweep)
+
+    # Move each address, then write the same values again
+    moves = [("DATA_BASE_LOW", 0x0120_0000, True), ("BEAM_STRIDE_LOW", 0x0020_0000, True),
+             ("DATA_BASE_HIGH", 0x1, True), ("BEAM_STRIDE_HIGH", 0x1, True),
+             ("DATA_BASE_LOW", 0x0120_0000, False)]
+    for name, data, moved in moves:
+        grain += 3 * sweep
+        await apb.reg_write(name, data)
+        await harness.commit(grain)
+        if moved:
+            for beam in range(MAX_BEAMS):
+                if enabled[beam]:
+                    prime[beam] = grain
+        await check(grain - 1)
+        await check(grain)
+        await check(grain + sweep)
+        dut._log.info("%s = %#x %s every enabled beam at grain %d", name, data,
+                      "primes" if moved else "leaves", grain)
+
+
 def random_entry():
     return random.getrandbits(128)
 

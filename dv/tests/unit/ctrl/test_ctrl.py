@@ -17,6 +17,7 @@ CTRL_TESTS = [
     "shadow_commit",
     "epochs_and_inflight",
     "prime_on_shape_change",
+    "prime_on_layout_move",
     "plan_banks",
     "host_mask",
     "counters",
