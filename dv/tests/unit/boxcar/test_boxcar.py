@@ -8,7 +8,8 @@ from nsp_sim import ROOT, run
 
 HERE = pathlib.Path(__file__).resolve().parent
 TESTS = ["levels_and_widths", "noise_hit_rate", "dropout_and_min_count", "partial_dropouts",
-         "mid_run_prime", "settle_spans", "before_prime_start", "poisoned_beats", "long_latency", "sustained_level0",
+         "mid_run_prime", "settle_spans", "before_prime_start", "poisoned_beats", "long_latency",
+         "sustained_level0",
          "root_rate",
          "reset_in_traffic", "scrub_walk",
          "lost_record_level1", "record_loss_span", "rejoin_wide_widths", "prefix_wrap",

@@ -19,8 +19,14 @@ class CapturingTransform(PoisonedReadTransform):
         return merged, counts
 
 
+GRAIN_MASK = 0xFFFF_FFFF
+
+
 class FarScenario:
     """Items in work order with their near-engine input rows and expected output rows.
+
+    Grains count from first_grain and wrap at 2^32. prime maps a beam to the grain, counted from
+    first_grain, of its later prime start. The other keys below count grains from 0.
 
     loud maps (beam, level, grain) to one level-sample value that every channel of that item
     takes, which drives the far sums to saturation.
@@ -36,7 +42,8 @@ class FarScenario:
     """
 
     def __init__(self, channels, delay, beams, grains, levels=(0, 1, 2), far_shift=0, seed=1,
-                 prime=None, poison=None, loud=None, buffer_poison=None, pair_poison=None):
+                 prime=None, poison=None, loud=None, buffer_poison=None, pair_poison=None,
+                 first_grain=0):
         self.plan = compute_plan(channels, delay, 1500.0, 1200.0)
         self.channels = channels
         self.delay = delay
@@ -50,11 +57,11 @@ class FarScenario:
         pair_poison = pair_poison or {}
         models = {(beam, level): CapturingTransform(self.plan, level, far_shift)
                   for beam in range(beams) for level in levels}
-        prime_start = {beam: 0 for beam in range(beams)}
+        prime_start = {beam: first_grain for beam in range(beams)}
         for grain in range(grains):
             for beam in range(beams):
                 if prime.get(beam) == grain:
-                    prime_start[beam] = grain
+                    prime_start[beam] = (first_grain + grain) & GRAIN_MASK
                     for level in levels:
                         models[(beam, level)].reset()
                 for level in levels:
@@ -78,7 +85,7 @@ class FarScenario:
                     if key in poison:
                         self._poison(model, level, *poison[key])
                     self.items.append({
-                        "beam": beam, "level": level, "grain": grain,
+                        "beam": beam, "level": level, "grain": (first_grain + grain) & GRAIN_MASK,
                         "prime_start": prime_start[beam],
                         "near": self._near_beats(level, near_values, near_counts),
                         "far": self._far_beats(level, rows, row_counts),

@@ -443,6 +443,22 @@ async def all_levels_prime_poison(dut):
     assert stale_after_prime > 0, "no read reached back before the prime start"
 
 
+@cocotb.test()
+async def prime_across_grain_wrap(dut):
+    """History across the wrap of the grain index, and a prime start just after it.
+
+    Beam 0 is primed 8 grains before the grain index wraps, so its history after the wrap lies
+    after its prime start. Beam 1 is primed again at grain 1 after the wrap, so its reads of
+    grains before it, on both sides of the wrap, lie before its prime start.
+    """
+    scenario = FarScenario(256, 256, beams=2, grains=20, far_shift=0x010201, seed=5,
+                           prime={1: 9}, first_grain=0xFFFF_FFF8)
+    bench = await run_scenario(dut, scenario, far_shift=0x010201, out_ready=0.7)
+    stale_after_prime = bench.total("stale_beats", beam=1, grains=range(1, 12))
+    dut._log.info("%d stale beats read by beam 1 after its prime start", stale_after_prime)
+    assert stale_after_prime > 0, "no read reached back before the prime start"
+
+
 MACRO_DEPTH = {"gen_2048x39": 2048, "gen_256x256": 256, "gen_64x256": 64, "gen_256x32": 256,
                "gen_128x64": 128}
 STATE_CONFIG = 1

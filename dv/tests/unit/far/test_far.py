@@ -12,6 +12,7 @@ TESTS = [
     "one_stage_level0",
     "two_stages_shift_saturation",
     "all_levels_prime_poison",
+    "prime_across_grain_wrap",
     "three_stages_backpressure",
     "traffic_per_item",
     "throttled_memory",
