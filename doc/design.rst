@@ -188,7 +188,7 @@ has the fields of ``item_header_t`` in the shared package.
        empty. Grains wrap at 2^32, so a grain lies before the prime start
        when the grain minus the prime start, taken modulo 2^32, is 2^31 or
        more. An item whose own grain lies before its prime start reads all
-       of its history as empty and is never searched.
+       of its transform and boxcar history as empty and is never searched.
    * - ``flush``
      - Asks the cluster to close every open cluster of the beam before it
        takes the item's hits.

@@ -248,6 +248,12 @@ Tests
        counts, history before prime start and poisoned words read as 0
      - Row invariant
      - present
+   * - ``test_far[prime_across_grain_wrap]``
+     - A beam primed eight grains before the grain index wraps reads its
+       history across the wrap, and a beam primed at grain 1 after it reads
+       the grains before it, on both sides of the wrap, as 0
+     - Transform, History before prime start
+     - present
    * - ``test_far[throttled_memory]``, ``[slow_memory_count_beats]``,
        ``[traffic_per_item]``, ``[write_error_isolated]``,
        ``[stage_buffer_ecc]``
