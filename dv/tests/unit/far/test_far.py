@@ -13,6 +13,7 @@ TESTS = [
     "two_stages_shift_saturation",
     "all_levels_prime_poison",
     "beatless_groups_pass_waiting_segment",
+    "prime_across_grain_wrap",
     "three_stages_backpressure",
     "traffic_per_item",
     "throttled_memory",
