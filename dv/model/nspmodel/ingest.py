@@ -11,6 +11,7 @@ from .packets import FORMAT_CODE, global_index, index_fields
 
 MAX_BEATS = 66
 MIN_JUMP = 32
+SEQUENCE_SPACE = 1 << 32
 SEARCHING = ("prime", "run", "rejoin")
 SLOT_COUNTERS = ("CountFlaggedGap", "CountFlaggedReject")
 PACKET_COUNTERS = ("CountFlaggedShort", "CountFlaggedOff", "CountFlaggedQuar")
@@ -102,7 +103,10 @@ class Ingest:
     """Ingest with its 16-slot reorder window, for one configuration.
 
     Follows the Packet input section of the Novara-SPS specification.
-    Packets are taken whole in arrival order. beam_state maps a beam to
+    Packets are taken whole in arrival order. Sequence numbers wrap at 2^32
+    and the global order wraps with them, so the model places each packet at
+    the sequence nearest the head's and counts on past 2^32, which gives
+    tiles, grains and events unwrapped values. beam_state maps a beam to
     "off", "prime", "run", "quarantine" or "rejoin" and defaults to "run",
     or is a function of (beam, grain) that returns the state.
     input_stopped stands for FLUSH_TIMEOUT cycles without a stored packet.
@@ -141,12 +145,13 @@ class Ingest:
         config = self.config
         checked = check_packet(beats, config)
         in_range = checked.in_range
+        sequence = self._unwrap(checked.sequence)
         index = None
         if in_range:
-            index = global_index(config, checked.sequence, checked.beam,
+            index = global_index(config, sequence, checked.beam,
                                  checked.first_channel // GROUP_CHANNELS)
         log_beam = checked.beam if checked.beam < config.beams else 0
-        grain = self.first_grain(checked.sequence) if in_range else self._head_grain()
+        grain = self.first_grain(sequence) if in_range else self._head_grain()
 
         # Reject on the first failed check
         if checked.kind is not None:
@@ -204,6 +209,14 @@ class Ingest:
             newest = max(self.slots)
             while self.head <= newest:
                 self._release_head()
+
+    def _unwrap(self, sequence):
+        """The sequence number nearest the head's that equals sequence modulo 2^32, never
+        below 0."""
+        head, _, _ = index_fields(self.config, self.head)
+        half = SEQUENCE_SPACE // 2
+        unwrapped = head + (sequence - head + half) % SEQUENCE_SPACE - half
+        return unwrapped if unwrapped >= 0 else unwrapped + SEQUENCE_SPACE
 
     def _is_jump(self, index):
         return index >= self.head + self.jump_distance or index < self.head - self.jump_distance

@@ -240,3 +240,21 @@ def test_sequence_jump_needs_second_beam():
     assert ingest.counters[0]["CountHeaderFail"] == 0
     assert ingest.resyncs == [10]
     assert ingest.stored == 4 + len(packets) - 321
+
+
+def test_sequence_wrap():
+    config = Config(beams=1, channels=64, delay=64, span=8)
+    ones = np.ones((8, 32), dtype=np.int64)
+    first = (1 << 32) - 4
+    ingest = Ingest(config)
+    for sequence in range(first, first + 8):
+        for group in range(2):
+            assert ingest.accept(build_packet(0, 32 * group, sequence % (1 << 32), ones))
+
+    # Check that only the first packet jumps and the order runs on past 2^32
+    jumps = [event for event in ingest.events if event.kind == "ErrSeqJump"]
+    assert [(event.grain, event.detail) for event in jumps] == [(first, 1)]
+    assert ingest.resyncs == [first]
+    stored = [tile.sequence for tile in ingest.released if tile.present.any()]
+    assert stored == [sequence for sequence in range(first, first + 8) for _ in range(2)]
+    assert ingest.counters[0]["CountReceived"] == 16
