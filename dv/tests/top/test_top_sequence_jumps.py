@@ -1,0 +1,27 @@
+"""nsp_top at confirmed sequence jumps and the sequence wrap"""
+
+import nsp_sim
+from topbuild import HERE, file_list
+
+
+def run_jumps(testcase):
+    print(f"building nsp_top and running tb_sequence_jumps.{testcase}", flush=True)
+    sources = file_list() + file_list("rtl/common_sim.f")
+    nsp_sim.run("top_jumps", "nsp_top", sources, "tb_sequence_jumps", HERE, testcase=testcase,
+                public=True)
+
+
+def test_jump_reads_no_unwritten_history():
+    run_jumps("jump_reads_no_unwritten_history")
+
+
+def test_jump_head_item_empty():
+    run_jumps("jump_head_item_empty")
+
+
+def test_commit_in_jump_release():
+    run_jumps("commit_in_jump_release")
+
+
+def test_sequence_wrap():
+    run_jumps("sequence_wrap")
