@@ -11,7 +11,7 @@ from .packets import FORMAT_CODE, global_index, index_fields
 
 MAX_BEATS = 66
 MIN_JUMP = 32
-SEQUENCES = 1 << 32
+SEQUENCE_SPACE = 1 << 32
 SEARCHING = ("prime", "run", "rejoin")
 SLOT_COUNTERS = ("CountFlaggedGap", "CountFlaggedReject")
 PACKET_COUNTERS = ("CountFlaggedShort", "CountFlaggedOff", "CountFlaggedQuar")
@@ -103,7 +103,10 @@ class Ingest:
     """Ingest with its 16-slot reorder window, for one configuration.
 
     Follows the Packet input section of the Novara-SPS specification.
-    Packets are taken whole in arrival order. beam_state maps a beam to
+    Packets are taken whole in arrival order. Sequence numbers wrap at 2^32
+    and the global order wraps with them, so the model places each packet at
+    the sequence nearest the head's and counts on past 2^32, which gives
+    tiles, grains and events unwrapped values. beam_state maps a beam to
     "off", "prime", "run", "quarantine" or "rejoin" and defaults to "run",
     or is a function of (beam, grain) that returns the state.
     input_stopped stands for FLUSH_TIMEOUT cycles without a stored packet.
@@ -116,7 +119,6 @@ class Ingest:
         self.beam_state = beam_state if beam_state is not None else {}
         self.poisoned = set(poisoned)
         self.jump_distance = max(config.beams * config.groups, MIN_JUMP)
-        self.order = SEQUENCES * config.beams * config.groups
         self.passed = Counter()
         self.head = 0
         self.slots = {}
@@ -143,12 +145,13 @@ class Ingest:
         config = self.config
         checked = check_packet(beats, config)
         in_range = checked.in_range
+        sequence = self._unwrap(checked.sequence)
         index = None
         if in_range:
-            index = global_index(config, checked.sequence, checked.beam,
+            index = global_index(config, sequence, checked.beam,
                                  checked.first_channel // GROUP_CHANNELS)
         log_beam = checked.beam if checked.beam < config.beams else 0
-        grain = self.first_grain(checked.sequence) if in_range else self._head_grain()
+        grain = self.first_grain(sequence) if in_range else self._head_grain()
 
         # Reject on the first failed check
         if checked.kind is not None:
@@ -211,10 +214,16 @@ class Ingest:
                 self._release_head()
 
     def _distance(self, index):
-        """Signed distance of index from the head. The global order wraps with the sequence
-        number, so the distance is taken modulo the order."""
-        step = (index - self.head) % self.order
-        return step - self.order if step >= self.order // 2 else step
+        """Signed distance of index from the head, in the unwrapped order."""
+        return index - self.head
+
+    def _unwrap(self, sequence):
+        """The sequence number nearest the head's that equals sequence modulo 2^32, never
+        below 0."""
+        head, _, _ = index_fields(self.config, self.head)
+        half = SEQUENCE_SPACE // 2
+        unwrapped = head + (sequence - head + half) % SEQUENCE_SPACE - half
+        return unwrapped if unwrapped >= 0 else unwrapped + SEQUENCE_SPACE
 
     def _is_jump(self, index):
         distance = self._distance(index)
@@ -294,7 +303,7 @@ class Ingest:
                 self.events.append(Event("ErrGap", beam, self.first_grain(sequence), group))
         self.rejected.discard(index)
         self.filled_below[index] = slot is not None
-        self.filled_below.pop((index - WINDOW_SLOTS) % self.order, None)
+        self.filled_below.pop(index - WINDOW_SLOTS, None)
         self.released.append(Tile(index, sequence, beam, group, power, present))
-        self.head = (self.head + 1) % self.order
+        self.head += 1
         self._expire_jump()
