@@ -49,3 +49,10 @@ def test_mode_change_while_draining():
     sources = file_list() + file_list("rtl/common_sim.f")
     nsp_sim.run(BUILD, "nsp_top", sources, "tb_mode_change", HERE,
                 testcase="mode_change_while_draining", public=True)
+
+
+def test_data_base_moved():
+    print(f"building nsp_top in {BUILD} and running tb_layout_commit", flush=True)
+    sources = file_list() + file_list("rtl/common_sim.f")
+    nsp_sim.run(BUILD, "nsp_top", sources, "tb_layout_commit", HERE,
+                testcase="data_base_moved", public=True)
