@@ -84,3 +84,7 @@ def test_scrub_word_address_and_ram():
 
 def test_log_closing_bound():
     run_fault("tb_fault_log", "closing_bound")
+
+
+def test_overflow_events_logged():
+    run_fault("tb_cand_overflow", "overflow_events_logged")
