@@ -533,6 +533,14 @@ Tests
        every beam's prime start is the boundary.
      - Review 5
      - present
+   * - ``test_data_base_moved``
+     - One beam of 128 channels at D = 64. After ten rounds the block goes
+       idle, ``DATA_BASE_LOW`` moves two beam strides higher and a commit
+       follows, then twelve more rounds run. The beam primes at the frame
+       boundary that applies the commit, and every row equals the model with
+       the history before that boundary read as empty.
+     - Memory layout change
+     - present
    * - ``test_quarantine_stall``, ``test_quarantine_write_response``,
        ``test_quarantine_error_limit``
      - Beam 1 of two beams of 64 channels at D = 64 is quarantined by a
@@ -721,6 +729,15 @@ Tests
        candidates outside the band and all of its candidates, the overflow
        descriptors report every dropped candidate, each drop is logged once
        as ``ErrCandOverflow``, and sequence numbers are consecutive.
+     - Overflow, nothing lost
+     - present
+   * - ``test_overflow_events_logged``
+     - Two beams of 64 channels with twenty level-0 pulses each, a ring of
+       two slots that the host does not read and ``trig_ready_i`` low, so
+       that both of nsp_cand's queues overflow in bursts.
+       ``CountCandOverflow`` plus ``CountTriggerOverflow`` equals the events
+       of the ``ErrCandOverflow`` and ``ErrTriggerOverflow`` entries plus
+       ``LOG_OVERFLOW``, and a lost event raises the log-overflow interrupt.
      - Overflow, nothing lost
      - present
    * - ``test_quarantine_mode_change``
