@@ -853,6 +853,13 @@ Tests
        address and half in the detail.
      - Item buffer word errors, error invariant
      - present
+   * - ``test_far_fetch_beatless_groups``
+     - One beam of 512 channels at D = 128 with the f^-2 shares, except the
+       two merges of stage 8 at ratios 48,662 and 60,512, so that groups of
+       the second merge that read no beats pass while a group of the first
+       waits for its history. Five rounds, every row against the model.
+     - Far history, row invariant
+     - present
    * - ``test_far_rejoin_reads_ahead``
      - Two beams of 256 channels with random power-up contents in external
        memory and late write responses. Beam 1 is quarantined and released

@@ -75,3 +75,7 @@ def test_far_items_pace():
 
 def test_item_buffer_word_error():
     run_case("tb_far_items", "item_word_error")
+
+
+def test_far_fetch_beatless_groups():
+    run_case("tb_far_fetch", "beatless_groups")
