@@ -10,7 +10,9 @@ FRAME_GRAINS = 4
 FIRST_ROUNDS = 10
 LATER_ROUNDS = 12
 MOVE_STRIDES = 2
-SWITCH = 12
+
+# Frame boundary that applies the commit, the first after the idle gap
+SWITCH = -(-FIRST_ROUNDS // FRAME_GRAINS) * FRAME_GRAINS
 
 
 @cocotb.test()
