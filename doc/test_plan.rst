@@ -580,6 +580,14 @@ Tests
        every beam's prime start is the boundary.
      - Review 5
      - present
+   * - ``test_data_base_moved``
+     - One beam of 128 channels at D = 64. After ten rounds the block goes
+       idle, ``DATA_BASE_LOW`` moves two beam strides higher and a commit
+       follows, then twelve more rounds run. The beam primes at the frame
+       boundary that applies the commit, and every row equals the model with
+       the history before that boundary read as empty.
+     - Memory layout change
+     - present
    * - ``test_quarantine_stall``, ``test_quarantine_write_response``,
        ``test_quarantine_error_limit``
      - Beam 1 of two beams of 64 channels at D = 64 is quarantined by a
@@ -770,6 +778,15 @@ Tests
        as ``ErrCandOverflow``, and sequence numbers are consecutive.
      - Overflow, nothing lost
      - present
+   * - ``test_overflow_events_logged``
+     - Two beams of 64 channels with twenty level-0 pulses each, a ring of
+       two slots that the host does not read and ``trig_ready_i`` low, so
+       that both of nsp_cand's queues overflow in bursts.
+       ``CountCandOverflow`` plus ``CountTriggerOverflow`` equals the events
+       of the ``ErrCandOverflow`` and ``ErrTriggerOverflow`` entries plus
+       ``LOG_OVERFLOW``, and a lost event raises the log-overflow interrupt.
+     - Overflow, nothing lost
+     - present
    * - ``test_quarantine_mode_change``
      - Beam 1 is quarantined with a cluster open, and a commit that doubles D
        and switches the plan bank applies while its flush item is in flight.
@@ -882,6 +899,13 @@ Tests
        of ``UnitFar`` for beam 1 over grains 2 to 33, with the row's
        address and half in the detail.
      - Item buffer word errors, error invariant
+     - present
+   * - ``test_far_fetch_beatless_groups``
+     - One beam of 512 channels at D = 128 with the f^-2 shares, except the
+       two merges of stage 8 at ratios 48,662 and 60,512, so that groups of
+       the second merge that read no beats pass while a group of the first
+       waits for its history. Five rounds, every row against the model.
+     - Far history, row invariant
      - present
    * - ``test_far_rejoin_reads_ahead``
      - Two beams of 256 channels with random power-up contents in external
