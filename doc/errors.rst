@@ -626,6 +626,13 @@ its place changes when a commit changes ``DATA_BASE`` or ``BEAM_STRIDE``. A
 stall is ``STALL_GRAINS`` consecutive grains in which every tile of a
 searching beam was missing (a gap or a rejected packet).
 
+After 2^30 grains of search the prime start follows the grain 2^30 grains
+behind, so that no item of a beam that searches without a break comes to lie
+2^31 grains past it and read as before the prime start. Every ingest lookup
+that finds the beam searching at least 2^30 and less than 2^31 grains past
+its prime start moves the prime start to the lookup's grain minus 2^30, and
+the item headers carry the moved value.
+
 A beam that leaves the search (to OFF or QUARANTINE) sends its header-only
 flush item, so its open clusters close as flushed candidates. History older
 than the prime start reads as empty everywhere, and a row is eligible only

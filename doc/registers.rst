@@ -224,7 +224,9 @@ ignore writes.
      - BEAM_PRIME_START
      - RO
      - 0
-     - 31:0 prime start grain of the selected beam, zero while the beam is OFF.
+     - 31:0 prime start grain of the selected beam, zero while the beam is OFF. After 2^30
+       grains of search the prime start follows the grain 2^30 grains behind (see
+       *Errors, beam states and configuration*).
    * - 0x090
      - STALL_GRAINS
      - RW

@@ -94,6 +94,14 @@ Tests
        spans of its release carry, against a model of the specification
      - Beam states
      - present
+   * - ``test_fault[long_search_follows]``
+     - Beams looked up past 2^30 and 2^31 grains of search and across the
+       wrap of the grain index stay in RUN with a prime start that follows
+       2^30 grains behind, also back to back, around a quarantine longer
+       than 2^31 grains, and under a commit and a jump that stamp the beam
+       while lookups are in flight
+     - Beam states
+     - present
    * - ``test_fault[log_coalescing_random]``, ``[log_queue_overflow]``,
        ``[log_every_key]``, ``[log_events_every_cycle]``,
        ``[log_store_word_errors]``, ``[log_copy_word_errors]``,

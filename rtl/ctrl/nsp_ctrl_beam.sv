@@ -46,6 +46,7 @@ module nsp_ctrl_beam
 );
 
   localparam int unsigned WalkW = $clog2(MaxBeams + 1);
+  localparam logic [GrainW-1:0] FollowGrains = GrainW'(1) << (GrainW - 2);
 
   // Per-beam flags
   logic [MaxBeams-1:0] enabled_q;
@@ -79,6 +80,9 @@ module nsp_ctrl_beam
   logic [GrainW-1:0] lookup_grain;
   logic [GrainW-1:0] stored_prime;
   logic restart_write;
+  logic follow_due;
+  logic follow_write;
+  logic [GrainW-1:0] follow_prime;
 
   logic s1_valid_q;
   logic s1_host_q;
@@ -95,6 +99,9 @@ module nsp_ctrl_beam
   logic s2_enabled_q;
   logic s2_quarantined_q;
   logic s2_rejoin_q;
+  logic s2_follow_q;
+  logic [BeamW-1:0] s2_beam_q;
+  logic [GrainW-1:0] s2_grain_q;
   logic [GrainW-1:0] s2_prime_q;
   logic [GrainW-1:0] s2_elapsed_q;
   logic s3_valid_q;
@@ -218,15 +225,23 @@ module nsp_ctrl_beam
   // start is always the first grain that the beam searches again.
   assign restart_write = s1_valid_q && !s1_host_q && s1_restart_q && !s1_pending_q;
 
+  // Move a long-searching beam's prime start up to 2^30 grains behind the lookup's grain, so no
+  // item of the beam ever ages past 2^31 grains and reads as before its prime start. The write
+  // takes the port last and never during a walk, so it cannot overwrite a newer stamp, and a
+  // skipped write is made again by the next lookup.
+  assign follow_due = s2_valid_q && s2_follow_q && (s2_elapsed_q[GrainW-1:GrainW-2] == 2'b01);
+  assign follow_write = follow_due && !restart_write && !walking_q;
+  assign follow_prime = {s2_grain_q[GrainW-1:GrainW-2] - 2'd1, s2_grain_q[GrainW-3:0]};
+
   nsp_ram_1r1w #(
       .Width(GrainW),
       .Depth(MaxBeams)
   ) u_prime_ram (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .write_i(walk_write || restart_write),
-      .write_addr_i(restart_write ? s1_beam_q : walk_beam),
-      .write_data_i(restart_write ? s1_grain_q : stamp_grain_q),
+      .write_i(restart_write || walk_write || follow_write),
+      .write_addr_i(restart_write ? s1_beam_q : walk_write ? walk_beam : s2_beam_q),
+      .write_data_i(restart_write ? s1_grain_q : walk_write ? stamp_grain_q : follow_prime),
       .read_i(lookup_valid),
       .read_addr_i(lookup_beam),
       .read_data_o(stored_prime)
@@ -269,6 +284,9 @@ module nsp_ctrl_beam
       s2_enabled_q <= 1'b0;
       s2_quarantined_q <= 1'b0;
       s2_rejoin_q <= 1'b0;
+      s2_follow_q <= 1'b0;
+      s2_beam_q <= '0;
+      s2_grain_q <= '0;
       s2_prime_q <= '0;
       s2_elapsed_q <= '0;
     end else begin
@@ -278,6 +296,10 @@ module nsp_ctrl_beam
         s2_enabled_q <= s1_enabled_q;
         s2_quarantined_q <= s1_quarantined_q;
         s2_rejoin_q <= s1_rejoin_q;
+        s2_follow_q <= !s1_host_q && s1_enabled_q && !s1_quarantined_q && !s1_pending_q
+            && !s1_restart_q;
+        s2_beam_q <= s1_beam_q;
+        s2_grain_q <= s1_grain_q;
         if (s1_pending_q) begin
           s2_prime_q   <= s1_stamp_q;
           s2_elapsed_q <= s1_grain_q - s1_stamp_q;
@@ -306,7 +328,7 @@ module nsp_ctrl_beam
       s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
         s3_host_q  <= s2_host_q;
-        s3_prime_q <= s2_enabled_q ? s2_prime_q : '0;
+        s3_prime_q <= !s2_enabled_q ? '0 : follow_due ? follow_prime : s2_prime_q;
         if (!s2_enabled_q) begin
           s3_state_q <= BeamOff;
         end else if (s2_quarantined_q) begin
@@ -337,6 +359,15 @@ module nsp_ctrl_beam
   `NSP_ASSERT(QuarantineOnlyEnabled, (quarantined_q & ~enabled_q) == '0)
   `NSP_ASSERT(RejoinOnlyEnabled, (rejoin_q & ~enabled_q) == '0)
   `NSP_ASSERT(OneStampWriter, !(walk_write && restart_write))
+
+  // Prime start write priority and the age bound of a searching lookup
+  `NSP_ASSERT(FollowYieldsToStamps, follow_write |-> !restart_write && !walk_write && !walking_q)
+  `NSP_ASSERT(FollowNeverOverStamp, follow_write |-> !stamp_pending_q[s2_beam_q])
+  `NSP_ASSERT(FollowOnlyIngest, follow_write |-> !s2_host_q && s2_enabled_q && !s2_quarantined_q)
+  `NSP_ASSERT(
+      FollowedAgeBound,
+      s2_valid_q && s2_follow_q && !s2_elapsed_q[GrainW-1]
+      |=> GrainW'($past(s2_grain_q) - s3_prime_q) <= FollowGrains)
   `NSP_ASSERT(ReplyLatency, query_i.valid |-> ##BeamLookupLatency reply_o.valid)
   `NSP_ASSERT(DisabledReadsOff,
               reply_o.valid && reply_o.state == BeamOff |-> reply_o.prime_start == '0)
@@ -354,5 +385,7 @@ module nsp_ctrl_beam
   `NSP_COVER(CoverQuarantineEnter, (quarantined_q & ~$past(quarantined_q)) != '0)
   `NSP_COVER(CoverQuarantineLeave, (~quarantined_q & $past(quarantined_q) & enabled_q) != '0)
   `NSP_COVER(CoverRejoinLeave, (~rejoin_q & $past(rejoin_q) & enabled_q) != '0)
+  `NSP_COVER(CoverFollowWrite, follow_write)
+  `NSP_COVER(CoverFollowSkipped, follow_due && !follow_write)
 
 endmodule

@@ -2,6 +2,9 @@
 
 MASK32 = 0xFFFF_FFFF
 
+# A searching beam's prime start follows its lookups this many grains behind
+FOLLOW_GRAINS = 1 << 30
+
 OFF, PRIME, RUN, QUARANTINE, REJOIN = 0, 1, 2, 3, 4
 
 # Error kinds and units that the models treat specially
@@ -165,6 +168,10 @@ class BeamModel:
                 self.prime[beam] = grain
                 self.restart[beam] = False
         elapsed = signed(grain - prime)
+        if ingest and elapsed >= FOLLOW_GRAINS:
+            prime = (grain - FOLLOW_GRAINS) & MASK32
+            self.prime[beam] = prime
+            elapsed = FOLLOW_GRAINS
         if elapsed >= (1 << self.delay_log2) // 2:
             return RUN, prime
         return (REJOIN if self.rejoined[beam] else PRIME), prime

@@ -6,14 +6,15 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from ctrl_bench import (
-    BEAM_W, IRQ_LOG_NOT_EMPTY, IRQ_LOG_OVERFLOW, IRQ_QUARANTINE, LOG_DEPTH, MAX_BEAMS, value,
+    BEAM_W, IRQ_LOG_NOT_EMPTY, IRQ_LOG_OVERFLOW, IRQ_QUARANTINE, LOG_DEPTH, LOOKUP_LATENCY,
+    MAX_BEAMS, value,
 )
 from ctrl_tests import Harness, write_entry
 from fault_model import (
     COMMAND_QUARANTINE, COMMAND_RELEASE, ERR_CORRECTABLE, ERR_READ_RESPONSE, ERR_REGION,
     ERR_SCRUB_CORRECTABLE, ERR_SCRUB_UNCORRECTABLE, ERR_SEQ_JUMP, ERR_STALL, ERR_UNCORRECTABLE,
-    ERR_WRITE_RESPONSE, EVENT_SPAN_MAX, LOG_BEAM_PAIRS, LOG_PLAIN_PAIRS, MASK32, OFF, PRIME,
-    QUARANTINE, REJOIN, RUN, UNIT_CTRL, BeamModel, LogModel, far_span, log_key,
+    ERR_WRITE_RESPONSE, EVENT_SPAN_MAX, FOLLOW_GRAINS, LOG_BEAM_PAIRS, LOG_PLAIN_PAIRS, MASK32,
+    OFF, PRIME, QUARANTINE, REJOIN, RUN, UNIT_CTRL, BeamModel, LogModel, far_span, log_key,
 )
 
 NUM_SCRUB_GROUPS = 7
@@ -72,6 +73,20 @@ class FaultHarness(Harness):
     async def command(self, command, beam):
         await self.apb.reg_write("BEAM_SELECT", beam)
         await self.apb.reg_write("BEAM_COMMAND", command)
+
+    async def query_burst(self, beam, grains):
+        """Look one beam up through the ingest port once a cycle; return the replies."""
+        dut = self.dut
+        replies = []
+        for cycle in range(len(grains) + LOOKUP_LATENCY):
+            await FallingEdge(dut.clk_i)
+            if cycle >= LOOKUP_LATENCY:
+                reply = value(dut.beam_reply_o)
+                assert reply >> 35, f"no beam reply {cycle} cycles into the burst"
+                replies.append(((reply >> 32) & 0x7, reply & MASK32))
+            dut.beam_query_i.value = ((1 << 34) | (beam << 32) | grains[cycle]
+                                      if cycle < len(grains) else 0)
+        return replies
 
     async def set_grain(self, grain):
         await FallingEdge(self.dut.clk_i)
@@ -266,6 +281,126 @@ async def beam_states_random(dut):
         log.event(ERR_STALL, UNIT_CTRL, beam, first, total, total - 1)
     log.retire(grain + 10)
     compare_logs(dut, stalls, log)
+
+
+@cocotb.test()
+async def long_search_follows(dut):
+    """A beam that searches for 2^31 grains and more stays in RUN. From 2^30 grains of search on,
+    every ingest lookup moves the prime start up to 2^30 grains behind its grain, across the wrap
+    of the grain index, back to back, around a quarantine and under a commit and a jump that
+    stamp the beam while lookups are in flight."""
+    harness = await setup(dut)
+    apb = harness.apb
+    model = BeamModel(MAX_BEAMS)
+    model.stall_grains, model.quar_grains, model.err_limit = 0xFFFF, 4, 0xFFFF
+    start = 1000
+    await configure(harness, model, 0b1111, start)
+
+    async def check_running(grain):
+        for beam in range(MAX_BEAMS):
+            want = model.lookup(beam, grain)
+            state, prime = await harness.query(beam, grain)
+            age = (grain - prime) & MASK32
+            assert state == RUN and age < 1 << 31, \
+                f"beam {beam} grain {grain:#x}: state {state}, prime start {prime:#x}"
+            assert (state, prime) == want, f"beam {beam} grain {grain:#x}: model {want}"
+        host_beam = random.randrange(MAX_BEAMS)
+        await harness.set_grain(grain)
+        await apb.reg_write("BEAM_SELECT", host_beam)
+        got = (await apb.reg_read("BEAM_STATE"), await apb.reg_read("BEAM_PRIME_START"))
+        want = model.lookup(host_beam, grain, ingest=False)
+        assert got == want, f"host beam {host_beam} grain {grain:#x}: {got}, model {want}"
+
+    # Step past 2^30, 2^31 and the wrap of the grain index in steps below 2^30
+    grains = [start + 32, start + FOLLOW_GRAINS - 1, start + FOLLOW_GRAINS,
+              start + FOLLOW_GRAINS + 1, start + 2 * FOLLOW_GRAINS - 1,
+              start + 2 * FOLLOW_GRAINS, start + 2 * FOLLOW_GRAINS + 7]
+    while grains[-1] < start + 6 * FOLLOW_GRAINS:
+        grains.append(grains[-1] + random.randrange(1 << 28, FOLLOW_GRAINS))
+    for grain in grains:
+        await check_running(grain & MASK32)
+    grain = grains[-1] & MASK32
+    dut._log.info("four beams stay in RUN over %d lookups up to %#x grains past their prime "
+                  "start", len(grains), grains[-1] - start)
+
+    # Look one beam up every cycle, each lookup reading the prime start before the last write
+    burst = [(grain + step) & MASK32 for step in range(1, 9)]
+    replies = await harness.query_burst(0, burst)
+    for lookup, got in zip(burst, replies):
+        want = model.lookup(0, lookup)
+        assert got == want, f"burst grain {lookup:#x}: {got}, model {want}"
+    grain = burst[-1]
+
+    # Keep beam 2 quarantined for more than 2^31 grains, then release it
+    await harness.command(COMMAND_QUARANTINE, 2)
+    model.command(COMMAND_QUARANTINE, 2)
+    for _ in range(3):
+        grain = (grain + FOLLOW_GRAINS - 5) & MASK32
+        await check_beams(harness, model, grain, host_beam=2)
+    await harness.command(COMMAND_RELEASE, 2)
+    model.command(COMMAND_RELEASE, 2)
+    for step in (1, 32, FOLLOW_GRAINS - 3, FOLLOW_GRAINS - 3, FOLLOW_GRAINS - 3):
+        grain = (grain + step) & MASK32
+        await check_beams(harness, model, grain, host_beam=2)
+    assert model.prime[2] == (grain - FOLLOW_GRAINS) & MASK32, "beam 2 never followed"
+    dut._log.info("beam 2 kept its prime start in quarantine and follows again after rejoin")
+
+    # Stamp beam 0 alone with a commit while lookups of it that follow are in flight. The walk
+    # passes beams 1 to 3 without a write right after it stamps beam 0.
+    stream = LookupStream(dut, (grain + 1) & MASK32)
+    grain = (grain + 16) & MASK32
+    await harness.retire_all()
+    await configure(harness, model, 0b0001, grain, delay_log2=7)
+    commit_skips = await stream.stop()
+    await check_stamped(harness, model, grain)
+
+    # Then with a sequence jump
+    stream = LookupStream(dut, (grain + 2 * FOLLOW_GRAINS - 100) & MASK32)
+    await ClockCycles(dut.clk_i, 4)
+    grain = (grain + 2 * FOLLOW_GRAINS - 64) & MASK32
+    await harness.events([(ERR_SEQ_JUMP, UNIT_INGEST, 0, grain, 1)])
+    model.jump(grain)
+    await ClockCycles(dut.clk_i, 4 * MAX_BEAMS)
+    jump_skips = await stream.stop()
+    await check_stamped(harness, model, grain)
+    assert commit_skips and jump_skips, "no follow write met a walk, the case tests nothing"
+    dut._log.info("a commit and a jump stamp beam 0, %d and %d follow writes held back",
+                  commit_skips, jump_skips)
+
+
+async def check_stamped(harness, model, grain):
+    """Beam 0 replies PRIME with the stamp, so no follow write overwrote it."""
+    assert model.lookup(0, grain) == (PRIME, grain), "the model missed the stamp"
+    await check_beams(harness, model, grain)
+
+
+class LookupStream:
+    """Look beam 0 up once a cycle at one grain, and count the follow writes that the beam unit
+    holds back. The replies are not checked."""
+
+    def __init__(self, dut, grain):
+        self.dut = dut
+        self.grain = grain
+        self.skipped = 0
+        self.running = True
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        beam_unit = dut.u_beam
+        while self.running:
+            await FallingEdge(dut.clk_i)
+            if value(beam_unit.follow_due) and not value(beam_unit.follow_write):
+                self.skipped += 1
+            dut.beam_query_i.value = (1 << 34) | self.grain
+        dut.beam_query_i.value = 0
+
+    async def stop(self):
+        """Stop the lookups, let the last replies leave and return the held-back writes."""
+        self.running = False
+        await self.task
+        await ClockCycles(self.dut.clk_i, 4)
+        return self.skipped
 
 
 @cocotb.test()

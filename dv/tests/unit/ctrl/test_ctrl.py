@@ -30,6 +30,7 @@ FAULT_TESTS = [
     "beam_states_random",
     "jump_after_quarantine",
     "jump_behind_release",
+    "long_search_follows",
     "error_limit_burst",
     "stall_and_rejoin",
     "quarantine_serves_looked_up_spans",
