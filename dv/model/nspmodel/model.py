@@ -18,6 +18,8 @@ from .rfi import Cleaner, clean_span
 from .streams import ItemHeader, RowBeat, row_beats
 
 ENTRY_STATES = ("off", "prime", "quarantine", "rejoin")
+GRAIN_SPACE = 1 << 32
+FOLLOW_GRAINS = 1 << 30
 
 
 @dataclass
@@ -122,10 +124,20 @@ class Model:
         return slot
 
     def prime_start(self, beam, grain):
-        """The grain of the latest PRIME or REJOIN entry at or before grain, else 0."""
+        """The grain of the latest PRIME or REJOIN entry at or before grain, else 0.
+
+        After 2^30 grains of search the prime start follows the grain that ingest looks up, the
+        first of the packet span, 2^30 grains behind, as "Beam states" in the Errors, beam
+        states and configuration section describes. Ingest looks a searching beam up at every
+        span, so the prime start has followed every lookup since then.
+        """
         starts = [start for start, state in self.timeline[beam]
                   if start <= grain and state in ("prime", "rejoin")]
-        return starts[-1] if starts else 0
+        start = starts[-1] if starts else 0
+        lookup = grain - grain % self.config.grains_per_span
+        if self.beam_state(beam, lookup) in SEARCHING and lookup - start >= FOLLOW_GRAINS:
+            return (lookup - FOLLOW_GRAINS) % GRAIN_SPACE
+        return start
 
     def run(self, packets, input_stopped=True, poisoned=()):
         """Take packets in arrival order and produce every item they complete. poisoned holds

@@ -218,3 +218,18 @@ def test_quarantine_and_rejoin():
     assert results.counters[1]["CountFlaggedQuar"] == 16 * 8 * 512
     beam_zero = [candidate for candidate in results.candidates if candidate.beam == 0]
     assert beam_zero == [candidate for candidate in baseline.candidates if candidate.beam == 0]
+
+
+def test_prime_start_follows_long_search():
+    """After 2^30 grains of search the prime start follows the span's first grain 2^30 behind."""
+    follow = 1 << 30
+    config = model_config(beams=2, span=16)
+    model = Model(config, prime_start=100, state_changes={200: {1: "quarantine"}})
+    print("checking prime starts of a searching and a quarantined beam")
+    assert model.prime_start(0, 100 + follow - 2) == 100
+    assert model.prime_start(0, 100 + follow) == 100
+    assert model.prime_start(0, 100 + follow + 3) == 102
+    assert model.prime_start(0, 100 + 2 * follow + 1) == 100 + follow
+    assert model.prime_start(0, (1 << 32) + 7) == (1 << 32) + 6 - follow
+    assert model.beam_state(0, 100 + 2 * follow + 1) == "run"
+    assert model.prime_start(1, 100 + 2 * follow) == 100
