@@ -194,6 +194,11 @@ Tests
        with a duplicate and a late packet, give no jump, gap or loss
      - Packet input
      - present
+   * - ``test_ingest[wrap_frames]``
+     - Frame boundaries fall on multiples of ``FRAME_GRAINS`` = 3 on both
+       sides of the wrap of the sequence number
+     - Commit and epochs
+     - present
    * - ``test_ingest[stalled_beam]``, ``[beam_states]``, ``[mode_change]``,
        ``[long_random]``, ``[reset_mid_traffic]``, ``[event_backpressure]``
      - Accounting under loss, corruption, beam states and mode changes, reset

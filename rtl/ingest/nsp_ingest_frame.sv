@@ -40,12 +40,17 @@ module nsp_ingest_frame
   logic [BitW-1:0] bit_q;
   logic [FrameW:0] shifted;
   logic continuous;
+  logic wrapped;
+  logic [GrainW-1:0] next_grain;
 
   assign ready_o = state_q == StIdle;
   assign continuous = expected_valid_q && (grain_i == expected_q) && (frame_grains_i == frames_q);
   assign shifted = {phase_q[FrameW-1:0], grain_q[bit_q]};
+  assign {wrapped, next_grain} = {1'b0, grain_q} + (GrainW + 1)'(step_q);
 
-  // Keep the grain modulo the frame length, by long division only after a discontinuity
+  // Keep the grain modulo the frame length, by long division only after a discontinuity. The
+  // wrap of the grain index is one, because 2^32 is no multiple of most frame lengths and the
+  // frames start again at grain 0.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
@@ -89,8 +94,8 @@ module nsp_ingest_frame
           frame_tick_o <= (frames_q != '0)
               && ((phase_q == '0) || (phase_q + (FrameW + 1)'(step_q) > {1'b0, frames_q}));
           phase_q <= phase_q + (FrameW + 1)'(step_q);
-          expected_q <= grain_q + GrainW'(step_q);
-          expected_valid_q <= frames_q != '0;
+          expected_q <= next_grain;
+          expected_valid_q <= frames_q != '0 && !wrapped;
           state_q <= StReduce;
         end
 
@@ -108,6 +113,7 @@ module nsp_ingest_frame
   end
 
   `NSP_ASSERT(StartOnlyWhenReady, start_i |-> ready_o)
+  `NSP_ASSERT(WrapRestartsPhase, start_i && grain_i == '0 |=> state_q == StRemainder)
   `NSP_ASSERT(PhaseBelowFrame, state_q == StDecide && frames_q != '0 |-> phase_q < {1'b0, frames_q})
   `NSP_ASSERT(TickOnlyWithFrames, frame_tick_o |-> frames_q != '0)
   `NSP_ASSERT_KNOWN(TickKnown, frame_tick_o)

@@ -804,11 +804,31 @@ async def wrap_permuted(dut):
     assert not missing, "samples lost across the wrap"
 
 
+@cocotb.test()
+async def wrap_frames(dut):
+    """Frame boundaries across the wrap of the sequence number fall on multiples of
+    FRAME_GRAINS = 3 on both sides, although 2^32 is no multiple of 3."""
+    bench = Bench(dut, 20, beams=2, channels=64, span=8, frame_grains=3)
+    await bench.start()
+    stream = []
+    for seq in range(-16, 16):
+        stream += round_packets(bench, seq % im.SEQUENCES)
+    await bench.run(stream)
+    await bench.drain()
+    grains = [seq % im.SEQUENCES for seq in range(-16, 16)]
+    want = [grain for grain in grains if grain % 3 == 0]
+    dut._log.info("frame boundaries at %s", [hex(grain) for grain in bench.ticks])
+    assert bench.ticks == want, f"frame boundaries {bench.ticks}, expected {want}"
+    assert min(want) == 0 and max(want) > 1 << 31, "the case does not cross the wrap"
+    await bench.finish()
+    check_no_loss(bench)
+
+
 TESTS = ["in_order_throughput", "permuted_order", "rejections", "duplicates_and_late",
          "late_within_round",
          "stalled_beam", "flush_timer", "sequence_jump", "sequence_restart", "beam_states", "reset_mid_traffic",
          "long_random", "mode_change", "event_backpressure", "jump_after_released_spans",
-         "jump_primes_new_head", "wrap_in_order", "wrap_permuted"]
+         "jump_primes_new_head", "wrap_in_order", "wrap_permuted", "wrap_frames"]
 
 
 def ingest_sources():
