@@ -216,10 +216,10 @@ module nsp_ctrl_beam
     end
   end
 
-  assign lookup_valid  = query_i.valid || host_pending_q;
-  assign lookup_host   = !query_i.valid;
-  assign lookup_beam   = query_i.valid ? query_i.beam : host_beam_i;
-  assign lookup_grain  = query_i.valid ? query_i.grain : grain_i;
+  assign lookup_valid = query_i.valid || host_pending_q;
+  assign lookup_host = !query_i.valid;
+  assign lookup_beam = query_i.valid ? query_i.beam : host_beam_i;
+  assign lookup_grain = query_i.valid ? query_i.grain : grain_i;
 
   // The first ingest lookup after a rejoin stamps its own grain as the prime start, so the prime
   // start is always the first grain that the beam searches again.
@@ -364,10 +364,9 @@ module nsp_ctrl_beam
   `NSP_ASSERT(FollowYieldsToStamps, follow_write |-> !restart_write && !walk_write && !walking_q)
   `NSP_ASSERT(FollowNeverOverStamp, follow_write |-> !stamp_pending_q[s2_beam_q])
   `NSP_ASSERT(FollowOnlyIngest, follow_write |-> !s2_host_q && s2_enabled_q && !s2_quarantined_q)
-  `NSP_ASSERT(
-      FollowedAgeBound,
-      s2_valid_q && s2_follow_q && !s2_elapsed_q[GrainW-1]
-      |=> GrainW'($past(s2_grain_q) - s3_prime_q) <= FollowGrains)
+  `NSP_ASSERT(FollowedAgeBound,
+              s2_valid_q && s2_follow_q && !s2_elapsed_q[GrainW-1] |=> GrainW'($past(s2_grain_q)
+              - s3_prime_q) <= FollowGrains)
   `NSP_ASSERT(ReplyLatency, query_i.valid |-> ##BeamLookupLatency reply_o.valid)
   `NSP_ASSERT(DisabledReadsOff,
               reply_o.valid && reply_o.state == BeamOff |-> reply_o.prime_start == '0)
