@@ -55,6 +55,7 @@ SEARCH_ROUNDS = 4
 OFF_ROUNDS = 12
 CHANGE_SEQUENCE = 20
 NEW_SEQUENCE = 32
+NEAR_SEQUENCE = 28
 NEW_ROUNDS = 6
 
 # Sequence wrap: a first round 16 below 2^32 and a search on noise at S/N 2
@@ -339,15 +340,9 @@ async def jump_head_item_empty(dut):
     finish(dut._log, problems)
 
 
-@cocotb.test()
-async def commit_in_jump_release(dut):
-    """With FRAME_GRAINS 4 two beams search rounds 0 to 3 and a commit turns them off from
-    round 4. A commit sets four beams, every beam still off, and applies at the release of
-    round 16 that the first packet of round 20 causes. A commit then enables the four beams and
-    stays pending, and the new geometry is sent from round 32, which confirms a jump. The
-    release of rounds 20 and 21 applies the enabling commit, so every beam is searching when
-    the jump is taken and re-enters PRIME at grain 32. Unwritten memory reads as power-up words,
-    so no read of history before grain 32 may raise an event."""
+async def commit_in_jump_release_from(dut, new_sequence):
+    """A commit applied inside the release of a confirmed jump, with the new geometry of four
+    beams sent from round new_sequence."""
     seed = 83
     old = run_config(2, CHANNELS, DELAY, seed)
     new = run_config(4, CHANNELS, DELAY, seed)
@@ -375,24 +370,24 @@ async def commit_in_jump_release(dut):
     dut._log.info("geometry of four beams applied, epoch %d", epoch_of(bench, status))
     await set_regions(bench, plan, new.beams)
 
-    # Enable the four beams and send the new geometry from round 32
+    # Enable the four beams and send the new geometry from the new round
     await write_enables(bench, range(new.beams))
     await commit(bench)
     epoch = (epoch_of(bench, status) + 1) % 4
     fresh = PacketStream(beams=4, channels=CHANNELS, span=new.span, seed=seed + 1,
-                         first_sequence=NEW_SEQUENCE)
+                         first_sequence=new_sequence)
     after = fresh.ordered(NEW_ROUNDS)
     await send(bench, after, "the new geometry")
     await settle(bench, monitor)
     status = await bench.registers.read("STATUS")
     dut._log.info("STATUS 0x%08x after the jump", status)
 
-    # Model the beams primed at grain 32 in the new geometry
-    results = Model(new, plan=plan, prime_start=NEW_SEQUENCE, epoch=epoch).run(
+    # Model the beams primed at the new round in the new geometry
+    results = Model(new, plan=plan, prime_start=new_sequence, epoch=epoch).run(
         [words(packet) for packet in after])
     expected = expected_items(results.row_beats)
     jumps = [event for event in results.events if event.kind == "ErrSeqJump"]
-    dut._log.info("model: %d items from grain %d, jump events %s", len(expected), NEW_SEQUENCE,
+    dut._log.info("model: %d items from grain %d, jump events %s", len(expected), new_sequence,
                   jumps)
     assert jumps and jumps[-1].detail == 1, "the model confirms no jump, so the case tests nothing"
 
@@ -406,14 +401,33 @@ async def commit_in_jump_release(dut):
     if quarantined(states):
         problems.append(f"beams {quarantined(states)} quarantined after the jump")
     starts = [start for _, start in states]
-    if starts != [NEW_SEQUENCE] * new.beams:
-        problems.append(f"BEAM_PRIME_START {starts}, expected {NEW_SEQUENCE}, the first grain "
+    if starts != [new_sequence] * new.beams:
+        problems.append(f"BEAM_PRIME_START {starts}, expected {new_sequence}, the first grain "
                         f"of the new head, for the beams that the release's commit enabled")
     entries, overflow = await read_log(bench)
     problems = memory_errors(entries, overflow) + problems
-    items = [item for item in monitor.items if item["header"]["grain"] >= NEW_SEQUENCE]
+    items = [item for item in monitor.items if item["header"]["grain"] >= new_sequence]
     problems += compare_rows(expected, items, set(range(new.beams)), dut._log)
     finish(dut._log, problems)
+
+
+@cocotb.test()
+async def commit_in_jump_release(dut):
+    """With FRAME_GRAINS 4 two beams search rounds 0 to 3 and a commit turns them off from
+    round 4. A commit sets four beams, every beam still off, and applies at the release of
+    round 16 that the first packet of round 20 causes. A commit then enables the four beams and
+    stays pending, and the new geometry is sent from round 32, which confirms a jump. The
+    release of rounds 20 and 21 applies the enabling commit, so every beam is searching when
+    the jump is taken and re-enters PRIME at grain 32. Unwritten memory reads as power-up words,
+    so no read of history before grain 32 may raise an event."""
+    await commit_in_jump_release_from(dut, NEW_SEQUENCE)
+
+
+@cocotb.test()
+async def commit_in_jump_release_near(dut):
+    """The case above with the new geometry sent from round 28, so the release of the jump is
+    shorter and every beam re-enters PRIME at grain 28."""
+    await commit_in_jump_release_from(dut, NEAR_SEQUENCE)
 
 
 def hit_sets(results):

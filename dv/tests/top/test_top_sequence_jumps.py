@@ -23,5 +23,9 @@ def test_commit_in_jump_release():
     run_jumps("commit_in_jump_release")
 
 
+def test_commit_in_jump_release_near():
+    run_jumps("commit_in_jump_release_near")
+
+
 def test_sequence_wrap():
     run_jumps("sequence_wrap")
