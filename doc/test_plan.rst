@@ -868,6 +868,35 @@ Tests
        the gap once each.
      - Review (b)
      - present
+   * - ``test_jump_reads_no_unwritten_history``
+     - One beam of 64 channels at ``STALL_GRAINS`` 0, with memory that was
+       never written reading as random words. After rounds 0 to 2 and a
+       pause, rounds from 103 on confirm a jump at once. The released slots
+       keep their old prime start, no memory error is logged, and the beam
+       primes at grain 103 and searches.
+     - Sequence jumps
+     - present
+   * - ``test_jump_head_item_empty``
+     - Two beams of 64 channels. After rounds 0 and 1, beam 0 jumps to
+       sequence 1,001 and beam 1 confirms at 1,002. Both prime starts are
+       1,001, the first grain of the new head, and every row and tail entry
+       of that grain is value 0 and count 0.
+     - Sequence jumps
+     - present
+   * - ``test_commit_in_jump_release``, ``test_commit_in_jump_release_near``
+     - Four beams of 64 channels at ``FRAME_GRAINS`` 4. A commit that
+       enables the beams is applied at a frame boundary inside the release of
+       a confirmed jump, with the new geometry sent from round 32 or 28. The
+       jump primes every beam at the new head, no memory error is logged and
+       the rows after it equal the model.
+     - Sequence jumps, commit and epochs
+     - present
+   * - ``test_sequence_wrap``
+     - One beam of 64 channels sent in order from sequence 2^32 - 16 across
+       the wrap. No jump, gap or lost item is logged, and the rows and hits
+       equal the model on both sides of the wrap.
+     - Packet span and global order
+     - present
    * - ``test_span_at_port_peak``, ``test_span_of_32_at_port_peak``,
        ``test_many_beams_at_port_peak``
      - One span of 8 samples of four beams of 1,024 channels, one span of 32
