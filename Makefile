@@ -135,7 +135,8 @@ SYNTH_JOBS ?= 2
 SYNTH_OUT := build/synth/$(SYNTH_BUILD)/$(SYNTH_TOP)
 SYNTH_ENV := NSP_BUILD=$(SYNTH_BUILD) NSP_TOP=$(SYNTH_TOP)
 SYNTH_UNITS := u_near u_boxcar u_rfi u_far u_far_items u_ctrl u_mem u_ingest u_cluster u_ladder u_cand
-SYNTH_SHARED := $(wildcard rtl/pkg/* rtl/common/*) syn/synth.tcl syn/constraints.sdc
+SYNTH_SHARED := $(wildcard rtl/pkg/* rtl/common/*) syn/synth.tcl syn/constraints.sdc \
+  syn/ports.tcl
 SYNTH_UNIT_SUMMARIES := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_OUT)/$(unit)/summary.txt)
 SYNTH_UNIT_NETLISTS := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_OUT)/$(unit)/nsp_top_$(unit)_buffered.v)
 
@@ -217,7 +218,8 @@ pnr:
 pnr-units: $(foreach run,$(PNR_RUNS),$(run)/signoff.done)
 
 # Lay out one unit, then time it at both corners and count its unrouted nets
-build/pnr/%/signoff.done: $(wildcard rtl/*/*.sv) syn/pnr/config.mk syn/pnr/constraints.sdc
+build/pnr/%/signoff.done: $(wildcard rtl/*/*.sv) syn/pnr/config.mk syn/pnr/constraints.sdc \
+  syn/ports.tcl
 	@echo "pnr: $(notdir $*) of the $(patsubst %/,%,$(dir $*)) build, log in build/pnr/$*/flow.log"
 	@$(call pnr_flow,build/pnr/$*,$(notdir $*),$(patsubst %/,%,$(dir $*))) finish > flow.log 2>&1
 	@echo "pnr: signoff timing of $(notdir $*)"
@@ -233,7 +235,8 @@ pnr-report:
 PNR_CHECK_RESULTS := build/pnr/reduced/nsp_cand/results/asap7/nsp_cand_reduced/base
 PNR_CHECK_NETLIST ?= $(PNR_CHECK_RESULTS)/1_2_yosys.v
 
-$(PNR_CHECK_RESULTS)/1_2_yosys.v: $(wildcard rtl/*/*.sv) syn/pnr/config.mk syn/pnr/constraints.sdc
+$(PNR_CHECK_RESULTS)/1_2_yosys.v: $(wildcard rtl/*/*.sv) syn/pnr/config.mk syn/pnr/constraints.sdc \
+  syn/ports.tcl
 	@echo "pnr-check: synthesis of nsp_cand, log in build/pnr/reduced/nsp_cand/synth.log"
 	@$(call pnr_flow,build/pnr/reduced/nsp_cand,nsp_cand,reduced) synth > synth.log 2>&1
 

@@ -22,6 +22,10 @@ puts "buffer: linking $out/$top.v"
 read_verilog $out/$top.v
 link_design $top
 read_sdc syn/constraints.sdc
+
+# Repair data paths only. The reset tree is built in layout, so recovery and removal mean nothing
+# yet.
+set sta_recovery_removal_checks_enabled 0
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 source $platform/setRC.tcl
 

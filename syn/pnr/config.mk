@@ -4,6 +4,7 @@
 PNR_UNIT ?= nsp_cand
 PNR_BUILD ?= reduced
 PNR_REPO ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export PNR_REPO
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_UNIT)

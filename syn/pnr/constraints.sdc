@@ -4,23 +4,16 @@
 set period 1667
 create_clock -name clk -period $period [get_ports clk_i]
 
-# Port budgets
-# The maximum delays follow the block constraints of make synth, which leave 30% of the cycle to
-# the registered neighbour of every port. The neighbour's flops hang on the same clock tree, so
-# its earliest launch comes after the tree's insertion delay. Take 20% of the cycle as the minimum
-# input delay, because with 0 the inputs failed hold by the unit's own insertion delay. An output
-# must hold 3% of the cycle past the edge to cover the neighbour's hold time.
-set inputs [all_inputs -no_clocks]
-set outputs [all_outputs]
-set_input_delay -max [expr {0.3 * $period}] -clock clk $inputs
-set_input_delay -min [expr {0.2 * $period}] -clock clk $inputs
-set_output_delay -max [expr {0.3 * $period}] -clock clk $outputs
+# Classify the ports and give them the maximum delays, drive and load of make synth
+source $::env(PNR_REPO)/syn/ports.tcl
+
+# A neighbour's flops, the reset synchronizer's among them, hang on the same clock tree, so their
+# earliest launch follows the tree's insertion delay. The flow times both corners against one
+# constraint set, so it takes the shorter insertion delay, that of the fast corner, which is 0 ps
+# until a layout has measured it. The sign-off replaces it at each corner by the insertion delay
+# that it measures there.
+set insertion_delay_fast 0
+set_input_delay -min $insertion_delay_fast -clock clk $inputs
+
+# An output must hold 3% of the cycle past the edge to cover the neighbour's hold time
 set_output_delay -min [expr {-0.03 * $period}] -clock clk $outputs
-
-# Drive inputs from a small buffer and load outputs with four buffer inputs
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
-set_load 4 $outputs
-
-# A unit's reset comes from the block's reset synchronizer and reaches only asynchronous reset pins.
-# Keep it out of the data paths. Its release is not timed in a unit run.
-set_false_path -from [get_ports rst_ni]
