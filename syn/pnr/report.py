@@ -7,8 +7,12 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
+SLACK = r"(-?[0-9.]+|-)"
 LINE_PATTERNS = {
-    "corner": re.compile(r"^corner (\w+) setup_ps (-?[0-9.]+) hold_ps (-?[0-9.]+)$"),
+    "corner": re.compile(r"^corner (\w+) insertion_ps (-?[0-9.]+) setup_ps " + SLACK
+                         + r" hold_ps " + SLACK + r" recovery_ps " + SLACK + r" removal_ps " + SLACK
+                         + r"$"),
     "nets": re.compile(r"^nets (\d+) unrouted (\d+)$"),
 }
 METRICS = {
@@ -27,7 +31,8 @@ def fail(message):
 
 
 def read_signoff(path):
-    """Return the slack per corner and the net counts of one signoff report."""
+    """Return the insertion delay and the slack of each check per corner, and the net counts of one
+    signoff report. A check that no path has is None."""
     if not path.is_file():
         fail(f"missing {path}")
     slack = {}
@@ -36,7 +41,11 @@ def read_signoff(path):
         corner = LINE_PATTERNS["corner"].match(line)
         counts = LINE_PATTERNS["nets"].match(line)
         if corner:
-            slack[corner.group(1)] = (float(corner.group(2)), float(corner.group(3)))
+            slack[corner.group(1)] = {
+                "insertion": float(corner.group(2)),
+                **{check: None if value == "-" else float(value)
+                   for check, value in zip(CHECKS, corner.group(3, 4, 5, 6))},
+            }
         elif counts:
             nets = (int(counts.group(1)), int(counts.group(2)))
         else:
@@ -65,8 +74,9 @@ def read_metrics(logs):
 def main(runs):
     if not runs:
         fail("no run folders given")
-    header = ("unit", "build", "cells", "macros", "area_um2", "util_%", "WC_setup_ps",
-              "WC_hold_ps", "BC_setup_ps", "BC_hold_ps", "drc", "unrouted", "power_mW")
+    header = ("unit", "build", "cells", "macros", "area_um2", "util_%",
+              *(f"{corner}_{check}_ps" for corner in CORNERS for check in ("insertion",) + CHECKS),
+              "drc", "unrouted", "power_mW")
     rows = []
     passed = True
     for run in map(pathlib.Path, runs):
@@ -78,17 +88,24 @@ def main(runs):
                                                / "6_signoff.rpt")
         rows.append((unit, build, metrics["cells"], metrics["macros"],
                      f"{metrics['area']:.1f}", f"{100 * metrics['utilization']:.1f}",
-                     *(f"{slack[corner][index]:.1f}" for corner in CORNERS for index in (0, 1)),
+                     *("-" if slack[corner][check] is None else f"{slack[corner][check]:.1f}"
+                       for corner in CORNERS for check in ("insertion",) + CHECKS),
                      metrics["drc"], unrouted, f"{1000 * metrics['power']:.2f}"))
         clean = metrics["drc"] == 0 and unrouted == 0 and nets > 0
-        clean = clean and all(value >= 0 for pair in slack.values() for value in pair)
+        for corner in CORNERS:
+            for check in CHECKS:
+                value = slack[corner][check]
+                if value is None or value < 0:
+                    print(f"report: {unit} {corner} {check} slack "
+                          f"{'missing' if value is None else f'{value:.1f} ps'}", flush=True)
+                    clean = False
         passed = passed and clean
     widths = [max(len(str(row[column])) for row in [header] + rows) for column in range(len(header))]
     for row in [header] + rows:
         print("  ".join(str(value).rjust(width) for value, width in zip(row, widths)))
     if not passed:
-        fail("a unit has negative slack, a DRC violation or an unrouted net")
-    print("report: every unit routed and met timing at both corners")
+        fail("a unit has negative or missing slack, a DRC violation or an unrouted net")
+    print("report: every unit routed and met setup, hold, recovery and removal at both corners")
 
 
 if __name__ == "__main__":
