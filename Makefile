@@ -166,13 +166,24 @@ endif
 
 synth-units: $(SYNTH_UNIT_SUMMARIES)
 
-# Rebuild a unit's netlist when its own folder in rtl/, the shared RTL or the synthesis script
-# changes, and its buffering and timing when the netlist or the constraints change
+# Sources of each unit beyond the shared RTL, by default the folder named after its instance. The
+# item buffer shares the far engine's folder and package but no module.
+SYNTH_ITEMS := rtl/far/nsp_fdmt_far_items.sv
+synth_sources_u_far := $(filter-out $(SYNTH_ITEMS),$(wildcard rtl/far/*))
+synth_sources_u_far_items := rtl/far/nsp_far_pkg.sv $(SYNTH_ITEMS)
+synth_sources = $(or $(synth_sources_$(1)),$(wildcard rtl/$(patsubst u_%,%,$(1))/*))
+
+# Stop on a unit without sources, which make would otherwise never rebuild
+$(foreach unit,$(SYNTH_UNITS),$(if $(call synth_sources,$(unit)),,\
+  $(error synth: no sources found for unit $(unit))))
+
+# Rebuild a unit's netlist when its own sources, the shared RTL or the synthesis script change, and
+# its buffering and timing when the netlist or the constraints change
 .SECONDEXPANSION:
 unit_of = $(notdir $(@D))
 
 $(foreach unit,$(SYNTH_UNITS),$(SYNTH_OUT)/$(unit)/nsp_top_$(unit).v): \
-  $$(wildcard rtl/$$(patsubst u_%,%,$$(notdir $$(@D)))/*) $(SYNTH_SHARED)
+  $$(call synth_sources,$$(notdir $$(@D))) $(SYNTH_SHARED)
 	@mkdir -p $(@D)
 	@echo "synth: yosys on unit $(unit_of), log in $(@D)/synth.log"
 	$(call synth_yosys,$(@D),NSP_UNIT=$(unit_of))
