@@ -33,11 +33,14 @@ block as one netlist. Paths between units are therefore timed as they are
 connected. The top level's own logic is timed as Yosys maps it, without
 buffering, because OpenROAD would have to load every unit to buffer it.
 
-Make rebuilds a unit's netlist only when the unit's own folder in ``rtl/``,
-the packages, the common RTL, ``syn/synth.tcl`` or the constraints have
-changed, and its buffering and timing only when the netlist or their script
-has changed. Each step of a unit can also be made alone, for example
-``make build/synth/reduced/nsp_top/u_near/summary.txt``.
+Make rebuilds a unit's netlist only when the unit's own sources, the
+packages, the common RTL, ``syn/synth.tcl`` or the constraints have changed,
+and its buffering and timing only when the netlist or their script has
+changed. A unit's own sources are the folder in ``rtl/`` named after its
+instance, except for the item buffer ``u_far_items``, whose sources are
+``nsp_fdmt_far_items.sv`` and the far package in ``rtl/far/``. The far
+engine takes the rest of that folder. Each step of a unit can also be made
+alone, for example ``make build/synth/reduced/nsp_top/u_near/summary.txt``.
 
 .. list-table:: Make variables of ``make synth``
    :header-rows: 1
@@ -87,9 +90,11 @@ module is named ``nsp_top_<instance>``. There the top level's netlist is
 Constraints
 -----------
 
-The constraints are in ``syn/constraints.sdc``, which OpenROAD reads as well,
-so the layout flow can take the same file. Every port but the clock gets a
-maximum and a minimum delay from one of the rules in the table below.
+The constraints of ``make synth`` are in ``syn/constraints.sdc``. The rules
+that sort the ports and give them their maximum delays, drive and load are in
+``syn/ports.tcl``, which the layout constraints read as well, so synthesis and
+layout budget every port alike. Every port but the clock gets a maximum and a
+minimum delay from one of the rules in the table below.
 
 .. list-table:: Timing constraints
    :header-rows: 1
@@ -111,8 +116,10 @@ maximum and a minimum delay from one of the rules in the table below.
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
      - 4 fF
-   * - ``rst_ni``
+   * - ``rst_ni`` of ``nsp_top``
      - False path, because it only reaches the reset synchronizer
+   * - ``rst_ni`` of a unit
+     - Unit input
 
 The block ports are every port of ``nsp_top``. They face registered
 neighbours on the same die, which take 30% of the cycle for their
@@ -128,11 +135,16 @@ fits in 30% of the cycle. The minimum delays are zero, because a neighbour's
 register can sit at the port with no logic or wire in between, which is the
 worst case for hold.
 
-Only data pins are timed. Recovery and removal checks are off, because the
-reset tree is built in layout. The netlist has no wires yet and the clock is
-ideal, so wires and clock skew will take slack away in layout. The fakeram
-Liberty files describe the macros at the typical corner only, so macro paths
-mix a typical macro with slow-corner cells.
+A unit's ``rst_ni`` is the output of the reset synchronizer of ``nsp_top``,
+launched by its flop on ``clk_i``, so it keeps the delays of a unit input.
+Its release must meet recovery and removal at every reset flop of the unit,
+so that every flop of the block leaves reset on the same edge.
+
+Only data pins are timed and repaired. Recovery and removal checks are off,
+because the reset tree is built in layout, which times them. The netlist has
+no wires yet and the clock is ideal, so wires and clock skew will take slack
+away in layout. The fakeram Liberty files describe the macros at the typical
+corner only, so macro paths mix a typical macro with slow-corner cells.
 
 A unit takes its sizes from the packages, so its logic is the same as inside
 ``nsp_top``. Inside ``nsp_top`` the paths between units are timed as they are
@@ -285,8 +297,8 @@ Units of the reduced build
    * - nsp_fdmt_far_items
      - ``make synth SYNTH_TOP=nsp_fdmt_far_items``
      - Current
-     - 21,789
-     - 237.6
+     - 21,802
+     - 256.9
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
@@ -343,15 +355,16 @@ lengthened it by 92 ps. The first grain of nsp_ingest's span, registered
 since its run, touches only the path to ``beam_query_o``. The near, far and
 boxcar runs are described under their own headings below.
 
-The nsp_fdmt_far_items, nsp_fdmt_far and first nsp_boxcar rows were taken on
-the RTL with the item buffer between the far engine and the boxcar, the
-boxcar's four root units and the far engine's level-2 pair buffer, one run
-at a time while a layout run shared the machine. The item buffer has no
-parameters, so ``SYNTH_TOP`` takes it alone. Its worst path starts at the
-input beat ``in_data_i`` with the 30% input delay of a unit port and runs
-through the write select and the SECDED encoder to the write-data pins of
-its macros. Its worst output, ``in_ready_o``, leaves behind the
-initialization walk of the RAM wrappers.
+The nsp_fdmt_far and first nsp_boxcar rows were taken on the RTL with the
+item buffer between the far engine and the boxcar, the boxcar's four root
+units and the far engine's level-2 pair buffer, one run at a time while a
+layout run shared the machine. The nsp_fdmt_far_items and the current
+nsp_ladder rows were taken on the RTL of this tree, also beside a layout
+run. The item buffer has no parameters, so ``SYNTH_TOP`` takes it alone. Its
+worst path starts at the input handshake ``in_valid_i`` with the 30% input
+delay of a unit port and runs through the write select and the SECDED
+encoder to the write-data pins of its macros. Its worst output,
+``in_ready_o``, leaves behind the initialization walk of the RAM wrappers.
 
 nsp_boxcar meets 600 MHz but misses the 100 ps target, and no path of the
 gain unit is among its 50 worst. Its worst path runs inside the
@@ -451,7 +464,7 @@ from flops, and no run has been made on that RTL.
      - Before the error output register
    * - nsp_fdmt_far_items
      - ``in_ready_o``
-     - 238.3
+     - 218.2
      - Current
    * - nsp_boxcar
      - ``in_ready_o``
@@ -1612,8 +1625,8 @@ The following runs have no figure:
   noise update and the third rounds of nsp_fdmt_far, nsp_ctrl and nsp_rfi.
 * nsp_boxcar and nsp_fdmt_far alone on the current RTL, with the fixes of
   the last three rows of *Timing fixes*.
-* nsp_ingest, nsp_rfi, nsp_ladder, nsp_fdmt_near, nsp_mem and nsp_ctrl alone
-  on the current RTL, in either build, and the parts of nsp_boxcar alone.
+* nsp_ingest, nsp_rfi, nsp_fdmt_near, nsp_mem and nsp_ctrl alone on the
+  current RTL, in either build, and the parts of nsp_boxcar alone.
 * nsp_boxcar and nsp_fdmt_far_items of the full build, every other unit of
   the full build on the current RTL, and the whole full build.
 
@@ -1639,42 +1652,50 @@ that the unit tests run at, so the routed netlist can be simulated with them.
 Port delays
 ~~~~~~~~~~~
 
-The clock is 1,667 ps (600 MHz) on ``clk_i``. The maximum port delays reuse
-the rule of *Constraints* above, which leaves 30% of the cycle to the
-registered neighbour of every port. The minimum delays are added for the hold
-checks.
+The clock is 1,667 ps (600 MHz) on ``clk_i``. The layout constraints
+(``syn/pnr/constraints.sdc``) read ``syn/ports.tcl``, so every port gets the
+maximum delay, input drive and output load of *Constraints* above, and a
+unit output that feeds another unit must settle within 30% of the cycle in
+layout as in synthesis. The minimum delays are set for the hold, removal and
+output checks.
 
-.. list-table:: Port delays in layout
+.. list-table:: Minimum port delays in layout
    :header-rows: 1
    :widths: 30 20 50
 
    * - Delay
      - Value
      - Reason
-   * - Maximum input and output delay
-     - 500.1 ps
-     - 30% of the period, as in ``make synth``
-   * - Minimum input delay
-     - 333.4 ps
-     - 20% of the period. The neighbour's flops hang on the same clock
-       tree, so its earliest launch follows the tree's insertion delay.
+   * - Minimum input delay in the flow
+     - 152 ps
+     - The clock insertion delay at the fast corner, as the clock tree of
+       nsp_cluster_store measured it after clock tree synthesis. The
+       neighbour's flops hang on the same clock tree, so their earliest
+       launch follows the tree's insertion delay.
+   * - Minimum input delay in the sign-off
+     - Measured
+     - The insertion delay that the sign-off measures at each corner
    * - Minimum output delay
      - -50.0 ps
      - An output must hold for 3% of the period after the edge to cover the
        neighbour's hold time.
 
-The first layout of nsp_cand had a minimum input delay of 0 ps. After clock
-tree synthesis 6,486 endpoints failed hold by up to 303.5 ps, because the
-inputs were launched at the ideal clock edge while the unit's flops see the
-clock only after its tree's insertion delay. That run was stopped during hold
-repair. The constraints cannot follow the neighbour's tree from corner to
-corner, so hold at the ports between units is only an estimate until the
-block is laid out as one.
+The insertion delay is the earliest clock arrival at a register, as
+``report_clock_latency`` gives it. The flow repairs both corners against one
+set of constraints, so it takes the fast corner's insertion delay, which is
+the shorter. The clock tree of nsp_cluster_store reached its first register
+after 224.7 ps at the slow corner, so at that corner the flow repairs input
+paths for about 73 ps more hold than the tree needs. The sign-off then sets
+the minimum input delay of each corner to the insertion delay that it
+measures there on the routed unit. A neighbour's tree can still be shorter
+than the unit's own, so hold at the ports between units is only an estimate
+until the block is laid out as one.
 
-Input drive, output load and the false path from ``rst_ni`` are the same as
-in ``make synth``. Inside the block a unit's reset comes from the reset
-synchronizer of ``nsp_top`` and reaches only asynchronous reset pins, so a
-unit run does not time its release.
+A unit's ``rst_ni`` has the delays of a unit input, launched by the reset
+synchronizer's flop on ``clk_i``, and no timing exception. The flow
+therefore buffers and repairs the reset net for recovery and removal at
+every asynchronous reset pin, and the sign-off reports both checks at each
+corner.
 
 Running the flow
 ~~~~~~~~~~~~~~~~
@@ -1686,14 +1707,18 @@ its own folder, ``build/pnr/<build>/<unit>``, which holds the flow's
 configuration or the constraints have changed.
 
 After the flow has finished, ``syn/pnr/signoff.tcl`` loads the routed design
-with its extracted parasitics. It writes the worst setup and hold slack of
-each corner and the number of signal nets without a wire to
-``6_signoff.rpt``. ``syn/pnr/report.py`` then prints one row per unit from that
-report and from the flow's metrics, among them the total power that the
-flow's final step reports. The report fails when a report or a
-figure is missing, when a line cannot be parsed, and when a unit has negative
-slack, a DRC violation left by the detailed router or an unrouted net. You
-can print the table again with ``make pnr-report``.
+with its extracted parasitics. For each corner it measures the clock
+insertion delay, sets it as the minimum input delay and writes the worst
+setup, hold, recovery and removal slack to ``6_signoff.rpt``, with the number
+of signal nets without a wire. Recovery and removal are the checks of the
+asynchronous reset pins against the release of ``rst_ni``.
+``syn/pnr/report.py`` then prints one row per unit from that report and from
+the flow's metrics, among them the total power that the flow's final step
+reports. The report fails when a report or a figure is missing, when a line
+cannot be parsed, when a check has no path at a corner, and when a unit has
+negative setup, hold, recovery or removal slack, a DRC violation left by the
+detailed router or an unrouted net. You can print the table again with
+``make pnr-report``.
 
 .. list-table:: Make variables of ``make pnr``
    :header-rows: 1
@@ -1779,9 +1804,10 @@ where the hierarchical macro placer worked on 252 macros and 97,610 cells on
 a die of 510.5 um a side, so that the machine's cores went to the other runs.
 
 Four ``make pnr`` runs of nsp_cand (reduced
-build) were made before. The first was stopped during clock tree synthesis, as
-described under *Port delays* above. The second took the new minimum input
-delay and continued from the first run's placement, because synthesis and
+build) were made before. The first had a minimum input delay of 0 ps and was
+stopped during clock tree synthesis, where 6,486 endpoints failed hold by up
+to 303.5 ps. The second took a minimum input delay of 20% of the period and
+continued from the first run's placement, because synthesis and
 placement do not read the minimum delays, and it was stopped at the start of
 global routing. The third ran the whole flow from synthesis with
 ``PNR_LIMIT=215m`` and ``PNR_CORES=2`` beside other runs. It finished global

@@ -40,7 +40,7 @@ gives every port and register, and `doc/design_review.rst` the review of the pla
 | `dv/coverage/` | Coverage report of `make coverage`, its exclusions with their reasons, and the list of named cover points |
 | `dv/formal/` | Checker modules bound into the units, and the SymbiYosys runner of `make formal` |
 | `dv/gate/` | Gate-level checks of a synthesized netlist in Icarus (`make pnr-check`) |
-| `syn/` | Lint waivers, the Yosys elaboration checks, and the synthesis and timing scripts of `make synth` |
+| `syn/` | Lint waivers, the Yosys elaboration checks, the synthesis and timing scripts of `make synth`, and the port budgets that `make synth` and `make pnr` share |
 | `syn/pnr/` | OpenROAD flow configuration, constraints and report script of `make pnr` |
 | `sw/nsp_regs.h` | C register header |
 
