@@ -1656,8 +1656,10 @@ The clock is 1,667 ps (600 MHz) on ``clk_i``. The layout constraints
 (``syn/pnr/constraints.sdc``) read ``syn/ports.tcl``, so every port gets the
 maximum delay, input drive and output load of *Constraints* above, and a
 unit output that feeds another unit must settle within 30% of the cycle in
-layout as in synthesis. The minimum delays are set for the hold, removal and
-output checks.
+layout as in synthesis. Port delays count from the ideal clock edge, so in
+layout a register behind an output also spends the unit's clock insertion
+delay out of that 30%, and the neighbour's input gains it back. The minimum
+delays are set for the hold, removal and output checks.
 
 .. list-table:: Minimum port delays in layout
    :header-rows: 1
@@ -1667,11 +1669,11 @@ output checks.
      - Value
      - Reason
    * - Minimum input delay in the flow
-     - 152 ps
-     - The clock insertion delay at the fast corner, as the clock tree of
-       nsp_cluster_store measured it after clock tree synthesis. The
-       neighbour's flops hang on the same clock tree, so their earliest
-       launch follows the tree's insertion delay.
+     - 111.6 ps
+     - The clock insertion delay at the fast corner, as the sign-off of the
+       routed nsp_cluster_store measured it. The neighbour's flops hang on
+       the same clock tree, so their earliest launch follows the tree's
+       insertion delay.
    * - Minimum input delay in the sign-off
      - Measured
      - The insertion delay that the sign-off measures at each corner
@@ -1683,13 +1685,12 @@ output checks.
 The insertion delay is the earliest clock arrival at a register, as
 ``report_clock_latency`` gives it. The flow repairs both corners against one
 set of constraints, so it takes the fast corner's insertion delay, which is
-the shorter. The clock tree of nsp_cluster_store reached its first register
-after 224.7 ps at the slow corner, so at that corner the flow repairs input
-paths for about 73 ps more hold than the tree needs. The sign-off then sets
-the minimum input delay of each corner to the insertion delay that it
-measures there on the routed unit. A neighbour's tree can still be shorter
-than the unit's own, so hold at the ports between units is only an estimate
-until the block is laid out as one.
+the shorter. At the slow corner the routed nsp_cluster_store measured
+180.0 ps, so there the flow repairs input paths for about 68 ps more hold
+than the tree needs. The sign-off then sets the minimum input delay of each
+corner to the insertion delay that it measures there on the routed unit. A
+neighbour's tree can still be shorter than the unit's own, so hold at the
+ports between units is only an estimate until the block is laid out as one.
 
 A unit's ``rst_ni`` has the delays of a unit input, launched by the reset
 synchronizer's flop on ``clk_i``, and no timing exception. The flow
@@ -1769,33 +1770,59 @@ from another folder, copy it into ``build/`` first.
 Layout results
 ~~~~~~~~~~~~~~
 
-One module has been routed, the table store of nsp_cluster, which holds
-the cluster table in eight SECDED RAM banks on fakeram macros with their
-encoders, decoders, scrub and error events. It was laid out with
-``make pnr PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=2 PNR_LIMIT=200m``
-from the RTL before the derived-error spans, the layout drain and the
-timing fixes merged (none of which touch the module), beside other runs. The
-flow's steps took 115 minutes. The detailed router closed its last violations in its
-fifth iteration. The table gives the report of ``syn/pnr/report.py``.
+The table store of nsp_cluster holds the cluster table in eight SECDED RAM
+banks on fakeram macros with their encoders, decoders, scrub and error
+events. It was laid out with
+``make pnr PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`` on the RTL of
+this tree, with the port rules of *Port delays* and a minimum input delay of
+152 ps in the flow, taken from its clock tree before repair and routing. The
+flow's steps took 21 minutes and the detailed router closed its last
+violations in its fifth iteration. The table gives the report of
+``syn/pnr/report.py``, which fails the run.
 
 .. list-table:: nsp_cluster_store, routed (``make pnr``, reduced build)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Figure
-     - Value
-   * - Standard cells and macros
-     - 9,220 and 8
-   * - Area and utilization
-     - 4,143.1 um2, 41.2%
-   * - Worst setup and hold slack, slow corner (WC)
-     - 227.7 ps and 63.2 ps
-   * - Worst setup and hold slack, fast corner (BC)
-     - 469.4 ps and 13.4 ps
-   * - DRC violations and unrouted nets
-     - 0 and 0
-   * - Power, the flow's total at its final step
-     - 16.97 mW, of which the macro models take 88%
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Clock insertion delay, measured
+     - 180.0 ps
+     - 111.6 ps
+   * - Worst setup slack
+     - -273.4 ps
+     - -128.6 ps
+   * - Worst hold slack
+     - 67.2 ps
+     - -2.3 ps
+   * - Worst recovery slack
+     - 895.2 ps
+     - 1,052.4 ps
+   * - Worst removal slack
+     - 96.0 ps
+     - 43.3 ps
+
+It has 9,979 standard cells and 8 macros on 4,216.3 um2 at 42.0%
+utilization, no DRC violation and no unrouted net, and the flow's final step
+reports 17.29 mW. The store is a part of nsp_cluster, not a unit, so its
+ports face the logic of nsp_cluster rather than another unit, and the unit
+rule misjudges them. Two of its paths run straight from an input to an
+output, ``scrub_req_i`` through the bank grants to ``scrub_gnt_o`` and
+``grain_i`` to the grain field of ``error_o``. Under the unit budgets they
+get nothing of the cycle, and these 41 outputs are the only failing setup
+endpoints. Every path into a register or macro passes with 378.4 ps at the
+slow corner. The fast corner's hold miss is a path inside the store, from
+the initialization walk's address register to the address pins of a bank
+macro, and no port takes part in it. The flow repaired the reset net with
+three hold buffers ahead of its fanout tree, so the release meets recovery
+and removal at every reset flop at both corners.
+
+An earlier run of the store, on the RTL before the derived-error spans and
+under the earlier constraints (30% of the cycle on every port, a minimum
+input delay of 20% of the period and a false path on ``rst_ni``), routed with
+227.7 ps and 63.2 ps of setup and hold slack at the slow corner and 469.4 ps
+and 13.4 ps at the fast corner.
 
 The gate-level checks of ``make pnr-check`` exist for nsp_cand only and were
 not run on this netlist. A unit of the block has not been routed. A run of
