@@ -1668,12 +1668,18 @@ delays are set for the hold, removal and output checks.
    * - Delay
      - Value
      - Reason
-   * - Minimum input delay in the flow
+   * - Minimum input delay in the flow, nsp_cluster_store
      - 111.6 ps
      - The clock insertion delay at the fast corner, as the sign-off of the
-       routed nsp_cluster_store measured it. The neighbour's flops hang on
-       the same clock tree, so their earliest launch follows the tree's
-       insertion delay.
+       routed unit measured it. The neighbour's flops hang on the same
+       clock tree, so their earliest launch follows the tree's insertion
+       delay.
+   * - Minimum input delay in the flow, nsp_fdmt_far_items
+     - 304.6 ps
+     - The same, from the unit's clock tree before repair and routing
+   * - Minimum input delay in the flow, other units
+     - 111.6 ps
+     - The shortest of the measured insertion delays
    * - Minimum input delay in the sign-off
      - Measured
      - The insertion delay that the sign-off measures at each corner
@@ -1687,7 +1693,11 @@ The insertion delay is the earliest clock arrival at a register, as
 set of constraints, so it takes the fast corner's insertion delay, which is
 the shorter. At the slow corner the routed nsp_cluster_store measured
 180.0 ps, so there the flow repairs input paths for about 68 ps more hold
-than the tree needs. The sign-off then sets the minimum input delay of each
+than the tree needs. Each unit takes the value of its own tree, because the
+trees differ by hundreds of picoseconds. The 56 macros of nsp_fdmt_far_items
+spread its tree over a die of 275 um a side, and with the 111.6 ps of
+nsp_cluster_store its hold repair in clock tree synthesis reached the flow's
+buffer limit after 5,253 buffers. The sign-off then sets the minimum input delay of each
 corner to the insertion delay that it measures there on the routed unit. A
 neighbour's tree can still be shorter than the unit's own, so hold at the
 ports between units is only an estimate until the block is laid out as one.
@@ -1824,8 +1834,49 @@ input delay of 20% of the period and a false path on ``rst_ni``), routed with
 227.7 ps and 63.2 ps of setup and hold slack at the slow corner and 469.4 ps
 and 13.4 ps at the fast corner.
 
+nsp_fdmt_far_items, the item buffer between the far engine and the boxcar,
+is a unit with ports to two other units and the error merge. Its run with
+``CORE_UTILIZATION=30 make pnr PNR_UNITS=nsp_fdmt_far_items:reduced
+PNR_CORES=3`` reached the detailed router in 24 minutes and was stopped
+there after 11 minutes, at half of the first iteration with 2,587
+violations open, because the router had grown to 17.6 GB. The default
+utilization of 40% had failed earlier, when the detailed placement in clock
+tree synthesis could not place one clock buffer among the 56 macros. The
+figures below are those of the flow's report after global routing, at the
+slow corner, with wires from the global routes.
+
+.. list-table:: nsp_fdmt_far_items after global routing (``make pnr``, reduced build)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Standard cells and macros
+     - 30,065 and 56
+   * - Cell area and utilization
+     - 23,213 um2, 31%
+   * - Hold buffers from clock tree synthesis
+     - 3,766
+   * - Worst setup slack, ``in_ready_o``
+     - -297.8 ps
+   * - Outputs failing setup
+     - 298 endpoints, all of them outputs
+   * - Worst setup slack into a register or macro
+     - 43.7 ps
+   * - Worst hold slack
+     - 0.0 ps
+   * - Worst recovery and removal slack
+     - 932.1 ps and 138.0 ps
+
+Every failing endpoint is an output. ``in_ready_o`` leaves through three
+gates behind the initialization walk's busy flag, whose clock arrives
+484.5 ps after the edge, and must settle within 30% of the cycle counted
+from the ideal edge. Synthesis gives it 218.2 ps with an ideal clock. The capturing unit's
+tree would delay its edge in the same way, which the port budgets of a unit
+laid out alone do not credit.
+
 The gate-level checks of ``make pnr-check`` exist for nsp_cand only and were
-not run on this netlist. A unit of the block has not been routed. A run of
+not run on these netlists. A unit of the block has not been routed. A run of
 nsp_ladder (reduced build) was stopped after 30 minutes in macro placement,
 where the hierarchical macro placer worked on 252 macros and 97,610 cells on
 a die of 510.5 um a side, so that the machine's cores went to the other runs.
@@ -1936,5 +1987,6 @@ had passed the same checks.
 Not laid out
 ~~~~~~~~~~~~
 
-nsp_ingest has not been laid out, and nsp_ladder was stopped in macro
-placement as described above. Both follow nsp_cand in ``PNR_UNITS``.
+nsp_ingest has not been laid out, nsp_ladder was stopped in macro
+placement and nsp_fdmt_far_items in detailed routing, as described above.
+nsp_ingest and nsp_ladder follow nsp_cand in ``PNR_UNITS``.
