@@ -1670,13 +1670,14 @@ delays are set for the hold, removal and output checks.
      - Reason
    * - Minimum input delay in the flow, nsp_cluster_store
      - 111.6 ps
-     - The clock insertion delay at the fast corner, as the sign-off of the
-       routed unit measured it. The neighbour's flops hang on the same
-       clock tree, so their earliest launch follows the tree's insertion
-       delay.
+     - The clock insertion delay at the fast corner, as the sign-off of a
+       routed run of the unit with a flow value of 152 ps measured it. The
+       neighbour's flops hang on the same clock tree, so their earliest
+       launch follows the tree's insertion delay.
    * - Minimum input delay in the flow, nsp_fdmt_far_items
      - 304.6 ps
-     - The same, from the unit's clock tree before repair and routing
+     - The same, from the unit's clock tree before repair and routing, at
+       ``CORE_UTILIZATION=30``
    * - Minimum input delay in the flow, other units
      - 111.6 ps
      - The shortest of the measured insertion delays
@@ -1691,16 +1692,17 @@ delays are set for the hold, removal and output checks.
 The insertion delay is the earliest clock arrival at a register, as
 ``report_clock_latency`` gives it. The flow repairs both corners against one
 set of constraints, so it takes the fast corner's insertion delay, which is
-the shorter. At the slow corner the routed nsp_cluster_store measured
-180.0 ps, so there the flow repairs input paths for about 68 ps more hold
-than the tree needs. Each unit takes the value of its own tree, because the
-trees differ by hundreds of picoseconds. The 56 macros of nsp_fdmt_far_items
+the shorter. At the slow corner that run of nsp_cluster_store measured 180.0
+ps, so there the flow repairs input paths for about 68 ps more hold than the
+tree needs. Each unit takes the value of its own tree, because the trees
+differ by hundreds of picoseconds. The 56 macros of nsp_fdmt_far_items
 spread its tree over a die of 275 um a side, and with the 111.6 ps of
 nsp_cluster_store its hold repair in clock tree synthesis reached the flow's
-buffer limit after 5,253 buffers. The sign-off then sets the minimum input delay of each
-corner to the insertion delay that it measures there on the routed unit. A
-neighbour's tree can still be shorter than the unit's own, so hold at the
-ports between units is only an estimate until the block is laid out as one.
+buffer limit after 5,253 buffers. The sign-off then sets the minimum input
+delay of each corner to the insertion delay that it measures there on the
+routed unit. A neighbour's tree can still be shorter than the unit's own, so
+hold at the ports between units is only an estimate until the block is laid
+out as one.
 
 A unit's ``rst_ni`` has the delays of a unit input, launched by the reset
 synchronizer's flop on ``clk_i``, and no timing exception. The flow
@@ -1784,11 +1786,10 @@ The table store of nsp_cluster holds the cluster table in eight SECDED RAM
 banks on fakeram macros with their encoders, decoders, scrub and error
 events. It was laid out with
 ``make pnr PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`` on the RTL of
-this tree, with the port rules of *Port delays* and a minimum input delay of
-152 ps in the flow, taken from its clock tree before repair and routing. The
-flow's steps took 21 minutes and the detailed router closed its last
-violations in its fifth iteration. The table gives the report of
-``syn/pnr/report.py``, which fails the run.
+this tree, with the constraints of *Port delays*. The flow's steps took 20
+minutes, and the detailed router closed its last violations in its third
+optimization iteration. The table gives the report of
+``syn/pnr/report.py``, which fails the run on setup.
 
 .. list-table:: nsp_cluster_store, routed (``make pnr``, reduced build)
    :header-rows: 1
@@ -1798,35 +1799,39 @@ violations in its fifth iteration. The table gives the report of
      - Slow corner (WC)
      - Fast corner (BC)
    * - Clock insertion delay, measured
-     - 180.0 ps
-     - 111.6 ps
+     - 179.1 ps
+     - 111.2 ps
    * - Worst setup slack
-     - -273.4 ps
-     - -128.6 ps
+     - -273.3 ps
+     - -129.9 ps
    * - Worst hold slack
-     - 67.2 ps
-     - -2.3 ps
+     - 67.3 ps
+     - 7.1 ps
    * - Worst recovery slack
-     - 895.2 ps
-     - 1,052.4 ps
+     - 822.0 ps
+     - 1,020.0 ps
    * - Worst removal slack
-     - 96.0 ps
-     - 43.3 ps
+     - 114.4 ps
+     - 50.6 ps
+   * - Outputs failing setup
+     - 42
+     - 33
 
-It has 9,979 standard cells and 8 macros on 4,216.3 um2 at 42.0%
+It has 10,850 standard cells and 8 macros on 4,279.9 um2 at 42.6%
 utilization, no DRC violation and no unrouted net, and the flow's final step
-reports 17.29 mW. The store is a part of nsp_cluster, not a unit, so its
-ports face the logic of nsp_cluster rather than another unit, and the unit
-rule misjudges them. Two of its paths run straight from an input to an
-output, ``scrub_req_i`` through the bank grants to ``scrub_gnt_o`` and
-``grain_i`` to the grain field of ``error_o``. Under the unit budgets they
-get nothing of the cycle, and these 41 outputs are the only failing setup
-endpoints. Every path into a register or macro passes with 378.4 ps at the
-slow corner. The fast corner's hold miss is a path inside the store, from
-the initialization walk's address register to the address pins of a bank
-macro, and no port takes part in it. The flow repaired the reset net with
-three hold buffers ahead of its fanout tree, so the release meets recovery
-and removal at every reset flop at both corners.
+reports 17.34 mW. Every path into a register or macro passes, with 383.7 ps
+at the slow corner, and every failing endpoint is an output. The store is a
+part of nsp_cluster, not a unit, so its ports face the logic of nsp_cluster
+rather than another unit, and the unit rule misjudges them. Two of its paths
+run straight from an input to an output, ``scrub_req_i`` and ``req_i``
+through the bank grants to ``scrub_gnt_o`` and ``grain_i`` to the grain field
+of ``error_o``. Under the unit budgets they get nothing of the cycle, and
+they are the 33 failing outputs of the fast corner. At the slow corner ten
+more outputs fail, bits of ``error_o``, ``error_valid_o`` and ``rpoison_o``
+that leave the banks' event and valid registers through the select among the
+banks, by up to 111.1 ps. The flow put hold buffers ahead of the reset net's
+fanout tree, so the release of ``rst_ni`` meets recovery and removal at every
+reset flop at both corners.
 
 An earlier run of the store, on the RTL before the derived-error spans and
 under the earlier constraints (30% of the cycle on every port, a minimum
