@@ -102,7 +102,7 @@ def main(runs):
         passed = passed and clean
     widths = [max(len(str(row[column])) for row in [header] + rows) for column in range(len(header))]
     for row in [header] + rows:
-        print("  ".join(str(value).rjust(width) for value, width in zip(row, widths)))
+        print("  ".join(str(value).rjust(width) for value, width in zip(row, widths)), flush=True)
     if not passed:
         fail("a unit has negative or missing slack, a DRC violation or an unrouted net")
     print("report: every unit routed and met setup, hold, recovery and removal at both corners")
