@@ -41,7 +41,8 @@ foreach corner $::env(CORNERS) {
   set hold [check_slack $corner min clk]
   set recovery [check_slack $corner max asynchronous]
   set removal [check_slack $corner min asynchronous]
-  puts $out [format "corner %s insertion_ps %.1f setup_ps %s hold_ps %s recovery_ps %s removal_ps %s" \
+  puts $out [format \
+    "corner %s insertion_ps %.1f setup_ps %s hold_ps %s recovery_ps %s removal_ps %s" \
     $corner $insertion $setup $hold $recovery $removal]
   puts "signoff: corner $corner insertion [format %.1f $insertion] ps, setup $setup ps,\
     hold $hold ps, recovery $recovery ps, removal $removal ps"
