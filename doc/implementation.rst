@@ -1829,8 +1829,8 @@ of ``error_o``. Under the unit budgets they get nothing of the cycle, and
 they are the 33 failing outputs of the fast corner. At the slow corner ten
 more outputs fail, bits of ``error_o``, ``error_valid_o`` and ``rpoison_o``
 that leave the banks' event and valid registers through the select among the
-banks, by up to 111.1 ps. The flow put hold buffers ahead of the reset net's
-fanout tree, so the release of ``rst_ni`` meets recovery and removal at every
+banks, by up to 111.1 ps. The flow buffered the reset net and repaired it
+for removal, so the release of ``rst_ni`` meets recovery and removal at every
 reset flop at both corners.
 
 An earlier run of the store, on the RTL before the derived-error spans and
