@@ -206,18 +206,18 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Memory layout change under traffic, two beams of 256 channels, D doubled and halved, one client's write responses 8,000 cycles late | Both pass. Every request of either client under the new layout leaves after the response to the other client's last write under the old layout, the closest 23 cycles after it, and no beat written under the new layout takes the other client's data. Before the barrier both failed, the doubling case on a far write 1,321 cycles early and the halving case on far history rows that held boxcar data | No request before the old layout's last write response | `pytest -m long` (`test_delay_doubling_barrier`, `test_delay_halving_barrier`) |
 | Reported S/N against the floating-point value, 40 pulses at S/N 10 to 50, widths 1 to 256, every level, sample-aligned and at fractional times, plan ratios fitted to the ideal sweeps | 15 of the 29 pulses that reach reference S/N 10 miss, from -33.5% at width 1 to -8.7% at width 16, and one pulse of width 64 has no candidate because its cluster is still open when the record ends. With the tracks made ideal the worst error is -2.2%, and every other source stays inside its share of the budget. The tracks alone cost up to 24.2% at widths 1 to 4 and 4.5% at widths 8 and 16 | 5% | `test` |
 | Residual gain error at the end of the settle spans | nsp_rfi's gain +0.07% over 32 grains, the boxcar's variance -4.6% over 1,024 items | Inside the S/N budget | `test` (`test_settle.py`) |
-| Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.1% of lines in every unit, every one of the 107 named cover points hit | 90% | `coverage` |
-| Line and branch coverage per unit (% of lines, % of branches) | boxcar 97.1 and 99.4, cand 100.0 and 99.5, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.1 and 98.4, far 99.3 and 99.6, ingest 98.2 and 98.7, ladder 100.0 and 99.7, mem 100.0 and 100.0, near 98.5 and 99.3, rfi 99.4 and 98.8, top 100.0 and 100.0 | 90% | `coverage` |
-| Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool`, `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (1,178 s in CI) | Every proof closed | `formal` |
-| Mutants | 72 rows: 52 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 2 waived (6 and 60) and 14 retired because their lines are gone, in 10.4 minutes of the CI run below | Every survivor killed or proved, at most two waived | `mutants` |
+| Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.1% of lines in every unit, no named cover point left unhit of the 111 instrumented | 90% | `coverage` |
+| Line and branch coverage per unit (% of lines, % of branches) | boxcar 97.1 and 99.4, cand 99.7 and 99.0, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.2 and 98.4, far 99.3 and 99.6, ingest 98.2 and 98.8, ladder 100.0 and 99.7, mem 100.0 and 100.0, near 98.4 and 99.1, rfi 99.5 and 98.9, top 100.0 and 100.0 | 90% | `coverage` |
+| Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool` (241 s in CI), `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (365 s in CI) | Every proof closed | `formal` |
+| Mutants | 72 rows: 51 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 3 waived (6, 60 and 72) and 14 retired because their lines are gone, in 6.5 minutes of the CI run below | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
-| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 237.6 ps, nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
+| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 256.9 ps on the RTL of this tree (237.6 ps in an earlier run of the same RTL), nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps, also on this tree), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4) and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4, nsp_cand 107.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cluster_store, the table store of nsp_cluster, reduced build, under the port budgets that synthesis uses and with the reset release timed | Routed in 20 minutes, 10,850 cells and 8 macros, 0 DRC violations, 0 unrouted nets. Setup slack -273.3 ps at the slow corner and -129.9 ps at the fast corner, failing only at outputs (42 and 33), while every path into a register or macro has 383.7 ps. Hold 67.3 and 7.1 ps, recovery 822.0 and 1,020.0 ps, removal 114.4 and 50.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`) |
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
 | Layout of nsp_cand, reduced build, 48,643 cells | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
 | Gate-level checks of the synthesized nsp_cand netlist, RTL before the settle fields joined the shared configuration | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
-| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 30.8 minutes, 226 CPU minutes: `lint`, `elab`, `test` 459 passed and 11 strict expected failures, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. After it the README and the Implementation section changed, and two test-model duplicates became shared code, after which the far unit tests (25 passed), the span model test (10 passed) and the two boxcar record-loss cases (2 passed) ran again | About 30 minutes on 8 cores | `.ci/run` |
+| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 17.5 minutes, 132 CPU minutes: `lint`, `elab`, `test` 484 passed and 11 strict expected failures in 10.9 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. After it only README.md changed | About 30 minutes on 8 cores | `.ci/run` |
 | CI on two cores, `taskset -c 0,1`, on the tree before the derived-error spans, layout drain, fitted plans and mutant rows 65 to 72 | Passes in 124.7 minutes: `test` 77.2 with `formal` and `mutant-proofs` beside it, `mutants` 42.8 after it | Under 100 minutes | `.ci/run` |
 
 ## Known issues
