@@ -214,7 +214,7 @@ dt_h = round-half-up(dt r) and so a track over the subband's channels.
 Candidates that split any of these rows more than one sample away from the
 share's split are dropped. The subband takes the candidate with the least
 sum over these rows and channels of the squared deviation e, and on equal
-sums the smallest |k|, with k < 0 ahead of k > 0.
+sums the k of smallest magnitude, with k < 0 ahead of k > 0.
 
 Below the last stage, e of channel c is the channel's offset less
 dt (f_b^-2 - f_{c+1}^-2) / (f_b^-2 - f_a^-2), the ideal delay of its bottom

@@ -217,7 +217,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
 | Layout of nsp_cand, reduced build, 48,643 cells | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
 | Gate-level checks of the synthesized nsp_cand netlist, RTL before the settle fields joined the shared configuration | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
-| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 17.5 minutes, 132 CPU minutes: `lint`, `elab`, `test` 484 passed and 11 strict expected failures in 10.9 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. After it only README.md changed | About 30 minutes on 8 cores | `.ci/run` |
+| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 17.5 minutes, 132 CPU minutes: `lint`, `elab`, `test` 484 passed and 11 strict expected failures in 10.9 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. After it only README.md and one sentence of the Transform section changed | About 30 minutes on 8 cores | `.ci/run` |
 | CI on two cores, `taskset -c 0,1`, on the tree before the derived-error spans, layout drain, fitted plans and mutant rows 65 to 72 | Passes in 124.7 minutes: `test` 77.2 with `formal` and `mutant-proofs` beside it, `mutants` 42.8 after it | Under 100 minutes | `.ci/run` |
 
 ## Known issues
