@@ -196,7 +196,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Every mode (estimate) | Every unit under 75% of its cycles and the port under 92% of its allowance in the 64 x 4,096, 256 x 1,024 and 16 x 16,384 modes | 75% and 92% | `budget` |
 | Trigger latency, levels 0, 1 and 2 (estimate) | 15.76, 14.79 and 12.81 input intervals at the top size with the ring at its share and 5% of the port's time for bubbles. Level 0 of the other modes 14.13 and 10.45 | 16 | `budget` |
 | On-chip SRAM of the full build (estimate) | 836.7 Mbit over all units with the grain, pair and item buffers and the noise update's lagged prefix, of which the near history takes 519.4 Mbit with each level sized for the largest need of the three modes | 905 | `budget` |
-| Scaled rate case, two beams of 1,024 channels, D = 1,024, ten spans sent by the worst case of the input schedule, reduced build | Passes. Every packet is taken within its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 6,757 of 9,375 beats per beam in a grain period, requests end within two grain periods of the last grain | No packet past its slot plus the window, 9,375 beats per beam | `pytest -m long` (`test_top_perf_scaled`) |
+| Scaled rate case, two beams of 1,024 channels, D = 1,024, ten spans sent by the worst case of the input schedule, reduced build | Passes on the RTL of this tree. Every packet is taken within its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 6,805 of 9,375 beats per beam in a grain period, requests end within two grain periods of the last grain | No packet past its slot plus the window, 9,375 beats per beam | `pytest -m long` (`test_top_perf_scaled`) |
 | Many-beams case, 64 beams of 128 channels, D = 128, four spans sent by the worst case of the input schedule, full build | Passes. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 509 of 1,172 beats per beam in a grain period, every ingest counter as expected, requests end within two grain periods of the last grain | No packet past its slot plus the window, 1,172 beats per beam | `perf` (`NSP_PERF_CASES=many_beams`) |
 | Rate case at the top size, two beams of 4,096 channels, D = 4,096, two grains to fill and eight measured, sent by the worst case of the input schedule, full build | Fails. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles) and no beam passes 34,803 of 37,500 beats in a grain period, but the two beams move 55,600 to 57,800 beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain. The far engine is held up 5.2% to 10.9% of each measured period, the boxcar takes rows in 8.0% to 11.0%. About 340 cycles a second | No packet past its slot plus the window, 37,500 beats per beam, requests end within two grain periods of the last grain, far engine held up under 10% | `perf` (`NSP_PERF_CASES=rate`) |
 | Hit-storm case at the top size, six grains instead of sixteen | Fails on one of its ten checks. No packet late, 888 candidates lost and counted in `CountCandOverflow` and in 10 overflow descriptors, 306 written, ring writes never closer than 256 cycles, at most 34,830 beats per beam, but the candidate queue is not full through a whole grain period in six grains | Queue full through two grain periods, every candidate written or counted | `perf` (`NSP_PERF_CASES=hit_storm NSP_PERF_STORM_GRAINS=6`) |
@@ -217,7 +217,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
 | Layout of nsp_cand, reduced build, 48,643 cells | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
 | Gate-level checks of the synthesized nsp_cand netlist, RTL before the settle fields joined the shared configuration | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
-| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 17.5 minutes, 132 CPU minutes: `lint`, `elab`, `test` 484 passed and 11 strict expected failures in 10.9 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. After it only README.md and one sentence of the Transform section changed | About 30 minutes on 8 cores | `.ci/run` |
+| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 17.5 minutes, 132 CPU minutes: `lint`, `elab`, `test` 484 passed and 11 strict expected failures in 10.9 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. After it only README.md and one sentence of the Transform section changed. The long suite less the ten block S/N sets then passed on this RTL, 16 cases and 2 strict expected failures | About 30 minutes on 8 cores | `.ci/run` |
 | CI on two cores, `taskset -c 0,1`, on the tree before the derived-error spans, layout drain, fitted plans and mutant rows 65 to 72 | Passes in 124.7 minutes: `test` 77.2 with `formal` and `mutant-proofs` beside it, `mutants` 42.8 after it | Under 100 minutes | `.ci/run` |
 
 ## Known issues
