@@ -1,9 +1,8 @@
 """Far history fetch with groups that read no beats"""
 
 import cocotb
-import numpy as np
 
-from nspmodel.plan import _place_rows, compute_plan, lay_out
+from nspmodel.plan import compute_plan, replace_ratios
 from tb_datapath import run_config
 from tb_e2e import Run
 
@@ -15,11 +14,9 @@ ROUNDS = 5
 
 def stage_plan(channels, delay):
     """The plan of the f^-2 shares with the two merges of stage 8 set to other ratios."""
-    plan = compute_plan(channels, delay, *BAND, fit=False)
-    plan.ratio[STAGE] = np.array(STAGE_RATIOS, dtype=np.int64)
-    _place_rows(delay, plan.ratio, plan.max_row, plan.low_row)
-    lay_out(plan)
-    return plan
+    shares = compute_plan(channels, delay, *BAND, fit=False)
+    return replace_ratios(shares, {(STAGE, subband): ratio
+                                   for subband, ratio in enumerate(STAGE_RATIOS)})
 
 
 @cocotb.test()
