@@ -15,7 +15,7 @@ from nsptb.bringup import (DATA_BASE, beam_stride, bring_up, commit, epoch_of, l
 from nsptb.invariants import compare_rows, drain_log, read_counter
 from nsptb.monitors import HostRingReader, RowStreamMonitor
 from nsptb.packets import PacketStream
-from tb_census import garbage_fill
+from tb_census import finish, garbage_fill
 from tb_datapath import DESCRIPTOR_BYTES, RING_BASE, RING_SLOTS, expected_items, run_config
 from tb_derived_spans import HitStreamMonitor, level0_tail_beat
 from tb_e2e import search_config
@@ -76,12 +76,6 @@ def wrapped(items):
         item["header"]["grain"] %= GRAIN_SPACE
         item["header"]["prime_start"] %= GRAIN_SPACE
     return items
-
-
-def finish(log, problems):
-    for problem in problems:
-        log.error("%s", problem)
-    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
 
 
 def start_bench(dut, seed, power_up=False):
