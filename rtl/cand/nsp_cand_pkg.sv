@@ -52,7 +52,7 @@ package nsp_cand_pkg;
   // Hold-off state of one beam
   typedef struct packed {
     logic                 sent;
-    logic [SampleTimeW:0] release_time;
+    logic [SampleTimeW-1:0] release_time;
   } holdoff_t;
 
 endpackage

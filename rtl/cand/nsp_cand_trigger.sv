@@ -40,7 +40,6 @@ module nsp_cand_trigger
 );
 
   localparam int unsigned HoldoffW = $bits(holdoff_t);
-  localparam int unsigned TimeW = SampleTimeW + 1;
   localparam int unsigned LengthW = SweepW + 1;
   localparam int unsigned MarginW = 18;
   localparam int unsigned LengthSumW = (SweepW > MarginW ? SweepW : MarginW) + 1;
@@ -52,7 +51,7 @@ module nsp_cand_trigger
   logic [15:0] p0_holdoff_q;
   logic [15:0] p0_dump_pre_q;
   logic [15:0] p0_dump_post_q;
-  logic [TimeW-1:0] p0_release;
+  logic [SampleTimeW-1:0] p0_release;
   logic [SampleTimeW-1:0] p0_start_part;
   logic [MarginW-1:0] p0_length_part;
 
@@ -62,7 +61,7 @@ module nsp_cand_trigger
   /* verilator lint_off UNUSEDSIGNAL */
   candidate_t p1_event_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [TimeW-1:0] p1_release_q;
+  logic [SampleTimeW-1:0] p1_release_q;
   logic [SampleTimeW-1:0] p1_start_part_q;
   logic [MarginW-1:0] p1_length_part_q;
   logic [15:0] p1_dump_pre_q;
@@ -75,7 +74,7 @@ module nsp_cand_trigger
   logic p2_valid_q;
   logic [BeamW-1:0] p2_beam_q;
   logic [SampleTimeW-1:0] p2_time_q;
-  logic [TimeW-1:0] p2_release_q;
+  logic [SampleTimeW-1:0] p2_release_q;
   holdoff_t p2_stored_q;
   trigger_t p2_record_q;
   holdoff_t stored;
@@ -87,10 +86,10 @@ module nsp_cand_trigger
   // Hold-off writes the RAM has not yet shown to a read
   logic w1_valid_q;
   logic [BeamW-1:0] w1_beam_q;
-  logic [TimeW-1:0] w1_release_q;
+  logic [SampleTimeW-1:0] w1_release_q;
   logic w2_valid_q;
   logic [BeamW-1:0] w2_beam_q;
-  logic [TimeW-1:0] w2_release_q;
+  logic [SampleTimeW-1:0] w2_release_q;
 
   logic ram_write;
   logic [BeamW-1:0] ram_write_beam;
@@ -113,7 +112,7 @@ module nsp_cand_trigger
   end
 
   // Compute the release time and the dump window margins
-  assign p0_release = TimeW'(p0_event_q.sample_time) + TimeW'(p0_holdoff_q);
+  assign p0_release = p0_event_q.sample_time + SampleTimeW'(p0_holdoff_q);
   assign p0_start_part = p0_event_q.sample_time - SampleTimeW'(p0_event_q.sweep);
   assign p0_length_part = MarginW'(p0_dump_pre_q) + MarginW'(p0_dump_post_q) + 1'b1;
 
@@ -176,8 +175,9 @@ module nsp_cand_trigger
     end
   end
 
-  // Decide: held off, queued or lost
-  assign pass = !stored.sent || (TimeW'(p2_time_q) >= stored.release_time);
+  // Decide: held off, queued or lost. Sample times wrap, so the release is compared by the sign of
+  // the difference modulo 2^35, as the cluster unit orders times.
+  assign pass = !stored.sent || !time_before(p2_time_q, stored.release_time);
   assign push = p2_valid_q && pass;
   assign holdoff_o = p2_valid_q && !pass;
   assign holdoff_beam_o = p2_beam_q;

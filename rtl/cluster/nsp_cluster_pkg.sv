@@ -79,19 +79,4 @@ package nsp_cluster_pkg;
     logic [LevelW-1:0] level;
   } beat_t;
 
-  // Times and grains wrap, so order them by their difference read as a signed number. The sign
-  // of the difference is taken as a compare of the lower bits flipped by the top bits, which
-  // maps to a comparator instead of a subtractor on the merge path.
-  function automatic logic time_before(logic [SampleTimeW-1:0] first,
-                                       logic [SampleTimeW-1:0] second);
-    return (first[SampleTimeW-1] ^ second[SampleTimeW-1])
-        ^ (first[SampleTimeW-2:0] < second[SampleTimeW-2:0]);
-  endfunction
-
-  function automatic logic grain_before(logic [GrainW-1:0] first, logic [GrainW-1:0] second);
-    logic [GrainW-1:0] difference;
-    difference = first - second;
-    return difference[GrainW-1];
-  endfunction
-
 endpackage
