@@ -5,6 +5,7 @@ from nsptb.svpackage import nsp_pkg
 PKG = nsp_pkg()
 SWEEP_W = PKG.constants["SweepW"]
 TIME_W = PKG.constants["SampleTimeW"]
+TIME_MODULUS = 1 << TIME_W
 GRAIN_SAMPLES = PKG.constants["GrainSamples"]
 DESCRIPTOR_BYTES = 64
 TYPE_NORMAL = 0
@@ -43,6 +44,12 @@ def descriptor(seq, candidate=None, lost=0):
 def parse(data):
     """Split descriptor bytes into sequence number, type and lost count."""
     return (int.from_bytes(data[0:4], "little"), data[4], int.from_bytes(data[52:56], "little"))
+
+
+def time_difference(first, second):
+    """first - second modulo 2^35, read as a signed number."""
+    half = TIME_MODULUS >> 1
+    return (first - second + half) % TIME_MODULUS - half
 
 
 def grain_of(candidate):
@@ -105,7 +112,11 @@ class RingChecker:
 
 class TriggerModel:
     """Hold-off per beam and the dump window of each record, with the settings of the
-    event's own epoch."""
+    event's own epoch.
+
+    A queued record ends its beam's hold-off at its sample time plus its epoch's hold-off,
+    modulo 2^35. A later trigger is held off while its time less that end, modulo 2^35 and
+    read as a signed number, is negative."""
 
     def __init__(self, holdoff, dump_pre, dump_post, epochs=None):
         same = {"trigger_holdoff": holdoff, "dump_pre": dump_pre, "dump_post": dump_post}
@@ -120,7 +131,7 @@ class TriggerModel:
         return {
             "beam": event["beam"], "level": event["level"], "sweep": event["sweep"],
             "sample_time": event["sample_time"], "width": event["width"], "snr": event["snr"],
-            "dump_start": start % (1 << TIME_W),
+            "dump_start": start % TIME_MODULUS,
             "dump_length": min(length, (1 << (SWEEP_W + 1)) - 1),
         }
 
@@ -131,10 +142,10 @@ class TriggerModel:
         sent record starts a new hold-off."""
         beam = event["beam"]
         release = self.release.get(beam)
-        if release is not None and event["sample_time"] < release:
+        if release is not None and time_difference(event["sample_time"], release) < 0:
             self.holdoff_count[beam] = self.holdoff_count.get(beam, 0) + 1
             return None
         if queued:
             holdoff = self.epochs[event["epoch"]]["trigger_holdoff"]
-            self.release[beam] = event["sample_time"] + holdoff
+            self.release[beam] = (event["sample_time"] + holdoff) % TIME_MODULUS
         return self.record(event)

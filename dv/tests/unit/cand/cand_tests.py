@@ -5,7 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from cand_model import RingChecker, TriggerModel, grain_of
+from cand_model import TIME_MODULUS, RingChecker, TriggerModel, grain_of
 from nsptb.clocking import ClockReset, value_of
 from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
 
@@ -546,6 +546,224 @@ async def trigger_epochs(dut):
         f"{len(bench.records)} records, expected {len(expected)}"
     for index, (record, want) in enumerate(zip(bench.records, expected)):
         assert record == want, f"record {index}: {record}, expected {want}"
+    triggers = {}
+    for record in expected:
+        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
+    await bench.check_counters({}, 0, triggers, model.holdoff_count, 0)
+
+
+def wrap_event(rng, beam, time, epoch, sweep):
+    """A trigger event of one beam, its sample time taken modulo 2^35."""
+    event = random_candidate(rng, time=time % TIME_MODULUS)
+    event.update(beam=beam, epoch=epoch, sweep=sweep)
+    return event
+
+
+async def run_wrap_plan(bench, batches, seed):
+    """Send batches of (beam, epoch, time, sweep, sent) triggers, each batch with its own gap
+    in cycles, and check records and counts.
+
+    `sent` is the outcome that Trigger records in *Search* gives, stated by hand. The model
+    must reach the same outcome before the block is compared with it. Returns the records."""
+    rng = random.Random(seed)
+    plan = [entry for _, entries in batches for entry in entries]
+
+    # Check the model against the stated outcome
+    model = TriggerModel(0, 0, 0, epochs=bench.epochs)
+    events = []
+    for beam, epoch, time, sweep, sent in plan:
+        event = wrap_event(rng, beam, time, epoch, sweep)
+        events.append(event)
+        passed = model.offer(event) is not None
+        assert passed == sent, f"model {'sends' if passed else 'holds'} beam {beam} time {time}"
+    bench.dut._log.info("model agrees with the %d stated outcomes", len(plan))
+
+    # Send every batch and drain
+    position = 0
+    for gap, entries in batches:
+        bench.send_triggers(events[position:position + len(entries)], gap=gap)
+        position += len(entries)
+    await bench.drain()
+    assert bench.trigger_offered == events, "the block did not take every trigger event"
+
+    # Compare records with the model
+    expected = expected_triggers(bench, TriggerModel(0, 0, 0, epochs=bench.epochs))
+    for index, (record, want) in enumerate(zip(bench.records, expected)):
+        assert record == want, f"record {index}: {record}, expected {want}"
+    assert len(bench.records) == len(expected), \
+        f"{len(bench.records)} records, expected {len(expected)}: " \
+        f"{[record['sample_time'] for record in bench.records]}"
+    triggers, held = {}, {}
+    for beam, _, _, _, sent in plan:
+        counts = triggers if sent else held
+        counts[beam] = counts.get(beam, 0) + 1
+    bench.dut._log.info("%d records match the model, triggers %s, held off %s",
+                        len(expected), triggers, held)
+    await bench.check_counters({}, 0, triggers, held, 0)
+    return bench.records
+
+
+@cocotb.test()
+async def trigger_wrap_pair(dut):
+    """Triggers just before and just after the wrap of the sample time, more than the hold-off
+    apart, are all sent, with dump windows that wrap."""
+    holdoff, pre, post = 30, 20, 100
+    bench = Bench(dut, seed=21, holdoff=holdoff, dump_pre=pre, dump_post=post)
+    bench.trig_ready = 0.7
+    await bench.start()
+    wrap = TIME_MODULUS
+    before = [
+        (0, 0, wrap - 35, 12, True),
+        (1, 0, wrap - 31, 40, True),
+        (2, 0, wrap - 1, 0, True),
+        (3, 0, wrap - 200, 100, True),
+    ]
+    after = [
+        (0, 0, 316, 600, True),
+        (1, 0, 0, 3, True),
+        (2, 0, 30, (1 << SWEEP_W) - 1, True),
+        (3, 0, 2000, 5, True),
+    ]
+    dut._log.info("four beams, one trigger before the wrap and one after it")
+    records = await run_wrap_plan(bench, [((6, 12), before), ((0, 0), after)], seed=22)
+
+    # Check dump windows by the Trigger record table
+    windows = [(record["beam"], record["sample_time"], record["dump_start"],
+                record["dump_length"]) for record in records]
+    assert windows == [
+        (0, wrap - 35, wrap - 67, 133),
+        (1, wrap - 31, wrap - 91, 161),
+        (2, wrap - 1, wrap - 21, 121),
+        (3, wrap - 200, wrap - 320, 221),
+        (0, 316, wrap - 304, 721),
+        (1, 0, wrap - 23, 124),
+        (2, 30, wrap - (1 << SWEEP_W) + 11, (1 << SWEEP_W) + 120),
+        (3, 2000, 1975, 126),
+    ], f"dump windows {windows}"
+    dut._log.info("dump windows across the wrap match the Trigger record table")
+
+
+@cocotb.test()
+async def trigger_wrap_held(dut):
+    """A trigger after the wrap within the hold-off of one before it is held off and counted,
+    up to the end of the hold-off, for hold-offs of 30, 65,535 and 1."""
+    epochs = [
+        {"trigger_holdoff": 30, "dump_pre": 16, "dump_post": 16},
+        {"trigger_holdoff": 65535, "dump_pre": 0, "dump_post": 0},
+        {"trigger_holdoff": 1, "dump_pre": 5, "dump_post": 7},
+        {"trigger_holdoff": 0, "dump_pre": 0, "dump_post": 0},
+    ]
+    bench = Bench(dut, seed=23, epochs=epochs)
+    bench.trig_ready = 0.7
+    await bench.start()
+    wrap = TIME_MODULUS
+    steps = [(wrap - 10, True), (wrap - 1, False), (0, False), (19, False), (20, True),
+             (49, False), (50, True)]
+    spaced = [(0, 0, time, 64, sent) for time, sent in steps]
+    back_to_back = [(1, 0, time, 64, sent) for time, sent in steps]
+    widest = [(2, 1, wrap - 100, 9, True), (2, 1, 0, 9, False), (2, 1, 65434, 9, False),
+              (2, 1, 65435, 9, True), (2, 1, 65436, 9, False)]
+    narrowest = [(3, 2, wrap - 1, 2, True), (3, 2, wrap - 1, 2, False), (3, 2, 0, 2, True),
+                 (3, 2, 0, 2, False), (3, 2, 1, 2, True)]
+    dut._log.info("beam 0 spaced, beam 1 back to back, beam 2 at hold-off 65,535, beam 3 at 1")
+    await run_wrap_plan(bench, [((6, 12), spaced), ((0, 0), back_to_back), ((2, 4), widest),
+                                ((0, 0), narrowest)], seed=24)
+
+
+@cocotb.test()
+async def trigger_wrap_end(dut):
+    """A trigger within the hold-off of the wrap, so that its hold-off end wraps, leaves the
+    later triggers of its beam to pass."""
+    epochs = [{"trigger_holdoff": 30, "dump_pre": 8, "dump_post": 8}] * 2 + \
+        [{"trigger_holdoff": 4000, "dump_pre": 8, "dump_post": 8}] * 2
+    bench = Bench(dut, seed=25, epochs=epochs)
+    bench.trig_ready = 0.7
+    await bench.start()
+    wrap = TIME_MODULUS
+    last_sample = [(0, 0, wrap - 1, 7, True), (0, 0, 28, 7, False), (0, 0, 29, 7, True),
+                   (0, 1, 1000, 7, True), (0, 1, 5000, 7, True), (0, 0, 1 << 20, 7, True),
+                   (0, 1, 1 << 33, 7, True)]
+    end_at_zero = [(1, 0, wrap - 30, 300, True), (1, 0, 0, 300, True), (1, 0, 29, 300, False),
+                   (1, 0, 30, 300, True), (1, 0, 1000, 300, True)]
+    long_holdoff = [(2, 2, wrap - 3999, 50, True), (2, 2, 0, 50, False), (2, 2, 1, 50, True),
+                    (2, 3, 4000, 50, False), (2, 3, 4001, 50, True), (2, 3, 9000, 50, True)]
+    back_to_back = [(3, 0, wrap - 29, 1, True), (3, 0, 0, 1, False), (3, 0, 1, 1, True),
+                    (3, 0, 2, 1, False), (3, 0, 31, 1, True)]
+    dut._log.info("hold-off ends that wrap, at 29, 0, 1 and 1")
+    await run_wrap_plan(bench, [((6, 12), last_sample), ((3, 8), end_at_zero),
+                                ((2, 5), long_holdoff), ((0, 0), back_to_back)], seed=26)
+
+
+@cocotb.test()
+async def trigger_wrap_beams(dut):
+    """Every beam keeps its own hold-off across the wrap: one beam's wrapped hold-off holds
+    no trigger of another beam."""
+    holdoff = 100
+    bench = Bench(dut, seed=27, holdoff=holdoff, dump_pre=40, dump_post=40)
+    bench.trig_ready = 0.6
+    await bench.start()
+    wrap = TIME_MODULUS
+    plan = [
+        (0, 0, wrap - 20, 10, True),
+        (1, 0, wrap - 500, 11, True),
+        (3, 0, wrap - 60, 12, True),
+        (2, 0, 10, 13, True),
+        (1, 0, 5, 14, True),
+        (0, 0, 50, 15, False),
+        (2, 0, 60, 16, False),
+        (3, 0, 40, 17, True),
+        (1, 0, 50, 18, False),
+        (0, 0, 79, 19, False),
+        (0, 0, 80, 20, True),
+        (2, 0, 110, 21, True),
+        (3, 0, 139, 22, False),
+        (1, 0, 105, 23, True),
+        (3, 0, 140, 24, True),
+        (2, 0, 150, 25, False),
+        (0, 0, 179, 26, False),
+    ]
+    dut._log.info("%d triggers of %d beams around the wrap, interleaved", len(plan), MAX_BEAMS)
+    await run_wrap_plan(bench, [((0, 3), plan)], seed=28)
+
+
+@cocotb.test()
+async def trigger_wrap_random(dut):
+    """Random triggers of every beam and epoch across the wrap of the sample time."""
+    epochs = [
+        {"trigger_holdoff": 30, "dump_pre": 20, "dump_post": 100},
+        {"trigger_holdoff": 0, "dump_pre": 0, "dump_post": 0},
+        {"trigger_holdoff": 300, "dump_pre": 2000, "dump_post": 16000},
+        {"trigger_holdoff": 7, "dump_pre": 65535, "dump_post": 3},
+    ]
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED, epochs=epochs)
+    bench.trig_ready = 0.8
+    await bench.start()
+    rng = random.Random(cocotb.RANDOM_SEED + 29)
+
+    # Walk the sample time across the wrap, with events slightly out of time order
+    events = []
+    time = TIME_MODULUS - 3000
+    for _ in range(200):
+        time += rng.randrange(0, 40)
+        jitter = rng.randrange(-20, 21)
+        events.append(dict(random_candidate(rng, time=(time + jitter) % TIME_MODULUS),
+                           epoch=rng.randrange(NUM_EPOCHS)))
+    bench.send_triggers(events, gap=(1, 4))
+    await bench.drain()
+    assert bench.trigger_offered == events
+
+    # Compare with the model
+    model = TriggerModel(0, 0, 0, epochs=epochs)
+    expected = expected_triggers(bench, model)
+    for index, (record, want) in enumerate(zip(bench.records, expected)):
+        assert record == want, f"record {index}: {record}, expected {want}"
+    assert len(bench.records) == len(expected), \
+        f"{len(bench.records)} records, expected {len(expected)}"
+    after = [record for record in expected if record["sample_time"] < TIME_MODULUS // 2]
+    dut._log.info("%d events, %d records, %d after the wrap, %d held off", len(events),
+                  len(expected), len(after), sum(model.holdoff_count.values()))
+    assert after and len(after) < len(expected), "records do not lie on both sides of the wrap"
+    assert sum(model.holdoff_count.values()) > 0
     triggers = {}
     for record in expected:
         triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1

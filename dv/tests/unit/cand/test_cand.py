@@ -8,8 +8,9 @@ from nsp_sim import ROOT, run
 
 HERE = pathlib.Path(__file__).resolve().parent
 TESTS = ["descriptors_random", "ring_full_burst", "ring_retry_recovers", "ring_fault_and_clear",
-         "trigger_holdoff", "trigger_epochs", "trigger_backpressure", "event_queues_overflow",
-         "reset_in_traffic"]
+         "trigger_holdoff", "trigger_epochs", "trigger_wrap_pair", "trigger_wrap_held",
+         "trigger_wrap_end", "trigger_wrap_beams", "trigger_wrap_random", "trigger_backpressure",
+         "event_queues_overflow", "reset_in_traffic"]
 
 
 def sources():
@@ -27,6 +28,7 @@ def test_cand(testcase):
 
 
 @pytest.mark.parametrize("seed", [2, 3, 4])
-@pytest.mark.parametrize("testcase", ["descriptors_random", "reset_in_traffic"])
+@pytest.mark.parametrize("testcase", ["descriptors_random", "trigger_wrap_random",
+                                      "reset_in_traffic"])
 def test_cand_seeds(testcase, seed):
     run("cand_unit", "nsp_cand", sources(), "cand_tests", HERE, seed=seed, testcase=testcase)
