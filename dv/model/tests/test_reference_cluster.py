@@ -3,7 +3,7 @@
 import struct
 
 from nspmodel.cand import CandidateWriter, descriptor
-from nspmodel.cluster import SLOTS, ClusterHit, Clusterer
+from nspmodel.cluster import SLOTS, Candidate, ClusterHit, Clusterer
 from nspmodel.config import Config
 from nspmodel.streams import ItemHeader
 
@@ -189,6 +189,51 @@ def test_holdoff_across_the_time_wrap():
     assert writer.trigger(before[0]) is not None
     assert writer.trigger(inside[0]) is None
     assert writer.trigger(after[0]) is not None
+
+
+def trigger_event(beam, sample_time, sweep=20):
+    return Candidate(beam, 0, 0, sweep, sample_time % (1 << 35), 1, 900, sweep, sweep,
+                     sample_time % (1 << 35), sample_time % (1 << 35), 1)
+
+
+def test_holdoff_pair_across_the_time_wrap():
+    config = cluster_config(trigger_holdoff=30, dump_pre=400)
+    writer = CandidateWriter(config)
+    clusterer = Clusterer(config)
+
+    # Fire at sample times 2^35 - 35 and 316, 351 samples apart across the wrap
+    _, before = clusterer.item(ItemHeader(0, (1 << 32) - 5, 0),
+                               [ClusterHit(0, 0, 12, (1 << 32) - 5, 5, 0, 900)])
+    _, after = clusterer.item(ItemHeader(0, 39, 0), [ClusterHit(0, 0, 40, 39, 4, 0, 900)])
+    assert [event.sample_time for event in before + after] == [(1 << 35) - 35, 316]
+    first = writer.trigger(before[0])
+    second = writer.trigger(after[0])
+    assert first is not None and second is not None
+    assert (first.dump_start, first.dump_length) == ((1 << 35) - 447, 433)
+    assert (second.dump_start, second.dump_length) == ((1 << 35) - 124, 461)
+    assert writer.beam_counters[0]["CountTriggers"] == 2
+    assert writer.beam_counters[0]["CountTriggerHoldoff"] == 0
+
+
+def test_holdoff_inside_the_wrapped_end():
+    writer = CandidateWriter(cluster_config(trigger_holdoff=30))
+    wrap = 1 << 35
+
+    # End of the hold-off wraps to 20, and the beam's other triggers meet it
+    outcomes = [(0, wrap - 10, True), (0, wrap - 1, False), (0, 0, False), (0, 19, False),
+                (1, 5, True), (0, 20, True), (0, 49, False), (0, 50, True)]
+    for beam, time, sent in outcomes:
+        assert (writer.trigger(trigger_event(beam, time)) is not None) == sent, (beam, time)
+    assert writer.beam_counters[0]["CountTriggerHoldoff"] == 4
+    assert writer.beam_counters[0]["CountTriggers"] == 3
+    assert "CountTriggerHoldoff" not in writer.beam_counters[1]
+
+    # End of the hold-off wraps to 29, and later triggers pass
+    outcomes = [(2, wrap - 1, True), (2, 28, False), (2, 29, True), (2, 1000, True),
+                (2, 1 << 33, True)]
+    for beam, time, sent in outcomes:
+        assert (writer.trigger(trigger_event(beam, time)) is not None) == sent, (beam, time)
+    assert writer.beam_counters[2]["CountTriggerHoldoff"] == 1
 
 
 def test_lost_slot_gives_no_candidate():
