@@ -465,6 +465,17 @@ Tests
        their event queue full counted on ``error_lost_o``, reset in traffic
      - Overflow
      - present
+   * - ``test_cand[trigger_wrap_pair]``, ``[trigger_wrap_held]``,
+       ``[trigger_wrap_end]``, ``[trigger_wrap_beams]``,
+       ``[trigger_wrap_random]``
+     - Trigger hold-off across the wrap of the sample time against the
+       model: triggers before and after the wrap more than the hold-off
+       apart, triggers held off by a hold-off that began before the wrap,
+       hold-off ends that wrap, beams whose hold-offs cross the wrap apart,
+       random triggers of every beam and epoch (also in ``test_cand_seeds``),
+       and the dump windows of their records
+     - Trigger records
+     - present
 
 .. list-table:: Top-level tests
    :header-rows: 1
