@@ -887,10 +887,12 @@ trigger threshold.
 The dump window thus runs from the pulse's arrival at the top of the band,
 less the margin, to the margin after its end at the bottom.
 
-Each beam has a hold-off. A trigger whose sample time is below the sample
-time of the beam's last queued trigger plus ``TRIGGER_HOLDOFF`` is not sent
-and is counted in ``CountTriggerHoldoff``. The two sample times are compared
-by their difference modulo 2^35, as in *Clustering*. A hold-off starts only when a
+Each beam has a hold-off, which ends at the sample time of the beam's last
+queued trigger plus ``TRIGGER_HOLDOFF``, modulo 2^35. A trigger whose sample
+time lies before that end is not sent and is counted in
+``CountTriggerHoldoff``. The trigger's time and the end are compared by their
+difference modulo 2^35 read as a signed number, as in *Clustering*, so a
+hold-off holds across the wrap of the sample time. A hold-off starts only when a
 record enters the trigger queue, so a trigger lost to a full queue starts
 none. A hold-off lasts the ``TRIGGER_HOLDOFF`` of the epoch of the record
 that starts it. A trigger that passes the hold-off but finds the trigger queue full is

@@ -94,10 +94,12 @@ class CandidateWriter:
 
     def trigger(self, event):
         """Send a trigger record for a cluster's trigger event unless the beam's hold-off
-        blocks it. Sample times are compared modulo 2^35, as nsp_cluster compares them."""
+        blocks it. The hold-off ends at the last queued trigger's time plus the hold-off, and
+        the event's time is compared with that end modulo 2^35, as nsp_cluster compares times."""
         config = self.config
         last = self.last_trigger.get(event.beam)
-        if last is not None and time_difference(event.sample_time, last) < config.trigger_holdoff:
+        if last is not None and time_difference(event.sample_time,
+                                                last + config.trigger_holdoff) < 0:
             self._count(event.beam, "CountTriggerHoldoff")
             return None
         record = TriggerRecord(

@@ -236,6 +236,16 @@ def test_holdoff_inside_the_wrapped_end():
     assert writer.beam_counters[2]["CountTriggerHoldoff"] == 1
 
 
+def test_holdoff_compares_with_its_end():
+    writer = CandidateWriter(cluster_config(trigger_holdoff=30))
+    half = 1 << 34
+
+    # Order a trigger by its difference from the end, not from the last trigger
+    outcomes = [(0, 0, True), (0, half + 10, True), (1, 0, True), (1, half + 40, False)]
+    for beam, time, sent in outcomes:
+        assert (writer.trigger(trigger_event(beam, time)) is not None) == sent, (beam, time)
+
+
 def test_lost_slot_gives_no_candidate():
     clusterer = Clusterer(cluster_config(trigger_threshold=500))
     _, fired = clusterer.item(ItemHeader(0, 0, 0), [ClusterHit(0, 0, 10, 0, 7, 0, 600)])
