@@ -309,8 +309,8 @@ Units of the reduced build
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
      - Current
-     - 6,651
-     - 139.1
+     - 6,673
+     - 150.8
      - 0
    * - nsp_mem
      - ``make synth SYNTH_TOP=nsp_mem``
@@ -1440,9 +1440,9 @@ without one.
      - Failing endpoints
    * - nsp_cand
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cand``
-     - Earlier constraints, before the sequence number fix
-     - 8,949
-     - 107.4
+     - Current
+     - 8,966
+     - 67.8
      - 0
    * - nsp_mem
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_mem``
@@ -1522,8 +1522,8 @@ without one.
      - -47.9
      - 3
 
-Every row but those of nsp_cand and the first of nsp_mem was taken under the
-port budgets of *Constraints*. The second nsp_mem row, on the RTL of this
+Every row but the first of nsp_mem was taken under the port budgets of
+*Constraints*. The second nsp_mem row, on the RTL of this
 tree, was taken beside a CI run, and its worst output is ``write_ready_o``
 at 126.7 ps. The worst output of nsp_fdmt_far_items on the full build is at
 183.7 ps. The full build's nsp_ladder area is almost all macros, 1,182 of
@@ -1541,8 +1541,12 @@ path of nsp_cluster runs from the inverted copy of the fold source through
 the source select and the merge to the cluster table, and its worst output
 is ``hit_ready_o`` from the skid buffer at 125.1 ps. The worst path of
 nsp_ladder runs from a level-2 buffer read to its error queue, and its worst
-output is ``in_ready_o`` at 209.6 ps. The nsp_cand row includes the trigger
-fix, and the nsp_mem row the lookups by epoch. The worst path of nsp_mem was
+output is ``in_ready_o`` at 209.6 ps. The worst path of the full build's
+nsp_cand is the increment of the candidate ring's 32-bit sequence number
+(``u_ring.seq_q``), which synthesis mapped as a long chain of OR gates.
+The ring is the same in the reduced build, whose run on the same RTL
+mapped it faster and has its worst path at an input. The first nsp_mem row
+includes the lookups by epoch. The worst path of nsp_mem was
 then an add of two partial products of beam times stride
 (``u_request.quad_q``), 49 bits wide on the full build.
 
