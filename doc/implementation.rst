@@ -1975,10 +1975,9 @@ The first two runs gave the figures below before routing.
      - 43.3 ps, 52.9 ps
 
 The gate-level checks below ran on the netlist that the flow's synthesis
-step wrote from the nsp_cand RTL before the settle fields of the noise
-estimates joined the shared configuration structure, named with
-``PNR_CHECK_NETLIST``. The fourth layout run was made on the same RTL. The run took 6 minutes. A netlist of an earlier RTL
-had passed the same checks.
+step wrote from the nsp_cand RTL of this tree, 48,595 cells and 7,002 um2.
+The run took 2 minutes. The four layout runs above were made on earlier RTL,
+before the trigger unit compared a beam's hold-off end modulo 2^35.
 
 .. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist)
    :header-rows: 1
@@ -1987,11 +1986,11 @@ had passed the same checks.
    * - Check
      - Result
    * - Control outputs unknown before reset
-     - 10 of 10
+     - 11 of 11
    * - Control outputs known in the 32 cycles after reset
-     - 10 of 10, passed
+     - 11 of 11, passed
    * - nsp_cand unit cases on the netlist
-     - 8 of 8 passed
+     - 14 of 14 passed
 
 Not laid out
 ~~~~~~~~~~~~

@@ -1,5 +1,6 @@
 """Gate-level checks of a synthesized unit"""
 
+import importlib.util
 import os
 import pathlib
 import re
@@ -12,9 +13,17 @@ from nsp_sim import ROOT
 HERE = pathlib.Path(__file__).resolve().parent
 UNIT = "nsp_cand"
 UNIT_TESTS = ROOT / "dv" / "tests" / "unit" / "cand"
-UNIT_CASES = ["descriptors_random", "ring_full_burst", "ring_retry_recovers", "ring_fault_and_clear",
-              "trigger_holdoff", "trigger_epochs", "trigger_backpressure", "event_queues_overflow",
-              "reset_in_traffic"]
+
+
+def unit_cases():
+    """Return the case list of the unit test, so that every unit case runs on the netlist."""
+    spec = importlib.util.spec_from_file_location("cand_unit_test", UNIT_TESTS / "test_cand.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module.TESTS
+
+
+UNIT_CASES = unit_cases()
 CONTROLS = ["init_done_o", "cand_ready_o", "trigger_ready_o", "mem_req_valid_o",
             "mem_write_valid_o", "trig_valid_o", "ring_write_index_o", "ring_fault_o",
             "cand_overflow_o", "error_valid_o", "error_lost_o"]

@@ -215,8 +215,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 67.8 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cluster_store, the table store of nsp_cluster, reduced build, under the port budgets that synthesis uses and with the reset release timed | Routed in 20 minutes, 10,850 cells and 8 macros, 0 DRC violations, 0 unrouted nets. Setup slack -273.3 ps at the slow corner and -129.9 ps at the fast corner, failing only at outputs (42 and 33), while every path into a register or macro has 383.7 ps. Hold 67.3 and 7.1 ps, recovery 822.0 and 1,020.0 ps, removal 114.4 and 50.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`) |
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
-| Layout of nsp_cand, reduced build, 48,643 cells | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
-| Gate-level checks of the synthesized nsp_cand netlist, RTL before the settle fields joined the shared configuration | 8 of 8 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
+| Layout of nsp_cand, reduced build, 48,643 cells, on RTL before the trigger hold-off was compared modulo 2^35 | Not routed. The fourth run repeated the third's global routing (48,411 nets, no overflow, 213.7 ps worst setup slack on global-route wires) and reached 40% of the detailed router's first iteration with 7,921 violations open, when the kernel's out-of-memory handler ended it at 16.0 GB beside a CI run | Routed, no violation, no negative slack | `pnr` |
+| Gate-level checks of the synthesized nsp_cand netlist, on the RTL of this tree | 14 of 14 unit cases pass, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check` |
 | CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 17.5 minutes, 132 CPU minutes: `lint`, `elab`, `test` 484 passed and 11 strict expected failures in 10.9 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. After it only README.md and one sentence of the Transform section changed. The long suite less the ten block S/N sets then passed on this RTL, 16 cases and 2 strict expected failures | About 30 minutes on 8 cores | `.ci/run` |
 | CI on two cores, `taskset -c 0,1`, on the tree before the derived-error spans, layout drain, fitted plans and mutant rows 65 to 72 | Passes in 124.7 minutes: `test` 77.2 with `formal` and `mutant-proofs` beside it, `mutants` 42.8 after it | Under 100 minutes | `.ci/run` |
 
