@@ -1,5 +1,6 @@
 """Ingest unit tests: tile stream, events and counters against the window model."""
 
+import math
 import pathlib
 import random
 
@@ -37,6 +38,19 @@ BEAM_LOOKUP_LATENCY = 3
 QUERY_FIELDS = [("valid", 1), ("beam", BEAM_W), ("grain", 32)]
 REPLY_FIELDS = [("valid", 1), ("state", 3), ("prime_start", 32)]
 COUNTER_READ_FIELDS = [("valid", 1), ("beam", BEAM_W), ("index", 8)]
+# nsp_rfi's collector at a packet span of 8: a grain's state and mask reads until its bank is
+# ready, the feed of one channel a cycle, and the lane pipeline (34), the result count, the
+# grain's eight writes and the state store until the bank is free again. The finished span is
+# handed on two cycles after its last store.
+RFI_READ = 5
+RFI_FEED = 32
+RFI_TAIL = 44
+RFI_SPAN_END = 2
+# nsp_ctrl of the full build: a commit applied at a frame boundary stamps 256 prime starts one a
+# cycle, with one cycle more for a lookup's restart stamp, and takes no confirmed jump until then.
+# The error merge grants ingest one event in every ten, one per unit.
+FULL_WALK_CYCLES = 256 + 2
+ERROR_SOURCES = 10
 
 
 def pack(fields, values):
@@ -83,11 +97,56 @@ def describe(beat):
     return {key: (hex(value) if key == "power" else value) for key, value in beat.items()}
 
 
+class RfiIntake:
+    """Ready of nsp_rfi's collector at a packet span of 8, with its span buffers always free.
+
+    Two input slots each take one grain of a channel group. A slot is free again when its feed
+    ends, and its bank serves the slot after next only once the lanes, the writes and the state
+    store are done, so the collector takes a grain every 40.5 cycles.
+    """
+
+    def __init__(self):
+        self.expect_header = True
+        self.span_free = 0
+        self.slot_free = [0, 0]
+        self.bank_free = [0, 0]
+        self.fill = 0
+        self.samples = 0
+        self.feed_end = 0
+
+    def ready(self, cycle):
+        if self.expect_header:
+            return cycle >= self.span_free
+        return cycle >= self.slot_free[self.fill]
+
+    def take(self, cycle, beat):
+        if beat["is_header"]:
+            if beat["last"]:
+                self.span_free = cycle + RFI_SPAN_END
+            else:
+                self.expect_header = False
+            return
+        self.samples += 1
+        if self.samples < GRAIN_SAMPLES:
+            return
+        self.samples = 0
+        slot = self.fill
+        feed_start = max(cycle + 1, self.bank_free[slot]) + RFI_READ
+        self.feed_end = max(feed_start, self.feed_end) + RFI_FEED
+        self.slot_free[slot] = self.feed_end
+        self.bank_free[slot] = self.feed_end + RFI_TAIL
+        self.fill ^= 1
+        if beat["last"]:
+            self.expect_header = True
+            self.span_free = self.bank_free[slot] + RFI_SPAN_END
+
+
 class Bench:
     """Drives packets, collects the tile stream and events, and keeps the model in step."""
 
     def __init__(self, dut, seed, beams, channels, span, flush_cycles=3000, frame_grains=4,
-                 valid_rate=1.0, ready_rate=1.0, prime_start=None, error_ready_rate=1.0):
+                 valid_rate=1.0, ready_rate=1.0, prime_start=None, error_ready_rate=1.0,
+                 rfi_intake=False, control_walk=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.beams = beams
@@ -111,6 +170,10 @@ class Bench:
         self.accepted = []
         self.stalls = 0
         self.tasks = []
+        self.intake = RfiIntake() if rfi_intake else None
+        self.control_walk = control_walk
+        self.packet_ends = []
+        self.ready_edges = []
 
     def clear(self):
         """Start the model and every record afresh, as after a reset."""
@@ -207,11 +270,20 @@ class Bench:
 
     async def watch_tiles(self):
         dut = self.dut
+        tready = 0
         while True:
-            dut.tile_ready_i.value = int(self.rng.random() < self.ready_rate)
+            if self.intake:
+                dut.tile_ready_i.value = int(self.intake.ready(self.cycle()))
+            else:
+                dut.tile_ready_i.value = int(self.rng.random() < self.ready_rate)
             await ReadOnly()
             if int(dut.tile_valid_o.value) and int(dut.tile_ready_i.value):
                 self.beats.append(decode_beat(int(dut.tile_o.value)))
+                if self.intake:
+                    self.intake.take(self.cycle(), self.beats[-1])
+            if int(dut.s_axis_tready_o.value) != tready:
+                self.ready_edges.append((self.cycle(), int(dut.s_axis_tready_o.value)))
+            tready = int(dut.s_axis_tready_o.value)
             if int(dut.frame_tick_o.value):
                 self.ticks.append(int(dut.grain_o.value))
                 self.timeline.append((self.cycle(), "tick", int(dut.grain_o.value)))
@@ -226,7 +298,10 @@ class Bench:
     async def watch_events(self):
         dut = self.dut
         while True:
-            dut.error_ready_i.value = int(self.rng.random() < self.error_ready_rate)
+            if self.control_walk is not None:
+                dut.error_ready_i.value = int(self.cycle() % ERROR_SOURCES == 0)
+            else:
+                dut.error_ready_i.value = int(self.rng.random() < self.error_ready_rate)
             await ReadOnly()
             if int(dut.error_valid_o.value) and int(dut.error_ready_i.value):
                 event = unpack(ERROR_FIELDS, int(dut.error_o.value))
@@ -234,17 +309,25 @@ class Bench:
                                     event["detail"], int(dut.error_span_o.value)))
                 if event["kind"] == im.ERR_SEQ_JUMP and event["detail"] & 1:
                     self.timeline.append((self.cycle(), "jump", event["grain"]))
-                    cocotb.start_soon(self.prime_after_jump(event["grain"]))
+                    cocotb.start_soon(self.prime_after_jump(event["grain"], self.cycle()))
             await RisingEdge(dut.clk_i)
 
-    async def prime_after_jump(self, grain):
+    async def prime_after_jump(self, grain, sent):
         """Prime the searching beams at the jump's grain as the control unit does, then tell
-        ingest a few cycles later."""
+        ingest a few cycles later. With the control unit's walk, the jump is taken the cycle after
+        it leaves the error merge, or once a walk started by the latest frame boundary ends."""
         for beam in range(self.beams):
             if self.states[beam] in im.SEARCHING:
                 self.states[beam] = im.PRIME
                 self.prime_start[beam] = grain
-        await ClockCycles(self.dut.clk_i, self.rng.randint(1, 8))
+        if self.control_walk is None:
+            await ClockCycles(self.dut.clk_i, self.rng.randint(1, 8))
+        else:
+            ticks = [cycle for cycle, kind, _ in self.timeline if kind == "tick"]
+            taken = max([sent + 1] + [tick + self.control_walk for tick in ticks[-1:]])
+            await RisingEdge(self.dut.clk_i)
+            while self.cycle() < taken + 1:
+                await RisingEdge(self.dut.clk_i)
         self.dut.jump_taken_i.value = 1
         self.timeline.append((self.cycle(), "taken", grain))
         await RisingEdge(self.dut.clk_i)
@@ -269,6 +352,7 @@ class Bench:
                     self.accepted.append(cycle)
                     break
                 self.stalls += 1
+        self.packet_ends.append(self.accepted[-1])
         dut.s_axis_tvalid_i.value = 0
 
     def cycle(self):
@@ -682,7 +766,8 @@ async def mode_change(dut):
 
 @cocotb.test()
 async def event_backpressure(dut):
-    """A slow event port loses events to the lost count and never stalls the input."""
+    """Without sequence jumps a slow event port loses events to the lost count and never stalls
+    the input."""
     bench = Bench(dut, 13, beams=4, channels=256, span=8, error_ready_rate=0.02)
     await bench.start()
     rng = bench.rng
@@ -763,6 +848,72 @@ async def jump_primes_new_head(dut):
     assert kept and all(beat["present"] for beat in kept), "packets of the new head were lost"
 
 
+def jump_hold_bound():
+    """Longest time from the window's taking of a confirming packet until the input is ready
+    again, at a packet span of 8 with nsp_rfi at its own pace and nsp_ctrl of the full build.
+    The window then has at most 32 slots to release, the 16 behind the head and the 16 of the
+    window, and these cross at most one span end and one frame boundary at 32 channel groups a
+    beam, as at the top size's 128."""
+    tile = (RFI_READ + RFI_FEED + RFI_TAIL) / 2
+    parts = {
+        # Distance and decision, with the window's counter port busy for a round
+        "decision": 3 + 4,
+        # Released slots, and four tiles ahead of them in nsp_rfi, the release and the output
+        "tiles": (2 * im.WINDOW + 4) * tile,
+        # The last grain of a span through the lanes before the next span's first grain
+        "span end": RFI_TAIL + RFI_SPAN_END + GRAIN_SAMPLES + 2 + RFI_READ + RFI_FEED - tile,
+        # Frame division after a discontinuity, and the lookup of the span's beam
+        "frame and lookup": 32 + 4 + 2 + BEAM_LOOKUP_LATENCY + 2,
+        # Walk of the prime starts by a commit applied at that frame boundary
+        "walk": FULL_WALK_CYCLES,
+        # Full event queue and holders through the error merge, then the jump itself
+        "events": (8 + 5) * ERROR_SOURCES + 3 + ERROR_SOURCES + 2,
+        # Taken jump to the stored confirming packet and the next packet's header
+        "restart": 5 + 4,
+    }
+    return parts, math.ceil(sum(parts.values()))
+
+
+@cocotb.test()
+async def jump_flow_control(dut):
+    """After a confirmed jump the input is held until the jump is taken, within the bound. The
+    window releases a full window and most of the slots behind its head into nsp_rfi's pace, the
+    last of them starts a round at a frame boundary, and the jump waits for the walk that a commit
+    applied there starts. The time counts from the confirming packet's last beat."""
+    bench = Bench(dut, 21, beams=4, channels=1024, span=8, frame_grains=1, rfi_intake=True,
+                  control_walk=FULL_WALK_CYCLES)
+    await bench.start()
+    first = round_packets(bench, 0)
+    # Leave the head waiting on an empty slot while the slots it passed still leave one by one,
+    # with the next round's first span, which raises a frame boundary, last in the window
+    hole = len(first) - im.WINDOW + 1
+    stream = first[:hole] + first[hole + 1:] + [im.Packet(0, 0, 1, payload(bench.rng, 8))]
+    # Beam 1 records a jump, beam 0 confirms it at the start of its round, and that round follows
+    jump = 999
+    later = round_packets(bench, jump)
+    stream += [im.Packet(1, 0, jump + 1, payload(bench.rng, 8))]
+    confirm = len(stream)
+    stream += later[:im.WINDOW]
+    await bench.run(stream)
+    await bench.finish()
+    check_jump_order(bench, 2, jump)
+    accepted = bench.packet_ends[confirm]
+    taken = [cycle for cycle, kind, _ in bench.timeline if kind == "taken"]
+    rises = [cycle for cycle, level in bench.ready_edges if level and cycle > taken[0]]
+    assert rises, (accepted, taken, bench.ready_edges)
+    falls = [cycle for cycle, level in bench.ready_edges if not level and cycle < rises[0]]
+    assert falls and falls[-1] > accepted, (accepted, taken, bench.ready_edges)
+    measured = rises[0] - accepted
+    parts, bound = jump_hold_bound()
+    for name, cycles in parts.items():
+        dut._log.info("bound part %-16s %7.1f cycles", name, cycles)
+    dut._log.info("confirming packet accepted at cycle %d, jump taken %d cycles later, input "
+                  "held from cycle %d and ready again after %d cycles against a bound of %d",
+                  accepted, taken[0] - accepted, falls[-1] - accepted, measured, bound)
+    assert measured <= bound, f"input held {measured} cycles after the jump, bound {bound}"
+    assert measured > bound // 2, f"the case reached only {measured} of {bound} cycles"
+
+
 def check_no_loss(bench):
     kinds = {event[0] for event in bench.events}
     assert not kinds & {im.ERR_SEQ_JUMP, im.ERR_GAP, im.ERR_LATE}, sorted(kinds)
@@ -828,7 +979,7 @@ TESTS = ["in_order_throughput", "permuted_order", "rejections", "duplicates_and_
          "late_within_round",
          "stalled_beam", "flush_timer", "sequence_jump", "sequence_restart", "beam_states", "reset_mid_traffic",
          "long_random", "mode_change", "event_backpressure", "jump_after_released_spans",
-         "jump_primes_new_head", "wrap_in_order", "wrap_permuted", "wrap_frames"]
+         "jump_primes_new_head", "jump_flow_control", "wrap_in_order", "wrap_permuted", "wrap_frames"]
 
 
 def ingest_sources():
