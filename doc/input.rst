@@ -89,10 +89,10 @@ own deadline.
 The front end (ingest, nsp_rfi and the grain buffer of nsp_ladder) takes
 packets at no less than 1.3 times the schedule's rate, headers and trailers
 counted. It therefore takes every packet of a sender that keeps the schedule
-by the packet's deadline. A packet of P samples has 2P + 2 beats over P/8
-intervals, so the schedule's rate in beats is highest with P = 8, where the
-header and trailer weigh most. The table gives the figures of the top-size
-mode at 600 MHz with P = 8.
+and makes no sequence jump by the packet's deadline (see *Flow control*). A
+packet of P samples has 2P + 2 beats over P/8 intervals, so the schedule's
+rate in beats is highest with P = 8, where the header and trailer weigh most.
+The table gives the figures of the top-size mode at 600 MHz with P = 8.
 
 .. list-table:: Input schedule at the top size
    :header-rows: 1
@@ -340,4 +340,18 @@ Flow control
 ------------
 
 Ingest holds ``s_axis_tready_o`` low only while its window and output buffer
-are full, and while the block is in reset or initializing.
+are full, while the block is in reset or initializing, and from the packet
+that confirms a sequence jump until the slots that the jump releases have left
+the window and the beam states have taken the jump (see *Sequence jumps*). At
+the top size with a packet span of 8, the window takes packets again at most
+1,973 cycles (3.3 microseconds) after it takes the confirming packet, as long
+as the grain buffer of nsp_ladder takes what nsp_rfi cleans. That bound is the
+release of up to 36 tiles at nsp_rfi's pace of one every 40.5 cycles (16
+released slots that have not yet left, the 16 slots of the window and four
+tiles already on their way), one span end in nsp_rfi, one frame boundary with
+its lookup, the walk over the 256 prime starts of the full build that a commit
+applied at that boundary starts, and the drain of the event queue through the
+error merge. The unit case ``test_ingest[jump_flow_control]`` of ``make test``
+builds that case with nsp_rfi's pace and the full build's walk and measures
+1,409 cycles from the confirming packet's last beat until ``s_axis_tready_o``
+rises again.

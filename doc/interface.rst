@@ -240,8 +240,11 @@ A beat transfers on a rising clock edge when ``s_axis_tvalid_i`` and
 ``s_axis_tready_o`` are both high. The sender holds a beat stable until it
 transfers. There are no ``tkeep``, ``tstrb``, ``tid`` or ``tuser`` signals, so
 every beat carries 32 bytes. The packet format and the rules for order,
-timing, errors and accounting are in *Packet input*. Ingest holds ``tready`` low only
-while its window and output buffer are full.
+timing, errors and accounting are in *Packet input*. Ingest holds ``tready``
+low only while its window and output buffer are full, and from the packet that
+confirms a sequence jump until the slots that the jump releases have left the
+window and the beam states have taken the jump, for at most the time that
+*Packet input*, Flow control gives.
 
 Register port
 *************

@@ -189,6 +189,17 @@ Tests
        confirmation are searched.
      - Packet input
      - present
+   * - ``test_ingest[jump_flow_control]``
+     - After a confirmed jump the input is held until the beam states take it,
+       and ``s_axis_tready_o`` rises again within the bound of *Packet input*.
+       Four beams of 1,024 channels release a full window and the slots behind
+       its head at nsp_rfi's pace, the last slot starts a round at a frame
+       boundary, and the jump waits for the walk of the full build that a
+       commit applied there starts. Spans of 32 channel groups cross one span
+       end and one frame boundary in those slots, as spans of 128 do at the
+       top size, so the bound applies there unchanged.
+     - Packet input
+     - present
    * - ``test_ingest[wrap_in_order]``, ``[wrap_permuted]``
      - Packets across the wrap of the sequence number, in order and permuted
        with a duplicate and a late packet, give no jump, gap or loss

@@ -138,7 +138,7 @@ specification.
 
 | Unit | What it does today | Unit test |
 |---|---|---|
-| nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps that leave only after the spans they release, the global order and frame phase across the sequence wrap, the flush timer, tiles in global order, one issue pulse per work item, per-beam counters | 21 cases against a Python model of the window |
+| nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps that leave only after the spans they release, the global order and frame phase across the sequence wrap, the flush timer, tiles in global order, one issue pulse per work item, per-beam counters | 22 cases against a Python model of the window |
 | nsp_rfi | Running mean and deviation per channel with a ramped settle span after a prime start, normalization, excision, host and automatic masks, zero-DM, counters, two grains in flight in its collection, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
 | nsp_ladder | A SECDED grain buffer of one packet span for every beam, levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model, with the grain buffer full, empty, spans back to back, poisoned words and scrub finds |
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
@@ -182,6 +182,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Front-end intake, one span of 8 samples of four beams of 1,024 channels sent at port peak | 0.533 beats a cycle, 0.254 before nsp_rfi overlapped two grains | 0.322, 1.3 times the input schedule | `test` |
 | Front-end intake, one span of 32 samples of two beams of 1,024 channels sent at port peak | 0.631 beats a cycle | 0.295, 1.3 times the input schedule | `test` |
 | Front-end intake, four spans of 8 samples of four beams of 256 channels sent at port peak | 0.488 beats a cycle | 0.322, 1.3 times the input schedule | `test` |
+| Input held after a confirmed sequence jump, four beams of 1,024 channels, a full window and the released slots behind it leaving at nsp_rfi's pace, a commit's prime-start walk over the full build's 256 beams | 1,409 cycles from the confirming packet's last beat until `s_axis_tready_o` rises again | Within the bound that *Packet input* derives for the top size | `test` (`test_ingest[jump_flow_control]`) |
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
 | Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.920 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
 | Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,837 with level 0, 41,446 with levels 0 and 1, 54,223 with all three | 56,250 | `test`, `budget` |
@@ -243,6 +244,5 @@ expected failures named here stay in the suite and fail if they start to pass.
 16. At two beams of 64 channels the ring's share of one beat every 256 cycles writes about one descriptor per input sample of both beams, so a census of every hit at S/N 3 drops candidates in the bursts around a pulse. The census cases `test_hits_across_quarantine_and_rejoin` and `test_hits_after_reset_mid_item` therefore send at the input rate with `CAND_THRESHOLD` at S/N 4, and check fewer hits than they did at S/N 3.
 17. `test_top_latency` offers every packet at the end of its schedule slot rather than at its deadline. At two beams of 64 channels the reorder window lasts four input intervals against 0.002 in the three modes, and a sender that uses all of it delays the triggers by up to that time, past the target of 16. *Packet input* states that the target holds in the modes. The long case at 256 channels offers every packet at its deadline, but with the fitted plans its pulses no longer give level-0 triggers at every position of a grain, so it stops at that check (a strict expected failure) and gives no latency on them.
 18. A lost boxcar record and a boxcar read error of nsp_mem carry the largest span, 65,535 grains, because the noise estimate keeps a reseed or a skipped update in every later item. Their log entries therefore close at once, so a burst of poisoned boxcar beats takes one entry per beat and can fill the log queue. Tail entries and ring entries below the widest lag reach only their own item, but nsp_mem's event does not say which lag a beat held. Uncorrectable item buffer words and input faults also feed the noise estimate, but their spans end earlier.
-19. While a confirmed sequence jump waits for the spans that it releases to be reported and for nsp_ctrl to take it, ingest's window takes no further packet, so once its four-packet queue is full ingest holds `s_axis_tready_o` low. The no-stall promise that the ingest case `event_backpressure` checks holds only without jumps.
-20. nsp_ctrl moves a searching beam's prime start forward at a lookup 2^30 or more grains after it, taking the write port after the rejoin stamp and the prime walk. If a lookup's write were skipped at every lookup for 2^30 grains the prime start could still age past 2^31. Ingest's spacing of lookups makes this impossible in the cases run, but no proof covers it.
-21. The reference model counts grains on past 2^32 instead of wrapping them, and its beam-state and boxcar ages are not taken modulo 2^32. The benches compare grains and prime starts modulo 2^32, which is exact for a span of 8 samples, while with spans of 16 or 32 samples the model's grains differ from the block's beyond 2^31 sequence numbers. No case runs there.
+19. nsp_ctrl moves a searching beam's prime start forward at a lookup 2^30 or more grains after it, taking the write port after the rejoin stamp and the prime walk. If a lookup's write were skipped at every lookup for 2^30 grains the prime start could still age past 2^31. Ingest's spacing of lookups makes this impossible in the cases run, but no proof covers it.
+20. The reference model counts grains on past 2^32 instead of wrapping them, and its beam-state and boxcar ages are not taken modulo 2^32. The benches compare grains and prime starts modulo 2^32, which is exact for a span of 8 samples, while with spans of 16 or 32 samples the model's grains differ from the block's beyond 2^31 sequence numbers. No case runs there.
