@@ -11,6 +11,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 import pytest
 
 import ingest_model as im
+from nsptb.rfi_intake import RFI_GRAIN, RFI_READ, RFI_SPAN_END, RFI_TAIL, RfiIntake
 
 HERE = pathlib.Path(__file__).resolve().parent
 
@@ -38,14 +39,6 @@ BEAM_LOOKUP_LATENCY = 3
 QUERY_FIELDS = [("valid", 1), ("beam", BEAM_W), ("grain", 32)]
 REPLY_FIELDS = [("valid", 1), ("state", 3), ("prime_start", 32)]
 COUNTER_READ_FIELDS = [("valid", 1), ("beam", BEAM_W), ("index", 8)]
-# nsp_rfi's collector at a packet span of 8: a grain's state and mask reads until its bank is
-# ready, the feed of one channel a cycle, and the lane pipeline (34), the result count, the
-# grain's eight writes and the state store until the bank is free again. The finished span is
-# handed on two cycles after its last store.
-RFI_READ = 5
-RFI_FEED = 32
-RFI_TAIL = 44
-RFI_SPAN_END = 2
 # nsp_ctrl of the full build: a commit applied at a frame boundary stamps 256 prime starts one a
 # cycle, with one cycle more for a lookup's restart stamp, and takes no confirmed jump until then.
 # The error merge grants ingest one event in every ten, one per unit.
@@ -95,50 +88,6 @@ def issued_items(beats):
 
 def describe(beat):
     return {key: (hex(value) if key == "power" else value) for key, value in beat.items()}
-
-
-class RfiIntake:
-    """Ready of nsp_rfi's collector at a packet span of 8, with its span buffers always free.
-
-    Two input slots each take one grain of a channel group. A slot is free again when its feed
-    ends, and its bank serves the slot after next only once the lanes, the writes and the state
-    store are done, so the collector takes a grain every 40.5 cycles.
-    """
-
-    def __init__(self):
-        self.expect_header = True
-        self.span_free = 0
-        self.slot_free = [0, 0]
-        self.bank_free = [0, 0]
-        self.fill = 0
-        self.samples = 0
-        self.feed_end = 0
-
-    def ready(self, cycle):
-        if self.expect_header:
-            return cycle >= self.span_free
-        return cycle >= self.slot_free[self.fill]
-
-    def take(self, cycle, beat):
-        if beat["is_header"]:
-            if beat["last"]:
-                self.span_free = cycle + RFI_SPAN_END
-            else:
-                self.expect_header = False
-            return
-        self.samples += 1
-        if self.samples < GRAIN_SAMPLES:
-            return
-        self.samples = 0
-        slot = self.fill
-        feed_start = max(cycle + 1, self.bank_free[slot]) + RFI_READ
-        self.feed_end = max(feed_start, self.feed_end) + RFI_FEED
-        self.slot_free[slot] = self.feed_end
-        self.bank_free[slot] = self.feed_end + RFI_TAIL
-        self.fill ^= 1
-        if beat["last"]:
-            self.expect_header = True
-            self.span_free = self.bank_free[slot] + RFI_SPAN_END
 
 
 class Bench:
@@ -848,22 +797,23 @@ async def jump_primes_new_head(dut):
     assert kept and all(beat["present"] for beat in kept), "packets of the new head were lost"
 
 
-def jump_hold_bound():
-    """Longest time from the window's taking of a confirming packet until the input is ready
-    again, at a packet span of 8 with nsp_rfi at its own pace and nsp_ctrl of the full build.
-    The window then has at most 32 slots to release, the 16 behind the head and the 16 of the
-    window, and these cross at most one span end and one frame boundary at 32 channel groups a
-    beam, as at the top size's 128."""
-    tile = (RFI_READ + RFI_FEED + RFI_TAIL) / 2
+def jump_hold_bound(span):
+    """Longest time at the top size from the window's taking of a confirming packet until the
+    input is ready again, with nsp_rfi at its own pace and nsp_ctrl of the full build. The window
+    then has at most 32 slots to release, the 16 behind the head and the 16 of the window, and at
+    128 channel groups a beam these cross at most one span end, which may start a frame."""
+    grains = span // GRAIN_SAMPLES
     parts = {
         # Distance and decision, with the window's counter port busy for a round
         "decision": 3 + 4,
-        # Released slots, and four tiles ahead of them in nsp_rfi, the release and the output
-        "tiles": (2 * im.WINDOW + 4) * tile,
-        # The last grain of a span through the lanes before the next span's first grain
-        "span end": RFI_TAIL + RFI_SPAN_END + GRAIN_SAMPLES + 2 + RFI_READ + RFI_FEED - tile,
-        # Frame division after a discontinuity, and the lookup of the span's beam
-        "frame and lookup": 32 + 4 + 2 + BEAM_LOOKUP_LATENCY + 2,
+        # Released slots, the tile ahead of the release and the one it walks, each of a span's
+        # grains, and two grains waiting in nsp_rfi's input slots
+        "grains": ((2 * im.WINDOW + 2) * grains + 2) * RFI_GRAIN,
+        # Lanes idle from the last grain of a span until the next span's first grain
+        "span end": RFI_TAIL + RFI_SPAN_END + 1 + GRAIN_SAMPLES + RFI_READ,
+        # Frame division after a discontinuity, its reduction by the span's grains, and the lookup
+        # of the span's beam
+        "frame and lookup": 32 + 4 + grains + BEAM_LOOKUP_LATENCY + 3,
         # Walk of the prime starts by a commit applied at that frame boundary
         "walk": FULL_WALK_CYCLES,
         # Full event queue and holders through the error merge, then the jump itself
@@ -874,29 +824,35 @@ def jump_hold_bound():
     return parts, math.ceil(sum(parts.values()))
 
 
-@cocotb.test()
-async def jump_flow_control(dut):
-    """After a confirmed jump the input is held until the jump is taken, within the bound. The
-    window releases a full window and most of the slots behind its head into nsp_rfi's pace, the
-    last of them starts a round at a frame boundary, and the jump waits for the walk that a commit
-    applied there starts. The time counts from the confirming packet's last beat."""
-    bench = Bench(dut, 21, beams=4, channels=1024, span=8, frame_grains=1, rfi_intake=True,
+async def jump_flow_control(dut, span):
+    """After a confirmed jump the input is held until the jump is taken, within the bound of the
+    span. The window releases a full window and most of the slots behind its head into nsp_rfi's
+    pace, the last of them starts a round at a frame boundary, and the jump waits for the walk
+    that a commit applied there starts. The time counts from the confirming packet's last beat."""
+    grains = span // GRAIN_SAMPLES
+    bench = Bench(dut, 21, beams=4, channels=1024, span=span, frame_grains=1, rfi_intake=True,
                   control_walk=FULL_WALK_CYCLES)
     await bench.start()
     first = round_packets(bench, 0)
+
     # Leave the head waiting on an empty slot while the slots it passed still leave one by one,
     # with the next round's first span, which raises a frame boundary, last in the window
     hole = len(first) - im.WINDOW + 1
-    stream = first[:hole] + first[hole + 1:] + [im.Packet(0, 0, 1, payload(bench.rng, 8))]
-    # Beam 1 records a jump, beam 0 confirms it at the start of its round, and that round follows
+    stream = first[:hole] + first[hole + 1:] + [im.Packet(0, 0, 1, payload(bench.rng, span))]
+
+    # Let beam 1 record a jump and beam 0 confirm it at the start of its round, which follows
     jump = 999
     later = round_packets(bench, jump)
-    stream += [im.Packet(1, 0, jump + 1, payload(bench.rng, 8))]
+    stream += [im.Packet(1, 0, jump + 1, payload(bench.rng, span))]
     confirm = len(stream)
     stream += later[:im.WINDOW]
+    dut._log.info("span of %d: sending %d packets, the confirming one at position %d", span,
+                  len(stream), confirm)
     await bench.run(stream)
     await bench.finish()
-    check_jump_order(bench, 2, jump)
+    check_jump_order(bench, 2 * grains, jump * grains)
+
+    # Measure from the confirming packet's last beat to the first rise after the jump is taken
     accepted = bench.packet_ends[confirm]
     taken = [cycle for cycle, kind, _ in bench.timeline if kind == "taken"]
     rises = [cycle for cycle, level in bench.ready_edges if level and cycle > taken[0]]
@@ -904,14 +860,33 @@ async def jump_flow_control(dut):
     falls = [cycle for cycle, level in bench.ready_edges if not level and cycle < rises[0]]
     assert falls and falls[-1] > accepted, (accepted, taken, bench.ready_edges)
     measured = rises[0] - accepted
-    parts, bound = jump_hold_bound()
+    parts, bound = jump_hold_bound(span)
     for name, cycles in parts.items():
         dut._log.info("bound part %-16s %7.1f cycles", name, cycles)
-    dut._log.info("confirming packet accepted at cycle %d, jump taken %d cycles later, input "
-                  "held from cycle %d and ready again after %d cycles against a bound of %d",
-                  accepted, taken[0] - accepted, falls[-1] - accepted, measured, bound)
+    dut._log.info("span of %d: confirming packet accepted at cycle %d, jump taken %d cycles "
+                  "later, input held from cycle %d and ready again after %d cycles against a "
+                  "bound of %d", span, accepted, taken[0] - accepted, falls[-1] - accepted,
+                  measured, bound)
     assert measured <= bound, f"input held {measured} cycles after the jump, bound {bound}"
     assert measured > bound // 2, f"the case reached only {measured} of {bound} cycles"
+
+
+@cocotb.test()
+async def jump_flow_control_8(dut):
+    """Input hold after a confirmed jump with spans of 8 samples."""
+    await jump_flow_control(dut, 8)
+
+
+@cocotb.test()
+async def jump_flow_control_16(dut):
+    """Input hold after a confirmed jump with spans of 16 samples."""
+    await jump_flow_control(dut, 16)
+
+
+@cocotb.test()
+async def jump_flow_control_32(dut):
+    """Input hold after a confirmed jump with spans of 32 samples."""
+    await jump_flow_control(dut, 32)
 
 
 def check_no_loss(bench):
@@ -979,7 +954,8 @@ TESTS = ["in_order_throughput", "permuted_order", "rejections", "duplicates_and_
          "late_within_round",
          "stalled_beam", "flush_timer", "sequence_jump", "sequence_restart", "beam_states", "reset_mid_traffic",
          "long_random", "mode_change", "event_backpressure", "jump_after_released_spans",
-         "jump_primes_new_head", "jump_flow_control", "wrap_in_order", "wrap_permuted", "wrap_frames"]
+         "jump_primes_new_head", "jump_flow_control_8", "jump_flow_control_16",
+         "jump_flow_control_32", "wrap_in_order", "wrap_permuted", "wrap_frames"]
 
 
 def ingest_sources():

@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 import nsp_sim
 from nspmodel import rfi
 from nsptb import svpackage
+from nsptb.rfi_intake import GRAIN_SAMPLES, RfiIntake
 
 HERE = pathlib.Path(__file__).resolve().parent
 PACKAGE = svpackage.nsp_pkg()
@@ -305,6 +306,85 @@ async def rfi_spans_of_16(dut):
 async def rfi_spans_of_32(dut):
     """One beam of 1,024 channels with a span of 32 samples."""
     await run_case(dut, 33, 1024, 32, 1, 2, 1.0, 0.9)
+
+
+def intake_beats(spans, groups, span):
+    """Input beats of the spans as the intake model sees them, with the encoded beat."""
+    beats = []
+    for header, power, present in spans:
+        beats.append(({"is_header": 1, "last": 0, "group": 0},
+                      PACKAGE.encode("tile_beat_t", {"is_header": 1, "header": header})))
+        for group in range(groups):
+            for sample in range(span):
+                last = int(group == groups - 1 and sample == span - 1)
+                beats.append(({"is_header": 0, "last": last, "group": group},
+                              PACKAGE.encode("tile_beat_t", {
+                                  "header": header, "group": group, "sample": sample,
+                                  "present": int(present[sample]),
+                                  "power": [int(p) for p in power[group * 32:(group + 1) * 32,
+                                                                  sample]],
+                                  "last_group": int(group == groups - 1), "last": last})))
+    return beats
+
+
+def model_intake(beats):
+    """Cycles in which the intake model takes beats offered back to back."""
+    model = RfiIntake()
+    cycles = []
+    cycle = 0
+    for beat in beats:
+        while not model.ready(cycle):
+            cycle += 1
+        model.take(cycle, beat)
+        cycles.append(cycle)
+        cycle += 1
+    return cycles
+
+
+@cocotb.test()
+async def rfi_intake_pace(dut):
+    """Two spans of one beam of 1,024 channels offered back to back at spans of 8, 16 and 32
+    samples are taken in exactly the cycles of the intake model that the ingest bench uses."""
+    clock = None
+    for span in (8, 16, 32):
+        pyrng = random.Random(36 + span)
+        rng = np.random.default_rng(36 + span)
+        bench = Bench(dut, pyrng, 1024, span, settings_for(pyrng), np.zeros(1024, dtype=bool))
+        bench.clock = clock
+        await bench.start()
+        clock = bench.clock
+        spans = [entry for entry in make_spans(rng, 1, 1024, span, 2, prime_start=0)
+                 if entry[1] is not None]
+        beats = intake_beats(spans, bench.groups, span)
+        dut.out_ready_i.value = 1
+
+        # Offer every beat from the cycle after the one before it was taken
+        taken = []
+        cycle = 0
+        for _, word in beats:
+            dut.in_valid_i.value = 1
+            dut.in_data_i.value = word
+            while True:
+                await ReadOnly()
+                accepted = int(dut.in_ready_o.value)
+                await RisingEdge(dut.clk_i)
+                if accepted:
+                    taken.append(cycle)
+                    cycle += 1
+                    break
+                cycle += 1
+        dut.in_valid_i.value = 0
+        await ClockCycles(dut.clk_i, 500)
+        dut.out_ready_i.value = 0
+
+        expected = model_intake([beat for beat, _ in beats])
+        taken = [value - taken[0] for value in taken]
+        grains = len(spans) * bench.groups * span // GRAIN_SAMPLES
+        dut._log.info("span of %d: %d beats in %d cycles, %.1f cycles a grain, model %d cycles",
+                      span, len(taken), taken[-1], taken[-1] / grains, expected[-1])
+        differ = [index for index, (got, want) in enumerate(zip(taken, expected)) if got != want]
+        assert not differ, (f"span of {span}: beat {differ[0]} taken in cycle {taken[differ[0]]}, "
+                            f"model {expected[differ[0]]}")
 
 
 class SpanBufferWord:
