@@ -343,15 +343,41 @@ Ingest holds ``s_axis_tready_o`` low only while its window and output buffer
 are full, while the block is in reset or initializing, and from the packet
 that confirms a sequence jump until the slots that the jump releases have left
 the window and the beam states have taken the jump (see *Sequence jumps*). At
-the top size with a packet span of 8, the window takes packets again at most
-1,973 cycles (3.3 microseconds) after it takes the confirming packet, as long
-as the grain buffer of nsp_ladder takes what nsp_rfi cleans. That bound is the
-release of up to 36 tiles at nsp_rfi's pace of one every 40.5 cycles (16
-released slots that have not yet left, the 16 slots of the window and four
-tiles already on their way), one span end in nsp_rfi, one frame boundary with
-its lookup, the walk over the 256 prime starts of the full build that a commit
-applied at that boundary starts, and the drain of the event queue through the
-error merge. The unit case ``test_ingest[jump_flow_control]`` of ``make test``
-builds that case with nsp_rfi's pace and the full build's walk and measures
-1,409 cycles from the confirming packet's last beat until ``s_axis_tready_o``
-rises again.
+the top size the window takes packets again at most 6,114 cycles (10.2
+microseconds) after it takes the confirming packet, with a packet span of 32
+and as long as the grain buffer of nsp_ladder takes what nsp_rfi cleans. That
+time is nsp_rfi's cleaning of up to 32 released slots and the two tiles and
+two grains ahead of them at one grain every 40.5 cycles, plus one span end in
+nsp_rfi, one frame boundary with its lookup, the walk over the 256 prime
+starts of the full build that a commit applied at that boundary starts, and
+the drain of the event queue through the error merge. Each bound in the table
+is longer than the reorder window at its span, so packets that you send on
+schedule after a jump can miss their deadlines.
+
+.. list-table:: Input hold after a confirmed jump at the top size
+   :header-rows: 1
+   :widths: 14 26 18 42
+
+   * - Packet span
+     - Bound
+     - Measured
+     - Case of ``make test``
+   * - 8
+     - 1,980 cycles (3.3 microseconds)
+     - 1,411 cycles
+     - ``test_ingest[jump_flow_control_8]``
+   * - 16
+     - 3,358 cycles (5.6 microseconds)
+     - 2,542 cycles
+     - ``test_ingest[jump_flow_control_16]``
+   * - 32
+     - 6,114 cycles (10.2 microseconds)
+     - 4,799 cycles
+     - ``test_ingest[jump_flow_control_32]``
+
+The cases send four beams of 1,024 channels, whose released slots cross one
+span end and one frame boundary as at the top size, with models of nsp_rfi's
+intake and of the full build's walk. They measure from the confirming
+packet's last beat until ``s_axis_tready_o`` rises again. The intake model
+takes every beat in the same cycle as nsp_rfi at each span
+(``test_rfi[rfi_intake_pace]``).

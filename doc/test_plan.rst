@@ -189,15 +189,17 @@ Tests
        confirmation are searched.
      - Packet input
      - present
-   * - ``test_ingest[jump_flow_control]``
+   * - ``test_ingest[jump_flow_control_8]``, ``[jump_flow_control_16]``,
+       ``[jump_flow_control_32]``
      - After a confirmed jump the input is held until the beam states take it,
-       and ``s_axis_tready_o`` rises again within the bound of *Packet input*.
-       Four beams of 1,024 channels release a full window and the slots behind
-       its head at nsp_rfi's pace, the last slot starts a round at a frame
-       boundary, and the jump waits for the walk of the full build that a
-       commit applied there starts. Spans of 32 channel groups cross one span
-       end and one frame boundary in those slots, as spans of 128 do at the
-       top size, so the bound applies there unchanged.
+       and ``s_axis_tready_o`` rises again within the bound of *Packet input*
+       for the span, and after more than half of it. Four beams of 1,024
+       channels release a full window and the slots behind its head at
+       nsp_rfi's pace, the last slot starts a round at a frame boundary, and
+       the jump waits for the walk of the full build that a commit applied
+       there starts. Beams of 32 channel groups cross one span end and one
+       frame boundary in those slots, as beams of 128 do at the top size, so
+       the bound applies there unchanged.
      - Packet input
      - present
    * - ``test_ingest[wrap_in_order]``, ``[wrap_permuted]``
@@ -221,6 +223,12 @@ Tests
      - Cleaned samples against the model at every packet span with excision,
        host and automatic masks, reset in a span
      - Cleaning
+     - present
+   * - ``test_rfi[rfi_intake_pace]``
+     - Two spans of one beam of 1,024 channels offered back to back at spans
+       of 8, 16 and 32 samples are taken in exactly the cycles of the intake
+       model of the ingest bench
+     - Packet input
      - present
    * - ``test_rfi[rfi_scrub_span_buffers]``, ``[rfi_scrub_meets_fill]``
      - A single-bit error in an idle span buffer word corrected and written

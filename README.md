@@ -138,8 +138,8 @@ specification.
 
 | Unit | What it does today | Unit test |
 |---|---|---|
-| nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps that leave only after the spans they release, the global order and frame phase across the sequence wrap, the flush timer, tiles in global order, one issue pulse per work item, per-beam counters | 22 cases against a Python model of the window |
-| nsp_rfi | Running mean and deviation per channel with a ramped settle span after a prime start, normalization, excision, host and automatic masks, zero-DM, counters, two grains in flight in its collection, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model |
+| nsp_ingest | CRC-32 and header checks, the 16-slot reorder window with gaps, duplicates, late packets, sequence jumps that leave only after the spans they release, the global order and frame phase across the sequence wrap, the flush timer, tiles in global order, one issue pulse per work item, per-beam counters | 24 cases against a Python model of the window |
+| nsp_rfi | Running mean and deviation per channel with a ramped settle span after a prime start, normalization, excision, host and automatic masks, zero-DM, counters, two grains in flight in its collection, patrol scrub of the channel state and both span buffers with a registered answer | Bit-exact against the reference model, and its intake cycle for cycle against the intake model of the ingest bench |
 | nsp_ladder | A SECDED grain buffer of one packet span for every beam, levels 1 and 2 as exact sums, items of 8, 4 and 2 samples in work order | Against a Python model, with the grain buffer full, empty, spans back to back, poisoned words and scrub finds |
 | nsp_fdmt_near | Stages 1 to 6 at every level on 16 adder lanes, two rows a cycle, SECDED history in eight banks sized per level, prime start and poisoned words, the larger count of the two items a window reads | Bit-exact against the reference model with random stalls, below its rate target |
 | nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, a drain of the old layout before the first item of a commit that moves the memory layout, stale and poisoned reads, the larger count of the two items a window reads, stage-buffer and pair-buffer word errors logged over every grain that their rows can change, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
@@ -182,7 +182,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Front-end intake, one span of 8 samples of four beams of 1,024 channels sent at port peak | 0.533 beats a cycle, 0.254 before nsp_rfi overlapped two grains | 0.322, 1.3 times the input schedule | `test` |
 | Front-end intake, one span of 32 samples of two beams of 1,024 channels sent at port peak | 0.631 beats a cycle | 0.295, 1.3 times the input schedule | `test` |
 | Front-end intake, four spans of 8 samples of four beams of 256 channels sent at port peak | 0.488 beats a cycle | 0.322, 1.3 times the input schedule | `test` |
-| Input held after a confirmed sequence jump, four beams of 1,024 channels, a full window and the released slots behind it leaving at nsp_rfi's pace, a commit's prime-start walk over the full build's 256 beams | 1,409 cycles from the confirming packet's last beat until `s_axis_tready_o` rises again | Within the bound that *Packet input* derives for the top size | `test` (`test_ingest[jump_flow_control]`) |
+| Input held after a confirmed sequence jump, four beams of 1,024 channels, a full window and the released slots behind it leaving at nsp_rfi's pace, a commit's prime-start walk over the full build's 256 beams | 1,411 cycles with spans of 8 samples, 2,542 with 16 and 4,799 with 32, from the confirming packet's last beat until `s_axis_tready_o` rises again | Within the bound that *Packet input* derives for the top size at each span | `test` (`test_ingest[jump_flow_control_8]`, `[jump_flow_control_16]`, `[jump_flow_control_32]`) |
 | Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
 | Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.920 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
 | Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,837 with level 0, 41,446 with levels 0 and 1, 54,223 with all three | 56,250 | `test`, `budget` |
