@@ -89,10 +89,10 @@ own deadline.
 The front end (ingest, nsp_rfi and the grain buffer of nsp_ladder) takes
 packets at no less than 1.3 times the schedule's rate, headers and trailers
 counted. It therefore takes every packet of a sender that keeps the schedule
-by the packet's deadline. A packet of P samples has 2P + 2 beats over P/8
-intervals, so the schedule's rate in beats is highest with P = 8, where the
-header and trailer weigh most. The table gives the figures of the top-size
-mode at 600 MHz with P = 8.
+and makes no sequence jump by the packet's deadline (see *Flow control*). A
+packet of P samples has 2P + 2 beats over P/8 intervals, so the schedule's
+rate in beats is highest with P = 8, where the header and trailer weigh most.
+The table gives the figures of the top-size mode at 600 MHz with P = 8.
 
 .. list-table:: Input schedule at the top size
    :header-rows: 1
@@ -340,4 +340,44 @@ Flow control
 ------------
 
 Ingest holds ``s_axis_tready_o`` low only while its window and output buffer
-are full, and while the block is in reset or initializing.
+are full, while the block is in reset or initializing, and from the packet
+that confirms a sequence jump until the slots that the jump releases have left
+the window and the beam states have taken the jump (see *Sequence jumps*). At
+the top size the window takes packets again at most 6,114 cycles (10.2
+microseconds) after it takes the confirming packet, with a packet span of 32
+and as long as the grain buffer of nsp_ladder takes what nsp_rfi cleans. That
+time is nsp_rfi's cleaning of up to 32 released slots and the two tiles and
+two grains ahead of them at one grain every 40.5 cycles, plus one span end in
+nsp_rfi, one frame boundary with its lookup, the walk over the 256 prime
+starts of the full build that a commit applied at that boundary starts, and
+the drain of the event queue through the error merge. Each bound in the table
+is longer than the reorder window at its span, so packets that you send on
+schedule after a jump can miss their deadlines.
+
+.. list-table:: Input hold after a confirmed jump at the top size
+   :header-rows: 1
+   :widths: 14 26 18 42
+
+   * - Packet span
+     - Bound
+     - Measured
+     - Case of ``make test``
+   * - 8
+     - 1,980 cycles (3.3 microseconds)
+     - 1,411 cycles
+     - ``test_ingest[jump_flow_control_8]``
+   * - 16
+     - 3,358 cycles (5.6 microseconds)
+     - 2,542 cycles
+     - ``test_ingest[jump_flow_control_16]``
+   * - 32
+     - 6,114 cycles (10.2 microseconds)
+     - 4,799 cycles
+     - ``test_ingest[jump_flow_control_32]``
+
+The cases send four beams of 1,024 channels, whose released slots cross one
+span end and one frame boundary as at the top size, with models of nsp_rfi's
+intake and of the full build's walk. They measure from the confirming
+packet's last beat until ``s_axis_tready_o`` rises again. The intake model
+takes every beat in the same cycle as nsp_rfi at each span
+(``test_rfi[rfi_intake_pace]``).

@@ -1,5 +1,6 @@
 """Ingest unit tests: tile stream, events and counters against the window model."""
 
+import math
 import pathlib
 import random
 
@@ -10,6 +11,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 import pytest
 
 import ingest_model as im
+from nsptb.rfi_intake import RFI_GRAIN, RFI_READ, RFI_SPAN_END, RFI_TAIL, RfiIntake
 
 HERE = pathlib.Path(__file__).resolve().parent
 
@@ -37,6 +39,11 @@ BEAM_LOOKUP_LATENCY = 3
 QUERY_FIELDS = [("valid", 1), ("beam", BEAM_W), ("grain", 32)]
 REPLY_FIELDS = [("valid", 1), ("state", 3), ("prime_start", 32)]
 COUNTER_READ_FIELDS = [("valid", 1), ("beam", BEAM_W), ("index", 8)]
+# nsp_ctrl of the full build: a commit applied at a frame boundary stamps 256 prime starts one a
+# cycle, with one cycle more for a lookup's restart stamp, and takes no confirmed jump until then.
+# The error merge grants ingest one event in every ten, one per unit.
+FULL_WALK_CYCLES = 256 + 2
+ERROR_SOURCES = 10
 
 
 def pack(fields, values):
@@ -87,7 +94,8 @@ class Bench:
     """Drives packets, collects the tile stream and events, and keeps the model in step."""
 
     def __init__(self, dut, seed, beams, channels, span, flush_cycles=3000, frame_grains=4,
-                 valid_rate=1.0, ready_rate=1.0, prime_start=None, error_ready_rate=1.0):
+                 valid_rate=1.0, ready_rate=1.0, prime_start=None, error_ready_rate=1.0,
+                 rfi_intake=False, control_walk=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.beams = beams
@@ -111,6 +119,10 @@ class Bench:
         self.accepted = []
         self.stalls = 0
         self.tasks = []
+        self.intake = RfiIntake() if rfi_intake else None
+        self.control_walk = control_walk
+        self.packet_ends = []
+        self.ready_edges = []
 
     def clear(self):
         """Start the model and every record afresh, as after a reset."""
@@ -207,11 +219,20 @@ class Bench:
 
     async def watch_tiles(self):
         dut = self.dut
+        tready = 0
         while True:
-            dut.tile_ready_i.value = int(self.rng.random() < self.ready_rate)
+            if self.intake:
+                dut.tile_ready_i.value = int(self.intake.ready(self.cycle()))
+            else:
+                dut.tile_ready_i.value = int(self.rng.random() < self.ready_rate)
             await ReadOnly()
             if int(dut.tile_valid_o.value) and int(dut.tile_ready_i.value):
                 self.beats.append(decode_beat(int(dut.tile_o.value)))
+                if self.intake:
+                    self.intake.take(self.cycle(), self.beats[-1])
+            if int(dut.s_axis_tready_o.value) != tready:
+                self.ready_edges.append((self.cycle(), int(dut.s_axis_tready_o.value)))
+            tready = int(dut.s_axis_tready_o.value)
             if int(dut.frame_tick_o.value):
                 self.ticks.append(int(dut.grain_o.value))
                 self.timeline.append((self.cycle(), "tick", int(dut.grain_o.value)))
@@ -226,7 +247,10 @@ class Bench:
     async def watch_events(self):
         dut = self.dut
         while True:
-            dut.error_ready_i.value = int(self.rng.random() < self.error_ready_rate)
+            if self.control_walk is not None:
+                dut.error_ready_i.value = int(self.cycle() % ERROR_SOURCES == 0)
+            else:
+                dut.error_ready_i.value = int(self.rng.random() < self.error_ready_rate)
             await ReadOnly()
             if int(dut.error_valid_o.value) and int(dut.error_ready_i.value):
                 event = unpack(ERROR_FIELDS, int(dut.error_o.value))
@@ -234,17 +258,25 @@ class Bench:
                                     event["detail"], int(dut.error_span_o.value)))
                 if event["kind"] == im.ERR_SEQ_JUMP and event["detail"] & 1:
                     self.timeline.append((self.cycle(), "jump", event["grain"]))
-                    cocotb.start_soon(self.prime_after_jump(event["grain"]))
+                    cocotb.start_soon(self.prime_after_jump(event["grain"], self.cycle()))
             await RisingEdge(dut.clk_i)
 
-    async def prime_after_jump(self, grain):
+    async def prime_after_jump(self, grain, sent):
         """Prime the searching beams at the jump's grain as the control unit does, then tell
-        ingest a few cycles later."""
+        ingest a few cycles later. With the control unit's walk, the jump is taken the cycle after
+        it leaves the error merge, or once a walk started by the latest frame boundary ends."""
         for beam in range(self.beams):
             if self.states[beam] in im.SEARCHING:
                 self.states[beam] = im.PRIME
                 self.prime_start[beam] = grain
-        await ClockCycles(self.dut.clk_i, self.rng.randint(1, 8))
+        if self.control_walk is None:
+            await ClockCycles(self.dut.clk_i, self.rng.randint(1, 8))
+        else:
+            ticks = [cycle for cycle, kind, _ in self.timeline if kind == "tick"]
+            taken = max([sent + 1] + [tick + self.control_walk for tick in ticks[-1:]])
+            await RisingEdge(self.dut.clk_i)
+            while self.cycle() < taken + 1:
+                await RisingEdge(self.dut.clk_i)
         self.dut.jump_taken_i.value = 1
         self.timeline.append((self.cycle(), "taken", grain))
         await RisingEdge(self.dut.clk_i)
@@ -269,6 +301,7 @@ class Bench:
                     self.accepted.append(cycle)
                     break
                 self.stalls += 1
+        self.packet_ends.append(self.accepted[-1])
         dut.s_axis_tvalid_i.value = 0
 
     def cycle(self):
@@ -682,7 +715,8 @@ async def mode_change(dut):
 
 @cocotb.test()
 async def event_backpressure(dut):
-    """A slow event port loses events to the lost count and never stalls the input."""
+    """Without sequence jumps a slow event port loses events to the lost count and never stalls
+    the input."""
     bench = Bench(dut, 13, beams=4, channels=256, span=8, error_ready_rate=0.02)
     await bench.start()
     rng = bench.rng
@@ -763,6 +797,98 @@ async def jump_primes_new_head(dut):
     assert kept and all(beat["present"] for beat in kept), "packets of the new head were lost"
 
 
+def jump_hold_bound(span):
+    """Longest time at the top size from the window's taking of a confirming packet until the
+    input is ready again, with nsp_rfi at its own pace and nsp_ctrl of the full build. The window
+    then has at most 32 slots to release, the 16 behind the head and the 16 of the window, and at
+    128 channel groups a beam these cross at most one span end, which may start a frame."""
+    grains = span // GRAIN_SAMPLES
+    parts = {
+        # Distance and decision, with the window's counter port busy for a round
+        "decision": 3 + 4,
+        # Released slots, the tile ahead of the release and the one it walks, each of a span's
+        # grains, and two grains waiting in nsp_rfi's input slots
+        "grains": ((2 * im.WINDOW + 2) * grains + 2) * RFI_GRAIN,
+        # Lanes idle from the last grain of a span until the next span's first grain
+        "span end": RFI_TAIL + RFI_SPAN_END + 1 + GRAIN_SAMPLES + RFI_READ,
+        # Frame division after a discontinuity, its reduction by the span's grains, and the lookup
+        # of the span's beam
+        "frame and lookup": 32 + 4 + grains + BEAM_LOOKUP_LATENCY + 3,
+        # Walk of the prime starts by a commit applied at that frame boundary
+        "walk": FULL_WALK_CYCLES,
+        # Full event queue and holders through the error merge, then the jump itself
+        "events": (8 + 5) * ERROR_SOURCES + 3 + ERROR_SOURCES + 2,
+        # Taken jump to the stored confirming packet and the next packet's header
+        "restart": 5 + 4,
+    }
+    return parts, math.ceil(sum(parts.values()))
+
+
+async def jump_flow_control(dut, span):
+    """After a confirmed jump the input is held until the jump is taken, within the bound of the
+    span. The window releases a full window and most of the slots behind its head into nsp_rfi's
+    pace, the last of them starts a round at a frame boundary, and the jump waits for the walk
+    that a commit applied there starts. The time counts from the confirming packet's last beat."""
+    grains = span // GRAIN_SAMPLES
+    bench = Bench(dut, 21, beams=4, channels=1024, span=span, frame_grains=1, rfi_intake=True,
+                  control_walk=FULL_WALK_CYCLES)
+    await bench.start()
+    first = round_packets(bench, 0)
+
+    # Leave the head waiting on an empty slot while the slots it passed still leave one by one,
+    # with the next round's first span, which raises a frame boundary, last in the window
+    hole = len(first) - im.WINDOW + 1
+    stream = first[:hole] + first[hole + 1:] + [im.Packet(0, 0, 1, payload(bench.rng, span))]
+
+    # Let beam 1 record a jump and beam 0 confirm it at the start of its round, which follows
+    jump = 999
+    later = round_packets(bench, jump)
+    stream += [im.Packet(1, 0, jump + 1, payload(bench.rng, span))]
+    confirm = len(stream)
+    stream += later[:im.WINDOW]
+    dut._log.info("span of %d: sending %d packets, the confirming one at position %d", span,
+                  len(stream), confirm)
+    await bench.run(stream)
+    await bench.finish()
+    check_jump_order(bench, 2 * grains, jump * grains)
+
+    # Measure from the confirming packet's last beat to the first rise after the jump is taken
+    accepted = bench.packet_ends[confirm]
+    taken = [cycle for cycle, kind, _ in bench.timeline if kind == "taken"]
+    rises = [cycle for cycle, level in bench.ready_edges if level and cycle > taken[0]]
+    assert rises, (accepted, taken, bench.ready_edges)
+    falls = [cycle for cycle, level in bench.ready_edges if not level and cycle < rises[0]]
+    assert falls and falls[-1] > accepted, (accepted, taken, bench.ready_edges)
+    measured = rises[0] - accepted
+    parts, bound = jump_hold_bound(span)
+    for name, cycles in parts.items():
+        dut._log.info("bound part %-16s %7.1f cycles", name, cycles)
+    dut._log.info("span of %d: confirming packet accepted at cycle %d, jump taken %d cycles "
+                  "later, input held from cycle %d and ready again after %d cycles against a "
+                  "bound of %d", span, accepted, taken[0] - accepted, falls[-1] - accepted,
+                  measured, bound)
+    assert measured <= bound, f"input held {measured} cycles after the jump, bound {bound}"
+    assert measured > bound // 2, f"the case reached only {measured} of {bound} cycles"
+
+
+@cocotb.test()
+async def jump_flow_control_8(dut):
+    """Input hold after a confirmed jump with spans of 8 samples."""
+    await jump_flow_control(dut, 8)
+
+
+@cocotb.test()
+async def jump_flow_control_16(dut):
+    """Input hold after a confirmed jump with spans of 16 samples."""
+    await jump_flow_control(dut, 16)
+
+
+@cocotb.test()
+async def jump_flow_control_32(dut):
+    """Input hold after a confirmed jump with spans of 32 samples."""
+    await jump_flow_control(dut, 32)
+
+
 def check_no_loss(bench):
     kinds = {event[0] for event in bench.events}
     assert not kinds & {im.ERR_SEQ_JUMP, im.ERR_GAP, im.ERR_LATE}, sorted(kinds)
@@ -828,7 +954,8 @@ TESTS = ["in_order_throughput", "permuted_order", "rejections", "duplicates_and_
          "late_within_round",
          "stalled_beam", "flush_timer", "sequence_jump", "sequence_restart", "beam_states", "reset_mid_traffic",
          "long_random", "mode_change", "event_backpressure", "jump_after_released_spans",
-         "jump_primes_new_head", "wrap_in_order", "wrap_permuted", "wrap_frames"]
+         "jump_primes_new_head", "jump_flow_control_8", "jump_flow_control_16",
+         "jump_flow_control_32", "wrap_in_order", "wrap_permuted", "wrap_frames"]
 
 
 def ingest_sources():
