@@ -236,7 +236,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 8. Synthesis misses the 100 ps margin. nsp_boxcar alone has 18.7 ps on the RTL of this tree, on the path from the core's row result to the write unit's ring beat count, after the write unit's two fixes moved its worst path off the run counter (14.4 ps before). Its core lanes and root units had 25.6 and 80.2 ps before the fixes and are unchanged. nsp_fdmt_far's error events now leave from an output register, which was not synthesized. In the reduced build nsp_ladder with its grain buffer has 184.2 ps inside but 49.9 ps at its `error_o` output, and nsp_rfi was not synthesized after its collection came to overlap two grains. On the full build, on the RTL of this tree, nsp_fdmt_far_items has 293.9 ps, nsp_mem 194.5 ps, nsp_ladder 73.0 ps (its `error_o` output 39.4 ps), nsp_cand 67.8 ps, at the candidate ring's 32-bit sequence number increment, which the reduced build's run of the same RTL mapped faster (150.8 ps), and nsp_rfi 21.6 ps, from `config_i` to a channel-state macro's address pins. nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_ctrl has 66.5 ps on earlier RTL, and nsp_boxcar and the whole full block were not run. The reduced block was last linked and timed as a whole at 59.6 ps on RTL before the rate work. A run on the RTL before the timing fixes was stopped after 2 hours 20 minutes, with six of eleven units in synthesis, to free the machine for CI. Paths move by up to about 70 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant. The tag pool proof took from 74 s alone to more than its former limit of 1,011 s beside a full test run on eight cores, where it failed a CI rehearsal, so its limit is now 1,800 s.
 10. Three mutant rows are waived on written arguments, 6, 60 and 72, against the requirements' limit of two, and so is row 24, which has since retired. Row 72 cuts the boxcar core's elapsed count to 31 bits. Since nsp_boxcar gives an item before its prime start an elapsed count of 0 and nsp_ctrl keeps every searching beam's prime start within 2^30 grains of its items, the count never reaches 2^31, so the cut changes no value. The equivalence flow proves a mutated module alone, and nsp_boxcar_core alone takes any count at its input, so the row cannot be proved there. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn by a limited draw whose script was not kept. `dv/mutants/draw_lines.py` draws rows 57 to 63 again from the tree before them, but row 64's line came fourth in its shuffled order, and why the three lines ahead of it were passed over is not recorded. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
-11. No unit of the block has been routed. nsp_cluster_store, the table store of nsp_cluster, routes with no DRC violation and meets hold, recovery and removal at both corners, but fails setup at 42 outputs at the slow corner and 33 at the fast corner. Port delays count from the ideal clock edge, so a unit output loses the unit's clock insertion delay from its share of the cycle, and the store's straight input-to-output paths get no time under the unit rule, because the store is a part of nsp_cluster and its ports are not unit ports. nsp_fdmt_far_items fails 298 outputs after global routing (worst `in_ready_o`, -297.8 ps) and was stopped in detailed routing at 17.6 GB. nsp_cand reached 40% of the detailed router's first iteration before the out-of-memory handler ended it at 16.0 GB, nsp_ladder was stopped in macro placement, and nsp_ingest was not laid out. The flow times both corners against the fast corner's insertion delay, which over-repairs hold at the slow corner, and nsp_fdmt_far_items' value comes from its tree before routing. `make pnr-check` has run on no routed netlist, and the whole block was not synthesized with the shared port rules.
+11. No unit of the block has been routed. nsp_cluster_store, the table store of nsp_cluster, routes with no DRC violation and meets hold, recovery and removal at both corners, but fails setup at 42 outputs at the slow corner and 33 at the fast corner. Port delays count from the ideal clock edge, so a unit output loses the unit's clock insertion delay from its share of the cycle, and the store's straight input-to-output paths get no time under the unit rule, because the store is a part of nsp_cluster and its ports are not unit ports. nsp_fdmt_far_items fails 298 outputs after global routing (worst `in_ready_o`, -297.8 ps) and was stopped in detailed routing at 17.6 GB. nsp_cand, on RTL before its trigger hold-off was compared modulo 2^35, reached 40% of the detailed router's first iteration before the out-of-memory handler ended it at 16.0 GB, nsp_ladder was stopped in macro placement, and nsp_ingest was not laid out. The flow times both corners against the fast corner's insertion delay, which over-repairs hold at the slow corner, and nsp_fdmt_far_items' value comes from its tree before routing. `make pnr-check` has run on no routed netlist, and the whole block was not synthesized with the shared port rules.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
 13. CI on two cores misses its target of 100 minutes. `.ci/run` on the tree before the derived-error spans, the layout drain, the fitted plans and mutant rows 65 to 72, restricted to two cores with `taskset` beside other jobs on the other six, passed in 124.7 minutes (`test` 77.2, the mutants 42.8 after it, `formal` and `mutant-proofs` beside the tests). Mutant benches now stop at their first failing case and nsp_mem's models show only their ports, which the measurements on the affected tests put at about 10 minutes saved, while the cases added since then lengthen the run. Three surviving rows that run their whole test folders (6, 51 and 60) take about 30 minutes of worker time.
 14. The front-end intake was measured on the reduced build only, which takes at most four beams, with 1,024 and 256 channels a beam. A point of 16 beams of 256 channels needs the full build and was not run. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
@@ -246,3 +246,5 @@ expected failures named here stay in the suite and fail if they start to pass.
 18. A lost boxcar record and a boxcar read error of nsp_mem carry the largest span, 65,535 grains, because the noise estimate keeps a reseed or a skipped update in every later item. Their log entries therefore close at once, so a burst of poisoned boxcar beats takes one entry per beat and can fill the log queue. Tail entries and ring entries below the widest lag reach only their own item, but nsp_mem's event does not say which lag a beat held. Uncorrectable item buffer words and input faults also feed the noise estimate, but their spans end earlier.
 19. nsp_ctrl moves a searching beam's prime start forward at a lookup 2^30 or more grains after it, taking the write port after the rejoin stamp and the prime walk. If a lookup's write were skipped at every lookup for 2^30 grains the prime start could still age past 2^31. Ingest's spacing of lookups makes this impossible in the cases run, but no proof covers it.
 20. The reference model counts grains on past 2^32 instead of wrapping them, and its beam-state and boxcar ages are not taken modulo 2^32. The benches compare grains and prime starts modulo 2^32, which is exact for a span of 8 samples, while with spans of 16 or 32 samples the model's grains differ from the block's beyond 2^31 sequence numbers. No case runs there.
+21. A beam's trigger hold-off end stays stored until initialization, and a trigger is compared with it modulo 2^35 as *Search* states. A beam that queues no trigger for more than 2^34 samples (about 199 days at 1 ms sampling) therefore finds its next triggers before that end and sends none for up to another 2^34 samples. The reference model's self-check `test_holdoff_compares_with_its_end` holds such a trigger off, and nsp_cand makes the same compare. Clearing the end, for example at the beam's flush item, would need a rule in *Search* and was not built.
+22. nsp_cluster keeps each level's progress per beam in grains and orders them modulo 2^32. For a beam whose items stop for more than 2^31 grains, the stored progress of levels 1 and 2 reads as later than its next level-0 item, so that item's hits no longer wait for the same grain's level-1 and level-2 items, as *Clustering* says they should, and one event can give two candidates. This was found by reading the RTL, and no case runs there.
