@@ -68,13 +68,15 @@ class PacketStream:
     """Builds the packets of a run in global order (sequence, beam, channel group)
     and applies the requested faults, remembering every packet it produced."""
 
-    def __init__(self, beams, channels, span=8, seed=1, power=None, first_sequence=0):
+    def __init__(self, beams, channels, span=8, seed=1, power=None, first_sequence=0,
+                 power_sequence=0):
         self.beams = beams
         self.channels = channels
         self.span = span
         self.random = random.Random(seed)
         self.numpy_random = np.random.default_rng(seed)
         self.power = power
+        self.power_sequence = power_sequence
         self.next_sequence = first_sequence
         self.sent = []
 
@@ -83,9 +85,10 @@ class PacketStream:
         return self.channels // GROUP_CHANNELS
 
     def samples(self, beam, first_channel, sequence):
-        """Return span x 32 powers, from the given array or as noise."""
+        """Return span x 32 powers, from the given array, whose first span is that of sequence
+        power_sequence, or as noise."""
         if self.power is not None:
-            start = sequence * self.span
+            start = (sequence - self.power_sequence) * self.span
             block = self.power[beam, first_channel:first_channel + GROUP_CHANNELS, start:start + self.span]
             return np.ascontiguousarray(block.T).astype(np.uint16)
         return self.numpy_random.integers(900, 1100, size=(self.span, GROUP_CHANNELS), dtype=np.uint16)
