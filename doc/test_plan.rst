@@ -897,6 +897,24 @@ Tests
        equal the model on both sides of the wrap.
      - Packet span and global order
      - present
+   * - ``test_trigger_holdoff_across_wrap``
+     - One beam of 64 channels at D = 64, ``FRAME_GRAINS`` 4,
+       ``TRIGGER_HOLDOFF`` 30 and linking lengths of 8 in sweep and time,
+       searched from sequence 2^32 - 48 to 95. Two pulses along row D/4 of
+       level 0 end at samples 2^35 - 29 and 323. Both trigger records are
+       sent, ``CountTriggerHoldoff`` stays 0, and the records, descriptors,
+       candidate and trigger counters and rows equal the model.
+     - Trigger records
+     - present
+   * - ``test_search_across_wrap``
+     - The same settings from sequence 2^32 - 160 to 127, with eleven pulses
+       at levels 0, 1 and 2 around the wrap of the sample time. Triggers and
+       hold-offs fall before and after the wrap, one cluster's box spans it,
+       and a trigger exactly ``TRIGGER_HOLDOFF`` samples after the one
+       before the wrap is sent. Every descriptor, trigger record, candidate
+       and trigger counter and row equals the model.
+     - Clustering, trigger records
+     - present
    * - ``test_span_at_port_peak``, ``test_span_of_32_at_port_peak``,
        ``test_many_beams_at_port_peak``
      - One span of 8 samples of four beams of 1,024 channels, one span of 32

@@ -3,10 +3,13 @@
 from collections import Counter
 
 import cocotb
+import numpy as np
 
 from nspmodel import Model
 from nspmodel.boxcar import near_threshold
+from nspmodel.cluster import time_difference
 from nspmodel.config import register_values
+from nspmodel.dedisperse import Pulse
 from nspmodel.errlog import LOG_SPAN_MAX, coalesce, ingest_events
 from nspmodel.plan import compute_plan
 from nsptb.bench import Bench
@@ -16,7 +19,8 @@ from nsptb.invariants import compare_rows, drain_log, read_counter
 from nsptb.monitors import HostRingReader, RowStreamMonitor
 from nsptb.packets import PacketStream
 from tb_census import finish, garbage_fill
-from tb_datapath import DESCRIPTOR_BYTES, RING_BASE, RING_SLOTS, expected_items, run_config
+from tb_datapath import (DESCRIPTOR_BYTES, RING_BASE, RING_SLOTS, check_descriptors,
+                         check_triggers, expected_items, pulse_power, run_config)
 from tb_derived_spans import HitStreamMonitor, level0_tail_beat
 from tb_e2e import search_config
 
@@ -63,6 +67,30 @@ WRAP_FIRST = SEQUENCE_SPACE - 16
 WRAP_ROUNDS = 24
 HIT_THRESHOLD = 2 * 64
 IGNORED = {("ErrCandOverflow", "UnitCand")}
+
+# Triggers across the wrap of the 35-bit sample time, pulses as (beam, sweep, width, end, S/N)
+TIME_SPACE = 1 << 35
+LINK_SWEEP = 8
+LINK_TIME = 8
+TRIGGER_HOLDOFF = 30
+CANDIDATE_COUNTERS = ("CountCandidates", "CountCandOverflow", "CountTriggers",
+                      "CountTriggerHoldoff", "CountTriggerOverflow")
+HOLDOFF_FIRST = SEQUENCE_SPACE - 48
+HOLDOFF_ROUNDS = 144
+HOLDOFF_PULSES = ((0, DELAY // 4, 4, TIME_SPACE - 29, 25.0),
+                  (0, DELAY // 4, 4, 323, 25.0))
+
+# Pulses of the longer search at every level. Before the wrap a trigger holds off the next
+# one, a cluster spans the wrap, the trigger after it comes exactly TRIGGER_HOLDOFF samples
+# later, and after the wrap a trigger holds off one that comes a sample too early.
+SEARCH_WRAP_FIRST = SEQUENCE_SPACE - 160
+SEARCH_WRAP_ROUNDS = 288
+SEARCH_WRAP_PULSES = ((0, 192, 16, TIME_SPACE - 900, 25.0),
+                      (0, 16, 1, TIME_SPACE - 700, 18.0), (0, 56, 1, TIME_SPACE - 680, 18.0),
+                      (0, 96, 8, TIME_SPACE - 450, 25.0), (0, 40, 4, TIME_SPACE - 200, 20.0),
+                      (0, 16, 8, 4, 25.0), (0, 60, 1, 26, 19.0),
+                      (0, 30, 4, 200, 20.0), (0, 58, 1, 225, 19.0),
+                      (0, 96, 8, 400, 25.0), (0, 192, 16, 700, 25.0))
 
 
 def words(packet):
@@ -462,6 +490,41 @@ def compare_hits(items, strict, loose, log):
     return problems
 
 
+async def enter_at(bench, monitor, ring, config, plan, preamble, frame_grains=None):
+    """Write the run's registers with every beam off, then move the window's head with one
+    round sent with the beams off, so that the run's first round can start the search."""
+    await ring.configure()
+    bench.memory.add_client("ring", RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES)
+    await load_plan(bench, plan, config.plan_bank)
+    for name, value in register_values(config).items():
+        if not name.startswith("BEAM_ENABLE"):
+            await bench.registers.write(name, value)
+    if frame_grains is not None:
+        await bench.registers.write("FRAME_GRAINS", frame_grains)
+    await write_enables(bench, ())
+    await set_regions(bench, plan, config.beams)
+    await send(bench, preamble, "one round with the beams off")
+    await settle(bench, monitor)
+    await read_log(bench)
+
+
+async def search_run(bench, monitor, ring, config, run):
+    """Enable the beams at the run's first round, send the run, wait until no item is in
+    flight and read the ring to its end. Returns the run's epoch."""
+    await write_enables(bench, config.enabled)
+    await commit(bench)
+    ring.start()
+    sender = cocotb.start_soon(bench.axis.send(run))
+    status = await wait_applied(bench, sender)
+    assert await sender, "reset cut the run short"
+    bench.log.info("sequence %d to %d sent at cycle %d", run[0].sequence % SEQUENCE_SPACE,
+                   run[-1].sequence % SEQUENCE_SPACE, bench.clock.cycle)
+    await settle(bench, monitor)
+    ring.running = False
+    await ring.drain()
+    return epoch_of(bench, status)
+
+
 @cocotb.test()
 async def sequence_wrap(dut):
     """One beam searches from sequence 2^32 - 16 on, in order, across the wrap of the 32-bit
@@ -478,39 +541,18 @@ async def sequence_wrap(dut):
                           watchdog=bench.watchdog)
     hits.start()
     await reset(bench, monitor)
-    await ring.configure()
-    bench.memory.add_client("ring", RING_BASE, RING_BASE + RING_SLOTS * DESCRIPTOR_BYTES)
 
     # Write the run's registers with the beam off, and move the window's head with one round
-    await load_plan(bench, plan, config.plan_bank)
-    for name, value in register_values(config).items():
-        if not name.startswith("BEAM_ENABLE"):
-            await bench.registers.write(name, value)
-    await write_enables(bench, ())
-    await set_regions(bench, plan, config.beams)
     stream = PacketStream(beams=1, channels=CHANNELS, span=config.span, seed=seed,
                           first_sequence=WRAP_FIRST - 1)
     preamble = stream.ordered(1)
     run = stream.ordered(WRAP_ROUNDS)
-    await send(bench, preamble, "one round with the beam off")
-    await settle(bench, monitor)
-    await read_log(bench)
+    await enter_at(bench, monitor, ring, config, plan, preamble)
     baseline = {name: await read_counter(bench, 0, name)
                 for name in ("CountFlaggedGap", "CountHeaderFail", "CountReceived")}
 
     # Enable the beam at the run's first round and send across the wrap
-    await write_enables(bench, config.enabled)
-    await commit(bench)
-    ring.start()
-    sender = cocotb.start_soon(bench.axis.send(run))
-    status = await wait_applied(bench, sender)
-    epoch = epoch_of(bench, status)
-    assert await sender, "reset cut the run short"
-    dut._log.info("sequence %d to %d sent at cycle %d", WRAP_FIRST,
-                  (WRAP_FIRST + WRAP_ROUNDS - 1) % SEQUENCE_SPACE, bench.clock.cycle)
-    await settle(bench, monitor)
-    ring.running = False
-    await ring.drain()
+    epoch = await search_run(bench, monitor, ring, config, run)
 
     # Model the same packets, with the beam primed at the run's first grain
     packets = [words(packet) for packet in preamble + run]
@@ -544,4 +586,123 @@ async def sequence_wrap(dut):
         problems.append(f"BEAM_PRIME_START {states[0][1]}, expected {WRAP_FIRST}")
     problems += compare_rows(expected, monitor.items, {0}, dut._log)
     problems += compare_hits(hits.items, strict, hit_sets(loose), dut._log)
+    finish(dut._log, problems)
+
+
+def pulse_stream(config, first, rounds, pulses, seed):
+    """Packet stream of the round before sequence first and the rounds from it, with pulses
+    given as (beam, sweep, width, end sample, S/N) and placed by their sample times modulo
+    2^35."""
+    origin = (first - 1) * config.span
+    length = (rounds + 1) * config.span
+    placed = [(beam, Pulse(float(sweep), width, (end - origin) % TIME_SPACE, snr))
+              for beam, sweep, width, end, snr in pulses]
+    power = pulse_power(config, placed, np.random.default_rng(seed), length)
+    return PacketStream(beams=config.beams, channels=config.channels, span=config.span,
+                        seed=seed, power=power, first_sequence=first - 1,
+                        power_sequence=first - 1)
+
+
+def time_name(time):
+    """A sample time as text, counted back from 2^35 in its upper half."""
+    return f"2^35 - {TIME_SPACE - time}" if time >= TIME_SPACE // 2 else str(time)
+
+
+async def trigger_run(dut, seed, first, rounds, pulses):
+    """One beam searches the rounds from sequence first across the wrap with the pulses in
+    its input. Returns the model's results and a list of every way in which the descriptors,
+    trigger records, candidate and trigger counters, log and rows differ from them."""
+    config = search_config(1, CHANNELS, DELAY, seed, link_sweep=LINK_SWEEP,
+                           link_time=LINK_TIME, trigger_holdoff=TRIGGER_HOLDOFF)
+    plan = compute_plan(config.channels, config.delay, config.top_frequency,
+                        config.bottom_frequency)
+    bench, monitor = start_bench(dut, seed)
+    ring = HostRingReader(bench.registers, bench.memory, bench.clock, RING_BASE, RING_SLOTS,
+                          watchdog=bench.watchdog)
+    await reset(bench, monitor)
+
+    # Move the window's head with the beam off, then search across the wrap
+    stream = pulse_stream(config, first, rounds, pulses, seed)
+    preamble = stream.ordered(1)
+    run = stream.ordered(rounds)
+    await enter_at(bench, monitor, ring, config, plan, preamble, frame_grains=FRAME_GRAINS)
+    epoch = await search_run(bench, monitor, ring, config, run)
+
+    # Model the same packets, with the beam primed at the run's first grain
+    results = Model(config, plan=plan, prime_start=first, epoch=epoch).run(
+        [words(packet) for packet in preamble + run])
+    expected = wrapped(expected_items(results.row_beats))
+    for record in results.triggers:
+        dut._log.info("model trigger: level %d sweep %d sample time %s width %d", record.level,
+                      record.sweep, time_name(record.sample_time), record.width)
+    for candidate in results.candidates:
+        dut._log.info("model candidate: level %d sweep %d sample time %s, box sweep %d to %d "
+                      "time %s to %s, %d hits", candidate.level, candidate.sweep,
+                      time_name(candidate.sample_time), candidate.sweep_low,
+                      candidate.sweep_high, time_name(candidate.time_low),
+                      time_name(candidate.time_high), candidate.hits)
+    for record in bench.triggers.records:
+        dut._log.info("trigger port: sample time %s sweep %d", time_name(record["sample_time"]),
+                      record["sweep"])
+
+    # Check the trigger records, descriptors, counters, log and rows
+    problems = []
+    for check, want, seen in ((check_triggers, results.triggers, bench.triggers.records),
+                              (check_descriptors, results.descriptors, ring.descriptors)):
+        try:
+            check(dut._log, want, seen)
+        except AssertionError as error:
+            problems.append(str(error))
+    counters = {name: await read_counter(bench, 0, name) for name in CANDIDATE_COUNTERS}
+    model = {name: results.counters[0][name] for name in CANDIDATE_COUNTERS}
+    dut._log.info("beam 0 counters %s, model %s", counters, model)
+    if counters != model:
+        problems.append(f"beam 0 counters {counters}, model {model}")
+    entries, overflow = await read_log(bench)
+    if entries or overflow:
+        problems.append(f"log entries {[str(entry) for entry in entries][:4]} and "
+                        f"LOG_OVERFLOW {overflow}, expected none")
+    problems += compare_rows(expected, monitor.items, {0}, dut._log)
+    return results, problems
+
+
+@cocotb.test()
+async def trigger_holdoff_across_wrap(dut):
+    """One beam searches rounds 2^32 - 48 to 95 with TRIGGER_HOLDOFF 30. Two pulses along
+    row D/4 of level 0 end at samples 2^35 - 29 and 323, so the second trigger comes 352
+    samples after the first, across the wrap of the sample time. The hold-off compares the two
+    times modulo 2^35, so both trigger records are sent and nothing is held off."""
+    results, problems = await trigger_run(dut, 85, HOLDOFF_FIRST, HOLDOFF_ROUNDS,
+                                          HOLDOFF_PULSES)
+    times = [record.sample_time for record in results.triggers]
+    assert len(times) == 2 and times[0] >= TIME_SPACE // 2 > times[1] and \
+        not results.counters[0]["CountTriggerHoldoff"], \
+        f"the model's triggers at {[time_name(time) for time in times]} do not straddle the wrap"
+    finish(dut._log, problems)
+
+
+@cocotb.test()
+async def search_across_wrap(dut):
+    """One beam searches rounds 2^32 - 160 to 127 with eleven pulses at levels 0, 1 and 2
+    around the wrap of the sample time. The model's triggers and hold-offs fall on both sides
+    of the wrap, one cluster spans it, so that its box's earliest time lies above its latest,
+    and two triggers on either side of it lie exactly TRIGGER_HOLDOFF samples apart, so that
+    the second is sent. Every descriptor, trigger record and candidate and trigger counter
+    equals the model's."""
+    results, problems = await trigger_run(dut, 87, SEARCH_WRAP_FIRST, SEARCH_WRAP_ROUNDS,
+                                          SEARCH_WRAP_PULSES)
+    times = [record.sample_time for record in results.triggers]
+    before = sum(1 for time in times if time >= TIME_SPACE // 2)
+    spanning = [candidate for candidate in results.candidates
+                if candidate.time_low > candidate.time_high]
+    edge = [(first, second) for first, second in zip(times, times[1:])
+            if first >= TIME_SPACE // 2 > second
+            and time_difference(second, first) == TRIGGER_HOLDOFF]
+    held = results.counters[0]["CountTriggerHoldoff"]
+    dut._log.info("model: %d triggers before the wrap, %d after it, %d held off, %d clusters "
+                  "across the wrap, triggers %s exactly the hold-off apart across it", before,
+                  len(times) - before, held, len(spanning),
+                  [tuple(time_name(time) for time in pair) for pair in edge])
+    assert before and len(times) > before and held and spanning and edge, \
+        "the model's triggers, hold-offs and clusters do not cover both sides of the wrap"
     finish(dut._log, problems)

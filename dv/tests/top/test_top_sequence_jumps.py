@@ -29,3 +29,11 @@ def test_commit_in_jump_release_near():
 
 def test_sequence_wrap():
     run_jumps("sequence_wrap")
+
+
+def test_trigger_holdoff_across_wrap():
+    run_jumps("trigger_holdoff_across_wrap")
+
+
+def test_search_across_wrap():
+    run_jumps("search_across_wrap")
