@@ -146,7 +146,7 @@ specification.
 | nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of one beat every 256 cycles of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
 | nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, lost records logged over every grain they can change, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's and the settle spans after a PRIME and a REJOIN |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
-| nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with hold-off, a count of the error events that its queues drop | Against a Python model of the ring |
+| nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with a hold-off that holds across the wrap of the sample time, a count of the error events that its queues drop | Against a Python model of the ring |
 | nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry and extent checks at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, a prime at a confirmed jump after its released spans and at a commit that moves the memory areas, prime starts that follow a beam searching longer than 2^30 grains, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, a closing scan of its own copy that reads a key every cycle and writes a closed entry within a stated bound, copy word errors logged, far-history errors logged over every grain they can change, an exact retired grain, the LOG_CLOSE command that waits for room in the log queue, interrupts, patrol scrub of every unit's RAM group with full word addresses | Against an independent register table and models of the beam states, log and scrub written from the specification |
 
 Every unit is instantiated in `nsp_top`, and the main path works end to end. The top-level
@@ -164,7 +164,7 @@ the deepest ladder track with both run invariants, the log store's copy words, t
 LOG_CLOSE with a full log queue, scrub finds by word address, the far engine against late write
 responses, a stalling port and a full tag pool, the order of the far engine's and the boxcar's
 accesses across a commit that doubles or halves D, the ring's share in a candidate burst, every hit
-across a quarantine and after a reset in mid-item, a size that overfills the near history and is refused at commit, the front-end intake of a span at port peak, the ingest counters across the bring-up, the far engine's pace behind the item buffer, a double-bit error in the item buffer, and the candidate ring filling during an RFI burst. Their failures are known
+across a quarantine and after a reset in mid-item, a size that overfills the near history and is refused at commit, the front-end intake of a span at port peak, the ingest counters across the bring-up, the far engine's pace behind the item buffer, a double-bit error in the item buffer, the candidate ring filling during an RFI burst, and sequence jumps, the sequence wrap and trigger hold-offs and clusters across the wrap of the sample time. Their failures are known
 issues. Cases marked
 `long` in `dv/tests` run outside CI (`pytest -m long dv/tests`).
 
