@@ -198,7 +198,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Trigger latency, levels 0, 1 and 2 (estimate) | 15.76, 14.79 and 12.81 input intervals at the top size with the ring at its share and 5% of the port's time for bubbles. Level 0 of the other modes 14.13 and 10.45 | 16 | `budget` |
 | On-chip SRAM of the full build (estimate) | 836.7 Mbit over all units with the grain, pair and item buffers and the noise update's lagged prefix, of which the near history takes 519.4 Mbit with each level sized for the largest need of the three modes | 905 | `budget` |
 | Scaled rate case, two beams of 1,024 channels, D = 1,024, ten spans sent by the worst case of the input schedule, reduced build | Passes on the RTL of this tree. Every packet is taken within its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 6,805 of 9,375 beats per beam in a grain period, requests end within two grain periods of the last grain | No packet past its slot plus the window, 9,375 beats per beam | `pytest -m long` (`test_top_perf_scaled`) |
-| Many-beams case, 64 beams of 128 channels, D = 128, four spans sent by the worst case of the input schedule, full build | Passes on the RTL of this tree. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 507 of 1,172 beats per beam in a grain period, every ingest counter as expected, the last memory request 0.69 grain periods after the last grain's period began | No packet past its slot plus the window, 1,172 beats per beam | `perf` (`NSP_PERF_CASES=many_beams`) |
+| Many-beams case, 64 beams of 128 channels, D = 128, two spans to fill and eight measured, sent by the worst case of the input schedule, full build | Passes on the RTL of this tree. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 507 of 1,172 beats per beam in a grain period, every ingest counter as expected, the last memory request 0.69 grain periods after the last grain's period began | No packet past its slot plus the window, 1,172 beats per beam | `perf` (`NSP_PERF_CASES=many_beams`) |
 | Rate case at the top size, two beams of 4,096 channels, D = 4,096, two grains to fill and eight measured, sent by the worst case of the input schedule, full build | Fails. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles) and no beam passes 34,803 of 37,500 beats in a grain period, but the two beams move 55,600 to 57,800 beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain. The far engine is held up 5.2% to 10.9% of each measured period, the boxcar takes rows in 8.0% to 11.0%. About 340 cycles a second | No packet past its slot plus the window, 37,500 beats per beam, requests end within two grain periods of the last grain, far engine held up under 10% | `perf` (`NSP_PERF_CASES=rate`) |
 | Hit-storm case at the top size, six grains instead of sixteen | Fails on one of its ten checks. No packet late, 888 candidates lost and counted in `CountCandOverflow` and in 10 overflow descriptors, 306 written, ring writes never closer than 256 cycles, at most 34,830 beats per beam, but the candidate queue is not full through a whole grain period in six grains | Queue full through two grain periods, every candidate written or counted | `perf` (`NSP_PERF_CASES=hit_storm NSP_PERF_STORM_GRAINS=6`) |
 | Latency case at the top size | Not run. It needs about 3.4 million cycles, nearly three hours at the 340 cycles a second that the full model reached beside the other runs | 16 input intervals | `perf` (`NSP_PERF_CASES=latency_top`) |
