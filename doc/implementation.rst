@@ -1884,117 +1884,83 @@ from the ideal edge. Synthesis gives it 218.2 ps with an ideal clock. The captur
 tree would delay its edge in the same way, which the port budgets of a unit
 laid out alone do not credit.
 
-The gate-level checks of ``make pnr-check`` exist for nsp_cand only and were
-not run on these netlists. A unit of the block has not been routed. A run of
-nsp_ladder (reduced build) was stopped after 30 minutes in macro placement,
-where the hierarchical macro placer worked on 252 macros and 97,610 cells on
-a die of 510.5 um a side, so that the machine's cores went to the other runs.
+nsp_cand was laid out with
+``make pnr PNR_UNITS=nsp_cand:reduced PNR_CORES=3 PNR_LIMIT=180m`` on the RTL
+of this tree, with the constraints of *Port delays*, beside one simulation
+and no other layout. The flow took 68 minutes. Global routing took 8
+minutes, and the detailed router took 48 minutes at a peak of 16.9 GB and
+closed its last violations in its third optimization iteration. The table
+gives the report of ``syn/pnr/report.py``.
 
-Four ``make pnr`` runs of nsp_cand (reduced
-build) were made before. The first had a minimum input delay of 0 ps and was
-stopped during clock tree synthesis, where 6,486 endpoints failed hold by up
-to 303.5 ps. The second took a minimum input delay of 20% of the period and
-continued from the first run's placement, because synthesis and
-placement do not read the minimum delays, and it was stopped at the start of
-global routing. The third ran the whole flow from synthesis with
-``PNR_LIMIT=215m`` and ``PNR_CORES=2`` beside other runs. It finished global
-routing and reached 10% of the detailed router's first iteration, with no
-violation so far, when the limit stopped it after 3 hours and 35 minutes.
-The fourth ran the whole flow from synthesis with
-``PNR_LIMIT=240m`` and ``PNR_CORES=4``. Synthesis, placement, clock tree
-synthesis and global routing gave the same figures as the third run, global
-routing took 71 minutes, and the detailed router spent about an hour on pin
-access. It had reached 40% of its first iteration with 7,921 violations
-still open when the kernel's out-of-memory handler ended it, after 79 minutes
-of detailed routing at a peak of 16.0 GB, because a CI run beside it took the
-rest of the machine's 23 GB. A detailed route of this unit therefore needs
-the machine to itself.
-All figures come from the flow's reports in ``build/pnr/reduced/nsp_cand``.
-Slack is that of the flow's reports, with wires estimated from placement up
-to clock tree synthesis and from the global routes after it.
-
-.. list-table:: nsp_cand after global routing (``make pnr``, reduced build, third and fourth runs)
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Value
-   * - Nets routed by the global router
-     - 48,411, with no overflow
-   * - Global route wire length
-     - 277,462 um
-   * - Cell area and utilization
-     - 7,269 um2, 42%
-   * - Worst setup slack
-     - 213.7 ps
-   * - Worst hold slack
-     - 25.0 ps
-   * - Setup, hold, slew, capacitance and fanout violations
-     - 0
-   * - Clock skew (setup)
-     - 32.5 ps
-
-The first two runs gave the figures below before routing.
-
-.. list-table:: nsp_cand before routing (``make pnr``, reduced build)
+.. list-table:: nsp_cand, routed (``make pnr``, reduced build)
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Step
-     - Figure
-     - Value
-   * - Synthesis
-     - Cells
-     - 48,643
-   * - Synthesis
-     - Cell area
-     - 6,981 um2
-   * - Detailed placement
-     - Worst setup slack
-     - 206.9 ps
-   * - Clock tree synthesis
-     - Hold endpoints repaired
-     - 138
-   * - Clock tree synthesis
-     - Cells, with clock and hold buffers
-     - 50,505
-   * - Clock tree synthesis
-     - Cell area
-     - 7,269 um2
-   * - Clock tree synthesis
-     - Utilization
-     - 41.8%
-   * - Clock tree synthesis
-     - Worst setup slack
-     - 268.0 ps
-   * - Clock tree synthesis
-     - Worst hold slack
-     - 0.5 ps
-   * - Clock tree synthesis
-     - Clock skew (setup, hold)
-     - 43.3 ps, 52.9 ps
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Clock insertion delay, measured
+     - 224.0 ps
+     - 134.5 ps
+   * - Worst setup slack
+     - 2.1 ps
+     - 234.2 ps
+   * - Worst hold slack
+     - 51.8 ps
+     - 23.8 ps
+   * - Worst recovery slack
+     - 711.0 ps
+     - 962.7 ps
+   * - Worst removal slack
+     - 293.0 ps
+     - 120.6 ps
 
-The gate-level checks below ran on the netlist that the flow's synthesis
-step wrote from the nsp_cand RTL of this tree, 48,595 cells and 7,002 um2.
-The run took 2 minutes. The four layout runs above were made on earlier RTL,
-before the trigger unit compared a beam's hold-off end modulo 2^35.
+It has 55,393 cells and no macro on 7,693.1 um2 at 44.1% utilization, no
+DRC violation and none of its 53,292 signal nets unrouted, and the flow's
+final step reports 25.71 mW. The worst setup path leaves the hold-off count's
+pending level register through two gates and the output buffer to
+``trigger_ready_o``. Its clock arrives 252.0 ps after the edge, and the output
+must settle within 30% of the cycle counted from the ideal edge, so the
+path meets its budget by 2.1 ps.
 
-.. list-table:: Gate-level checks (``make pnr-check``, synthesized netlist)
+Four earlier runs of nsp_cand, on RTL before the trigger unit compared a
+beam's hold-off end modulo 2^35 and under the earlier constraints, did not
+route. The first and second were stopped in clock tree synthesis and at the
+start of global routing. The third reached 10% of the detailed router's first
+iteration when its limit of 3 hours and 35 minutes stopped it, beside other
+runs on two cores. The fourth reached 40% of that iteration with 7,921
+violations open when the kernel's out-of-memory handler ended it at 16.0 GB,
+because a CI run beside it took the rest of the machine's 23 GB. A detailed
+route of this unit therefore needs most of the machine's memory to itself.
+
+The gate-level checks below ran on the netlists of the RTL of this tree,
+named with ``PNR_CHECK_NETLIST``. The routed netlist is simulated without
+delays, so the checks cover its logic after the flow's buffering, resizing and
+repair, not its timing. Each run took 2 minutes.
+
+.. list-table:: Gate-level checks (``make pnr-check``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Check
-     - Result
+     - Synthesized netlist (``1_2_yosys.v``, 48,595 cells)
+     - Routed netlist (``6_final.v``)
    * - Control outputs unknown before reset
+     - 11 of 11
      - 11 of 11
    * - Control outputs known in the 32 cycles after reset
      - 11 of 11, passed
+     - 11 of 11, passed
    * - nsp_cand unit cases on the netlist
+     - 14 of 14 passed
      - 14 of 14 passed
 
 Not laid out
 ~~~~~~~~~~~~
 
-nsp_ingest has not been laid out, nsp_ladder was stopped in macro
-placement and nsp_fdmt_far_items in detailed routing, as described above.
-nsp_ingest and nsp_ladder follow nsp_cand in ``PNR_UNITS``.
+nsp_ingest has not been laid out, and nsp_fdmt_far_items was stopped in
+detailed routing, as described above. A run of nsp_ladder (reduced build) was
+stopped after 30 minutes in macro placement, where the hierarchical macro
+placer worked on 252 macros and 97,610 cells on a die of 510.5 um a side, so
+that the machine's cores went to the other runs. nsp_ingest and nsp_ladder
+follow nsp_cand in ``PNR_UNITS``.
