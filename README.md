@@ -209,8 +209,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Residual gain error at the end of the settle spans | nsp_rfi's gain +0.07% over 32 grains, the boxcar's variance -4.6% over 1,024 items | Inside the S/N budget | `test` (`test_settle.py`) |
 | Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.1% of lines in every unit, no named cover point left unhit of the 111 instrumented | 90% | `coverage` |
 | Line and branch coverage per unit (% of lines, % of branches) | boxcar 97.1 and 99.4, cand 99.7 and 99.0, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.2 and 98.4, far 99.3 and 99.6, ingest 98.2 and 98.8, ladder 100.0 and 99.7, mem 100.0 and 100.0, near 98.4 and 99.1, rfi 99.5 and 98.9, top 100.0 and 100.0 | 90% | `coverage` |
-| Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool` (241 s in CI), `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (365 s in CI) | Every proof closed | `formal` |
-| Mutants | 72 rows: 51 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 3 waived (6, 60 and 72) and 14 retired because their lines are gone, in 6.5 minutes of the CI run below | Every survivor killed or proved, at most two waived | `mutants` |
+| Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool` (34 s in CI), `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (254 s in CI) | Every proof closed | `formal` |
+| Mutants | 72 rows: 51 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 3 waived (6, 60 and 72) and 14 retired because their lines are gone, in 4.4 minutes of the CI run below | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
 | Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 256.9 ps on the RTL of this tree (237.6 ps in an earlier run of the same RTL), nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps, also on this tree), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_cand 150.8 ps on the RTL of this tree, nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 67.8 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
@@ -218,7 +218,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
 | Layout of nsp_cand, reduced build, on the RTL of this tree, under the port budgets that synthesis uses and with the reset release timed | Routed in 68 minutes at a peak of 16.9 GB, 55,393 cells, 0 DRC violations, 0 unrouted nets. Setup slack 2.1 ps at the slow corner, at `trigger_ready_o`, and 234.2 ps at the fast corner. Hold 51.8 and 23.8 ps, recovery 711.0 and 962.7 ps, removal 293.0 and 120.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cand:reduced PNR_CORES=3`) |
 | Gate-level checks of the synthesized and the routed nsp_cand netlist, on the RTL of this tree, without delays | 14 of 14 unit cases pass on each, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check`, and `pnr-check` with `PNR_CHECK_NETLIST` naming `6_final.v` |
-| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 17.5 minutes, 132 CPU minutes: `lint`, `elab`, `test` 484 passed and 11 strict expected failures in 10.9 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired. After it only README.md and one sentence of the Transform section changed. The long suite less the ten block S/N sets then passed on this RTL, 16 cases and 2 strict expected failures | About 30 minutes on 8 cores | `.ci/run` |
+| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 12.7 minutes, 97 CPU minutes, beside one `perf` simulation: `lint`, `elab`, `test` 500 passed and 11 strict expected failures in 8.2 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired | About 30 minutes on 8 cores | `.ci/run` |
 | CI on two cores, `taskset -c 0,1`, on the tree before the derived-error spans, layout drain, fitted plans and mutant rows 65 to 72 | Passes in 124.7 minutes: `test` 77.2 with `formal` and `mutant-proofs` beside it, `mutants` 42.8 after it | Under 100 minutes | `.ci/run` |
 
 ## Known issues
