@@ -611,50 +611,61 @@ of its cycles, of which 3.8 points are the bubble allowance.
 Measured traffic
 ~~~~~~~~~~~~~~~~
 
-Five cases were run on the RTL with the grain buffer, the item buffer, four
-root units and the level-2 pair buffer, before the spans of derived errors,
-the layout drain and the fitted plans joined it. The many-beams, scaled rate
-and latency cases pass. The top-size rate case and the shortened hit storm
-fail.
+Four cases at the top size and the many-beams case were run on the RTL of
+this tree. The scaled rate and the every-level latency cases were run on the
+RTL with the grain buffer, the item buffer, four root units and the level-2
+pair buffer, before the spans of derived errors, the layout drain and the
+fitted plans joined it. The many-beams, scaled rate and every-level latency
+cases pass. The top-size rate, hit-storm and latency cases fail.
 
-.. list-table:: Cases run on the RTL of the rate work
+.. list-table:: Cases run with make perf and the long tests
    :header-rows: 1
    :widths: 40 60
 
    * - Case
      - Figures
-   * - Many beams, 64 x 128, D = 128, four spans, full build
-       (``make perf`` with ``NSP_PERF_CASES=many_beams NSP_PERF_GRAINS=2``)
-     - Passes. No packet of the four spans past its slot plus the window,
-       the worst taken 1,158 cycles after its slot against 1,164. At most
-       509 of 1,172 beats per beam in a grain period. Every ingest counter as
-       expected. The case took 54.5 minutes
-   * - Scaled rate, 2 x 1,024, D = 1,024, ten spans, reduced build
-       (``pytest -m long``, ``test_top_perf_scaled``)
+   * - Many beams, 64 x 128, D = 128, two spans to fill and eight measured,
+       full build, RTL of this tree (``NSP_PERF_CASES=many_beams``)
+     - Passes. No packet past its slot plus the window, the worst taken
+       1,158 cycles after its slot against 1,164. At most 507 of 1,172 beats
+       per beam in a grain period. Every ingest counter as expected. The last
+       memory request came 0.69 grain periods after the last grain's period
+       began
+   * - Scaled rate, 2 x 1,024, D = 1,024, ten spans, reduced build, RTL of
+       the rate work (``pytest -m long``, ``test_top_perf_scaled``)
      - Passes. No packet of the ten spans past its slot plus the window, the
        worst 1,158 cycles after its slot. At most 6,757 of 9,375 beats per
        beam in a grain period. Requests end within two grain periods of the
        last grain
-   * - Rate, 2 x 4,096, D = 4,096, ten spans, full build
+   * - Rate, 2 x 4,096, D = 4,096, ten spans, full build, RTL of this tree
        (``NSP_PERF_CASES=rate``)
      - **Fails.** No packet past its slot plus the window, the worst 1,158
-       cycles after its slot. At most 34,803 of 37,500 beats per beam in a
-       measured grain period. The two beams together move 55,600 to 57,800
+       cycles after its slot. At most 34,762 of 37,500 beats per beam in a
+       measured grain period. The two beams together move 55,032 to 57,264
        beats in each measured period, where the input brings work for about
        68,000, so the block falls behind and its memory requests still run
        two grain periods after the last grain's. The far engine is held up
-       in 5.2% to 10.9% of each period, and the boxcar takes rows in 8.0% to
-       11.0%. The case took 122 minutes
-   * - Hit storm, as the rate case with six grains instead of 16, full build
-       (``NSP_PERF_CASES=hit_storm NSP_PERF_STORM_GRAINS=6``)
-     - **Fails** on one of ten checks. No packet late, 306 candidates
-       written, 888 lost and counted by ``CountCandOverflow`` and by 10
+       in 5.3% to 10.5% of each period, and the boxcar takes rows in 8.0% to
+       10.5%. The case took 36 minutes
+   * - Hit storm, as the rate case with 16 grains, full build, RTL of this
+       tree (``NSP_PERF_CASES=hit_storm``)
+     - **Fails** on two of ten checks. No packet late, 859 candidates
+       written, 7,513 lost and counted by ``CountCandOverflow`` and by 57
        overflow descriptors, no two ring writes closer than 256 cycles, at
-       most 34,830 beats per beam. ``CountCandOverflow`` grew in bursts
-       (by 65, 1, 190, 18, 221 and 50 in single quarters), so no grain period of
-       the six was held full in every quarter
-   * - Latency at every level, 2 x 128, D = 128, full build
-       (``NSP_PERF_CASES=latency_levels``)
+       most 34,797 beats per beam. No grain period was held full in every
+       quarter, and memory requests still run two grain periods after the
+       last grain's. The case took 53 minutes
+   * - Latency at the top size, as the rate case with 9 level-0 pulses in
+       beam 1 over 22 grains, full build, RTL of this tree
+       (``NSP_PERF_CASES=latency_top``)
+     - **Fails.** The trigger port gave eight of the model's nine records,
+       those of the first eight pulses, 11.41, 20.96, 23.46, 25.92, 28.44,
+       30.87, 33.36 and 35.82 input intervals after their pulses. The ninth
+       had not come out when the case ended after 22 grains, so the bench
+       stopped at the count and did not compare the records' fields. The case
+       took 61 minutes
+   * - Latency at every level, 2 x 128, D = 128, full build, RTL of the rate
+       work (``NSP_PERF_CASES=latency_levels``)
      - Passes. 17 triggers at every grain position equal to the model, worst
        latency 15.06, 15.94 and 14.28 input intervals at levels 0, 1 and 2.
        The reorder window lasts two intervals at this size, and the bench
@@ -663,10 +674,11 @@ fail.
 The rate case shows that the block does not sustain the top-size rate. The
 intake keeps the schedule because the grain buffer holds the waiting
 samples, but the engines behind it take about 83% of the work that arrives.
-Which engine holds the rate at this size was not found in this run. The
-near engine's 13.9 row-samples a cycle against 16 (*Transform*) is 87% of
-its need and is the nearest figure. The top-size latency case was not run,
-because it needs about 3.4 million cycles.
+Which engine holds the rate at this size was not found. The near engine's
+13.9 row-samples a cycle against 16 (*Transform*) is 87% of its need and is
+the nearest figure. The top-size latency case shows the same backlog, as
+from the second trigger on each comes about 2.5 intervals later than the
+one before.
 
 The other figures of this section were measured with ``make perf`` before
 the rate work merged. That RTL had no grain buffer in nsp_ladder, no item
@@ -743,11 +755,11 @@ input intervals after the end of its completing sample.
      - As the rate case, with a candidate threshold of S/N 1 and linking
        lengths of 0
      - 16 grain periods
-     - Fails with 6
+     - Fails
    * - Latency at the top size (``perf_latency_top``)
      - As the rate case, with 9 level-0 pulses in beam 1
      - 22 grain periods
-     - Not run
+     - Fails
    * - Latency at every level (``perf_latency_levels``)
      - Two beams of 128 channels, D = 128, with 18 pulses in beam 1 at
        levels 0, 1 and 2
@@ -1220,8 +1232,9 @@ estimate for the top-size mode.
 largest size at which pulses at all three levels fit the simulation time.
 Its 18 pulses in beam 1 give 17 triggers in the model, which reach every
 position of a grain at every level, and the trigger port's records match
-them. The level-0 case at the top size, ``perf_latency_top``, was not run
-(see *Measured traffic*).
+them. The level-0 case at the top size, ``perf_latency_top``, misses the
+target, most likely because the block falls behind the top-size rate (see *Measured
+traffic*).
 
 .. list-table:: Measured trigger latency of the full build in input intervals (target 16)
    :header-rows: 1

@@ -201,7 +201,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Many-beams case, 64 beams of 128 channels, D = 128, two spans to fill and eight measured, sent by the worst case of the input schedule, full build | Passes on the RTL of this tree. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles), at most 507 of 1,172 beats per beam in a grain period, every ingest counter as expected, the last memory request 0.69 grain periods after the last grain's period began | No packet past its slot plus the window, 1,172 beats per beam | `perf` (`NSP_PERF_CASES=many_beams`) |
 | Rate case at the top size, two beams of 4,096 channels, D = 4,096, two grains to fill and eight measured, sent by the worst case of the input schedule, full build | Fails on the RTL of this tree, on one of its four checks. No packet is taken past its slot plus the reorder window (worst 1,158 of 1,164 cycles) and no beam passes 34,762 of 37,500 beats in a grain period, but the two beams move 55,032 to 57,264 beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain. The far engine is held up 5.3% to 10.5% of each measured period, the boxcar takes rows in 8.0% to 10.5%. About 970 cycles a second, 36 minutes for the case | No packet past its slot plus the window, 37,500 beats per beam, requests end within two grain periods of the last grain, far engine held up under 10% | `perf` (`NSP_PERF_CASES=rate`) |
 | Hit-storm case at the top size, sixteen grains, on the RTL of this tree | Fails on two of its ten checks. No packet late, 7,513 candidates lost and counted in `CountCandOverflow` and in 57 overflow descriptors, 859 written, ring writes never closer than 256 cycles, at most 34,797 of 37,500 beats per beam, but the candidate queue is not full through a whole grain period, and memory requests still run two grain periods after the last grain | Queue full through two grain periods, every candidate written or counted, requests end within two grain periods of the last grain | `perf` (`NSP_PERF_CASES=hit_storm`) |
-| Latency case at the top size, two beams of 4,096 channels, nine level-0 pulses over 22 grains, on the RTL of this tree | Fails. The latency grows with every trigger, from 11.41 input intervals at the first to 35.82 at the eighth, because the block falls behind the top-size rate (known issue 3). The ninth trigger of the model had not come out when the case ended, so the port gave 8 records against 9. 61 minutes at about 940 cycles a second | 16 input intervals | `perf` (`NSP_PERF_CASES=latency_top`) |
+| Latency case at the top size, two beams of 4,096 channels, nine level-0 pulses over 22 grains, on the RTL of this tree | Fails. The latency grows with every trigger, from 11.41 input intervals at the first to 35.82 at the eighth, which fits the block falling behind the top-size rate (known issue 3). The ninth trigger of the model had not come out when the case ended, so the port gave 8 records against 9. 61 minutes at about 940 cycles a second | 16 input intervals | `perf` (`NSP_PERF_CASES=latency_top`) |
 | Trigger latency of the full build, two beams of 128 channels, D = 128, levels 0, 1 and 2, sent by the worst case of the input schedule | 15.06, 15.94 and 14.28 input intervals over 17 triggers at every grain position, with a reorder window of two intervals at this size | 16 | `perf` (`NSP_PERF_CASES=latency_levels`) |
 | Spans of derived errors, one double-bit error planted in a far stage buffer, the pair buffer, the item buffer, a boxcar state record, a tail beat and a prefix ring beat, against an error-free run of the same input | On the tree before the timing fixes merged, six of seven pass, every differing item of beam 1 inside the one logged entry and beam 0 unchanged. The tail beat changed no output, so that case checks only beam and unit. The item buffer case fails (strict expected failure), its hits differing three to nine grains past the span | Every differing grain inside the logged span | `pytest -m long` (`test_top_derived_spans.py`) |
 | Memory layout change under traffic, two beams of 256 channels, D doubled and halved, one client's write responses 8,000 cycles late | Both pass. Every request of either client under the new layout leaves after the response to the other client's last write under the old layout, the closest 23 cycles after it, and no beat written under the new layout takes the other client's data. Before the barrier both failed, the doubling case on a far write 1,321 cycles early and the halving case on far history rows that held boxcar data | No request before the old layout's last write response | `pytest -m long` (`test_delay_doubling_barrier`, `test_delay_halving_barrier`) |
@@ -228,7 +228,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 
 1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
 2. The far engine reaches 0.920 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once, before the pair buffer, on a copy of the unit test and is not a case of the suite.
-3. The block does not sustain the top-size rate. In the top-size rate case of `make perf` (two beams of 4,096 channels, D = 4,096, full build, on the RTL of this tree) the intake keeps the input schedule, because the grain buffer holds the waiting samples, but the two beams move 55,032 to 57,264 memory beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain, and the far engine is held up in up to 10.5% of a grain period against 10%. Which engine holds the rate was not found. The near engine's 13.9 row-samples a cycle against 16 (issue 1) is the nearest figure. The hit storm fails because its candidate queue overflows in bursts and is never full through a whole grain period, and because memory requests run two grain periods late as in the rate case. The top-size latency case misses its target for the same reason: each trigger comes later than the one before, up to 35.82 input intervals against 16, and the last of the model's nine triggers had not come out when the case ended. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, and their share stays under the target of 10% (`test_far_pace_buffered`, `test`).
+3. The block does not sustain the top-size rate. In the top-size rate case of `make perf` (two beams of 4,096 channels, D = 4,096, full build, on the RTL of this tree) the intake keeps the input schedule, because the grain buffer holds the waiting samples, but the two beams move 55,032 to 57,264 memory beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain, and the far engine is held up in up to 10.5% of a grain period against 10%. Which engine holds the rate was not found. The near engine's 13.9 row-samples a cycle against 16 (issue 1) is the nearest figure. The hit storm fails because its candidate queue overflows in bursts and is never full through a whole grain period, and because memory requests run two grain periods late as in the rate case. The top-size latency case misses its target, most likely for the same reason: each trigger comes later than the one before, up to 35.82 input intervals against 16, and the last of the model's nine triggers had not come out when the case ended. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, and their share stays under the target of 10% (`test_far_pace_buffered`, `test`).
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure, and `budget`). The far engine reads each group of stored rows on its own, and even one request per group would take 52%. Level-0 far history whose rings of two groups alternate slot by slot would read the same beats and bring the reads to 40% of the pool by the estimate, but it changes the far engine's history writes, segments, load buffers and fetch and was not built (see *Budgets*). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, eight strict expected failures in ten sets). The quantized tracks of the transform cost up to 24.2% at widths 1 to 4 against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level, and at levels 1 and 2 a pulse narrower than a level sample falls in one level sample or the next. The plan's ratios are fitted to the ideal sweeps, which brought the worst loss at widths 1 to 4 down from 27.4% and at width 8 from 7.0%. A split per row by least squares and a time reference at each subband's middle were measured in `test_snr_sources` and give larger worst losses, and the first would need a split table that the engines do not read. With the fit, `test_model_snr_within_five_percent[100-16-15.0]` misses by 7.3% and is a strict expected failure, while `[52-4-12.0]` now passes. In set 3 of the sweep a width-64 pulse's cluster is still open when the record ends, so its beam has no candidate. The fit needs more near history pointer words, so the full build's level-0 pointer rows grow from 215 to 227 and those of levels 1 and 2 from 142 to 145, while its level-0 tail rows shrink from 106 to 102. `test_snr_sweep_block` could not run on the reduced build while the sets held eight beams, because a commit for more beams than the build's four is refused. With sets of four beams it was started on the tree before the derived-error spans, the layout drain and the timing fixes merged. Sets 1 and 3 pass, so the block's S/N equals the model's on their eight beams, after about 77 minutes each on a shared machine. The other eight sets were not run to the end. The row stream of `test_lost_grain_counts` and `test_deep_track_loss` equals the model with the fitted plans, and no count falls below the samples that its window reads. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
