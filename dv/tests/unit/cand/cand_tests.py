@@ -332,6 +332,23 @@ def expected_triggers(bench, model, queued=None):
     return records
 
 
+def compare_records(records, expected):
+    """Assert that the trigger records equal the model's, field by field and in number."""
+    for index, (record, want) in enumerate(zip(records, expected)):
+        assert record == want, f"record {index}: {record}, expected {want}"
+    assert len(records) == len(expected), \
+        f"{len(records)} records, expected {len(expected)}: " \
+        f"{[record['sample_time'] for record in records]}"
+
+
+def records_per_beam(records):
+    """Count the trigger records of each beam."""
+    counts = {}
+    for record in records:
+        counts[record["beam"]] = counts.get(record["beam"], 0) + 1
+    return counts
+
+
 @cocotb.test()
 async def descriptors_random(dut):
     """Random candidates through a wrapping ring with random memory and host timing."""
@@ -494,9 +511,7 @@ async def trigger_holdoff(dut):
     model = TriggerModel(holdoff, pre, post)
     expected = expected_triggers(bench, model)
     assert bench.records == expected, "trigger records differ from the model"
-    triggers = {}
-    for record in expected:
-        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
+    triggers = records_per_beam(expected)
     dut._log.info("%d events, %d records, %d held off", len(events), len(expected),
                   sum(model.holdoff_count.values()))
     assert sum(model.holdoff_count.values()) > 0
@@ -542,14 +557,8 @@ async def trigger_epochs(dut):
                   sorted(epochs_seen), len(expected), sum(model.holdoff_count.values()))
     assert len(epochs_seen) == NUM_EPOCHS
     assert sum(model.holdoff_count.values()) > 0
-    assert len(bench.records) == len(expected), \
-        f"{len(bench.records)} records, expected {len(expected)}"
-    for index, (record, want) in enumerate(zip(bench.records, expected)):
-        assert record == want, f"record {index}: {record}, expected {want}"
-    triggers = {}
-    for record in expected:
-        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
-    await bench.check_counters({}, 0, triggers, model.holdoff_count, 0)
+    compare_records(bench.records, expected)
+    await bench.check_counters({}, 0, records_per_beam(expected), model.holdoff_count, 0)
 
 
 def wrap_event(rng, beam, time, epoch, sweep):
@@ -588,11 +597,7 @@ async def run_wrap_plan(bench, batches, seed):
 
     # Compare records with the model
     expected = expected_triggers(bench, TriggerModel(0, 0, 0, epochs=bench.epochs))
-    for index, (record, want) in enumerate(zip(bench.records, expected)):
-        assert record == want, f"record {index}: {record}, expected {want}"
-    assert len(bench.records) == len(expected), \
-        f"{len(bench.records)} records, expected {len(expected)}: " \
-        f"{[record['sample_time'] for record in bench.records]}"
+    compare_records(bench.records, expected)
     triggers, held = {}, {}
     for beam, _, _, _, sent in plan:
         counts = triggers if sent else held
@@ -755,19 +760,13 @@ async def trigger_wrap_random(dut):
     # Compare with the model
     model = TriggerModel(0, 0, 0, epochs=epochs)
     expected = expected_triggers(bench, model)
-    for index, (record, want) in enumerate(zip(bench.records, expected)):
-        assert record == want, f"record {index}: {record}, expected {want}"
-    assert len(bench.records) == len(expected), \
-        f"{len(bench.records)} records, expected {len(expected)}"
+    compare_records(bench.records, expected)
     after = [record for record in expected if record["sample_time"] < TIME_MODULUS // 2]
     dut._log.info("%d events, %d records, %d after the wrap, %d held off", len(events),
                   len(expected), len(after), sum(model.holdoff_count.values()))
     assert after and len(after) < len(expected), "records do not lie on both sides of the wrap"
     assert sum(model.holdoff_count.values()) > 0
-    triggers = {}
-    for record in expected:
-        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
-    await bench.check_counters({}, 0, triggers, model.holdoff_count, 0)
+    await bench.check_counters({}, 0, records_per_beam(expected), model.holdoff_count, 0)
 
 
 @cocotb.test()
@@ -793,9 +792,7 @@ async def trigger_backpressure(dut):
         [(event["beam"], grain_of(event)) for event in lost]
     assert bench.overflow_pulses == len(lost)
     dut._log.info("%d records kept, %d counted as overflow", kept, len(lost))
-    triggers = {}
-    for record in bench.records:
-        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
+    triggers = records_per_beam(bench.records)
     await bench.check_counters({}, 0, triggers, {}, len(lost))
 
 
@@ -852,9 +849,7 @@ async def event_queues_overflow(dut):
     assert bench.error_lost == cand_missing + trigger_missing, \
         f"error_lost_o {bench.error_lost}, expected {cand_missing + trigger_missing}"
 
-    triggers = {}
-    for record in bench.records:
-        triggers[record["beam"]] = triggers.get(record["beam"], 0) + 1
+    triggers = records_per_beam(bench.records)
     await bench.check_counters(bench.checker.normals_per_beam, lost, triggers, {},
                                len(lost_triggers))
 
