@@ -664,10 +664,13 @@ than the smallest progress over the levels closes, because no later hit can
 reach it.
 
 A flush, and an epoch that no longer configures the beam, close its
-clusters but leave its progress as it was. When the beam searches again,
-each level keeps the progress of its last item until its first new item, so
-the level-0 hits of the first grain wait for that grain's level-1 and
-level-2 items before they can close.
+clusters. An item with the flush flag also sets the progress of every level
+that has had an item to 8g - 1, the end of the grain before the item's grain
+g, so a progress stored before a pause stops counting at the beam's next
+flush. Every search of a beam starts with a flush item (see *Work-item
+header* in *Design*), so the level-0 hits of its first grain wait for that
+grain's level-1 and level-2 items before they can close, however long the
+beam was without items.
 
 An item with the flush flag closes every open cluster of its beam with the
 flushed mark, in slot order, before it takes any hit. At the first item of a
@@ -888,17 +891,42 @@ The dump window thus runs from the pulse's arrival at the top of the band,
 less the margin, to the margin after its end at the bottom.
 
 Each beam has a hold-off, which ends at the sample time of the beam's last
-queued trigger plus ``TRIGGER_HOLDOFF``, modulo 2^35. A trigger whose sample
-time lies before that end is not sent and is counted in
-``CountTriggerHoldoff``. The trigger's time and the end are compared by their
-difference modulo 2^35 read as a signed number, as in *Clustering*, so a
-hold-off holds across the wrap of the sample time. A hold-off starts only when a
-record enters the trigger queue, so a trigger lost to a full queue starts
-none. A hold-off lasts the ``TRIGGER_HOLDOFF`` of the epoch of the record
-that starts it. A trigger that passes the hold-off but finds the trigger queue full is
-counted in ``CountTriggerOverflow`` and logged as ``ErrTriggerOverflow``
-against its beam and grain with detail 0. Records leave in the order their events
-were made, and ``CountTriggers`` counts the records sent.
+queued trigger plus ``TRIGGER_HOLDOFF``, modulo 2^35. A trigger is not sent,
+and is counted in ``CountTriggerHoldoff``, when the end lies after the
+trigger's sample time by 1 to 2^17 samples, their difference taken modulo
+2^35 as in *Clustering*. A hold-off therefore holds across the wrap of the
+sample time. A hold-off starts only when a record enters the trigger queue,
+so a trigger lost to a full queue starts none. A hold-off lasts the
+``TRIGGER_HOLDOFF`` of the epoch of the record that starts it. A trigger that
+passes the hold-off but finds the trigger queue full is counted in
+``CountTriggerOverflow`` and logged as ``ErrTriggerOverflow`` against its
+beam and grain with detail 0. Records leave in the order their events were
+made, and ``CountTriggers`` counts the records sent.
+
+An end stops counting once the search has passed it, however long the beam
+stays quiet or off and however far forward jumps move the sample time. The
+search's progress is the first sample time of the latest item that
+nsp_cluster has taken, of any beam. nsp_cluster passes it to nsp_cand as a
+progress event ahead of the item's trigger events. nsp_cand drops a beam's
+end once the end lies 2^16 samples or more before the progress, or more
+than 2^18 samples after it, both taken modulo 2^35 and read as signed. A
+walk checks one beam's end in every cycle in which no event enters the
+hold-off pipeline, and takes a cycle from the event stream after 16 cycles
+without one, so it checks every beam at least once in 17 cycles per beam
+that the build holds.
+
+Every trigger lies within one packet span of the progress when it is
+decided, so an end that the walk drops could no longer hold any trigger off,
+and the moment of the drop never changes an outcome. An end more than 2^18
+samples ahead of the progress can only come from a backward jump or from a
+move of half the wrap or more, and is dropped as passed.
+
+The search's progress is a 35-bit sample time, so it measures a move only
+modulo 2^35. A forward jump with a packet span of 16 or 32 that moves the
+sample time by within 2^18 samples of a whole number of wraps, or a time in
+which no beam has an item that is that close to a whole number of wraps,
+looks like a small move. An end can then hold a beam's triggers off for up
+to 2^17 samples more.
 
 Trigger latency
 ---------------

@@ -282,6 +282,19 @@ package nsp_pkg;
     logic                   flushed;
   } candidate_t;
 
+  // Event kinds on the trigger stream from cluster to cand
+  typedef enum logic {
+    TriggerHit      = 1'b0,
+    TriggerProgress = 1'b1
+  } trigger_kind_e;
+
+  // Trigger stream event; a progress event carries the beam, epoch and first sample time of the
+  // item that nsp_cluster takes, and zero in every other field
+  typedef struct packed {
+    trigger_kind_e kind;
+    candidate_t    candidate;
+  } trigger_event_t;
+
   // Trigger record at the trigger port
   typedef struct packed {
     logic [BeamW-1:0]       beam;
