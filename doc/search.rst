@@ -709,11 +709,15 @@ be above the latest.
 The first time a cluster's peak reaches ``TRIGGER_THRESHOLD``, the cluster
 sends a trigger event for that peak and is marked triggered. Merging never
 sends a second trigger for a cluster that has already sent one. The trigger
-event is a ``candidate_t`` like a candidate. Its peak fields hold the peak
-that reached the threshold, its box and hit count are those of the cluster
-after the hit that fired it, its epoch is that of the hit's item, and its
-forced and flushed marks are clear. nsp_cand builds the trigger record from
-the peak fields alone.
+stream carries ``trigger_event_t`` events. A trigger event has the kind
+``TriggerHit`` and a ``candidate_t`` like a candidate. Its peak fields hold the
+peak that reached the threshold, its box and hit count are those of the
+cluster after the hit that fired it, its epoch is that of the hit's item, and
+its forced and flushed marks are clear. nsp_cand builds the trigger record
+from the peak fields alone. Ahead of every item's hits, nsp_cluster also sends
+one event of the kind ``TriggerProgress`` with the item's beam and epoch and a
+sample time of 8g, the item's first sample, and zero in every other field
+(see *Trigger records*).
 
 Candidate descriptors
 ---------------------
@@ -892,11 +896,11 @@ less the margin, to the margin after its end at the bottom.
 
 Each beam has a hold-off, which ends at the sample time of the beam's last
 queued trigger plus ``TRIGGER_HOLDOFF``, modulo 2^35. A trigger is not sent,
-and is counted in ``CountTriggerHoldoff``, when the end lies after the
-trigger's sample time by 1 to 2^17 samples, their difference taken modulo
-2^35 as in *Clustering*. A hold-off therefore holds across the wrap of the
-sample time. A hold-off starts only when a record enters the trigger queue,
-so a trigger lost to a full queue starts none. A hold-off lasts the
+and is counted in ``CountTriggerHoldoff``, when the end still counts and lies
+after the trigger's sample time by 1 to 2^17 samples, their difference taken
+modulo 2^35 as in *Clustering*. A hold-off therefore holds across the wrap of
+the sample time. A hold-off starts only when a record enters the trigger
+queue, so a trigger lost to a full queue starts none. A hold-off lasts the
 ``TRIGGER_HOLDOFF`` of the epoch of the record that starts it. A trigger that
 passes the hold-off but finds the trigger queue full is counted in
 ``CountTriggerOverflow`` and logged as ``ErrTriggerOverflow`` against its
@@ -907,19 +911,23 @@ An end stops counting once the search has passed it, however long the beam
 stays quiet or off and however far forward jumps move the sample time. The
 search's progress is the first sample time of the latest item that
 nsp_cluster has taken, of any beam. nsp_cluster passes it to nsp_cand as a
-progress event ahead of the item's trigger events. nsp_cand drops a beam's
-end once the end lies 2^16 samples or more before the progress, or more
-than 2^18 samples after it, both taken modulo 2^35 and read as signed. A
-walk checks one beam's end in every cycle in which no event enters the
-hold-off pipeline, and takes a cycle from the event stream after 16 cycles
-without one, so it checks every beam at least once in 17 cycles per beam
-that the build holds.
+progress event ahead of the item's trigger events. An end has been passed
+when it lies 2^16 samples or more before the progress, or more than 2^18
+samples after it, both taken modulo 2^35 and read as signed. Only a backward
+jump or a move of half the wrap or more can place an end that far ahead.
+Until the first progress event after initialization no end has been passed.
 
-Every trigger lies within one packet span of the progress when it is
-decided, so an end that the walk drops could no longer hold any trigger off,
-and the moment of the drop never changes an outcome. An end more than 2^18
-samples ahead of the progress can only come from a backward jump or from a
-move of half the wrap or more, and is dropped as passed.
+nsp_cand applies this rule in two places. Each trigger decision checks it
+against the progress of its own place in the event order. A walk also drops
+every passed end from the hold-off table, so that no end stays stored long
+enough to read as unpassed again when the progress has moved on by half the
+wrap. The walk checks one beam's end in every cycle in which no event enters
+the hold-off pipeline, and takes a cycle from the event stream after 16
+cycles without one, so it checks every beam at least once in 17 cycles per
+beam that the build holds. A dropped end counts no more, so the moment of the
+drop changes an outcome only when the progress moves back over the end again
+before the walk has reached it. That needs a backward jump within that many
+cycles of the move that passed the end.
 
 The search's progress is a 35-bit sample time, so it measures a move only
 modulo 2^35. A forward jump with a packet span of 16 or 32 that moves the
