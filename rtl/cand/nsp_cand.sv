@@ -21,13 +21,13 @@ module nsp_cand
     // Configuration of every epoch
     input config_t [NumEpochs-1:0] config_i,
 
-    // Candidates and trigger events from the cluster unit
-    input  logic       cand_valid_i,
-    output logic       cand_ready_o,
-    input  candidate_t cand_i,
-    input  logic       trigger_valid_i,
-    output logic       trigger_ready_o,
-    input  candidate_t trigger_i,
+    // Candidates, and trigger and progress events, from the cluster unit
+    input  logic           cand_valid_i,
+    output logic           cand_ready_o,
+    input  candidate_t     cand_i,
+    input  logic           trigger_valid_i,
+    output logic           trigger_ready_o,
+    input  trigger_event_t trigger_i,
 
     // Memory client
     output logic                mem_req_valid_o,

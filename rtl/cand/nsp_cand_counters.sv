@@ -75,7 +75,9 @@ module nsp_cand_counters
       .read_data_o(triggers_data)
   );
 
-  nsp_cand_counter u_holdoff (
+  nsp_cand_counter #(
+      .Reserve(HoldoffReserve)
+  ) u_holdoff (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .clear_i(clear_i),

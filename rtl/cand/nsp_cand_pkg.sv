@@ -51,8 +51,33 @@ package nsp_cand_pkg;
 
   // Hold-off state of one beam
   typedef struct packed {
-    logic                 sent;
+    logic                   sent;
     logic [SampleTimeW-1:0] release_time;
   } holdoff_t;
+
+  // Hold-off window and drop bounds, in samples
+  localparam int unsigned HoldoffWindowSamples = 1 << 17;
+  localparam int unsigned DropBehindSamples = 1 << 16;
+  localparam int unsigned DropAheadSamples = 1 << 18;
+  localparam logic signed [SampleTimeW-1:0] DropBehindBound = -SampleTimeW'(DropBehindSamples);
+  localparam logic signed [SampleTimeW-1:0] DropAheadBound = SampleTimeW'(DropAheadSamples);
+
+  // Cycles the drop walk goes without a read slot before it takes one
+  localparam int unsigned WalkWaitCycles = 16;
+
+  // Hold-off counts still on their way when the trigger unit takes an event, one from each of its
+  // four stages and one from the event itself
+  localparam int unsigned HoldoffReserve = 5;
+
+  // Hold a trigger off when the end lies 1 to HoldoffWindowSamples after it
+  function automatic logic within_holdoff(logic [SampleTimeW-1:0] end_less_time);
+    return (end_less_time != '0) && (end_less_time <= SampleTimeW'(HoldoffWindowSamples));
+  endfunction
+
+  // Drop an end that the search's progress has passed
+  function automatic logic end_passed(logic [SampleTimeW-1:0] end_less_progress);
+    return ($signed(end_less_progress) <= DropBehindBound) ||
+        ($signed(end_less_progress) > DropAheadBound);
+  endfunction
 
 endpackage
