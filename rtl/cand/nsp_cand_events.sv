@@ -56,15 +56,26 @@ module nsp_cand_events
   end
 
   logic [NumSources-1:0] dropped;
+  logic [NumSources-1:0] dropped_q;
   logic [LostW-1:0] lost_now;
 
   assign dropped = event_valid_i & ~source_ready;
+
+  // Register the drops before their count. A candidate's drop follows a late input port, and
+  // synthesis, which sees no port delays, can put it at the far end of the count's carry chain.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= dropped;
+    end
+  end
 
   // Count the drops, saturating
   always_comb begin
     lost_now = '0;
     for (int unsigned source = 0; source < NumSources; source++) begin
-      lost_now = lost_now + LostW'(dropped[source]);
+      lost_now = lost_now + LostW'(dropped_q[source]);
     end
   end
 
