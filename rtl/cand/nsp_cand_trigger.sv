@@ -83,12 +83,16 @@ module nsp_cand_trigger
   logic p2_walk_q;
   logic [BeamW-1:0] p2_beam_q;
   logic [SampleTimeW-1:0] p2_time_q;
+  logic [SampleTimeW-1:0] p2_progress_time_q;
+  logic p2_progress_known_q;
   logic [SampleTimeW-1:0] p2_release_q;
   holdoff_t p2_stored_q;
   trigger_t p2_record_q;
   logic [SampleTimeW-1:0] stored_difference;
+  logic [SampleTimeW-1:0] stored_progress_difference;
   logic [ForwardDepth-1:0][SampleTimeW-1:0] forward_ends;
   logic [ForwardDepth-1:0][SampleTimeW-1:0] forward_differences;
+  logic [ForwardDepth-1:0][SampleTimeW-1:0] forward_progress_differences;
 
   // Decision stage
   logic p3_valid_q;
@@ -116,6 +120,7 @@ module nsp_cand_trigger
   logic progress_valid_q;
   logic [SampleTimeW-1:0] progress_q;
   logic [SampleTimeW-1:0] progress_ahead;
+  logic progress_known;
 
   // Drop walk
   logic walk_active;
@@ -202,8 +207,11 @@ module nsp_cand_trigger
   assign p1_length_sum = LengthSumW'(p1_event_q.sweep) + LengthSumW'(p1_length_part_q);
   assign p1_length = (p1_length_sum > LengthSumW'({LengthW{1'b1}})) ? '1 : LengthW'(p1_length_sum);
 
-  // Take the progress that the events ahead of a walk read leave, so that the walk compares with
-  // the progress of its own decision cycle
+  // Take the progress that the events ahead of an entry leave, so that a trigger and a walk read
+  // compare with the progress of their own decision cycle
+  assign progress_known = progress_valid_q || (p3_valid_q && p3_progress_q)
+      || (p2_valid_q && p2_progress_q);
+
   always_comb begin
     progress_ahead = progress_q;
     if (p3_valid_q && p3_progress_q) begin
@@ -229,6 +237,8 @@ module nsp_cand_trigger
     p1_length_part_q <= p0_length_part;
     p2_beam_q <= p1_beam_q;
     p2_time_q <= p1_walk_q ? progress_ahead : p1_event_q.sample_time;
+    p2_progress_time_q <= progress_ahead;
+    p2_progress_known_q <= progress_known;
     p2_release_q <= p1_release_q;
     p2_stored_q <= ram_read_data;
     p2_record_q <= '{
@@ -271,20 +281,33 @@ module nsp_cand_trigger
     end
   end
 
-  // Subtract the stage's time from the stored end and from every end the decision may forward, and
-  // register the compares, so that the decision only selects
+  // Subtract the stage's time and progress from the stored end and from every end the decision may
+  // forward, and register the compares, so that the decision only selects. A trigger also checks
+  // the drop bounds itself, so that its outcome does not depend on when the walk drops the end.
   assign stored_difference = p2_stored_q.release_time - p2_time_q;
+  assign stored_progress_difference = p2_stored_q.release_time - p2_progress_time_q;
 
   for (genvar k = 0; k < ForwardDepth; k++) begin : gen_forward_difference
     assign forward_differences[k] = forward_ends[k] - p2_time_q;
+    assign forward_progress_differences[k] = forward_ends[k] - p2_progress_time_q;
   end
 
   always_ff @(posedge clk_i) begin
-    p3_stored_held_q   <= p2_stored_q.sent && within_holdoff(stored_difference);
-    p3_stored_passed_q <= p2_stored_q.sent && end_passed(stored_difference);
+    p3_stored_held_q <= p2_stored_q.sent && within_holdoff(
+        stored_difference
+    ) && !(p2_progress_known_q && end_passed(
+        stored_progress_difference
+    ));
+    p3_stored_passed_q <= p2_stored_q.sent && p2_progress_known_q && end_passed(
+        stored_progress_difference
+    );
     for (int k = 0; k < ForwardDepth; k++) begin
-      p3_forward_held_q[k]   <= within_holdoff(forward_differences[k]);
-      p3_forward_passed_q[k] <= end_passed(forward_differences[k]);
+      p3_forward_held_q[k] <= within_holdoff(
+          forward_differences[k]
+      ) && !(p2_progress_known_q && end_passed(
+          forward_progress_differences[k]
+      ));
+      p3_forward_passed_q[k] <= p2_progress_known_q && end_passed(forward_progress_differences[k]);
     end
   end
 
