@@ -48,7 +48,8 @@ asynchronous reset, ``rst_ni``. The reset is synchronized inside ``nsp_top``
        the S/N of each width.
    * - nsp_cluster
      - Friends-of-friends grouping of hits into events, one candidate per
-       event and the trigger event.
+       event, its trigger event, and a progress event for every item it
+       takes.
    * - nsp_cand
      - Candidate descriptors to the host ring, trigger records to the
        trigger port and overflow accounting.

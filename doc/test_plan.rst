@@ -434,7 +434,9 @@ Tests
    * - ``test_cluster[single_hits]``, ``[across_items_and_levels]``,
        ``[merges]``, ``[three_way_merge]``, ``[table_overflow]``,
        ``[trigger_once]``
-     - Linking, closing, merging, forced close, one trigger per cluster
+     - Linking, closing, merging, forced close, one trigger per cluster.
+       Every cluster case also checks one progress event per item sent, in
+       item order and ahead of the item's trigger events
      - Clustering
      - present
    * - ``test_cluster[flush]``, ``[epoch_fewer_beams]``

@@ -21,13 +21,13 @@ module nsp_cluster
     output logic      hit_ready_o,
     input  hit_beat_t hit_i,
 
-    // Candidates and triggers
-    output logic       cand_valid_o,
-    input  logic       cand_ready_i,
-    output candidate_t cand_o,
-    output logic       trigger_valid_o,
-    input  logic       trigger_ready_i,
-    output candidate_t trigger_o,
+    // Candidates, and trigger and progress events
+    output logic           cand_valid_o,
+    input  logic           cand_ready_i,
+    output candidate_t     cand_o,
+    output logic           trigger_valid_o,
+    input  logic           trigger_ready_i,
+    output trigger_event_t trigger_o,
 
     // Item retirement
     output epoch_pulse_t              retire_o,
@@ -48,6 +48,7 @@ module nsp_cluster
   localparam int unsigned TriggerDepth = 4;
   localparam int unsigned ErrorDepth = 8;
   localparam int unsigned CandW = $bits(candidate_t);
+  localparam int unsigned TriggerEventW = $bits(trigger_event_t);
   localparam int unsigned ErrorW = $bits(error_event_t);
 
   // A table read reports at most one error event, four cycles after it is issued, so reads and
@@ -92,7 +93,7 @@ module nsp_cluster
   logic table_trigger_valid;
   logic trigger_in_ready;
   logic trigger_room;
-  candidate_t table_trigger;
+  trigger_event_t table_trigger;
   // verilator lint_off UNUSEDSIGNAL
   // The candidate queue is paced by its ready alone.
   logic [$clog2(CandDepth + 1)-1:0] cand_level;
@@ -108,6 +109,17 @@ module nsp_cluster
   logic [ScrubAddrW-1:0] scrub_addr;
   logic scrub_gnt;
   logic [GrainW-1:0] retire_grain_q;
+  logic progress_out;
+
+  // Check that a candidate is zero outside the fields of a progress event
+  function automatic logic progress_fields_only(candidate_t candidate);
+    candidate_t rest;
+    rest = candidate;
+    rest.beam = '0;
+    rest.epoch = '0;
+    rest.sample_time[SampleTimeW-1:3] = '0;
+    return rest == '0;
+  endfunction
 
   // Hold the input until the table is initialized
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,11 +308,12 @@ module nsp_cluster
       .level_o(cand_level)
   );
 
-  // A trigger snapshot is pushed the cycle after its hit, so the hit needs room for two.
+  // A trigger snapshot is pushed the cycle after its hit, so the hit needs room for two. A header
+  // waits for the same room before its progress event is pushed.
   assign trigger_room = 32'(trigger_level) + 2 <= TriggerDepth;
 
   nsp_fifo_sync #(
-      .Width(CandW),
+      .Width(TriggerEventW),
       .Depth(TriggerDepth)
   ) u_trigger_fifo (
       .clk_i(clk_i),
@@ -314,6 +327,8 @@ module nsp_cluster
       .out_data_o(trigger_o),
       .level_o(trigger_level)
   );
+
+  assign progress_out = trigger_valid_o && trigger_o.kind == TriggerProgress;
 
   nsp_fifo_sync #(
       .Width(ErrorW),
@@ -337,6 +352,7 @@ module nsp_cluster
   `NSP_ASSERT(CandHeld, cand_valid_o && !cand_ready_i |=> cand_valid_o && $stable(cand_o))
   `NSP_ASSERT(TriggerHeld, trigger_valid_o && !trigger_ready_i |=> trigger_valid_o && $stable
                            (trigger_o))
+  `NSP_ASSERT(ProgressFieldsOnly, progress_out |-> progress_fields_only(trigger_o.candidate))
   `NSP_ASSERT(ErrorHeld, error_valid_o && !error_ready_i |=> error_valid_o && $stable(error_o))
   `NSP_ASSERT_KNOWN(HitReadyKnown, hit_ready_o)
   `NSP_ASSERT_KNOWN(RetireKnown, retire_o.valid)

@@ -40,13 +40,13 @@ module nsp_cluster_table
     // verilator lint_on UNUSEDSIGNAL
     input  logic                     ram_rpoison_i,
 
-    // Candidates and triggers
-    output logic       cand_valid_o,
-    input  logic       cand_ready_i,
-    output candidate_t cand_o,
-    output logic       trigger_valid_o,
-    input  logic       trigger_room_i,
-    output candidate_t trigger_o,
+    // Candidates, triggers and progress events
+    output logic           cand_valid_o,
+    input  logic           cand_ready_i,
+    output candidate_t     cand_o,
+    output logic           trigger_valid_o,
+    input  logic           trigger_room_i,
+    output trigger_event_t trigger_o,
 
     // Item progress
     output epoch_pulse_t              retire_o,
@@ -113,6 +113,8 @@ module nsp_cluster_table
 
   logic stage_hit;
   logic stage_header;
+  logic header_take;
+  logic flush_start;
   logic final_step;
   logic need_force;
   logic stall;
@@ -217,6 +219,12 @@ module nsp_cluster_table
 
   assign stage_hit = stage_valid_i && !stage_i.is_header;
   assign stage_header = stage_valid_i && stage_i.is_header;
+
+  // Take a header once its progress event has room in the trigger queue
+  assign header_take = (state_q == StateRun) && stage_header && trigger_room_i;
+
+  // Flush the item's beam once, after any drop walk and before its hits
+  assign flush_start = (state_q == StateSwapDone) && !dropping_q && item_q.flush && !flushing_q;
 
   // Fold one merged cluster per cycle, then the hit itself
   assign final_step = stage_pending_i == '0;
@@ -359,6 +367,15 @@ module nsp_cluster_table
       end
     end
 
+    // Restart the progress of every level seen so far at the grain before a flush item
+    if (flush_start) begin
+      for (int unsigned level = 0; level < NumLevels; level++) begin
+        if (reach_q[level].seen) begin
+          reach_d[level].grain = item_q.grain - 1'b1;
+        end
+      end
+    end
+
     // Record the level's progress at the end of the item
     if (state_q == StateReach) begin
       for (int unsigned level = 0; level < NumLevels; level++) begin
@@ -401,7 +418,7 @@ module nsp_cluster_table
       StateRun: begin
         if (!stage_valid_i) begin
           advance_o = 1'b1;
-        end else if (stage_header) begin
+        end else if (header_take) begin
           state_d = StateSwap;
         end else if (apply && stage_i.last) begin
           state_d = StateReach;
@@ -503,7 +520,7 @@ module nsp_cluster_table
       end
 
       // Take the header and plan the swaps
-      if (state_q == StateRun && stage_header) begin
+      if (header_take) begin
         item_q <= stage_i.header;
         settings_q <= stage_i.settings;
         beams_q <= header_beams;
@@ -561,8 +578,8 @@ module nsp_cluster_table
         close_q <= close_q & ~close_pick;
       end
 
-      // Flush the item's beam once, before its hits
-      if (state_q == StateSwapDone && !dropping_q && item_q.flush && !flushing_q) begin
+      // Mark the flush of the item's beam
+      if (flush_start) begin
         flushing_q <= 1'b1;
       end
       if (state_q == StateEmit && close_q == '0 && !dropping_q) begin
@@ -597,15 +614,31 @@ module nsp_cluster_table
     end
   end
 
-  // Emit candidates and trigger snapshots
+  // Emit candidates, trigger snapshots and progress events
   assign cand_valid_o = (apply && need_force) || (state_q == StateEmit && close_q != '0);
   assign cand_o = (state_q == StateEmit) ? make_candidate(
       close_cluster, resident_beam_q, item_q.epoch, 1'b0, |(flushed_q & close_pick)
   ) : make_candidate(
       forced_cluster, resident_beam_q, item_q.epoch, 1'b1, 1'b0
   );
-  assign trigger_valid_o = trigger_pending_q;
-  assign trigger_o = make_candidate(trigger_cluster, resident_beam_q, item_q.epoch, 1'b0, 1'b0);
+  assign trigger_valid_o = trigger_pending_q || header_take;
+
+  // A snapshot leaves the cycle after its hit and a progress event as its header is taken. A
+  // header follows the last hit of the item before it by the whole close sweep, so the two never
+  // meet, and the events of an item follow its progress event.
+  always_comb begin
+    trigger_o = '0;
+    if (trigger_pending_q) begin
+      trigger_o.kind = TriggerHit;
+      trigger_o.candidate =
+          make_candidate(trigger_cluster, resident_beam_q, item_q.epoch, 1'b0, 1'b0);
+    end else begin
+      trigger_o.kind = TriggerProgress;
+      trigger_o.candidate.beam = stage_i.header.beam;
+      trigger_o.candidate.epoch = stage_i.header.epoch;
+      trigger_o.candidate.sample_time = {stage_i.header.grain, 3'b000};
+    end
+  end
 
   assign retire_o = '{valid: state_q == StateRetire, epoch: item_q.epoch};
   assign grain_o = item_q.grain;
@@ -618,9 +651,11 @@ module nsp_cluster_table
   `NSP_ASSERT(OpenSlotOneHot, state_q == StateRun |-> $onehot(open_slot_q))
   `NSP_ASSERT(ForcedOnlyWhenFull, cand_valid_o && state_q == StateRun |-> full_q)
   `NSP_ASSERT(ReturnOnlyWhileLoading, ram_rvalid_i |-> state_q == StateLoad)
-  `NSP_ASSERT(TriggerHasRoom, trigger_valid_o |-> $past(trigger_room_i))
-  `NSP_ASSERT(TriggerSlotOneHot, trigger_valid_o |-> $onehot(trigger_slot_q))
-  `NSP_ASSERT(TriggerClusterOpen, trigger_valid_o |-> trigger_cluster.valid)
+  `NSP_ASSERT(TriggerHasRoom, trigger_pending_q |-> $past(trigger_room_i))
+  `NSP_ASSERT(SnapshotOfTakenItem, trigger_pending_q |-> resident_beam_q == item_q.beam)
+  `NSP_ASSERT(ProgressApartFromSnapshot, header_take |-> !trigger_pending_q)
+  `NSP_ASSERT(TriggerSlotOneHot, trigger_pending_q |-> $onehot(trigger_slot_q))
+  `NSP_ASSERT(TriggerClusterOpen, trigger_pending_q |-> trigger_cluster.valid)
   `NSP_ASSERT(HitsOnlyWhileRunning, fold || apply |-> state_q == StateRun)
   `NSP_ASSERT(ResidentBeamInRange, resident_valid_q |-> 32'(resident_beam_q) < MaxBeams)
   `NSP_ASSERT_KNOWN(StateKnown, state_q)
@@ -633,5 +668,6 @@ module nsp_cluster_table
   `NSP_COVER(CoverFlushOpen,
              cand_valid_o && cand_ready_i && state_q == StateEmit && (flushed_q & close_pick) != '0)
   `NSP_COVER(CoverTriggerOnMerge, apply && trigger_fire && $countones(stage_match_i) >= 2)
+  `NSP_COVER(CoverProgressWait, state_q == StateRun && stage_header && !trigger_room_i)
 
 endmodule

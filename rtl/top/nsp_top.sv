@@ -150,7 +150,7 @@ module nsp_top
   candidate_t cand;
   logic trigger_event_valid;
   logic trigger_event_ready;
-  candidate_t trigger_event;
+  trigger_event_t trigger_event;
   trigger_t trigger_record;
   config_t cluster_config;
 

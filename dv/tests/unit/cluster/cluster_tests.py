@@ -18,6 +18,11 @@ MAX_BEAMS = PKG.constants["MaxBeams"]
 EPOCH_W = PKG.constants["EpochW"]
 ERR_UNCORRECTABLE = PKG.constants["ErrUncorrectable"]
 UNIT_CLUSTER = PKG.constants["UnitCluster"]
+TRIGGER_HIT = PKG.constants["TriggerHit"]
+TRIGGER_PROGRESS = PKG.constants["TriggerProgress"]
+KIND_NAMES = {TRIGGER_HIT: "hit", TRIGGER_PROGRESS: "progress"}
+CANDIDATE_FIELDS = [name for name, *_ in PKG.structs["candidate_t"]]
+TIME_MASK = (1 << PKG.constants["SampleTimeW"]) - 1
 
 BASE_CONFIG = {"link_sweep": 4, "link_time": 4, "link_width": 1,
                "trigger_threshold": 3000, "beams_log2": 2}
@@ -29,7 +34,9 @@ class ReferenceClusters:
     """The reference model's clusterer fed with the unit's beats, its output as port fields.
 
     Trigger events are kept twice, with their peak fields in triggers and with every field in
-    trigger_events.
+    trigger_events. Each item header adds the progress event that the unit sends for it, and
+    trigger_order lists the kinds of the trigger stream: an item's progress event, then its trigger
+    events.
     """
 
     def __init__(self):
@@ -37,6 +44,8 @@ class ReferenceClusters:
         self.candidates = []
         self.triggers = []
         self.trigger_events = []
+        self.progress = []
+        self.trigger_order = []
         self.retired = 0
 
     def item(self, header, hits, config):
@@ -54,10 +63,13 @@ class ReferenceClusters:
                       for row, sample, width, snr in hits]
         made, fired = self.clusterer.item(model_header, model_hits, settings)
         self.candidates += [port_fields(candidate) for candidate in made]
+        self.progress.append(progress_fields(header))
+        self.trigger_order.append("progress")
         for event in fired:
             fields = port_fields(event)
             self.trigger_events.append(fields)
             self.triggers.append({name: fields[name] for name in PEAK_FIELDS})
+            self.trigger_order.append("hit")
         self.retired += 1
 
     def lose(self, beam, slot):
@@ -73,6 +85,14 @@ def port_fields(candidate):
     del fields["value"]
     fields["forced"] = int(fields["forced"])
     fields["flushed"] = int(fields["flushed"])
+    return fields
+
+
+def progress_fields(header):
+    """The candidate_t fields of the progress event of an item header."""
+    fields = dict.fromkeys(CANDIDATE_FIELDS, 0)
+    fields.update(beam=header["beam"], epoch=header["epoch"],
+                  sample_time=(8 * header["grain"]) & TIME_MASK)
     return fields
 
 
@@ -109,6 +129,8 @@ class Bench:
         self.gap = gap
         self.candidates = []
         self.triggers = []
+        self.progress = []
+        self.trigger_order = []
         self.errors = []
         self.retired = 0
         self.accepted = []
@@ -128,11 +150,11 @@ class Bench:
         self.clock.start()
         self.watchdog.start()
         cocotb.start_soon(self._collect("cand", dut.cand_valid_o, dut.cand_ready_i, dut.cand_o,
-                                        "candidate_t", self.candidates))
+                                        self._take_candidate))
         cocotb.start_soon(self._collect("trigger", dut.trigger_valid_o, dut.trigger_ready_i,
-                                        dut.trigger_o, "candidate_t", self.triggers))
+                                        dut.trigger_o, self._take_trigger))
         cocotb.start_soon(self._collect("error", dut.error_valid_o, dut.error_ready_i,
-                                        dut.error_o, "error_event_t", self.errors))
+                                        dut.error_o, self._take_error))
         cocotb.start_soon(self._retire())
         await self.clock.reset()
         await self.initialize()
@@ -146,7 +168,7 @@ class Bench:
                                               "table initialized")
         self.dut._log.info("table initialized after %d cycles", cycles)
 
-    async def _collect(self, name, valid, ready, data, struct, store):
+    async def _collect(self, name, valid, ready, data, take):
         while True:
             await FallingEdge(self.clock.clk)
             ready.value = int(self.rng.random() < self.ready[name])
@@ -156,8 +178,30 @@ class Bench:
             if value_of(valid) and value_of(ready):
                 value = value_of(data)
                 assert value is not None, f"{name} data has X bits"
-                store.append(PKG.decode(struct, value))
+                take(value)
                 self.watchdog.progress(name)
+
+    def _take_candidate(self, value):
+        self.candidates.append(PKG.decode("candidate_t", value))
+
+    def _take_error(self, value):
+        self.errors.append(PKG.decode("error_event_t", value))
+
+    def _take_trigger(self, value):
+        """Split the trigger stream into trigger events and progress events, keeping its order."""
+        event = PKG.decode("trigger_event_t", value)
+        kind = KIND_NAMES.get(event["kind"])
+        assert kind is not None, f"trigger stream event of unknown kind {event['kind']}"
+        self.trigger_order.append(kind)
+        if kind == "progress":
+            self.progress.append(event["candidate"])
+        else:
+            self.triggers.append(event["candidate"])
+
+    def clear_outputs(self):
+        """Forget what the outputs have given so far."""
+        for store in (self.candidates, self.triggers, self.progress, self.trigger_order):
+            store.clear()
 
     async def _retire(self):
         pulse_bit = 1 << EPOCH_W
@@ -203,10 +247,11 @@ class Bench:
     async def settle(self, items_sent):
         """Wait until every item is retired and the output queues have drained."""
         await self.watchdog.wait_for(lambda: self.retired >= items_sent, "items retired")
-        expected = (len(self.model.candidates), len(self.model.triggers))
+        expected = (len(self.model.candidates), len(self.model.triggers),
+                    len(self.model.progress))
         for _ in range(2000):
             await FallingEdge(self.clock.clk)
-            if (len(self.candidates), len(self.triggers)) >= expected:
+            if (len(self.candidates), len(self.triggers), len(self.progress)) >= expected:
                 break
         for _ in range(20):
             await FallingEdge(self.clock.clk)
@@ -219,9 +264,29 @@ class Bench:
         assert self.retired == self.model.retired, \
             f"{self.retired} items retired, model {self.model.retired}"
         assert self.errors == list(errors), f"error events {self.errors}, expected {list(errors)}"
+        self.check_progress()
         log.info("checked %d candidates (%d forced, %d flushed), %d triggers, %d items",
                  len(self.candidates), sum(c["forced"] for c in self.candidates),
                  sum(c["flushed"] for c in self.candidates), len(self.triggers), self.retired)
+
+    def check_progress(self):
+        """One progress event per item header sent, in order, each ahead of its item's trigger
+        events and behind those of earlier items."""
+        compare("progress event", self.progress, self.model.progress, self.dut._log)
+        compare_order(self.trigger_order, self.model.trigger_order)
+        self.dut._log.info("trigger stream order matches the items: %d progress and %d trigger "
+                           "events", len(self.progress), len(self.triggers))
+
+
+def compare_order(got, expected):
+    """Compare the kinds of the trigger stream, naming the item of the first difference."""
+    for position, (seen, wanted) in enumerate(zip(got, expected)):
+        if seen != wanted:
+            item_index = expected[:position + 1].count("progress") - 1
+            raise AssertionError(f"trigger stream event {position} is a {seen} event where the "
+                                 f"model has a {wanted} event, at item {item_index}")
+    assert len(got) == len(expected), \
+        f"{len(got)} trigger stream events, model {len(expected)}"
 
 
 def compare(name, got, expected, log):
@@ -432,12 +497,13 @@ async def reset_in_traffic(dut):
     compare_prefix("candidate", bench.candidates, before.candidates)
     compare_prefix("trigger", [{name: trigger[name] for name in PEAK_FIELDS}
                                for trigger in bench.triggers], before.triggers)
-    dut._log.info("%d candidates and %d triggers before reset follow the model",
-                  len(bench.candidates), len(bench.triggers))
+    compare_prefix("progress event", bench.progress, before.progress)
+    compare_prefix("trigger stream kind", bench.trigger_order, before.trigger_order)
+    dut._log.info("%d candidates, %d triggers and %d progress events before reset follow the "
+                  "model", len(bench.candidates), len(bench.triggers), len(bench.progress))
 
     # Present a header and hit from the first cycle after reset
-    bench.candidates.clear()
-    bench.triggers.clear()
+    bench.clear_outputs()
     bench.retired = 0
     bench.model = ReferenceClusters()
     after = [item(2, 0, 100, [(3, 4, 2, 3100), (4, 5, 2, 200)])]
@@ -610,12 +676,13 @@ async def unseen_levels(dut):
 
 @cocotb.test()
 async def returning_beam(dut):
-    """A beam that comes back after an epoch drop or a flush keeps its level progress.
+    """A beam that comes back after an epoch drop or a flush has level progress behind its
+    new items.
 
-    Beam 2 is dropped by an epoch with two beams and beam 3 flushed. Both come back at grain 4
-    with a level-0 hit and a level-1 hit one sample later on the same sweep and width. The
-    levels 1 and 2 progress from grain 0 holds the level-0 cluster open, so the hits form one
-    cluster of two.
+    Beam 2 is dropped by an epoch with two beams and beam 3 flushed at grain 2. Both come back at
+    grain 4 with a level-0 hit and a level-1 hit one sample later on the same sweep and width.
+    The levels 1 and 2 progress, from grain 0 for beam 2 and set to grain 1 by beam 3's flush
+    item, holds the level-0 cluster open, so the hits form one cluster of two.
     """
     config = dict(BASE_CONFIG, link_sweep=0, link_time=1, link_width=0)
     fewer = dict(config, beams_log2=1)
@@ -661,9 +728,9 @@ async def level_ties(dut):
 
 @cocotb.test()
 async def return_after_flush(dut):
-    """A beam flushed at grain 1 returns at grain 5 with its prime-start flush item. Levels 1
-    and 2 keep their grain-0 progress, so the level-0 hit waits for the level-1 hit of the same
-    grain and the two form one cluster."""
+    """A beam flushed at grain 1 returns at grain 5 with its prime-start flush item, which sets
+    the progress of levels 1 and 2 to grain 4, so the level-0 hit waits for the level-1 hit of
+    the same grain and the two form one cluster."""
     config = dict(BASE_CONFIG, link_sweep=0, link_time=1, link_width=0)
     items = [item(0, level, 0, [], config=config) for level in range(3)]
     items.append(item(0, 0, 1, [], flush=1, config=config))
