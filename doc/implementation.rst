@@ -302,9 +302,15 @@ Units of the reduced build
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
-     - Current
+     - Before the progress events and the progress reset at a flush item
      - 12,038
      - 68.5
+     - 0
+   * - nsp_cluster
+     - ``make synth SYNTH_TOP=nsp_cluster``
+     - Current
+     - 12,101
+     - 56.9
      - 0
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
@@ -351,7 +357,10 @@ its row names. A row marked current was taken on the RTL of this tree.
 nsp_rfi. The worst path of nsp_cluster runs from the inverted copy of the
 fold source through the source select and the box merge to
 ``u_table.clusters_q``. Ordering times modulo 2^35 in the box and the peak
-lengthened it by 92 ps. The first grain of nsp_ingest's span, registered
+lengthened it by 92 ps. The progress events and the progress reset left
+this path's logic as it was, but the two runs mapped it 11.6 ps apart, and
+the fanout of the skid buffer's valid to ``hit_ready_o`` took two more
+buffers. The first grain of nsp_ingest's span, registered
 since its run, touches only the path to ``beam_query_o``. The near, far and
 boxcar runs are described under their own headings below.
 
@@ -452,6 +461,10 @@ from flops, and no run has been made on that RTL.
    * - nsp_cluster
      - ``hit_ready_o``
      - 196.0
+     - Before the progress events and the progress reset at a flush item
+   * - nsp_cluster
+     - ``hit_ready_o``
+     - 125.5
      - Current
    * - nsp_ctrl
      - ``mask_data_o``
