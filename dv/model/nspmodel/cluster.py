@@ -133,6 +133,11 @@ class BeamClusters:
     slots: list = field(default_factory=lambda: [None] * SLOTS)
     progress: list = field(default_factory=lambda: [None] * NUM_LEVELS)
 
+    def restart(self, grain):
+        """Set every level that has had an item to the end of the grain before grain."""
+        end = (GRAIN_SAMPLES * grain - 1) % (1 << TIME_BITS)
+        self.progress = [None if progress is None else end for progress in self.progress]
+
     def horizon(self):
         """Earliest progress over the levels that have had an item, or None before any."""
         horizon = None
@@ -170,9 +175,10 @@ class Clusterer:
         self.epoch = header.epoch
         beam = self.beams.setdefault(header.beam, BeamClusters())
 
-        # Close everything on a flush item before its hits
+        # Close everything on a flush item before its hits, and restart the progress
         if header.flush:
             candidates += self._close_all(header.beam, header, beam)
+            beam.restart(header.grain)
 
         for hit in hits:
             matching = [index for index, cluster in enumerate(beam.slots)

@@ -2,6 +2,8 @@
 
 import struct
 
+import pytest
+
 from nspmodel.cand import CandidateWriter, descriptor
 from nspmodel.cluster import SLOTS, Candidate, ClusterHit, Clusterer
 from nspmodel.config import Config
@@ -137,19 +139,71 @@ def test_equal_hits_of_two_levels_take_the_lower_level():
     assert [(candidate.level, candidate.width, candidate.hits) for candidate in made] == [(0, 1, 2)]
 
 
-def test_progress_survives_a_flush():
+def test_return_after_a_short_pause_waits_for_every_level():
     clusterer = Clusterer(cluster_config(link_time=1, link_sweep=0, link_width=0))
     for level in range(3):
         clusterer.item(ItemHeader(0, 0, level), [])
     clusterer.item(ItemHeader(0, 1, 0, flush=True), [])
 
-    # Return at grain 5, where levels 1 and 2 still hold their grain-0 progress
+    # Return at grain 5, where the flush item sets levels 1 and 2 to the end of grain 4
     made, _ = clusterer.item(ItemHeader(0, 5, 0, flush=True), [ClusterHit(0, 0, 20, 5, 0, 1, 300)])
     assert made == []
+    assert clusterer.beams[0].progress == [8 * 5 + 7, 8 * 5 - 1, 8 * 5 - 1]
     made, _ = clusterer.item(ItemHeader(0, 5, 1), [ClusterHit(0, 1, 10, 5, 0, 0, 350)])
     assert made == []
     made, _ = clusterer.item(ItemHeader(0, 5, 2), [])
     assert [(candidate.level, candidate.hits) for candidate in made] == [(1, 2)]
+
+
+def restart_after_pause(first, pause, leave):
+    """Search beam 0 at grain first, stop, and restart pause grains later with a flush item.
+
+    The beam stops with a header-only flush item at the next grain when leave is set, and
+    with no item otherwise. The restart grain has an event of a level-0 hit and a level-1 hit
+    one sample later. Returns the candidates made by each item from the restart on.
+    """
+    clusterer = Clusterer(cluster_config(link_time=1, link_sweep=0, link_width=0))
+    for level in range(3):
+        clusterer.item(ItemHeader(0, first, level), [])
+    if leave:
+        clusterer.item(ItemHeader(0, (first + 1) % (1 << 32), 0, flush=True), [])
+    grain = (first + pause) % (1 << 32)
+    made = [clusterer.item(ItemHeader(0, grain, 0, flush=True),
+                           [ClusterHit(0, 0, 20, grain, 0, 1, 300)])[0],
+            clusterer.item(ItemHeader(0, grain, 1), [ClusterHit(0, 1, 10, grain, 0, 0, 350)])[0],
+            clusterer.item(ItemHeader(0, grain, 2), [])[0]]
+    return [[(candidate.level, candidate.sample_time, candidate.hits) for candidate in step]
+            for step in made]
+
+
+def test_aged_progress_stops_at_the_flush_item():
+    # Levels 1 and 2 stored their progress 2^31 + 5 grains before the restart
+    grain = (1 << 31) + 5
+    assert restart_after_pause(0, grain, leave=False) == [[], [], [(1, 8 * grain + 1, 2)]]
+
+
+@pytest.mark.parametrize("leave", [False, True], ids=["no_items", "leave_flush"])
+@pytest.mark.parametrize("first, pause", [
+    (0, 4),
+    (0, (1 << 31) - 1),
+    (0, 1 << 31),
+    (0, (1 << 32) - 3),
+    ((1 << 32) - 3, (1 << 31) + 100),
+    ((1 << 32) - 3, (1 << 31) - 2),
+    ((1 << 31) + 7, 3),
+])
+def test_restart_waits_for_every_level_after_any_pause(first, pause, leave):
+    grain = (first + pause) % (1 << 32)
+    time = (8 * grain + 1) % (1 << 35)
+    assert restart_after_pause(first, pause, leave) == [[], [], [(1, time, 2)]]
+
+
+def test_unseen_levels_stay_unseen_at_a_flush():
+    clusterer = Clusterer(cluster_config(link_time=1, link_sweep=0, link_width=0))
+    clusterer.item(ItemHeader(0, 2, 0), [])
+    made, _ = clusterer.item(ItemHeader(0, 3, 0, flush=True), [ClusterHit(0, 0, 20, 3, 0, 0, 300)])
+    assert clusterer.beams[0].progress == [8 * 3 + 7, None, None]
+    assert [(candidate.sample_time, candidate.flushed) for candidate in made] == [(24, False)]
 
 
 def test_cluster_across_the_time_wrap():
