@@ -468,6 +468,16 @@ Tests
        model
      - Clustering
      - present
+   * - ``test_cluster_progress[aged_progress]``, ``[aged_progress_wrap]``,
+       ``[pause_under_half]``, ``[short_pause]``,
+       ``[unseen_levels_at_flush]``
+     - Beams that restart with a flush item after a header-only flush item
+       or after no items, 2^31 grains or more later, across the wrap of the
+       grain index, 2^31 - 1 grains later and three grains later. Each
+       event of three levels gives one candidate, against the model. A flush
+       item leaves the levels that have had no item unseen
+     - Clustering
+     - present
    * - ``test_cand[descriptors_random]``, ``test_cand_seeds``
      - Descriptor layout and order on several seeds
      - Candidate descriptors

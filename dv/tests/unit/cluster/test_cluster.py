@@ -12,6 +12,8 @@ TESTS = ["single_hits", "across_items_and_levels", "merges", "three_way_merge", 
          "reset_in_traffic", "table_errors", "unseen_levels", "returning_beam",
          "level_ties", "return_after_flush", "time_wrap",
          "trigger_event_fields", "lost_triggered_cluster"]
+PROGRESS_TESTS = ["aged_progress", "aged_progress_wrap", "pause_under_half", "short_pause",
+                  "unseen_levels_at_flush"]
 
 
 def sources():
@@ -26,6 +28,11 @@ def sources():
 @pytest.mark.parametrize("testcase", TESTS)
 def test_cluster(testcase):
     run("cluster_unit", "nsp_cluster", sources(), "cluster_tests", HERE, testcase=testcase)
+
+
+@pytest.mark.parametrize("testcase", PROGRESS_TESTS)
+def test_cluster_progress(testcase):
+    run("cluster_unit", "nsp_cluster", sources(), "progress_tests", HERE, testcase=testcase)
 
 
 @pytest.mark.parametrize("seed", [1, 2, 3])
