@@ -469,13 +469,15 @@ Tests
      - Clustering
      - present
    * - ``test_cluster_progress[aged_progress]``, ``[aged_progress_wrap]``,
-       ``[pause_under_half]``, ``[short_pause]``,
-       ``[unseen_levels_at_flush]``
+       ``[pause_under_half]``, ``[short_pause]``, ``[earlier_restart]``,
+       ``[unseen_levels_at_flush]``, ``test_cluster_progress_random``
      - Beams that restart with a flush item after a header-only flush item
        or after no items, 2^31 grains or more later, across the wrap of the
-       grain index, 2^31 - 1 grains later and three grains later. Each
-       event of three levels gives one candidate, against the model. A flush
-       item leaves the levels that have had no item unseen
+       grain index, 2^31 - 1 grains later, three grains later and three
+       grains earlier. Each event of three levels gives one candidate,
+       against the model. A flush item leaves the levels that have had no
+       item unseen. Random events across pauses of the search of up to
+       nearly the whole wrap and absences of beams on three seeds
      - Clustering
      - present
    * - ``test_cand[descriptors_random]``, ``test_cand_seeds``

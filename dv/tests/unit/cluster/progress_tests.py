@@ -1,5 +1,7 @@
 """nsp_cluster progress after a pause"""
 
+import random
+
 import cocotb
 
 from cluster_tests import BASE_CONFIG, Bench, item, run_items
@@ -129,6 +131,18 @@ async def short_pause(dut):
 
 
 @cocotb.test()
+async def earlier_restart(dut):
+    """Beams that restart three grains before their last items, as after a backward move of
+    the grain index, hold the restart grain's level-0 hits for that grain's level-1 and level-2
+    items."""
+    first = 400
+    steps = [(first, every(range(2), SEARCH)), (first + 1, every(range(2), SEARCH)),
+             (first + 2, {0: LEAVE})]
+    steps += restart(range(2), first - 2)
+    await check_one_candidate_per_event(dut, schedule(steps), range(2), seed=36)
+
+
+@cocotb.test()
 async def unseen_levels_at_flush(dut):
     """A flush item leaves levels without an item unseen, so a beam that has had only level-0
     items closes the hit of its flush item at the end of that item."""
@@ -138,3 +152,87 @@ async def unseen_levels_at_flush(dut):
     bench = await run_items(dut, items, seed=35)
     assert [(c["level"], c["hits"], c["flushed"]) for c in bench.candidates] == [(0, 1, 0)], \
         f"candidates {bench.candidates}"
+
+
+def paused_traffic(rng, periods, config):
+    """Items in work order for four beams with events and noise hits, where the search pauses
+    now and then for a few grains, about half the wrap or nearly the whole wrap, which is a
+    move back by a few grains, and beams leave with a header-only flush item or stop sending
+    items, and come back.
+
+    Every beam's first item after a pause or an absence carries the flush flag, and an event
+    starts in that grain at half of the returns. S/N values of different levels never tie.
+    Returns the items and the number of returns 2^31 grains or more after the beam's last
+    items.
+    """
+    items = []
+    grain = rng.randrange(GRAINS)
+    last = {}
+    away = {}
+    returning = set(range(4))
+    clumps = {beam: [] for beam in range(4)}
+    aged = 0
+    for _ in range(periods):
+        # Pause the search now and then, and restart every beam after it
+        if rng.random() < 0.12:
+            pause = rng.choice([rng.randrange(2, 40), HALF - 1, HALF, HALF + rng.randrange(1, 40),
+                                GRAINS - rng.randrange(2, 40)])
+            grain += pause - 1
+            returning = set(range(4))
+        grain %= GRAINS
+        for beam in range(4):
+            if away.get(beam, 0) > 0:
+                away[beam] -= 1
+                continue
+
+            # Leave now and then, with or without a flush item
+            if beam not in returning and rng.random() < 0.06:
+                away[beam] = rng.randrange(1, 4)
+                returning.add(beam)
+                if rng.random() < 0.5:
+                    items.append(item(beam, 0, grain, [], flush=1, config=config))
+                continue
+            flush = int(beam in returning)
+            returning.discard(beam)
+            if flush:
+                aged += beam in last and (grain - last[beam]) % GRAINS >= HALF
+                if rng.random() < 0.5:
+                    clumps[beam].append([rng.randrange(64), 0, rng.randrange(2, 5)])
+            elif rng.random() < 0.2:
+                clumps[beam].append([rng.randrange(64), rng.randrange(8), rng.randrange(2, 5)])
+            for level in range(3):
+                hits = []
+                for centre, start, _ in clumps[beam]:
+                    for _ in range(rng.randrange(1, 4)):
+                        sample = min(7, start + rng.randrange(3)) >> level
+                        hits.append(((centre >> level) + rng.randrange(-1, 2) + 1, sample,
+                                     rng.randrange(3), 3 * rng.randrange(300, 1100) + level))
+                if rng.random() < 0.3:
+                    hits.append((rng.randrange(100, 200), rng.randrange(8 >> level),
+                                 rng.randrange(9), 3 * rng.randrange(30, 1000) + level))
+                rng.shuffle(hits)
+                items.append(item(beam, level, grain, hits, flush=flush if level == 0 else 0,
+                                  config=config))
+            last[beam] = grain
+            for clump in clumps[beam]:
+                clump[1] = 0
+                clump[2] -= 1
+            clumps[beam] = [clump for clump in clumps[beam] if clump[2] > 0]
+        grain += 1
+    return items, aged
+
+
+@cocotb.test()
+async def random_pauses(dut):
+    """Random events across pauses of the search and absences of beams, on the run's seed."""
+    seed = cocotb.RANDOM_SEED
+    rng = random.Random(seed)
+    config = dict(BASE_CONFIG, link_sweep=rng.choice([2, 4, 8]), link_time=rng.choice([1, 2, 4]),
+                  link_width=rng.choice([1, 2]))
+    items, aged = paused_traffic(rng, 80, config)
+    flushes = sum(header["flush"] for header, _, _ in items)
+    dut._log.info("seed %d: %d items, %d hits, %d flush items, %d returns after 2^31 grains or "
+                  "more", seed, len(items), sum(len(hits) for _, hits, _ in items), flushes, aged)
+    bench = await run_items(dut, items, seed=seed, cand_ready=0.7, trigger_ready=0.7, gap=0.1)
+    assert aged > 0, "no beam returned 2^31 grains or more after its last items"
+    assert any(c["hits"] > 2 for c in bench.candidates), "the traffic formed multi-hit clusters"

@@ -13,7 +13,7 @@ TESTS = ["single_hits", "across_items_and_levels", "merges", "three_way_merge", 
          "level_ties", "return_after_flush", "time_wrap",
          "trigger_event_fields", "lost_triggered_cluster"]
 PROGRESS_TESTS = ["aged_progress", "aged_progress_wrap", "pause_under_half", "short_pause",
-                  "unseen_levels_at_flush"]
+                  "earlier_restart", "unseen_levels_at_flush"]
 
 
 def sources():
@@ -33,6 +33,12 @@ def test_cluster(testcase):
 @pytest.mark.parametrize("testcase", PROGRESS_TESTS)
 def test_cluster_progress(testcase):
     run("cluster_unit", "nsp_cluster", sources(), "progress_tests", HERE, testcase=testcase)
+
+
+@pytest.mark.parametrize("seed", [21, 22, 23])
+def test_cluster_progress_random(seed):
+    run("cluster_unit", "nsp_cluster", sources(), "progress_tests", HERE, seed=seed,
+        testcase="random_pauses")
 
 
 @pytest.mark.parametrize("seed", [1, 2, 3])
