@@ -461,11 +461,11 @@ Tests
        ``[time_wrap]``, ``[trigger_event_fields]``,
        ``[lost_triggered_cluster]``
      - Equal hits of two levels in either order, a beam returning with its
-       prime-start flush while levels 1 and 2 hold their old progress, an
-       event across the wrap of the grain index, every field of a trigger
-       event, and a triggered cluster lost to an uncorrectable table word
-       whose event then opens and triggers a new cluster, all against the
-       model
+       prime-start flush whose level-0 hit waits for the level-1 hit of the
+       same grain, an event across the wrap of the grain index, every field
+       of a trigger event, and a triggered cluster lost to an uncorrectable
+       table word whose event then opens and triggers a new cluster, all
+       against the model
      - Clustering
      - present
    * - ``test_cluster_progress[aged_progress]``, ``[aged_progress_wrap]``,
