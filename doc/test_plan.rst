@@ -463,11 +463,23 @@ Tests
        ``[time_wrap]``, ``[trigger_event_fields]``,
        ``[lost_triggered_cluster]``
      - Equal hits of two levels in either order, a beam returning with its
-       prime-start flush while levels 1 and 2 hold their old progress, an
-       event across the wrap of the grain index, every field of a trigger
-       event, and a triggered cluster lost to an uncorrectable table word
-       whose event then opens and triggers a new cluster, all against the
-       model
+       prime-start flush whose level-0 hit waits for the level-1 hit of the
+       same grain, an event across the wrap of the grain index, every field
+       of a trigger event, and a triggered cluster lost to an uncorrectable
+       table word whose event then opens and triggers a new cluster, all
+       against the model
+     - Clustering
+     - present
+   * - ``test_cluster_progress[aged_progress]``, ``[aged_progress_wrap]``,
+       ``[pause_under_half]``, ``[short_pause]``, ``[earlier_restart]``,
+       ``[unseen_levels_at_flush]``, ``test_cluster_progress_random``
+     - Beams that restart with a flush item after a header-only flush item
+       or after no items, 2^31 grains or more later, across the wrap of the
+       grain index, 2^31 - 1 grains later, three grains later and three
+       grains earlier. Each event of three levels gives one candidate,
+       against the model. A flush item leaves the levels that have had no
+       item unseen. Random events across pauses of the search of up to
+       nearly the whole wrap and absences of beams on three seeds
      - Clustering
      - present
    * - ``test_cand[descriptors_random]``, ``test_cand_seeds``
