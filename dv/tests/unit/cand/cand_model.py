@@ -7,6 +7,9 @@ SWEEP_W = PKG.constants["SweepW"]
 TIME_W = PKG.constants["SampleTimeW"]
 TIME_MODULUS = 1 << TIME_W
 GRAIN_SAMPLES = PKG.constants["GrainSamples"]
+HOLD_WINDOW = 1 << 17
+DROP_BEHIND = 1 << 16
+DROP_AHEAD = 1 << 18
 DESCRIPTOR_BYTES = 64
 TYPE_NORMAL = 0
 TYPE_OVERFLOW = 1
@@ -50,6 +53,11 @@ def time_difference(first, second):
     """first - second modulo 2^35, read as a signed number."""
     half = TIME_MODULUS >> 1
     return (first - second + half) % TIME_MODULUS - half
+
+
+def holds(end, time):
+    """Tell whether a hold-off end holds off a trigger at `time`."""
+    return 1 <= (end - time) % TIME_MODULUS <= HOLD_WINDOW
 
 
 def grain_of(candidate):
@@ -115,14 +123,25 @@ class TriggerModel:
     event's own epoch.
 
     A queued record ends its beam's hold-off at its sample time plus its epoch's hold-off,
-    modulo 2^35. A later trigger is held off while its time less that end, modulo 2^35 and
-    read as a signed number, is negative."""
+    modulo 2^35. A later trigger is held off when that end lies 1 to 2^17 samples after the
+    trigger's sample time. Each progress event drops every end that lies 2^16 samples or more
+    before the progress, or more than 2^18 after it. Until the first progress event nothing is
+    dropped.
+
+    The block drops an end when its walk reaches the beam, which can be later than the progress
+    event. The bench leaves the walk that time after every move of the progress that is not a
+    small step forward, so both drop the same ends before the next trigger."""
 
     def __init__(self, holdoff, dump_pre, dump_post, epochs=None):
         same = {"trigger_holdoff": holdoff, "dump_pre": dump_pre, "dump_post": dump_post}
         self.epochs = epochs if epochs is not None else [same] * 4
-        self.release = {}
+        self.end = {}
         self.holdoff_count = {}
+
+        # Dropped ends, kept to count the triggers that they would have held off
+        self.dropped = {}
+        self.drops = 0
+        self.lapsed = 0
 
     def record(self, event):
         config = self.epochs[event["epoch"]]
@@ -135,17 +154,28 @@ class TriggerModel:
             "dump_length": min(length, (1 << (SWEEP_W + 1)) - 1),
         }
 
+    def progress(self, time):
+        """Take a progress event and drop every end that the search has passed."""
+        for beam in list(self.end):
+            ahead = time_difference(self.end[beam], time)
+            if ahead <= -DROP_BEHIND or ahead > DROP_AHEAD:
+                self.dropped[beam] = self.end.pop(beam)
+                self.drops += 1
+
     def offer(self, event, queued=True):
         """Return the record the event makes, or None when the hold-off suppresses it.
 
         `queued` tells whether a record that passed found room in the queue, because only a
         sent record starts a new hold-off."""
         beam = event["beam"]
-        release = self.release.get(beam)
-        if release is not None and time_difference(event["sample_time"], release) < 0:
+        time = event["sample_time"]
+        if beam in self.end and holds(self.end[beam], time):
             self.holdoff_count[beam] = self.holdoff_count.get(beam, 0) + 1
             return None
+        if beam in self.dropped and holds(self.dropped[beam], time):
+            self.lapsed += 1
         if queued:
             holdoff = self.epochs[event["epoch"]]["trigger_holdoff"]
-            self.release[beam] = (event["sample_time"] + holdoff) % TIME_MODULUS
+            self.end[beam] = (time + holdoff) % TIME_MODULUS
+            self.dropped.pop(beam, None)
         return self.record(event)

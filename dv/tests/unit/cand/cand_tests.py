@@ -1,12 +1,14 @@
 """nsp_cand unit tests"""
 
+import collections
 import random
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from cand_model import TIME_MODULUS, RingChecker, TriggerModel, grain_of
-from nsptb.clocking import ClockReset, value_of
+from cand_model import (GRAIN_SAMPLES, TIME_MODULUS, RingChecker, TriggerModel, grain_of,
+                        time_difference)
+from nsptb.clocking import ClockReset, Watchdog, value_of
 from nsptb.svpackage import nsp_pkg, nsp_reg_pkg
 
 PKG = nsp_pkg()
@@ -26,6 +28,11 @@ COUNT_CAND_OVERFLOW = REG.constants["CountCandOverflow"]
 COUNT_TRIGGER_OVERFLOW = REG.constants["CountTriggerOverflow"]
 COUNT_RECEIVED = REG.constants["CountReceived"]
 NUM_EPOCHS = PKG.constants["NumEpochs"]
+MAX_SPAN = PKG.constants["MaxSpan"]
+TRIGGER_HIT = PKG.constants["TriggerHit"]
+TRIGGER_PROGRESS = PKG.constants["TriggerProgress"]
+WALK_CYCLES = 17 * MAX_BEAMS
+WALK_MARGIN = 16
 EVENT_SOURCES = 3
 RING_BASE = 0x12_3456_7000
 BEAT = 64
@@ -44,6 +51,15 @@ def random_candidate(rng, time=None):
     }
 
 
+def progress_event(time, beam=0, epoch=0):
+    """The fields of a progress event, which are zero but for beam, epoch and sample time."""
+    return {"beam": beam, "epoch": epoch, "sample_time": time % TIME_MODULUS}
+
+
+def encode_event(kind, fields):
+    return PKG.encode("trigger_event_t", {"kind": kind, "candidate": fields})
+
+
 class Bench:
     """Drives every input at the falling edge and samples every output in ReadOnly."""
 
@@ -60,6 +76,11 @@ class Bench:
         self.cand_pending = []
         self.trigger_pending = []
         self.trigger_offered = []
+        self.stream_offered = []
+        self.trigger_taken = 0
+        self.last_progress = None
+        self.pause_next = False
+        self.watchdog = None
         self.trigger_accept_cycle = []
         self.records = []
         self.errors = []
@@ -159,9 +180,11 @@ class Bench:
             dut.cand_i.value = PKG.encode("candidate_t", self.cand_pending[0][1])
         else:
             dut.cand_valid_i.value = 0
-        if self.trigger_pending and self.trigger_pending[0][0] <= cycle:
+        if (self.trigger_pending and self.trigger_pending[0][0] <= cycle
+                and self.trigger_taken + self.trigger_pending[0][3] <= cycle):
+            _, kind, fields, _ = self.trigger_pending[0]
             dut.trigger_valid_i.value = 1
-            dut.trigger_i.value = PKG.encode("candidate_t", self.trigger_pending[0][1])
+            dut.trigger_i.value = encode_event(kind, fields)
         else:
             dut.trigger_valid_i.value = 0
 
@@ -196,8 +219,14 @@ class Bench:
         if dut.cand_valid_i.value == 1 and dut.cand_ready_o.value == 1:
             self.checker.offer(self.cand_pending.pop(0)[1])
         if dut.trigger_valid_i.value == 1 and dut.trigger_ready_o.value == 1:
-            self.trigger_offered.append(self.trigger_pending.pop(0)[1])
-            self.trigger_accept_cycle.append(cycle)
+            _, kind, fields, _ = self.trigger_pending.pop(0)
+            self.stream_offered.append((kind, fields))
+            self.trigger_taken = cycle
+            if kind == TRIGGER_HIT:
+                self.trigger_offered.append(fields)
+                self.trigger_accept_cycle.append(cycle)
+            if self.watchdog is not None:
+                self.watchdog.progress("trigger stream event taken")
 
         # Requests and write beats
         if dut.mem_req_valid_o.value == 1 and dut.mem_req_ready_i.value == 1:
@@ -233,6 +262,8 @@ class Bench:
             if dut.trig_ready_i.value == 1:
                 self.records.append(PKG.decode("trigger_t", data))
                 self.held_record = None
+                if self.watchdog is not None:
+                    self.watchdog.progress("trigger record sent")
             else:
                 self.held_record = data
         if dut.error_valid_o.value == 1 and dut.error_ready_i.value == 1:
@@ -264,10 +295,53 @@ class Bench:
             self.cand_pending.append((cycle, candidate))
 
     def send_triggers(self, events, gap=(0, 0)):
+        self.send_stream([(TRIGGER_HIT, event) for event in events], gap)
+
+    def send_stream(self, events, gap=(0, 0)):
+        """Queue trigger and progress events in order, as (kind, candidate fields).
+
+        A progress move that is not a small step forward, the first one included, has a pause
+        of one walk over every beam before and after it, counted from the cycle in which the
+        block takes the event before. So the block has dropped the ends that a step passed
+        before a jump can bring them back, and the ends that a jump passed before the next
+        event. A real nsp_cluster spends far longer than that on the items around a jump."""
         cycle = max([self.clock.cycle] + [entry[0] for entry in self.trigger_pending])
-        for event in events:
+        walk = WALK_CYCLES + WALK_MARGIN
+        for kind, fields in events:
             cycle += self.rng.randint(*gap)
-            self.trigger_pending.append((cycle, event))
+            pause = walk if self.pause_next else 0
+            self.pause_next = False
+            if kind == TRIGGER_PROGRESS:
+                time = fields["sample_time"]
+                if (self.last_progress is None
+                        or not 0 <= time_difference(time, self.last_progress) <= MAX_SPAN):
+                    pause = walk
+                    self.pause_next = True
+                self.last_progress = time
+            self.trigger_pending.append((cycle, kind, fields, pause))
+
+    def forget_traffic(self):
+        """Clear every queue and record of the bench, for a reset of the block."""
+        self.cand_pending.clear()
+        self.trigger_pending.clear()
+        self.requests.clear()
+        self.beats.clear()
+        self.responses.clear()
+        self.memory.clear()
+        self.attempts.clear()
+        self.read_index = 0
+        self.last_due = 0
+        self.checker = RingChecker()
+        self.trigger_offered.clear()
+        self.stream_offered.clear()
+        self.trigger_taken = 0
+        self.last_progress = None
+        self.pause_next = False
+        self.records.clear()
+        self.errors.clear()
+        self.held_record = None
+        self.overflow_pulses = 0
+        self.error_lost = 0
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -324,9 +398,15 @@ class Bench:
 
 
 def expected_triggers(bench, model, queued=None):
+    """Replay the events that the block took through the model and return its records."""
     records = []
-    for position, event in enumerate(bench.trigger_offered):
+    position = 0
+    for kind, event in bench.stream_offered:
+        if kind == TRIGGER_PROGRESS:
+            model.progress(event["sample_time"])
+            continue
         record = model.offer(event, True if queued is None else queued(position))
+        position += 1
         if record is not None:
             records.append(record)
     return records
@@ -568,38 +648,55 @@ def wrap_event(rng, beam, time, epoch, sweep):
     return event
 
 
-async def run_wrap_plan(bench, batches, seed):
-    """Send batches of (beam, epoch, time, sweep, sent) triggers, each batch with its own gap
-    in cycles, and check records and counts.
+Progress = collections.namedtuple("Progress", "time beam", defaults=(0,))
+
+
+async def run_plan(bench, batches, seed):
+    """Send batches of triggers (beam, epoch, time, sweep, sent) and progress events, each
+    batch with its own gap in cycles, and check records and counts.
 
     `sent` is the outcome that Trigger records in *Search* gives, stated by hand. The model
-    must reach the same outcome before the block is compared with it. Returns the records."""
+    must reach the same outcome before the block is compared with it. After the first progress
+    event every trigger must lie within one packet span of the progress, as *Search* assumes
+    when it leaves the moment of a drop open. Returns the records."""
     rng = random.Random(seed)
     plan = [entry for _, entries in batches for entry in entries]
 
-    # Check the model against the stated outcome
+    # Check the stimulus and the model against the stated outcome
     model = TriggerModel(0, 0, 0, epochs=bench.epochs)
     events = []
-    for beam, epoch, time, sweep, sent in plan:
+    progress = None
+    for entry in plan:
+        if isinstance(entry, Progress):
+            progress = entry.time % TIME_MODULUS
+            events.append((TRIGGER_PROGRESS, progress_event(progress, entry.beam)))
+            model.progress(progress)
+            continue
+        beam, epoch, time, sweep, sent = entry
         event = wrap_event(rng, beam, time, epoch, sweep)
-        events.append(event)
+        events.append((TRIGGER_HIT, event))
+        assert progress is None or abs(time_difference(event["sample_time"], progress)) <= \
+            MAX_SPAN, f"beam {beam} time {time} lies more than a span from progress {progress}"
         passed = model.offer(event) is not None
         assert passed == sent, f"model {'sends' if passed else 'holds'} beam {beam} time {time}"
-    bench.dut._log.info("model agrees with the %d stated outcomes", len(plan))
+    stated = [entry for entry in plan if not isinstance(entry, Progress)]
+    bench.dut._log.info("model agrees with the %d stated outcomes, %d ends dropped, %d triggers "
+                        "sent because their end was dropped", len(stated), model.drops,
+                        model.lapsed)
 
     # Send every batch and drain
     position = 0
     for gap, entries in batches:
-        bench.send_triggers(events[position:position + len(entries)], gap=gap)
+        bench.send_stream(events[position:position + len(entries)], gap=gap)
         position += len(entries)
     await bench.drain()
-    assert bench.trigger_offered == events, "the block did not take every trigger event"
+    assert bench.stream_offered == events, "the block did not take every event"
 
     # Compare records with the model
     expected = expected_triggers(bench, TriggerModel(0, 0, 0, epochs=bench.epochs))
     compare_records(bench.records, expected)
     triggers, held = {}, {}
-    for beam, _, _, _, sent in plan:
+    for beam, _, _, _, sent in stated:
         counts = triggers if sent else held
         counts[beam] = counts.get(beam, 0) + 1
     bench.dut._log.info("%d records match the model, triggers %s, held off %s",
@@ -630,7 +727,7 @@ async def trigger_wrap_pair(dut):
         (3, 0, 2000, 5, True),
     ]
     dut._log.info("four beams, one trigger before the wrap and one after it")
-    records = await run_wrap_plan(bench, [((6, 12), before), ((0, 0), after)], seed=22)
+    records = await run_plan(bench, [((6, 12), before), ((0, 0), after)], seed=22)
 
     # Check dump windows by the Trigger record table
     windows = [(record["beam"], record["sample_time"], record["dump_start"],
@@ -671,8 +768,8 @@ async def trigger_wrap_held(dut):
     narrowest = [(3, 2, wrap - 1, 2, True), (3, 2, wrap - 1, 2, False), (3, 2, 0, 2, True),
                  (3, 2, 0, 2, False), (3, 2, 1, 2, True)]
     dut._log.info("beam 0 spaced, beam 1 back to back, beam 2 at hold-off 65,535, beam 3 at 1")
-    await run_wrap_plan(bench, [((6, 12), spaced), ((0, 0), back_to_back), ((2, 4), widest),
-                                ((0, 0), narrowest)], seed=24)
+    await run_plan(bench, [((6, 12), spaced), ((0, 0), back_to_back), ((2, 4), widest),
+                           ((0, 0), narrowest)], seed=24)
 
 
 @cocotb.test()
@@ -695,8 +792,8 @@ async def trigger_wrap_end(dut):
     back_to_back = [(3, 0, wrap - 29, 1, True), (3, 0, 0, 1, False), (3, 0, 1, 1, True),
                     (3, 0, 2, 1, False), (3, 0, 31, 1, True)]
     dut._log.info("hold-off ends that wrap, at 29, 0, 1 and 1")
-    await run_wrap_plan(bench, [((6, 12), last_sample), ((3, 8), end_at_zero),
-                                ((2, 5), long_holdoff), ((0, 0), back_to_back)], seed=26)
+    await run_plan(bench, [((6, 12), last_sample), ((3, 8), end_at_zero),
+                           ((2, 5), long_holdoff), ((0, 0), back_to_back)], seed=26)
 
 
 @cocotb.test()
@@ -728,7 +825,7 @@ async def trigger_wrap_beams(dut):
         (0, 0, 179, 26, False),
     ]
     dut._log.info("%d triggers of %d beams around the wrap, interleaved", len(plan), MAX_BEAMS)
-    await run_wrap_plan(bench, [((0, 3), plan)], seed=28)
+    await run_plan(bench, [((0, 3), plan)], seed=28)
 
 
 @cocotb.test()
@@ -876,22 +973,7 @@ async def reset_in_traffic(dut):
                      "trig_valid_o", "error_valid_o", "ring_fault_o", "init_done_o",
                      "error_lost_o"):
             assert getattr(dut, name).value == 0, f"{name} high in reset"
-    bench.cand_pending.clear()
-    bench.trigger_pending.clear()
-    bench.requests.clear()
-    bench.beats.clear()
-    bench.responses.clear()
-    bench.memory.clear()
-    bench.attempts.clear()
-    bench.read_index = 0
-    bench.last_due = 0
-    bench.checker = RingChecker()
-    bench.trigger_offered.clear()
-    bench.records.clear()
-    bench.errors.clear()
-    bench.held_record = None
-    bench.overflow_pulses = 0
-    bench.error_lost = 0
+    bench.forget_traffic()
 
     # Offer a candidate and a trigger in the first cycle after the release
     first = random_candidate(rng)
@@ -900,11 +982,11 @@ async def reset_in_traffic(dut):
     dut.rst_ni.value = 1
     bench.in_reset = False
     bench.cand_pending.append((0, first))
-    bench.trigger_pending.append((0, trigger))
+    bench.trigger_pending.append((0, TRIGGER_HIT, trigger, 0))
     dut.cand_valid_i.value = 1
     dut.cand_i.value = PKG.encode("candidate_t", first)
     dut.trigger_valid_i.value = 1
-    dut.trigger_i.value = PKG.encode("candidate_t", trigger)
+    dut.trigger_i.value = encode_event(TRIGGER_HIT, trigger)
     await ReadOnly()
     assert int(dut.ring_write_index_o.value) == 0
     assert dut.cand_ready_o.value == 0, "candidate taken before initialization"
@@ -915,3 +997,402 @@ async def reset_in_traffic(dut):
     assert bench.checker.seen == [(0, 0)]
     assert bench.records == [TriggerModel(10, 0, 0).record(trigger)]
     await bench.check_counters({first["beam"]: 1}, 0, {trigger["beam"]: 1}, {}, 0)
+
+
+def jumps(start, target, count):
+    """Progress times from `start` to `target` in `count` forward moves, each under 2^34 samples
+    and on a grain boundary but the last."""
+    move = (target - start) % TIME_MODULUS
+    points = [(start + move * step // count) // GRAIN_SAMPLES * GRAIN_SAMPLES % TIME_MODULUS
+              for step in range(1, count)] + [target % TIME_MODULUS]
+    previous = start
+    for point in points:
+        assert 0 < (point - previous) % TIME_MODULUS < TIME_MODULUS // 2, "jump of half the wrap"
+        previous = point
+    return points
+
+
+@cocotb.test()
+async def holdoff_lapse_forward(dut):
+    """Forward jumps under 2^34 samples each carry the sample time past the hold-off ends.
+
+    Beam 0 next triggers 2^34 + 13,969 samples after its end, and beams 1 and 3 nearly a whole
+    wrap after theirs, where their ends lie 100 and 65,598 samples after the trigger and would
+    hold it off had the progress not dropped them. Beam 2 triggers twice after each of the first
+    two jumps, so an end set after a jump still holds off."""
+    epochs = [{"trigger_holdoff": 30, "dump_pre": 16, "dump_post": 16},
+              {"trigger_holdoff": 65535, "dump_pre": 16, "dump_post": 16}] * 2
+    bench = Bench(dut, seed=41, epochs=epochs)
+    bench.trig_ready = 0.7
+    await bench.start()
+    jump = (1 << 33) + 7000
+    start = 33_112
+    first, second, third = [start + step * jump for step in (1, 2, 3)]
+    plan = [
+        Progress(start),
+        (0, 0, 33_118, 64, True),
+        (0, 0, 33_130, 64, False),
+        (1, 0, 33_119, 64, True),
+        (3, 1, 33_113, 64, True),
+        Progress(start + 8),
+        (2, 0, start + 9, 64, True),
+        Progress(first),
+        (2, 0, first + 3, 64, True),
+        (2, 0, first + 5, 64, False),
+        Progress(second),
+        (0, 0, second + 5, 64, True),
+        (0, 0, second + 12, 64, False),
+        Progress(second + 8),
+        (2, 0, second + 9, 64, True),
+        (2, 0, second + 10, 64, False),
+        Progress(third),
+        Progress(33_040),
+        (1, 0, 33_049, 64, True),
+        (3, 1, 33_050, 64, True),
+        (1, 0, 33_060, 64, False),
+        (3, 1, 33_051, 64, False),
+    ]
+    dut._log.info("four forward jumps of about 2^33 samples, the last one past the wrap")
+    await run_plan(bench, [((0, 3), plan)], seed=42)
+
+
+@cocotb.test()
+async def holdoff_lapse_quiet_beam(dut):
+    """Beams 2 and 3 stay quiet, as if off, while the items of beams 0 and 1 carry the progress
+    past their ends by more than half the wrap. Beam 3 then triggers 2^34 + 40,938 samples
+    after its end, and beam 2 a whole wrap later, 1,000 samples before its end."""
+    epochs = [{"trigger_holdoff": 30, "dump_pre": 8, "dump_post": 8},
+              {"trigger_holdoff": 65535, "dump_pre": 8, "dump_post": 8}] * 2
+    bench = Bench(dut, seed=43, epochs=epochs)
+    bench.trig_ready = 0.7
+    await bench.start()
+    plan = [
+        Progress(800, 0),
+        Progress(800, 1),
+        (3, 0, 803, 32, True),
+        (2, 1, 805, 32, True),
+        (0, 0, 806, 32, True),
+        Progress(808, 0),
+        (0, 0, 810, 32, False),
+        Progress(808, 1),
+        (1, 0, 812, 32, True),
+    ]
+
+    # Items of beams 0 and 1 at each jump, each beam held off once
+    def items(time):
+        return [
+            Progress(time, 0),
+            (0, 0, time + 2, 32, True),
+            (0, 0, time + 4, 32, False),
+            Progress(time, 1),
+            (1, 0, time + 5, 32, True),
+            Progress(time + 8, 0),
+            Progress(time + 8, 1),
+            (1, 0, time + 9, 32, False),
+        ]
+
+    half_wrap_later = 833 + (1 << 34) + 40_935
+    for time in jumps(808, half_wrap_later, 3):
+        plan += items(time)
+    plan += [
+        (3, 0, half_wrap_later + 3, 32, True),
+        (3, 0, half_wrap_later + 6, 32, False),
+    ]
+    wrap_later = 65_336
+    for time in jumps(half_wrap_later + 8, wrap_later, 3):
+        plan += items(time)
+    plan += [
+        (2, 1, wrap_later + 4, 32, True),
+        (2, 1, wrap_later + 9, 32, False),
+    ]
+    dut._log.info("quiet beams 2 and 3 across %d progress events",
+                  sum(isinstance(entry, Progress) for entry in plan))
+    await run_plan(bench, [((0, 3), plan)], seed=44)
+
+
+@cocotb.test()
+async def holdoff_ends_across_progress(dut):
+    """Ends keep counting across progress steps and jumps that stay short of the drop bounds,
+    across the wrap of the sample time too, so no trigger within a hold-off is sent. Beam 3's
+    end lies 2^16 - 1 samples before a progress and is kept, beam 2's lies 2^16 before it and
+    is dropped, which a backward move to both ends then shows."""
+    epochs = [
+        {"trigger_holdoff": 65535, "dump_pre": 4, "dump_post": 4},
+        {"trigger_holdoff": 30, "dump_pre": 4, "dump_post": 4},
+        {"trigger_holdoff": 31, "dump_pre": 4, "dump_post": 4},
+        {"trigger_holdoff": 0, "dump_pre": 4, "dump_post": 4},
+    ]
+    bench = Bench(dut, seed=45, epochs=epochs)
+    bench.trig_ready = 0.7
+    await bench.start()
+    wrap = TIME_MODULUS
+
+    # Steps of one grain across the wrap
+    plan = [
+        Progress(wrap - 40),
+        (0, 0, wrap - 37, 16, True),
+        (1, 1, wrap - 36, 16, True),
+        Progress(wrap - 32),
+        (0, 0, wrap - 30, 16, False),
+        (1, 1, wrap - 29, 16, False),
+        Progress(wrap - 24),
+        Progress(wrap - 16),
+        Progress(wrap - 8),
+        (1, 1, wrap - 7, 16, False),
+        (1, 1, wrap - 6, 16, True),
+        Progress(0),
+        (0, 0, 3, 16, False),
+        (1, 1, 23, 16, False),
+        Progress(8),
+        (1, 1, 24, 16, True),
+    ]
+
+    # Jumps of 8,000 samples up to the end of the longest hold-off
+    for time in range(8_008, 64_009, 8_000):
+        plan += [Progress(time), (0, 0, time + 2, 16, False)]
+    plan += [
+        Progress(65_488),
+        (0, 0, 65_497, 16, False),
+        (0, 0, 65_498, 16, True),
+        Progress(131_000),
+        (0, 0, 131_032, 16, False),
+        Progress(131_032),
+        (0, 0, 131_033, 16, True),
+    ]
+
+    # Ends at the bound behind the progress
+    plan += [
+        Progress(200_000),
+        (2, 1, 200_002, 16, True),
+        (3, 2, 200_002, 16, True),
+        Progress(200_032 + (1 << 16)),
+        Progress(200_008),
+        (2, 1, 200_010, 16, True),
+        (3, 2, 200_010, 16, False),
+    ]
+    dut._log.info("hold-offs of 65,535, 30 and 31 samples across %d progress events",
+                  sum(isinstance(entry, Progress) for entry in plan))
+    await run_plan(bench, [((0, 3), plan)], seed=46)
+
+
+@cocotb.test()
+async def holdoff_window_edges(dut):
+    """Ends exactly 0, 1, 2^17, 2^17 + 1 and 2^34 samples after the trigger, and 1 before it,
+    first before any progress event, so that nothing is dropped, then after a backward move
+    that leaves the end 2^17 + 8 samples ahead of the progress."""
+    epochs = [{"trigger_holdoff": 30, "dump_pre": 10, "dump_post": 10},
+              {"trigger_holdoff": 65535, "dump_pre": 10, "dump_post": 10}] * 2
+    bench = Bench(dut, seed=47, epochs=epochs)
+    bench.trig_ready = 0.7
+    await bench.start()
+    window = 1 << 17
+
+    # Before the first progress event
+    before = [
+        (0, 0, 1_000_000, 20, True),
+        (0, 0, 1_000_029, 20, False),
+        (0, 0, 1_000_030, 20, True),
+        (0, 0, 1_000_061, 20, True),
+        (1, 0, 2_000_000, 20, True),
+        (1, 0, 2_000_030 - window, 20, False),
+        (1, 0, 2_000_029 - window, 20, True),
+        (1, 0, 2_000_058 - window, 20, False),
+        (2, 0, 3_000_000, 20, True),
+        (2, 0, 3_000_030 - (1 << 34), 20, True),
+        (3, 1, 4_000_000, 20, True),
+        (3, 1, 4_065_535 - window, 20, False),
+        (3, 1, 4_065_534 - window, 20, True),
+        (3, 1, 4_065_535 - window, 20, False),
+    ]
+
+    # After a backward move of the progress
+    end = 10_000_032
+    after = [
+        Progress(10_000_000),
+        (0, 0, 10_000_002, 20, True),
+        (1, 1, 10_000_003, 20, True),
+        Progress(end - window - 8),
+        (0, 0, end - window, 20, False),
+        (0, 0, end - window - 1, 20, True),
+        (1, 1, end - window, 20, True),
+        Progress(end - window),
+        (0, 0, end - window + 28, 20, False),
+        (1, 1, end - window + 1, 20, False),
+    ]
+    dut._log.info("hold window edges before and after the first progress event")
+    await run_plan(bench, [((0, 3), before), ((0, 3), after)], seed=48)
+
+
+@cocotb.test()
+async def holdoff_backward_move(dut):
+    """Backward moves of the progress: one that leaves beam 0's end 2^18 + 1 samples ahead
+    drops it and keeps beam 1's, 2^18 ahead, one within the hold window keeps every end, and
+    one of 2^33 samples drops them all. Forward moves then bring the ends back in front of
+    triggers, which only the kept ends hold off."""
+    epochs = [
+        {"trigger_holdoff": 30, "dump_pre": 6, "dump_post": 6},
+        {"trigger_holdoff": 31, "dump_pre": 6, "dump_post": 6},
+        {"trigger_holdoff": 65535, "dump_pre": 6, "dump_post": 6},
+        {"trigger_holdoff": 0, "dump_pre": 6, "dump_post": 6},
+    ]
+    bench = Bench(dut, seed=49, epochs=epochs)
+    bench.trig_ready = 0.7
+    await bench.start()
+    start = 10_000_000
+    plan = [
+        Progress(start),
+        (0, 1, start + 1, 24, True),
+        (1, 0, start + 1, 24, True),
+        (2, 2, start + 2, 24, True),
+        Progress(start + 31 - (1 << 18)),
+        (3, 3, start + 34 - (1 << 18), 24, True),
+        (3, 3, start + 33 - (1 << 18), 24, False),
+        Progress(start + 8),
+        (0, 1, start + 9, 24, True),
+        (1, 0, start + 9, 24, False),
+        (2, 2, start + 10, 24, True),
+        Progress(start - 50_000),
+        (2, 2, start - 49_998, 24, False),
+        (0, 1, start - 49_997, 24, False),
+        Progress(start - (1 << 33)),
+        (3, 3, start + 1 - (1 << 33), 24, True),
+        Progress(start),
+        (1, 0, start + 2, 24, True),
+        (2, 2, start + 3, 24, True),
+        (0, 1, start + 4, 24, True),
+        (0, 1, start + 5, 24, False),
+    ]
+    dut._log.info("backward moves of 2^18 - 31, 50,008 and 2^33 samples")
+    await run_plan(bench, [((0, 3), plan)], seed=50)
+
+
+@cocotb.test()
+async def holdoff_after_reset(dut):
+    """A reset and initialization clear the ends and the progress: a trigger before the old end
+    is sent, and an end set before the first new progress event is not dropped by the progress
+    from before the reset, however far that lies."""
+    bench = Bench(dut, seed=51, holdoff=30, dump_pre=3, dump_post=3)
+    bench.trig_ready = 0.7
+    await bench.start()
+    rng = random.Random(52)
+    old = (1 << 34) + 5_000_000
+    bench.send_stream([(TRIGGER_PROGRESS, progress_event(old)),
+                       (TRIGGER_HIT, wrap_event(rng, 0, old + 2, 0, 40))])
+    await bench.drain()
+    assert len(bench.records) == 1, "the trigger before the reset was not sent"
+
+    # Reset and initialize
+    await bench.clock.assert_reset()
+    bench.in_reset = True
+    bench.drive_idle()
+    await bench.clock.cycles(4)
+    bench.forget_traffic()
+    await bench.clock.release_reset()
+    bench.in_reset = False
+    await bench.initialize()
+
+    # Check that nothing is dropped before the first progress event, then steps and a drop
+    plan = [
+        (0, 0, old + 5, 40, True),
+        (1, 0, 1_000, 40, True),
+    ]
+    later = [
+        (1, 0, 1_010, 40, False),
+        Progress(1_008),
+        (1, 0, 1_012, 40, False),
+        Progress(1_016),
+        (1, 0, 1_029, 40, False),
+        Progress(1_030 + (1 << 16)),
+        Progress(1_024),
+        (1, 0, 1_025, 40, True),
+    ]
+    dut._log.info("triggers after the reset, %d cycles apart before the first progress event",
+                  WALK_CYCLES * 3)
+    await run_plan(bench, [((0, 0), plan), ((WALK_CYCLES * 3, WALK_CYCLES * 3), later[:1]),
+                           ((0, 3), later[1:])], seed=53)
+
+
+@cocotb.test()
+async def holdoff_lapse_random(dut):
+    """Random items and triggers of every beam and epoch with small steps, forward jumps under
+    2^34 samples, backward jumps and excursions to the drop bounds of a stored end, half a wrap
+    and a whole wrap away, each followed by triggers in front of that end, under a watchdog."""
+    epochs = [
+        {"trigger_holdoff": 30, "dump_pre": 16, "dump_post": 16},
+        {"trigger_holdoff": 0, "dump_pre": 0, "dump_post": 0},
+        {"trigger_holdoff": 65535, "dump_pre": 200, "dump_post": 300},
+        {"trigger_holdoff": 300, "dump_pre": 5, "dump_post": 5},
+    ]
+    bench = Bench(dut, seed=cocotb.RANDOM_SEED, epochs=epochs)
+    bench.trig_ready = 0.8
+    await bench.start()
+    watchdog = Watchdog(bench.clock, idle_limit=1000, cycle_limit=bench.clock.cycle + 30000,
+                        name="holdoff_lapse_random")
+    bench.watchdog = watchdog
+    watchdog.start()
+    rng = random.Random(cocotb.RANDOM_SEED + 31)
+
+    # Waypoints of an excursion from an end, and the return in front of it
+    excursions = [
+        ("kept behind", [(1 << 16) - 1]),
+        ("dropped behind", [1 << 16]),
+        ("kept ahead", [-(1 << 18)]),
+        ("dropped ahead", [-(1 << 18) - 1]),
+        ("half a wrap", [(1 << 34) + 5_000]),
+        ("a whole wrap", [(1 << 33) + 3_000, 3 * (1 << 33) + 11_000]),
+    ]
+
+    # Build the stream, following the ends in a model of its own
+    planner = TriggerModel(0, 0, 0, epochs=epochs)
+    stream = []
+    progress = rng.randrange(TIME_MODULUS) // GRAIN_SAMPLES * GRAIN_SAMPLES
+    taken = 0
+    for item in range(120):
+        choice = rng.random()
+        focus = []
+        if item % 15 == 14 and planner.end:
+            name, offsets = excursions[taken % len(excursions)]
+            taken += 1
+            beam = rng.choice(sorted(planner.end))
+            end = planner.end[beam]
+            for offset in offsets:
+                stream.append((TRIGGER_PROGRESS, progress_event(end + offset, beam)))
+                planner.progress((end + offset) % TIME_MODULUS)
+            progress = end - rng.randrange(8, 24)
+            focus = [dict(random_candidate(rng, time=(end - rng.randrange(1, 16)) % TIME_MODULUS),
+                          beam=beam)]
+            bench.dut._log.info("excursion %s from beam %d's end at item %d", name, beam, item)
+        elif choice < 0.05:
+            progress += rng.randrange(1 << 16, 1 << 34)
+        elif choice < 0.08:
+            progress -= rng.randrange(1, 1 << rng.choice((12, 20, 33)))
+        else:
+            progress += rng.choice((0, GRAIN_SAMPLES))
+        progress %= TIME_MODULUS
+        stream.append((TRIGGER_PROGRESS, progress_event(progress, item % MAX_BEAMS)))
+        planner.progress(progress)
+        triggers = focus + [random_candidate(rng, time=(progress + rng.randrange(-8, 24))
+                                             % TIME_MODULUS)
+                            for _ in range(rng.choice((0, 1, 1, 2)))]
+        for event in triggers:
+            event["epoch"] = rng.randrange(NUM_EPOCHS)
+            stream.append((TRIGGER_HIT, event))
+            planner.offer(event)
+    bench.send_stream(stream, gap=(0, 3))
+    await bench.drain()
+    watchdog.stop()
+    assert bench.stream_offered == stream, "the block did not take every event"
+
+    # Compare with the model
+    model = TriggerModel(0, 0, 0, epochs=epochs)
+    expected = expected_triggers(bench, model)
+    compare_records(bench.records, expected)
+    progress_events = sum(kind == TRIGGER_PROGRESS for kind, _ in stream)
+    dut._log.info("%d events, %d progress, %d records, %d held off, %d ends dropped, "
+                  "%d triggers sent because their end was dropped, done at cycle %d",
+                  len(stream), progress_events, len(expected),
+                  sum(model.holdoff_count.values()), model.drops, model.lapsed,
+                  bench.clock.cycle)
+    assert taken >= len(excursions), f"only {taken} excursions"
+    assert sum(model.holdoff_count.values()) > 0 and model.lapsed > 0
+    await bench.check_counters({}, 0, records_per_beam(expected), model.holdoff_count, 0)

@@ -10,7 +10,9 @@ HERE = pathlib.Path(__file__).resolve().parent
 TESTS = ["descriptors_random", "ring_full_burst", "ring_retry_recovers", "ring_fault_and_clear",
          "trigger_holdoff", "trigger_epochs", "trigger_wrap_pair", "trigger_wrap_held",
          "trigger_wrap_end", "trigger_wrap_beams", "trigger_wrap_random", "trigger_backpressure",
-         "event_queues_overflow", "reset_in_traffic"]
+         "event_queues_overflow", "reset_in_traffic", "holdoff_lapse_forward",
+         "holdoff_lapse_quiet_beam", "holdoff_ends_across_progress", "holdoff_window_edges",
+         "holdoff_backward_move", "holdoff_after_reset", "holdoff_lapse_random"]
 
 
 def sources():
@@ -29,6 +31,6 @@ def test_cand(testcase):
 
 @pytest.mark.parametrize("seed", [2, 3, 4])
 @pytest.mark.parametrize("testcase", ["descriptors_random", "trigger_wrap_random",
-                                      "reset_in_traffic"])
+                                      "reset_in_traffic", "holdoff_lapse_random"])
 def test_cand_seeds(testcase, seed):
     run("cand_unit", "nsp_cand", sources(), "cand_tests", HERE, seed=seed, testcase=testcase)
