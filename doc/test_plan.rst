@@ -519,7 +519,8 @@ Tests
        jumps and the wrap, the edges of the hold window, ends at the drop
        bounds behind and ahead of the progress, backward moves, no drop
        before the first progress event after a reset, and random progress
-       and triggers of every beam and epoch (also in ``test_cand_seeds``)
+       and triggers of every beam and epoch (also in ``test_cand_seeds``),
+       with the walk's time around a jump left idle or filled with events
      - Trigger records
      - present
 

@@ -80,6 +80,8 @@ class Bench:
         self.trigger_taken = 0
         self.last_progress = None
         self.pause_next = False
+        self.walk_fill = 0.0
+        self.fillers = 0
         self.watchdog = None
         self.trigger_accept_cycle = []
         self.records = []
@@ -182,7 +184,7 @@ class Bench:
             dut.cand_valid_i.value = 0
         if (self.trigger_pending and self.trigger_pending[0][0] <= cycle
                 and self.trigger_taken + self.trigger_pending[0][3] <= cycle):
-            _, kind, fields, _ = self.trigger_pending[0]
+            _, kind, fields, _, _ = self.trigger_pending[0]
             dut.trigger_valid_i.value = 1
             dut.trigger_i.value = encode_event(kind, fields)
         else:
@@ -219,9 +221,12 @@ class Bench:
         if dut.cand_valid_i.value == 1 and dut.cand_ready_o.value == 1:
             self.checker.offer(self.cand_pending.pop(0)[1])
         if dut.trigger_valid_i.value == 1 and dut.trigger_ready_o.value == 1:
-            _, kind, fields, _ = self.trigger_pending.pop(0)
-            self.stream_offered.append((kind, fields))
+            _, kind, fields, _, filler = self.trigger_pending.pop(0)
             self.trigger_taken = cycle
+            if filler:
+                self.fillers += 1
+            else:
+                self.stream_offered.append((kind, fields))
             if kind == TRIGGER_HIT:
                 self.trigger_offered.append(fields)
                 self.trigger_accept_cycle.append(cycle)
@@ -300,25 +305,36 @@ class Bench:
     def send_stream(self, events, gap=(0, 0)):
         """Queue trigger and progress events in order, as (kind, candidate fields).
 
-        A progress move that is not a small step forward, the first one included, has a pause
-        of one walk over every beam before and after it, counted from the cycle in which the
-        block takes the event before. So the block has dropped the ends that a step passed
-        before a jump can bring them back, and the ends that a jump passed before the next
-        event. A real nsp_cluster spends far longer than that on the items around a jump."""
+        A progress move that is not a small step forward, the first one included, has one walk
+        over every beam before and after it. So the block has dropped the ends that a step
+        passed before a jump can bring them back, and the ends that a jump passed before the
+        next event. A real nsp_cluster spends far longer than that on the items around a
+        jump."""
         cycle = max([self.clock.cycle] + [entry[0] for entry in self.trigger_pending])
-        walk = WALK_CYCLES + WALK_MARGIN
         for kind, fields in events:
             cycle += self.rng.randint(*gap)
-            pause = walk if self.pause_next else 0
-            self.pause_next = False
+            jump = kind == TRIGGER_PROGRESS and (
+                self.last_progress is None
+                or not 0 <= time_difference(fields["sample_time"], self.last_progress) <= MAX_SPAN)
+            pause = self.leave_walk_time(cycle) if jump or self.pause_next else 0
+            self.pause_next = jump
             if kind == TRIGGER_PROGRESS:
-                time = fields["sample_time"]
-                if (self.last_progress is None
-                        or not 0 <= time_difference(time, self.last_progress) <= MAX_SPAN):
-                    pause = walk
-                    self.pause_next = True
-                self.last_progress = time
-            self.trigger_pending.append((cycle, kind, fields, pause))
+                self.last_progress = fields["sample_time"]
+            self.trigger_pending.append((cycle, kind, fields, pause, False))
+
+    def leave_walk_time(self, cycle):
+        """Leave the block the time of one walk, and return the pause of the next event.
+
+        With the chance `walk_fill` the time is filled with progress events back to back that
+        repeat the last progress, so the walk must take its cycles from the event stream.
+        Otherwise the next event waits that many cycles after the block takes the one before."""
+        walk = WALK_CYCLES + WALK_MARGIN
+        if self.last_progress is None or self.rng.random() >= self.walk_fill:
+            return walk
+        filler = progress_event(self.last_progress)
+        for _ in range(walk):
+            self.trigger_pending.append((cycle, TRIGGER_PROGRESS, filler, 0, True))
+        return 0
 
     def forget_traffic(self):
         """Clear every queue and record of the bench, for a reset of the block."""
@@ -337,6 +353,7 @@ class Bench:
         self.trigger_taken = 0
         self.last_progress = None
         self.pause_next = False
+        self.fillers = 0
         self.records.clear()
         self.errors.clear()
         self.held_record = None
@@ -982,7 +999,7 @@ async def reset_in_traffic(dut):
     dut.rst_ni.value = 1
     bench.in_reset = False
     bench.cand_pending.append((0, first))
-    bench.trigger_pending.append((0, TRIGGER_HIT, trigger, 0))
+    bench.trigger_pending.append((0, TRIGGER_HIT, trigger, 0, False))
     dut.cand_valid_i.value = 1
     dut.cand_i.value = PKG.encode("candidate_t", first)
     dut.trigger_valid_i.value = 1
@@ -1060,11 +1077,14 @@ async def holdoff_lapse_forward(dut):
 async def holdoff_lapse_quiet_beam(dut):
     """Beams 2 and 3 stay quiet, as if off, while the items of beams 0 and 1 carry the progress
     past their ends by more than half the wrap. Beam 3 then triggers 2^34 + 40,938 samples
-    after its end, and beam 2 a whole wrap later, 1,000 samples before its end."""
+    after its end, and beam 2 a whole wrap later, 1,000 samples before its end. Progress events
+    back to back fill the time around each jump, so the walk takes its cycles from the event
+    stream."""
     epochs = [{"trigger_holdoff": 30, "dump_pre": 8, "dump_post": 8},
               {"trigger_holdoff": 65535, "dump_pre": 8, "dump_post": 8}] * 2
     bench = Bench(dut, seed=43, epochs=epochs)
     bench.trig_ready = 0.7
+    bench.walk_fill = 1.0
     await bench.start()
     plan = [
         Progress(800, 0),
@@ -1228,7 +1248,8 @@ async def holdoff_backward_move(dut):
     """Backward moves of the progress: one that leaves beam 0's end 2^18 + 1 samples ahead
     drops it and keeps beam 1's, 2^18 ahead, one within the hold window keeps every end, and
     one of 2^33 samples drops them all. Forward moves then bring the ends back in front of
-    triggers, which only the kept ends hold off."""
+    triggers, which only the kept ends hold off. Progress events back to back fill the time
+    around each jump, so the walk takes its cycles from the event stream."""
     epochs = [
         {"trigger_holdoff": 30, "dump_pre": 6, "dump_post": 6},
         {"trigger_holdoff": 31, "dump_pre": 6, "dump_post": 6},
@@ -1237,6 +1258,7 @@ async def holdoff_backward_move(dut):
     ]
     bench = Bench(dut, seed=49, epochs=epochs)
     bench.trig_ready = 0.7
+    bench.walk_fill = 1.0
     await bench.start()
     start = 10_000_000
     plan = [
@@ -1316,7 +1338,8 @@ async def holdoff_after_reset(dut):
 async def holdoff_lapse_random(dut):
     """Random items and triggers of every beam and epoch with small steps, forward jumps under
     2^34 samples, backward jumps and excursions to the drop bounds of a stored end, half a wrap
-    and a whole wrap away, each followed by triggers in front of that end, under a watchdog."""
+    and a whole wrap away, each followed by triggers in front of that end, under a watchdog.
+    Half of the walk times around jumps are filled with progress events back to back."""
     epochs = [
         {"trigger_holdoff": 30, "dump_pre": 16, "dump_post": 16},
         {"trigger_holdoff": 0, "dump_pre": 0, "dump_post": 0},
@@ -1325,6 +1348,7 @@ async def holdoff_lapse_random(dut):
     ]
     bench = Bench(dut, seed=cocotb.RANDOM_SEED, epochs=epochs)
     bench.trig_ready = 0.8
+    bench.walk_fill = 0.5
     await bench.start()
     watchdog = Watchdog(bench.clock, idle_limit=1000, cycle_limit=bench.clock.cycle + 30000,
                         name="holdoff_lapse_random")
@@ -1388,11 +1412,12 @@ async def holdoff_lapse_random(dut):
     expected = expected_triggers(bench, model)
     compare_records(bench.records, expected)
     progress_events = sum(kind == TRIGGER_PROGRESS for kind, _ in stream)
-    dut._log.info("%d events, %d progress, %d records, %d held off, %d ends dropped, "
-                  "%d triggers sent because their end was dropped, done at cycle %d",
-                  len(stream), progress_events, len(expected),
+    dut._log.info("%d events, %d progress and %d fillers, %d records, %d held off, %d ends "
+                  "dropped, %d triggers sent because their end was dropped, done at cycle %d",
+                  len(stream), progress_events, bench.fillers, len(expected),
                   sum(model.holdoff_count.values()), model.drops, model.lapsed,
                   bench.clock.cycle)
     assert taken >= len(excursions), f"only {taken} excursions"
+    assert bench.fillers > 0, "no walk time was filled with events"
     assert sum(model.holdoff_count.values()) > 0 and model.lapsed > 0
     await bench.check_counters({}, 0, records_per_beam(expected), model.holdoff_count, 0)
