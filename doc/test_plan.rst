@@ -511,16 +511,18 @@ Tests
      - present
    * - ``test_cand[holdoff_lapse_forward]``, ``[holdoff_lapse_quiet_beam]``,
        ``[holdoff_ends_across_progress]``, ``[holdoff_window_edges]``,
-       ``[holdoff_backward_move]``, ``[holdoff_after_reset]``,
-       ``[holdoff_lapse_random]``
+       ``[holdoff_backward_move]``, ``[holdoff_decision_passed]``,
+       ``[holdoff_after_reset]``, ``[holdoff_lapse_random]``
      - Hold-off ends and progress events against the model: forward jumps
        and a quiet beam that carry the sample time past an end by half a
        wrap and by nearly a whole wrap, ends that keep counting across steps,
        jumps and the wrap, the edges of the hold window, ends at the drop
-       bounds behind and ahead of the progress, backward moves, no drop
-       before the first progress event after a reset, and random progress
-       and triggers of every beam and epoch (also in ``test_cand_seeds``),
-       with the walk's time around a jump left idle or filled with events
+       bounds behind and ahead of the progress, backward moves, triggers far
+       behind the progress decided at once after the jump that passed their
+       end, no drop before the first progress event after a reset, and
+       random progress and triggers of every beam and epoch (also in
+       ``test_cand_seeds``), with the walk's time before a jump left idle or
+       filled with events
      - Trigger records
      - present
 

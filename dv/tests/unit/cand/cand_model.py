@@ -123,19 +123,21 @@ class TriggerModel:
     event's own epoch.
 
     A queued record ends its beam's hold-off at its sample time plus its epoch's hold-off,
-    modulo 2^35. A later trigger is held off when that end lies 1 to 2^17 samples after the
-    trigger's sample time. Each progress event drops every end that lies 2^16 samples or more
-    before the progress, or more than 2^18 after it. Until the first progress event nothing is
-    dropped.
+    modulo 2^35. A later trigger is held off when that end still counts and lies 1 to 2^17
+    samples after the trigger's sample time. An end no longer counts once the progress has
+    passed it, when it lies 2^16 samples or more before the progress or more than 2^18 after
+    it. Until the first progress event nothing is passed. Each progress event and each
+    decision drop every end that the progress has passed.
 
-    The block drops an end when its walk reaches the beam, which can be later than the progress
-    event. The bench leaves the walk that time after every move of the progress that is not a
-    small step forward, so both drop the same ends before the next trigger."""
+    The block checks a passed end at each decision and drops it when its walk reaches the beam.
+    Both give the model's outcome unless the progress moves back over the end before the walk,
+    so the bench leaves the walk its time before every jump of the progress."""
 
     def __init__(self, holdoff, dump_pre, dump_post, epochs=None):
         same = {"trigger_holdoff": holdoff, "dump_pre": dump_pre, "dump_post": dump_post}
         self.epochs = epochs if epochs is not None else [same] * 4
         self.end = {}
+        self.progress_time = None
         self.holdoff_count = {}
 
         # Dropped ends, kept to count the triggers that they would have held off
@@ -156,11 +158,17 @@ class TriggerModel:
 
     def progress(self, time):
         """Take a progress event and drop every end that the search has passed."""
+        self.progress_time = time
         for beam in list(self.end):
-            ahead = time_difference(self.end[beam], time)
-            if ahead <= -DROP_BEHIND or ahead > DROP_AHEAD:
-                self.dropped[beam] = self.end.pop(beam)
-                self.drops += 1
+            self.drop_if_passed(beam)
+
+    def drop_if_passed(self, beam):
+        if self.progress_time is None:
+            return
+        ahead = time_difference(self.end[beam], self.progress_time)
+        if ahead <= -DROP_BEHIND or ahead > DROP_AHEAD:
+            self.dropped[beam] = self.end.pop(beam)
+            self.drops += 1
 
     def offer(self, event, queued=True):
         """Return the record the event makes, or None when the hold-off suppresses it.
@@ -169,6 +177,8 @@ class TriggerModel:
         sent record starts a new hold-off."""
         beam = event["beam"]
         time = event["sample_time"]
+        if beam in self.end:
+            self.drop_if_passed(beam)
         if beam in self.end and holds(self.end[beam], time):
             self.holdoff_count[beam] = self.holdoff_count.get(beam, 0) + 1
             return None

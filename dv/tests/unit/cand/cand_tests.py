@@ -79,7 +79,6 @@ class Bench:
         self.stream_offered = []
         self.trigger_taken = 0
         self.last_progress = None
-        self.pause_next = False
         self.walk_fill = 0.0
         self.fillers = 0
         self.watchdog = None
@@ -305,19 +304,18 @@ class Bench:
     def send_stream(self, events, gap=(0, 0)):
         """Queue trigger and progress events in order, as (kind, candidate fields).
 
-        A progress move that is not a small step forward, the first one included, has one walk
-        over every beam before and after it. So the block has dropped the ends that a step
-        passed before a jump can bring them back, and the ends that a jump passed before the
-        next event. A real nsp_cluster spends far longer than that on the items around a
-        jump."""
+        A progress move that is not a small step forward comes one walk over every beam after
+        the event before it. So the block has dropped every end that the progress passed
+        before the move can bring the end back in front of a trigger. A real nsp_cluster spends
+        far longer than that on the items around a jump. The events after a jump follow at
+        once, so that their decisions meet ends that the walk has not reached yet."""
         cycle = max([self.clock.cycle] + [entry[0] for entry in self.trigger_pending])
         for kind, fields in events:
             cycle += self.rng.randint(*gap)
-            jump = kind == TRIGGER_PROGRESS and (
-                self.last_progress is None
-                or not 0 <= time_difference(fields["sample_time"], self.last_progress) <= MAX_SPAN)
-            pause = self.leave_walk_time(cycle) if jump or self.pause_next else 0
-            self.pause_next = jump
+            pause = 0
+            if kind == TRIGGER_PROGRESS and self.last_progress is not None and \
+                    not 0 <= time_difference(fields["sample_time"], self.last_progress) <= MAX_SPAN:
+                pause = self.leave_walk_time(cycle)
             if kind == TRIGGER_PROGRESS:
                 self.last_progress = fields["sample_time"]
             self.trigger_pending.append((cycle, kind, fields, pause, False))
@@ -329,7 +327,7 @@ class Bench:
         repeat the last progress, so the walk must take its cycles from the event stream.
         Otherwise the next event waits that many cycles after the block takes the one before."""
         walk = WALK_CYCLES + WALK_MARGIN
-        if self.last_progress is None or self.rng.random() >= self.walk_fill:
+        if self.rng.random() >= self.walk_fill:
             return walk
         filler = progress_event(self.last_progress)
         for _ in range(walk):
@@ -352,7 +350,6 @@ class Bench:
         self.stream_offered.clear()
         self.trigger_taken = 0
         self.last_progress = None
-        self.pause_next = False
         self.fillers = 0
         self.records.clear()
         self.errors.clear()
@@ -673,27 +670,21 @@ async def run_plan(bench, batches, seed):
     batch with its own gap in cycles, and check records and counts.
 
     `sent` is the outcome that Trigger records in *Search* gives, stated by hand. The model
-    must reach the same outcome before the block is compared with it. After the first progress
-    event every trigger must lie within one packet span of the progress, as *Search* assumes
-    when it leaves the moment of a drop open. Returns the records."""
+    must reach the same outcome before the block is compared with it. Returns the records."""
     rng = random.Random(seed)
     plan = [entry for _, entries in batches for entry in entries]
 
-    # Check the stimulus and the model against the stated outcome
+    # Check the model against the stated outcome
     model = TriggerModel(0, 0, 0, epochs=bench.epochs)
     events = []
-    progress = None
     for entry in plan:
         if isinstance(entry, Progress):
-            progress = entry.time % TIME_MODULUS
-            events.append((TRIGGER_PROGRESS, progress_event(progress, entry.beam)))
-            model.progress(progress)
+            events.append((TRIGGER_PROGRESS, progress_event(entry.time, entry.beam)))
+            model.progress(entry.time % TIME_MODULUS)
             continue
         beam, epoch, time, sweep, sent = entry
         event = wrap_event(rng, beam, time, epoch, sweep)
         events.append((TRIGGER_HIT, event))
-        assert progress is None or abs(time_difference(event["sample_time"], progress)) <= \
-            MAX_SPAN, f"beam {beam} time {time} lies more than a span from progress {progress}"
         passed = model.offer(event) is not None
         assert passed == sent, f"model {'sends' if passed else 'holds'} beam {beam} time {time}"
     stated = [entry for entry in plan if not isinstance(entry, Progress)]
@@ -1289,6 +1280,42 @@ async def holdoff_backward_move(dut):
 
 
 @cocotb.test()
+async def holdoff_decision_passed(dut):
+    """Triggers far behind the progress, as from peaks of earlier items, come back to back at
+    once after a jump that passed the ends of beams 0, 2 and 3 but not beam 1's, before the walk
+    can reach them all. Only beam 1 is held off, and the new ends of the others hold off their
+    next triggers. Beam 1 then triggers 2^17 + 1 samples before its end, and that trigger's
+    own end lies so far behind the progress that it holds off nothing."""
+    epochs = [{"trigger_holdoff": 30, "dump_pre": 12, "dump_post": 12},
+              {"trigger_holdoff": 31, "dump_pre": 12, "dump_post": 12}] * 2
+    bench = Bench(dut, seed=55, epochs=epochs)
+    bench.trig_ready = 0.7
+    await bench.start()
+    start = 5_000_000
+    setup = [
+        Progress(start),
+        (0, 0, start + 2, 48, True),
+        (1, 1, start + 2, 48, True),
+        (2, 0, start + 2, 48, True),
+        (3, 0, start + 2, 48, True),
+    ]
+    passed = [
+        Progress(start + 32 + (1 << 16)),
+        (0, 0, start + 27, 48, True),
+        (2, 0, start + 28, 48, True),
+        (3, 0, start + 29, 48, True),
+        (1, 1, start + 28, 48, False),
+        (0, 0, start + 40, 48, False),
+        (3, 0, start + 58, 48, False),
+        (2, 0, start + 58, 48, True),
+        (1, 1, start + 32 - (1 << 17), 48, True),
+        (1, 1, start + 27 - (1 << 17), 48, True),
+    ]
+    dut._log.info("four triggers 2^16 samples behind the progress, back to back after the jump")
+    await run_plan(bench, [((0, 3), setup), ((0, 0), passed)], seed=56)
+
+
+@cocotb.test()
 async def holdoff_after_reset(dut):
     """A reset and initialization clear the ends and the progress: a trigger before the old end
     is sent, and an end set before the first new progress event is not dropped by the progress
@@ -1339,7 +1366,9 @@ async def holdoff_lapse_random(dut):
     """Random items and triggers of every beam and epoch with small steps, forward jumps under
     2^34 samples, backward jumps and excursions to the drop bounds of a stored end, half a wrap
     and a whole wrap away, each followed by triggers in front of that end, under a watchdog.
-    Half of the walk times around jumps are filled with progress events back to back."""
+    A tenth of the triggers lie up to 2^17 samples behind the progress, as from peaks of
+    earlier items. Half of the walk times before jumps are filled with progress events back to
+    back."""
     epochs = [
         {"trigger_holdoff": 30, "dump_pre": 16, "dump_post": 16},
         {"trigger_holdoff": 0, "dump_pre": 0, "dump_post": 0},
@@ -1395,9 +1424,10 @@ async def holdoff_lapse_random(dut):
         progress %= TIME_MODULUS
         stream.append((TRIGGER_PROGRESS, progress_event(progress, item % MAX_BEAMS)))
         planner.progress(progress)
-        triggers = focus + [random_candidate(rng, time=(progress + rng.randrange(-8, 24))
-                                             % TIME_MODULUS)
-                            for _ in range(rng.choice((0, 1, 1, 2)))]
+        behind = [rng.randrange(-8, 24) if rng.random() < 0.9 else -rng.randrange(1 << 17)
+                  for _ in range(rng.choice((0, 1, 1, 2)))]
+        triggers = focus + [random_candidate(rng, time=(progress + offset) % TIME_MODULUS)
+                            for offset in behind]
         for event in triggers:
             event["epoch"] = rng.randrange(NUM_EPOCHS)
             stream.append((TRIGGER_HIT, event))

@@ -12,7 +12,8 @@ TESTS = ["descriptors_random", "ring_full_burst", "ring_retry_recovers", "ring_f
          "trigger_wrap_end", "trigger_wrap_beams", "trigger_wrap_random", "trigger_backpressure",
          "event_queues_overflow", "reset_in_traffic", "holdoff_lapse_forward",
          "holdoff_lapse_quiet_beam", "holdoff_ends_across_progress", "holdoff_window_edges",
-         "holdoff_backward_move", "holdoff_after_reset", "holdoff_lapse_random"]
+         "holdoff_backward_move", "holdoff_decision_passed", "holdoff_after_reset",
+         "holdoff_lapse_random"]
 
 
 def sources():
