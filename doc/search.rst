@@ -926,8 +926,9 @@ the hold-off pipeline, and takes a cycle from the event stream after 16
 cycles without one, so it checks every beam at least once in 17 cycles per
 beam that the build holds. A dropped end counts no more, so the moment of the
 drop changes an outcome only when the progress moves back over the end again
-before the walk has reached it. That needs a backward jump within that many
-cycles of the move that passed the end.
+before the walk has reached it. That needs a backward jump, or forward jumps
+that add up to nearly a whole wrap, within that many cycles of the move that
+passed the end.
 
 The search's progress is a 35-bit sample time, so it measures a move only
 modulo 2^35. A forward jump with a packet span of 16 or 32 that moves the
