@@ -71,7 +71,6 @@ module nsp_ctrl_fault
     logic [LimitW-1:0] stall;
     logic [LimitW-1:0] remain;
     logic [LimitW-1:0] errors;
-    logic [31:0]       frame;
   } record_t;
 
   typedef struct packed {
@@ -176,21 +175,14 @@ module nsp_ctrl_fault
     end
   end
 
-  // Count frames, so a record's error count restarts in a new frame. The next count is formed a
-  // cycle ahead from the current one, so the late frame tick only selects it. Frame ticks are a
-  // frame of grains apart, so the next count is always ready.
-  logic [31:0] frame_q;
-  logic [31:0] frame_next_q;
+  // Register the frame tick, whose input arrives late, before it clears the counted flags
+  logic frame_tick_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_q <= '0;
-      frame_next_q <= 32'd1;
+      frame_tick_q <= 1'b0;
     end else begin
-      if (frame_tick_i) begin
-        frame_q <= frame_next_q;
-      end
-      frame_next_q <= frame_q + 1'b1;
+      frame_tick_q <= frame_tick_i;
     end
   end
 
@@ -279,6 +271,34 @@ module nsp_ctrl_fault
     end
   end
 
+  // Keep a flag per beam that says its record's error count belongs to the current frame. A count
+  // of the decision stage sets its beam's flag, and the registered frame tick clears every other
+  // flag, so a count never applies beyond the frame in which it was made. Read the flag for the
+  // request a stage early, with the update of the decision stage, and drop it in the decision
+  // stage when the registered tick is still to clear it.
+  logic [MaxBeams-1:0] counted_q;
+  logic counted_s2_q;
+  logic count_set;
+  logic counted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= '0;
+      counted_s2_q <= 1'b0;
+    end else begin
+      if (frame_tick_q) begin
+        counted_q <= '0;
+      end
+      if (count_set) begin
+        counted_q[s2_q.beam] <= 1'b1;
+      end
+      counted_s2_q <= (counted_q[s1_q.beam] && !frame_tick_q)
+          || (count_set && s2_q.beam == s1_q.beam);
+    end
+  end
+
+  assign counted = counted_s2_q && !frame_tick_q;
+
   // Forward the records written by the three requests ahead, which the RAM read missed
   record_t current;
   logic quarantine_ahead;
@@ -312,7 +332,8 @@ module nsp_ctrl_fault
 
   assign remain_left = {1'b0, current.remain} - {1'b0, span_grains};
   assign stall_sum   = {1'b0, current.stall} + {1'b0, span_grains};
-  assign error_base  = (current.frame == frame_q) ? current.errors : '0;
+  assign error_base  = counted ? current.errors : '0;
+  assign count_set   = s2_q.kind == RequestCount;
   assign stall_first = s2_q.grain - GrainW'(current.stall);
 
   always_comb begin
@@ -341,9 +362,9 @@ module nsp_ctrl_fault
       end
 
       RequestCount: begin
+        next.errors = error_base;
         if (is_searching) begin
-          next.frame = frame_q;
-          next.errors = (error_base == LimitW'(LimitMax)) ? error_base : error_base + 1'b1;
+          next.errors   = (error_base == LimitW'(LimitMax)) ? error_base : error_base + 1'b1;
           do_quarantine = error_base >= err_limit_q;
         end
       end
@@ -425,6 +446,10 @@ module nsp_ctrl_fault
               quarantine_valid_o |-> s3_q.valid && quarantine_beam_o == s3_q.beam)
   `NSP_ASSERT(RejoinFromWrite, rejoin_valid_o |-> s3_q.valid && rejoin_beam_o == s3_q.beam)
   `NSP_ASSERT(FrameTicksApart, frame_tick_i |=> !frame_tick_i)
-  `NSP_ASSERT(FrameNextReady, frame_tick_i |-> frame_next_q == frame_q + 1'b1)
+
+  // A count applies only in the frame in which it was made
+  `NSP_ASSERT(CountedReadEarly, s2_q.kind != RequestNone |-> counted_s2_q == counted_q[s2_q.beam])
+  `NSP_ASSERT(FrameClearsCounts, frame_tick_q |=> $countones(counted_q) <= 1)
+  `NSP_ASSERT(FrameStartsCountsAtZero, frame_tick_q |-> error_base == '0)
 
 endmodule
