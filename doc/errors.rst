@@ -346,6 +346,20 @@ when:
   any more,
 * you write ``LOG_CLOSE``, which closes every open entry.
 
+Grains are compared modulo 2^32, so an entry's grains must stop counting
+before they lie half the wrap from the grains they are compared with. An
+entry whose last grain lies 2^30 grains or more after the retired grain, or
+after the grain of an event of its key, is therefore pushed as if that grain
+had passed it, and such an event opens a new entry. While the log queue has
+room for fewer than four entries, the closing scan drops an aged entry, one
+that the retired grain has passed by more than 2^30 grains or that lies 2^30
+grains or more after the retired grain, and adds its event count to
+``LOG_OVERFLOW``. A full queue therefore keeps no entry open for half the
+grain wrap. The grains cannot show a single forward move of more than
+3 x 2^30 grains, which only a sequence jump with a packet span of 16 or 32
+samples can make. It reads as a backward move of less than 2^30 grains, and
+the entries that it passes stay open.
+
 Scrub finds are not coalesced. Each one is pushed at once as an entry of its
 own with a count of one, because it carries its own word address.
 
@@ -356,16 +370,20 @@ samples the items go beam by beam and their grain steps back at each beam
 change, but the first grain of their span does not.
 
 While no item is in flight between ingest and the end of nsp_cluster, the
-retired grain follows ingest instead, as long as that moves it forward.
-Ingest gives the epoch and grain of the oldest item that it holds and has not
-yet issued. The retired grain is then the first grain of that item's packet
-span. When ingest holds no item, every round before its latest one has been
-issued, and the retired grain is one less than the first grain of the latest
-round. No event can therefore extend an entry that the retired grain has
-closed, however far ingest's grain counter runs ahead of the items it still
-holds. Entries keep closing while every beam is quarantined or off, and the
-entries of a run's last grains close once ingest's rounds pass them. When
-input stops altogether, write ``LOG_CLOSE`` to close the rest.
+retired grain follows ingest instead. Ingest gives the epoch and grain of the
+oldest item that it holds and has not yet issued. The retired grain is then
+the first grain of that item's packet span. When ingest holds no item, every
+round before its latest one has been issued, and the retired grain is one less
+than the first grain of the latest round. No event can therefore extend an
+entry that the retired grain has closed, however far ingest's grain counter
+runs ahead of the items it still holds. The retired grain follows ingest by
+any distance, forward or back, except one grain back. That step only shows
+that the latest round's items have all left nsp_cluster, and taking it would
+reopen the entries that the last item closed. A larger move comes from a
+sequence jump, a geometry change or a sender whose grains start far from the
+reset value of 0. Entries keep closing while every beam is quarantined or off,
+and the entries of a run's last grains close once ingest's rounds pass them.
+When input stops altogether, write ``LOG_CLOSE`` to close the rest.
 
 Each detected error therefore lies in exactly one entry, and the entries of
 one key appear in grain order. The order between keys depends on timing.
@@ -482,7 +500,9 @@ or has written it since the copy was read, because the copy may then be
 stale. An event that meets an entry that the retired grain has closed pushes
 that entry itself, and the next pass finds the rest.
 The scan also leaves a key alone while the log queue has room for fewer than
-four entries, and finds it again in a later pass.
+four entries, and finds it again in a later pass. An aged entry is the
+exception. The scan drops it in that case, sets its closed flag and adds its
+event count to ``LOG_OVERFLOW``.
 
 This gives the bound below. It holds while events arrive in every cycle,
 because the scan uses neither the entry RAM nor a cycle of the events.
@@ -500,8 +520,9 @@ because the scan uses neither the entry RAM nor a cycle of the events.
    * - Exceptions
      - The bound starts again at an event of the entry's key (that event
        pushes a closed entry itself), while the log queue has room for fewer
-       than four entries, and while the entry's copy word holds an
-       uncorrectable error (see *Store word errors*).
+       than four entries (an aged entry is then dropped and counted within the
+       same bound from the item that ages it), and while the entry's copy
+       word holds an uncorrectable error (see *Store word errors*).
 
 Assertions check in every cycle that the scan has read the next key in order,
 and that it never sets a closed flag for a key that the event pipeline is
@@ -520,7 +541,8 @@ When the pass leaves an open entry behind, because the log queue had room for
 fewer than four entries or because an event was updating the key, the
 command stays busy and starts another pass once the queue has room. It
 completes with the first pass that leaves nothing behind. So the command
-never loses an entry to a full queue. It waits until you pop the queue, and
+loses no entry to a full queue except an aged one, which the scan drops and
+counts as *Error log* describes. It waits until you pop the queue, and
 ``LOG_CLOSE`` reads 1 until then. Poll ``LOG_CLOSE`` and pop the log while it
 reads 1. A key that receives an event in every cycle is closed once its
 events pause.
@@ -561,10 +583,11 @@ Log queue
 
 The queue holds 64 entries and is read through the log registers. It takes a
 push from the scan and one from the event pipeline in the same cycle. An entry
-that an event pushes while the queue is full is lost, its event count is
-added to ``LOG_OVERFLOW`` and the log-overflow interrupt is raised. Events
-dropped in ingest's holders and internal events lost while one of their own
-kind waits are added and raise the interrupt the same way.
+that an event pushes while the queue is full is lost, its event count is added
+to ``LOG_OVERFLOW`` and the log-overflow interrupt is raised. An aged entry
+that the scan drops is counted the same way. Events dropped in ingest's
+holders and internal events lost while one of their own kind waits are added
+and raise the interrupt the same way.
 
 nsp_cand can also lose events before they reach the log. It queues its
 ``ErrCandOverflow``, ``ErrTriggerOverflow`` and ``ErrRingWrite`` events in a

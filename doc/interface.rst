@@ -392,7 +392,9 @@ Requests that meet
    * - A log entry closed while the log queue is full
      - An entry pushed by a new event is lost and its events are added to
        ``LOG_OVERFLOW``. An entry closed by the scan or by ``LOG_CLOSE``
-       stays open until the queue has room for four entries.
+       stays open until the queue has room for four entries, except an aged
+       entry (see *Errors, beam states and configuration*, Error log), which
+       the scan drops and adds to ``LOG_OVERFLOW``.
    * - An error event and the closing scan on one log key
      - The event goes first. The scan skips a key that the event pipeline
        is updating or has written since the scan read its copy, and the
@@ -404,7 +406,8 @@ Requests that meet
        the pass pushes. A later event opens a new entry.
    * - ``LOG_CLOSE`` with the log queue full
      - The command waits, ``LOG_CLOSE`` reads 1, and every open entry
-       reaches the queue once you pop it. No entry is lost.
+       reaches the queue once you pop it. No entry is lost, except an aged
+       entry that the scan drops and counts in ``LOG_OVERFLOW``.
    * - A scrub find and another scrub find of the same word
      - Each find is logged as an entry of its own.
 

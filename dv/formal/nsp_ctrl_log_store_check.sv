@@ -31,6 +31,7 @@ module nsp_ctrl_log_store_check
     input log_entry_t   push_entry_o,
     input logic         scan_push_valid_o,
     input log_entry_t   scan_push_entry_o,
+    input logic         scan_lost_valid_o,
     input logic         error_valid_o,
     input logic         error_uncorrectable_o,
     input logic         copy_error_valid_o,
@@ -133,10 +134,12 @@ module nsp_ctrl_log_store_check
   assign taken = event_valid_i && ready_o && event_i.kind == watched_pair.kind
       && event_i.unit == watched_pair.unit && event_i.beam == watched_beam;
 
-  // An entry that finds the queue full counts as pushed, because its events are counted as lost
+  // An entry that finds the queue full, or that the scan drops as aged, counts as pushed, because
+  // its events are counted as lost
   assign push_match = push_valid_o && push_entry_o.kind == watched_pair.kind
       && push_entry_o.unit == watched_pair.unit && push_entry_o.beam == watched_beam;
-  assign scan_match = scan_push_valid_o && scan_push_entry_o.kind == watched_pair.kind
+  assign scan_match = (scan_push_valid_o || scan_lost_valid_o)
+      && scan_push_entry_o.kind == watched_pair.kind
       && scan_push_entry_o.unit == watched_pair.unit && scan_push_entry_o.beam == watched_beam;
   assign pushed = (push_match ? OutstandingW'(push_entry_o.count) : '0)
       + (scan_match ? OutstandingW'(scan_push_entry_o.count) : '0);
@@ -360,6 +363,7 @@ bind nsp_ctrl_log_store nsp_ctrl_log_store_check #(
     .push_entry_o(push_entry_o),
     .scan_push_valid_o(scan_push_valid_o),
     .scan_push_entry_o(scan_push_entry_o),
+    .scan_lost_valid_o(scan_lost_valid_o),
     .error_valid_o(error_valid_o),
     .error_uncorrectable_o(error_uncorrectable_o),
     .copy_error_valid_o(copy_error_valid_o),

@@ -232,6 +232,7 @@ module nsp_ctrl_log
   log_entry_t scan_push_entry;
   logic lost_valid;
   logic [15:0] lost_count;
+  logic scan_lost_valid;
   logic queue_room;
 
   nsp_ctrl_log_store u_store (
@@ -255,6 +256,7 @@ module nsp_ctrl_log
       .scan_push_entry_o(scan_push_entry),
       .lost_valid_o(lost_valid),
       .lost_count_o(lost_count),
+      .scan_lost_valid_o(scan_lost_valid),
       .scrub_req_i(scrub_req_i),
       .scrub_answer_o(scrub_answer_o),
       .error_valid_o(store_error_valid),
@@ -304,21 +306,24 @@ module nsp_ctrl_log
     end
   end
 
-  // Count lost events: entries that found the queue full, internal events lost in a held slot
-  // and events that ingest's holders and nsp_cand's queues dropped
-  localparam int unsigned DropW = 17;
+  // Count lost events: entries that found the queue full, aged entries that the scan dropped,
+  // internal events lost in a held slot and events that ingest's holders and nsp_cand's queues
+  // dropped
+  localparam int unsigned DropW = 18;
 
   logic [DropW-1:0] drops;
   logic [DropW-1:0] drops_q;
   logic [31:0] overflow_q;
 
+  // Add the count of an event's lost entry last, because its push decision ends late
   always_comb begin
-    drops = lost_valid ? DropW'(lost_count) : '0;
+    drops = scan_lost_valid ? DropW'(scan_push_entry.count) : '0;
     for (int i = 0; i < NumHeld; i++) begin
       drops = drops + DropW'(held_drop[i]);
     end
     drops = drops + DropW'(event_lost_new_q);
     drops = drops + DropW'(cand_event_lost_new_q);
+    drops = drops + (lost_valid ? DropW'(lost_count) : '0);
   end
 
   // Register the drops before the counter. The push decision ends late in the cycle and leaves

@@ -40,9 +40,11 @@ module nsp_ctrl_log_store
     output logic       scan_push_valid_o,
     output log_entry_t scan_push_entry_o,
 
-    // Events lost with an entry that found the queue full
+    // Events lost with an entry that found the queue full, and with an aged entry that the scan
+    // dropped, whose count is that of scan_push_entry_o
     output logic        lost_valid_o,
     output logic [15:0] lost_count_o,
+    output logic        scan_lost_valid_o,
 
     // Patrol scrub
     input  logic          scrub_req_i,
@@ -171,12 +173,21 @@ module nsp_ctrl_log_store
     return out;
   endfunction
 
-  // Tell whether the retired grain has passed a last grain by two. Differences are taken modulo
-  // 2^32 and read as signed.
-  function automatic logic passed(logic [GrainW-1:0] retire_before, logic [GrainW-1:0] last);
+  // Tell whether a grain has passed a last grain by two, given the grain before it. A last grain
+  // that lies 2^30 grains or more after the grain counts as passed too, so that an entry's grains
+  // stop counting well before half the grain wrap. Differences are taken modulo 2^32.
+  function automatic logic passed(logic [GrainW-1:0] previous, logic [GrainW-1:0] last);
+    logic [GrainW-1:0] distance;
+    distance = previous - last;
+    return (distance != '0) && (distance[GrainW-1-:2] != 2'b11);
+  endfunction
+
+  // Tell whether the retired grain has passed a last grain by more than 2^30, or the last grain
+  // lies 2^30 grains or more after the retired grain
+  function automatic logic aged(logic [GrainW-1:0] retire_before, logic [GrainW-1:0] last);
     logic [GrainW-1:0] distance;
     distance = retire_before - last;
-    return !distance[GrainW-1] && (distance != '0);
+    return distance[GrainW-1] != distance[GrainW-2];
   endfunction
 
   // Initialization walk
@@ -422,30 +433,36 @@ module nsp_ctrl_log_store
       || (w3_q.valid && w3_q.key == s3_q.key)
       || (w4_q.valid && w4_q.key == s3_q.key);
 
-  // Close a dead or forced entry straight from the copy
+  // Close a dead or forced entry straight from the copy. While the queue has no room, drop an
+  // aged entry and count its events as lost, so that no entry outlives half the grain wrap.
   logic copy_open;
+  logic copy_aged;
   logic [GrainW-1:0] copy_past_limit;
   logic scan_wants;
   key_owner_t scan_owner;
   logic scan_push_q;
+  logic scan_lost_q;
   logic scan_forced_q;
   log_entry_t scan_entry_q;
 
   assign copy_open = s3_q.valid && !copy_lost_q && !copy_closed_q && (copy_q.count != '0);
+  assign copy_aged = aged(retire_before_q, copy_q.last);
   assign copy_past_limit = copy_q.last - copy_q.limit;
   assign scan_wants = copy_open && (s3_q.force_close || !copy_past_limit[GrainW-1] || passed(
       retire_before_q, copy_q.last
   ));
-  assign scan_close = scan_wants && !scan_conflict && queue_room_i;
+  assign scan_close = scan_wants && !scan_conflict && (queue_room_i || copy_aged);
   assign scan_owner = key_owner(s3_q.key);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_push_q   <= 1'b0;
+      scan_lost_q   <= 1'b0;
       scan_forced_q <= 1'b0;
       scan_entry_q  <= '0;
     end else begin
-      scan_push_q   <= scan_close;
+      scan_push_q   <= scan_close && queue_room_i;
+      scan_lost_q   <= scan_close && !queue_room_i;
       scan_forced_q <= scan_close && s3_q.force_close;
       scan_entry_q  <= closed(scan_owner, copy_q.first, copy_q.last, copy_q.count, copy_q.detail);
     end
@@ -453,6 +470,7 @@ module nsp_ctrl_log_store
 
   assign scan_push_valid_o = scan_push_q;
   assign scan_push_entry_o = scan_entry_q;
+  assign scan_lost_valid_o = scan_lost_q;
 
   // Keep the keys of damaged copy words until a visit has rewritten them. A key already kept is
   // not reported again, so each damaged word is reported once.
@@ -730,17 +748,15 @@ module nsp_ctrl_log_store
   assign candidate[1] = w_q.entry;
 
   always_comb begin
-    logic [GrainW-1:0] ahead;
     logic [GrainW-1:0] end_ahead;
     logic [GrainW-1:0] end_past_limit;
     logic [GrainW-1:0] last_past_limit;
 
     for (int c = 0; c < 2; c++) begin
-      ahead = p3_q.grain_before - candidate[c].last;
       end_ahead = p3_q.last - candidate[c].last;
       end_past_limit = p3_q.last - candidate[c].limit;
       last_past_limit = candidate[c].last - candidate[c].limit;
-      candidate_after_gap[c] = !ahead[GrainW-1] && (ahead != '0);
+      candidate_after_gap[c] = passed(p3_q.grain_before, candidate[c].last);
       candidate_reaches_past[c] = !end_ahead[GrainW-1] && (end_ahead != '0);
       candidate_grown_full[c] = candidate_reaches_past[c] && !end_past_limit[GrainW-1];
       candidate_full[c] = !last_past_limit[GrainW-1];
@@ -760,8 +776,11 @@ module nsp_ctrl_log_store
   entry_t grown;
   result_t result;
   key_owner_t p3_owner;
+  logic merged;
 
   assign p3_owner = '{pair: p3_q.pair, beam: p3_q.beam};
+  assign merged = p3_q.valid && !p3_q.scan && p3_q.stored && is_open
+      && !(after_gap || current_full || current_dead);
 
   always_comb begin
     fresh = '{
@@ -884,6 +903,12 @@ module nsp_ctrl_log_store
   `NSP_ASSERT(PushedKeyHasNoOperation, scan_close |-> !scan_conflict)
   `NSP_ASSERT(CloseSetNeverMeetsWrite,
               close_set_q |-> !(w_q.valid && w_q.stored && w_q.key == close_key_q))
+
+  // An event joins only an entry whose last grain lies within 2^30 grains after the event and
+  // the retired grain, and the scan closes or drops every aged entry that it reads
+  `NSP_ASSERT(MergeNearEvent, merged |-> current.last - p3_q.grain_before <= GrainW'(1 << 30))
+  `NSP_ASSERT(MergeNearRetired, merged |-> current.last - retire_before_q <= GrainW'(1 << 30))
+  `NSP_ASSERT(ScanClosesAged, copy_open && copy_aged && !scan_conflict |-> scan_close)
   `NSP_ASSERT_KNOWN(PushValidKnown, push_valid_o)
   `NSP_ASSERT_KNOWN(ScanPushValidKnown, scan_push_valid_o)
   `NSP_ASSERT_KNOWN(ReadyKnown, ready_o)

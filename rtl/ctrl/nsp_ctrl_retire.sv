@@ -30,6 +30,7 @@ module nsp_ctrl_retire
   logic [GrainW-1:0] span_start;
   logic idle;
   logic [GrainW-1:0] idle_ahead;
+  logic idle_follow;
   logic [GrainW-1:0] retire_grain_q;
 
   // Round a grain down to the first grain of its packet span
@@ -77,12 +78,18 @@ module nsp_ctrl_retire
   assign idle = (epoch_busy_i == '0) && !retire_i.valid && !retired_q;
   assign idle_ahead = idle_grain_q - retire_grain_q;
 
+  // Follow ingest by any distance, forward or back, except one grain back. That step only says
+  // that ingest holds no item of the latest round, whose items have all retired, and taking it
+  // would reopen entries that the last item closed. A larger move comes from a sequence jump, a
+  // geometry change or a start far from the reset value.
+  assign idle_follow = idle && (idle_ahead != '0) && (idle_ahead != '1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_grain_q <= '0;
     end else if (retired_q) begin
       retire_grain_q <= span_start;
-    end else if (idle && !idle_ahead[GrainW-1] && (idle_ahead != '0)) begin
+    end else if (idle_follow) begin
       retire_grain_q <= idle_grain_q;
     end
   end
@@ -91,6 +98,7 @@ module nsp_ctrl_retire
 
   `NSP_ASSERT(RetiredItemTaken, retired_q |=> retire_grain_o == $past(span_start))
   `NSP_ASSERT(HeldWhileBusy, epoch_busy_i != '0 && !retired_q |=> $stable(retire_grain_o))
+  `NSP_ASSERT(IdleFollowsIngest, idle |=> retire_grain_o - $past(idle_grain_q) <= GrainW'(1))
   `NSP_ASSERT_KNOWN(RetireGrainKnown, retire_grain_o)
 
 endmodule

@@ -1168,6 +1168,124 @@ async def log_retired_grain_pending(dut):
                       8 * span_grains, held)
 
 
+
+def entry(key, first, last, count, detail):
+    return {"key": key, "first": first & MASK32, "last": last & MASK32, "count": count,
+            "detail": detail}
+
+
+@cocotb.test()
+async def log_full_queue_ages(dut):
+    """While the log queue is full, an open entry that the retired grain passes by more than 2^30
+    grains is dropped and counted, so the key's event 2^31 grains later opens a new entry."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 100)
+    await harness.retire_grain(90, settle=1)
+    aged = (ERR_CORRECTABLE, UNIT_MEM, 1)
+    await harness.events([aged + (100, 1)])
+
+    # Fill the queue with entries of a pair that the store does not keep
+    single = (13, UNIT_FAR, 1)
+    await harness.events([single + (30 + n, n) for n in range(LOG_DEPTH)])
+    await ClockCycles(dut.clk_i, 8)
+    assert await apb.reg_read("LOG_LEVEL") == LOG_DEPTH
+
+    # Step the retired grain forward by 2^29 grains at a time, and let the scan visit every key
+    # at each step
+    step = 1 << 29
+    for passed in range(step, 5 * step + 1, step):
+        await harness.retire_grain(100 + passed)
+        lost = await apb.reg_read("LOG_OVERFLOW")
+        want = int(passed > 1 << 30)
+        dut._log.info("retired grain %#x past the entry: LOG_OVERFLOW %d", passed, lost)
+        assert lost == want, \
+            f"retired grain {passed:#x} past the entry with the queue full: LOG_OVERFLOW {lost}"
+    assert await apb.reg_read("LOG_LEVEL") == LOG_DEPTH
+
+    # The next event of the key opens an entry of its own
+    grain = (100 + 5 * step) & MASK32
+    await harness.events([aged + (grain, 2)])
+    queued = await harness.read_log()
+    assert queued == [entry(single, 30 + n, 30 + n, 1, n) for n in range(LOG_DEPTH)]
+    await harness.retire_grain(grain + 10)
+    got = await harness.read_log()
+    assert got == [entry(aged, grain, grain, 1, 2)], f"log after the aged entry {got}"
+    assert await apb.reg_read("LOG_OVERFLOW") == 1
+    dut._log.info("the aged entry was dropped and counted, and the later event stands alone")
+
+
+@cocotb.test()
+async def log_large_moves(dut):
+    """An entry whose last grain lies 2^30 grains or more after the retired grain, or after the
+    grain of an event of its key, closes as if passed: a backward move of the retired grain,
+    an event far behind the entry and a forward move of half the grain wrap and more."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 100)
+    key = (ERR_CORRECTABLE, UNIT_MEM, 2)
+
+    # Move the retired grain back by 1.5 x 2^30 grains in one step
+    await harness.retire_grain(4990, settle=1)
+    await harness.events([key + (5000, 1)])
+    back = (4990 - 3 * (1 << 29)) & MASK32
+    await harness.retire_grain(back)
+    await harness.events([key + (back + 1, 2)])
+    await harness.retire_grain(back + 10)
+    got = await harness.read_log()
+    assert got == [entry(key, 5000, 5000, 1, 1), entry(key, back + 1, back + 1, 1, 2)], \
+        f"backward move: log {got}"
+    dut._log.info("backward move of %#x grains closed the entry ahead of it", 3 << 29)
+
+    # Send an event 1.5 x 2^30 grains behind an open entry while the retired grain stays
+    base = (back + 100) & MASK32
+    await harness.retire_grain(base - 5, settle=1)
+    await harness.events([key + (base, 3), key + (base - 3 * (1 << 29), 4)])
+    await harness.retire_grain(base + 10)
+    got = await harness.read_log()
+    assert sorted(got, key=str) == sorted(
+        [entry(key, base, base, 1, 3),
+         entry(key, base - 3 * (1 << 29), base - 3 * (1 << 29), 1, 4)], key=str), \
+        f"event far behind: log {got}"
+    dut._log.info("an event %#x grains behind the entry opened one of its own", 3 << 29)
+
+    # Move the retired grain forward by half the grain wrap and more in one step
+    base = (base + 100) & MASK32
+    await harness.retire_grain(base - 5, settle=1)
+    await harness.events([key + (base, 5)])
+    ahead = (base + (1 << 31) + (1 << 29)) & MASK32
+    await harness.retire_grain(ahead - 1)
+    await harness.events([key + (ahead, 6)])
+    await harness.retire_grain(ahead + 10)
+    got = await harness.read_log()
+    assert got == [entry(key, base, base, 1, 5), entry(key, ahead, ahead, 1, 6)], \
+        f"forward move: log {got}"
+    assert await apb.reg_read("LOG_OVERFLOW") == 0
+    dut._log.info("forward move of %#x grains closed the entry behind it", (1 << 31) + (1 << 29))
+
+
+@cocotb.test()
+async def log_retired_grain_idle_far(dut):
+    """With no item in flight the retired grain follows ingest's grain whatever the distance,
+    from its reset value to a grain 2^31 ahead, and back by a million grains."""
+    harness = await setup(dut)
+    apb = harness.apb
+    await apb.reg_write("LOG_SPAN_MAX", 100)
+    assert not any(harness.inflight)
+    key = (ERR_CORRECTABLE, UNIT_FAR, 3)
+    for grain in ((1 << 31) + 1000, (1 << 31) + 1000 - 1_000_000):
+        await harness.set_grain(grain)
+        await ClockCycles(dut.clk_i, 8)
+        await harness.events([key + (grain, 1), key + (grain + 1, 2)])
+        await ClockCycles(dut.clk_i, 2 * STORE_DEPTH + 16)
+        level = await apb.reg_read("LOG_LEVEL")
+        assert level == 0, f"ingest grain {grain:#x}: {level} entries closed at once"
+        await harness.set_grain(grain + 10)
+        await ClockCycles(dut.clk_i, 2 * STORE_DEPTH + 16)
+        got = await harness.read_log()
+        assert got == [entry(key, grain, grain + 1, 2, 1)], f"ingest grain {grain:#x}: log {got}"
+        dut._log.info("ingest grain %#x: events coalesced and closed by ingest's grain", grain)
+
 @cocotb.test()
 async def log_ingest_drops_counted(dut):
     """Events that ingest's holders drop add to LOG_OVERFLOW and raise its interrupt."""
