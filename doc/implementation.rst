@@ -260,9 +260,9 @@ Units of the reduced build
      - Failing endpoints
    * - nsp_ingest
      - ``make synth SYNTH_TOP=nsp_ingest``
-     - Before the span's first grain was registered
-     - 44,439
-     - 175.3
+     - Current
+     - 44,469
+     - 243.1
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
@@ -360,8 +360,8 @@ fold source through the source select and the box merge to
 lengthened it by 92 ps. The progress events and the progress reset left
 this path's logic as it was, but the two runs mapped it 11.6 ps apart, and
 the fanout of the skid buffer's valid to ``hit_ready_o`` took two more
-buffers. The first grain of nsp_ingest's span, registered
-since its run, touches only the path to ``beam_query_o``. The near, far and
+buffers. The worst path of nsp_ingest is the increment of the window's
+release sequence number (``u_window.release_seq_q``). The near, far and
 boxcar runs are described under their own headings below.
 
 The nsp_fdmt_far and first nsp_boxcar rows were taken on the RTL with the
@@ -452,8 +452,8 @@ from flops, and no run has been made on that RTL.
      - Current
    * - nsp_ingest
      - ``beam_query_o``
-     - 5.9
-     - Before the span's first grain was registered
+     - 257.8
+     - Current
    * - nsp_mem
      - ``write_ready_o``
      - 126.7

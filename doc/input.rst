@@ -232,10 +232,19 @@ sequence numbers produce no items and no sample counts. With one configured
 beam a jump is confirmed at once.
 
 A jump packet of the same beam as the record replaces the record. The record
-is cleared when its index no longer meets the jump rule for the current head,
-so an old record cannot confirm a later jump of another beam. This rule keeps
+is cleared once the head has moved 2J places since the record was made, or
+sooner when its index no longer meets the jump rule for the current head, so
+an old record cannot confirm a later jump of another beam. This rule keeps
 one beam whose packetizer skips a sequence number from pushing the shared
 window ahead of every other beam.
+
+A sender that moves every beam at once still has its jump confirmed. When it
+loses no packet, the packets of the old order that arrive after its first
+jump packet move the head by at most 32 places, fewer than 2J, so the first
+jump packet of another beam confirms the jump. Lost packets of the old order
+can let the head move further and the record expire. Every later packet of
+the new order is then a jump packet and is recorded in turn, and the jump is
+confirmed by a later pair from two beams.
 
 Geometry changes
 ----------------

@@ -181,6 +181,13 @@ Tests
      - A jump of one beam is rejected, a second beam confirms it
      - Review (b)
      - present
+   * - ``test_ingest[old_jump_record]``, ``[jump_of_every_beam]``
+     - A jump record behind or ahead of the head expires once the head has
+       moved 2J places, so a later jump packet of the other beam confirms
+       nothing. A jump of both beams still confirms after old packets that
+       arrive behind the first jump packet move the head 31 places.
+     - Packet input
+     - present
    * - ``test_ingest[jump_after_released_spans]``, ``[jump_primes_new_head]``
      - A confirmed jump leaves after every lookup, span report and frame
        boundary of the slots that it releases, and no span of the new head is
@@ -1209,7 +1216,7 @@ Cover points
      - Points
    * - Ingest
      - Each window outcome, flush timer expiry, jump rejected and confirmed,
-       each reject cause, P = 8, 16 and 32
+       jump record expired by age, each reject cause, P = 8, 16 and 32
    * - Cleaning
      - Seed grain with 0 and 8 present samples, each sample outcome, mask
        trip by spread low, spread high and excisions, zero-DM tie

@@ -50,6 +50,7 @@ module nsp_ingest_window
 );
 
   localparam int unsigned OffsetW = RingW + 1;
+  localparam int unsigned AgeW = RoundW + 2;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -95,6 +96,9 @@ module nsp_ingest_window
   logic [1:0] record_fresh_q;
   logic [DistanceW-1:0] record_high;
   logic record_stale;
+  logic [AgeW-1:0] record_age_q;
+  logic [AgeW-1:0] age_limit;
+  logic record_aged;
   logic record_live;
   logic record_change;
   logic record_earlier;
@@ -177,7 +181,7 @@ module nsp_ingest_window
 
   assign record_high = record_distance & shape.jump_mask;
   assign record_stale  = record_fresh_q[1] && ((record_high == '0) || (record_high == shape.jump_mask));
-  assign record_live = jump_valid_q && !record_stale;
+  assign record_live = jump_valid_q && !record_stale && !record_aged;
   assign record_change = act && act_done && count_free && act_jump_record;
   assign record_earlier = $signed(record_distance) < $signed(distance);
 
@@ -230,6 +234,22 @@ module nsp_ingest_window
   assign move_ones = RingSlots'((64'(1) << move) - 1);
   assign enter_slot = head_q[RingW-1:0] + RingW'(WindowSlots);
   assign enter_mask = (move_ones << enter_slot) | (move_ones >> (RingW'(RingSlots - 1) - enter_slot + 1'b1));
+
+  // Age the jump record by the places the head has moved since it was made
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_age_q <= '0;
+    end else if (record_change) begin
+      record_age_q <= '0;
+    end else if (jump_valid_q && !record_aged) begin
+      record_age_q <= record_age_q + AgeW'(move);
+    end
+  end
+
+  // Expire the record once the head has moved 2J places. A record kept longer falls behind the
+  // head without limit and reads as ahead once half the order has passed.
+  assign age_limit   = AgeW'(shape.jump_mask << 1);
+  assign record_aged = (record_age_q & age_limit) != '0;
 
   // Measure the packet's distance from the head while the state machine passes StDiffLow and
   // StDiffHigh, in which neither index moves
@@ -370,8 +390,8 @@ module nsp_ingest_window
         idle_count_q <= idle_count_q + 1'b1;
       end
 
-      // Drop a jump record that no longer meets the rule
-      if (record_stale) begin
+      // Drop a jump record that no longer meets the rule or has aged
+      if (record_stale || record_aged) begin
         jump_valid_q <= 1'b0;
       end
 
@@ -594,11 +614,15 @@ module nsp_ingest_window
   `NSP_COVER(CoverLate, act && act_done && count_free && act_count_index == CountLate)
   `NSP_COVER(CoverAdvance, act && !act_done && head_valid_q && in_round)
   `NSP_COVER(CoverJumpRejected, act && act_done && count_free && act_jump_record)
+  `NSP_COVER(CoverRecordAged, jump_valid_q && record_aged && !record_change)
   `NSP_COVER(CoverJumpConfirmed, act && !act_done && head_valid_q && !in_round && count_free)
   `NSP_COVER(CoverFlush, state_q == StIdle && flush_due && !geometry_change)
   `NSP_COVER(CoverRejectMark, act && act_done && count_free && act_reject_mark)
 
   `NSP_ASSERT(JumpTakenOnlyWhenWaiting, jump_taken_i |-> state_q == StJump)
+  `NSP_ASSERT(RecordAgeLimitSet, age_limit != '0)
+  `NSP_ASSERT(RecordAgeBelowTop, !record_age_q[AgeW-1])
+  `NSP_ASSERT(AgedRecordDropped, jump_valid_q && record_aged && !record_change |=> !jump_valid_q)
   `NSP_ASSERT(NoReleaseWhileJumping, state_q == StJump |-> drained && !tile_valid_o)
   `NSP_ASSERT(NoMoveWhileChasing, state_q == StIdle && chase |=> state_q != StAdvance)
   `NSP_ASSERT(ReleaseBehindHead, used <= OffsetW'(WindowSlots))

@@ -125,6 +125,7 @@ class Ingest:
         self.rejected = set()
         self.filled_below = {}
         self.jump = None
+        self.jump_head = 0
         self.released = []
         self.events = []
         self.resyncs = []
@@ -172,6 +173,7 @@ class Ingest:
                                               and self.jump[0] != checked.beam)
             if not confirmed:
                 self.jump = (checked.beam, index)
+                self.jump_head = self.head
                 self.counters[checked.beam]["CountHeaderFail"] += 1
                 self.events.append(Event("ErrSeqJump", checked.beam, grain, 0))
                 return False
@@ -230,8 +232,12 @@ class Ingest:
         return distance >= self.jump_distance or distance < -self.jump_distance
 
     def _expire_jump(self):
-        """Clear a jump record whose index has come within J of the head."""
-        if self.jump is not None and not self._is_jump(self.jump[1]):
+        """Clear a jump record whose index has come within J of the head, or once the head has
+        moved 2J places since the record was made."""
+        if self.jump is None:
+            return
+        aged = self.head - self.jump_head >= 2 * self.jump_distance
+        if aged or not self._is_jump(self.jump[1]):
             self.jump = None
 
     def _head_grain(self):

@@ -7,7 +7,7 @@ import pytest
 
 from nspmodel.config import Config
 from nspmodel.ingest import Ingest
-from nspmodel.packets import build_packet, packet_crc, packet_stream
+from nspmodel.packets import build_packet, global_index, packet_crc, packet_stream
 
 DROP_COUNTERS = ("CountDuplicate", "CountLate", "CountCrcFail", "CountHeaderFail")
 
@@ -258,3 +258,66 @@ def test_sequence_wrap():
     stored = [tile.sequence for tile in ingest.released if tile.present.any()]
     assert stored == [sequence for sequence in range(first, first + 8) for _ in range(2)]
     assert ingest.counters[0]["CountReceived"] == 16
+
+
+@pytest.mark.parametrize("behind", [True, False])
+@pytest.mark.parametrize("moved", [63, 64])
+def test_jump_record_ages(moved, behind):
+    """A jump record confirms a jump of the other beam only until the head has moved 2J places
+    since the record was made, whether the record lies behind the head or ahead of it."""
+    config = Config(beams=2, channels=64, delay=64, span=8)
+    ones = np.ones((8, 32), dtype=np.int64)
+    order = [(beam, group, sequence) for sequence in range(200) for beam in range(2)
+             for group in range(2)]
+    ingest = Ingest(config)
+
+    def send(beam, group, sequence):
+        return ingest.accept(build_packet(beam, 32 * group, sequence, ones))
+
+    # Run 100 rounds, record a jump of beam 0 and move the head on
+    for fields in order[:400]:
+        assert send(*fields)
+    jump = 10 if behind else 180
+    assert not send(0, 0, jump)
+    made = ingest.head
+    for fields in order[400:400 + moved]:
+        assert send(*fields)
+    assert ingest.head - made == moved
+
+    # Send beam 1 at the recorded round
+    send(1, 0, jump)
+    if moved < 2 * ingest.jump_distance:
+        assert ingest.resyncs == [jump]
+        assert [event.detail for event in ingest.events if event.kind == "ErrSeqJump"] == [0, 1]
+    else:
+        assert ingest.resyncs == []
+        assert ingest.jump == (1, global_index(config, jump, 1, 0))
+        assert [event.detail for event in ingest.events if event.kind == "ErrSeqJump"] == [0, 0]
+    print(f"record {'behind' if behind else 'ahead'}, head moved {moved}: "
+          f"resyncs {ingest.resyncs}")
+
+
+def test_jump_of_every_beam():
+    """Old packets that arrive after the first jump packet move the head 31 places, and the
+    other beam's jump packet still confirms the jump of both beams."""
+    config = Config(beams=2, channels=64, delay=64, span=8)
+    ones = np.ones((8, 32), dtype=np.int64)
+    old = [build_packet(beam, 32 * group, sequence, ones) for sequence in range(12)
+           for beam in range(2) for group in range(2)]
+    jump = 70000
+    new = [build_packet(beam, 32 * group, jump, ones) for beam in range(2) for group in range(2)]
+    end = len(old)
+    lost = end - 31
+    ingest = Ingest(config)
+    for packet in old[:lost] + old[lost + 1:end - 15]:
+        assert ingest.accept(packet)
+    assert ingest.head == lost
+    assert not ingest.accept(new[1])
+    for packet in old[end - 15:]:
+        assert ingest.accept(packet)
+    assert ingest.head == end
+    for packet in (new[2], new[0], new[3]):
+        assert ingest.accept(packet)
+    assert ingest.resyncs == [jump]
+    assert ingest.stored == end - 1 + 3
+    print(f"head moved {end - lost} places after the record, resyncs {ingest.resyncs}")

@@ -83,6 +83,7 @@ class IngestModel:
         self.rejected = set()
         self.full_behind = set()
         self.jump = None
+        self.jump_age = 0
         self.beats = []
         self.events = []
         self.counters = [[0] * len(COUNTER_NAMES) for _ in range(beams)]
@@ -137,6 +138,7 @@ class IngestModel:
             self.full_behind.add(index)
             self.released_stored[beam] += self.span
         self.head = self.after(self.head, 1)
+        self.jump_age += 1
         self.full_behind = {i for i in self.full_behind if self.distance(i, self.head) >= -WINDOW}
         self.check_record()
         self.emit_tile(index, seq, beam, group, packet, rejected)
@@ -146,8 +148,11 @@ class IngestModel:
         return distance >= self.jump_distance or distance < -self.jump_distance
 
     def check_record(self):
-        """Clear a jump record that no longer meets the jump rule for the head."""
-        if self.jump is not None and not self.is_jump(self.jump[1]):
+        """Clear a jump record that no longer meets the jump rule for the head, or once the head
+        has moved 2J places since the record was made."""
+        if self.jump is None:
+            return
+        if not self.is_jump(self.jump[1]) or self.jump_age >= 2 * self.jump_distance:
             self.jump = None
 
     def release_to(self, new_head):
@@ -310,6 +315,7 @@ class IngestModel:
             self.count(beam, HEADER_FAIL)
             self.log(ERR_SEQ_JUMP, beam, grain, 0)
             self.jump = (beam, index)
+            self.jump_age = 0
 
     def store(self, packet, index):
         self.count(packet.beam, RECEIVED)

@@ -797,6 +797,99 @@ async def jump_primes_new_head(dut):
     assert kept and all(beat["present"] for beat in kept), "packets of the new head were lost"
 
 
+
+def jump_events(bench):
+    """(beam, grain, detail) of every ErrSeqJump that the block reported."""
+    return [(event[2], event[3], event[4]) for event in bench.events
+            if event[0] == im.ERR_SEQ_JUMP]
+
+
+@cocotb.test()
+async def old_jump_record(dut):
+    """A jump record expires once the head has moved 2J places, whether it lies behind the head
+    or ahead of it, so a later jump packet of the other beam is rejected and confirms nothing.
+    The last record expires at exactly 2J places."""
+    bench = Bench(dut, 22, beams=2, channels=64, span=8)
+    await bench.start()
+    rng = bench.rng
+    quiet = 20
+    # J is 32 packets, 8 sequences, and each quiet stretch moves the head 80 places
+    assert 4 * quiet > 2 * bench.model.jump_distance
+    stream = []
+    for seq in range(990, 1000):
+        stream += round_packets(bench, seq)
+
+    # Leave a record of beam 0 behind the head, then one of beam 1 ahead of it
+    stream += [im.Packet(0, 0, 900, payload(rng, 8))]
+    for seq in range(1000, 1000 + quiet):
+        stream += round_packets(bench, seq)
+    stream += [im.Packet(1, 0, 1000 + quiet + 50, payload(rng, 8))]
+    for seq in range(1000 + quiet, 1000 + 2 * quiet):
+        stream += round_packets(bench, seq)
+
+    # Leave a record of beam 0 far ahead, then send beam 1 ahead again after the quiet stretch
+    stream += [im.Packet(0, 32, 1000 + 2 * quiet + 500, payload(rng, 8))]
+    for seq in range(1000 + 2 * quiet, 1000 + 3 * quiet):
+        stream += round_packets(bench, seq)
+    stream += [im.Packet(1, 32, 1000 + 3 * quiet + 50, payload(rng, 8))]
+
+    # Move the head exactly 2J places, 16 rounds, and send beam 0 behind
+    last = 1000 + 3 * quiet + 16
+    for seq in range(1000 + 3 * quiet, last):
+        stream += round_packets(bench, seq)
+    stream += [im.Packet(0, 0, 950, payload(rng, 8))]
+    for seq in range(last, last + 4):
+        stream += round_packets(bench, seq)
+    await bench.run(stream)
+    await bench.finish()
+
+    # Check every jump packet was rejected alone and the search ran on untouched
+    jumps = jump_events(bench)
+    dut._log.info("jump events %s", jumps)
+    assert jumps == [(0, 900, 0), (1, 1000 + quiet + 50, 0), (0, 1000 + 2 * quiet + 500, 0),
+                     (1, 1000 + 3 * quiet + 50, 0), (0, 950, 0)], jumps
+    data = [beat for beat in bench.beats if not beat["is_header"]]
+    grains = sorted({beat["grain"] for beat in data})
+    assert grains == list(range(990, last + 4)), (grains[0], grains[-1], len(grains))
+    assert all(beat["present"] for beat in data), "normal traffic lost samples"
+    assert all(beat["prime_start"] == 0 for beat in bench.beats), "a beam was primed again"
+
+
+@cocotb.test()
+async def jump_of_every_beam(dut):
+    """The sender moves both beams at once. Old packets that arrive after the first jump packet
+    move the head 31 places, and the second beam's jump packet still confirms the jump."""
+    bench = Bench(dut, 23, beams=2, channels=64, span=8)
+    await bench.start()
+    old = []
+    for seq in range(12):
+        old += round_packets(bench, seq)
+    end = len(old)
+    jump = 70000
+    new = round_packets(bench, jump)
+
+    # Lose one old packet so the head waits 31 places behind the new round
+    lost = end - 31
+    stream = old[:lost] + old[lost + 1:end - 15]
+    stream += [new[1]] + old[end - 15:] + [new[2], new[0], new[3]]
+    for seq in range(jump + 1, jump + 5):
+        stream += round_packets(bench, seq)
+    await bench.run(stream)
+    await bench.finish()
+
+    # Check the jump was confirmed at the new round and that round was searched from its start
+    jumps = jump_events(bench)
+    dut._log.info("jump events %s", jumps)
+    assert jumps == [(0, jump, 0), (1, jump, 1)], jumps
+    head = [beat for beat in bench.beats if beat["grain"] >= jump]
+    assert head and all(beat["prime_start"] == jump for beat in head), head[:2]
+    missing = {(beat["beam"], beat["grain"], beat["group"]) for beat in head
+               if not beat["is_header"] and not beat["present"]}
+    assert missing == {(0, jump, 1)}, sorted(missing)
+    old_missing = {(beat["beam"], beat["grain"], beat["group"]) for beat in bench.beats
+                   if not beat["is_header"] and not beat["present"] and beat["grain"] < 12}
+    assert old_missing == {(0, 4, 1)}, sorted(old_missing)
+
 def jump_hold_bound(span):
     """Longest time at the top size from the window's taking of a confirming packet until the
     input is ready again, with nsp_rfi at its own pace and nsp_ctrl of the full build. The window
@@ -954,8 +1047,9 @@ TESTS = ["in_order_throughput", "permuted_order", "rejections", "duplicates_and_
          "late_within_round",
          "stalled_beam", "flush_timer", "sequence_jump", "sequence_restart", "beam_states", "reset_mid_traffic",
          "long_random", "mode_change", "event_backpressure", "jump_after_released_spans",
-         "jump_primes_new_head", "jump_flow_control_8", "jump_flow_control_16",
-         "jump_flow_control_32", "wrap_in_order", "wrap_permuted", "wrap_frames"]
+         "jump_primes_new_head", "old_jump_record", "jump_of_every_beam",
+         "jump_flow_control_8", "jump_flow_control_16", "jump_flow_control_32", "wrap_in_order",
+         "wrap_permuted", "wrap_frames"]
 
 
 def ingest_sources():
