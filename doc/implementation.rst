@@ -315,8 +315,8 @@ Units of the reduced build
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
      - Current
-     - 6,673
-     - 150.8
+     - 7,022
+     - 139.6
      - 0
    * - nsp_mem
      - ``make synth SYNTH_TOP=nsp_mem``
@@ -448,7 +448,7 @@ from flops, and no run has been made on that RTL.
      - Current, with the grain buffer
    * - nsp_cand
      - ``trigger_ready_o``
-     - 296.2
+     - 246.4
      - Current
    * - nsp_ingest
      - ``beam_query_o``
@@ -543,9 +543,17 @@ unit is the run on the RTL before these rounds.
      - 0
    * - nsp_ctrl
      - Also the delayed closed flag, the host side of the plan ports formed
-       from flops and the epoch port copy (current)
+       from flops and the epoch port copy
      - 37,009
      - 109.3
+     - 0
+     - 148.1
+     - 0
+   * - nsp_ctrl
+     - Also the age bounds of the error log entries and the retired grain,
+       and the per-beam flag of the fault count (current)
+     - 37,039
+     - 126.0
      - 0
      - 148.1
      - 0
@@ -854,12 +862,6 @@ is not measured.
      - The candidate for the idle retired grain, from ingest's oldest held
        item or its grain counter, is registered before the compare. The
        retired grain only moves a cycle later.
-   * - nsp_ctrl
-     - ``frame_tick_i`` into the increment of the fault unit's frame count
-       (``u_fault.frame_next_q``)
-     - -44.6
-     - The next frame count is formed every cycle from the current one, and
-       the tick only selects it.
    * - nsp_ctrl
      - ``error_i`` through the held-event select and the span widening to the
        span end and span limit adds of the log store (``u_log.u_store.in_q``)
@@ -1454,8 +1456,8 @@ without one.
    * - nsp_cand
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cand``
      - Current
-     - 8,966
-     - 67.8
+     - 9,334
+     - 149.1
      - 0
    * - nsp_mem
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_mem``
@@ -1556,9 +1558,8 @@ is ``hit_ready_o`` from the skid buffer at 125.1 ps. The worst path of
 nsp_ladder runs from a level-2 buffer read to its error queue, and its worst
 output is ``in_ready_o`` at 209.6 ps. The worst path of the full build's
 nsp_cand is the increment of the candidate ring's 32-bit sequence number
-(``u_ring.seq_q``), which synthesis mapped as a long chain of OR gates.
-The ring is the same in the reduced build, whose run on the same RTL
-mapped it faster and has its worst path at an input. The first nsp_mem row
+(``u_ring.seq_q``), as in the reduced build, and its worst output is
+``trigger_ready_o`` at 266.8 ps. The first nsp_mem row
 includes the lookups by epoch. The worst path of nsp_mem was
 then an add of two partial products of beam times stride
 (``u_request.quad_q``), 49 bits wide on the full build.

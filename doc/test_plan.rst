@@ -121,6 +121,15 @@ Tests
        ingest and nsp_cand in ``LOG_OVERFLOW``
      - Error log
      - present
+   * - ``test_fault[log_full_queue_ages]``, ``[log_large_moves]``,
+       ``[log_retired_grain_idle_far]``
+     - An entry dropped and counted in ``LOG_OVERFLOW`` once the retired
+       grain has passed it by 2^30 grains while the queue is full, entries
+       closed after a backward move and a forward move of more than 2^31
+       grains, and the idle retired grain following ingest far from 0 after
+       reset and back by a million grains
+     - Error log
+     - present
    * - ``test_fault[scrub_pacing]``, ``[scrub_repairs_mask_word]``
      - One scrub read every ``SCRUB_INTERVAL`` cycles, a planted bit error
        found and corrected by the scrub alone

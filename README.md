@@ -145,9 +145,9 @@ specification.
 | nsp_fdmt_far | Far stages on the reworked history beats, items streamed back to back with two in flight, level-2 beats of two items written once from a SECDED pair buffer, the next item's history reads and merges during the current item's final stage, the barrier per beam and level, a drain of the old layout before the first item of a commit that moves the memory layout, stale and poisoned reads, the larger count of the two items a window reads, stage-buffer and pair-buffer word errors logged over every grain that their rows can change, an item-deep double buffer of final rows in front of the boxcar | Bit-exact against the reference model at 300-cycle latency and a 50% throttle, with its rate measured over items back to back. The item buffer against a Python model of its own |
 | nsp_mem | AXI4 master with 64 reads outstanding, read reorder, inline SECDED, region checks, error reports, a fixed share of one beat every 256 cycles of the port for the candidate ring | Against a Python AXI4 slave model, with a candidate burst against the ring's share |
 | nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, lost records logged over every grain they can change, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's and the settle spans after a PRIME and a REJOIN |
-| nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
-| nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with a hold-off that holds across the wrap of the sample time, a count of the error events that its queues drop | Against a Python model of the ring |
-| nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry and extent checks at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, a prime at a confirmed jump after its released spans and at a commit that moves the memory areas, prime starts that follow a beam searching longer than 2^30 grains, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, a closing scan of its own copy that reads a key every cycle and writes a closed entry within a stated bound, copy word errors logged, far-history errors logged over every grain they can change, an exact retired grain, the LOG_CLOSE command that waits for room in the log queue, interrupts, patrol scrub of every unit's RAM group with full word addresses | Against an independent register table and models of the beam states, log and scrub written from the specification |
+| nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers, a progress event ahead of every item's triggers, level progress restarted at a flush item | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
+| nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with a hold-off that holds across the wrap of the sample time and stops counting once the search has passed its end, a walk that drops passed ends, a count of the error events that its queues drop | Against a Python model of the ring |
+| nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry and extent checks at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, a prime at a confirmed jump after its released spans and at a commit that moves the memory areas, prime starts that follow a beam searching longer than 2^30 grains, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, entries that close or are dropped and counted before their grains can age past half the wrap, error-limit counts kept to their frame by a per-beam flag, a closing scan of its own copy that reads a key every cycle and writes a closed entry within a stated bound, copy word errors logged, far-history errors logged over every grain they can change, an exact retired grain, the LOG_CLOSE command that waits for room in the log queue, interrupts, patrol scrub of every unit's RAM group with full word addresses | Against an independent register table and models of the beam states, log and scrub written from the specification |
 
 Every unit is instantiated in `nsp_top`, and the main path works end to end. The top-level
 datapath tests compare every row grain on the far-to-boxcar stream with the integer model on two
@@ -212,8 +212,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool` (34 s in CI), `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (254 s in CI) | Every proof closed | `formal` |
 | Mutants | 72 rows: 51 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 3 waived (6, 60 and 72) and 14 retired because their lines are gone, in 4.4 minutes of the CI run below | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
-| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 256.9 ps on the RTL of this tree (237.6 ps in an earlier run of the same RTL), nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps, also on this tree), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_cand 150.8 ps on the RTL of this tree, nsp_ingest 243.1 ps on the RTL of this tree (worst output 257.8 ps), nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
-| Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 67.8 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
+| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 256.9 ps on the RTL of this tree (237.6 ps in an earlier run of the same RTL), nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps, also on this tree), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_cand 139.6 ps on the RTL of this tree, nsp_cluster 56.9 ps on the RTL of this tree (worst output 125.5 ps), nsp_ctrl 126.0 ps on the RTL of this tree, nsp_ingest 243.1 ps on the RTL of this tree (worst output 257.8 ps), nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
+| Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 149.1 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cluster_store, the table store of nsp_cluster, reduced build, under the port budgets that synthesis uses and with the reset release timed | Routed in 20 minutes, 10,850 cells and 8 macros, 0 DRC violations, 0 unrouted nets. Setup slack -273.3 ps at the slow corner and -129.9 ps at the fast corner, failing only at outputs (42 and 33), while every path into a register or macro has 383.7 ps. Hold 67.3 and 7.1 ps, recovery 822.0 and 1,020.0 ps, removal 114.4 and 50.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`) |
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
 | Layout of nsp_cand, reduced build, on the RTL of this tree, under the port budgets that synthesis uses and with the reset release timed | Routed in 68 minutes at a peak of 16.9 GB, 55,393 cells, 0 DRC violations, 0 unrouted nets. Setup slack 2.1 ps at the slow corner, at `trigger_ready_o`, and 234.2 ps at the fast corner. Hold 51.8 and 23.8 ps, recovery 711.0 and 962.7 ps, removal 293.0 and 120.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cand:reduced PNR_CORES=3`) |
@@ -233,7 +233,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, eight strict expected failures in ten sets). The quantized tracks of the transform cost up to 24.2% at widths 1 to 4 against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level, and at levels 1 and 2 a pulse narrower than a level sample falls in one level sample or the next. The plan's ratios are fitted to the ideal sweeps, which brought the worst loss at widths 1 to 4 down from 27.4% and at width 8 from 7.0%. A split per row by least squares and a time reference at each subband's middle were measured in `test_snr_sources` and give larger worst losses, and the first would need a split table that the engines do not read. With the fit, `test_model_snr_within_five_percent[100-16-15.0]` misses by 7.3% and is a strict expected failure, while `[52-4-12.0]` now passes. In set 3 of the sweep a width-64 pulse's cluster is still open when the record ends, so its beam has no candidate. The fit needs more near history pointer words, so the full build's level-0 pointer rows grow from 215 to 227 and those of levels 1 and 2 from 142 to 145, while its level-0 tail rows shrink from 106 to 102. `test_snr_sweep_block` could not run on the reduced build while the sets held eight beams, because a commit for more beams than the build's four is refused. With sets of four beams it was started on the tree before the derived-error spans, the layout drain and the timing fixes merged. Sets 1 and 3 pass, so the block's S/N equals the model's on their eight beams, after about 77 minutes each on a shared machine. The other eight sets were not run to the end. The row stream of `test_lost_grain_counts` and `test_deep_track_loss` equals the model with the fitted plans, and no count falls below the samples that its window reads. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
 7. nsp_ctrl widens a far-history read error by the history lags alone (D x 2^L / 8 grains), while the far engine's own word errors also cover the later stages' count rounding and the boxcar's widest window. A region violation cannot be put on one beam alone, because every beam has the same layout. An uncorrectable item buffer word is logged over the boxcar window of its row (grains 12 to 43 in `test_far_item_buffer_word`), but the zeroed row skips its noise update and changes hits later (grains 46 to 52), so that long case is a strict expected failure.
-8. Synthesis misses the 100 ps margin. nsp_boxcar alone has 18.7 ps on the RTL of this tree, on the path from the core's row result to the write unit's ring beat count, after the write unit's two fixes moved its worst path off the run counter (14.4 ps before). Its core lanes and root units had 25.6 and 80.2 ps before the fixes and are unchanged. nsp_fdmt_far's error events now leave from an output register, which was not synthesized. In the reduced build nsp_ladder with its grain buffer has 184.2 ps inside but 49.9 ps at its `error_o` output, and nsp_rfi was not synthesized after its collection came to overlap two grains. On the full build, on the RTL of this tree, nsp_fdmt_far_items has 293.9 ps, nsp_mem 194.5 ps, nsp_ladder 73.0 ps (its `error_o` output 39.4 ps), nsp_cand 67.8 ps, at the candidate ring's 32-bit sequence number increment, which the reduced build's run of the same RTL mapped faster (150.8 ps), and nsp_rfi 21.6 ps, from `config_i` to a channel-state macro's address pins. nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_ctrl has 66.5 ps on earlier RTL, and nsp_boxcar and the whole full block were not run. The reduced block was last linked and timed as a whole at 59.6 ps on RTL before the rate work. A run on the RTL before the timing fixes was stopped after 2 hours 20 minutes, with six of eleven units in synthesis, to free the machine for CI. Paths move by up to about 70 ps between runs of nearly the same RTL.
+8. Synthesis misses the 100 ps margin. nsp_boxcar alone has 18.7 ps on the RTL of this tree, on the path from the core's row result to the write unit's ring beat count, after the write unit's two fixes moved its worst path off the run counter (14.4 ps before). Its core lanes and root units had 25.6 and 80.2 ps before the fixes and are unchanged. nsp_fdmt_far's error events now leave from an output register, which was not synthesized. In the reduced build nsp_ladder with its grain buffer has 184.2 ps inside but 49.9 ps at its `error_o` output, and nsp_rfi was not synthesized after its collection came to overlap two grains. nsp_cluster has 56.9 ps on the RTL of this tree, on the merge path from the fold source to the cluster table, which had 68.5 ps before the progress events. On the full build, on the RTL of this tree, nsp_fdmt_far_items has 293.9 ps, nsp_mem 194.5 ps, nsp_ladder 73.0 ps (its `error_o` output 39.4 ps) and nsp_rfi 21.6 ps, from `config_i` to a channel-state macro's address pins. nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_ctrl has 66.5 ps on earlier RTL, and nsp_boxcar and the whole full block were not run. The reduced block was last linked and timed as a whole at 59.6 ps on RTL before the rate work. A run on the RTL before the timing fixes was stopped after 2 hours 20 minutes, with six of eleven units in synthesis, to free the machine for CI. Paths move by up to about 70 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant. The tag pool proof took from 74 s alone to more than its former limit of 1,011 s beside a full test run on eight cores, where it failed a CI rehearsal, so its limit is now 1,800 s.
 10. Three mutant rows are waived on written arguments, 6, 60 and 72, against the requirements' limit of two, and so is row 24, which has since retired. Row 72 cuts the boxcar core's elapsed count to 31 bits. Since nsp_boxcar gives an item before its prime start an elapsed count of 0 and nsp_ctrl keeps every searching beam's prime start within 2^30 grains of its items, the count never reaches 2^31, so the cut changes no value. The equivalence flow proves a mutated module alone, and nsp_boxcar_core alone takes any count at its input, so the row cannot be proved there. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn by a limited draw whose script was not kept. `dv/mutants/draw_lines.py` draws rows 57 to 63 again from the tree before them, but row 64's line came fourth in its shuffled order, and why the three lines ahead of it were passed over is not recorded. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
 11. Only nsp_cand has been routed and meets setup, hold, recovery and removal at both corners, with 2.1 ps of setup slack at `trigger_ready_o` at the slow corner. nsp_cluster_store, the table store of nsp_cluster, routes with no DRC violation and meets hold, recovery and removal at both corners, but fails setup at 42 outputs at the slow corner and 33 at the fast corner. Port delays count from the ideal clock edge, so a unit output loses the unit's clock insertion delay from its share of the cycle, and the store's straight input-to-output paths get no time under the unit rule, because the store is a part of nsp_cluster and its ports are not unit ports. nsp_fdmt_far_items fails 298 outputs after global routing (worst `in_ready_o`, -297.8 ps) and was stopped in detailed routing at 17.6 GB. nsp_ladder was stopped in macro placement, and nsp_ingest was not laid out. A detailed route of nsp_cand took 16.9 GB, so it needs most of the machine's memory to itself. The flow times both corners against the fast corner's insertion delay, which over-repairs hold at the slow corner, and nsp_fdmt_far_items' value comes from its tree before routing. `make pnr-check` simulates the routed netlist without delays, so no gate-level simulation checks timing, and the whole block was not synthesized with the shared port rules.
@@ -246,5 +246,9 @@ expected failures named here stay in the suite and fail if they start to pass.
 18. A lost boxcar record and a boxcar read error of nsp_mem carry the largest span, 65,535 grains, because the noise estimate keeps a reseed or a skipped update in every later item. Their log entries therefore close at once, so a burst of poisoned boxcar beats takes one entry per beat and can fill the log queue. Tail entries and ring entries below the widest lag reach only their own item, but nsp_mem's event does not say which lag a beat held. Uncorrectable item buffer words and input faults also feed the noise estimate, but their spans end earlier.
 19. nsp_ctrl moves a searching beam's prime start forward at a lookup 2^30 or more grains after it, taking the write port after the rejoin stamp and the prime walk. If a lookup's write were skipped at every lookup for 2^30 grains the prime start could still age past 2^31. Ingest's spacing of lookups makes this impossible in the cases run, but no proof covers it.
 20. The reference model counts grains on past 2^32 instead of wrapping them, and its beam-state and boxcar ages are not taken modulo 2^32. The benches compare grains and prime starts modulo 2^32, which is exact for a span of 8 samples, while with spans of 16 or 32 samples the model's grains differ from the block's beyond 2^31 sequence numbers. No case runs there.
-21. A beam's trigger hold-off end stays stored until initialization, and a trigger is compared with it modulo 2^35 as *Search* states. A beam that queues no trigger for more than 2^34 samples (about 199 days at 1 ms sampling) therefore finds its next triggers before that end and sends none for up to another 2^34 samples. The reference model's self-check `test_holdoff_compares_with_its_end` holds such a trigger off, and nsp_cand makes the same compare. Clearing the end, for example at the beam's flush item, would need a rule in *Search* and was not built.
-22. nsp_cluster keeps each level's progress per beam in grains and orders them modulo 2^32. For a beam whose items stop for more than 2^31 grains, the stored progress of levels 1 and 2 reads as later than its next level-0 item, so that item's hits no longer wait for the same grain's level-1 and level-2 items, as *Clustering* says they should, and one event can give two candidates. This was found by reading the RTL, and no case runs there.
+21. The search's progress that ends a trigger hold-off is a 35-bit sample time, so it sees a move only modulo 2^35. A forward jump with a packet span of 16 or 32 that moves the sample time by within 2^18 samples of a whole number of wraps, or a time without any item that is that close to a whole number of wraps, looks like a small move, and an end can then hold a beam's triggers off for up to 2^17 samples more. When the progress moves back over an end within 17 cycles per beam of passing it, by a backward jump or by forward jumps that add up to nearly a whole wrap, whether the end still counts depends on whether the drop walk had reached it. The nsp_cand cases leave the walk that time around every progress jump, and depend on it.
+22. The error log sees the retired grain modulo 2^32. With a packet span of 16 or 32, one forward jump of more than 3 x 2^30 grains reads as a backward move, so the entries it passes stay open and can take events of the new head. A backward jump of less than 2^30 grains also lets new-head events join old entries, and events of one key that arrive out of grain order, such as late packets, join an entry whose span does not cover them. The fault unit's per-beam flag cannot alias, but it is checked only by its assertions, because the old failure needs 2^32 frames.
+23. The far engine keeps a 16-bit count of history writes per beam and level until that beam and level's next item. A beam that is quarantined while the others write 2^16 or more history beats can be held at its next item until the writes then outstanding are answered. This only delays the item. A simulation assertion in the far engine's port compares grains unsigned and checks nothing across the grain wrap. Both were found by reading the RTL.
+24. Ingest's jump record expires once the head has moved 2J places. When the confirming packet lies more than J from the round the window restarts at, the reference model stores it by releasing slots, while ingest and its bench model record it as a new jump. *Packet input* does not say which is right, and no case reaches it. With two or more configured beams of which only one sends, no jump is ever confirmed.
+25. *Clustering* does not decide the order of two level progresses exactly 2^31 grains apart. A flush item at every search start keeps the documented flows away from it, but items sent without a flush after such a pause would reach it.
+
