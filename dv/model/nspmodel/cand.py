@@ -8,6 +8,9 @@ from .cluster import time_difference
 
 DESCRIPTOR_BYTES = 64
 SAMPLE_TIME_BITS = 35
+HOLD_WINDOW = 1 << 17
+DROP_BEHIND = 1 << 16
+DROP_AHEAD = 1 << 18
 
 
 class Descriptor(bytes):
@@ -70,7 +73,7 @@ class CandidateWriter:
         self.lost = 0
         self.descriptors = []
         self.triggers = []
-        self.last_trigger = {}
+        self.holdoff_end = {}
         self.counters = Counter()
         self.beam_counters = {}
 
@@ -92,14 +95,26 @@ class CandidateWriter:
         self.lost += 1
         self._count(candidate.beam, "CountCandOverflow")
 
+    def progress(self, sample_time):
+        """Take the search's progress, the first sample time of an item of any beam, and drop
+        every hold-off end that lies DROP_BEHIND samples or more before it or more than
+        DROP_AHEAD samples after it, modulo 2^35.
+
+        The block's walk checks each end at some later cycle, while the model checks every end
+        at every item. *Search* states that the moment of the drop never changes an outcome."""
+        for beam, end in list(self.holdoff_end.items()):
+            lead = time_difference(end, sample_time)
+            if lead <= -DROP_BEHIND or lead > DROP_AHEAD:
+                del self.holdoff_end[beam]
+
     def trigger(self, event):
         """Send a trigger record for a cluster's trigger event unless the beam's hold-off
-        blocks it. The hold-off ends at the last queued trigger's time plus the hold-off, and
-        the event's time is compared with that end modulo 2^35, as nsp_cluster compares times."""
+        blocks it. The hold-off ends at the last queued trigger's time plus the hold-off, and it
+        holds a trigger off when that end lies 1 to HOLD_WINDOW samples after the trigger's time,
+        modulo 2^35, and progress() has not dropped it."""
         config = self.config
-        last = self.last_trigger.get(event.beam)
-        if last is not None and time_difference(event.sample_time,
-                                                last + config.trigger_holdoff) < 0:
+        end = self.holdoff_end.get(event.beam)
+        if end is not None and 1 <= time_difference(end, event.sample_time) <= HOLD_WINDOW:
             self._count(event.beam, "CountTriggerHoldoff")
             return None
         record = TriggerRecord(
@@ -107,7 +122,8 @@ class CandidateWriter:
             (event.sample_time - event.sweep - config.dump_pre) % (1 << SAMPLE_TIME_BITS),
             min(event.sweep + config.dump_pre + config.dump_post + 1, self.dump_length_max),
             event.value)
-        self.last_trigger[event.beam] = event.sample_time
+        self.holdoff_end[event.beam] = \
+            (event.sample_time + config.trigger_holdoff) % (1 << SAMPLE_TIME_BITS)
         self.triggers.append(record)
         self._count(event.beam, "CountTriggers")
         return record

@@ -271,10 +271,12 @@ class Model:
                                           hit.snr, hit.value) for hit in hits])
 
     def _cluster(self, header, hits):
-        """Cluster one item's hits and write the candidates and triggers it makes."""
+        """Cluster one item's hits and write the candidates and triggers it makes. The item's
+        first sample time reaches the writer as the search's progress ahead of its triggers."""
         candidates, triggers = self.clusterer.item(header, hits)
         for candidate in candidates:
             self.results.candidates.append(candidate)
             self.writer.candidate(candidate)
+        self.writer.progress(GRAIN_SAMPLES * header.grain)
         for event in triggers:
             self.writer.trigger(event)

@@ -236,14 +236,77 @@ def test_holdoff_inside_the_wrapped_end():
     assert writer.beam_counters[2]["CountTriggerHoldoff"] == 1
 
 
-def test_holdoff_compares_with_its_end():
-    writer = CandidateWriter(cluster_config(trigger_holdoff=30))
-    half = 1 << 34
-
-    # Order a trigger by its difference from the end, not from the last trigger
-    outcomes = [(0, 0, True), (0, half + 10, True), (1, 0, True), (1, half + 40, False)]
+def sent_outcomes(writer, outcomes):
+    """Feed (beam, sample time, sent) triggers and check which ones are sent."""
     for beam, time, sent in outcomes:
         assert (writer.trigger(trigger_event(beam, time)) is not None) == sent, (beam, time)
+
+
+def test_holdoff_compares_with_its_end():
+    writer = CandidateWriter(cluster_config(trigger_holdoff=30))
+    wrap = 1 << 35
+    window = 1 << 17
+
+    # Hold a trigger that the end leads by 1 to 2^17 samples, on either side of the last trigger
+    sent_outcomes(writer, [(0, 0, True), (0, 30 - window + wrap, False), (0, 29, False),
+                           (0, 30, True)])
+    sent_outcomes(writer, [(1, 0, True), (1, 29 - window + wrap, True)])
+
+    # Send a trigger half the wrap from the end, whichever way the difference reads
+    sent_outcomes(writer, [(2, 0, True), (2, (1 << 34) + 10, True), (3, 0, True),
+                           (3, (1 << 34) + 40, True)])
+    assert [writer.beam_counters[beam]["CountTriggerHoldoff"] for beam in range(4)] == \
+        [2, 0, 0, 0]
+
+
+def test_holdoff_lapses_after_two_jumps():
+    writer = CandidateWriter(cluster_config(trigger_holdoff=30))
+
+    # Trigger at 33,118, then search two heads about 2^33 samples apart
+    writer.progress(8 * 4139)
+    assert writer.trigger(trigger_event(0, 33_118)) is not None
+    for first, last in ((1_073_747_255, 1_073_747_266), (2_147_492_861, 2_147_492_904)):
+        for grain in range(first, last + 1):
+            writer.progress(8 * grain)
+
+    # Send the trigger 2^34 + 40,935 samples after the first
+    assert writer.trigger(trigger_event(0, 17_179_943_237)) is not None
+    assert writer.beam_counters[0]["CountTriggers"] == 2
+    assert writer.beam_counters[0]["CountTriggerHoldoff"] == 0
+
+
+def test_holdoff_lapses_after_a_whole_wrap():
+    writer = CandidateWriter(cluster_config(trigger_holdoff=30))
+    wrap = 1 << 35
+
+    # Trigger beam 0 at 1,000, so its end lies at 1,030
+    writer.progress(1_000)
+    assert writer.trigger(trigger_event(0, 1_000)) is not None
+
+    # Carry the search once around the wrap, back to 5 samples before the end
+    for time in range(1_000, wrap + 1_025, 1 << 15):
+        writer.progress(time)
+    writer.progress(wrap + 1_024)
+    assert writer.trigger(trigger_event(0, wrap + 1_025)) is not None
+    assert "CountTriggerHoldoff" not in writer.beam_counters[0]
+
+
+def test_holdoff_end_drop_bounds():
+    end = 5_000 + 30
+    behind = 1 << 16
+    ahead = 1 << 18
+
+    # Pass the end by less than 2^16 or fall back by up to 2^18, then meet a trigger before it
+    for move, dropped in ((end + behind - 1, False), (end + behind, True),
+                          ((end - ahead) % (1 << 35), False),
+                          ((end - ahead - 1) % (1 << 35), True)):
+        writer = CandidateWriter(cluster_config(trigger_holdoff=30))
+        writer.progress(5_000)
+        assert writer.trigger(trigger_event(0, 5_000)) is not None
+        writer.progress(move)
+        writer.progress(end - 8)
+        sent = writer.trigger(trigger_event(0, end - 6)) is not None
+        assert sent == dropped, (move, dropped)
 
 
 def test_lost_slot_gives_no_candidate():
