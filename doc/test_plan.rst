@@ -945,6 +945,31 @@ Tests
        and trigger counter and row equals the model.
      - Clustering, trigger records
      - present
+   * - ``test_trigger_holdoff_lapse_after_jumps``
+     - The settings of ``test_trigger_holdoff_across_wrap`` with
+       ``STALL_GRAINS`` 64, searched from sequence 4,096 to 4,155 and
+       after two forward jumps of about 2^30 sequences. Two pulses along
+       row D/4 of level 0 end at samples 33,123 and 17,179,943,243, more
+       than 2^34 samples apart. Both trigger records are sent, and the
+       records, descriptors, counters, log and rows equal the model.
+     - Trigger records
+     - present
+   * - ``test_trigger_holdoff_across_short_jump``
+     - The same settings with ``TRIGGER_HOLDOFF`` 65,535, and a forward jump
+       from sequence 4,155 to 12,257, whose new head lies short of the first
+       trigger's hold-off end. A trigger before the end is held off although
+       the beam primed again at the jump, and one after the end is sent.
+     - Trigger records
+     - present
+   * - ``test_trigger_holdoff_lapse_after_wrap``
+     - The same settings from sequence 4,096, with four forward jumps of
+       2^30 sequences that bring the sample time once around its wrap. The
+       second pulse's trigger lies a few samples before the first trigger's
+       hold-off end modulo 2^35, but the search has passed that end, so
+       both records are sent. The log and rows equal the model across the
+       gaps that the jumps release.
+     - Trigger records, sequence jumps
+     - present
    * - ``test_span_at_port_peak``, ``test_span_of_32_at_port_peak``,
        ``test_many_beams_at_port_peak``
      - One span of 8 samples of four beams of 1,024 channels, one span of 32

@@ -8,7 +8,7 @@ import numpy as np
 from nspmodel import Model
 from nspmodel.boxcar import near_threshold
 from nspmodel.cluster import time_difference
-from nspmodel.config import register_values
+from nspmodel.config import GRAIN_SAMPLES, register_values
 from nspmodel.dedisperse import Pulse
 from nspmodel.errlog import LOG_SPAN_MAX, coalesce, ingest_events
 from nspmodel.plan import compute_plan
@@ -79,6 +79,27 @@ HOLDOFF_FIRST = SEQUENCE_SPACE - 48
 HOLDOFF_ROUNDS = 144
 HOLDOFF_PULSES = ((0, DELAY // 4, 4, TIME_SPACE - 29, 25.0),
                   (0, DELAY // 4, 4, 323, 25.0))
+
+# Two forward jumps of about 2^30 sequences, after which the first trigger's hold-off end lies
+# more than 2^34 samples behind the second trigger. Segments are (first sequence, rounds).
+LAPSE_SEGMENTS = ((4_096, 60), (1_073_747_255, 12), (2_147_492_861, 96))
+LAPSE_PULSES = ((0, DELAY // 4, 4, 33_123, 25.0), (0, DELAY // 4, 4, 17_179_943_243, 25.0))
+
+# Four forward jumps of 2^30 sequences, a whole wrap of the sample time, after which the second
+# trigger lies a few samples before the first one's hold-off end modulo 2^35
+WRAP_LAPSE_SEGMENTS = ((4_096, 60), ((1 << 30) + 4_096, 12), ((2 << 30) + 4_096, 12),
+                       ((3 << 30) + 4_096, 12), (SEQUENCE_SPACE + 4_097, 96))
+WRAP_LAPSE_PULSES = ((0, DELAY // 4, 4, 33_123, 25.0), (0, DELAY // 4, 4, 33_131, 25.0))
+
+# Keep the eight gap grains that a jump releases from counting as a stall
+JUMP_STALL_GRAINS = 64
+
+# A forward jump that stops short of the longest hold-off's end. The second pulse comes before
+# the end and the third after it.
+SHORT_JUMP_HOLDOFF = 0xFFFF
+SHORT_JUMP_SEGMENTS = ((4_096, 60), (12_257, 132))
+SHORT_JUMP_PULSES = ((0, DELAY // 4, 4, 33_123, 25.0), (0, DELAY // 4, 4, 98_411, 25.0),
+                     (0, DELAY // 4, 4, 98_698, 25.0))
 
 # Pulses of the longer search at every level. Before the wrap a trigger holds off the next
 # one, a cluster spans the wrap, the trigger after it comes exactly TRIGGER_HOLDOFF samples
@@ -189,9 +210,11 @@ def memory_errors(entries, overflow):
     return problems
 
 
-def log_against_model(entries, results, config):
-    """Every log entry equals one of the model's ingest entries, compared as a multiset."""
-    expected = coalesce(ingest_events(results.events, config.grains_per_span), LOG_SPAN_MAX)
+def log_against_model(entries, results, config, first_grain=0):
+    """Every log entry equals one of the model's ingest entries from first_grain on, compared
+    as a multiset."""
+    events = [event for event in results.events if event.grain >= first_grain]
+    expected = coalesce(ingest_events(events, config.grains_per_span), LOG_SPAN_MAX)
     fields = ("kind", "unit", "beam", "first", "last", "count", "detail")
     seen = Counter(tuple(getattr(entry, name) for name in fields) for entry in entries)
     wanted = Counter(tuple(getattr(entry, name) % GRAIN_SPACE if name in ("first", "last")
@@ -608,12 +631,15 @@ def time_name(time):
     return f"2^35 - {TIME_SPACE - time}" if time >= TIME_SPACE // 2 else str(time)
 
 
-async def trigger_run(dut, seed, first, rounds, pulses):
-    """One beam searches the rounds from sequence first across the wrap with the pulses in
-    its input. Returns the model's results and a list of every way in which the descriptors,
-    trigger records, candidate and trigger counters, log and rows differ from them."""
+async def trigger_run(dut, seed, segments, pulses, trigger_holdoff=TRIGGER_HOLDOFF,
+                      stall_grains=None):
+    """One beam searches segments of rounds, each given as (first sequence, rounds), with the
+    pulses in its input. A segment that starts past the end of the one before is a forward
+    jump, which one beam confirms at once. Returns the model's results and a list of every way
+    in which the descriptors, trigger records, candidate and trigger counters, log and rows
+    differ from them."""
     config = search_config(1, CHANNELS, DELAY, seed, link_sweep=LINK_SWEEP,
-                           link_time=LINK_TIME, trigger_holdoff=TRIGGER_HOLDOFF)
+                           link_time=LINK_TIME, trigger_holdoff=trigger_holdoff)
     plan = compute_plan(config.channels, config.delay, config.top_frequency,
                         config.bottom_frequency)
     bench, monitor = start_bench(dut, seed)
@@ -621,11 +647,20 @@ async def trigger_run(dut, seed, first, rounds, pulses):
                           watchdog=bench.watchdog)
     await reset(bench, monitor)
 
-    # Move the window's head with the beam off, then search across the wrap
-    stream = pulse_stream(config, first, rounds, pulses, seed)
-    preamble = stream.ordered(1)
-    run = stream.ordered(rounds)
+    # Build the round before the first segment and every segment with its own noise
+    first = segments[0][0]
+    streams = [pulse_stream(config, start, rounds, pulses, seed + index)
+               for index, (start, rounds) in enumerate(segments)]
+    preamble = streams[0].ordered(1)
+    run = []
+    for stream, (start, rounds) in zip(streams, segments):
+        stream.next_sequence = start
+        run += stream.ordered(rounds)
+
+    # Move the window's head with the beam off, then search the segments
     await enter_at(bench, monitor, ring, config, plan, preamble, frame_grains=FRAME_GRAINS)
+    if stall_grains is not None:
+        await bench.registers.write("STALL_GRAINS", stall_grains)
     epoch = await search_run(bench, monitor, ring, config, run)
 
     # Model the same packets, with the beam primed at the run's first grain
@@ -659,9 +694,9 @@ async def trigger_run(dut, seed, first, rounds, pulses):
     if counters != model:
         problems.append(f"beam 0 counters {counters}, model {model}")
     entries, overflow = await read_log(bench)
-    if entries or overflow:
-        problems.append(f"log entries {[str(entry) for entry in entries][:4]} and "
-                        f"LOG_OVERFLOW {overflow}, expected none")
+    if overflow:
+        problems.append(f"LOG_OVERFLOW {overflow}, expected 0")
+    problems += log_against_model(entries, results, config, first)
     problems += compare_rows(expected, monitor.items, {0}, dut._log)
     return results, problems
 
@@ -672,7 +707,7 @@ async def trigger_holdoff_across_wrap(dut):
     row D/4 of level 0 end at samples 2^35 - 29 and 323, so the second trigger comes 352
     samples after the first, across the wrap of the sample time. The hold-off compares the two
     times modulo 2^35, so both trigger records are sent and nothing is held off."""
-    results, problems = await trigger_run(dut, 85, HOLDOFF_FIRST, HOLDOFF_ROUNDS,
+    results, problems = await trigger_run(dut, 85, ((HOLDOFF_FIRST, HOLDOFF_ROUNDS),),
                                           HOLDOFF_PULSES)
     times = [record.sample_time for record in results.triggers]
     assert len(times) == 2 and times[0] >= TIME_SPACE // 2 > times[1] and \
@@ -689,7 +724,7 @@ async def search_across_wrap(dut):
     and two triggers on either side of it lie exactly TRIGGER_HOLDOFF samples apart, so that
     the second is sent. Every descriptor, trigger record and candidate and trigger counter
     equals the model's."""
-    results, problems = await trigger_run(dut, 87, SEARCH_WRAP_FIRST, SEARCH_WRAP_ROUNDS,
+    results, problems = await trigger_run(dut, 87, ((SEARCH_WRAP_FIRST, SEARCH_WRAP_ROUNDS),),
                                           SEARCH_WRAP_PULSES)
     times = [record.sample_time for record in results.triggers]
     before = sum(1 for time in times if time >= TIME_SPACE // 2)
@@ -705,4 +740,74 @@ async def search_across_wrap(dut):
                   [tuple(time_name(time) for time in pair) for pair in edge])
     assert before and len(times) > before and held and spanning and edge, \
         "the model's triggers, hold-offs and clusters do not cover both sides of the wrap"
+    finish(dut._log, problems)
+
+
+def confirmed_jumps(results, segments):
+    """First grains of the new heads of the model's confirmed jumps after the first segment's
+    start, leaving out the one that the round before it makes after reset."""
+    return [event.grain for event in results.events
+            if event.kind == "ErrSeqJump" and event.detail == 1 and event.grain > segments[0][0]]
+
+
+@cocotb.test()
+async def trigger_holdoff_lapse_after_jumps(dut):
+    """One beam searches rounds 4,096 to 4,155 with TRIGGER_HOLDOFF 30 and STALL_GRAINS 64, then
+    rounds 1,073,747,255 to 1,073,747,266 and rounds 2,147,492,861 to 2,147,492,956, two forward
+    jumps of about 2^30 sequences. Pulses along row D/4 of level 0 end at samples 33,123 and
+    17,179,943,243, so the second trigger comes more than 2^34 samples after the first. The
+    search has passed the first hold-off's end long before, so both trigger records are sent
+    and nothing is held off."""
+    results, problems = await trigger_run(dut, 88, LAPSE_SEGMENTS, LAPSE_PULSES,
+                                          stall_grains=JUMP_STALL_GRAINS)
+    times = [record.sample_time for record in results.triggers]
+    heads = confirmed_jumps(results, LAPSE_SEGMENTS)
+    dut._log.info("model: triggers at %s, %d held off, jumps confirmed at grains %s", times,
+                  results.counters[0]["CountTriggerHoldoff"], heads)
+    assert len(times) == 2 and times[1] - times[0] >= TIME_SPACE // 2 and len(heads) == 2 and \
+        not results.counters[0]["CountTriggerHoldoff"], \
+        "the model does not send two triggers 2^34 samples apart across two confirmed jumps"
+    finish(dut._log, problems)
+
+
+@cocotb.test()
+async def trigger_holdoff_across_short_jump(dut):
+    """One beam searches rounds 4,096 to 4,155 with TRIGGER_HOLDOFF 65,535 and STALL_GRAINS 64,
+    then rounds 12,257 to 12,388, a forward jump whose new head lies about 600 samples before
+    the first trigger's hold-off end. A pulse that ends at sample 98,411 triggers before that
+    end and is held off, although the beam primed again at the jump, and a pulse that ends at
+    98,698 triggers after the end and is sent."""
+    results, problems = await trigger_run(dut, 89, SHORT_JUMP_SEGMENTS, SHORT_JUMP_PULSES,
+                                          trigger_holdoff=SHORT_JUMP_HOLDOFF,
+                                          stall_grains=JUMP_STALL_GRAINS)
+    times = [record.sample_time for record in results.triggers]
+    heads = confirmed_jumps(results, SHORT_JUMP_SEGMENTS)
+    end = times[0] + SHORT_JUMP_HOLDOFF if times else None
+    dut._log.info("model: triggers at %s, hold-off end %s, %d held off, jump confirmed at "
+                  "grains %s", times, end, results.counters[0]["CountTriggerHoldoff"], heads)
+    assert len(times) == 2 and results.counters[0]["CountTriggerHoldoff"] == 1 and \
+        len(heads) == 1 and GRAIN_SAMPLES * heads[0] < end <= times[1], \
+        "the model does not hold off one trigger after a jump short of the end and send the next"
+    finish(dut._log, problems)
+
+
+@cocotb.test()
+async def trigger_holdoff_lapse_after_wrap(dut):
+    """One beam searches rounds 4,096 to 4,155 with TRIGGER_HOLDOFF 30 and STALL_GRAINS 64, then
+    12 rounds from each of 2^30 + 4,096, 2^31 + 4,096 and 3 x 2^30 + 4,096, and 96 rounds from
+    4,097, four forward jumps that take the sample time once around its wrap. Pulses along row
+    D/4 of level 0 end at samples 33,123 and, a wrap later, 33,131, so the second trigger lies a
+    few samples before the first trigger's hold-off end modulo 2^35. The search passed that end
+    by about 2^33 samples at the first jump, so the end no longer counts and both trigger
+    records are sent."""
+    results, problems = await trigger_run(dut, 90, WRAP_LAPSE_SEGMENTS, WRAP_LAPSE_PULSES,
+                                          stall_grains=JUMP_STALL_GRAINS)
+    times = [record.sample_time for record in results.triggers]
+    heads = confirmed_jumps(results, WRAP_LAPSE_SEGMENTS)
+    dut._log.info("model: triggers at %s, %d held off, jumps confirmed at grains %s", times,
+                  results.counters[0]["CountTriggerHoldoff"], heads)
+    assert len(times) == 2 and \
+        1 <= time_difference(times[0] + TRIGGER_HOLDOFF, times[1]) <= TRIGGER_HOLDOFF and \
+        len(heads) == 4 and not results.counters[0]["CountTriggerHoldoff"], \
+        "the model does not send a second trigger inside the first one's end a wrap later"
     finish(dut._log, problems)

@@ -37,3 +37,15 @@ def test_trigger_holdoff_across_wrap():
 
 def test_search_across_wrap():
     run_jumps("search_across_wrap")
+
+
+def test_trigger_holdoff_lapse_after_jumps():
+    run_jumps("trigger_holdoff_lapse_after_jumps")
+
+
+def test_trigger_holdoff_across_short_jump():
+    run_jumps("trigger_holdoff_across_short_jump")
+
+
+def test_trigger_holdoff_lapse_after_wrap():
+    run_jumps("trigger_holdoff_lapse_after_wrap")
