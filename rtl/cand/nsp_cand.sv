@@ -101,6 +101,7 @@ module nsp_cand
   logic [NumEventSources-1:0] event_valid;
   error_event_t [NumEventSources-1:0] events;
   logic cand_overflow_q;
+  logic init_done_next;
 
   // Clear the per-beam RAMs, one beam a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -122,6 +123,10 @@ module nsp_cand
   end
 
   assign init_done_o = init_done_q;
+
+  // Give the trigger unit the next initialization state for its registered ready
+  assign init_done_next = !init_i
+      && (init_done_q || (clearing_q && clear_beam_q == BeamW'(MaxBeams - 1)));
 
   nsp_cand_queue #(
       .Depth(CandDepth)
@@ -181,6 +186,7 @@ module nsp_cand
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .enable_i(init_done_q),
+      .enable_next_i(init_done_next),
       .config_i(config_i),
       .clear_i(clearing_q),
       .clear_beam_i(clear_beam_q),

@@ -66,8 +66,8 @@ package nsp_cand_pkg;
   localparam int unsigned WalkWaitCycles = 16;
 
   // Hold-off counts still on their way when the trigger unit takes an event, one from each of its
-  // four stages and one from the event itself
-  localparam int unsigned HoldoffReserve = 5;
+  // four stages, one from the event itself and one for the registered ready
+  localparam int unsigned HoldoffReserve = 6;
 
   // Hold a trigger off when the end lies 1 to HoldoffWindowSamples after it
   function automatic logic within_holdoff(logic [SampleTimeW-1:0] end_less_time);

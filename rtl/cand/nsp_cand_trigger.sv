@@ -11,6 +11,7 @@ module nsp_cand_trigger
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    enable_i,
+    input logic                    enable_next_i,
     input config_t [NumEpochs-1:0] config_i,
 
     // Hold-off state clearing during initialization
@@ -129,6 +130,8 @@ module nsp_cand_trigger
   logic [WaitW-1:0] wait_q;
   logic [WaitW-1:0] wait_d;
   logic claim_q;
+  logic claim_d;
+  logic ready_q;
 
   // RAM ports, and the writes of the last three cycles, newest first, which a read in flight
   // has not seen
@@ -142,7 +145,11 @@ module nsp_cand_trigger
   holdoff_t [ForwardDepth-1:0] written_data_q;
 
   // Take an event when its hold-off count cannot be lost and the walk claims no slot
-  assign event_ready_o = enable_i && holdoff_room_i && !claim_q;
+  // Drive the ready from a flop, because the unit's port budget leaves no time for gates after
+  // the clock insertion delay. It takes the next enable and one more hold-off reserve, so it is
+  // never late and a count is never lost.
+  assign claim_d = accept && (wait_d == WaitW'(WalkWaitCycles - 1));
+  assign event_ready_o = ready_q;
   assign accept = event_valid_i && event_ready_o;
 
   // Give the walk the read port whenever no event holds it. The walk runs only after a progress
@@ -171,6 +178,7 @@ module nsp_cand_trigger
       walk_beam_q <= '0;
       wait_q <= '0;
       claim_q <= 1'b0;
+      ready_q <= 1'b0;
     end else begin
       p0_valid_q <= accept;
       p0_progress_q <= accept && (event_i.kind == TriggerProgress);
@@ -186,9 +194,9 @@ module nsp_cand_trigger
       wait_q <= wait_d;
 
       // Claim a slot. When the event taken now makes the next cycle the walk's WalkWaitCycles-th
-      // without a slot, hold back the event after it. The claim is registered so that the ready
-      // output stays one gate from its inputs.
-      claim_q <= accept && (wait_d == WaitW'(WalkWaitCycles - 1));
+      // without a slot, hold back the event after it.
+      claim_q <= claim_d;
+      ready_q <= enable_next_i && holdoff_room_i && !claim_d;
 
       // Step over every beam of the build
       if (walk_slot) begin
@@ -403,6 +411,7 @@ module nsp_cand_trigger
   `NSP_ASSERT(OneOutcome, hit |-> $onehot({holdoff_o, overflow_o, trigger_write}))
   `NSP_ASSERT(QueueBound, 32'(queue_level) <= Depth)
   `NSP_ASSERT_KNOWN(EventReadyKnown, event_ready_o)
+  `NSP_ASSERT(ReadyOnlyWhenEnabled, event_ready_o |-> enable_i)
   `NSP_ASSERT_KNOWN(TrigValidKnown, trig_valid_o)
 
   // Progress events
