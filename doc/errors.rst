@@ -346,19 +346,39 @@ when:
   any more,
 * you write ``LOG_CLOSE``, which closes every open entry.
 
-Grains are compared modulo 2^32, so an entry's grains must stop counting
-before they lie half the wrap from the grains they are compared with. An
-entry whose last grain lies 2^30 grains or more after the retired grain, or
-after the grain of an event of its key, is therefore pushed as if that grain
-had passed it, and such an event opens a new entry. While the log queue has
-room for fewer than four entries, the closing scan drops an aged entry, one
-that the retired grain has passed by more than 2^30 grains or that lies 2^30
-grains or more after the retired grain, and adds its event count to
-``LOG_OVERFLOW``. A full queue therefore keeps no entry open for half the
-grain wrap. The grains cannot show a single forward move of more than
-3 x 2^30 grains, which only a sequence jump with a packet span of 16 or 32
-samples can make. It reads as a backward move of less than 2^30 grains, and
-the entries that it passes stay open.
+Grains are compared modulo 2^32. The retired grain has passed an entry when
+it lies 2 to 2^31 grains after the entry's last grain, so an entry ahead of the
+retired grain stays open however far ahead it lies. After a forward sequence
+jump the new head's entries therefore coalesce while the old head's items are
+still in flight. An event that lies 2^30 grains or more before an entry's last
+grain pushes the entry as if it had passed it, and opens a new entry. While the
+log queue has room for fewer than four entries, the closing scan drops an aged
+entry, one that the retired grain has passed by more than 2^30 grains, and
+adds its event count to ``LOG_OVERFLOW``.
+
+A backward move of the retired grain leaves open the entries that now lie
+ahead of it. An event of the key less than 2^30 grains behind such an entry
+joins it. The entry closes at an event 2^30 grains or more behind it, at
+``LOG_CLOSE``, or when the retired grain passes it again. With a packet span
+of 8 samples every forward move is shorter than 2^31 grains, so the retired
+grain passes the entry before their difference can read as ahead again.
+
+Because the compare sees the grains only modulo 2^32, three cases are read
+wrongly:
+
+* A single forward move of more than 2^31 grains, which only a sequence jump
+  with a packet span of 16 or 32 samples can make, acts as a backward move.
+* A new head's entry that lies 2^31 grains or more ahead of the retired grain
+  reads as passed. That happens when the forward jumps whose items are still
+  in flight add up to 2^31 grains or more, for example two jumps of 2^30
+  grains within the rounds that the pipeline holds. Each of the entry's events
+  is then pushed as an entry of its own until the retired grain comes within
+  2^31 grains of it.
+* An entry that the retired grain has passed but the scan has not yet pushed,
+  because the queue had no room or the pass had not reached its key, reads as
+  ahead again if one forward move takes the retired grain more than 2^31
+  grains past it. It then stays open like an entry that a backward move leaves
+  ahead.
 
 Scrub finds are not coalesced. Each one is pushed at once as an entry of its
 own with a count of one, because it carries its own word address.

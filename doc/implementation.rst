@@ -551,9 +551,16 @@ unit is the run on the RTL before these rounds.
      - 0
    * - nsp_ctrl
      - Also the age bounds of the error log entries and the retired grain,
-       and the per-beam flag of the fault count (current)
+       and the per-beam flag of the fault count
      - 37,039
      - 126.0
+     - 0
+     - 148.1
+     - 0
+   * - nsp_ctrl
+     - Also entries far ahead of the retired grain left open (current)
+     - 37,003
+     - 110.5
      - 0
      - 148.1
      - 0

@@ -124,10 +124,13 @@ Tests
    * - ``test_fault[log_full_queue_ages]``, ``[log_large_moves]``,
        ``[log_retired_grain_idle_far]``
      - An entry dropped and counted in ``LOG_OVERFLOW`` once the retired
-       grain has passed it by 2^30 grains while the queue is full, entries
-       closed after a backward move and a forward move of more than 2^31
-       grains, and the idle retired grain following ingest far from 0 after
-       reset and back by a million grains
+       grain has passed it by 2^30 grains while the queue is full, a new
+       head's events coalescing 2^30 and nearly 2^31 grains ahead of the
+       retired grain, also with the queue full, entries left open by a
+       backward move and a forward move of more than 2^31 grains until an
+       event far behind them or the returning retired grain closes them, and
+       the idle retired grain following ingest far from 0 after reset and
+       back by a million grains
      - Error log
      - present
    * - ``test_fault[scrub_pacing]``, ``[scrub_repairs_mask_word]``

@@ -173,21 +173,29 @@ module nsp_ctrl_log_store
     return out;
   endfunction
 
-  // Tell whether a grain has passed a last grain by two, given the grain before it. A last grain
-  // that lies 2^30 grains or more after the grain counts as passed too, so that an entry's grains
-  // stop counting well before half the grain wrap. Differences are taken modulo 2^32.
+  // Tell whether an event's grain has passed a last grain by two, given the grain before it. A
+  // last grain that lies 2^30 grains or more after the event counts as passed too, so that an
+  // event never joins an entry half the grain wrap away. Differences are taken modulo 2^32.
   function automatic logic passed(logic [GrainW-1:0] previous, logic [GrainW-1:0] last);
     logic [GrainW-1:0] distance;
     distance = previous - last;
     return (distance != '0) && (distance[GrainW-1-:2] != 2'b11);
   endfunction
 
-  // Tell whether the retired grain has passed a last grain by more than 2^30, or the last grain
-  // lies 2^30 grains or more after the retired grain
+  // Tell whether the retired grain has passed a last grain by two, given the grain before it. A
+  // last grain ahead of the retired grain is not passed, however far ahead, because a forward
+  // sequence jump opens entries far ahead of the items still in flight.
+  function automatic logic retire_passed(logic [GrainW-1:0] retire_before, logic [GrainW-1:0] last);
+    logic [GrainW-1:0] distance;
+    distance = retire_before - last;
+    return !distance[GrainW-1] && (distance != '0);
+  endfunction
+
+  // Tell whether the retired grain has passed a last grain by more than 2^30
   function automatic logic aged(logic [GrainW-1:0] retire_before, logic [GrainW-1:0] last);
     logic [GrainW-1:0] distance;
     distance = retire_before - last;
-    return distance[GrainW-1] != distance[GrainW-2];
+    return !distance[GrainW-1] && (distance >= GrainW'(1 << 30));
   endfunction
 
   // Initialization walk
@@ -434,7 +442,8 @@ module nsp_ctrl_log_store
       || (w4_q.valid && w4_q.key == s3_q.key);
 
   // Close a dead or forced entry straight from the copy. While the queue has no room, drop an
-  // aged entry and count its events as lost, so that no entry outlives half the grain wrap.
+  // aged entry and count its events as lost, so that the queue does not hold it until the retired
+  // grain lies half the wrap past it and it reads as ahead again.
   logic copy_open;
   logic copy_aged;
   logic [GrainW-1:0] copy_past_limit;
@@ -448,7 +457,7 @@ module nsp_ctrl_log_store
   assign copy_open = s3_q.valid && !copy_lost_q && !copy_closed_q && (copy_q.count != '0);
   assign copy_aged = aged(retire_before_q, copy_q.last);
   assign copy_past_limit = copy_q.last - copy_q.limit;
-  assign scan_wants = copy_open && (s3_q.force_close || !copy_past_limit[GrainW-1] || passed(
+  assign scan_wants = copy_open && (s3_q.force_close || !copy_past_limit[GrainW-1] || retire_passed(
       retire_before_q, copy_q.last
   ));
   assign scan_close = scan_wants && !scan_conflict && (queue_room_i || copy_aged);
@@ -760,7 +769,7 @@ module nsp_ctrl_log_store
       candidate_reaches_past[c] = !end_ahead[GrainW-1] && (end_ahead != '0);
       candidate_grown_full[c] = candidate_reaches_past[c] && !end_past_limit[GrainW-1];
       candidate_full[c] = !last_past_limit[GrainW-1];
-      candidate_dead[c] = passed(retire_before_q, candidate[c].last);
+      candidate_dead[c] = retire_passed(retire_before_q, candidate[c].last);
     end
   end
 
@@ -904,10 +913,9 @@ module nsp_ctrl_log_store
   `NSP_ASSERT(CloseSetNeverMeetsWrite,
               close_set_q |-> !(w_q.valid && w_q.stored && w_q.key == close_key_q))
 
-  // An event joins only an entry whose last grain lies within 2^30 grains after the event and
-  // the retired grain, and the scan closes or drops every aged entry that it reads
+  // An event joins only an entry whose last grain lies within 2^30 grains after the event, and
+  // the scan closes or drops every aged entry that it reads
   `NSP_ASSERT(MergeNearEvent, merged |-> current.last - p3_q.grain_before <= GrainW'(1 << 30))
-  `NSP_ASSERT(MergeNearRetired, merged |-> current.last - retire_before_q <= GrainW'(1 << 30))
   `NSP_ASSERT(ScanClosesAged, copy_open && copy_aged && !scan_conflict |-> scan_close)
   `NSP_ASSERT_KNOWN(PushValidKnown, push_valid_o)
   `NSP_ASSERT_KNOWN(ScanPushValidKnown, scan_push_valid_o)

@@ -1217,25 +1217,55 @@ async def log_full_queue_ages(dut):
 
 @cocotb.test()
 async def log_large_moves(dut):
-    """An entry whose last grain lies 2^30 grains or more after the retired grain, or after the
-    grain of an event of its key, closes as if passed: a backward move of the retired grain,
-    an event far behind the entry and a forward move of half the grain wrap and more."""
+    """Entries far from the retired grain. A new head's entries up to nearly 2^31 grains ahead of
+    it coalesce, also while the queue is full. An entry that a backward move leaves ahead stays
+    open until an event 2^30 grains or more behind it arrives or the retired grain passes it
+    again, and a forward move of more than 2^31 grains acts as a backward move."""
     harness = await setup(dut)
     apb = harness.apb
     await apb.reg_write("LOG_SPAN_MAX", 100)
     key = (ERR_CORRECTABLE, UNIT_MEM, 2)
+    other = (ERR_CORRECTABLE, UNIT_MEM, 3)
+    single = (13, UNIT_FAR, 1)
 
-    # Move the retired grain back by 1.5 x 2^30 grains in one step
+    # Send eight events of a new head after a forward jump while the items in flight lag behind
+    for jump, full in ((1 << 30, False), ((1 << 31) - 64, True)):
+        await harness.retire_grain(4990, settle=1)
+        if full:
+            await harness.events([single + (30 + n, n) for n in range(LOG_DEPTH)])
+        head = (5000 + jump) & MASK32
+        await harness.events([key + (head + n, n) for n in range(8)])
+        await ClockCycles(dut.clk_i, 2 * STORE_DEPTH + 16)
+        level = await apb.reg_read("LOG_LEVEL")
+        assert level == (LOG_DEPTH if full else 0), \
+            f"jump of {jump:#x} grains: {level} entries queued before the head retired"
+        if full:
+            queued = await harness.read_log()
+            assert queued == [entry(single, 30 + n, 30 + n, 1, n) for n in range(LOG_DEPTH)]
+        await harness.retire_grain(head + 10)
+        got = await harness.read_log()
+        assert got == [entry(key, head, head + 7, 8, 0)], f"jump of {jump:#x} grains: log {got}"
+        assert await apb.reg_read("LOG_OVERFLOW") == 0
+        dut._log.info("jump of %#x grains%s: the new head's events coalesced", jump,
+                      " with the queue full" if full else "")
+
+    # Move the retired grain back by 1.5 x 2^30 grains in one step, leaving two entries ahead
     await harness.retire_grain(4990, settle=1)
-    await harness.events([key + (5000, 1)])
+    await harness.events([key + (5000, 1), other + (5000, 7)])
     back = (4990 - 3 * (1 << 29)) & MASK32
     await harness.retire_grain(back)
+    level = await apb.reg_read("LOG_LEVEL")
+    assert level == 0, f"backward move: {level} entries closed by the move"
     await harness.events([key + (back + 1, 2)])
     await harness.retire_grain(back + 10)
     got = await harness.read_log()
     assert got == [entry(key, 5000, 5000, 1, 1), entry(key, back + 1, back + 1, 1, 2)], \
         f"backward move: log {got}"
-    dut._log.info("backward move of %#x grains closed the entry ahead of it", 3 << 29)
+    await harness.retire_grain(5010)
+    got = await harness.read_log()
+    assert got == [entry(other, 5000, 5000, 1, 7)], f"backward move and return: log {got}"
+    dut._log.info("backward move of %#x grains: an event far behind closed one entry and the "
+                  "returning retired grain the other", 3 << 29)
 
     # Send an event 1.5 x 2^30 grains behind an open entry while the retired grain stays
     base = (back + 100) & MASK32
@@ -1255,13 +1285,16 @@ async def log_large_moves(dut):
     await harness.events([key + (base, 5)])
     ahead = (base + (1 << 31) + (1 << 29)) & MASK32
     await harness.retire_grain(ahead - 1)
+    level = await apb.reg_read("LOG_LEVEL")
+    assert level == 0, f"forward move: {level} entries closed by the move"
     await harness.events([key + (ahead, 6)])
     await harness.retire_grain(ahead + 10)
     got = await harness.read_log()
     assert got == [entry(key, base, base, 1, 5), entry(key, ahead, ahead, 1, 6)], \
         f"forward move: log {got}"
     assert await apb.reg_read("LOG_OVERFLOW") == 0
-    dut._log.info("forward move of %#x grains closed the entry behind it", (1 << 31) + (1 << 29))
+    dut._log.info("forward move of %#x grains left the entry open until an event far behind it",
+                  (1 << 31) + (1 << 29))
 
 
 @cocotb.test()

@@ -147,7 +147,7 @@ specification.
 | nsp_boxcar | Nine widths, S/N on four shared reciprocal-square-root units, noise estimate updated from the item beyond the widest window with a settle span after a PRIME, eligibility, lost-prefix restart, state records in an on-chip SECDED SRAM with the previous item at every level, lost records logged over every grain they can change, tail and prefix-ring reads only at the lags the widths reach | Against the reference model at 300-cycle latency, with beats per item equal to the estimator's and the settle spans after a PRIME and a REJOIN |
 | nsp_cluster | Friends-of-friends grouping at one hit a cycle, peaks, forced and flushed closes, triggers, a progress event ahead of every item's triggers, level progress restarted at a flush item | Against the reference model on random hit streams with merges, forced closes, flushes and epoch switches |
 | nsp_cand | Descriptor ring with retries and fault, overflow accounting, trigger port with a hold-off that holds across the wrap of the sample time and stops counting once the search has passed its end, a walk that drops passed ends, a count of the error events that its queues drop | Against a Python model of the ring |
-| nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry and extent checks at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, a prime at a confirmed jump after its released spans and at a commit that moves the memory areas, prime starts that follow a beam searching longer than 2^30 grains, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, entries that close or are dropped and counted before their grains can age past half the wrap, error-limit counts kept to their frame by a per-beam flag, a closing scan of its own copy that reads a key every cycle and writes a closed entry within a stated bound, copy word errors logged, far-history errors logged over every grain they can change, an exact retired grain, the LOG_CLOSE command that waits for room in the log queue, interrupts, patrol scrub of every unit's RAM group with full word addresses | Against an independent register table and models of the beam states, log and scrub written from the specification |
+| nsp_ctrl | Registers, shadow copies and epochs, plan banks with the final-entry and extent checks at a commit, host mask, initialization, beam states with stall, error-limit and write-error reactions, a prime at a confirmed jump after its released spans and at a commit that moves the memory areas, prime starts that follow a beam searching longer than 2^30 grains, coalescing error log that takes one event a cycle, with one open entry for every key in a SECDED SRAM, entries that coalesce however far ahead of the retired grain a jump opens them, entries dropped and counted while the log queue is full once the retired grain has passed them by more than 2^30 grains, error-limit counts kept to their frame by a per-beam flag, a closing scan of its own copy that reads a key every cycle and writes a closed entry within a stated bound, copy word errors logged, far-history errors logged over every grain they can change, an exact retired grain, the LOG_CLOSE command that waits for room in the log queue, interrupts, patrol scrub of every unit's RAM group with full word addresses | Against an independent register table and models of the beam states, log and scrub written from the specification |
 
 Every unit is instantiated in `nsp_top`, and the main path works end to end. The top-level
 datapath tests compare every row grain on the far-to-boxcar stream with the integer model on two
@@ -212,7 +212,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool` (34 s in CI), `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (254 s in CI) | Every proof closed | `formal` |
 | Mutants | 72 rows: 51 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 3 waived (6, 60 and 72) and 14 retired because their lines are gone, in 4.4 minutes of the CI run below | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
-| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 256.9 ps on the RTL of this tree (237.6 ps in an earlier run of the same RTL), nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps, also on this tree), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_cand 139.6 ps on the RTL of this tree, nsp_cluster 56.9 ps on the RTL of this tree (worst output 125.5 ps), nsp_ctrl 126.0 ps on the RTL of this tree, nsp_ingest 243.1 ps on the RTL of this tree (worst output 257.8 ps), nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
+| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 256.9 ps on the RTL of this tree (237.6 ps in an earlier run of the same RTL), nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps, also on this tree), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_cand 139.6 ps on the RTL of this tree, nsp_cluster 56.9 ps on the RTL of this tree (worst output 125.5 ps), nsp_ctrl 110.5 ps on the RTL of this tree, from `issue_i` into the far delay register, nsp_ingest 243.1 ps on the RTL of this tree (worst output 257.8 ps), nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 149.1 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cluster_store, the table store of nsp_cluster, reduced build, under the port budgets that synthesis uses and with the reset release timed | Routed in 20 minutes, 10,850 cells and 8 macros, 0 DRC violations, 0 unrouted nets. Setup slack -273.3 ps at the slow corner and -129.9 ps at the fast corner, failing only at outputs (42 and 33), while every path into a register or macro has 383.7 ps. Hold 67.3 and 7.1 ps, recovery 822.0 and 1,020.0 ps, removal 114.4 and 50.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`) |
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
@@ -247,7 +247,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 19. nsp_ctrl moves a searching beam's prime start forward at a lookup 2^30 or more grains after it, taking the write port after the rejoin stamp and the prime walk. If a lookup's write were skipped at every lookup for 2^30 grains the prime start could still age past 2^31. Ingest's spacing of lookups makes this impossible in the cases run, but no proof covers it.
 20. The reference model counts grains on past 2^32 instead of wrapping them, and its beam-state and boxcar ages are not taken modulo 2^32. The benches compare grains and prime starts modulo 2^32, which is exact for a span of 8 samples, while with spans of 16 or 32 samples the model's grains differ from the block's beyond 2^31 sequence numbers. No case runs there.
 21. The search's progress that ends a trigger hold-off is a 35-bit sample time, so it sees a move only modulo 2^35. A forward jump with a packet span of 16 or 32 that moves the sample time by within 2^18 samples of a whole number of wraps, or a time without any item that is that close to a whole number of wraps, looks like a small move, and an end can then hold a beam's triggers off for up to 2^17 samples more. When the progress moves back over an end within 17 cycles per beam of passing it, by a backward jump or by forward jumps that add up to nearly a whole wrap, whether the end still counts depends on whether the drop walk had reached it. The nsp_cand cases leave the walk that time around every progress jump, and depend on it.
-22. The error log sees the retired grain modulo 2^32. With a packet span of 16 or 32, one forward jump of more than 3 x 2^30 grains reads as a backward move, so the entries it passes stay open and can take events of the new head. A backward jump of less than 2^30 grains also lets new-head events join old entries, and events of one key that arrive out of grain order, such as late packets, join an entry whose span does not cover them. The fault unit's per-beam flag cannot alias, but it is checked only by its assertions, because the old failure needs 2^32 frames.
+22. The error log sees the retired grain modulo 2^32. With a packet span of 16 or 32, one forward jump of more than 2^31 grains reads as a backward move, so the entries it passes stay open and can take events of the new head. The same happens to an entry that the retired grain has passed but the scan has not yet pushed, for example while the log queue is full, when one forward move takes the retired grain more than 2^31 grains past it. A new head's entry 2^31 grains or more ahead of the retired grain reads as passed, so its events are logged one by one. That happens when the forward jumps whose items are still in flight add up to 2^31 grains, and `test_trigger_holdoff_lapse_after_wrap` fails this way at its second and third jumps of 2^30 sequences, where the retired grain still lies in the first segment. A backward jump of less than 2^30 grains also lets new-head events join old entries, and events of one key that arrive out of grain order, such as late packets, join an entry whose span does not cover them. The fault unit's per-beam flag cannot alias, but it is checked only by its assertions, because the old failure needs 2^32 frames.
 23. The far engine keeps a 16-bit count of history writes per beam and level until that beam and level's next item. A beam that is quarantined while the others write 2^16 or more history beats can be held at its next item until the writes then outstanding are answered. This only delays the item. A simulation assertion in the far engine's port compares grains unsigned and checks nothing across the grain wrap. Both were found by reading the RTL.
 24. Ingest's jump record expires once the head has moved 2J places. When the confirming packet lies more than J from the round the window restarts at, the reference model stores it by releasing slots, while ingest and its bench model record it as a new jump. *Packet input* does not say which is right, and no case reaches it. With two or more configured beams of which only one sends, no jump is ever confirmed.
 25. *Clustering* does not decide the order of two level progresses exactly 2^31 grains apart. A flush item at every search start keeps the documented flows away from it, but items sent without a flush after such a pause would reach it.
