@@ -315,8 +315,8 @@ Units of the reduced build
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
      - Current
-     - 7,022
-     - 139.6
+     - 7,012
+     - 164.3
      - 0
    * - nsp_mem
      - ``make synth SYNTH_TOP=nsp_mem``
@@ -447,8 +447,8 @@ from flops, and no run has been made on that RTL.
      - 49.9
      - Current, with the grain buffer
    * - nsp_cand
-     - ``trigger_ready_o``
-     - 246.4
+     - ``mem_req_valid_o``
+     - 330.3
      - Current
    * - nsp_ingest
      - ``beam_query_o``
@@ -1463,8 +1463,8 @@ without one.
    * - nsp_cand
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_cand``
      - Current
-     - 9,334
-     - 149.1
+     - 9,343
+     - 114.0
      - 0
    * - nsp_mem
      - ``make synth SYNTH_BUILD=full SYNTH_TOP=nsp_mem``
@@ -1566,7 +1566,7 @@ nsp_ladder runs from a level-2 buffer read to its error queue, and its worst
 output is ``in_ready_o`` at 209.6 ps. The worst path of the full build's
 nsp_cand is the increment of the candidate ring's 32-bit sequence number
 (``u_ring.seq_q``), as in the reduced build, and its worst output is
-``trigger_ready_o`` at 266.8 ps. The first nsp_mem row
+``mem_req_valid_o`` at 330.3 ps. The first nsp_mem row
 includes the lookups by epoch. The worst path of nsp_mem was
 then an add of two partial products of beam times stride
 (``u_request.quad_q``), 49 bits wide on the full build.

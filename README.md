@@ -212,8 +212,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool` (34 s in CI), `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (254 s in CI) | Every proof closed | `formal` |
 | Mutants | 72 rows: 51 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 3 waived (6, 60 and 72) and 14 retired because their lines are gone, in 4.4 minutes of the CI run below | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
-| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 256.9 ps on the RTL of this tree (237.6 ps in an earlier run of the same RTL), nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps, also on this tree), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_cand 139.6 ps on the RTL of this tree, nsp_cluster 56.9 ps on the RTL of this tree (worst output 125.5 ps), nsp_ctrl 110.5 ps on the RTL of this tree, from `issue_i` into the far delay register, nsp_ingest 243.1 ps on the RTL of this tree (worst output 257.8 ps), nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
-| Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 149.1 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
+| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 256.9 ps on the RTL of this tree (237.6 ps in an earlier run of the same RTL), nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps, also on this tree), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_cand 164.3 ps on the RTL of this tree, nsp_cluster 56.9 ps on the RTL of this tree (worst output 125.5 ps), nsp_ctrl 110.5 ps on the RTL of this tree, from `issue_i` into the far delay register, nsp_ingest 243.1 ps on the RTL of this tree (worst output 257.8 ps), nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
+| Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 114.0 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cluster_store, the table store of nsp_cluster, reduced build, under the port budgets that synthesis uses and with the reset release timed | Routed in 20 minutes, 10,850 cells and 8 macros, 0 DRC violations, 0 unrouted nets. Setup slack -273.3 ps at the slow corner and -129.9 ps at the fast corner, failing only at outputs (42 and 33), while every path into a register or macro has 383.7 ps. Hold 67.3 and 7.1 ps, recovery 822.0 and 1,020.0 ps, removal 114.4 and 50.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`) |
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
 | Layout of nsp_cand, reduced build, on the RTL of this tree, under the port budgets that synthesis uses and with the reset release timed | Routed in 68 minutes at a peak of 16.9 GB, 55,393 cells, 0 DRC violations, 0 unrouted nets. Setup slack 2.1 ps at the slow corner, at `trigger_ready_o`, and 234.2 ps at the fast corner. Hold 51.8 and 23.8 ps, recovery 711.0 and 962.7 ps, removal 293.0 and 120.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cand:reduced PNR_CORES=3`) |
