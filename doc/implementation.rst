@@ -1907,10 +1907,10 @@ laid out alone do not credit.
 
 nsp_cand was laid out with
 ``make pnr PNR_UNITS=nsp_cand:reduced PNR_CORES=3 PNR_LIMIT=180m`` on the RTL
-of this tree, with the constraints of *Port delays*, beside one simulation
-and no other layout. The flow took 68 minutes. Global routing took 8
-minutes, and the detailed router took 48 minutes at a peak of 16.9 GB and
-closed its last violations in its third optimization iteration. The table
+of this tree, with the constraints of *Port delays*, beside a few unit and
+top-level simulations and no other layout. The flow took 89 minutes. Global
+routing took 9 minutes, and the detailed router took 60 minutes at a peak of
+16.4 GB and closed its last violations in its fourth iteration. The table
 gives the report of ``syn/pnr/report.py``.
 
 .. list-table:: nsp_cand, routed (``make pnr``, reduced build)
@@ -1921,50 +1921,43 @@ gives the report of ``syn/pnr/report.py``.
      - Slow corner (WC)
      - Fast corner (BC)
    * - Clock insertion delay, measured
-     - 224.0 ps
-     - 134.5 ps
+     - 225.5 ps
+     - 135.9 ps
    * - Worst setup slack
-     - 2.1 ps
-     - 234.2 ps
+     - 27.0 ps
+     - 238.4 ps
    * - Worst hold slack
-     - 51.8 ps
-     - 23.8 ps
+     - 46.2 ps
+     - 19.9 ps
    * - Worst recovery slack
-     - 711.0 ps
-     - 962.7 ps
+     - 772.8 ps
+     - 1,005.4 ps
    * - Worst removal slack
-     - 293.0 ps
-     - 120.6 ps
+     - 255.6 ps
+     - 114.6 ps
 
-It has 55,393 cells and no macro on 7,693.1 um2 at 44.1% utilization, no
-DRC violation and none of its 53,292 signal nets unrouted, and the flow's
-final step reports 25.71 mW. The worst setup path leaves the hold-off count's
-pending level register through two gates and the output buffer to
-``trigger_ready_o``. Its clock arrives 252.0 ps after the edge, and the output
-must settle within 30% of the cycle counted from the ideal edge, so the
-path meets its budget by 2.1 ps.
-
-Four earlier runs of nsp_cand, on RTL before the trigger unit compared a
-beam's hold-off end modulo 2^35 and under the earlier constraints, did not
-route. The first and second were stopped in clock tree synthesis and at the
-start of global routing. The third reached 10% of the detailed router's first
-iteration when its limit of 3 hours and 35 minutes stopped it, beside other
-runs on two cores. The fourth reached 40% of that iteration with 7,921
-violations open when the kernel's out-of-memory handler ended it at 16.0 GB,
-because a CI run beside it took the rest of the machine's 23 GB. A detailed
-route of this unit therefore needs most of the machine's memory to itself.
+It has 58,838 cells and no macro on 8,104.6 um2 at 43.9% utilization, no
+DRC violation and none of its 56,643 signal nets unrouted, and the flow's
+final step reports 23.53 mW. The worst setup path leaves the candidate
+ring's issue register through two gates and the output buffer to
+``mem_write_valid_o``. Its clock arrives 242.2 ps after the edge, and the
+output must settle within 30% of the cycle counted from the ideal edge, so
+the path meets its budget by 27.0 ps. The trigger unit drives
+``trigger_ready_o`` from a flop, because a run on the RTL before that change,
+where the ready left through an inverter, an AND of four inputs and two
+buffers, missed setup there by 6.7 ps at the slow corner.
 
 The gate-level checks below ran on the netlists of the RTL of this tree,
 named with ``PNR_CHECK_NETLIST``. The routed netlist is simulated without
 delays, so the checks cover its logic after the flow's buffering, resizing and
-repair, not its timing. Each run took 2 minutes.
+repair, not its timing. Each run took 4 to 7 minutes.
 
 .. list-table:: Gate-level checks (``make pnr-check``)
    :header-rows: 1
    :widths: 40 30 30
 
    * - Check
-     - Synthesized netlist (``1_2_yosys.v``, 48,595 cells)
+     - Synthesized netlist (``1_2_yosys.v``, 52,099 cells)
      - Routed netlist (``6_final.v``)
    * - Control outputs unknown before reset
      - 11 of 11
@@ -1973,8 +1966,8 @@ repair, not its timing. Each run took 2 minutes.
      - 11 of 11, passed
      - 11 of 11, passed
    * - nsp_cand unit cases on the netlist
-     - 14 of 14 passed
-     - 14 of 14 passed
+     - 22 of 22 passed
+     - 22 of 22 passed
 
 Not laid out
 ~~~~~~~~~~~~

@@ -216,8 +216,8 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 114.0 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
 | Layout of nsp_cluster_store, the table store of nsp_cluster, reduced build, under the port budgets that synthesis uses and with the reset release timed | Routed in 20 minutes, 10,850 cells and 8 macros, 0 DRC violations, 0 unrouted nets. Setup slack -273.3 ps at the slow corner and -129.9 ps at the fast corner, failing only at outputs (42 and 33), while every path into a register or macro has 383.7 ps. Hold 67.3 and 7.1 ps, recovery 822.0 and 1,020.0 ps, removal 114.4 and 50.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`) |
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
-| Layout of nsp_cand, reduced build, on the RTL of this tree, under the port budgets that synthesis uses and with the reset release timed | Routed in 68 minutes at a peak of 16.9 GB, 55,393 cells, 0 DRC violations, 0 unrouted nets. Setup slack 2.1 ps at the slow corner, at `trigger_ready_o`, and 234.2 ps at the fast corner. Hold 51.8 and 23.8 ps, recovery 711.0 and 962.7 ps, removal 293.0 and 120.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cand:reduced PNR_CORES=3`) |
-| Gate-level checks of the synthesized and the routed nsp_cand netlist, on the RTL of this tree, without delays | 14 of 14 unit cases pass on each, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check`, and `pnr-check` with `PNR_CHECK_NETLIST` naming `6_final.v` |
+| Layout of nsp_cand, reduced build, on the RTL of this tree, under the port budgets that synthesis uses and with the reset release timed | Routed in 89 minutes at a peak of 16.4 GB, 58,838 cells, 0 DRC violations, 0 unrouted nets. Setup slack 27.0 ps at the slow corner, at `mem_write_valid_o`, and 238.4 ps at the fast corner. Hold 46.2 and 19.9 ps, recovery 772.8 and 1,005.4 ps, removal 255.6 and 114.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cand:reduced PNR_CORES=3`) |
+| Gate-level checks of the synthesized and the routed nsp_cand netlist, on the RTL of this tree, without delays | 22 of 22 unit cases pass on each, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check`, and `pnr-check` with `PNR_CHECK_NETLIST` naming `6_final.v` |
 | CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 12.7 minutes, 97 CPU minutes, beside one `perf` simulation: `lint`, `elab`, `test` 500 passed and 11 strict expected failures in 8.2 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired | About 30 minutes on 8 cores | `.ci/run` |
 | CI on two cores, `taskset -c 0,1`, on the tree before the derived-error spans, layout drain, fitted plans and mutant rows 65 to 72 | Passes in 124.7 minutes: `test` 77.2 with `formal` and `mutant-proofs` beside it, `mutants` 42.8 after it | Under 100 minutes | `.ci/run` |
 
@@ -236,7 +236,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 8. Synthesis misses the 100 ps margin. nsp_boxcar alone has 18.7 ps on the RTL of this tree, on the path from the core's row result to the write unit's ring beat count, after the write unit's two fixes moved its worst path off the run counter (14.4 ps before). Its core lanes and root units had 25.6 and 80.2 ps before the fixes and are unchanged. nsp_fdmt_far's error events now leave from an output register, which was not synthesized. In the reduced build nsp_ladder with its grain buffer has 184.2 ps inside but 49.9 ps at its `error_o` output, and nsp_rfi was not synthesized after its collection came to overlap two grains. nsp_cluster has 56.9 ps on the RTL of this tree, on the merge path from the fold source to the cluster table, which had 68.5 ps before the progress events. On the full build, on the RTL of this tree, nsp_fdmt_far_items has 293.9 ps, nsp_mem 194.5 ps, nsp_ladder 73.0 ps (its `error_o` output 39.4 ps) and nsp_rfi 21.6 ps, from `config_i` to a channel-state macro's address pins. nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_ctrl has 66.5 ps on earlier RTL, and nsp_boxcar and the whole full block were not run. The reduced block was last linked and timed as a whole at 59.6 ps on RTL before the rate work. A run on the RTL before the timing fixes was stopped after 2 hours 20 minutes, with six of eleven units in synthesis, to free the machine for CI. Paths move by up to about 70 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant. The tag pool proof took from 74 s alone to more than its former limit of 1,011 s beside a full test run on eight cores, where it failed a CI rehearsal, so its limit is now 1,800 s.
 10. Three mutant rows are waived on written arguments, 6, 60 and 72, against the requirements' limit of two, and so is row 24, which has since retired. Row 72 cuts the boxcar core's elapsed count to 31 bits. Since nsp_boxcar gives an item before its prime start an elapsed count of 0 and nsp_ctrl keeps every searching beam's prime start within 2^30 grains of its items, the count never reaches 2^31, so the cut changes no value. The equivalence flow proves a mutated module alone, and nsp_boxcar_core alone takes any count at its input, so the row cannot be proved there. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn by a limited draw whose script was not kept. `dv/mutants/draw_lines.py` draws rows 57 to 63 again from the tree before them, but row 64's line came fourth in its shuffled order, and why the three lines ahead of it were passed over is not recorded. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
-11. Only nsp_cand has been routed and meets setup, hold, recovery and removal at both corners, with 2.1 ps of setup slack at `trigger_ready_o` at the slow corner. nsp_cluster_store, the table store of nsp_cluster, routes with no DRC violation and meets hold, recovery and removal at both corners, but fails setup at 42 outputs at the slow corner and 33 at the fast corner. Port delays count from the ideal clock edge, so a unit output loses the unit's clock insertion delay from its share of the cycle, and the store's straight input-to-output paths get no time under the unit rule, because the store is a part of nsp_cluster and its ports are not unit ports. nsp_fdmt_far_items fails 298 outputs after global routing (worst `in_ready_o`, -297.8 ps) and was stopped in detailed routing at 17.6 GB. nsp_ladder was stopped in macro placement, and nsp_ingest was not laid out. A detailed route of nsp_cand took 16.9 GB, so it needs most of the machine's memory to itself. The flow times both corners against the fast corner's insertion delay, which over-repairs hold at the slow corner, and nsp_fdmt_far_items' value comes from its tree before routing. `make pnr-check` simulates the routed netlist without delays, so no gate-level simulation checks timing, and the whole block was not synthesized with the shared port rules.
+11. Only nsp_cand has been routed and meets setup, hold, recovery and removal at both corners, with 27.0 ps of setup slack at `mem_write_valid_o` at the slow corner. nsp_cluster_store, the table store of nsp_cluster, routes with no DRC violation and meets hold, recovery and removal at both corners, but fails setup at 42 outputs at the slow corner and 33 at the fast corner. Port delays count from the ideal clock edge, so a unit output loses the unit's clock insertion delay from its share of the cycle, and the store's straight input-to-output paths get no time under the unit rule, because the store is a part of nsp_cluster and its ports are not unit ports. nsp_fdmt_far_items fails 298 outputs after global routing (worst `in_ready_o`, -297.8 ps) and was stopped in detailed routing at 17.6 GB. nsp_ladder was stopped in macro placement, and nsp_ingest was not laid out. A detailed route of nsp_cand took 16.4 GB, so it needs most of the machine's memory to itself. The flow times both corners against the fast corner's insertion delay, which over-repairs hold at the slow corner, and nsp_fdmt_far_items' value comes from its tree before routing. `make pnr-check` simulates the routed netlist without delays, so no gate-level simulation checks timing, and the whole block was not synthesized with the shared port rules.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
 13. CI on two cores misses its target of 100 minutes. `.ci/run` on the tree before the derived-error spans, the layout drain, the fitted plans and mutant rows 65 to 72, restricted to two cores with `taskset` beside other jobs on the other six, passed in 124.7 minutes (`test` 77.2, the mutants 42.8 after it, `formal` and `mutant-proofs` beside the tests). Mutant benches now stop at their first failing case and nsp_mem's models show only their ports, which the measurements on the affected tests put at about 10 minutes saved, while the cases added since then lengthen the run. Three surviving rows that run their whole test folders (6, 51 and 60) take about 30 minutes of worker time.
 14. The front-end intake was measured on the reduced build only, which takes at most four beams, with 1,024 and 256 channels a beam. A point of 16 beams of 256 channels needs the full build and was not run. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
