@@ -207,7 +207,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Memory layout change under traffic, two beams of 256 channels, D doubled and halved, one client's write responses 8,000 cycles late | Both pass. Every request of either client under the new layout leaves after the response to the other client's last write under the old layout, the closest 23 cycles after it, and no beat written under the new layout takes the other client's data. Before the barrier both failed, the doubling case on a far write 1,321 cycles early and the halving case on far history rows that held boxcar data | No request before the old layout's last write response | `pytest -m long` (`test_delay_doubling_barrier`, `test_delay_halving_barrier`) |
 | Reported S/N against the floating-point value, 40 pulses at S/N 10 to 50, widths 1 to 256, every level, sample-aligned and at fractional times, plan ratios fitted to the ideal sweeps | 15 of the 29 pulses that reach reference S/N 10 miss, from -33.5% at width 1 to -8.7% at width 16, and one pulse of width 64 has no candidate because its cluster is still open when the record ends. With the tracks made ideal the worst error is -2.2%, and every other source stays inside its share of the budget. The tracks alone cost up to 24.2% at widths 1 to 4 and 4.5% at widths 8 and 16 | 5% | `test` |
 | Residual gain error at the end of the settle spans | nsp_rfi's gain +0.07% over 32 grains, the boxcar's variance -4.6% over 1,024 items | Inside the S/N budget | `test` (`test_settle.py`) |
-| Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.1% of lines in every unit, no named cover point left unhit of the 111 instrumented | 90% | `coverage` |
+| Line and branch coverage of the shipped RTL | 98.9% of lines and 99.2% of branches, at least 97.1% of lines in every unit, no named cover point left unhit of the 115 instrumented | 90% | `coverage` |
 | Line and branch coverage per unit (% of lines, % of branches) | boxcar 97.1 and 99.4, cand 99.7 and 99.0, cluster 100.0 and 100.0, common 100.0 and 100.0, ctrl 99.2 and 98.4, far 99.3 and 99.6, ingest 98.2 and 98.8, ladder 100.0 and 99.7, mem 100.0 and 100.0, near 98.4 and 99.1, rfi 99.5 and 98.9, top 100.0 and 100.0 | 90% | `coverage` |
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool` (34 s in CI), `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (254 s in CI) | Every proof closed | `formal` |
 | Mutants | 72 rows: 51 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 3 waived (6, 60 and 72) and 14 retired because their lines are gone, in 4.4 minutes of the CI run below | Every survivor killed or proved, at most two waived | `mutants` |
@@ -218,7 +218,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
 | Layout of nsp_cand, reduced build, on the RTL of this tree, under the port budgets that synthesis uses and with the reset release timed | Routed in 89 minutes at a peak of 16.4 GB, 58,838 cells, 0 DRC violations, 0 unrouted nets. Setup slack 27.0 ps at the slow corner, at `mem_write_valid_o`, and 238.4 ps at the fast corner. Hold 46.2 and 19.9 ps, recovery 772.8 and 1,005.4 ps, removal 255.6 and 114.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cand:reduced PNR_CORES=3`) |
 | Gate-level checks of the synthesized and the routed nsp_cand netlist, on the RTL of this tree, without delays | 22 of 22 unit cases pass on each, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check`, and `pnr-check` with `PNR_CHECK_NETLIST` naming `6_final.v` |
-| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 12.7 minutes, 97 CPU minutes, beside one `perf` simulation: `lint`, `elab`, `test` 500 passed and 11 strict expected failures in 8.2 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired | About 30 minutes on 8 cores | `.ci/run` |
+| CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 19.4 minutes, 138 CPU minutes, beside the gate-level check of a routed netlist: `lint`, `elab`, `test` 551 passed and 12 strict expected failures in 12.6 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired | About 30 minutes on 8 cores | `.ci/run` |
 | CI on two cores, `taskset -c 0,1`, on the tree before the derived-error spans, layout drain, fitted plans and mutant rows 65 to 72 | Passes in 124.7 minutes: `test` 77.2 with `formal` and `mutant-proofs` beside it, `mutants` 42.8 after it | Under 100 minutes | `.ci/run` |
 
 ## Known issues
