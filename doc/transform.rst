@@ -933,7 +933,8 @@ a scrub could find nothing that the next read would not.
 
 A reset empties both halves. The buffer takes no beat in reset, in the cycle
 after it, or while its RAMs initialize, and it initializes them with the
-other SRAMs of the block.
+other SRAMs of the block. When an initialization ends, ``init_done_o`` and
+``in_ready_o`` rise in the same cycle.
 
 ``test_far_pace_direct`` and ``test_far_pace_buffered`` (``make test``)
 measure how long the far engine waits for the boxcar. They run two beams of

@@ -79,30 +79,43 @@ module nsp_fdmt_far_items
 
   // Take the far engine's beats into the free half
   logic write_half_q;
+  logic write_half_d;
   logic in_item_q;
   logic [AddrW-1:0] write_addr_q;
   logic [RowW-1:0] previous_row_q;
   logic [SequenceW-1:0] write_sequence_q;
-  logic running_q;
-  logic ports_free;
+  logic ports_free_q;
+  logic ports_free_d;
+  logic in_ready_q;
+  logic in_ready_d;
+  logic [Halves-1:0] full_d;
   logic accept;
   logic accept_row;
   logic complete;
 
-  // Take no beat in reset or in the cycle after it, nor while the RAMs initialize
+  // Take no beat in reset or in the cycle after it, nor while the RAMs initialize. The flag
+  // follows the walks' grants a cycle late, so it falls with them after init_i and rises a cycle
+  // after the last walk ends.
+  assign ports_free_d = !init_i && &granted;
+
+  // Drive in_ready_o from a register, set from the next cycle's grant and full flags
+  assign in_ready_d   = ports_free_d && !full_d[write_half_d];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= 1'b0;
+      ports_free_q <= 1'b0;
+      in_ready_q   <= 1'b0;
     end else begin
-      running_q <= 1'b1;
+      ports_free_q <= ports_free_d;
+      in_ready_q   <= in_ready_d;
     end
   end
 
-  assign ports_free = running_q && &granted;
-  assign in_ready_o = ports_free && !full_q[write_half_q];
+  assign in_ready_o = in_ready_q;
   assign accept = in_valid_i && in_ready_o;
   assign accept_row = accept && !in_data_i.is_header;
   assign complete = accept && in_data_i.last;
+  assign write_half_d = complete ? !write_half_q : write_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,12 +123,14 @@ module nsp_fdmt_far_items
       in_item_q <= 1'b0;
       write_addr_q <= '0;
       write_sequence_q <= '0;
-    end else if (accept) begin
-      in_item_q <= !in_data_i.last;
-      write_addr_q <= in_data_i.is_header ? '0 : write_addr_q + AddrW'(1);
-      if (complete) begin
-        write_half_q <= !write_half_q;
-        write_sequence_q <= write_sequence_q + SequenceW'(1);
+    end else begin
+      write_half_q <= write_half_d;
+      if (accept) begin
+        in_item_q <= !in_data_i.last;
+        write_addr_q <= in_data_i.is_header ? '0 : write_addr_q + AddrW'(1);
+        if (complete) begin
+          write_sequence_q <= write_sequence_q + SequenceW'(1);
+        end
       end
     end
   end
@@ -168,7 +183,7 @@ module nsp_fdmt_far_items
 
   assign room = 32'(out_level) + 32'(in_flight) < OutDepth
       && 32'(event_level) + 32'(in_flight) < EventDepth;
-  assign issue = ports_free && full_q[read_half_q] && room;
+  assign issue = ports_free_q && full_q[read_half_q] && room;
   assign issue_header = issue && !reading_q;
   assign issue_row = issue && reading_q;
   assign release_half = issue_header ? rows_q[read_half_q] == '0
@@ -191,18 +206,23 @@ module nsp_fdmt_far_items
   end
 
   // Mark a half full at its last beat and free it at its last read
+  always_comb begin
+    full_d = full_q;
+    for (int unsigned half = 0; half < Halves; half++) begin
+      if (complete && write_half_q == half[0]) begin
+        full_d[half] = 1'b1;
+      end
+      if (issue && release_half && read_half_q == half[0]) begin
+        full_d[half] = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q <= '0;
     end else begin
-      for (int unsigned half = 0; half < Halves; half++) begin
-        if (complete && write_half_q == half[0]) begin
-          full_q[half] <= 1'b1;
-        end
-        if (issue && release_half && read_half_q == half[0]) begin
-          full_q[half] <= 1'b0;
-        end
-      end
+      full_q <= full_d;
     end
   end
 
@@ -268,7 +288,18 @@ module nsp_fdmt_far_items
     end
   end
 
-  assign init_done_o = &init_done;
+  // Register the end of initialization, which falls in the cycle after init_i as the walks do
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= !init_i && &init_done;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // Form the output beat, a poisoned row with value 0 and count 0
   logic slot_valid;
@@ -363,6 +394,8 @@ module nsp_fdmt_far_items
   `NSP_ASSERT(ErrorHeld, error_valid_o && !error_ready_i |=> error_valid_o && $stable(error_o)
                          && $stable(error_span_o))
   `NSP_ASSERT(PushWithRoom, slot_valid |-> out_room)
+  `NSP_ASSERT(ReadyFromState, in_ready_o == (ports_free_q && !full_q[write_half_q]))
+  `NSP_ASSERT(PortsGranted, ports_free_q |-> &granted)
   `NSP_ASSERT(EventWithRoom, event_push |-> event_room)
 
   // Halves

@@ -51,7 +51,8 @@ class Bench:
         await self.initialize()
 
     async def initialize(self):
-        """Pulse init_i and wait for the walk, during which no beat may be taken."""
+        """Pulse init_i and wait for the walk, during which no beat may be taken, and for the
+        input to become ready with init_done_o."""
         dut = self.dut
         await FallingEdge(dut.clk_i)
         dut.init_i.value = 1
@@ -60,7 +61,8 @@ class Bench:
         for cycle in range(INIT_LIMIT):
             await ReadOnly()
             if int(dut.init_done_o.value):
-                dut._log.info("RAMs initialized in %d cycles", cycle)
+                assert int(dut.in_ready_o.value), "input not ready when initialization finished"
+                dut._log.info("RAMs initialized in %d cycles, input ready", cycle)
                 self.watchdog.progress("init")
                 return
             assert not int(dut.in_ready_o.value), "beat taken during initialization"
