@@ -200,7 +200,22 @@ module nsp_fdmt_far
     end
   end
 
-  assign plan_read_o = plan_read_q;
+  // Drive the port's valid from a copy of the register's valid, whose own fanout reaches both
+  // readers' grants
+  logic plan_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_valid_q <= 1'b0;
+    end else begin
+      plan_valid_q <= input_plan_grant || merge_plan_grant || (plan_valid_q && !plan_ready_i);
+    end
+  end
+
+  always_comb begin
+    plan_read_o = plan_read_q;
+    plan_read_o.valid = plan_valid_q;
+  end
 
   // Read the first far stage's entry for the history of each input block pair, one pair ahead
   // of the input
@@ -347,7 +362,23 @@ module nsp_fdmt_far
       .error_span_o   (pair_error_span)
   );
 
-  assign init_done_o = buffers_init_done && pair_init_done;
+  // Register the end of initialization, because the done flags of every RAM otherwise reach
+  // init_done_o and in_ready_o through one wide AND. The flag rises a cycle after the last walk
+  // finishes and falls in the cycle after init_i, as the walks do.
+  logic init_done_d;
+  logic init_done_q;
+
+  assign init_done_d = !init_i && buffers_init_done && pair_init_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done_d;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // Merge the event streams into an output register. The stage buffers' event leaves their
   // queue through a bank and scrub select, so the register keeps that logic off the output.
@@ -361,7 +392,6 @@ module nsp_fdmt_far
   assign event_pair = !buffer_error_valid;
   assign buffer_error_ready = event_take && !event_pair;
   assign pair_error_ready = event_take && event_pair;
-  assign error_valid_o = event_valid_q;
   assign error_o = event_q;
   assign error_span_o = event_span_q;
 
@@ -372,6 +402,21 @@ module nsp_fdmt_far
       event_valid_q <= buffer_error_valid || pair_error_valid;
     end
   end
+
+  // Drive error_valid_o from a copy of the valid flag, because event_valid_q also enables every
+  // bit of the event register and its fanout would sit between the flop and the port. The copy
+  // holds on its own flag, so synthesis keeps both.
+  logic error_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+    end else if (!error_valid_q || error_ready_i) begin
+      error_valid_q <= buffer_error_valid || pair_error_valid;
+    end
+  end
+
+  assign error_valid_o = error_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (event_take) begin
@@ -472,19 +517,21 @@ module nsp_fdmt_far
       .out_o          (merge_out)
   );
 
-  // Take input beats into a skid buffer, so that in_ready_o leaves from a register and the
-  // block compare of the input starts at a flop
+  // Take input beats into a skid buffer, so that the block compare of the input starts at a flop
   logic in_valid;
   logic in_ready;
   logic in_skid_ready;
+  logic in_skid_valid;
   row_beat_t in_data;
+
+  assign in_skid_valid = in_valid_i && init_done_q;
 
   nsp_skid_buffer #(
       .Width($bits(row_beat_t))
   ) u_in_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i && init_done_o),
+      .in_valid_i (in_skid_valid),
       .in_ready_o (in_skid_ready),
       .in_data_i  (in_data_i),
       .out_valid_o(in_valid),
@@ -492,7 +539,24 @@ module nsp_fdmt_far
       .out_data_o (in_data)
   );
 
-  assign in_ready_o = in_skid_ready && init_done_o;
+  // Register in_ready_o from the skid buffer's next state and the next end of initialization.
+  // The skid flag also selects every bit of the buffer's output, and its fanout and the gate with
+  // init_done_o would otherwise sit between the flop and the port. The skid register is free in
+  // the next cycle when its output moves on or when it is free now and takes nothing.
+  logic in_skid_free_d;
+  logic in_ready_q;
+
+  assign in_skid_free_d = in_ready || !in_valid || (in_skid_ready && !in_skid_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ready_q <= 1'b0;
+    end else begin
+      in_ready_q <= in_skid_free_d && init_done_d;
+    end
+  end
+
+  assign in_ready_o = in_ready_q;
 
   // Routes of the merges in flight
 
@@ -574,7 +638,7 @@ module nsp_fdmt_far
   logic pass_take;
   logic drain_hold;
 
-  assign idle_ready = init_done_o && !header_pending && !drain_hold
+  assign idle_ready = init_done_q && !header_pending && !drain_hold
       && (draining ? in_data.is_header && !in_data.last : out_room);
 
   always_comb begin
@@ -865,6 +929,10 @@ module nsp_fdmt_far
   `NSP_ASSERT(WriteHeld, write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_o))
   `NSP_ASSERT(ErrorHeld, error_valid_o && !error_ready_i |=> error_valid_o && $stable(error_o))
   `NSP_ASSERT(NoInputBeforeInit, in_ready_o |-> init_done_o)
+  `NSP_ASSERT(InitDoneAfterWalks, init_done_o |-> buffers_init_done && pair_init_done)
+  `NSP_ASSERT(ReadyMatchesSkid, in_ready_o == (in_skid_ready && init_done_o))
+  `NSP_ASSERT(ErrorValidMatchesEvent, error_valid_o == event_valid_q)
+  `NSP_ASSERT(PlanValidMatchesRegister, plan_read_o.valid == plan_read_q.valid)
   `NSP_ASSERT(MergeHeld, merge_valid && !merge_ready |=> merge_valid && $stable(merge))
   `NSP_ASSERT(MergesOnlyOfTheInputItem, merge_push |-> state_q inside {StateInput, StateDrain})
   `NSP_ASSERT(FinishAfterEveryMerge, state_q == StateFinish |-> merge_state_q == MergeDone)
