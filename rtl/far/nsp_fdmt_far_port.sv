@@ -200,6 +200,8 @@ module nsp_fdmt_far_port
 
   // Register the request at the unit's edge. The skid buffer holds an offered request until
   // req_ready_i, which nsp_mem requires, and keeps the port's rate of one request a cycle.
+  logic request_out_valid;
+
   nsp_skid_buffer #(
       .Width($bits(mem_request_t))
   ) u_request_skid (
@@ -208,10 +210,25 @@ module nsp_fdmt_far_port
       .in_valid_i (request_valid),
       .in_ready_o (request_ready),
       .in_data_i  (request),
-      .out_valid_o(req_valid_o),
+      .out_valid_o(request_out_valid),
       .out_ready_i(req_ready_i),
       .out_data_o (req_o)
   );
+
+  // Drive req_valid_o from a copy of the skid buffer's output flag, whose own fanout enables
+  // every bit of the request register. The output stays valid while it waits for req_ready_i,
+  // and otherwise takes the skid register or the offered request.
+  logic req_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= (req_valid_q && !req_ready_i) || !request_ready || request_valid;
+    end
+  end
+
+  assign req_valid_o = req_valid_q;
 
   // Release write beats behind their requests
 
@@ -223,7 +240,7 @@ module nsp_fdmt_far_port
   logic write_leave;
   logic beat_leave;
 
-  assign write_leave = req_valid_o && req_ready_i && req_o.write;
+  assign write_leave = request_out_valid && req_ready_i && req_o.write;
   assign beat_leave  = write_valid_o && write_ready_i;
   assign released_d  = released_q + ReleaseW'(write_leave) - ReleaseW'(beat_leave);
 
@@ -237,7 +254,10 @@ module nsp_fdmt_far_port
     end
   end
 
-  assign write_valid_o = data_valid && released_any_q;
+  // Offer a beat whenever a released one waits. Every released beat is already in the data queue,
+  // because a write request leaves the port at the earliest a cycle after its beat was queued, so
+  // the port needs no gate with the queue's valid.
+  assign write_valid_o = released_any_q;
 
 `ifndef SYNTHESIS
   // Barrier check on the requests that leave the port. Per beam and level it keeps the newest
@@ -286,6 +306,7 @@ module nsp_fdmt_far_port
 `endif
 
   `NSP_ASSERT(ReleasedBeatsQueued, released_any_q |-> data_valid)
+  `NSP_ASSERT(RequestValidMatchesSkid, req_valid_o == request_out_valid)
   `NSP_ASSERT(ReleasedWithinQueue, released_q <= ReleaseW'(WriteDepth))
   `NSP_ASSERT(ResponsesExpected, response_valid_i |-> written_q != answered_q)
   `NSP_ASSERT(RequestHeld, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
