@@ -294,6 +294,11 @@ module nsp_fdmt_far_fetch
   assign read_in.data = read_i.data[BeatDataW-1:0];
   assign read_in.status = read_i.status;
 
+  logic read_queue_ready;
+  logic [ReadLevelW-1:0] read_level;
+  logic [ReadLevelW-1:0] read_level_d;
+  logic read_ready_q;
+
   nsp_fifo_sync #(
       .Width($bits(read_word_t)),
       .Depth(ReadDepth)
@@ -302,13 +307,28 @@ module nsp_fdmt_far_fetch
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (read_valid_i),
-      .in_ready_o (read_ready_o),
+      .in_ready_o (read_queue_ready),
       .in_data_i  (read_in),
       .out_valid_o(read_word_valid),
       .out_ready_i(read_pop),
       .out_data_o (read_word),
-      .level_o    ()
+      .level_o    (read_level)
   );
+
+  // Register read_ready_o from the queue's next level, because the level's top bit also feeds the
+  // queue's own count and pointers
+  assign read_level_d = read_level + ReadLevelW'(read_valid_i && read_queue_ready)
+      - ReadLevelW'(read_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ready_q <= 1'b1;
+    end else begin
+      read_ready_q <= read_level_d < ReadLevelW'(ReadDepth);
+    end
+  end
+
+  assign read_ready_o = read_ready_q;
 
   // Load segments into two buffers, so that one segment loads while the rows of the segment
   // before it issue
@@ -408,6 +428,7 @@ module nsp_fdmt_far_fetch
   assign idle_o = fetch_state_q == FetchIdle && !segment_valid_q && !prepared_valid_q && !loading_q;
 
   `NSP_ASSERT(ReadsNeverOverflow, read_valid_i |-> read_ready_o)
+  `NSP_ASSERT(ReadReadyMatchesQueue, read_ready_o == read_queue_ready)
   `NSP_ASSERT(RequestHeld, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(RunFitsBuffer, use_ready_o |-> use_i.beats <= RunW'(RunBeats))
   `NSP_ASSERT(CreditsNeverExceeded, credit_q <= ReadLevelW'(ReadDepth))

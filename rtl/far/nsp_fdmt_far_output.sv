@@ -38,6 +38,7 @@ module nsp_fdmt_far_output
 );
 
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
 
   logic out_push;
   row_beat_t out_beat;
@@ -108,6 +109,9 @@ module nsp_fdmt_far_output
     end
   end
 
+  logic out_queue_valid;
+  logic [OutLevelW-1:0] out_level;
+
   nsp_fifo_sync #(
       .Width($bits(row_beat_t)),
       .Depth(OutDepth)
@@ -118,11 +122,27 @@ module nsp_fdmt_far_output
       .in_valid_i (out_push),
       .in_ready_o (out_room_o),
       .in_data_i  (out_beat),
-      .out_valid_o(out_valid_o),
+      .out_valid_o(out_queue_valid),
       .out_ready_i(out_ready_i),
       .out_data_o (out_data_o),
-      .level_o    ()
+      .level_o    (out_level)
   );
+
+  // Drive out_valid_o from a flop of its own, because the queue's output flag also enables every
+  // bit of its output register. The queue's head is valid whenever it holds a beat, so the flag
+  // follows the next level.
+  logic out_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= out_push || out_level > OutLevelW'(1)
+          || (out_level == OutLevelW'(1) && !out_ready_i);
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
 
   // Count saturated samples per beam
 
@@ -208,6 +228,7 @@ module nsp_fdmt_far_output
   end
 
   `NSP_ASSERT(PushWithRoom, out_push |-> out_room_o)
+  `NSP_ASSERT(OutValidMatchesQueue, out_valid_o == out_queue_valid)
   `NSP_ASSERT(OneSourceAtATime, $onehot0({header_emit, header_take_i && !rows_in_flight_i,
                                           pass_take_i, merge_take_i && final_stage_i}))
   `NSP_ASSERT(OneHeaderAhead, header_pending_q |-> !header_take_i)
