@@ -208,11 +208,13 @@ synth-block:
 clean:
 	rm -rf build
 
-# Layout of single units in the OpenROAD flow, outside CI. PNR_UNITS lists unit:build pairs, laid
-# out one after another in build/pnr/<build>/<unit>, and PNR_LIMIT bounds each run.
-PNR_UNITS ?= nsp_cand:reduced nsp_ladder:reduced nsp_ingest:reduced
-PNR_CORES ?= 2
-PNR_LIMIT ?= 150m
+# Layout of every unit of nsp_top in the OpenROAD flow, outside CI. PNR_UNITS lists unit:build
+# pairs, laid out one after another in build/pnr/<build>/<unit>, and PNR_LIMIT bounds each run. A
+# unit that fails does not stop the others, and the report then fails the target.
+PNR_UNITS ?= $(addsuffix :reduced,nsp_fdmt_far_items nsp_cand nsp_cluster nsp_ingest nsp_ladder \
+  nsp_ctrl nsp_mem nsp_fdmt_far nsp_fdmt_near nsp_rfi nsp_boxcar)
+PNR_CORES ?= $(shell nproc)
+PNR_LIMIT ?= 240m
 PNR_RUNS := $(foreach pair,$(PNR_UNITS),build/pnr/$(word 2,$(subst :, ,$(pair)))/$(word 1,$(subst :, ,$(pair))))
 
 # Run the flow in a run folder for the unit and build given as $(2) and $(3)
@@ -223,19 +225,24 @@ pnr_flow = mkdir -p $(1) && cd $(1) && timeout $(PNR_LIMIT) env -u MAKEFLAGS -u 
 .PHONY: pnr pnr-units pnr-report pnr-check
 
 pnr:
-	@$(MAKE) --no-print-directory JOBS=1 pnr-units
-	@$(MAKE) --no-print-directory pnr-report
+	@status=0; \
+	$(MAKE) --no-print-directory --keep-going JOBS=1 pnr-units || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
 
 pnr-units: $(foreach run,$(PNR_RUNS),$(run)/signoff.done)
 
 # Lay out one unit, then time it at both corners and count its unrouted nets
 build/pnr/%/signoff.done: $(wildcard rtl/*/*.sv) syn/pnr/config.mk syn/pnr/constraints.sdc \
   syn/ports.tcl
+	@rm -f $@
 	@echo "pnr: $(notdir $*) of the $(patsubst %/,%,$(dir $*)) build, log in build/pnr/$*/flow.log"
-	@$(call pnr_flow,build/pnr/$*,$(notdir $*),$(patsubst %/,%,$(dir $*))) finish > flow.log 2>&1
+	@$(call pnr_flow,build/pnr/$*,$(notdir $*),$(patsubst %/,%,$(dir $*))) finish > flow.log 2>&1 \
+	  || { echo "pnr: $(notdir $*) failed in the flow, see build/pnr/$*/flow.log"; exit 1; }
 	@echo "pnr: signoff timing of $(notdir $*)"
 	@$(call pnr_flow,build/pnr/$*,$(notdir $*),$(patsubst %/,%,$(dir $*))) run \
-	  RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl RUN_LOG_NAME_STEM=6_signoff > signoff.log 2>&1
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr/signoff.tcl RUN_LOG_NAME_STEM=6_signoff > signoff.log 2>&1 \
+	  || { echo "pnr: signoff of $(notdir $*) failed, see build/pnr/$*/signoff.log"; exit 1; }
 	@touch $@
 
 pnr-report:

@@ -1766,14 +1766,20 @@ detailed router or an unrouted net. You can print the table again with
      - Default
      - Meaning
    * - ``PNR_UNITS``
-     - ``nsp_cand:reduced nsp_ladder:reduced nsp_ingest:reduced``
+     - Every unit of ``nsp_top``, reduced build
      - Units to lay out, each as module and build
    * - ``PNR_CORES``
-     - ``2``
+     - The machine's cores (``nproc``)
      - Threads of each flow step
    * - ``PNR_LIMIT``
-     - ``150m``
+     - ``240m``
      - Wall-clock limit of each flow run
+
+``make pnr`` lays out the units one after another, smallest first, and goes
+on to the next unit when one fails. The report then reads every unit and
+fails the target when any unit has no finished layout or misses a check. A
+unit without a finished layout is named with the first report or figure that
+it lacks.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~

@@ -23,6 +23,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# The flow refuses any array over 4,096 bits, to keep large memories out of flops. Every array of
+# the RTL past that size that is not behind a RAM wrapper is a register by design: the boxcar
+# core's 16,640-bit result stage, the near engine's plan cache pair and row queue, and a constant
+# layout table. The limit is set to the largest of them, so a new array beyond it still stops the
+# flow.
+export SYNTH_MEMORY_MAX_BITS = 16640
+
 # Memory macros behind the RAM wrappers
 PNR_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeram7_128x64 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46

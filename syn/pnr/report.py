@@ -25,9 +25,12 @@ METRICS = {
 }
 
 
+class MissingResult(Exception):
+    """A run lacks a report, a figure or a parsable line."""
+
+
 def fail(message):
-    print(f"report: {message}", file=sys.stderr)
-    sys.exit(1)
+    raise MissingResult(message)
 
 
 def read_signoff(path):
@@ -73,25 +76,34 @@ def read_metrics(logs):
 
 def main(runs):
     if not runs:
-        fail("no run folders given")
+        print("report: no run folders given", file=sys.stderr)
+        sys.exit(1)
     header = ("unit", "build", "cells", "macros", "area_um2", "util_%",
               *(f"{corner}_{check}_ps" for corner in CORNERS for check in ("insertion",) + CHECKS),
               "drc", "unrouted", "power_mW")
     rows = []
-    passed = True
+    failed = []
     for run in map(pathlib.Path, runs):
         build, unit = run.parts[-2], run.parts[-1]
         nickname = f"{unit}_{build}"
         print(f"report: reading {run}", flush=True)
-        metrics = read_metrics(run / "logs" / "asap7" / nickname / "base")
-        slack, (nets, unrouted) = read_signoff(run / "reports" / "asap7" / nickname / "base"
-                                               / "6_signoff.rpt")
+        try:
+            metrics = read_metrics(run / "logs" / "asap7" / nickname / "base")
+            slack, (nets, unrouted) = read_signoff(run / "reports" / "asap7" / nickname / "base"
+                                                   / "6_signoff.rpt")
+        except MissingResult as error:
+            print(f"report: {unit} has no finished layout, {error}", flush=True)
+            failed.append(unit)
+            continue
         rows.append((unit, build, metrics["cells"], metrics["macros"],
                      f"{metrics['area']:.1f}", f"{100 * metrics['utilization']:.1f}",
                      *("-" if slack[corner][check] is None else f"{slack[corner][check]:.1f}"
                        for corner in CORNERS for check in ("insertion",) + CHECKS),
                      metrics["drc"], unrouted, f"{1000 * metrics['power']:.2f}"))
         clean = metrics["drc"] == 0 and unrouted == 0 and nets > 0
+        if metrics["drc"] != 0 or unrouted != 0:
+            print(f"report: {unit} has {metrics['drc']} DRC violations and {unrouted} unrouted "
+                  "nets", flush=True)
         for corner in CORNERS:
             for check in CHECKS:
                 value = slack[corner][check]
@@ -99,12 +111,15 @@ def main(runs):
                     print(f"report: {unit} {corner} {check} slack "
                           f"{'missing' if value is None else f'{value:.1f} ps'}", flush=True)
                     clean = False
-        passed = passed and clean
+        if not clean:
+            failed.append(unit)
     widths = [max(len(str(row[column])) for row in [header] + rows) for column in range(len(header))]
     for row in [header] + rows:
         print("  ".join(str(value).rjust(width) for value, width in zip(row, widths)), flush=True)
-    if not passed:
-        fail("a unit has negative or missing slack, a DRC violation or an unrouted net")
+    if failed:
+        print(f"report: {len(failed)} of {len(runs)} units failed: {' '.join(failed)}",
+              file=sys.stderr)
+        sys.exit(1)
     print("report: every unit routed and met setup, hold, recovery and removal at both corners")
 
 
