@@ -275,6 +275,13 @@ Tests
        finds in the grain buffer with the bank and the word address
      - Grain buffer errors
      - present
+   * - ``test_ladder[ladder_error_merge]``
+     - Corrected level buffer and grain buffer words of the same items
+       reported through a slow event port, the port compared in every cycle
+       with a model that takes level buffer events first and holds a shown
+       event until it is taken, and every planted error reported once
+     - Grain buffer errors
+     - present
    * - ``test_near[level0_small]``, ``[levels_two_beams]``, ``[deep_lags]``,
        ``[wide_band]``
      - Rows and counts of stages 1 to 6 at three levels against the model

@@ -51,8 +51,9 @@ module nsp_ladder
   localparam int unsigned CodeW = GranuleW + CheckW;
   localparam int unsigned OutputDepth = 8;
   localparam int unsigned OutputLevelW = $clog2(OutputDepth + 1);
-  localparam int unsigned ErrorDepth = 2;
-  localparam int unsigned ErrorLevelW = $clog2(ErrorDepth + 1);
+  localparam int unsigned EventWaitLimit = 2;
+  localparam int unsigned EventDepth = EventWaitLimit + 2;
+  localparam int unsigned EventCountW = $clog2(EventDepth + 1);
   localparam int unsigned BufferBanks = 9;
   localparam int unsigned BufferDepth = MaxBeamChannels / GroupChannels * MaxSpan / 2
       + MaxBeams * MaxSpan / GrainSamples;
@@ -98,17 +99,11 @@ module nsp_ladder
   logic pipeline_busy;
   logic [OutputLevelW:0] committed;
 
-  // Error queue and merge
-  logic core_error_valid;
-  logic core_error_ready;
-  error_event_t core_error;
-  logic pick_buffer;
-  logic pick_buffer_q;
-  logic error_waits_q;
+  // Level buffer events
   logic error_push;
   logic error_push_ready;
   error_event_t error_event;
-  logic [ErrorLevelW-1:0] error_level;
+  logic [EventCountW-1:0] error_count;
 
   // Buffer initialization
   logic init_busy;
@@ -288,9 +283,9 @@ module nsp_ladder
   assign init_done_o = init_done && buffer_init_done;
   assign in_ready_o = buffer_in_ready && init_done_o;
 
-  // A scrub read takes a buffer only while no drain read is in flight and the error queue is
-  // empty, so its report, one cycle later, never meets a drain read's report.
-  assign scrub_allowed = !pipeline_busy && !read_issue && (error_level == '0) && init_done;
+  // A scrub read takes a buffer only while no drain read is in flight and no level buffer event
+  // waits, so its report, one cycle later, never meets a drain read's report.
+  assign scrub_allowed = !pipeline_busy && !read_issue && (error_count == '0) && init_done;
   assign scrub_gnt[0] = scrub_req[0] && scrub_allowed && !level1_write;
   assign scrub_gnt[1] = scrub_req[1] && scrub_allowed && !level2_write;
 
@@ -410,7 +405,7 @@ module nsp_ladder
   assign committed = (OutputLevelW + 1)'(queue_level) + (OutputLevelW + 1)'(in_flight);
   assign read_issue = ((state_q == StateDrain1) || (state_q == StateDrain2))
       && (committed < (OutputLevelW + 1)'(OutputDepth - 1))
-      && error_push_ready;
+      && (error_count < EventCountW'(EventWaitLimit));
 
   // Sequence the item phases
   always_comb begin
@@ -612,40 +607,27 @@ module nsp_ladder
     end
   end
 
-  nsp_fifo_sync #(
-      .Width($bits(error_event_t)),
-      .Depth(ErrorDepth)
-  ) u_error_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (error_push),
-      .in_ready_o (error_push_ready),
-      .in_data_i  (error_event),
-      .out_valid_o(core_error_valid),
-      .out_ready_i(core_error_ready),
-      .out_data_o (core_error),
-      .level_o    (error_level)
+  // Merge the grain buffer's events behind the level buffers' events into the port register. A
+  // drain read is issued while fewer than two level buffer events wait, and the two reads ahead of
+  // it may still add theirs, so the level side holds four.
+  nsp_ladder_events #(
+      .LevelDepth(EventDepth)
+  ) u_events (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .level_valid_i (error_push),
+      .level_ready_o (error_push_ready),
+      .level_event_i (error_event),
+      .level_count_o (error_count),
+      .buffer_valid_i(buffer_error_valid),
+      .buffer_ready_o(buffer_error_ready),
+      .buffer_event_i(buffer_error),
+      .error_valid_o (error_valid_o),
+      .error_ready_i (error_ready_i),
+      .error_o       (error_o)
   );
 
-  // Merge the grain buffer's events behind the level buffers' events, and keep the pick while an
-  // event waits at the port
-  assign pick_buffer = error_waits_q ? pick_buffer_q : !core_error_valid;
-  assign error_valid_o = pick_buffer ? buffer_error_valid : core_error_valid;
-  assign error_o = pick_buffer ? buffer_error : core_error;
-  assign core_error_ready = error_ready_i && !pick_buffer;
-  assign buffer_error_ready = error_ready_i && pick_buffer;
   assign error_span_o = '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_buffer_q <= 1'b0;
-      error_waits_q <= 1'b0;
-    end else begin
-      pick_buffer_q <= pick_buffer;
-      error_waits_q <= error_valid_o && !error_ready_i;
-    end
-  end
 
   // Check the handshakes and the sample order
   logic [2:0] expected_sample_q;

@@ -36,7 +36,7 @@ module nsp_ladder_buffer
     input  logic        out_ready_i,
     output clean_beat_t out_data_o,
 
-    // Buffer errors and scrub finds
+    // Buffer errors and scrub finds, taken by the unit's event merge
     output logic         error_valid_o,
     input  logic         error_ready_i,
     output error_event_t error_o,
@@ -52,7 +52,6 @@ module nsp_ladder_buffer
   localparam int unsigned ReadLatency = 3;
   localparam int unsigned ReadDepth = 6;
   localparam int unsigned ReadLevelW = $clog2(ReadDepth + 1);
-  localparam int unsigned ErrorDepth = 2;
   localparam int unsigned LowBank = (BeatW - 1) / GranuleW;
   localparam int unsigned HighBank = BeatW / GranuleW;
 
@@ -380,21 +379,10 @@ module nsp_ladder_buffer
     end
   end
 
-  nsp_fifo_sync #(
-      .Width($bits(error_event_t)),
-      .Depth(ErrorDepth)
-  ) u_error_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (event_push),
-      .in_ready_o (event_ready),
-      .in_data_i  (event_data),
-      .out_valid_o(error_valid_o),
-      .out_ready_i(error_ready_i),
-      .out_data_o (error_o),
-      .level_o    ()
-  );
+  // Hand events to the unit's queue, which takes one whenever it has room
+  assign error_valid_o = event_push;
+  assign error_o = event_data;
+  assign event_ready = error_ready_i;
 
   // Check the handshakes, the occupancy and the lockstep of the banks
   logic [FillW-1:0] pointer_distance;

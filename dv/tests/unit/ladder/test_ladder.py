@@ -6,7 +6,7 @@ import random
 import cocotb
 import cocotb.utils
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 import nsp_sim
 from nsptb import svpackage
@@ -487,6 +487,147 @@ async def ladder_scrub_finds(dut):
     assert single.value(CODE_BITS) == original, "the corrected word was not written back"
 
 
+class EventMerge:
+    """Model of the unit's event port: each source keeps its events in order with room for its
+    depth, counting the one at the port, a free port takes a level buffer event ahead of a grain
+    buffer event, and the event at the port stays until it is taken."""
+
+    LEVEL = 0
+    BUFFER = 1
+    DEPTHS = (4, 2)
+
+    def __init__(self):
+        self.waiting = [[], []]
+        self.port = None
+        self.level_first = 0
+        self.held_ahead = 0
+
+    def room(self, source):
+        at_port = int(self.port is not None and self.port[0] == source)
+        return len(self.waiting[source]) + at_port < self.DEPTHS[source]
+
+    def step(self, pushes, ready):
+        """Advance one cycle with the events pushed by each source and the port's ready."""
+        if self.port is not None and self.port[0] == self.BUFFER and self.waiting[self.LEVEL] \
+                and not ready:
+            self.held_ahead += 1
+        if self.port is not None and ready:
+            self.port = None
+        for source, event in enumerate(pushes):
+            if event is not None:
+                self.waiting[source].append(event)
+        if self.port is None:
+            if self.waiting[self.LEVEL] and self.waiting[self.BUFFER]:
+                self.level_first += 1
+            for source in (self.LEVEL, self.BUFFER):
+                if self.waiting[source]:
+                    self.port = (source, self.waiting[source].pop(0))
+                    break
+
+
+async def check_event_port(dut, model, taken):
+    """Compare the event port and both sources' ready with the model in every cycle."""
+    events = dut.u_events
+    while True:
+        await ReadOnly()
+        valid = int(dut.error_valid_o.value)
+        assert valid == int(model.port is not None), \
+            f"event port valid {valid}, model {model.port}"
+        if valid:
+            event = event_key(PACKAGE.decode("error_event_t", int(dut.error_o.value)))
+            assert event == model.port[1], f"event port shows {event}, model {model.port}"
+        assert int(events.level_ready_o.value) == int(model.room(EventMerge.LEVEL))
+        assert int(events.buffer_ready_o.value) == int(model.room(EventMerge.BUFFER))
+        pushes = []
+        for valid_name, ready_name, data_name in (
+                ("level_valid_i", "level_ready_o", "level_event_i"),
+                ("buffer_valid_i", "buffer_ready_o", "buffer_event_i")):
+            pushed = int(getattr(events, valid_name).value) and int(getattr(events, ready_name).value)
+            pushes.append(event_key(PACKAGE.decode("error_event_t",
+                                                   int(getattr(events, data_name).value)))
+                          if pushed else None)
+        ready = int(dut.error_ready_i.value)
+        if valid and ready:
+            taken.append(model.port[1])
+        model.step(pushes, ready)
+        await RisingEdge(dut.clk_i)
+
+
+async def stall_events(dut, rng, ready_rate):
+    """Take events from the port at a random rate."""
+    while True:
+        dut.error_ready_i.value = int(rng.random() < ready_rate)
+        await RisingEdge(dut.clk_i)
+
+
+async def poison_level_buffers(dut, rng, items, expected):
+    """Flip one bit in some level-1 and level-2 words of every item after its pass wrote them and
+    before its drain reads them."""
+    unit = PACKAGE.constants["UnitLadder"]
+    correctable = PACKAGE.constants["ErrCorrectable"]
+    for header, samples in items:
+        for state, ram, words_per_group, code_bits in ((1, dut.u_level1_buffer, 4, 6 * CODE_BITS),
+                                                       (3, dut.u_level2_buffer, 2, 7 * CODE_BITS)):
+            while True:
+                await RisingEdge(dut.clk_i)
+                await ReadOnly()
+                if int(dut.state_q.value) == state:
+                    break
+            await FallingEdge(dut.clk_i)
+            for group in rng.sample(range(len(samples)), 2):
+                word = group * words_per_group + rng.randrange(words_per_group)
+                WrapperWord(ram, word).flip([rng.randrange(code_bits)])
+                expected.append((correctable, unit, header["beam"], header["grain"], group))
+
+
+@cocotb.test()
+async def ladder_error_merge(dut):
+    """Level buffer and grain buffer events meet at a slow event port: the port follows the
+    merge model in every cycle, and every planted error is reported once."""
+    await start(dut)
+    rng = random.Random(19)
+    kinds = PACKAGE.constants
+    unit = kinds["UnitLadder"]
+    items = [make_item(rng, index % 4, 70 + index // 4, 4, 0) for index in range(6)]
+    driver = cocotb.start_soon(drive(dut, rng, items, 1.0))
+    await driver
+    await ClockCycles(dut.clk_i, 20)
+
+    # Flip one bit of the header word, the first pair word and one more pair word of every item
+    # behind the read-ahead. The first two are found while the item before drains its levels.
+    bases = [sum(item_words(samples) for _, samples in items[:index]) for index in range(6)]
+    expected = []
+    for index in range(1, 6):
+        header = items[index][0]
+        buffer_word(dut, rng.randrange(BUFFER_BANKS), bases[index]).flip([rng.randrange(64)])
+        expected.append((kinds["ErrCorrectable"], unit, header["beam"], header["grain"], 0xC000))
+        for group, pair in ((0, 0), (rng.randrange(1, 4), rng.randrange(4))):
+            word = bases[index] + 1 + group * 4 + pair
+            buffer_word(dut, rng.randrange(BUFFER_BANKS), word).flip([rng.randrange(64)])
+            expected.append((kinds["ErrCorrectable"], unit, header["beam"], header["grain"],
+                             0x8000 | group))
+    dut._log.info("planted %d grain buffer errors", len(expected))
+
+    model = EventMerge()
+    taken = []
+    checker = cocotb.start_soon(check_event_port(dut, model, taken))
+    staller = cocotb.start_soon(stall_events(dut, rng, 0.25))
+    poisoner = cocotb.start_soon(poison_level_buffers(dut, rng, items, expected))
+    beats = await collect(dut, rng, beat_count(items), 0.9)
+    check(items, beats, dut._log)
+    await poisoner
+    staller.cancel()
+    dut.error_ready_i.value = 1
+    await ClockCycles(dut.clk_i, 20)
+    checker.cancel()
+    dut._log.info("%d events, a level event went first %d times, a grain buffer event held the "
+                  "port ahead of a level event for %d cycles", len(taken), model.level_first,
+                  model.held_ahead)
+    assert sorted(taken) == sorted(expected), f"events {taken}, expected {expected}"
+    assert model.level_first > 0, "no level buffer event met a waiting grain buffer event"
+    assert model.held_ahead > 0, "no grain buffer event held the port ahead of a level event"
+
+
 def test_ladder():
     nsp_sim.run("ladder", "nsp_ladder",
                 nsp_sim.rtl("common/nsp_secded_pkg.sv", "common/nsp_secded_72_64_enc.sv",
@@ -501,5 +642,5 @@ def test_ladder():
                             "common/fakeram/fakeregfile_128x64.sv",
                             "common/fakeram/fakeregfile_64x64.sv",
                             "common/fakeram/fakeregfile_32x46.sv", "ladder/nsp_ladder_buffer.sv",
-                            "ladder/nsp_ladder.sv"),
+                            "ladder/nsp_ladder_events.sv", "ladder/nsp_ladder.sv"),
                 "test_ladder", HERE)
