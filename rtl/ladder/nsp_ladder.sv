@@ -114,13 +114,18 @@ module nsp_ladder
   logic init_level1;
   logic init_level2;
   logic [Level1AddrW-1:0] init_end;
+  logic init_done_next;
+  logic init_done_q;
+  logic in_ready_q;
 
   // Grain buffer
   logic core_valid;
   logic core_ready;
   clean_beat_t core_data;
   logic buffer_init_done;
+  logic buffer_init_done_next;
   logic buffer_in_ready;
+  logic buffer_in_ready_next;
   logic buffer_error_valid;
   logic buffer_error_ready;
   error_event_t buffer_error;
@@ -174,22 +179,24 @@ module nsp_ladder
   nsp_ladder_buffer #(
       .FirstRam(2)
   ) u_grain_buffer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_i       (init_i),
-      .init_done_o  (buffer_init_done),
-      .in_valid_i   (in_valid_i && init_done_o),
-      .in_ready_o   (buffer_in_ready),
-      .in_data_i    (in_data_i),
-      .out_valid_o  (core_valid),
-      .out_ready_i  (core_ready),
-      .out_data_o   (core_data),
-      .error_valid_o(buffer_error_valid),
-      .error_ready_i(buffer_error_ready),
-      .error_o      (buffer_error),
-      .scrub_req_i  (scrub_req[ScrubRams-1:2]),
-      .scrub_addr_i (scrub_addr),
-      .scrub_gnt_o  (buffer_scrub_gnt)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_i          (init_i),
+      .init_done_o     (buffer_init_done),
+      .init_done_next_o(buffer_init_done_next),
+      .in_valid_i      (in_valid_i && init_done_o),
+      .in_ready_o      (buffer_in_ready),
+      .in_ready_next_o (buffer_in_ready_next),
+      .in_data_i       (in_data_i),
+      .out_valid_o     (core_valid),
+      .out_ready_i     (core_ready),
+      .out_data_o      (core_data),
+      .error_valid_o   (buffer_error_valid),
+      .error_ready_i   (buffer_error_ready),
+      .error_o         (buffer_error),
+      .scrub_req_i     (scrub_req[ScrubRams-1:2]),
+      .scrub_addr_i    (scrub_addr),
+      .scrub_gnt_o     (buffer_scrub_gnt)
   );
 
   assign in_header = core_data.is_header;
@@ -280,8 +287,21 @@ module nsp_ladder
       .addr_o(init_addr)
   );
 
-  assign init_done_o = init_done && buffer_init_done;
-  assign in_ready_o = buffer_in_ready && init_done_o;
+  // Register the unit's done and ready flags from the next states of both walks and the buffer fill
+  assign init_done_next = init_busy ? (init_addr == init_end) : (init_done && !init_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      in_ready_q  <= 1'b0;
+    end else begin
+      init_done_q <= init_done_next && buffer_init_done_next;
+      in_ready_q  <= init_done_next && buffer_in_ready_next;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+  assign in_ready_o = in_ready_q;
 
   // A scrub read takes a buffer only while no drain read is in flight and no level buffer event
   // waits, so its report, one cycle later, never meets a drain read's report.
@@ -655,5 +675,7 @@ module nsp_ladder
   `NSP_ASSERT(ErrorHoldsWhileStalled, error_valid_o && !error_ready_i |=> error_valid_o && $stable
                                       (error_o))
   `NSP_ASSERT(NoInputBeforeInit, !init_done_o |-> !in_ready_o)
+  `NSP_ASSERT(InitDoneAhead, init_done_o == (init_done && buffer_init_done))
+  `NSP_ASSERT(InputReadyAhead, in_ready_o == (buffer_in_ready && init_done && buffer_init_done))
 
 endmodule

@@ -25,10 +25,12 @@ module nsp_ladder_buffer
     // Buffer initialization
     input  logic init_i,
     output logic init_done_o,
+    output logic init_done_next_o,
 
     // Cleaned samples in work order
     input  logic        in_valid_i,
     output logic        in_ready_o,
+    output logic        in_ready_next_o,
     input  clean_beat_t in_data_i,
 
     // The same samples, read back in the same order
@@ -64,6 +66,14 @@ module nsp_ladder_buffer
   localparam int unsigned RecordBanks = ($bits(record_t) + GranuleW - 1) / GranuleW;
   localparam int unsigned Copies = Banks / RecordBanks;
 
+  // Words that a bank's initialization walk writes, one macro row by the RAM wrapper's tiling rule
+  localparam int unsigned BankCodeW = GranuleW + CheckW;
+  localparam nsp_ram_pkg::macro_e BankMacro = nsp_ram_pkg::pick_macro(BankCodeW, Depth, 1'b0);
+  localparam int unsigned MacroDepth = int'(nsp_ram_pkg::Macros[BankMacro].depth);
+  localparam int unsigned WalkWords = (BankCodeW * Depth <= nsp_ram_pkg::FlopLimit) ? Depth
+      : (Depth < MacroDepth) ? Depth : MacroDepth;
+  localparam int unsigned WalkAddrW = (WalkWords > 1) ? $clog2(WalkWords) : 1;
+
   typedef struct packed {
     logic [Banks-1:0] poison;
     logic [Banks-1:0] corrected;
@@ -78,13 +88,19 @@ module nsp_ladder_buffer
   logic [AddrW-1:0] write_addr_q;
   logic [AddrW-1:0] read_addr_q;
   logic [FillW-1:0] fill_q;
+  logic [FillW-1:0] fill_d;
+  logic ready_q;
   logic write;
   logic read_issue;
+  logic read_room;
   logic [ReadLevelW:0] read_committed;
   logic [$clog2(ReadLatency + 1)-1:0] read_in_flight;
 
   // Bank ports
   logic [Banks-1:0] bank_init_done;
+  logic walk_busy;
+  logic walk_done;
+  logic [WalkAddrW-1:0] walk_addr;
   logic [Banks-1:0] bank_gnt;
   logic [Banks-1:0] bank_rvalid;
   logic [Banks-1:0] bank_error;
@@ -136,9 +152,37 @@ module nsp_ladder_buffer
 
   assign init_done_o = &bank_init_done;
 
+  // Follow the banks' initialization walk, so that the unit can register its done and ready flags
+  // a cycle ahead. The wrappers hide their walks, so this one repeats them word for word.
+  nsp_init_walk #(
+      .AddrW(WalkAddrW)
+  ) u_bank_walk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .init_i(init_i),
+      .last_i(WalkAddrW'(WalkWords - 1)),
+      .busy_o(walk_busy),
+      .done_o(walk_done),
+      .addr_o(walk_addr)
+  );
+
+  assign init_done_next_o = walk_busy ? (walk_addr == WalkAddrW'(WalkWords - 1))
+      : (walk_done && !init_i);
+
+  // Take input while the banks are initialized and a word is free, registered from the next fill
+  assign in_ready_next_o = init_done_next_o && (fill_d != FillW'(Depth));
+  assign in_ready_o = ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= in_ready_next_o;
+    end
+  end
+
   // Write a header word on every header beat and a pair word on every odd sample
-  assign in_ready_o = init_done_o && (fill_q != FillW'(Depth));
-  assign write = in_valid_i && in_ready_o && (in_data_i.is_header || in_data_i.sample[0]);
+  assign write   = in_valid_i && in_ready_o && (in_data_i.is_header || in_data_i.sample[0]);
   assign in_beat = {in_data_i.weight, in_data_i.value};
 
   always_comb begin
@@ -170,10 +214,21 @@ module nsp_ladder_buffer
   // Read in the cycles that no write takes, with room reserved for every read in flight
   assign read_in_flight = $bits(read_in_flight)'($countones(in_flight_q));
   assign read_committed = (ReadLevelW + 1)'(read_level) + (ReadLevelW + 1)'(read_in_flight);
-  assign read_issue = !write && init_done_o && (fill_q != '0)
+  assign read_room = init_done_o && (fill_q != '0)
       && (read_committed < (ReadLevelW + 1)'(ReadDepth));
+  assign read_issue = read_room && !write;
 
-  // Step the pointers and count the words held
+  // Count the words held
+  always_comb begin
+    fill_d = fill_q;
+    if (write) begin
+      fill_d = fill_q + 1'b1;
+    end else if (read_issue) begin
+      fill_d = fill_q - 1'b1;
+    end
+  end
+
+  // Step the pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_addr_q <= '0;
@@ -187,11 +242,7 @@ module nsp_ladder_buffer
       if (read_issue) begin
         read_addr_q <= (read_addr_q == AddrW'(Depth - 1)) ? '0 : read_addr_q + 1'b1;
       end
-      if (write) begin
-        fill_q <= fill_q + 1'b1;
-      end else if (read_issue) begin
-        fill_q <= fill_q - 1'b1;
-      end
+      fill_q <= fill_d;
       in_flight_q <= {in_flight_q[ReadLatency-2:0], read_issue};
     end
   end
@@ -206,7 +257,7 @@ module nsp_ladder_buffer
         .rst_ni(rst_ni),
         .init_i(init_i),
         .init_done_o(bank_init_done[bank]),
-        .req_i(write || read_issue),
+        .req_i(write || read_room),
         .write_i(write),
         .addr_i(write ? write_addr_q : read_addr_q),
         .wdata_i(write_word[bank*GranuleW+:GranuleW]),
@@ -395,6 +446,9 @@ module nsp_ladder_buffer
   `NSP_ASSERT(NoReadWhenEmpty, read_issue |-> fill_q != '0)
   `NSP_ASSERT(FillMatchesPointers, (fill_q == FillW'(Depth) ? '0 : fill_q) == pointer_distance)
   `NSP_ASSERT(NoInputBeforeInit, !init_done_o |-> !in_ready_o)
+  `NSP_ASSERT(BankWalkFollowed, walk_done == init_done_o && walk_busy == !bank_gnt[0])
+  `NSP_ASSERT(DoneAhead, init_done_o == $past(init_done_next_o))
+  `NSP_ASSERT(ReadyMatchesFill, in_ready_o == (init_done_o && (fill_q != FillW'(Depth))))
   `NSP_ASSERT(BanksGrant, (write || read_issue) |-> &bank_gnt)
   `NSP_ASSERT(BanksReturnTogether, bank_rvalid[0] |-> &bank_rvalid)
   `NSP_ASSERT(ReturnsAlwaysFit, bank_rvalid[0] |-> read_ready)
