@@ -151,7 +151,10 @@ module nsp_mem_request
   // Hold each client request in a skid buffer
   for (genvar client = 0; client < NumClients; client++) begin : gen_client
     mem_held_t incoming;
+    logic skid_valid;
     logic skid_ready;
+    logic ready_d;
+    logic ready_q;
 
     always_comb begin
       incoming.request = req_i[client];
@@ -164,7 +167,7 @@ module nsp_mem_request
     ) u_skid (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .in_valid_i(req_valid_i[client] && live_i),
+        .in_valid_i(skid_valid),
         .in_ready_o(skid_ready),
         .in_data_i(incoming),
         .out_valid_o(held_valid[client]),
@@ -172,7 +175,23 @@ module nsp_mem_request
         .out_data_o(held[client])
     );
 
-    assign req_ready_o[client] = skid_ready && live_i;
+    assign skid_valid = req_valid_i[client] && live_i;
+
+    // Register the skid buffer's next ready for the port
+    // The skid's own ready drives the selects of every held bit, a tree too deep for the unit's
+    // output budget. The skid has room next cycle when its output moves on now, or when it has
+    // room now and takes nothing.
+    assign ready_d = !held_valid[client] || held_ready[client] || (skid_ready && !skid_valid);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q <= 1'b0;
+      end else begin
+        ready_q <= ready_d;
+      end
+    end
+
+    assign req_ready_o[client] = ready_q;
 
     assign eligible[client] = held_valid[client] && !init_busy_i
         && (held[client].request.write ? write_room_i[client] : read_room_i[client])
@@ -184,6 +203,7 @@ module nsp_mem_request
         wide_t'(data_base_q[held[client].request.epoch]) : '0;
     assign client_stride[client] = beam_stride_q[held[client].request.epoch];
 
+    `NSP_ASSERT(ReadyMatchesSkid, req_ready_o[client] == (skid_ready && live_i))
     `NSP_ASSERT(RequestClientMatches,
                 req_valid_i[client] && req_ready_o[client]
                 |-> req_i[client].client == mem_client_e'(client))

@@ -152,14 +152,17 @@ module nsp_mem_write
 
   // Hold client data beats
   for (genvar client = 0; client < NumClients; client++) begin : gen_client
+    logic skid_valid;
     logic skid_ready;
+    logic ready_d;
+    logic ready_q;
 
     nsp_skid_buffer #(
         .Width($bits(mem_write_t))
     ) u_skid (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .in_valid_i(write_valid_i[client] && live_i),
+        .in_valid_i(skid_valid),
         .in_ready_o(skid_ready),
         .in_data_i(write_i[client]),
         .out_valid_o(held_valid[client]),
@@ -167,8 +170,26 @@ module nsp_mem_write
         .out_data_o(held[client])
     );
 
-    assign write_ready_o[client] = skid_ready && live_i;
+    assign skid_valid = write_valid_i[client] && live_i;
     assign held_ready[client] = take && head.client == mem_client_e'(client);
+
+    // Register the skid buffer's next ready for the port
+    // The skid's own ready drives the selects of all 513 held bits, a tree too deep for the unit's
+    // output budget. The skid has room next cycle when its output moves on now, or when it has
+    // room now and takes nothing.
+    assign ready_d = !held_valid[client] || held_ready[client] || (skid_ready && !skid_valid);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q <= 1'b0;
+      end else begin
+        ready_q <= ready_d;
+      end
+    end
+
+    assign write_ready_o[client] = ready_q;
+
+    `NSP_ASSERT(ReadyMatchesSkid, write_ready_o[client] == (skid_ready && live_i))
 
     `NSP_ASSERT(WriteHeld,
                 write_valid_i[client] && !write_ready_o[client] && live_i
