@@ -46,6 +46,10 @@ module nsp_mem_events
   logic [Sources-1:0] pick;
   error_event_t picked;
   logic merged_ready;
+  logic merged_valid;
+  logic held_valid;
+  logic valid_d;
+  logic valid_q;
 
   assign in_valid = {write_valid_i, read_valid_i, region_valid_i};
   assign in_data  = {write_i, read_i, region_i};
@@ -94,21 +98,40 @@ module nsp_mem_events
     end
   end
 
+  assign merged_valid = |out_valid;
+
   nsp_skid_buffer #(
       .Width($bits(error_event_t))
   ) u_out (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(|out_valid),
+      .in_valid_i(merged_valid),
       .in_ready_o(merged_ready),
       .in_data_i(picked),
-      .out_valid_o(error_valid_o),
+      .out_valid_o(held_valid),
       .out_ready_i(error_ready_i),
       .out_data_o(error_o)
   );
 
+  // Register the skid buffer's next valid for the port
+  // The skid's own valid drives the load enables of every held bit, a tree too deep for the
+  // unit's output budget. The output stays valid while it waits, and otherwise takes the skid
+  // register or the incoming event.
+  assign valid_d = (held_valid && !error_ready_i) || !merged_ready || merged_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  assign error_valid_o = valid_q;
+
   `NSP_ASSERT(RegionNeverLost, region_valid_i |-> in_ready[SourceRegion])
   `NSP_ASSERT(ReadNeverLost, read_valid_i |-> in_ready[SourceRead])
+  `NSP_ASSERT(ValidMatchesSkid, error_valid_o == held_valid)
   `NSP_ASSERT(ErrorHeldUntilReady, error_valid_o && !error_ready_i |=> error_valid_o && $stable
                                    (error_o))
 
