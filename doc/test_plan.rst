@@ -1359,8 +1359,10 @@ carries one at present.
        Every read is answered with exactly its beat count, in request order
        for its client, each beat after its data arrived and the last marked,
        and a poisoned read returns poisoned beats. No client sees a beat it
-       did not ask for. As helpers, a free tag holds no beats, and a busy
-       tag's arrived, captured and outstanding beats add up to its burst.
+       did not ask for, and each client's registered read valid equals the
+       valid of its output buffer. As helpers, a free tag holds no beats,
+       and a busy tag's arrived, captured and outstanding beats add up to
+       its burst.
    * - ``ingest_counts``
      - nsp_ingest_window, record FIFO of 2
      - A dropped packet is counted and logged, and a stored one is counted

@@ -22,6 +22,9 @@ module nsp_mem_reorder_check
     input logic            [NumClients-1:0] read_ready_i,
     input mem_read_t       [NumClients-1:0] read_o,
 
+    // The valid of each client's output buffer, which the port's valid register follows
+    input logic [NumClients-1:0] buffer_valid_i,
+
     // The buffer's beat count per tag and its capture stage
     input logic [BeatIndexW:0] arrived_i      [ReadTags],
     input logic                capture_valid_i,
@@ -178,6 +181,9 @@ module nsp_mem_reorder_check
   // The proof's order queues are shorter than the product's, but hold every read it keeps in flight
   `NSP_CHECK(RoomForFewReads, 32'(in_flight_q) < ProofTags, order_room_o == '1)
 
+  // The registered port valid equals each buffer's own
+  `NSP_CHECK(ReadValidFollowsBuffer, 1'b1, read_valid_o == buffer_valid_i)
+
   // Tags leave once
   `NSP_CHECK(ReleaseBusyTag, release_valid_o, busy_q[release_tag_o])
   `NSP_CHECK(ReleaseWatchedWhenArrived,
@@ -210,6 +216,7 @@ bind nsp_mem_reorder nsp_mem_reorder_check u_mem_reorder_check (
     .read_valid_o(read_valid_o),
     .read_ready_i(read_ready_i),
     .read_o(read_o),
+    .buffer_valid_i(out_valid),
     .arrived_i(arrived_q),
     .capture_valid_i(capture_valid_q),
     .capture_tag_i(capture_tag_q)

@@ -70,6 +70,7 @@ module nsp_mem_reorder
   logic [NumClients-1:0] available;
   logic [NumClients-1:0] pick;
   logic [NumClients-1:0] out_room;
+  logic [NumClients-1:0] out_valid;
   mem_read_order_t picked;
   logic [BeatIndexW-1:0] picked_beat;
   mem_client_e picked_client;
@@ -159,6 +160,10 @@ module nsp_mem_reorder
     logic [OrderLevelW-1:0] order_level;
     logic [OutLevelW-1:0] out_level;
     logic order_ready;
+    logic out_push;
+    logic out_pop;
+    logic pushed_q;
+    logic valid_q;
 
     nsp_fifo_sync #(
         .Width($bits(mem_read_order_t)),
@@ -205,22 +210,42 @@ module nsp_mem_reorder
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .flush_i(1'b0),
-        .in_valid_i(return_valid_q[ReturnStages] && beat_client_q == mem_client_e'(client)),
+        .in_valid_i(out_push),
         .in_ready_o(out_ready[client]),
         .in_data_i(beat_q),
-        .out_valid_o(read_valid_o[client]),
+        .out_valid_o(out_valid[client]),
         .out_ready_i(read_ready_i[client]),
         .out_data_o(read_o[client]),
         .level_o(out_level)
     );
 
+    assign out_push = return_valid_q[ReturnStages] && beat_client_q == mem_client_e'(client);
+    assign out_pop = out_valid[client] && read_ready_i[client];
     assign out_room[client] = out_level < OutLevelW'(ReadOutDepth - ReturnStages);
+
+    // Register the client buffer's next valid for the port
+    // The buffer's own valid drives the load enables of every held bit, a tree too deep for the
+    // unit's output budget. An entry of this buffer, which lies in RAM, reaches the output three
+    // cycles after its push, so the output is valid next cycle when an entry stays that was not
+    // pushed in this cycle or the one before.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pushed_q <= 1'b0;
+        valid_q  <= 1'b0;
+      end else begin
+        pushed_q <= out_push;
+        valid_q  <= out_level != OutLevelW'(out_pop) + OutLevelW'(pushed_q);
+      end
+    end
+
+    assign read_valid_o[client] = valid_q;
 
     // Hold a beat while the client's buffer is full
     `NSP_COVER(CoverReorderFull, head_valid[client] && !out_room[client])
 
     `NSP_ASSERT(OrderNeverFull,
                 order_push_i && order_client_i == mem_client_e'(client) |-> order_ready)
+    `NSP_ASSERT(ValidMatchesBuffer, read_valid_o[client] == out_valid[client])
     `NSP_ASSERT(OutNeverFull,
                 return_valid_q[ReturnStages] && beat_client_q == mem_client_e'(client)
                 |-> out_ready[client])
