@@ -139,7 +139,9 @@ module nsp_mem
   mem_client_e write_address_client;
   logic write_beat_fire;
   mem_client_e write_beat_client;
+  mem_stats_t [NumClients-1:0] stats_d;
   mem_stats_t [NumClients-1:0] stats_q;
+  mem_stats_t [NumClients-1:0] stats_inverted_q;
 
   // Hold every port closed in the first cycle out of reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,27 +330,36 @@ module nsp_mem
   end
 
   // Count transactions and beats on the bus
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stats_q <= '0;
-    end else begin
-      for (int unsigned client = 0; client < NumClients; client++) begin
-        if (read_address_fire && read_address_client == mem_client_e'(client)) begin
-          stats_q[client].read_transactions <= stats_q[client].read_transactions + 1'b1;
-          stats_q[client].read_beats <= stats_q[client].read_beats
-              + StatW'(read_address_len) + 1'b1;
-        end
-        if (write_address_fire && write_address_client == mem_client_e'(client)) begin
-          stats_q[client].write_transactions <= stats_q[client].write_transactions + 1'b1;
-        end
-        if (write_beat_fire && write_beat_client == mem_client_e'(client)) begin
-          stats_q[client].write_beats <= stats_q[client].write_beats + 1'b1;
-        end
+  always_comb begin
+    stats_d = stats_q;
+    for (int unsigned client = 0; client < NumClients; client++) begin
+      if (read_address_fire && read_address_client == mem_client_e'(client)) begin
+        stats_d[client].read_transactions = stats_q[client].read_transactions + 1'b1;
+        stats_d[client].read_beats = stats_q[client].read_beats + StatW'(read_address_len) + 1'b1;
+      end
+      if (write_address_fire && write_address_client == mem_client_e'(client)) begin
+        stats_d[client].write_transactions = stats_q[client].write_transactions + 1'b1;
+      end
+      if (write_beat_fire && write_beat_client == mem_client_e'(client)) begin
+        stats_d[client].write_beats = stats_q[client].write_beats + 1'b1;
       end
     end
   end
 
-  assign stats_o = stats_q;
+  // Keep a copy of the counters for the port
+  // The counters' own flops also drive their adders, a load too large for the unit's output
+  // budget. The copy is held inverted, so that synthesis does not merge it with the counters.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_q <= '0;
+      stats_inverted_q <= '1;
+    end else begin
+      stats_q <= stats_d;
+      stats_inverted_q <= ~stats_d;
+    end
+  end
+
+  assign stats_o = ~stats_inverted_q;
 
   // The assertions' disable iff reads the asynchronous reset as a plain signal.
   // verilator lint_off SYNCASYNCNET
@@ -362,6 +373,7 @@ module nsp_mem
   `NSP_ASSERT_KNOWN(ErrorValidKnown, error_valid_o)
   `NSP_ASSERT_KNOWN(ReadValidKnown, read_valid_o)
   `NSP_ASSERT_KNOWN(ResponseValidKnown, response_valid_o)
+  `NSP_ASSERT(StatsCopyMatches, stats_o == stats_q)
   // verilator lint_on SYNCASYNCNET
 
 
