@@ -123,6 +123,10 @@ module nsp_ctrl
   logic beam_ready;
   logic any_enabled;
   config_t configs[NumEpochs];
+  logic [3:0] delay_log2;
+  span_e span;
+  logic [3:0] epoch_delay_log2[NumEpochs];
+  span_e epoch_span[NumEpochs];
 
   // Windows
   logic plan_request;
@@ -166,7 +170,10 @@ module nsp_ctrl
   logic stall_valid;
   error_event_t stall_event;
   logic [EventSpanW-1:0] stall_span;
+  // The flush timeout goes to ingest only
+  /* verilator lint_off UNUSEDSIGNAL */
   fault_limits_t fault_limits;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Patrol scrub
   logic [NumScrubTargets-1:0] scrub_req;
@@ -179,6 +186,7 @@ module nsp_ctrl
   logic log_init_done;
   logic init;
   logic init_busy;
+  logic init_busy_next;
   logic init_finished;
 
   // Error port
@@ -293,6 +301,7 @@ module nsp_ctrl
       .ring_fault_i(ring_fault_i),
       .ring_clear_o(ring_clear),
       .fault_limits_o(fault_limits),
+      .fault_limits_port_o(fault_limits_o),
       .scrub_words_i(scrub_words),
       .irq_raw_i(irq_raw),
       .irq_o(irq_o)
@@ -311,6 +320,10 @@ module nsp_ctrl
       .issue_i(issue_i),
       .retire_i(retire_i),
       .config_o(configs),
+      .delay_log2_o(delay_log2),
+      .span_o(span),
+      .epoch_delay_log2_o(epoch_delay_log2),
+      .epoch_span_o(epoch_span),
       .epoch_o(epoch),
       .frame_grains_o(frame_grains_o),
       .apply_o(apply),
@@ -345,7 +358,7 @@ module nsp_ctrl
       .shape_change_i(shape_change),
       .shadow_enable_i(shadow_enable),
       .shadow_beams_log2_i(shadow_config.beams_log2),
-      .delay_log2_i(configs[epoch].delay_log2),
+      .delay_log2_i(delay_log2),
       .grain_i(grain_i),
       .ready_o(beam_ready),
       .any_enabled_o(any_enabled),
@@ -433,24 +446,24 @@ module nsp_ctrl
       .init_o(init),
       .done_i({log_init_done, init_done_i, fault_init_done, mask_init_done, plan_init_done}),
       .busy_o(init_busy),
-      .finished_o(init_finished)
+      .finished_o(init_finished),
+      .init_port_o(init_o),
+      .busy_port_o(init_busy_o),
+      .busy_next_o(init_busy_next)
   );
 
-  assign init_o = init;
-  assign init_busy_o = init_busy;
-
   // Pass unit events straight through while the skid buffer is empty, and hold them there
-  // otherwise, so that error_ready_o leaves from a register. The internal ready depends on the
-  // event's own kind and on the fault unit's inputs, which would leave the sending unit no time.
-  // An event that nothing holds up keeps its cycle, because the log's retired grain and the
-  // fault unit's frame count are timed against it.
+  // otherwise. The internal ready depends on the event's own kind and on the fault unit's inputs,
+  // which would leave the sending unit no time. An event that nothing holds up keeps its cycle,
+  // because the log's retired grain and the fault unit's frame count are timed against it.
   logic error_in_valid;
   logic error_held_valid;
   error_event_t error_held;
   logic [EventSpanW-1:0] error_held_span;
+  logic error_skid_next;
+  logic error_ready_q;
 
   assign error_in_valid = error_valid_i && !init_busy;
-  assign error_ready_o  = error_in_ready && !init_busy;
 
   nsp_skid_buffer #(
       .Width($bits(error_event_t) + EventSpanW)
@@ -468,6 +481,21 @@ module nsp_ctrl
   assign error_event_valid = error_held_valid || error_in_valid;
   assign error_event = error_held_valid ? error_held : error_i;
   assign error_event_span = error_held_valid ? error_held_span : error_span_i;
+
+  // Form the port's ready a cycle ahead from the skid register's next fill and the init
+  // sequencer's next state, so that error_ready_o leaves from a register
+  assign error_skid_next = error_held_valid && !error_event_ready
+      && (!error_in_ready || error_in_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_ready_q <= 1'b0;
+    end else begin
+      error_ready_q <= !error_skid_next && !init_busy_next;
+    end
+  end
+
+  assign error_ready_o = error_ready_q;
 
   // Take an event after initialization when the log, the fault pipeline and, for a confirmed
   // jump, the prime walk can all take it. Ingest sends a confirmed jump only after the spans and
@@ -497,7 +525,7 @@ module nsp_ctrl
       .stall_grains_i(fault_limits.stall_grains),
       .quar_grains_i(fault_limits.quar_grains),
       .err_limit_i(fault_limits.err_limit),
-      .span_i(configs[epoch].span),
+      .span_i(span),
       .frame_tick_i(frame_tick_i),
       .report_i(span_report_i),
       .query_i(beam_query_i),
@@ -517,8 +545,6 @@ module nsp_ctrl
       .stall_span_o(stall_span)
   );
 
-  assign fault_limits_o = fault_limits;
-
   // Register the ring clear, whose register decode ends late in the cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -536,7 +562,7 @@ module nsp_ctrl
       .rst_ni(rst_ni),
       .retire_i(retire_i),
       .item_grain_i(retire_grain_i),
-      .config_i(configs),
+      .span_i(epoch_span),
       .epoch_busy_i(epoch_busy),
       .pending_i(pending_i),
       .pending_grain_i(pending_grain_i),
@@ -544,15 +570,27 @@ module nsp_ctrl
       .retire_grain_o(log_retire_grain)
   );
 
-  // Find the largest base sweep of the live epochs, which bounds the reach of far history
-  logic [3:0] far_delay_log2;
-  logic [3:0] far_delay_log2_q;
+  // Find the largest base sweep of the live epochs, which bounds the reach of far history. Each
+  // sweep is taken as a thermometer code, so the busy flags, which come late from issue_i, pass
+  // only an AND and an OR ahead of the encode.
+  logic [15:1] far_reach;
+  logic [ 3:0] far_delay_log2;
+  logic [ 3:0] far_delay_log2_q;
 
   always_comb begin
-    far_delay_log2 = configs[epoch].delay_log2;
-    for (int e = 0; e < NumEpochs; e++) begin
-      if (epoch_busy[e] && configs[e].delay_log2 > far_delay_log2) begin
-        far_delay_log2 = configs[e].delay_log2;
+    for (int k = 1; k < 16; k++) begin
+      far_reach[k] = delay_log2 >= 4'(k);
+      for (int e = 0; e < NumEpochs; e++) begin
+        far_reach[k] = far_reach[k] || (epoch_busy[e] && epoch_delay_log2[e] >= 4'(k));
+      end
+    end
+  end
+
+  always_comb begin
+    far_delay_log2 = '0;
+    for (int k = 1; k < 16; k++) begin
+      if (far_reach[k]) begin
+        far_delay_log2 = 4'(k);
       end
     end
   end
@@ -640,6 +678,7 @@ module nsp_ctrl
   `NSP_ASSERT(ErrorHeldUntilReady, error_valid_i && !error_ready_o |=> error_valid_i && $stable
                                    (error_i))
   `NSP_ASSERT(NoErrorTakenDuringInit, init_busy |-> !error_ready_o)
+  `NSP_ASSERT(ErrorReadyFollows, error_ready_o == (error_in_ready && !init_busy))
   `NSP_ASSERT_KNOWN(IrqKnown, irq_o)
   `NSP_ASSERT_KNOWN(InitBusyKnown, init_busy_o)
 

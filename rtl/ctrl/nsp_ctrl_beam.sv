@@ -106,6 +106,7 @@ module nsp_ctrl_beam
   logic [GrainW-1:0] s2_elapsed_q;
   logic s3_valid_q;
   logic s3_host_q;
+  logic s3_reply_q;
   beam_state_e s3_state_q;
   logic [GrainW-1:0] s3_prime_q;
   logic [GrainW-1:0] sweep_mask;
@@ -322,10 +323,12 @@ module nsp_ctrl_beam
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
       s3_host_q  <= 1'b0;
+      s3_reply_q <= 1'b0;
       s3_state_q <= BeamOff;
       s3_prime_q <= '0;
     end else begin
       s3_valid_q <= s2_valid_q;
+      s3_reply_q <= s2_valid_q && !s2_host_q;
       if (s2_valid_q) begin
         s3_host_q  <= s2_host_q;
         s3_prime_q <= !s2_enabled_q ? '0 : follow_due ? follow_prime : s2_prime_q;
@@ -342,11 +345,7 @@ module nsp_ctrl_beam
     end
   end
 
-  assign reply_o = '{
-          valid: s3_valid_q && !s3_host_q,
-          state: s3_state_q,
-          prime_start: s3_prime_q
-      };
+  assign reply_o = '{valid: s3_reply_q, state: s3_state_q, prime_start: s3_prime_q};
   assign host_done_o = s3_valid_q && s3_host_q;
   assign host_state_o = s3_state_q;
   assign host_prime_start_o = s3_prime_q;
@@ -368,6 +367,7 @@ module nsp_ctrl_beam
               s2_valid_q && s2_follow_q && !s2_elapsed_q[GrainW-1] |=> GrainW'($past(s2_grain_q)
               - s3_prime_q) <= FollowGrains)
   `NSP_ASSERT(ReplyLatency, query_i.valid |-> ##BeamLookupLatency reply_o.valid)
+  `NSP_ASSERT(ReplyOnlyIngest, reply_o.valid == (s3_valid_q && !s3_host_q))
   `NSP_ASSERT(DisabledReadsOff,
               reply_o.valid && reply_o.state == BeamOff |-> reply_o.prime_start == '0)
   `NSP_ASSERT_KNOWN(ReplyValidKnown, reply_o.valid)

@@ -25,7 +25,11 @@ module nsp_ctrl_epoch
     input epoch_pulse_t retire_i,
 
     // Applied configuration
-    output config_t              config_o      [NumEpochs],
+    output config_t              config_o          [NumEpochs],
+    output logic    [       3:0] delay_log2_o,
+    output span_e                span_o,
+    output logic    [       3:0] epoch_delay_log2_o[NumEpochs],
+    output span_e                epoch_span_o      [NumEpochs],
     output logic    [EpochW-1:0] epoch_o,
     output logic    [      15:0] frame_grains_o,
     output logic                 apply_o,
@@ -39,7 +43,22 @@ module nsp_ctrl_epoch
     output logic [NumEpochs-1:0] epoch_busy_o
 );
 
+  typedef struct packed {
+    logic [3:0] delay_log2;
+    span_e      span;
+    logic       plan_bank;
+  } fields_t;
+
+  localparam fields_t FieldsReset = '{
+      delay_log2: ConfigReset.delay_log2,
+      span: ConfigReset.span,
+      plan_bank: ConfigReset.plan_bank
+  };
+
   config_t config_q[NumEpochs];
+  config_t current_q;
+  logic [$bits(fields_t)-1:0] fields_inverse_q[NumEpochs];
+  fields_t fields[NumEpochs];
   logic [InflightW-1:0] inflight_q[NumEpochs];
   logic [EpochW-1:0] epoch_q;
   logic [EpochW-1:0] next_epoch;
@@ -63,11 +82,11 @@ module nsp_ctrl_epoch
     plan_busy_o = '0;
     for (int e = 0; e < NumEpochs; e++) begin
       if (epoch_busy_o[e]) begin
-        plan_busy_o[config_q[e].plan_bank] = 1'b1;
+        plan_busy_o[fields[e].plan_bank] = 1'b1;
       end
     end
     if (any_enabled_i) begin
-      plan_busy_o[config_q[epoch_q].plan_bank] = 1'b1;
+      plan_busy_o[current_q.plan_bank] = 1'b1;
     end
   end
 
@@ -76,14 +95,14 @@ module nsp_ctrl_epoch
   assign apply = pending_q && frame_tick_i && slot_free && mask_ready_i && beam_ready_i;
 
   // Prime every enabled beam when stored history changes shape or scale, or moves in memory
-  assign shape_change = (shadow_config_i.beams_log2 != config_q[epoch_q].beams_log2)
-      || (shadow_config_i.channels_log2 != config_q[epoch_q].channels_log2)
-      || (shadow_config_i.delay_log2 != config_q[epoch_q].delay_log2)
-      || (shadow_config_i.span != config_q[epoch_q].span)
-      || (shadow_config_i.plan_bank != config_q[epoch_q].plan_bank)
-      || (shadow_config_i.far_shift != config_q[epoch_q].far_shift)
-      || (shadow_config_i.data_base != config_q[epoch_q].data_base)
-      || (shadow_config_i.beam_stride != config_q[epoch_q].beam_stride);
+  assign shape_change = (shadow_config_i.beams_log2 != current_q.beams_log2)
+      || (shadow_config_i.channels_log2 != current_q.channels_log2)
+      || (shadow_config_i.delay_log2 != current_q.delay_log2)
+      || (shadow_config_i.span != current_q.span)
+      || (shadow_config_i.plan_bank != current_q.plan_bank)
+      || (shadow_config_i.far_shift != current_q.far_shift)
+      || (shadow_config_i.data_base != current_q.data_base)
+      || (shadow_config_i.beam_stride != current_q.beam_stride);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,6 +126,31 @@ module nsp_ctrl_epoch
     end
   end
 
+  // Keep the current epoch's configuration, and the fields that the unit reads per epoch, in
+  // registers of their own for the unit's logic, so that the epoch slots drive config_o alone. The
+  // per-epoch copies are kept inverted so that synthesis does not merge them with the slots.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_q <= ConfigReset;
+      for (int e = 0; e < NumEpochs; e++) begin
+        fields_inverse_q[e] <= ~FieldsReset;
+      end
+    end else if (apply) begin
+      current_q <= shadow_config_i;
+      fields_inverse_q[next_epoch] <= ~{
+        shadow_config_i.delay_log2, shadow_config_i.span, shadow_config_i.plan_bank
+      };
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NumEpochs; e++) begin
+      fields[e] = fields_t'(~fields_inverse_q[e]);
+      epoch_delay_log2_o[e] = fields[e].delay_log2;
+      epoch_span_o[e] = fields[e].span;
+    end
+  end
+
   // Count items in flight per epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,6 +171,8 @@ module nsp_ctrl_epoch
   end
 
   assign config_o = config_q;
+  assign delay_log2_o = current_q.delay_log2;
+  assign span_o = current_q.span;
   assign epoch_o = epoch_q;
   assign frame_grains_o = frame_grains_q;
   assign apply_o = apply;
@@ -146,6 +192,11 @@ module nsp_ctrl_epoch
   `NSP_ASSERT(ApplyOnlyToFreeSlot, apply |-> inflight_q[next_epoch] == '0)
   `NSP_ASSERT(ApplyClearsPending, apply |=> !pending_q)
   `NSP_ASSERT(ApplyOnFrameTick, apply |-> frame_tick_i)
+  `NSP_ASSERT(CurrentFollowsEpoch, current_q == config_q[epoch_q])
+  for (genvar e = 0; e < NumEpochs; e++) begin : gen_fields_check
+    `NSP_ASSERT(FieldsFollowSlot,
+                fields[e] == {config_q[e].delay_log2, config_q[e].span, config_q[e].plan_bank})
+  end
   `NSP_ASSERT_KNOWN(EpochKnown, epoch_o)
 
 

@@ -23,6 +23,7 @@ module nsp_ctrl_host_regs
 
     // Fault limits and scrub progress
     output fault_limits_t        fault_limits_o,
+    output fault_limits_t        fault_limits_port_o,
     input  logic          [31:0] scrub_words_i,
 
     // Host ring
@@ -46,6 +47,16 @@ module nsp_ctrl_host_regs
     output logic              irq_o
 );
 
+  localparam fault_limits_t LimitsReset = '{
+      stall_grains: ResetStallGrains,
+      quar_grains: ResetQuarGrains,
+      err_limit: ResetErrLimit,
+      log_span_max: ResetLogSpanMax,
+      flush_timeout: ResetFlushTimeout,
+      scrub_interval: ResetScrubInterval
+  };
+  localparam ring_config_t RingReset = '{retries: ResetRingRetries, default: '0};
+
   logic [BeamW-1:0] beam_select_q;
   logic [BeamW-1:0] beam_select_d;
   fault_limits_t limits_q;
@@ -58,6 +69,8 @@ module nsp_ctrl_host_regs
   logic [NumIrq-1:0] irq_enable_d;
   logic [NumIrq-1:0] irq_clear;
   logic irq_q;
+  logic [$bits(fault_limits_t)-1:0] limits_port_inverse_q;
+  logic [$bits(ring_config_t)-1:0] ring_port_inverse_q;
   logic [ApbDataW-1:0] image;
   logic [ApbDataW-1:0] merged;
   logic [ApbDataW-1:0] written_ones;
@@ -162,15 +175,8 @@ module nsp_ctrl_host_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beam_select_q <= '0;
-      limits_q <= '{
-          stall_grains: ResetStallGrains,
-          quar_grains: ResetQuarGrains,
-          err_limit: ResetErrLimit,
-          log_span_max: ResetLogSpanMax,
-          flush_timeout: ResetFlushTimeout,
-          scrub_interval: ResetScrubInterval
-      };
-      ring_q <= '{retries: ResetRingRetries, default: '0};
+      limits_q <= LimitsReset;
+      ring_q <= RingReset;
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq_q <= 1'b0;
@@ -184,12 +190,28 @@ module nsp_ctrl_host_regs
     end
   end
 
+  // Drive the limit and ring ports from copies of their own, because the registers also fan out
+  // to the read image and the unit's own logic. The copies are kept inverted so that synthesis
+  // does not merge them with the registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limits_port_inverse_q <= ~LimitsReset;
+      ring_port_inverse_q   <= ~RingReset;
+    end else begin
+      limits_port_inverse_q <= ~limits_d;
+      ring_port_inverse_q   <= ~ring_d;
+    end
+  end
+
   assign beam_select_o = beam_select_q;
   assign fault_limits_o = limits_q;
-  assign ring_config_o = ring_q;
+  assign fault_limits_port_o = fault_limits_t'(~limits_port_inverse_q);
+  assign ring_config_o = ring_config_t'(~ring_port_inverse_q);
   assign irq_o = irq_q;
 
   `NSP_ASSERT(IrqFollowsStatus, irq_o |-> |(irq_status_q & irq_enable_q))
+  `NSP_ASSERT(LimitsPortFollows, fault_limits_port_o == limits_q)
+  `NSP_ASSERT(RingPortFollows, ring_config_o == ring_q)
   `NSP_ASSERT(PopOnlyWithEntry, log_pop_o |-> log_valid_i)
 
 endmodule

@@ -81,6 +81,7 @@ module nsp_ctrl_regs
 
     // Fault limits and scrub progress
     output fault_limits_t        fault_limits_o,
+    output fault_limits_t        fault_limits_port_o,
     input  logic          [31:0] scrub_words_i,
 
     // Interrupts
@@ -135,6 +136,8 @@ module nsp_ctrl_regs
   logic counter_request_d;
   logic beam_request_q;
   logic beam_request_d;
+  logic [BeamW-1:0] counter_beam_port_inverse_q;
+  logic [CounterIndexW-1:0] counter_index_port_inverse_q;
 
   logic [ApbDataW-1:0] byte_mask;
   logic [ApbDataW-1:0] image;
@@ -220,6 +223,7 @@ module nsp_ctrl_regs
       .beam_select_o(beam_select_o),
       .beam_command_o(beam_command_o),
       .fault_limits_o(fault_limits_o),
+      .fault_limits_port_o(fault_limits_port_o),
       .scrub_words_i(scrub_words_i),
       .ring_config_o(ring_config_o),
       .ring_write_index_i(ring_write_index_i),
@@ -615,10 +619,24 @@ module nsp_ctrl_regs
   assign mask_write_o = mask_write_q;
   assign mask_word_o = mask_word_q;
   assign mask_wdata_o = mask_wdata_q;
+
+  // Drive the counter select port from a copy of its own, because the select also fans out to the
+  // index check and the read image. The copy is kept inverted so that synthesis does not merge it
+  // with the select.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_beam_port_inverse_q  <= '1;
+      counter_index_port_inverse_q <= '1;
+    end else begin
+      counter_beam_port_inverse_q  <= ~counter_beam_d;
+      counter_index_port_inverse_q <= ~counter_index_d;
+    end
+  end
+
   assign counter_read_o = '{
           valid: counter_request_q,
-          beam: counter_beam_q,
-          index: counter_index_q
+          beam: ~counter_beam_port_inverse_q,
+          index: ~counter_index_port_inverse_q
       };
   assign beam_request_o = beam_request_q;
   assign commit_request_o = commit_request;
@@ -633,6 +651,8 @@ module nsp_ctrl_regs
   `NSP_ASSERT(CommitNeedsLegalMode, commit_request |-> mode_legal && !commit_pending_i)
   `NSP_ASSERT(OneOwnerPerAddress, $onehot0({local_mapped, shadow_mapped, host_mapped}))
   `NSP_ASSERT_KNOWN(ResponseValidKnown, response_valid_o)
+  `NSP_ASSERT(CounterPortFollows,
+              counter_read_o.beam == counter_beam_q && counter_read_o.index == counter_index_q)
 
 
   // Refused accesses

@@ -11,7 +11,7 @@ module nsp_ctrl_retire
     // Items leaving nsp_cluster, with the grain of the latest one a cycle after its pulse
     input epoch_pulse_t              retire_i,
     input logic         [GrainW-1:0] item_grain_i,
-    input config_t                   config_i    [NumEpochs],
+    input span_e                     span_i      [NumEpochs],
 
     // Items in flight, the oldest item that ingest holds, and the first grain of ingest's latest
     // round
@@ -53,7 +53,7 @@ module nsp_ctrl_retire
     end
   end
 
-  assign span_start = span_first(item_grain_i, config_i[retired_epoch_q].span);
+  assign span_start = span_first(item_grain_i, span_i[retired_epoch_q]);
 
   // Follow ingest while no item is in flight. The oldest item that ingest still holds carries no
   // grain before the first grain of its packet span. With none held, round g has started, so
@@ -70,7 +70,7 @@ module nsp_ctrl_retire
     end else begin
       grain_q <= grain_i;
       idle_grain_q <= pending_i.valid ? span_first(
-          pending_grain_i, config_i[pending_i.epoch].span
+          pending_grain_i, span_i[pending_i.epoch]
       ) : grain_q - 1'b1;
     end
   end
