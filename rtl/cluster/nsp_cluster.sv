@@ -59,6 +59,8 @@ module nsp_cluster
   logic init_done_q;
   logic convert_valid;
   logic hit_skid_ready;
+  logic hit_skid_ready_next;
+  logic hit_ready_q;
   logic hit_valid;
   logic hit_ready;
   hit_beat_t hit;
@@ -141,8 +143,7 @@ module nsp_cluster
           beams_log2: config_i.beams_log2
       };
 
-  // Take hits and their settings through a skid buffer, so that the ready to the boxcar leaves
-  // from a register
+  // Take hits and their settings through a skid buffer
   nsp_skid_buffer #(
       .Width($bits(hit_beat_t) + $bits(settings_t))
   ) u_hit_skid (
@@ -156,7 +157,20 @@ module nsp_cluster
       .out_data_o({hit, settings})
   );
 
-  assign hit_ready_o = hit_skid_ready && init_done_q;
+  // Register the ready to the boxcar from the skid buffer's next state. The skid buffer's own
+  // flag steers every data bit, so the port gets a flop that drives nothing else.
+  assign hit_skid_ready_next = hit_ready || !hit_valid
+      || (hit_skid_ready && !(hit_valid_i && init_done_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_ready_q <= 1'b0;
+    end else begin
+      hit_ready_q <= hit_skid_ready_next && init_done && !init_i;
+    end
+  end
+
+  assign hit_ready_o = hit_ready_q;
 
   nsp_cluster_convert u_convert (
       .clk_i(clk_i),
@@ -292,13 +306,12 @@ module nsp_cluster
   assign error_span_o   = '0;
 
   // Queue the outputs
-  nsp_fifo_sync #(
+  nsp_cluster_queue #(
       .Width(CandW),
       .Depth(CandDepth)
-  ) u_cand_fifo (
+  ) u_cand_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(1'b0),
       .in_valid_i(table_cand_valid),
       .in_ready_o(cand_in_ready),
       .in_data_i(table_cand),
@@ -312,13 +325,12 @@ module nsp_cluster
   // waits for the same room before its progress event is pushed.
   assign trigger_room = 32'(trigger_level) + 2 <= TriggerDepth;
 
-  nsp_fifo_sync #(
+  nsp_cluster_queue #(
       .Width(TriggerEventW),
       .Depth(TriggerDepth)
-  ) u_trigger_fifo (
+  ) u_trigger_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(1'b0),
       .in_valid_i(table_trigger_valid),
       .in_ready_o(trigger_in_ready),
       .in_data_i(table_trigger),
@@ -330,13 +342,12 @@ module nsp_cluster
 
   assign progress_out = trigger_valid_o && trigger_o.kind == TriggerProgress;
 
-  nsp_fifo_sync #(
+  nsp_cluster_queue #(
       .Width(ErrorW),
       .Depth(ErrorDepth)
-  ) u_error_fifo (
+  ) u_error_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .flush_i(1'b0),
       .in_valid_i(store_error_valid),
       .in_ready_o(error_in_ready),
       .in_data_i(store_error),
@@ -349,6 +360,7 @@ module nsp_cluster
   `NSP_ASSERT(TriggerNotLost, table_trigger_valid |-> trigger_in_ready)
   `NSP_ASSERT(ErrorNotLost, store_error_valid |-> error_in_ready)
   `NSP_ASSERT(NoHitBeforeInit, hit_ready_o |-> init_done)
+  `NSP_ASSERT(HitReadyCopy, hit_ready_o == (hit_skid_ready && init_done_q))
   `NSP_ASSERT(CandHeld, cand_valid_o && !cand_ready_i |=> cand_valid_o && $stable(cand_o))
   `NSP_ASSERT(TriggerHeld, trigger_valid_o && !trigger_ready_i |=> trigger_valid_o && $stable
                            (trigger_o))

@@ -71,7 +71,9 @@ module nsp_cluster_store
     );
   end
 
-  assign init_done_o = &init_done;
+  // Report the first bank's done flag alone, so that it leaves a flop. Every bank walks the same
+  // depth from the same start, so the flags never differ.
+  assign init_done_o = init_done[0];
   assign rvalid_o = rvalid[0];
   assign rdata_o = rdata;
   assign rpoison_o = |(rpoison & rvalid);

@@ -111,6 +111,10 @@ module nsp_cluster_table
   logic trigger_pending_q;
   logic [Slots-1:0] trigger_slot_q;
 
+  // Retire port
+  logic retire_idle_q;
+  logic [EpochW-1:0] retire_epoch_inverse_q;
+
   logic stage_hit;
   logic stage_header;
   logic header_take;
@@ -640,7 +644,22 @@ module nsp_cluster_table
     end
   end
 
-  assign retire_o = '{valid: state_q == StateRetire, epoch: item_q.epoch};
+  // Register the retire pulse from the next state, and keep the item's epoch a second time. Both
+  // are held inverted, so that synthesis merges them neither with the retire state's flop nor
+  // with item_q, and the port leaves flops that drive nothing else.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_idle_q <= 1'b1;
+      retire_epoch_inverse_q <= '1;
+    end else begin
+      retire_idle_q <= state_d != StateRetire;
+      if (header_take) begin
+        retire_epoch_inverse_q <= ~stage_i.header.epoch;
+      end
+    end
+  end
+
+  assign retire_o = '{valid: !retire_idle_q, epoch: ~retire_epoch_inverse_q};
   assign grain_o = item_q.grain;
   assign apply_o = apply;
   assign fold_o = fold;
@@ -657,6 +676,8 @@ module nsp_cluster_table
   `NSP_ASSERT(TriggerSlotOneHot, trigger_pending_q |-> $onehot(trigger_slot_q))
   `NSP_ASSERT(TriggerClusterOpen, trigger_pending_q |-> trigger_cluster.valid)
   `NSP_ASSERT(HitsOnlyWhileRunning, fold || apply |-> state_q == StateRun)
+  `NSP_ASSERT(RetireValidCopy, retire_o.valid == (state_q == StateRetire))
+  `NSP_ASSERT(RetireEpochCopy, retire_o.epoch == item_q.epoch)
   `NSP_ASSERT(ResidentBeamInRange, resident_valid_q |-> 32'(resident_beam_q) < MaxBeams)
   `NSP_ASSERT_KNOWN(StateKnown, state_q)
   `NSP_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
