@@ -114,8 +114,8 @@ module nsp_cluster_match
 
   // Keep the lowest pending slot as the next fold source, and a second copy of the target and
   // of the source, inverted so that synthesis does not merge it with the first. The table selects
-  // the boxes with one copy and steers the updates with the other, which halves the fanout of
-  // each flop on the merge path.
+  // the target with one copy and steers the updates with the other, and splits the select of the
+  // source between its copies, which halves the fanout of each flop on the merge path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;

@@ -129,8 +129,9 @@ module nsp_cluster_table
   logic [Slots-1:0] trigger_slot;
   cluster_t target_cluster;
   // verilator lint_off UNUSEDSIGNAL
-  // A folded cluster's valid bit is known to be set.
+  // A folded cluster's valid bit is known to be set, and the box select serves the box alone.
   cluster_t source_cluster;
+  cluster_t source_box;
   // verilator lint_on UNUSEDSIGNAL
   cluster_t updated_cluster;
   cluster_t new_cluster;
@@ -239,11 +240,20 @@ module nsp_cluster_table
   assign fold_source = stage_source_i;
 
   assign target_cluster = select_cluster(clusters_q, ~stage_target_inverse_i);
-  assign source_cluster = select_cluster(clusters_q, ~stage_source_inverse_i);
   assign forced_cluster = select_cluster(clusters_q, open_slot_q);
   assign close_pick = close_q & (~close_q + 1'b1);
   assign close_cluster = select_cluster(clusters_q, close_pick);
   assign trigger_cluster = select_cluster(clusters_q, trigger_slot_q);
+
+  // Select the fold source's box with the inverted copy of its one-hot and its other fields with
+  // the plain copy, which also steers the fold, so that the two copies carry similar fanout
+  assign source_box = select_cluster(clusters_q, ~stage_source_inverse_i);
+
+  always_comb begin
+    source_cluster = select_cluster(clusters_q, fold_source);
+    source_cluster.low = source_box.low;
+    source_cluster.high = source_box.high;
+  end
 
   // Merge a cluster or the hit into the target
   always_comb begin
