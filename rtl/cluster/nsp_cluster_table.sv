@@ -111,6 +111,10 @@ module nsp_cluster_table
   logic trigger_pending_q;
   logic [Slots-1:0] trigger_slot_q;
 
+  // Retire port
+  logic retire_idle_q;
+  logic [EpochW-1:0] retire_epoch_inverse_q;
+
   logic stage_hit;
   logic stage_header;
   logic header_take;
@@ -125,8 +129,9 @@ module nsp_cluster_table
   logic [Slots-1:0] trigger_slot;
   cluster_t target_cluster;
   // verilator lint_off UNUSEDSIGNAL
-  // A folded cluster's valid bit is known to be set.
+  // A folded cluster's valid bit is known to be set, and the box select serves the box alone.
   cluster_t source_cluster;
+  cluster_t source_box;
   // verilator lint_on UNUSEDSIGNAL
   cluster_t updated_cluster;
   cluster_t new_cluster;
@@ -235,11 +240,20 @@ module nsp_cluster_table
   assign fold_source = stage_source_i;
 
   assign target_cluster = select_cluster(clusters_q, ~stage_target_inverse_i);
-  assign source_cluster = select_cluster(clusters_q, ~stage_source_inverse_i);
   assign forced_cluster = select_cluster(clusters_q, open_slot_q);
   assign close_pick = close_q & (~close_q + 1'b1);
   assign close_cluster = select_cluster(clusters_q, close_pick);
   assign trigger_cluster = select_cluster(clusters_q, trigger_slot_q);
+
+  // Select the fold source's box with the inverted copy of its one-hot and its other fields with
+  // the plain copy, which also steers the fold, so that the two copies carry similar fanout
+  assign source_box = select_cluster(clusters_q, ~stage_source_inverse_i);
+
+  always_comb begin
+    source_cluster = select_cluster(clusters_q, fold_source);
+    source_cluster.low = source_box.low;
+    source_cluster.high = source_box.high;
+  end
 
   // Merge a cluster or the hit into the target
   always_comb begin
@@ -640,7 +654,22 @@ module nsp_cluster_table
     end
   end
 
-  assign retire_o = '{valid: state_q == StateRetire, epoch: item_q.epoch};
+  // Register the retire pulse from the next state, and keep the item's epoch a second time. Both
+  // are held inverted, so that synthesis merges them neither with the retire state's flop nor
+  // with item_q, and the port leaves flops that drive nothing else.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_idle_q <= 1'b1;
+      retire_epoch_inverse_q <= '1;
+    end else begin
+      retire_idle_q <= state_d != StateRetire;
+      if (header_take) begin
+        retire_epoch_inverse_q <= ~stage_i.header.epoch;
+      end
+    end
+  end
+
+  assign retire_o = '{valid: !retire_idle_q, epoch: ~retire_epoch_inverse_q};
   assign grain_o = item_q.grain;
   assign apply_o = apply;
   assign fold_o = fold;
@@ -657,6 +686,8 @@ module nsp_cluster_table
   `NSP_ASSERT(TriggerSlotOneHot, trigger_pending_q |-> $onehot(trigger_slot_q))
   `NSP_ASSERT(TriggerClusterOpen, trigger_pending_q |-> trigger_cluster.valid)
   `NSP_ASSERT(HitsOnlyWhileRunning, fold || apply |-> state_q == StateRun)
+  `NSP_ASSERT(RetireValidCopy, retire_o.valid == (state_q == StateRetire))
+  `NSP_ASSERT(RetireEpochCopy, retire_o.epoch == item_q.epoch)
   `NSP_ASSERT(ResidentBeamInRange, resident_valid_q |-> 32'(resident_beam_q) < MaxBeams)
   `NSP_ASSERT_KNOWN(StateKnown, state_q)
   `NSP_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
