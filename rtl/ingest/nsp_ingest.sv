@@ -120,7 +120,8 @@ module nsp_ingest
   // Buffer pool and readiness
   logic store_init_done;
   logic counters_init_done;
-  logic ready_q;
+  logic init_done_d;
+  logic held_q;
   logic [BufferCount-1:0] free_q;
   logic [BufferCount-1:0] freed;
   logic alloc_valid_q;
@@ -129,17 +130,22 @@ module nsp_ingest
   logic refill;
   logic [PendingW-1:0] pending_q;
 
-  // Start packets only after initialization, with a buffer and a record slot
+  // Start packets only after initialization, with a buffer and a record slot. The start decision
+  // reads an inverted copy of the done flag, so that the port's flop drives nothing else and
+  // synthesis cannot merge the two.
+  assign init_done_d = store_init_done && counters_init_done && !init_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
+      init_done_o <= 1'b0;
+      held_q <= 1'b1;
     end else begin
-      ready_q <= store_init_done && counters_init_done && !init_i;
+      init_done_o <= init_done_d;
+      held_q <= !init_done_d;
     end
   end
 
-  assign init_done_o = ready_q;
-  assign start_ready = ready_q && alloc_valid_q && (pending_q < PendingW'(RecordDepth));
+  assign start_ready = !held_q && alloc_valid_q && (pending_q < PendingW'(RecordDepth));
 
   // Allocate the lowest free buffer
   always_comb begin
@@ -367,7 +373,8 @@ module nsp_ingest
   `NSP_ASSERT(NoDoubleFree,
               !(window_free_valid && output_free_valid && window_free_buffer == output_free_buffer))
   `NSP_ASSERT(PendingBounded, pending_q <= PendingW'(RecordDepth))
-  `NSP_ASSERT(NoAcceptBeforeReady, s_axis_tready_o |-> ready_q)
+  `NSP_ASSERT(NoAcceptBeforeReady, s_axis_tready_o |-> init_done_o)
+  `NSP_ASSERT(HeldCopiesDone, held_q == !init_done_o)
   `NSP_ASSERT_KNOWN(TreadyKnown, s_axis_tready_o)
   `NSP_ASSERT_KNOWN(TileValidKnown, tile_valid_o)
 

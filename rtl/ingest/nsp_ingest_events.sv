@@ -34,13 +34,21 @@ module nsp_ingest_events
     logic [EventSpanW-1:0] span;
   } spanned_event_t;
 
+  localparam int unsigned QueueLevelW = $clog2(Depth + 1);
+
   logic [Sources-1:0] held_q;
   spanned_event_t [Sources-1:0] held_event_q;
   logic [Sources-1:0] take;
   logic queue_ready;
+  logic queue_valid;
+  logic queue_pop;
+  logic [QueueLevelW-1:0] queue_level;
+  logic [QueueLevelW-1:0] queue_level_next;
   spanned_event_t chosen;
   spanned_event_t queue_out;
   logic [$clog2(Sources+1)-1:0] lost_now;
+  logic [31:0] lost_inverse_q;
+  logic [31:0] lost_next;
 
   // Move one held event a cycle into the queue
   always_comb begin
@@ -67,15 +75,28 @@ module nsp_ingest_events
       .in_valid_i(|take),
       .in_ready_o(queue_ready),
       .in_data_i(chosen),
-      .out_valid_o(error_valid_o),
+      .out_valid_o(queue_valid),
       .out_ready_i(error_ready_i),
       .out_data_o(queue_out),
-      .level_o()
+      .level_o(queue_level)
   );
 
   assign error_o = queue_out.event_data;
-  assign empty_o = (held_q == '0) && !error_valid_o;
+  assign empty_o = (held_q == '0) && !queue_valid;
   assign error_span_o = queue_out.span;
+
+  // Register the port's valid from the queue's next level, because the queue's own valid flop
+  // enables its output register. Only the port reads this copy.
+  assign queue_pop = queue_valid && error_ready_i;
+  assign queue_level_next = queue_level + QueueLevelW'(|take) - QueueLevelW'(queue_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_o <= 1'b0;
+    end else begin
+      error_valid_o <= queue_level_next != '0;
+    end
+  end
 
   // Hold one event per source and count those that arrive to a full holder
   always_comb begin
@@ -87,10 +108,15 @@ module nsp_ingest_events
     end
   end
 
+  // Saturate the lost count. The increment reads an inverted copy, so that the port's flops drive
+  // nothing else and synthesis cannot merge the two.
+  assign lost_next = (lost_inverse_q != '0) ? ~lost_inverse_q + 32'(lost_now) : '1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
       error_lost_o <= '0;
+      lost_inverse_q <= '1;
     end else begin
       for (int source = 0; source < Sources; source++) begin
         if (event_valid_i[source] && (!held_q[source] || take[source])) begin
@@ -99,9 +125,8 @@ module nsp_ingest_events
           held_q[source] <= 1'b0;
         end
       end
-      if (error_lost_o != '1) begin
-        error_lost_o <= error_lost_o + 32'(lost_now);
-      end
+      error_lost_o   <= lost_next;
+      lost_inverse_q <= ~lost_next;
     end
   end
 
@@ -114,6 +139,8 @@ module nsp_ingest_events
   end
 
   `NSP_ASSERT(OneTake, $onehot0(take))
+  `NSP_ASSERT(ValidOfQueue, error_valid_o == queue_valid)
+  `NSP_ASSERT(LostCopy, lost_inverse_q == ~error_lost_o)
   `NSP_ASSERT(ErrorHeldUntilReady, error_valid_o && !error_ready_i |=> error_valid_o && $stable
                                    (error_o))
   `NSP_ASSERT_KNOWN(ErrorValidKnown, error_valid_o)

@@ -45,12 +45,13 @@ module nsp_ingest_frame
 
   assign ready_o = state_q == StIdle;
   assign continuous = expected_valid_q && (grain_i == expected_q) && (frame_grains_i == frames_q);
-  assign shifted = {phase_q[FrameW-1:0], grain_q[bit_q]};
+  assign shifted = {phase_q[FrameW-1:0], grain_q[GrainW-1]};
   assign {wrapped, next_grain} = {1'b0, grain_q} + (GrainW + 1)'(step_q);
 
   // Keep the grain modulo the frame length, by long division only after a discontinuity. The
   // wrap of the grain index is one, because 2^32 is no multiple of most frame lengths and the
-  // frames start again at grain 0.
+  // frames start again at grain 0. The division rotates the grain through its top bit, so that it
+  // is whole again at the decision and the port's grain keeps a flop of its own.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= StIdle;
@@ -84,6 +85,7 @@ module nsp_ingest_frame
 
         StRemainder: begin
           phase_q <= (shifted >= {1'b0, frames_q}) ? shifted - {1'b0, frames_q} : shifted;
+          grain_q <= {grain_q[GrainW-2:0], grain_q[GrainW-1]};
           bit_q   <= bit_q - 1'b1;
           if (bit_q == '0) begin
             state_q <= StDecide;
@@ -114,6 +116,7 @@ module nsp_ingest_frame
 
   `NSP_ASSERT(StartOnlyWhenReady, start_i |-> ready_o)
   `NSP_ASSERT(WrapRestartsPhase, start_i && grain_i == '0 |=> state_q == StRemainder)
+  `NSP_ASSERT(GrainWholeAtDecision, state_q == StDecide |-> grain_q == grain_o)
   `NSP_ASSERT(PhaseBelowFrame, state_q == StDecide && frames_q != '0 |-> phase_q < {1'b0, frames_q})
   `NSP_ASSERT(TickOnlyWithFrames, frame_tick_o |-> frames_q != '0)
   `NSP_ASSERT_KNOWN(TickKnown, frame_tick_o)

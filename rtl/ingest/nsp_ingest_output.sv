@@ -46,9 +46,17 @@ module nsp_ingest_output
     output logic         [GrainW-1:0] pending_grain_o
 );
 
+  localparam int unsigned DescLevelW = $clog2(DescDepth + 1);
+
   logic head_valid;
   descriptor_t head;
   logic head_pop;
+  logic desc_push;
+  logic [DescLevelW-1:0] desc_level;
+  logic [DescLevelW-1:0] desc_level_next;
+  logic pending_valid_q;
+  logic [EpochW+GrainW-1:0] pending_inverse;
+  logic pending_copy_valid;
   logic poisoned;
   logic corrected;
   logic [GrainW-1:0] sample_grain;
@@ -59,12 +67,14 @@ module nsp_ingest_output
   logic [SampleCountW-1:0] poisoned_q;
   logic [SampleCountW-1:0] poisoned_total;
   logic out_ready;
+  logic out_push;
   logic out_valid;
+  logic tile_valid_q;
   tile_beat_t entry;
   logic issue_load;
   logic [ItemCountW-1:0] issue_pending;
+  logic [ItemCountW-1:0] issue_next;
   logic [ItemCountW-1:0] issue_pending_q;
-  logic [EpochW-1:0] issue_epoch_q;
 
   // Queue descriptors while their payload is read
   nsp_fifo_sync #(
@@ -80,8 +90,40 @@ module nsp_ingest_output
       .out_valid_o(head_valid),
       .out_ready_i(head_pop),
       .out_data_o(head),
+      .level_o(desc_level)
+  );
+
+  // Keep the oldest descriptor's epoch and grain for the port in a second FIFO with the same
+  // pushes and pops. It holds them inverted, so that synthesis cannot merge its flops with the
+  // descriptor FIFO's, whose outputs drive the output assembly.
+  nsp_fifo_sync #(
+      .Width(EpochW + GrainW),
+      .Depth(DescDepth)
+  ) u_pending (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(1'b0),
+      .in_valid_i(desc_valid_i),
+      .in_ready_o(),
+      .in_data_i(~{desc_i.header.epoch, desc_i.header.grain}),
+      .out_valid_o(pending_copy_valid),
+      .out_ready_i(head_pop),
+      .out_data_o(pending_inverse),
       .level_o()
   );
+
+  // Register the pending flag from the descriptor FIFO's next level, so that the port does not
+  // load the FIFO's valid flop
+  assign desc_push = desc_valid_i && desc_ready_o;
+  assign desc_level_next = desc_level + DescLevelW'(desc_push) - DescLevelW'(head_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= 1'b0;
+    end else begin
+      pending_valid_q <= desc_level_next != '0;
+    end
+  end
 
   // Join each descriptor with its payload
   assign poisoned = head.needs_data && (|(data_i[0].poison | data_i[1].poison));
@@ -107,12 +149,14 @@ module nsp_ingest_output
     entry.last = head.last;
   end
 
+  assign out_push = head_pop && !head.silent;
+
   nsp_skid_buffer #(
       .Width($bits(tile_beat_t))
   ) u_out (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(head_pop && !head.silent),
+      .in_valid_i(out_push),
       .in_ready_o(out_ready),
       .in_data_i(entry),
       .out_valid_o(out_valid),
@@ -120,7 +164,18 @@ module nsp_ingest_output
       .out_data_o(tile_o)
   );
 
-  assign tile_valid_o = out_valid;
+  // Copy the skid buffer's output valid into a flop that only the port reads, because the
+  // buffer's flop also enables every data flop. The buffer holds its output while the port stalls
+  // and refills it from the skid register or the input.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_valid_q <= 1'b0;
+    end else begin
+      tile_valid_q <= (out_valid && !tile_ready_i) || !out_ready || out_push;
+    end
+  end
+
+  assign tile_valid_o = tile_valid_q;
 
   // Free buffers and count and report poisoned samples
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,33 +219,39 @@ module nsp_ingest_output
     end
   end
 
-  // Issue one pulse per work item, the items of each header one a cycle
+  // Issue one pulse per work item, the items of each header one a cycle. The pulse is registered
+  // from the next count.
   assign issue_load = head_pop && head.is_header;
   assign issue_pending = issue_pending_q - ItemCountW'(issue_pending_q != '0);
+  assign issue_next = issue_load ? head.items : issue_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_pending_q <= '0;
-      issue_epoch_q   <= '0;
-    end else if (issue_load) begin
-      issue_pending_q <= head.items;
-      issue_epoch_q   <= head.header.epoch;
+      issue_o <= '0;
     end else begin
-      issue_pending_q <= issue_pending;
+      issue_pending_q <= issue_next;
+      issue_o.valid   <= issue_next != '0;
+      if (issue_load) begin
+        issue_o.epoch <= head.header.epoch;
+      end
     end
   end
 
-  assign pending_o = '{valid: head_valid, epoch: head.header.epoch};
-  assign pending_grain_o = head.header.grain;
-
-  assign issue_o.valid = issue_pending_q != '0;
-  assign issue_o.epoch = issue_epoch_q;
+  assign pending_o = '{valid: pending_valid_q, epoch: ~pending_inverse[GrainW+:EpochW]};
+  assign pending_grain_o = ~pending_inverse[GrainW-1:0];
 
   `NSP_ASSERT(TileHeldUntilReady, tile_valid_o && !tile_ready_i |=> tile_valid_o && $stable(tile_o))
   `NSP_ASSERT(DataOnlyForDescriptor, data_ready_o |-> data_valid_i)
   `NSP_ASSERT(HeaderNeedsNoData, head_valid && head.is_header |-> !head.needs_data)
   `NSP_ASSERT(HeaderCarriesItems, issue_load |-> head.items != '0)
   `NSP_ASSERT(IssueDoneBeforeNextHeader, issue_load |-> issue_pending == '0)
+  `NSP_ASSERT(IssueValidOfCount, issue_o.valid == (issue_pending_q != '0))
+  `NSP_ASSERT(TileValidCopy, tile_valid_q == out_valid)
+  `NSP_ASSERT(PendingValidCopy, pending_valid_q == head_valid && pending_copy_valid == head_valid)
+  `NSP_ASSERT(
+      PendingCopy,
+      head_valid |-> pending_o.epoch == head.header.epoch && pending_grain_o == head.header.grain)
   `NSP_ASSERT_KNOWN(TileValidKnown, tile_valid_o)
   `NSP_ASSERT_KNOWN(IssueKnown, issue_o.valid)
 

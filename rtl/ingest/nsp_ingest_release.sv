@@ -80,6 +80,8 @@ module nsp_ingest_release
   logic span_any_q;
   logic span_all_q;
 
+  logic tile_take;
+  logic query_next;
   logic searching_now;
   logic searching_span;
   item_header_t header_d;
@@ -102,15 +104,29 @@ module nsp_ingest_release
   assign desc_free = !desc_valid_o || desc_ready_i;
   assign count_free = ~count_valid_o | count_ready_i;
   assign tile_ready_o = !active_q;
+  assign tile_take = tile_valid_i && tile_ready_o;
 
   // Start each round on the frame counter, then look up the beam of each span
   assign frame_start_o = active_q && (phase_q == PhFrame) && frame_ready_i;
   assign frame_grain_o = span_first_grain_q;
   assign frame_step_o = 3'(span_length >> 3);
 
-  assign beam_query_o.valid = active_q && (phase_q == PhQuery);
-  assign beam_query_o.beam = tile_q.beam;
-  assign beam_query_o.grain = span_first_grain_q;
+  // Register the lookup as the walk enters PhQuery, so that the port leaves flops. The beam and
+  // grain change only with a lookup.
+  assign query_next = (tile_take && (tile_i.group == '0) && (tile_i.beam != '0))
+      || ((phase_q == PhFrameWait) && frame_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beam_query_o <= '0;
+    end else begin
+      beam_query_o.valid <= query_next;
+      if (query_next) begin
+        beam_query_o.beam  <= tile_take ? tile_i.beam : tile_q.beam;
+        beam_query_o.grain <= tile_take ? span_grain(tile_i.seq, tile_i.span) : span_first_grain_q;
+      end
+    end
+  end
 
   // Form the work-item header from the looked-up state
   assign searching_now = searching(state_q);
@@ -189,7 +205,7 @@ module nsp_ingest_release
       end
       count_valid_o <= count_valid_o & ~count_ready_i;
 
-      if (tile_valid_i && tile_ready_o) begin
+      if (tile_take) begin
         active_q <= 1'b1;
         sample_q <= '0;
         if (tile_i.group != '0) begin
@@ -267,7 +283,7 @@ module nsp_ingest_release
   end
 
   always_ff @(posedge clk_i) begin
-    if (tile_valid_i && tile_ready_o) begin
+    if (tile_take) begin
       tile_q <= tile_i;
       span_first_grain_q <= span_grain(tile_i.seq, tile_i.span);
     end
@@ -298,13 +314,18 @@ module nsp_ingest_release
           count_o[port] <= tile_count[port];
         end
       end
-      event_o.kind <= ErrGap;
-      event_o.unit <= UnitIngest;
-      event_o.beam <= tile_q.beam;
-      event_o.grain <= header_q.grain;
+      event_o.kind   <= ErrGap;
+      event_o.unit   <= UnitIngest;
+      event_o.beam   <= tile_q.beam;
+      event_o.grain  <= header_q.grain;
       event_o.detail <= DetailW'(tile_q.group);
-      event_span_o <= span_extra_grains(tile_q.span);
-      span_beam_o <= tile_q.beam;
+      event_span_o   <= span_extra_grains(tile_q.span);
+    end
+
+    // Load the span report's beam and grain only with the report, so that these flops stay apart
+    // from the gap event's
+    if (body_step && first_step && tile_q.last_group) begin
+      span_beam_o  <= tile_q.beam;
       span_grain_o <= header_q.grain;
     end
   end
@@ -322,6 +343,9 @@ module nsp_ingest_release
   end
   `NSP_ASSERT(SamplesWithinSpan, active_q && tile_q.filled |-> tile_q.samples <= span_length)
   `NSP_ASSERT(ReadOnlyWhenReady, read_valid_o |-> read_ready_i)
+  `NSP_ASSERT(QueryInPhase, beam_query_o.valid == (active_q && (phase_q == PhQuery)))
+  `NSP_ASSERT(QueryBeam, beam_query_o.valid |-> beam_query_o.beam == tile_q.beam)
+  `NSP_ASSERT(QueryGrain, beam_query_o.valid |-> beam_query_o.grain == span_first_grain_q)
   `NSP_ASSERT(ReplyAnswersQuery, beam_query_o.valid |-> ##BeamLookupLatency beam_reply_i.valid)
   `NSP_ASSERT(OneQueryInFlight, phase_q == PhReply && !beam_reply_i.valid |=> phase_q == PhReply)
   // Spans, flush items and silent tiles

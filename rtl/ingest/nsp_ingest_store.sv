@@ -163,6 +163,7 @@ module nsp_ingest_store
   end
 
   scrub_answer_t scrub_answer;
+  logic scrub_open_q;
 
   // Walk every word of every bank in the cycles that no read or write wants. One scrub at a time,
   // and only while the event path is empty, so its find always has a holder.
@@ -173,7 +174,7 @@ module nsp_ingest_store
   ) u_scrub_walk (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .req_i     (scrub_req_i && !scrub_answer_o.gnt && init_done_o && scrub_room_i),
+      .req_i     (scrub_req_i && scrub_open_q && init_done_o && scrub_room_i),
       .answer_o  (scrub_answer),
       .ram_req_o (scrub_req),
       .ram_addr_o(scrub_addr),
@@ -181,12 +182,15 @@ module nsp_ingest_store
   );
 
   // Register the scrub answer at the unit's edge and mask the request in the cycle of a registered
-  // grant, which nsp_ctrl still holds
+  // grant, which nsp_ctrl still holds. The mask keeps an inverted copy of the grant, so that the
+  // port's flop drives nothing else and synthesis cannot merge the two.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_answer_o <= '0;
+      scrub_open_q   <= 1'b1;
     end else begin
       scrub_answer_o <= scrub_answer;
+      scrub_open_q   <= !scrub_answer.gnt;
     end
   end
 
@@ -204,6 +208,7 @@ module nsp_ingest_store
   assign event_valid_o = |scrub_error;
 
   `NSP_ASSERT(WriteAfterInit, write_valid_i |-> init_done_o)
+  `NSP_ASSERT(OpenCopiesGrant, scrub_open_q == !scrub_answer_o.gnt)
   `NSP_ASSERT(OneScrubFind, $onehot0(scrub_error))
   `NSP_ASSERT(ReadsMatchCommands, read_valid_i |-> read_ready_o)
   `NSP_ASSERT_KNOWN(DataValidKnown, data_valid_o)
