@@ -99,10 +99,17 @@ module nsp_rfi
   logic [GrainW-1:0] collect_grain;
   logic [GroupW-1:0] collect_group;
 
+  // Unit initialization
+  logic init_done_d;
+  logic init_done_q;
+
   // Buffer bookkeeping
   logic fill_buffer_q;
+  logic fill_buffer_d;
   logic drain_buffer_q;
   logic [1:0] busy_q;
+  logic [1:0] busy_d;
+  logic buffer_free_next;
   logic [1:0] described_q;
   span_t [1:0] described_span_q;
   logic [1:0][MaxSpan-1:0][CleanW-1:0] described_mean_q;
@@ -122,40 +129,42 @@ module nsp_rfi
   logic drain_hold;
 
   nsp_rfi_collect u_collect (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ready_i         (init_done_o),
-      .in_valid_i      (in_valid_i),
-      .in_ready_o      (in_ready_o),
-      .in_data_i       (in_data_i),
-      .config_i        (config_i),
-      .state_req_o     (state_req),
-      .state_write_o   (state_write),
-      .state_addr_o    (state_addr),
-      .state_wdata_o   (state_wdata),
-      .state_gnt_i     (&state_gnt),
-      .state_rvalid_i  (state_rvalid[0]),
-      .state_rdata_i   (state_rdata),
-      .state_rpoison_i (state_rpoison),
-      .mask_read_o     (mask_read_o),
-      .mask_valid_i    (mask_valid_i),
-      .mask_data_i     (mask_data_i),
-      .buffer_free_i   (!busy_q[fill_buffer_q]),
-      .buffer_write_o  (buffer_write),
-      .buffer_addr_o   (buffer_addr),
-      .buffer_wdata_o  (buffer_wdata),
-      .span_valid_o    (span_valid),
-      .span_ready_i    (span_ready),
-      .span_o          (span),
-      .span_sum_o      (span_sum),
-      .span_count_o    (span_count),
-      .counts_valid_o  (counts_valid),
-      .counts_beam_o   (counts_beam),
-      .counts_excised_o(counts_excised),
-      .counts_masked_o (counts_masked),
-      .header_o        (collect_header),
-      .grain_o         (collect_grain),
-      .group_o         (collect_group)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_i           (init_done_q),
+      .ready_next_i      (init_done_d),
+      .in_valid_i        (in_valid_i),
+      .in_ready_o        (in_ready_o),
+      .in_data_i         (in_data_i),
+      .config_i          (config_i),
+      .state_req_o       (state_req),
+      .state_write_o     (state_write),
+      .state_addr_o      (state_addr),
+      .state_wdata_o     (state_wdata),
+      .state_gnt_i       (&state_gnt),
+      .state_rvalid_i    (state_rvalid[0]),
+      .state_rdata_i     (state_rdata),
+      .state_rpoison_i   (state_rpoison),
+      .mask_read_o       (mask_read_o),
+      .mask_valid_i      (mask_valid_i),
+      .mask_data_i       (mask_data_i),
+      .buffer_free_i     (!busy_q[fill_buffer_q]),
+      .buffer_free_next_i(buffer_free_next),
+      .buffer_write_o    (buffer_write),
+      .buffer_addr_o     (buffer_addr),
+      .buffer_wdata_o    (buffer_wdata),
+      .span_valid_o      (span_valid),
+      .span_ready_i      (span_ready),
+      .span_o            (span),
+      .span_sum_o        (span_sum),
+      .span_count_o      (span_count),
+      .counts_valid_o    (counts_valid),
+      .counts_beam_o     (counts_beam),
+      .counts_excised_o  (counts_excised),
+      .counts_masked_o   (counts_masked),
+      .header_o          (collect_header),
+      .grain_o           (collect_grain),
+      .group_o           (collect_group)
   );
 
   // Channel state, one SECDED RAM per lane
@@ -185,7 +194,7 @@ module nsp_rfi
     );
   end
 
-  assign scrub_request = scrub_req_i && !scrub_answer_o.gnt && init_done_o && (state_level == '0)
+  assign scrub_request = scrub_req_i && !scrub_answer_o.gnt && init_done_q && (state_level == '0)
       && !span_find_valid_q;
 
   // Walk every state word of every lane, then every word of both span buffers, in the cycles
@@ -421,6 +430,21 @@ module nsp_rfi
       .out_mean_o (mean)
   );
 
+  // Step the fill buffer and the busy flags, whose next state also gives the collector's ready
+  always_comb begin
+    fill_buffer_d = fill_buffer_q;
+    busy_d = busy_q;
+    if (span_valid && span_ready) begin
+      fill_buffer_d = !fill_buffer_q;
+      busy_d[fill_buffer_q] = 1'b1;
+    end
+    if (span_done) begin
+      busy_d[drain_buffer_q] = 1'b0;
+    end
+  end
+
+  assign buffer_free_next = !busy_d[fill_buffer_d];
+
   // Track which buffer fills, which drains and which spans are described
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -433,11 +457,11 @@ module nsp_rfi
       pending_span_q <= '0;
       pending_buffer_q <= 1'b0;
     end else begin
+      fill_buffer_q <= fill_buffer_d;
+      busy_q <= busy_d;
       if (span_valid && span_ready) begin
-        pending_span_q <= span;
+        pending_span_q   <= span;
         pending_buffer_q <= fill_buffer_q;
-        fill_buffer_q <= !fill_buffer_q;
-        busy_q[fill_buffer_q] <= 1'b1;
       end
       if (mean_valid) begin
         described_q[pending_buffer_q] <= 1'b1;
@@ -446,7 +470,6 @@ module nsp_rfi
       end
       if (span_done) begin
         described_q[drain_buffer_q] <= 1'b0;
-        busy_q[drain_buffer_q] <= 1'b0;
         drain_buffer_q <= !drain_buffer_q;
       end
     end
@@ -573,13 +596,13 @@ module nsp_rfi
 
   // Register the end of initialization, because the done flags of every RAM otherwise reach
   // in_ready_o through one wide AND. The flag falls in the cycle after init_i, as the walks do.
-  logic init_done_q;
+  assign init_done_d = !init_i && (&state_init_done) && counters_ready_q && span_init_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
     end else begin
-      init_done_q <= !init_i && (&state_init_done) && counters_ready_q && span_init_done;
+      init_done_q <= init_done_d;
     end
   end
 

@@ -9,7 +9,10 @@ module nsp_rfi_collect
 (
     input logic clk_i,
     input logic rst_ni,
+
+    // Unit initialization done, now and in the next cycle
     input logic ready_i,
+    input logic ready_next_i,
 
     // Ingest tiles
     input  logic       in_valid_i,
@@ -32,8 +35,9 @@ module nsp_rfi_collect
     input  logic                           mask_valid_i,
     input  logic       [GroupChannels-1:0] mask_data_i,
 
-    // Span buffer writes
+    // Span buffer writes, with the fill buffer's state in the next cycle
     input  logic                        buffer_free_i,
+    input  logic                        buffer_free_next_i,
     output logic                        buffer_write_o,
     output logic        [SpanAddrW-1:0] buffer_addr_o,
     output clean_word_t                 buffer_wdata_o,
@@ -82,6 +86,7 @@ module nsp_rfi_collect
   } bank_e;
 
   phase_e phase_q;
+  phase_e phase_d;
   item_header_t header_q;
   config_t active_config;
   logic header_only_q;
@@ -90,13 +95,18 @@ module nsp_rfi_collect
   logic in_accept;
   logic [2:0] beat_q;
   logic collected_all_q;
+  logic collected_all_d;
+  logic span_valid_d;
+  logic in_ready_q;
   logic have_previous_q;
   logic [GroupW-1:0] previous_group_q;
   logic [GroupW-1:0] last_group_q;
 
   // Input side of each slot, held from the first beat to the end of the feed
   logic fill_slot_q;
+  logic fill_slot_d;
   logic [Slots-1:0] input_full_q;
+  logic [Slots-1:0] input_full_d;
   logic [Slots-1:0][GrainSamples-1:0][Lanes-1:0][RawW-1:0] power_q;
   logic [Slots-1:0][GrainSamples-1:0] present_q;
   logic [Slots-1:0][GroupW-1:0] group_q;
@@ -165,11 +175,31 @@ module nsp_rfi_collect
   assign active_config = config_i[header_q.epoch];
   assign group_mask = GroupW'((1 << (active_config.channels_log2 - 4'd5)) - 1);
 
-  // Accept a header when idle and the beats of a grain while its input slot is free
-  assign in_ready_o = ready_i
-      && (((phase_q == PhaseIdle) && buffer_free_i && !span_valid_o)
-          || ((phase_q == PhaseSpan) && !collected_all_q && !input_full_q[fill_slot_q]));
-  assign in_accept = in_valid_i && in_ready_o;
+  // Accept a header when idle and the beats of a grain while its input slot is free. The flag is
+  // registered from the next states, so that in_ready_o leaves a flop.
+  function automatic logic intake_ready(logic ready, phase_e phase, logic buffer_free,
+                                        logic span_waiting, logic collected_all, logic slot_full);
+    return ready && (((phase == PhaseIdle) && buffer_free && !span_waiting)
+                     || ((phase == PhaseSpan) && !collected_all && !slot_full));
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ready_q <= 1'b0;
+    end else begin
+      in_ready_q <= intake_ready(
+          ready_next_i,
+          phase_d,
+          buffer_free_next_i,
+          span_valid_d,
+          collected_all_d,
+          input_full_d[fill_slot_d]
+      );
+    end
+  end
+
+  assign in_ready_o = in_ready_q;
+  assign in_accept  = in_valid_i && in_ready_o;
 
   // Count grains since the prime start for the settle ramp, saturating. Grains wrap at 2^32, so a
   // difference of 2^31 or more puts the grain before the prime start, where the count is 0.
@@ -191,17 +221,69 @@ module nsp_rfi_collect
     end
   end
 
-  // Sequence the span and collect each grain into the next input slot
+  // Step the span phase, the input slots and the span handover
+  always_comb begin
+    phase_d = phase_q;
+    span_valid_d = span_valid_o && !span_ready_i;
+    collected_all_d = collected_all_q;
+    fill_slot_d = fill_slot_q;
+    input_full_d = input_full_q;
+    unique case (phase_q)
+      PhaseIdle: begin
+        if (in_accept && in_data_i.is_header) begin
+          collected_all_d = 1'b0;
+          if (in_data_i.last) begin
+            span_valid_d = 1'b1;
+          end else begin
+            phase_d = PhaseSpan;
+          end
+        end
+      end
+      PhaseSpan: begin
+        if (in_accept && (beat_q == 3'(GrainSamples - 1))) begin
+          input_full_d[fill_slot_q] = 1'b1;
+          fill_slot_d = !fill_slot_q;
+          if (in_data_i.last) begin
+            collected_all_d = 1'b1;
+          end
+        end
+        if (store_req && state_gnt_i && bank_last_q[write_slot_q]) begin
+          phase_d = PhaseFinish;
+        end
+      end
+      PhaseFinish: begin
+        span_valid_d = 1'b1;
+        phase_d = PhaseIdle;
+      end
+      default: phase_d = PhaseIdle;
+    endcase
+    if (feed_last) begin
+      input_full_d[feed_slot_q] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= PhaseIdle;
-      header_q <= '0;
-      header_only_q <= 1'b0;
       span_valid_o <= 1'b0;
-      beat_q <= '0;
       fill_slot_q <= 1'b0;
       input_full_q <= '0;
       collected_all_q <= 1'b0;
+    end else begin
+      phase_q <= phase_d;
+      span_valid_o <= span_valid_d;
+      fill_slot_q <= fill_slot_d;
+      input_full_q <= input_full_d;
+      collected_all_q <= collected_all_d;
+    end
+  end
+
+  // Collect each grain into the next input slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_q <= '0;
+      header_only_q <= 1'b0;
+      beat_q <= '0;
       have_previous_q <= 1'b0;
       previous_group_q <= '0;
       last_group_q <= '0;
@@ -214,22 +296,13 @@ module nsp_rfi_collect
       prime_clear_q <= '0;
       elapsed_q <= '0;
     end else begin
-      if (span_valid_o && span_ready_i) begin
-        span_valid_o <= 1'b0;
-      end
       unique case (phase_q)
         PhaseIdle: begin
           if (in_accept && in_data_i.is_header) begin
             header_q <= in_data_i.header;
             header_only_q <= in_data_i.last;
-            collected_all_q <= 1'b0;
             have_previous_q <= 1'b0;
             beat_q <= '0;
-            if (in_data_i.last) begin
-              span_valid_o <= 1'b1;
-            end else begin
-              phase_q <= PhaseSpan;
-            end
           end
         end
         PhaseSpan: begin
@@ -242,8 +315,6 @@ module nsp_rfi_collect
               grain_q[fill_slot_q] <= in_data_i.sample[4:3];
             end
             if (beat_q == 3'(GrainSamples - 1)) begin
-              input_full_q[fill_slot_q] <= 1'b1;
-              fill_slot_q <= !fill_slot_q;
               last_q[fill_slot_q] <= in_data_i.last;
               same_q[fill_slot_q] <= have_previous_q && (in_data_i.group == previous_group_q);
               prime_clear_q[fill_slot_q] <= (header_q.grain + GrainW'(grain_q[fill_slot_q]))
@@ -252,24 +323,13 @@ module nsp_rfi_collect
               have_previous_q <= 1'b1;
               previous_group_q <= in_data_i.group;
               if (in_data_i.last) begin
-                collected_all_q <= 1'b1;
                 last_group_q <= in_data_i.group;
               end
             end
           end
-          if (store_req && state_gnt_i && bank_last_q[write_slot_q]) begin
-            phase_q <= PhaseFinish;
-          end
         end
-        PhaseFinish: begin
-          span_valid_o <= 1'b1;
-          phase_q <= PhaseIdle;
-        end
-        default: phase_q <= PhaseIdle;
+        default: ;
       endcase
-      if (feed_last) begin
-        input_full_q[feed_slot_q] <= 1'b0;
-      end
     end
   end
 
@@ -555,6 +615,9 @@ module nsp_rfi_collect
   `NSP_ASSERT(SpanEndsWithLastGroup,
               in_accept && !in_data_i.is_header && in_data_i.last |-> in_data_i.last_group)
   `NSP_ASSERT(SpanHeldUntilTaken, span_valid_o && !span_ready_i |=> span_valid_o)
+  `NSP_ASSERT(IntakeReadyAhead, in_ready_o == intake_ready(ready_i, phase_q, buffer_free_i,
+                                                           span_valid_o, collected_all_q,
+                                                           input_full_q[fill_slot_q]))
   `NSP_ASSERT(FeedContiguous, lane_valid && !feed_last |=> lane_valid)
   `NSP_ASSERT(FeedOnlyFromFullInput, lane_valid |-> input_full_q[feed_slot_q])
   `NSP_ASSERT(ResultsForFlyingBank,
