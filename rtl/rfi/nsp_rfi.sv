@@ -615,10 +615,6 @@ module nsp_rfi
   logic drain_push_ready;
   error_event_t state_event;
   error_event_t drain_event;
-  logic state_out_valid;
-  logic drain_out_valid;
-  error_event_t state_out;
-  error_event_t drain_out;
   logic [ErrorLevelW-1:0] drain_level;
 
   // A report without read data comes from a scrub read, which reaches one lane at a time
@@ -659,42 +655,27 @@ module nsp_rfi
   assign drain_event.grain  = drain_header.grain;
   assign drain_event.detail = DetailW'(drain_group) | DetailW'(1 << (DetailW - 1));
 
-  nsp_fifo_sync #(
-      .Width($bits(error_event_t)),
+  // Queue both event streams behind the port register, state events first
+  nsp_rfi_events #(
       .Depth(ErrorDepth)
-  ) u_state_errors (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (state_push || span_find_push),
-      .in_ready_o (state_push_ready),
-      .in_data_i  (state_push ? state_event : span_find_q),
-      .out_valid_o(state_out_valid),
-      .out_ready_i(error_ready_i),
-      .out_data_o (state_out),
-      .level_o    (state_level)
-  );
-
-  nsp_fifo_sync #(
-      .Width($bits(error_event_t)),
-      .Depth(ErrorDepth)
-  ) u_drain_errors (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (drain_error),
-      .in_ready_o (drain_push_ready),
-      .in_data_i  (drain_event),
-      .out_valid_o(drain_out_valid),
-      .out_ready_i(error_ready_i && !state_out_valid),
-      .out_data_o (drain_out),
-      .level_o    (drain_level)
+  ) u_events (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .state_valid_i(state_push || span_find_push),
+      .state_ready_o(state_push_ready),
+      .state_event_i(state_push ? state_event : span_find_q),
+      .state_level_o(state_level),
+      .drain_valid_i(drain_error),
+      .drain_ready_o(drain_push_ready),
+      .drain_event_i(drain_event),
+      .drain_level_o(drain_level),
+      .error_valid_o(error_valid_o),
+      .error_ready_i(error_ready_i),
+      .error_o      (error_o)
   );
 
   // Stop buffer reads while their errors could not be queued
-  assign drain_hold = drain_level > ErrorLevelW'(1);
-  assign error_valid_o = state_out_valid || drain_out_valid;
-  assign error_o = state_out_valid ? state_out : drain_out;
+  assign drain_hold   = drain_level > ErrorLevelW'(1);
   assign error_span_o = '0;
 
   // Check bookkeeping and the error queues
