@@ -68,6 +68,8 @@ module nsp_rfi_drain
   logic queue_valid;
   logic queue_ready;
   clean_beat_t queue_data;
+  logic queue_out_valid;
+  logic out_valid_q;
   logic [QueueLevelW-1:0] queue_level;
   logic [QueueLevelW:0] committed;
   logic issue;
@@ -244,11 +246,25 @@ module nsp_rfi_drain
       .in_valid_i (queue_valid),
       .in_ready_o (queue_ready),
       .in_data_i  (queue_data),
-      .out_valid_o(out_valid_o),
+      .out_valid_o(queue_out_valid),
       .out_ready_i(out_ready_i),
       .out_data_o (out_data_o),
       .level_o    (queue_level)
   );
+
+  // Drive out_valid_o from a copy of the queue's valid flag, whose own fanout reaches the queue's
+  // pop and every bit of its output load. The copy is set by a push and cleared when the last
+  // beat leaves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= (queue_valid && queue_ready) || (queue_level > QueueLevelW'(1))
+          || (out_valid_q && !out_ready_i);
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
 
   // Report buffer words that needed correction or were lost
   assign error_o = decode_q.valid && (poison_q || corrected_q);
@@ -261,6 +277,7 @@ module nsp_rfi_drain
               fetch_q.valid && !(|granule_uncorrectable) |-> word_data[SpanGranules*GranuleW-1:$bits
               (clean_word_t)] == '0)
   `NSP_ASSERT(BeatsAlwaysFit, decode_q.valid |-> queue_ready)
+  `NSP_ASSERT(OutValidMatchesQueue, out_valid_o == queue_out_valid)
   `NSP_ASSERT(HeaderOnlyWhenIdlePipeline, queue_valid && queue_data.is_header |-> !decode_q.valid)
 
 endmodule
