@@ -44,7 +44,11 @@ module nsp_fdmt_near_plan
   logic [LevelW-1:0] level_q;
   logic bank_q;
   logic fetch_q;
+  logic fetch_d;
   logic [CacheIndexW:0] issue_count_q;
+  logic [CacheIndexW:0] issue_count_d;
+  logic plan_valid;
+  logic plan_valid_q;
   logic [StageW-1:0] issue_stage_q;
   logic [SubbandW-1:0] issue_sub_q;
   logic [CacheIndexW:0] receive_count_q;
@@ -125,12 +129,36 @@ module nsp_fdmt_near_plan
     end
   end
 
-  assign plan_read_o.valid = fetch_q && issue_count_q != LastEntry;
-  assign plan_read_o.bank = bank_q;
-  assign plan_read_o.index = index_q;
-  assign plan_issue = plan_read_o.valid && plan_ready_i;
+  assign plan_valid = fetch_q && issue_count_q != LastEntry;
+  assign plan_issue = plan_valid && plan_ready_i;
   assign receive = plan_valid_i && fetch_q;
   assign filled_o = filled_q;
+
+  // Count the reads issued and stop fetching after the last answer
+  always_comb begin
+    fetch_d = fetch_q;
+    issue_count_d = issue_count_q + (CacheIndexW + 1)'(plan_issue);
+    if (start_i) begin
+      fetch_d = 1'b1;
+      issue_count_d = '0;
+    end else if (receive && receive_count_q + 1'b1 == LastEntry) begin
+      fetch_d = 1'b0;
+    end
+  end
+
+  // Drive the port's valid from a copy of the read valid, because the original also enables the
+  // issue position, the index and the count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_valid_q <= 1'b0;
+    end else begin
+      plan_valid_q <= fetch_d && issue_count_d != LastEntry;
+    end
+  end
+
+  assign plan_read_o.valid = plan_valid_q;
+  assign plan_read_o.bank  = bank_q;
+  assign plan_read_o.index = index_q;
 
   // Reduce the answer to the item's level
   cache_entry_t receive_entry;
@@ -174,14 +202,14 @@ module nsp_fdmt_near_plan
       receive_sub_q <= '0;
       receive_end_q <= '0;
     end else if (start_i) begin
-      fetch_q <= 1'b1;
+      fetch_q <= fetch_d;
       filled_q[fill_i] <= 1'b0;
       fill_q <= fill_i;
       channels_log2_q <= channels_log2_d;
       block_q <= block_d;
       level_q <= level_i;
       bank_q <= bank_i;
-      issue_count_q <= '0;
+      issue_count_q <= issue_count_d;
       issue_stage_q <= issue_stage_d;
       issue_sub_q <= issue_sub_d;
       index_q <= index_d;
@@ -189,8 +217,9 @@ module nsp_fdmt_near_plan
       receive_stage_q <= 3'd1;
       receive_sub_q <= '0;
     end else begin
+      fetch_q <= fetch_d;
+      issue_count_q <= issue_count_d;
       if (plan_issue) begin
-        issue_count_q <= issue_count_q + 1'b1;
         issue_stage_q <= issue_stage_d;
         issue_sub_q <= issue_sub_d;
         index_q <= index_d;
@@ -206,7 +235,6 @@ module nsp_fdmt_near_plan
           receive_sub_q <= receive_sub_q + 1'b1;
         end
         if (receive_count_q + 1'b1 == LastEntry) begin
-          fetch_q <= 1'b0;
           filled_q[fill_q] <= 1'b1;
         end
       end
@@ -231,5 +259,6 @@ module nsp_fdmt_near_plan
   `NSP_ASSERT(IndexFollowsPosition, fetch_q |-> index_q == table_index(
                                     channels_log2_q, block_q, issue_stage_q, issue_sub_q))
   `NSP_ASSERT(AnswersFollowReads, receive |-> receive_count_q < issue_count_q)
+  `NSP_ASSERT(PlanValidMatchesReads, plan_read_o.valid == plan_valid)
 
 endmodule
