@@ -264,6 +264,8 @@ module nsp_fdmt_near_errors
   end
 
   // Send events from registers, because the source select fans out to every bit of the port
+  logic skid_valid;
+
   nsp_skid_buffer #(
       .Width($bits(error_event_t))
   ) u_error_skid (
@@ -272,15 +274,31 @@ module nsp_fdmt_near_errors
       .in_valid_i (event_valid),
       .in_ready_o (event_ready),
       .in_data_i  (event_data),
-      .out_valid_o(error_valid_o),
+      .out_valid_o(skid_valid),
       .out_ready_i(error_ready_i),
       .out_data_o (error_o)
   );
+
+  // Drive error_valid_o from a copy of the skid buffer's output flag, because that flag also
+  // enables every bit of its output register. The skid register is full exactly when the buffer
+  // is not ready, and a free output takes its entry or the offered event.
+  logic error_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+    end else if (!error_valid_q || error_ready_i) begin
+      error_valid_q <= !event_ready || event_valid;
+    end
+  end
+
+  assign error_valid_o = error_valid_q;
 
   `NSP_ASSERT(ErrorHasRoom, result_valid_i && error_mask != '0 |-> error_room)
   `NSP_ASSERT(CorrectedHasRoom, window_valid_i && window_corrected_i |-> corrected_room)
   `NSP_ASSERT(OneScrubFind, $onehot0(scrub_error_i))
   `NSP_ASSERT(ScrubFindFits, |scrub_error_i |-> 32'(scrub_level) < ScrubDepth)
   `NSP_ASSERT(EventHeld, event_valid && !event_ready |=> event_valid && $stable(event_data))
+  `NSP_ASSERT(ErrorValidMatchesSkid, error_valid_o == skid_valid)
 
 endmodule
