@@ -551,11 +551,7 @@ module nsp_fdmt_near
   } output_pair_t;
 
   output_pair_t output_pair;
-  output_pair_t output_head;
   logic output_room;
-  logic output_head_valid;
-  logic output_pop;
-  logic output_second_q;
 
   always_comb begin
     output_pair = '0;
@@ -580,34 +576,21 @@ module nsp_fdmt_near
     end
   end
 
-  nsp_fifo_sync #(
-      .Width($bits(output_pair_t)),
+  nsp_fdmt_near_output #(
       .Depth(OutputDepth)
-  ) u_output_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .flush_i(1'b0),
-      .in_valid_i(result_output),
-      .in_ready_o(output_room),
-      .in_data_i(output_pair),
-      .out_valid_o(output_head_valid),
-      .out_ready_i(output_pop),
-      .out_data_o(output_head),
-      .level_o(output_level)
+  ) u_output (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (result_output),
+      .in_ready_o  (output_room),
+      .in_mask_i   (output_pair.mask),
+      .in_beat_i   (output_pair.beat),
+      .level_o     (output_level),
+      .pair_taken_o(output_taken),
+      .out_valid_o (out_valid_o),
+      .out_ready_i (out_ready_i),
+      .out_data_o  (out_data_o)
   );
-
-  assign output_taken = output_head_valid && output_pop;
-  assign out_valid_o = output_head_valid;
-  assign out_data_o  = output_head.beat[output_second_q];
-  assign output_pop  = out_ready_i && (output_second_q || !output_head.mask[1]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      output_second_q <= 1'b0;
-    end else if (output_head_valid && out_ready_i) begin
-      output_second_q <= !output_second_q && output_head.mask[1];
-    end
-  end
 
   // Walk every word of the history and pointer RAMs
   logic scrub_room;
