@@ -76,13 +76,31 @@ module nsp_fdmt_near
   logic [1:0][PositionAddrW-1:0] position_error_addr;
   logic locate_init_done;
   logic history_init_done;
+  logic init_done_d;
+  logic init_done_q;
 
   assign init_done   = locate_init_done && history_init_done;
-  assign init_done_o = init_done;
+
+  // Register the end of initialization, because the done flags of every RAM otherwise reach
+  // init_done_o and in_ready_o through one wide AND. The flag rises a cycle after the last walk
+  // finishes and falls in the cycle after init_i, as the walks do.
+  assign init_done_d = !init_i && init_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done_d;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // Input loader
   logic loading_q;
+  logic loading_d;
   logic item_pending_q;
+  logic item_pending_d;
   item_header_t item_header_q;
   logic item_header_only_q;
   logic [3:0] item_channels_log2_q;
@@ -94,8 +112,12 @@ module nsp_fdmt_near
   logic [BlockW-1:0] load_block_q;
   logic [BeatCountW-1:0] load_beats_q;
   logic load_half_q;
+  logic load_half_d;
   logic [1:0] half_full_q;
+  logic [1:0] half_full_d;
   logic [1:0] half_release;
+  logic block_end;
+  logic in_ready_q;
   logic in_accept;
   logic header_accept;
   logic beat_accept;
@@ -107,10 +129,40 @@ module nsp_fdmt_near
 
   assign item_config = config_i[in_data_i.header.epoch];
   assign block_beats = BeatCountW'(2 * GrainSamples) >> load_level_q;
-  assign in_ready_o = init_done && (loading_q ? !half_full_q[load_half_q] : !item_pending_q);
   assign in_accept = in_valid_i && in_ready_o;
   assign header_accept = in_accept && !loading_q;
   assign beat_accept = in_accept && loading_q;
+  assign block_end = beat_accept && load_beats_q + 1'b1 == block_beats;
+
+  // Step the loader's flags
+  always_comb begin
+    loading_d = loading_q;
+    item_pending_d = item_pending_q && !item_taken;
+    load_half_d = load_half_q;
+    half_full_d = half_full_q & ~half_release;
+    if (header_accept) begin
+      item_pending_d = 1'b1;
+      loading_d = !in_data_i.last;
+    end
+    if (block_end) begin
+      half_full_d[load_half_q] = 1'b1;
+      load_half_d = !load_half_q;
+      if (load_block_q + 1'b1 == load_blocks_q) begin
+        loading_d = 1'b0;
+      end
+    end
+  end
+
+  // Register in_ready_o from the loader's next flags and the next end of initialization
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ready_q <= 1'b0;
+    end else begin
+      in_ready_q <= init_done_d && (loading_d ? !half_full_d[load_half_d] : !item_pending_d);
+    end
+  end
+
+  assign in_ready_o = in_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,11 +180,11 @@ module nsp_fdmt_near
       load_half_q <= 1'b0;
       half_full_q <= '0;
     end else begin
-      if (item_taken) begin
-        item_pending_q <= 1'b0;
-      end
+      loading_q <= loading_d;
+      item_pending_q <= item_pending_d;
+      load_half_q <= load_half_d;
+      half_full_q <= half_full_d;
       if (header_accept) begin
-        item_pending_q <= 1'b1;
         item_header_q <= in_data_i.header;
         item_header_only_q <= in_data_i.last;
         item_channels_log2_q <= item_config.channels_log2;
@@ -142,20 +194,13 @@ module nsp_fdmt_near
         load_blocks_q <= BlockW'(1) << (item_config.channels_log2 - 4'd6);
         load_block_q <= '0;
         load_beats_q <= '0;
-        loading_q <= !in_data_i.last;
       end
-      half_full_q <= half_full_q & ~half_release;
       if (beat_accept) begin
         load_beats_q <= load_beats_q + 1'b1;
-        if (load_beats_q + 1'b1 == block_beats) begin
-          load_beats_q <= '0;
-          half_full_q[load_half_q] <= 1'b1;
-          load_half_q <= !load_half_q;
-          load_block_q <= load_block_q + 1'b1;
-          if (load_block_q + 1'b1 == load_blocks_q) begin
-            loading_q <= 1'b0;
-          end
-        end
+      end
+      if (block_end) begin
+        load_beats_q <= '0;
+        load_block_q <= load_block_q + 1'b1;
       end
     end
   end
@@ -680,5 +725,9 @@ module nsp_fdmt_near
   `NSP_ASSERT(OutputKnown, out_valid_o |-> !$isunknown(out_data_o))
   `NSP_ASSERT_KNOWN(OutputValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(InputReadyKnown, in_ready_o)
+  `NSP_ASSERT(InitDoneAfterWalks, init_done_o |-> init_done)
+  `NSP_ASSERT(
+      InputReadyMatchesLoader,
+      in_ready_o == (init_done_o && (loading_q ? !half_full_q[load_half_q] : !item_pending_q)))
 
 endmodule
