@@ -101,22 +101,42 @@ module nsp_boxcar
   logic in_valid;
   logic in_ready;
   logic input_ready;
+  logic input_valid;
+  logic input_free_next;
+  logic in_ready_q;
+  logic init_done_next;
   row_beat_t in_data;
 
-  assign in_ready_o = input_ready && init_done_o;
+  assign input_valid = in_valid_i && init_done_o;
 
   nsp_skid_buffer #(
       .Width($bits(row_beat_t))
   ) u_input (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(in_valid_i && init_done_o),
+      .in_valid_i(input_valid),
       .in_ready_o(input_ready),
       .in_data_i(in_data_i),
       .out_valid_o(in_valid),
       .out_ready_i(in_ready),
       .out_data_o(in_data)
   );
+
+  // Register in_ready_o from the skid buffer's next state and the next end of initialization,
+  // because the skid flag also selects every bit of the buffer's output and the end of
+  // initialization is an AND over every record lane. The skid register is free in the next cycle
+  // when its output moves on or when it is free now and takes nothing.
+  assign input_free_next = in_ready || !in_valid || (input_ready && !input_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ready_q <= 1'b0;
+    end else begin
+      in_ready_q <= input_free_next && init_done_next;
+    end
+  end
+
+  assign in_ready_o = in_ready_q;
 
   assign is_header = in_data.is_header;
   assign header_only = in_data.last;
@@ -456,6 +476,7 @@ module nsp_boxcar
       .rst_ni(rst_ni),
       .init_i(init_i),
       .init_done_o(init_done_o),
+      .init_done_next_o(init_done_next),
       .read_valid_i(record_read_valid),
       .read_ready_o(record_read_ready),
       .read_level_i(record_read_header.level),
@@ -788,6 +809,7 @@ module nsp_boxcar
   `NSP_ASSERT(ItemLongerThanRecordWindow,
               header_accept && !header_only |-> new_item.block.rows > OffsetW'(RowsInFlightMax))
   `NSP_ASSERT(PendingNoUnderflow, ack_valid |-> pending_q[ack_slot] >= PendingW'(ack_beats))
+  `NSP_ASSERT(InputReadyMatchesSkid, in_ready_o == (input_ready && init_done_o))
   `NSP_ASSERT_KNOWN(InReadyKnown, in_ready_o)
   `NSP_ASSERT_KNOWN(OutValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(MemRequestValidKnown, mem_req_valid_o)

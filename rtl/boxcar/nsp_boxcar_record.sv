@@ -14,9 +14,10 @@ module nsp_boxcar_record
     input logic clk_i,
     input logic rst_ni,
 
-    // Initialization
+    // Initialization, with the flag of the next cycle
     input  logic init_i,
     output logic init_done_o,
+    output logic init_done_next_o,
 
     // Record reads, tagged for the error report
     input  logic                      read_valid_i,
@@ -63,6 +64,8 @@ module nsp_boxcar_record
   } tag_t;
 
   logic [NumLevels-1:0] init_done;
+  logic [NumLevels-1:0] init_done_next;
+  logic init_done_q;
   logic [NumLevels-1:0] level_req;
   logic [NumLevels-1:0] level_rvalid;
   logic [NumLevels-1:0] level_poison;
@@ -150,6 +153,9 @@ module nsp_boxcar_record
     logic [Lanes-1:0] lane_scrub_gnt;
     logic [Lanes-1:0] lane_error;
     logic [Lanes-1:0] lane_uncorrectable;
+    logic init_busy;
+    logic init_walk_done;
+    logic [AddrW-1:0] init_addr;
 
     // The error address is the access address, which the tags already carry
     /* verilator lint_off UNUSEDSIGNAL */
@@ -221,10 +227,47 @@ module nsp_boxcar_record
     logic unused_padding;
     assign unused_padding = ^rdata[Lanes*LaneW-1:Bits];
 
+    // Follow the lanes' initialization walk, so that init_done_o can be registered a cycle
+    // ahead. The wrappers hide their walks, so this one repeats them word for word, with the
+    // walk length of the RAM wrapper's tiling rule.
+    localparam int unsigned CodeW = LaneW + nsp_secded_pkg::CheckW;
+    localparam nsp_ram_pkg::macro_e LaneMacro = nsp_ram_pkg::pick_macro(CodeW, Depth, 1'b0);
+    localparam int unsigned MacroDepth = int'(nsp_ram_pkg::Macros[LaneMacro].depth);
+    localparam int unsigned WalkWords = (CodeW * Depth <= nsp_ram_pkg::FlopLimit) ? Depth
+        : (Depth < MacroDepth) ? Depth : MacroDepth;
+
+    nsp_init_walk #(
+        .AddrW(AddrW)
+    ) u_init_walk (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .init_i(init_i),
+        .last_i(AddrW'(WalkWords - 1)),
+        .busy_o(init_busy),
+        .done_o(init_walk_done),
+        .addr_o(init_addr)
+    );
+
+    assign init_done_next[level] = init_busy ? (init_addr == AddrW'(WalkWords - 1))
+        : (init_walk_done && !init_i);
+
+    `NSP_ASSERT(InitWalkFollowed, init_walk_done == init_done[level] && init_busy == !lane_gnt[0])
     `NSP_ASSERT(LanesTogether, (lane_rvalid == '0) || (&lane_rvalid))
   end
 
-  assign init_done_o = &init_done;
+  // Register the end of initialization from the walks' next states, because the done flags of
+  // every lane otherwise reach the port through one wide AND
+  assign init_done_next_o = &init_done_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= init_done_next_o;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // Tag each access for the answer three cycles later
   tag_t tag_q[1:Latency];
@@ -319,6 +362,7 @@ module nsp_boxcar_record
   `NSP_ASSERT(OnlyLostRecordsSpan,
               error_valid_o && error_span_o != '0 |-> error_o.kind == ErrUncorrectable)
   `NSP_ASSERT(AccessOnlyAfterInit, write_valid_i |-> init_done_o)
+  `NSP_ASSERT(InitDoneMatchesLanes, init_done_o == &init_done)
   `NSP_ASSERT(OneScrubLevel, $onehot0(level_scrub_read))
   `NSP_ASSERT(ScrubOnlyIdle, level_scrub_read != '0 |-> !write_valid_i && !read_issue)
   `NSP_ASSERT(ReadAnswered, read_issue |-> ##3 read_valid_o)
