@@ -277,7 +277,7 @@ module nsp_boxcar_read
       .in_ready_o(order_ready),
       .in_data_i(grant_kind),
       .out_valid_o(order_valid),
-      .out_ready_i(read_valid_i && read_ready_o && read_i.last),
+      .out_ready_i(read_valid_i && read_i.last),
       .out_data_o(order_kind),
       .level_o()
   );
@@ -291,8 +291,9 @@ module nsp_boxcar_read
     end
   end
 
-  // Steer each beat to its kind's buffer
-  // Take read data whenever out of reset, because buffer space is reserved at issue
+  // Take read data whenever out of reset, because buffer space is reserved at issue. The flag
+  // drives the port alone. A beat can only arrive for a queued request, and none is queued in the
+  // first cycle after reset, so the steering needs no gate with it.
   logic running_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -302,9 +303,11 @@ module nsp_boxcar_read
     end
   end
   assign read_ready_o = running_q;
+
+  // Steer each beat to its kind's buffer
   always_comb begin
     arrive = '0;
-    if (read_valid_i && read_ready_o && order_valid) begin
+    if (read_valid_i && order_valid) begin
       arrive[order_kind] = 1'b1;
     end
   end
@@ -341,6 +344,7 @@ module nsp_boxcar_read
   assign unused_read = ^read_i.data[AxiDataW-1:BeatDataW];
 
   `NSP_ASSERT(ReadHasOrder, read_valid_i && read_ready_o |-> order_valid)
+  `NSP_ASSERT(OrderOnlyWhenRunning, order_valid |-> read_ready_o)
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
   `NSP_ASSERT(PopHasBeat, (beat_pop_i & ~beat_valid_o) == '0)
   `NSP_ASSERT(BeforePrimeStartReadsStale,
