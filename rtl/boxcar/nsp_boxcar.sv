@@ -515,6 +515,7 @@ module nsp_boxcar
   end
 
   // History writes
+  logic request_out_valid;
   logic write_req_valid;
   logic write_req_ready;
   mem_request_t write_req;
@@ -552,7 +553,7 @@ module nsp_boxcar
       .write_valid_o(mem_write_valid_o),
       .write_ready_i(mem_write_ready_i),
       .write_o(mem_write_o),
-      .released_i(mem_req_valid_o && mem_req_ready_i && mem_req_o.write),
+      .released_i(request_out_valid && mem_req_ready_i && mem_req_o.write),
       .response_valid_i(mem_response_valid_i)
   );
 
@@ -562,9 +563,11 @@ module nsp_boxcar
 
   // Share the request port, writes first, and register the request
   mem_request_t request;
+  logic request_valid;
   logic request_ready;
 
   assign request = write_req_valid ? write_req : read_req;
+  assign request_valid = write_req_valid || read_req_valid;
   assign write_req_ready = request_ready;
   assign read_req_ready = request_ready && !write_req_valid;
 
@@ -573,13 +576,29 @@ module nsp_boxcar
   ) u_request (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(write_req_valid || read_req_valid),
+      .in_valid_i(request_valid),
       .in_ready_o(request_ready),
       .in_data_i(request),
-      .out_valid_o(mem_req_valid_o),
+      .out_valid_o(request_out_valid),
       .out_ready_i(mem_req_ready_i),
       .out_data_o(mem_req_o)
   );
+
+  // Drive mem_req_valid_o from a copy of the skid buffer's output flag, whose own fanout enables
+  // every bit of the request register. The copy is loaded from the skid buffer's next state and
+  // drives nothing but the port. The output stays valid while it waits for mem_req_ready_i, and
+  // otherwise takes the skid register or the offered request.
+  logic mem_req_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_req_valid_q <= 1'b0;
+    end else begin
+      mem_req_valid_q <= (request_out_valid && !mem_req_ready_i) || !request_ready || request_valid;
+    end
+  end
+
+  assign mem_req_valid_o = mem_req_valid_q;
 
   // Update the item table
   always_comb begin
@@ -717,6 +736,8 @@ module nsp_boxcar
     end
   end
 
+  logic out_queue_valid;
+
   nsp_fifo_sync #(
       .Width($bits(hit_beat_t)),
       .Depth(OutDepth)
@@ -727,11 +748,65 @@ module nsp_boxcar
       .in_valid_i(out_push),
       .in_ready_o(),
       .in_data_i(out_beat),
-      .out_valid_o(out_valid_o),
+      .out_valid_o(out_queue_valid),
       .out_ready_i(out_ready_i),
       .out_data_o(out_data_o),
       .level_o(out_level)
   );
+
+  // Drive out_valid_o from a flop of its own, because the queue's output flag also enables every
+  // bit of its output registers. The copy repeats the queue's rule for its head and drives nothing
+  // but the port. A queue in flops has a valid head whenever it holds a hit. A queue in RAM moves
+  // its entries to the head through a read in flight and a spare register, and reads its RAM
+  // while at most one of the three is full after the cycle's take.
+  localparam bit OutInRam = $bits(hit_beat_t) * OutDepth > nsp_ram_pkg::FlopLimit;
+
+  logic out_valid_q;
+  logic out_take;
+
+  assign out_take = out_queue_valid && out_ready_i;
+  assign out_valid_o = out_valid_q;
+
+  if (OutInRam) begin : gen_out_ram
+    logic spare_valid_q;
+    logic read_pending_q;
+    logic [OutLevelW-1:0] stored;
+    logic [1:0] fill_next;
+    logic head_load;
+    logic ram_read;
+
+    // Take the entries still in the RAM from the level
+    assign stored = out_level - OutLevelW'(out_queue_valid) - OutLevelW'(spare_valid_q)
+        - OutLevelW'(read_pending_q);
+    assign fill_next = 2'(out_queue_valid) + 2'(spare_valid_q) + 2'(read_pending_q) - 2'(out_take);
+    assign ram_read = (stored != '0) && (fill_next <= 2'd1);
+    assign head_load = out_take || !out_queue_valid;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_valid_q <= 1'b0;
+        spare_valid_q <= 1'b0;
+        read_pending_q <= 1'b0;
+      end else begin
+        out_valid_q <= !head_load || spare_valid_q || read_pending_q;
+        read_pending_q <= ram_read;
+        if (head_load) begin
+          spare_valid_q <= spare_valid_q && read_pending_q;
+        end else if (!spare_valid_q) begin
+          spare_valid_q <= read_pending_q;
+        end
+      end
+    end
+  end else begin : gen_out_flops
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_valid_q <= 1'b0;
+      end else begin
+        out_valid_q <= out_push || out_level > OutLevelW'(1)
+            || (out_level == OutLevelW'(1) && !out_ready_i);
+      end
+    end
+  end
 
   // Count windows not searched, per beam
   assign result_item = items_q[result.slot];
@@ -788,18 +863,36 @@ module nsp_boxcar
   assign merged_event = record_error_valid ? record_error : restart_queued;
   assign merged_span = record_error_valid ? record_error_span : '0;
 
+  logic merged_valid;
+  logic error_skid_valid;
+
+  assign merged_valid = record_error_valid || restart_valid;
+
   nsp_skid_buffer #(
       .Width(EventSpanW + $bits(error_event_t))
   ) u_error (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(record_error_valid || restart_valid),
+      .in_valid_i(merged_valid),
       .in_ready_o(event_ready),
       .in_data_i({merged_span, merged_event}),
-      .out_valid_o(error_valid_o),
+      .out_valid_o(error_skid_valid),
       .out_ready_i(error_ready_i),
       .out_data_o({error_span_o, error_o})
   );
+
+  // Drive error_valid_o from a copy of the skid buffer's output flag, loaded as the request's is
+  logic error_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q <= 1'b0;
+    end else begin
+      error_valid_q <= (error_skid_valid && !error_ready_i) || !event_ready || merged_valid;
+    end
+  end
+
+  assign error_valid_o = error_valid_q;
 
   `NSP_ASSERT(OutRoom, out_push |-> out_level < OutLevelW'(OutDepth))
   `NSP_ASSERT(EventRoom, result_valid && result_restart |-> event_level < EventLevelW'(EventDepth))
@@ -810,6 +903,9 @@ module nsp_boxcar
               header_accept && !header_only |-> new_item.block.rows > OffsetW'(RowsInFlightMax))
   `NSP_ASSERT(PendingNoUnderflow, ack_valid |-> pending_q[ack_slot] >= PendingW'(ack_beats))
   `NSP_ASSERT(InputReadyMatchesSkid, in_ready_o == (input_ready && init_done_o))
+  `NSP_ASSERT(OutValidMatchesQueue, out_valid_o == out_queue_valid)
+  `NSP_ASSERT(RequestValidMatchesSkid, mem_req_valid_o == request_out_valid)
+  `NSP_ASSERT(ErrorValidMatchesSkid, error_valid_o == error_skid_valid)
   `NSP_ASSERT_KNOWN(InReadyKnown, in_ready_o)
   `NSP_ASSERT_KNOWN(OutValidKnown, out_valid_o)
   `NSP_ASSERT_KNOWN(MemRequestValidKnown, mem_req_valid_o)

@@ -51,6 +51,7 @@ module nsp_boxcar_write
 
   localparam int unsigned AckDepth = 64;
   localparam int unsigned DataDepth = 2;
+  localparam int unsigned DataLevelW = $clog2(DataDepth + 1);
   localparam int unsigned PageBeats = 64;
   localparam int unsigned KindSelectW = $clog2(NumWriteKinds);
   localparam int unsigned QueueLevelW = $clog2(Depth + 1);
@@ -389,6 +390,8 @@ module nsp_boxcar_write
   logic released_q;
   logic [BeatDataW-1:0] data;
   logic data_last;
+  logic data_valid;
+  logic [DataLevelW-1:0] data_level;
   assign send = sending_q && released_q && data_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -416,11 +419,27 @@ module nsp_boxcar_write
       .in_valid_i(send),
       .in_ready_o(data_ready),
       .in_data_i({send_left_q == BurstW'(1), queue_beat[send_kind_q].data}),
-      .out_valid_o(write_valid_o),
+      .out_valid_o(data_valid),
       .out_ready_i(write_ready_i),
       .out_data_o({data_last, data}),
-      .level_o()
+      .level_o(data_level)
   );
+
+  // Drive write_valid_o from a flop of its own, because the queue's output flag also enables
+  // every bit of its output register. The queue's head is valid whenever it holds a beat, so the
+  // flag follows the next level.
+  logic write_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= send || data_level > DataLevelW'(1)
+          || (data_level == DataLevelW'(1) && !write_ready_i);
+    end
+  end
+
+  assign write_valid_o = write_valid_q;
 
   always_comb begin
     write_o = '0;
@@ -450,6 +469,7 @@ module nsp_boxcar_write
   `NSP_ASSERT(TailCreditFits, 32'(queue_level[WriteTail]) + 32'(emit_q[WriteTail]) <= Depth)
   `NSP_ASSERT(RingCreditFits, 32'(queue_level[WriteRing]) + 32'(emit_q[WriteRing]) <= Depth)
   `NSP_ASSERT(SendHasBeat, send |-> queue_valid[send_kind_q])
+  `NSP_ASSERT(WriteValidMatchesQueue, write_valid_o == data_valid)
   `NSP_ASSERT(ReleaseOnePending, released_i |-> sending_q && !released_q)
   `NSP_ASSERT(ResponseExpected, response_valid_i |-> u_ack.out_valid_o)
   `NSP_ASSERT(RequestStable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
