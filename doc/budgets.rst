@@ -675,7 +675,7 @@ The rate case shows that the block does not sustain the top-size rate. The
 intake keeps the schedule because the grain buffer holds the waiting
 samples, but the engines behind it take about 83% of the work that arrives.
 Which engine holds the rate at this size was not found. The near engine's
-13.9 row-samples a cycle against 16 (*Transform*) is 87% of its need and is
+13.3 row-samples a cycle against 16 (*Transform*) is 83% of its need and is
 the nearest figure. The top-size latency case shows the same backlog, as
 from the second trigger on each comes about 2.5 intervals later than the
 one before.

@@ -260,15 +260,27 @@ Units of the reduced build
      - Failing endpoints
    * - nsp_ingest
      - ``make synth SYNTH_TOP=nsp_ingest``
-     - Current
+     - Before its outputs left registers
      - 44,469
      - 243.1
+     - 0
+   * - nsp_ingest
+     - ``make synth SYNTH_TOP=nsp_ingest``
+     - Current
+     - 44,757
+     - 187.6
      - 0
    * - nsp_rfi
      - ``make synth SYNTH_TOP=nsp_rfi``
      - Before the overlapped collection and the settle span
      - 90,371
      - 79.9
+     - 0
+   * - nsp_rfi
+     - ``make synth SYNTH_TOP=nsp_rfi``
+     - Current
+     - 98,452
+     - 40.7
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
@@ -278,9 +290,15 @@ Units of the reduced build
      - 0
    * - nsp_ladder
      - ``make synth SYNTH_TOP=nsp_ladder``
-     - Current, with the grain buffer
+     - With the grain buffer, before its outputs left registers
      - 100,806
      - 184.2
+     - 0
+   * - nsp_ladder
+     - ``make synth SYNTH_TOP=nsp_ladder``
+     - Current
+     - 100,891
+     - 147.3
      - 0
    * - nsp_fdmt_near
      - ``make synth SYNTH_TOP=nsp_fdmt_near``
@@ -288,17 +306,41 @@ Units of the reduced build
      - 608,141
      - 123.7
      - 0
+   * - nsp_fdmt_near
+     - ``make synth SYNTH_TOP=nsp_fdmt_near``
+     - Current, but for the register copy of ``out_valid_o``
+     - 608,154
+     - 129.9
+     - 0
+   * - nsp_fdmt_near
+     - ``make synth SYNTH_TOP=nsp_fdmt_near``
+     - Current
+     - 608,046
+     - 15.4
+     - 0
    * - nsp_fdmt_far
      - ``make synth SYNTH_TOP=nsp_fdmt_far``
      - Before the error output register
      - 124,785
      - 155.2
      - 0
+   * - nsp_fdmt_far
+     - ``make synth SYNTH_TOP=nsp_fdmt_far``
+     - Current
+     - 124,987
+     - 77.1
+     - 0
+   * - nsp_fdmt_far_items
+     - ``make synth SYNTH_TOP=nsp_fdmt_far_items``
+     - Before its outputs left registers
+     - 21,802
+     - 256.9
+     - 0
    * - nsp_fdmt_far_items
      - ``make synth SYNTH_TOP=nsp_fdmt_far_items``
      - Current
      - 21,802
-     - 256.9
+     - 232.9
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
@@ -308,9 +350,15 @@ Units of the reduced build
      - 0
    * - nsp_cluster
      - ``make synth SYNTH_TOP=nsp_cluster``
-     - Current
+     - Before its outputs left registers
      - 12,101
      - 56.9
+     - 0
+   * - nsp_cluster
+     - ``make synth SYNTH_TOP=nsp_cluster``
+     - Current
+     - 12,053
+     - 23.3
      - 0
    * - nsp_cand
      - ``make synth SYNTH_TOP=nsp_cand``
@@ -324,12 +372,24 @@ Units of the reduced build
      - 44,164
      - 217.0
      - 0
+   * - nsp_mem
+     - ``make synth SYNTH_TOP=nsp_mem``
+     - Current
+     - 44,290
+     - 232.5
+     - 0
    * - nsp_ctrl
      - ``make synth SYNTH_TOP=nsp_ctrl``
      - Before the settle spans and the commit checks of the near history
        and record share
      - 37,009
      - 109.3
+     - 0
+   * - nsp_ctrl
+     - ``make synth SYNTH_TOP=nsp_ctrl``
+     - Current
+     - 37,142
+     - 147.0
      - 0
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
@@ -346,13 +406,42 @@ Units of the reduced build
      - 0
    * - nsp_boxcar
      - ``make synth SYNTH_TOP=nsp_boxcar``
-     - Current
+     - Before its outputs left registers
      - 188,959
      - 18.7
+     - 0
+   * - nsp_boxcar
+     - ``make synth SYNTH_TOP=nsp_boxcar``
+     - The same RTL, a second run
+     - 188,938
+     - 55.4
+     - 0
+   * - nsp_boxcar
+     - ``make synth SYNTH_TOP=nsp_boxcar``
+     - Current
+     - 189,010
+     - 0.7
      - 0
 
 Every row was taken under the port budgets of *Constraints*, on the RTL that
 its row names. A row marked current was taken on the RTL of this tree.
+
+Every unit output that feeds another unit now leaves a register. Most of
+these registers are loaded a cycle ahead from the next state, so the port is
+cycle for cycle what it was, and an assertion compares each copy with the
+signal that it replaces. The initialization done flags of nsp_fdmt_far_items,
+nsp_fdmt_far and nsp_fdmt_near rise one cycle later than before. Under
+``make synth`` a reset flop straight at a port gives at most 386.5 ps, because
+the library's only flop with an asynchronous reset has a single inverted
+output, and a flop without reset about 391 ps. nsp_ctrl's plan and mask read
+data still leave through the bank select behind the RAM wrappers' output
+registers, at 148.1 ps, because their documented read latency leaves no
+cycle for another register. The current internal figures of nsp_fdmt_far
+(77.1 ps, inside the merge unit), nsp_fdmt_near (15.4 ps, from the row plan's
+time step to its product) and nsp_cluster (23.3 ps, from the window compare
+through two chained lowest-bit picks into the match stage) lie on paths that
+the change did not touch. Each of them had more than 100 ps more
+in another run of nearly the same RTL.
 *Control, far and RFI rounds* gives every run of nsp_ctrl, nsp_fdmt_far and
 nsp_rfi. The worst path of nsp_cluster runs from the inverted copy of the
 fold source through the source select and the box merge to
@@ -1115,10 +1204,8 @@ engine* section of the transform page accounts for.
 
 After this change the engine still failed by 144.7 ps at 3,388 endpoints in
 the ``u_near`` unit of a ``make synth`` run (``SYNTH_TOP=nsp_top``, reduced
-build). The two groups of paths below were then fixed in the RTL. The engine
-keeps its rate of 4,116 cycles per level-0 item and 2,774 per level-1 or
-level-2 item at 1,024 channels and D = 1,024 (see *Near engine* in
-*Transform*).
+build). The two groups of paths below were then fixed in the RTL. The rate of the engine on the RTL of this tree is in *Near engine* in
+*Transform*.
 
 .. list-table:: Paths of the near engine fixed in the RTL
    :header-rows: 1
@@ -1670,9 +1757,20 @@ simulation. The flow optimizes at the slow corner (WC), and the final timing
 covers the slow and the fast corner (BC). Every unit is synthesized alone with
 the parameters of its package, as with ``make synth SYNTH_TOP=<unit>``.
 
-A unit past about 30,000 cells is laid out at its reduced size, because a run
-of that size takes hours on two threads. The reduced build is also the size
-that the unit tests run at, so the routed netlist can be simulated with them.
+The whole block has about 1.8 million cells after synthesis even in the
+reduced build, so it is laid out unit by unit, and every unit at its reduced
+size. ``make pnr`` takes each of the eleven units of ``nsp_top`` in turn. The
+reduced build is also the size that the unit tests run at, so a routed netlist
+can be simulated with them. The top level's own logic (the reset
+synchronizer, the plan arbiter, the error merge and the configuration select)
+lies outside every unit and is not laid out.
+
+The flow refuses any array of more than 4,096 bits, so that a large memory
+does not end up in flops by mistake. The arrays past that size that are not
+behind a RAM wrapper are registers by design: the boxcar core's 16,640-bit
+result stage, the near engine's plan cache pair and 16-deep row queue, and a
+constant layout table of the boxcar. ``SYNTH_MEMORY_MAX_BITS`` is set to the
+largest of them, so any larger array still stops the flow.
 
 Port delays
 ~~~~~~~~~~~
@@ -1813,108 +1911,93 @@ from another folder, copy it into ``build/`` first.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table store of nsp_cluster holds the cluster table in eight SECDED RAM
-banks on fakeram macros with their encoders, decoders, scrub and error
-events. It was laid out with
-``make pnr PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`` on the RTL of
-this tree, with the constraints of *Port delays*. The flow's steps took 20
-minutes, and the detailed router closed its last violations in its third
-optimization iteration. The table gives the report of
-``syn/pnr/report.py``, which fails the run on setup.
+The table gives the size of every unit after the flow's synthesis and how far
+its layout has come. Only nsp_cand meets every check. The sizes come from the
+flow's synthesis report of each unit on the RTL before its outputs were
+retimed, which changes a unit's count by a few hundred cells at most.
 
-.. list-table:: nsp_cluster_store, routed (``make pnr``, reduced build)
+.. list-table:: Units of the reduced build in the flow
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 20 14 10 56
 
-   * - Figure
-     - Slow corner (WC)
-     - Fast corner (BC)
-   * - Clock insertion delay, measured
-     - 179.1 ps
-     - 111.2 ps
-   * - Worst setup slack
-     - -273.3 ps
-     - -129.9 ps
-   * - Worst hold slack
-     - 67.3 ps
-     - 7.1 ps
-   * - Worst recovery slack
-     - 822.0 ps
-     - 1,020.0 ps
-   * - Worst removal slack
-     - 114.4 ps
-     - 50.6 ps
-   * - Outputs failing setup
-     - 42
-     - 33
+   * - Unit
+     - Standard cells
+     - Macros
+     - Furthest step and result
+   * - nsp_fdmt_far_items
+     - 18,879
+     - 56
+     - Clock tree synthesis at 30% utilization, on the RTL before its outputs left registers. Worst setup slack -407.8 ps at the slow corner, at ``in_ready_o``, and every failing endpoint an output. Its registers see the clock 597.5 ps after the edge
+   * - nsp_cand
+     - 52,099
+     - 0
+     - Routed, meets every check (below)
+   * - nsp_cluster
+     - 71,489
+     - 8
+     - CLUSTER_ROW
+   * - nsp_ingest
+     - 82,458
+     - 96
+     - Clock tree synthesis, on the RTL before its outputs left registers. The clock reaches registers and macros 562.0 to 1,248.9 ps after the edge at the slow corner. Worst setup slack -554.2 ps at ``tile_o`` at the slow corner, worst hold slack -520.1 ps at the slow corner and -549.4 ps at the fast corner
+   * - nsp_ladder
+     - 92,070
+     - 252
+     - Macro placement, stopped after 1 hour 52 minutes without a result, on a die of 510.5 um a side
+   * - nsp_ctrl
+     - 129,671
+     - 60
+     - CTRL_ROW
+   * - nsp_mem
+     - 162,143
+     - 108
+     - MEM_ROW
+   * - nsp_fdmt_far
+     - 224,336
+     - 75
+     - Synthesis only
+   * - nsp_fdmt_near
+     - 311,843
+     - 291
+     - Synthesis only
+   * - nsp_rfi
+     - 312,610
+     - 160
+     - Synthesis only
+   * - nsp_boxcar
+     - 332,183
+     - 196
+     - Synthesis only
 
-It has 10,850 standard cells and 8 macros on 4,279.9 um2 at 42.6%
-utilization, no DRC violation and no unrouted net, and the flow's final step
-reports 17.34 mW. Every path into a register or macro passes, with 383.7 ps
-at the slow corner, and every failing endpoint is an output. The store is a
-part of nsp_cluster, not a unit, so its ports face the logic of nsp_cluster
-rather than another unit, and the unit rule misjudges them. Two of its paths
-run straight from an input to an output, ``scrub_req_i`` and ``req_i``
-through the bank grants to ``scrub_gnt_o`` and ``grain_i`` to the grain field
-of ``error_o``. Under the unit budgets they get nothing of the cycle, and
-they are the 33 failing outputs of the fast corner. At the slow corner ten
-more outputs fail, bits of ``error_o``, ``error_valid_o`` and ``rpoison_o``
-that leave the banks' event and valid registers through the select among the
-banks, by up to 111.1 ps. The flow buffered the reset net and repaired it
-for removal, so the release of ``rst_ni`` meets recovery and removal at every
-reset flop at both corners.
+Every unit but nsp_cand that reached clock tree synthesis failed there at
+its outputs, and the cause is its clock tree. An output must settle within
+500 ps of the ideal edge, and a register's clock arrives only after the
+unit's insertion delay. nsp_cand's registers fit in a region of 98 um a side
+and see their clock after 225 ps at the slow corner. The macros of the other
+units spread their registers and macro clock pins over 150 to 500 um, and the
+clock tree then takes 400 to 1,250 ps at the slow corner, so even a register
+straight at a port misses. On nsp_fdmt_far_items the clock reached its
+registers after 597.5 ps with the flow's settings, after 589.2 ps with macro
+clusters of two within 20 um and balanced levels, and after 597.9 ps without
+the macros' insertion delay. Floorplans with 40%, 50% or 60% utilization
+failed in placement, the first at a clock buffer and the last at three
+registers that found no site in the channels between the 56 macros, and the
+second, with 5 um halos, because the macros left the cells too little room. The unit budgets do not
+credit the receiving unit's own insertion delay, and they stay as they are,
+so these units miss until their trees shrink.
 
-An earlier run of the store, on the RTL before the derived-error spans and
-under the earlier constraints (30% of the cycle on every port, a minimum
-input delay of 20% of the period and a false path on ``rst_ni``), routed with
-227.7 ps and 63.2 ps of setup and hold slack at the slow corner and 469.4 ps
-and 13.4 ps at the fast corner.
-
-nsp_fdmt_far_items, the item buffer between the far engine and the boxcar,
-is a unit with ports to two other units and the error merge. Its run with
-``CORE_UTILIZATION=30 make pnr PNR_UNITS=nsp_fdmt_far_items:reduced
-PNR_CORES=3`` reached the detailed router in 24 minutes and was stopped
-there after 11 minutes, at half of the first iteration with 2,587
-violations open, because the router had grown to 17.6 GB. The default
-utilization of 40% had failed earlier, when the detailed placement in clock
-tree synthesis could not place one clock buffer among the 56 macros. The
-figures below are those of the flow's report after global routing, at the
-slow corner, with wires from the global routes.
-
-.. list-table:: nsp_fdmt_far_items after global routing (``make pnr``, reduced build)
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Value
-   * - Standard cells and macros
-     - 30,065 and 56
-   * - Cell area and utilization
-     - 23,213 um2, 31%
-   * - Hold buffers from clock tree synthesis
-     - 3,766
-   * - Worst setup slack, ``in_ready_o``
-     - -297.8 ps
-   * - Outputs failing setup
-     - 298 endpoints, all of them outputs
-   * - Worst setup slack into a register or macro
-     - 43.7 ps
-   * - Worst hold slack
-     - 0.0 ps
-   * - Worst recovery and removal slack
-     - 932.1 ps and 138.0 ps
-
-Every failing endpoint is an output. ``in_ready_o`` leaves through three
-gates behind the initialization walk's busy flag, whose clock arrives
-484.5 ps after the edge, and must settle within 30% of the cycle counted
-from the ideal edge. Synthesis gives it 218.2 ps with an ideal clock. The capturing unit's
-tree would delay its edge in the same way, which the port budgets of a unit
-laid out alone do not credit.
+Detailed routing takes more memory than any other step. In a run of nsp_cand
+beside other jobs the router reached 13.3 GB at 40% of its first iteration
+and was ended by the kernel when the machine ran out of memory. The complete
+run of nsp_cand below peaked at 16.4 GB. Units much larger than nsp_cand have
+not reached the router on this machine, so their need is not measured.
 
 nsp_cand was laid out with
 ``make pnr PNR_UNITS=nsp_cand:reduced PNR_CORES=3 PNR_LIMIT=180m`` on the RTL
 of this tree, with the constraints of *Port delays*, beside a few unit and
-top-level simulations and no other layout. The flow took 89 minutes. Global
+top-level simulations and no other layout. Since that run only the flow's
+limit on register arrays has changed in the flow configuration, and no array
+of nsp_cand comes near it. The flow took 89 minutes. Global
 routing took 9 minutes, and the detailed router took 60 minutes at a peak of
 16.4 GB and closed its last violations in its fourth iteration. The table
 gives the report of ``syn/pnr/report.py``.
@@ -1975,12 +2058,3 @@ repair, not its timing. Each run took 4 to 7 minutes.
      - 22 of 22 passed
      - 22 of 22 passed
 
-Not laid out
-~~~~~~~~~~~~
-
-nsp_ingest has not been laid out, and nsp_fdmt_far_items was stopped in
-detailed routing, as described above. A run of nsp_ladder (reduced build) was
-stopped after 30 minutes in macro placement, where the hierarchical macro
-placer worked on 252 macros and 97,610 cells on a die of 510.5 um a side, so
-that the machine's cores went to the other runs. nsp_ingest and nsp_ladder
-follow nsp_cand in ``PNR_UNITS``.

@@ -616,30 +616,30 @@ the window data are registered.
    * - 1,024, 1,024
      - 0
      - 7,146
-     - 4,116
-     - 13.9
+     - 4,284
+     - 13.3
    * - 1,024, 1,024
      - 1
      - 4,074
-     - 2,774
-     - 5.9
+     - 2,805
+     - 5.8
    * - 1,024, 1,024
      - 2
      - 4,074
-     - 2,774
+     - 2,805
      - 2.9
    * - 256, 256
      - 0
      - 1,782
-     - 1,079
-     - 13.2
+     - 1,136
+     - 12.6
    * - 64, 64
      - 0
      - 441
-     - 327
-     - 10.8
+     - 337
+     - 10.5
 
-Scaled by its 28,602 rows, a top-size level-0 item takes about 16,500
+Scaled by its 28,602 rows, a top-size level-0 item takes about 17,100
 cycles of its 75,000. **The engine misses the target of 16 row-samples a
 cycle.** Pairs form only within one visit, about 1.85 rows a token at level
 0, and at levels 1 and 2 a token's two rows use 8 and 4 of the 16 lanes.

@@ -44,6 +44,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.6
+# Floorplan, 40% utilization unless the unit has its own. The 56 macros of nsp_fdmt_far_items
+# leave no site for a clock buffer at 40%. nsp_cluster takes a denser core with its clock pin at
+# the middle of an edge, which shortens its clock tree by about 140 ps at the slow corner.
+pnr_utilization_nsp_fdmt_far_items = 30
+pnr_utilization_nsp_cluster = 60
+pnr_density_nsp_cluster = 0.72
+pnr_io_nsp_cluster = $(PNR_REPO)/syn/pnr/io.tcl
+export CORE_UTILIZATION ?= $(or $(pnr_utilization_$(PNR_UNIT)),40)
+export PLACE_DENSITY ?= $(or $(pnr_density_$(PNR_UNIT)),0.6)
+ifneq ($(pnr_io_$(PNR_UNIT)),)
+export IO_CONSTRAINTS = $(pnr_io_$(PNR_UNIT))
+endif

@@ -68,7 +68,7 @@ the mutants once the tests have passed. When the run ends, `.ci/run` prints the 
 | `budget` | Outside CI. The memory, cycle, latency and SRAM estimate of all three modes, which prints the tables of the Budgets section |
 | `perf` | Outside CI. Rate cases at 64 beams of 128 channels, at two beams of 1,024 channels and at the top size, a hit storm and latency cases of the full build, sent by the worst case of the input schedule, memory at 300-cycle latency and a 50% throttle, with the working, starved and blocked cycles of every handshake and the beats by client per beam and grain period |
 | `synth` | Outside CI. Yosys synthesis to ASAP7 cells and OpenSTA timing at 600 MHz at the slow corner, whole or one unit with `SYNTH_TOP` (see the Implementation section) |
-| `pnr` | Outside CI. Layout of units of the reduced build, one after another, in the OpenROAD flow on ASAP7 from one configuration and one SDC, with the report of `syn/pnr/report.py` |
+| `pnr` | Outside CI. Layout of every unit of `nsp_top` alone at the reduced build, one after another on all cores, in the OpenROAD flow on ASAP7 from one configuration and one SDC, with the report of `syn/pnr/report.py`, which fails when any unit has no finished layout or misses a check. The whole block has about 1.8 million cells, so it is laid out unit by unit. The top level's own logic is not laid out |
 | `pnr-check` | Outside CI. The unit tests of nsp_cand on its synthesized netlist in Icarus with the platform's cell models, and a reset from unknown values that must leave every control output known |
 
 The structural checks of `elab` run on the flattened netlist as `read_slang` gives it, unused
@@ -183,7 +183,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Front-end intake, one span of 32 samples of two beams of 1,024 channels sent at port peak | 0.631 beats a cycle | 0.295, 1.3 times the input schedule | `test` |
 | Front-end intake, four spans of 8 samples of four beams of 256 channels sent at port peak | 0.488 beats a cycle | 0.322, 1.3 times the input schedule | `test` |
 | Input held after a confirmed sequence jump, four beams of 1,024 channels, a full window and the released slots behind it leaving at nsp_rfi's pace, a commit's prime-start walk over the full build's 256 beams | 1,411 cycles with spans of 8 samples, 2,542 with 16 and 4,799 with 32, from the confirming packet's last beat until `s_axis_tready_o` rises again | Within the bound that *Packet input* derives for the top size at each span | `test` (`test_ingest[jump_flow_control_8]`, `[jump_flow_control_16]`, `[jump_flow_control_32]`) |
-| Near engine, 1,024 channels, D = 1,024 | 4,116 cycles per level-0 item (13.9 row-samples a cycle), 2,774 at levels 1 and 2 | 16 row-samples a cycle | `test` |
+| Near engine, 1,024 channels, D = 1,024 | 4,284 cycles per level-0 item (13.3 row-samples a cycle), 2,805 at levels 1 and 2 | 16 row-samples a cycle | `test` |
 | Far engine rows a cycle over items back to back, 1,024 channels, D = 1,024 | 0.920 with memory always ready, 0.908 at 300-cycle latency and a 50% throttle | 0.9 | `test` |
 | Far engine cycles per beam and grain period, top size, from the measured rate and the estimator's rows | 28,837 with level 0, 41,446 with levels 0 and 1, 54,223 with all three | 56,250 | `test`, `budget` |
 | Far engine held up by a sink at the boxcar's pace, 1,024 channels, scaled to the top size's balance | 9.2% of its cycles with the item buffer, every one with a level-2 item waiting while the sink reads a level-0 item, 24.3% without | Under 10% | `test` |
@@ -212,10 +212,9 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Formal proofs | Unbounded and closed: `fifo_depth2`, `fifo_depth5`, `skid_buffer`, `ctrl_beam`, `cand_ring`, `mem_tag_pool` (34 s in CI), `ingest_counts`, `ram_1r1w`, `secded_codec` (abc pdr) and `log_store` (k-induction at 12 cycles). Bounded at 16 cycles: `ingest_window`. Bounded at 13 cycles with a pool of four tags, which it fills and reuses: `mem_reorder` (254 s in CI) | Every proof closed | `formal` |
 | Mutants | 72 rows: 51 killed, 4 proved equal from every pair of equal register states (10, 12, 13, 51), 3 waived (6, 60 and 72) and 14 retired because their lines are gone, in 4.4 minutes of the CI run below | Every survivor killed or proved, at most two waived | `mutants` |
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
-| Synthesis alone of the units with new RTL, reduced build | nsp_fdmt_far_items 256.9 ps on the RTL of this tree (237.6 ps in an earlier run of the same RTL), nsp_ladder 184.2 ps with the grain buffer (worst output 49.9 ps, also on this tree), nsp_fdmt_far 155.2 ps with the pair buffer and the spans of derived errors, before its error output register, nsp_fdmt_near 123.7 ps, nsp_cand 164.3 ps on the RTL of this tree, nsp_cluster 56.9 ps on the RTL of this tree (worst output 125.5 ps), nsp_ctrl 110.5 ps on the RTL of this tree, from `issue_i` into the far delay register, nsp_ingest 243.1 ps on the RTL of this tree (worst output 257.8 ps), nsp_boxcar 18.7 ps on the RTL of this tree (14.4 ps before its write unit's two fixes), no failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
+| Synthesis alone of every unit, reduced build, with every unit output that feeds another unit leaving a register | On the RTL of this tree, worst internal slack and worst output slack: nsp_fdmt_far_items 232.9 and 354.2 ps, nsp_ladder 147.3 and 355.6, nsp_fdmt_far 77.1 and 370.9, nsp_cand 164.3 (internal), nsp_cluster 23.3 and 357.9, nsp_ctrl 147.0 and 148.1 (its plan and mask read data), nsp_ingest 187.6 and 372.4, nsp_mem 232.5 and 377.5, nsp_rfi 40.7 and 367.7. nsp_fdmt_near 15.4 and 372.2, on the path from the row plan's time step to its product, which the output change did not touch and which had 129.9 ps in the run just before it, and nsp_boxcar 0.7 and 356.2, from the core's row result to the write unit's ring beat count, the path that had 18.7 ps before the outputs changed. No failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 114.0 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
-| Layout of nsp_cluster_store, the table store of nsp_cluster, reduced build, under the port budgets that synthesis uses and with the reset release timed | Routed in 20 minutes, 10,850 cells and 8 macros, 0 DRC violations, 0 unrouted nets. Setup slack -273.3 ps at the slow corner and -129.9 ps at the fast corner, failing only at outputs (42 and 33), while every path into a register or macro has 383.7 ps. Hold 67.3 and 7.1 ps, recovery 822.0 and 1,020.0 ps, removal 114.4 and 50.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cluster_store:reduced PNR_CORES=3`) |
-| Layout of nsp_fdmt_far_items, reduced build, at 30% utilization | Stopped in the detailed router's first iteration at 17.6 GB with 2,587 violations open. After global routing, slow corner only, setup slack -297.8 ps at `in_ready_o` with 298 failing endpoints, all outputs, 43.7 ps into registers and macros, hold 0.0 ps, recovery 932.1 ps, removal 138.0 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_fdmt_far_items:reduced`) |
+| Layout of every unit, reduced build, under the port budgets that synthesis uses and with the reset release timed | Fails. nsp_cand routes and meets every check (row below). LAYOUT_SUMMARY | Every unit routed, no violation, no negative slack | `pnr` |
 | Layout of nsp_cand, reduced build, on the RTL of this tree, under the port budgets that synthesis uses and with the reset release timed | Routed in 89 minutes at a peak of 16.4 GB, 58,838 cells, 0 DRC violations, 0 unrouted nets. Setup slack 27.0 ps at the slow corner, at `mem_write_valid_o`, and 238.4 ps at the fast corner. Hold 46.2 and 19.9 ps, recovery 772.8 and 1,005.4 ps, removal 255.6 and 114.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cand:reduced PNR_CORES=3`) |
 | Gate-level checks of the synthesized and the routed nsp_cand netlist, on the RTL of this tree, without delays | 22 of 22 unit cases pass on each, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check`, and `pnr-check` with `PNR_CHECK_NETLIST` naming `6_final.v` |
 | CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 19.4 minutes, 138 CPU minutes, beside the gate-level check of a routed netlist: `lint`, `elab`, `test` 551 passed and 12 strict expected failures in 12.6 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired | About 30 minutes on 8 cores | `.ci/run` |
@@ -226,17 +225,17 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 Each line is a missed target, a failing or missing check, or a feature not yet built. The strict
 expected failures named here stay in the suite and fail if they start to pass.
 
-1. nsp_fdmt_near reaches 13.9 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
+1. nsp_fdmt_near reaches 13.3 row-samples a cycle at level 0 against 16, because two rows share a cycle only within one high-half row's run, and levels 1 and 2 use 8 and 4 of the 16 lanes. Its `full_rate` unit test is a strict expected failure. Filling the lanes at levels 1 and 2 needs tokens that span two or four high-half row visits, with more pointer, tail and stage-buffer banks.
 2. The far engine reaches 0.920 and 0.908 rows a cycle at 1,024 channels but 0.875 and 0.870 at 512 channels, because a level-0 item's input is twice the rows of the level-2 final stage that it overlaps. The 512-channel figure was measured once, before the pair buffer, on a copy of the unit test and is not a case of the suite.
-3. The block does not sustain the top-size rate. In the top-size rate case of `make perf` (two beams of 4,096 channels, D = 4,096, full build, on the RTL of this tree) the intake keeps the input schedule, because the grain buffer holds the waiting samples, but the two beams move 55,032 to 57,264 memory beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain, and the far engine is held up in up to 10.5% of a grain period against 10%. Which engine holds the rate was not found. The near engine's 13.9 row-samples a cycle against 16 (issue 1) is the nearest figure. The hit storm fails because its candidate queue overflows in bursts and is never full through a whole grain period, and because memory requests run two grain periods late as in the rate case. The top-size latency case misses its target, most likely for the same reason: each trigger comes later than the one before, up to 35.82 input intervals against 16, and the last of the model's nine triggers had not come out when the case ended. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, and their share stays under the target of 10% (`test_far_pace_buffered`, `test`).
+3. The block does not sustain the top-size rate. In the top-size rate case of `make perf` (two beams of 4,096 channels, D = 4,096, full build, on the RTL of this tree) the intake keeps the input schedule, because the grain buffer holds the waiting samples, but the two beams move 55,032 to 57,264 memory beats a grain period against about 68,000 that the input brings, so memory requests still run two grain periods after the last grain, and the far engine is held up in up to 10.5% of a grain period against 10%. Which engine holds the rate was not found. The near engine's 13.3 row-samples a cycle against 16 (issue 1) is the nearest figure. The hit storm fails because its candidate queue overflows in bursts and is never full through a whole grain period, and because memory requests run two grain periods late as in the rate case. The top-size latency case misses its target, most likely for the same reason: each trigger comes later than the one before, up to 35.82 input intervals against 16, and the last of the model's nine triggers had not come out when the case ended. The item buffer holds one item a half, so the level-2 item can find both halves full behind a level-0 item that the boxcar is still reading. At the top size's balance in the far unit test every cycle that holds up the far engine is of this kind, and their share stays under the target of 10% (`test_far_pace_buffered`, `test`).
 4. The level-2 pair beats hold 4 rows where single-item beats held 8, so reads take 54% of the tag pool at the top size against the plan's half (`test_top_size_estimate_within_allowance`, a strict expected failure, and `budget`). The far engine reads each group of stored rows on its own, and even one request per group would take 52%. Level-0 far history whose rings of two groups alternate slot by slot would read the same beats and bring the reads to 40% of the pool by the estimate, but it changes the far engine's history writes, segments, load buffers and fetch and was not built (see *Budgets*). No commit check keeps a beam's stored level-2 rows within its share of the pair buffer, and the patrol scrub does not walk it, because every word in use is written again every second grain period. The full build's pair buffer takes 512 macros of 2,048 x 39.
 5. The model's S/N misses the 5% target on narrow pulses (`test_snr_sweep_model`, eight strict expected failures in ten sets). The quantized tracks of the transform cost up to 24.2% at widths 1 to 4 against a share of 1.0% in the error budget, because a track deviates from the rounded ideal sweep by 0.4 to 0.6 level samples rms about its mean at every level, and at levels 1 and 2 a pulse narrower than a level sample falls in one level sample or the next. The plan's ratios are fitted to the ideal sweeps, which brought the worst loss at widths 1 to 4 down from 27.4% and at width 8 from 7.0%. A split per row by least squares and a time reference at each subband's middle were measured in `test_snr_sources` and give larger worst losses, and the first would need a split table that the engines do not read. With the fit, `test_model_snr_within_five_percent[100-16-15.0]` misses by 7.3% and is a strict expected failure, while `[52-4-12.0]` now passes. In set 3 of the sweep a width-64 pulse's cluster is still open when the record ends, so its beam has no candidate. The fit needs more near history pointer words, so the full build's level-0 pointer rows grow from 215 to 227 and those of levels 1 and 2 from 142 to 145, while its level-0 tail rows shrink from 106 to 102. `test_snr_sweep_block` could not run on the reduced build while the sets held eight beams, because a commit for more beams than the build's four is refused. With sets of four beams it was started on the tree before the derived-error spans, the layout drain and the timing fixes merged. Sets 1 and 3 pass, so the block's S/N equals the model's on their eight beams, after about 77 minutes each on a shared machine. The other eight sets were not run to the end. The row stream of `test_lost_grain_counts` and `test_deep_track_loss` equals the model with the fitted plans, and no count falls below the samples that its window reads. nsp_rfi's channel state is cleared at a REJOIN and ramps again there, but the search does not wait for it.
 6. The commit check that refuses more boxcar state records than the record SRAM holds cannot be reached in the reduced build, so only `test_plan_check_full_build` on nsp_ctrl alone covers it, and no top-level case. The near history check trusts the plan's extent entry, so a plan that understates its tails still meets the region errors of the near engine. The full build's near history is sized for the largest need of the three modes on the band of the Budgets section, 99% to 100% used, so a plan that needs more is refused at commit.
 7. nsp_ctrl widens a far-history read error by the history lags alone (D x 2^L / 8 grains), while the far engine's own word errors also cover the later stages' count rounding and the boxcar's widest window. A region violation cannot be put on one beam alone, because every beam has the same layout. An uncorrectable item buffer word is logged over the boxcar window of its row (grains 12 to 43 in `test_far_item_buffer_word`), but the zeroed row skips its noise update and changes hits later (grains 46 to 52), so that long case is a strict expected failure.
-8. Synthesis misses the 100 ps margin. nsp_boxcar alone has 18.7 ps on the RTL of this tree, on the path from the core's row result to the write unit's ring beat count, after the write unit's two fixes moved its worst path off the run counter (14.4 ps before). Its core lanes and root units had 25.6 and 80.2 ps before the fixes and are unchanged. nsp_fdmt_far's error events now leave from an output register, which was not synthesized. In the reduced build nsp_ladder with its grain buffer has 184.2 ps inside but 49.9 ps at its `error_o` output, and nsp_rfi was not synthesized after its collection came to overlap two grains. nsp_cluster has 56.9 ps on the RTL of this tree, on the merge path from the fold source to the cluster table, which had 68.5 ps before the progress events. On the full build, on the RTL of this tree, nsp_fdmt_far_items has 293.9 ps, nsp_mem 194.5 ps, nsp_ladder 73.0 ps (its `error_o` output 39.4 ps) and nsp_rfi 21.6 ps, from `config_i` to a channel-state macro's address pins. nsp_fdmt_near failed by 47.9 ps at its plan read index, which is fixed in the RTL and meets the margin in the reduced build but was not synthesized again, nsp_ctrl has 66.5 ps on earlier RTL, and nsp_boxcar and the whole full block were not run. The reduced block was last linked and timed as a whole at 59.6 ps on RTL before the rate work. A run on the RTL before the timing fixes was stopped after 2 hours 20 minutes, with six of eleven units in synthesis, to free the machine for CI. Paths move by up to about 70 ps between runs of nearly the same RTL.
+8. Synthesis misses the 100 ps margin. Alone, on the RTL of this tree, nsp_boxcar has 0.7 ps, from the core's row result to the write unit's ring beat count (18.7 ps in the run before its outputs left registers, on an unchanged path), nsp_fdmt_near 15.4 ps from the row plan's time step to its product (129.9 ps in the run before), nsp_cluster 23.3 ps from the window compare through two chained lowest-bit picks into the match stage, nsp_rfi 40.7 ps in a lane multiplier and nsp_fdmt_far 77.1 ps inside the merge unit (195.6 ps on the same path in the run before). None of these paths changed with the output registers, and ABC maps them differently from run to run. nsp_ctrl's plan and mask read data leave through the bank select behind the RAM wrappers' output registers with 148.1 ps, where a register straight at a port gives about 386 ps, because their documented read latency of three cycles leaves no cycle for another register. On the full build, on earlier RTL, nsp_fdmt_far_items has 293.9 ps, nsp_mem 194.5 ps, nsp_ladder 73.0 ps and nsp_rfi 21.6 ps, nsp_fdmt_near failed by 47.9 ps at its plan read index before a fix that was not synthesized on the full build again, nsp_ctrl has 66.5 ps, and nsp_boxcar and the whole full block were not run. The reduced block was last linked and timed as a whole at 59.6 ps on RTL before the rate work, and not since the outputs changed. Paths move by up to about 200 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof takes about 19 minutes. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant. The tag pool proof took from 74 s alone to more than its former limit of 1,011 s beside a full test run on eight cores, where it failed a CI rehearsal, so its limit is now 1,800 s.
 10. Three mutant rows are waived on written arguments, 6, 60 and 72, against the requirements' limit of two, and so is row 24, which has since retired. Row 72 cuts the boxcar core's elapsed count to 31 bits. Since nsp_boxcar gives an item before its prime start an elapsed count of 0 and nsp_ctrl keeps every searching beam's prime start within 2^30 grains of its items, the count never reaches 2^31, so the cut changes no value. The equivalence flow proves a mutated module alone, and nsp_boxcar_core alone takes any count at its input, so the row cannot be proved there. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn by a limited draw whose script was not kept. `dv/mutants/draw_lines.py` draws rows 57 to 63 again from the tree before them, but row 64's line came fourth in its shuffled order, and why the three lines ahead of it were passed over is not recorded. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
-11. Only nsp_cand has been routed and meets setup, hold, recovery and removal at both corners, with 27.0 ps of setup slack at `mem_write_valid_o` at the slow corner. nsp_cluster_store, the table store of nsp_cluster, routes with no DRC violation and meets hold, recovery and removal at both corners, but fails setup at 42 outputs at the slow corner and 33 at the fast corner. Port delays count from the ideal clock edge, so a unit output loses the unit's clock insertion delay from its share of the cycle, and the store's straight input-to-output paths get no time under the unit rule, because the store is a part of nsp_cluster and its ports are not unit ports. nsp_fdmt_far_items fails 298 outputs after global routing (worst `in_ready_o`, -297.8 ps) and was stopped in detailed routing at 17.6 GB. nsp_ladder was stopped in macro placement, and nsp_ingest was not laid out. A detailed route of nsp_cand took 16.4 GB, so it needs most of the machine's memory to itself. The flow times both corners against the fast corner's insertion delay, which over-repairs hold at the slow corner, and nsp_fdmt_far_items' value comes from its tree before routing. `make pnr-check` simulates the routed netlist without delays, so no gate-level simulation checks timing, and the whole block was not synthesized with the shared port rules.
+11. `make pnr` fails. It lays out every unit of `nsp_top` alone at the reduced build, and only nsp_cand is routed and meets setup, hold, recovery and removal at both corners, with 27.0 ps of setup slack at `mem_write_valid_o` at the slow corner. CLUSTER_KI Every other unit that reached clock tree synthesis failed there at its outputs: an output must settle within 500 ps of the ideal clock edge, and the clock reaches the registers of nsp_fdmt_far_items after 597.5 ps and those of nsp_ingest after 562.0 to 1,248.9 ps at the slow corner, because their macros spread the tree over 180 to 335 um. nsp_ingest also fails hold by up to 549.4 ps there, on the RTL before its outputs left registers. CTRL_MEM_KI The hierarchical macro placer did not finish nsp_ladder's 252 macros in 1 hour 52 minutes. nsp_fdmt_far, nsp_fdmt_near, nsp_rfi and nsp_boxcar, with 224,000 to 332,000 cells and 75 to 291 macros, were synthesized in the flow but not laid out. A detailed route of nsp_cand's 52,000 cells peaked at 16.4 GB, and a second run that shared the machine was ended by the kernel at 13.3 GB when memory ran out, so the larger units may not route in the machine's 24 GB at all. The top level's own logic is not laid out. Which steps each unit reached, and on which RTL, is in the *Implementation* section. The unit budgets do not credit the receiving unit's own clock insertion delay, and they are kept as they are. The flow times both corners against the fast corner's insertion delay, which over-repairs hold at the slow corner. `make pnr-check` simulates the routed netlist of nsp_cand without delays, so no gate-level simulation checks timing, and the whole block was not synthesized with the shared port rules.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
 13. CI on two cores misses its target of 100 minutes. `.ci/run` on the tree before the derived-error spans, the layout drain, the fitted plans and mutant rows 65 to 72, restricted to two cores with `taskset` beside other jobs on the other six, passed in 124.7 minutes (`test` 77.2, the mutants 42.8 after it, `formal` and `mutant-proofs` beside the tests). Mutant benches now stop at their first failing case and nsp_mem's models show only their ports, which the measurements on the affected tests put at about 10 minutes saved, while the cases added since then lengthen the run. Three surviving rows that run their whole test folders (6, 51 and 60) take about 30 minutes of worker time.
 14. The front-end intake was measured on the reduced build only, which takes at most four beams, with 1,024 and 256 channels a beam. A point of 16 beams of 256 channels needs the full build and was not run. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
