@@ -1935,7 +1935,7 @@ retimed, which changes a unit's count by a few hundred cells at most.
    * - nsp_cluster
      - 71,489
      - 8
-     - CLUSTER_ROW
+     - Clock tree synthesis, on the RTL of this tree, at 60% utilization with its clock pin at the middle of an edge. The clock reaches registers and macros 275.5 to 380.4 ps after the edge at the slow corner. Worst setup slack -67.4 ps at ``init_done_o`` at the slow corner, with 13 output bits failing and every path into a register or macro passing. At 40% with the flow's pin placement the clock took 402.9 to 518.1 ps and the worst output missed by 176.0 ps
    * - nsp_ingest
      - 82,458
      - 96
@@ -1947,11 +1947,11 @@ retimed, which changes a unit's count by a few hundred cells at most.
    * - nsp_ctrl
      - 129,671
      - 60
-     - CTRL_ROW
+     - Clock tree synthesis, on the RTL before its outputs left registers. The clock reaches registers and macros 511.1 to 842.0 ps after the edge at the slow corner. Worst setup slack -685.5 ps at ``plan_data_o`` at the slow corner, worst hold slack -551.1 ps at the slow corner and -384.8 ps at the fast corner
    * - nsp_mem
      - 162,143
      - 108
-     - MEM_ROW
+     - Clock tree synthesis, on the RTL before its outputs left registers, not finished after 2 hours 40 minutes beside the other runs
    * - nsp_fdmt_far
      - 224,336
      - 75
