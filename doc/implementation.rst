@@ -1951,7 +1951,7 @@ retimed, which changes a unit's count by a few hundred cells at most.
    * - nsp_mem
      - 162,143
      - 108
-     - Clock tree synthesis, on the RTL before its outputs left registers, not finished after 2 hours 40 minutes beside the other runs
+     - Clock tree synthesis failed, on the RTL before its outputs left registers, on a die of 342.1 um a side. Hold repair found 13,315 endpoints with hold violations and inserted 24,396 buffers without repairing them all, and detailed placement then found no site for 7 of them
    * - nsp_fdmt_far
      - 224,336
      - 75

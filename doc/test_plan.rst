@@ -1459,27 +1459,27 @@ the full build's 130 keys.
    * - ``mem_reorder``
      - smtbmc bitwuzla
      - 13 cycles
-     - 1,143
+     - 399
      - Pass
    * - ``mem_tag_pool``
      - abc pdr
      - unbounded
-     - 83
+     - 44
      - Pass
    * - ``log_store``
      - smtbmc yices
      - unbounded, k-induction over 12 cycles
-     - 27
+     - 32
      - Pass
    * - ``ingest_window``
      - abc bmc3
      - 16 cycles
-     - 27
+     - 12
      - Pass
    * - ``ram_1r1w``
      - abc pdr
      - unbounded
-     - 12
+     - 6
      - Pass
    * - ``secded_codec``
      - abc pdr
@@ -1489,27 +1489,27 @@ the full build's 130 keys.
    * - ``ingest_counts``
      - abc pdr
      - unbounded
-     - 9
+     - 6
      - Pass
    * - ``cand_ring``
      - abc pdr
      - unbounded
-     - 13
+     - 10
      - Pass
    * - ``ctrl_beam``
      - abc pdr
      - unbounded
-     - 4
+     - 2
      - Pass
    * - ``fifo_depth5``
      - abc pdr
      - unbounded
-     - 4
+     - 2
      - Pass
    * - ``fifo_depth2``
      - abc pdr
      - unbounded
-     - 2
+     - 1
      - Pass
    * - ``skid_buffer``
      - abc pdr
@@ -1517,16 +1517,12 @@ the full build's 130 keys.
      - 1
      - Pass
 
-The seconds are wall time of one ``make formal`` run, two proofs at a time,
-on the machine shared with the other engineers' synthesis and simulation,
-at a load average near 45 on its 8 cores, where the whole target took 10
-minutes. The time of ``mem_reorder`` comes from a later run of that proof
-alone, after it became bounded, so the target now takes longer. The time
-of ``mem_tag_pool`` varies most. It took 155 seconds in
-an earlier run under less load, 337 seconds in the run that sets its limit,
-83 seconds in the run above and 302 seconds when run alone, and in one run
-beside the reorder proof it reached its limit of 1,011 seconds and failed
-the target.
+The seconds are wall time of the ``formal`` target in the CI run that the
+README gives, two proofs at a time beside the tests, where the whole target
+took 6.7 minutes. The time of ``mem_tag_pool`` varies most between runs. It
+has taken from 44 seconds to its former limit of 1,011 seconds, where it
+failed the target beside the reorder proof, so its limit is now 1,800
+seconds.
 
 The reorder proof did not close in earlier runs of 420 and 600 seconds, nor
 as a bounded proof of 12 cycles with smtbmc and boolector in 600 seconds.
