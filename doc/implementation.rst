@@ -1935,7 +1935,7 @@ retimed, which changes a unit's count by a few hundred cells at most.
    * - nsp_cluster
      - 71,489
      - 8
-     - Clock tree synthesis, on the RTL of this tree, at 60% utilization with its clock pin at the middle of an edge. The clock reaches registers and macros 275.5 to 380.4 ps after the edge at the slow corner. Worst setup slack -67.4 ps at ``init_done_o`` at the slow corner, with 13 output bits failing and every path into a register or macro passing. At 40% with the flow's pin placement the clock took 402.9 to 518.1 ps and the worst output missed by 176.0 ps
+     - Detailed routing, not finished, on the RTL of this tree, at 60% utilization with its clock pin at the middle of an edge. The router's first iteration took 54 minutes on 4 threads and left 43,492 violations, at a peak of 21.3 GB. After clock tree synthesis the clock reached registers and macros 275.5 to 380.4 ps after the edge at the slow corner, and the worst setup slack was -67.4 ps at ``init_done_o`` at the slow corner, with 13 output bits failing and every path into a register or macro passing. At 40% with the flow's pin placement the clock took 402.9 to 518.1 ps and the worst output missed by 176.0 ps
    * - nsp_ingest
      - 82,458
      - 96
@@ -1974,23 +1974,27 @@ its outputs, and the cause is its clock tree. An output must settle within
 500 ps of the ideal edge, and a register's clock arrives only after the
 unit's insertion delay. nsp_cand's registers fit in a region of 98 um a side
 and see their clock after 225 ps at the slow corner. The macros of the other
-units spread their registers and macro clock pins over 150 to 500 um, and the
-clock tree then takes 400 to 1,250 ps at the slow corner, so even a register
-straight at a port misses. On nsp_fdmt_far_items the clock reached its
-registers after 597.5 ps with the flow's settings, after 589.2 ps with macro
-clusters of two within 20 um and balanced levels, and after 597.9 ps without
-the macros' insertion delay. Floorplans with 40%, 50% or 60% utilization
-failed in placement, the first at a clock buffer and the last at three
-registers that found no site in the channels between the 56 macros, and the
-second, with 5 um halos, because the macros left the cells too little room. The unit budgets do not
+units spread their registers and macro clock pins over 100 to 500 um, and the
+clock tree then takes 380 to 1,250 ps at the slow corner, so even a register
+straight at a port misses. nsp_cluster's floorplan takes 60% utilization and
+a clock pin at the middle of its bottom edge (``syn/pnr/io.tcl``), which
+brought its latest register clock from 518.1 to 380.4 ps. On
+nsp_fdmt_far_items the clock reached its registers after 597.5 ps with the
+flow's settings, after 589.2 ps with macro clusters of two within 20 um and
+balanced levels, and after 597.9 ps without the macros' insertion delay.
+Floorplans of it with 40%, 50% or 60% utilization failed in placement, the
+first at a clock buffer and the last at three registers that found no site
+in the channels between its 56 macros, and the second, with 5 um halos,
+because the macros left the cells too little room. The unit budgets do not
 credit the receiving unit's own insertion delay, and they stay as they are,
 so these units miss until their trees shrink.
 
-Detailed routing takes more memory than any other step. In a run of nsp_cand
-beside other jobs the router reached 13.3 GB at 40% of its first iteration
-and was ended by the kernel when the machine ran out of memory. The complete
-run of nsp_cand below peaked at 16.4 GB. Units much larger than nsp_cand have
-not reached the router on this machine, so their need is not measured.
+Detailed routing takes more memory than any other step. The complete run of
+nsp_cand below peaked at 16.4 GB, and a second run of it beside other jobs was
+ended by the kernel at 13.3 GB, at 40% of its first iteration, when the
+machine ran out of memory. nsp_cluster's router reached 21.3 GB in its first
+iteration, near all of the machine's 24 GB. Units larger than nsp_cluster
+have not reached the router on this machine.
 
 nsp_cand was laid out with
 ``make pnr PNR_UNITS=nsp_cand:reduced PNR_CORES=3 PNR_LIMIT=180m`` on the RTL

@@ -214,7 +214,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
 | Synthesis alone of every unit, reduced build, with every unit output that feeds another unit leaving a register | On the RTL of this tree, worst internal slack and worst output slack: nsp_fdmt_far_items 232.9 and 354.2 ps, nsp_ladder 147.3 and 355.6, nsp_fdmt_far 77.1 and 370.9, nsp_cand 164.3 (internal), nsp_cluster 23.3 and 357.9, nsp_ctrl 147.0 and 148.1 (its plan and mask read data), nsp_ingest 187.6 and 372.4, nsp_mem 232.5 and 377.5, nsp_rfi 40.7 and 367.7. nsp_fdmt_near 15.4 and 372.2, on the path from the row plan's time step to its product, which the output change did not touch and which had 129.9 ps in the run just before it, and nsp_boxcar 0.7 and 356.2, from the core's row result to the write unit's ring beat count, the path that had 18.7 ps before the outputs changed. No failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 114.0 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
-| Layout of every unit, reduced build, under the port budgets that synthesis uses and with the reset release timed | Fails. nsp_cand routes and meets every check (row below). nsp_cluster, nsp_fdmt_far_items, nsp_ingest and nsp_ctrl fail at their outputs after clock tree synthesis, nsp_cluster by 67.4 ps and the others by 407.8 to 685.5 ps at the slow corner, nsp_ladder did not finish macro placement, nsp_mem failed in clock tree synthesis at hold repair, and nsp_fdmt_far, nsp_fdmt_near, nsp_rfi and nsp_boxcar were synthesized but not laid out (known issue 11) | Every unit routed, no violation, no negative slack | `pnr` |
+| Layout of every unit, reduced build, under the port budgets that synthesis uses and with the reset release timed | Fails. nsp_cand routes and meets every check (row below). nsp_cluster fails at its outputs by 67.4 ps after clock tree synthesis and did not finish detailed routing, nsp_fdmt_far_items, nsp_ingest and nsp_ctrl fail at their outputs after clock tree synthesis by 407.8 to 685.5 ps at the slow corner, nsp_ladder did not finish macro placement, nsp_mem failed in clock tree synthesis at hold repair, and nsp_fdmt_far, nsp_fdmt_near, nsp_rfi and nsp_boxcar were synthesized but not laid out (known issue 11) | Every unit routed, no violation, no negative slack | `pnr` |
 | Layout of nsp_cand, reduced build, on the RTL of this tree, under the port budgets that synthesis uses and with the reset release timed | Routed in 89 minutes at a peak of 16.4 GB, 58,838 cells, 0 DRC violations, 0 unrouted nets. Setup slack 27.0 ps at the slow corner, at `mem_write_valid_o`, and 238.4 ps at the fast corner. Hold 46.2 and 19.9 ps, recovery 772.8 and 1,005.4 ps, removal 255.6 and 114.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cand:reduced PNR_CORES=3`) |
 | Gate-level checks of the synthesized and the routed nsp_cand netlist, on the RTL of this tree, without delays | 22 of 22 unit cases pass on each, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check`, and `pnr-check` with `PNR_CHECK_NETLIST` naming `6_final.v` |
 | CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 31.9 minutes, 188 CPU minutes, beside a layout whose detailed route was held for the run and a clock tree synthesis at low priority: `lint`, `elab`, `test` 551 passed and 12 strict expected failures in 23.2 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired | About 30 minutes on 8 cores | `.ci/run` |
@@ -235,7 +235,7 @@ expected failures named here stay in the suite and fail if they start to pass.
 8. Synthesis misses the 100 ps margin. Alone, on the RTL of this tree, nsp_boxcar has 0.7 ps, from the core's row result to the write unit's ring beat count (18.7 ps in the run before its outputs left registers, on an unchanged path), nsp_fdmt_near 15.4 ps from the row plan's time step to its product (129.9 ps in the run before), nsp_cluster 23.3 ps from the window compare through two chained lowest-bit picks into the match stage, nsp_rfi 40.7 ps in a lane multiplier and nsp_fdmt_far 77.1 ps inside the merge unit (195.6 ps on the same path in the run before). None of these paths changed with the output registers, and ABC maps them differently from run to run. nsp_ctrl's plan and mask read data leave through the bank select behind the RAM wrappers' output registers with 148.1 ps, where a register straight at a port gives about 386 ps, because their documented read latency of three cycles leaves no cycle for another register. On the full build, on earlier RTL, nsp_fdmt_far_items has 293.9 ps, nsp_mem 194.5 ps, nsp_ladder 73.0 ps and nsp_rfi 21.6 ps, nsp_fdmt_near failed by 47.9 ps at its plan read index before a fix that was not synthesized on the full build again, nsp_ctrl has 66.5 ps, and nsp_boxcar and the whole full block were not run. The reduced block was last linked and timed as a whole at 59.6 ps on RTL before the rate work, and not since the outputs changed. Paths move by up to about 200 ps between runs of nearly the same RTL.
 9. The reorder proof of `make formal` is bounded at 13 cycles with the tag pool shrunk to four tags by a define of the shared package that only the proof sets, because unbounded it stays undecided. The bound fills the pool and hands a released tag out again, but reaches no read of 16 beats from a full pool, and the proof took 399 seconds in the CI run. The log store proof runs at 6 keys instead of 130, assumes a log queue with room and leaves out store word errors. The FIFO proofs cover only the flop variant. The tag pool proof took from 74 s alone to more than its former limit of 1,011 s beside a full test run on eight cores, where it failed a CI rehearsal, so its limit is now 1,800 s.
 10. Three mutant rows are waived on written arguments, 6, 60 and 72, against the requirements' limit of two, and so is row 24, which has since retired. Row 72 cuts the boxcar core's elapsed count to 31 bits. Since nsp_boxcar gives an item before its prime start an elapsed count of 0 and nsp_ctrl keeps every searching beam's prime start within 2^30 grains of its items, the count never reaches 2^31, so the cut changes no value. The equivalence flow proves a mutated module alone, and nsp_boxcar_core alone takes any count at its input, so the row cannot be proved there. Row 60's equivalence proof found a counterexample from registers that the miter could not pair, which was not explained. Rows 57 to 64 were drawn by a limited draw whose script was not kept. `dv/mutants/draw_lines.py` draws rows 57 to 63 again from the tree before them, but row 64's line came fourth in its shuffled order, and why the three lines ahead of it were passed over is not recorded. Retired rows, whose lines are gone from the RTL, stay in the table and are reported as retired.
-11. `make pnr` fails. It lays out every unit of `nsp_top` alone at the reduced build, and only nsp_cand is routed and meets setup, hold, recovery and removal at both corners, with 27.0 ps of setup slack at `mem_write_valid_o` at the slow corner. nsp_cluster, on a denser floorplan with its clock pin at the middle of an edge, misses 13 output bits by up to 67.4 ps after clock tree synthesis at the slow corner, because its registers see the clock 380.4 ps after the edge, while every path into a register or macro passes. The other units that reached clock tree synthesis fail there at their outputs by far more, on the RTL before their outputs left registers. An output must settle within 500 ps of the ideal clock edge, and their macros spread the clock tree so far that it arrives at the slow corner after 597.5 ps at the worst output register of nsp_fdmt_far_items (worst output -407.8 ps), after 562.0 to 1,248.9 ps in nsp_ingest (-554.2 ps) and after 511.1 to 842.0 ps in nsp_ctrl (-685.5 ps at `plan_data_o`). nsp_ingest and nsp_ctrl also miss hold by up to 549.4 and 551.1 ps, because their trees are skewed by 331 to 687 ps. nsp_mem failed in clock tree synthesis, where hold repair inserted 24,396 buffers for 13,315 failing endpoints without repairing them all, and detailed placement then found no site for 7 of them. The hierarchical macro placer did not finish nsp_ladder's 252 macros in 1 hour 52 minutes. nsp_fdmt_far, nsp_fdmt_near, nsp_rfi and nsp_boxcar, with 224,000 to 332,000 cells and 75 to 291 macros, were synthesized in the flow but not laid out. A detailed route of nsp_cand's 52,000 cells peaked at 16.4 GB, and a second run that shared the machine was ended by the kernel at 13.3 GB when memory ran out, so the larger units may not route in the machine's 24 GB at all. The top level's own logic is not laid out. Which steps each unit reached, and on which RTL, is in the *Implementation* section. The unit budgets do not credit the receiving unit's own clock insertion delay, and they are kept as they are. The flow times both corners against the fast corner's insertion delay, which over-repairs hold at the slow corner. `make pnr-check` simulates the routed netlist of nsp_cand without delays, so no gate-level simulation checks timing, and the whole block was not synthesized with the shared port rules.
+11. `make pnr` fails. It lays out every unit of `nsp_top` alone at the reduced build, and only nsp_cand is routed and meets setup, hold, recovery and removal at both corners, with 27.0 ps of setup slack at `mem_write_valid_o` at the slow corner. nsp_cluster, on a denser floorplan with its clock pin at the middle of an edge, misses 13 output bits by up to 67.4 ps after clock tree synthesis at the slow corner, because its registers see the clock 380.4 ps after the edge, while every path into a register or macro passes. Its detailed route did not finish: the first of the router's iterations took 54 minutes and left 43,492 violations at a peak of 21.3 GB, so the denser floorplan that shortens its clock tree is also harder to route. The other units that reached clock tree synthesis fail there at their outputs by far more, on the RTL before their outputs left registers. An output must settle within 500 ps of the ideal clock edge, and their macros spread the clock tree so far that it arrives at the slow corner after 597.5 ps at the worst output register of nsp_fdmt_far_items (worst output -407.8 ps), after 562.0 to 1,248.9 ps in nsp_ingest (-554.2 ps) and after 511.1 to 842.0 ps in nsp_ctrl (-685.5 ps at `plan_data_o`). nsp_ingest and nsp_ctrl also miss hold by up to 549.4 and 551.1 ps, because their trees are skewed by 331 to 687 ps. nsp_mem failed in clock tree synthesis, where hold repair inserted 24,396 buffers for 13,315 failing endpoints without repairing them all, and detailed placement then found no site for 7 of them. The hierarchical macro placer did not finish nsp_ladder's 252 macros in 1 hour 52 minutes. nsp_fdmt_far, nsp_fdmt_near, nsp_rfi and nsp_boxcar, with 224,000 to 332,000 cells and 75 to 291 macros, were synthesized in the flow but not laid out. A detailed route of nsp_cand's 52,000 cells peaked at 16.4 GB, a second run that shared the machine was ended by the kernel at 13.3 GB when memory ran out, and nsp_cluster's 71,000 cells took 21.3 GB, so the larger units may not route in the machine's 24 GB at all. The top level's own logic is not laid out. Which steps each unit reached, and on which RTL, is in the *Implementation* section. The unit budgets do not credit the receiving unit's own clock insertion delay, and they are kept as they are. The flow times both corners against the fast corner's insertion delay, which over-repairs hold at the slow corner. `make pnr-check` simulates the routed netlist of nsp_cand without delays, so no gate-level simulation checks timing, and the whole block was not synthesized with the shared port rules.
 12. The full build's open-entry log store takes about 195 register-file macros and a second copy of every entry, whose placement has not been checked.
 13. CI on two cores misses its target of 100 minutes. `.ci/run` on the tree before the derived-error spans, the layout drain, the fitted plans and mutant rows 65 to 72, restricted to two cores with `taskset` beside other jobs on the other six, passed in 124.7 minutes (`test` 77.2, the mutants 42.8 after it, `formal` and `mutant-proofs` beside the tests). Mutant benches now stop at their first failing case and nsp_mem's models show only their ports, which the measurements on the affected tests put at about 10 minutes saved, while the cases added since then lengthen the run. Three surviving rows that run their whole test folders (6, 51 and 60) take about 30 minutes of worker time.
 14. The front-end intake was measured on the reduced build only, which takes at most four beams, with 1,024 and 256 channels a beam. A point of 16 beams of 256 channels needs the full build and was not run. After the overlapped collection nsp_rfi's lane feed, one channel a cycle, holds the intake, and ingest holds `s_axis_tready_o` low in a burst at port peak while its window waits for nsp_rfi.
