@@ -235,7 +235,7 @@ pnr-units: $(foreach run,$(PNR_RUNS),$(run)/signoff.done)
 # Lay out one unit, then time it at both corners and count its unrouted nets
 build/pnr/%/signoff.done: $(wildcard rtl/*/*.sv) syn/pnr/config.mk syn/pnr/constraints.sdc \
   syn/pnr/io.tcl syn/ports.tcl
-	@rm -f $@
+	@rm -f $@ build/pnr/$*/reports/asap7/$(notdir $*)_$(patsubst %/,%,$(dir $*))/base/6_signoff.rpt
 	@echo "pnr: $(notdir $*) of the $(patsubst %/,%,$(dir $*)) build, log in build/pnr/$*/flow.log"
 	@$(call pnr_flow,build/pnr/$*,$(notdir $*),$(patsubst %/,%,$(dir $*))) finish > flow.log 2>&1 \
 	  || { echo "pnr: $(notdir $*) failed in the flow, see build/pnr/$*/flow.log"; exit 1; }

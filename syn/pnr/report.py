@@ -88,6 +88,10 @@ def main(runs):
         nickname = f"{unit}_{build}"
         print(f"report: reading {run}", flush=True)
         try:
+            # A run whose flow or sign-off failed leaves no marker, while its folder can still
+            # hold the reports of an earlier run
+            if not (run / "signoff.done").is_file():
+                fail(f"missing {run / 'signoff.done'}")
             metrics = read_metrics(run / "logs" / "asap7" / nickname / "base")
             slack, (nets, unrouted) = read_signoff(run / "reports" / "asap7" / nickname / "base"
                                                    / "6_signoff.rpt")
