@@ -1912,7 +1912,10 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The table gives the size of every unit after the flow's synthesis and how far
-its layout has come. Only nsp_cand meets every check. The sizes come from the
+its layout has come. Each unit other than nsp_cand was run in the flow with
+the configuration of ``make pnr``, one unit at a time, up to the step that its
+row names, on 2 to 4 threads beside other runs. Only nsp_cand meets every
+check. The sizes come from the
 flow's synthesis report of each unit on the RTL before its outputs were
 retimed, which changes a unit's count by a few hundred cells at most.
 

@@ -214,7 +214,7 @@ Synthesis figures per unit are in the *Implementation* section of the specificat
 | Synthesis of nsp_top at 600 MHz, slow corner, reduced build, units linked and timed together | 1,128,715 um2, no failing endpoint, worst setup slack 59.6 ps, on the RTL before the third rounds of far, ctrl and rfi and before the grain buffer, item buffer, four root units, pair buffer and noise update | 100 ps | `synth` |
 | Synthesis alone of every unit, reduced build, with every unit output that feeds another unit leaving a register | On the RTL of this tree, worst internal slack and worst output slack: nsp_fdmt_far_items 232.9 and 354.2 ps, nsp_ladder 147.3 and 355.6, nsp_fdmt_far 77.1 and 370.9, nsp_cand 164.3 (internal), nsp_cluster 23.3 and 357.9, nsp_ctrl 147.0 and 148.1 (its plan and mask read data), nsp_ingest 187.6 and 372.4, nsp_mem 232.5 and 377.5, nsp_rfi 40.7 and 367.7. nsp_fdmt_near 15.4 and 372.2, on the path from the row plan's time step to its product, which the output change did not touch and which had 129.9 ps in the run just before it, and nsp_boxcar 0.7 and 356.2, from the core's row result to the write unit's ring beat count, the path that had 18.7 ps before the outputs changed. No failing endpoint | 100 ps | `synth` with `SYNTH_TOP` |
 | Synthesis alone, full build | On the RTL of this tree nsp_fdmt_far_items 293.9, nsp_mem 194.5, nsp_ladder 73.0 with the grain buffer (worst output 39.4), nsp_cand 114.0 at the ring's sequence number increment and nsp_rfi 21.6 ps. On earlier RTL nsp_cluster 203.9, nsp_ingest 144.1, nsp_fdmt_far 124.4 and nsp_ctrl 66.5 ps. No failing endpoint. nsp_fdmt_near fails by 47.9 ps at 3 endpoints of its plan read index on the RTL before its fix. Each on the RTL that the Implementation section names. nsp_boxcar not run | 100 ps | `synth` with `SYNTH_BUILD=full` |
-| Layout of every unit, reduced build, under the port budgets that synthesis uses and with the reset release timed | Fails. nsp_cand routes and meets every check (row below). nsp_cluster fails at its outputs by 67.4 ps after clock tree synthesis and did not finish detailed routing, nsp_fdmt_far_items, nsp_ingest and nsp_ctrl fail at their outputs after clock tree synthesis by 407.8 to 685.5 ps at the slow corner, nsp_ladder did not finish macro placement, nsp_mem failed in clock tree synthesis at hold repair, and nsp_fdmt_far, nsp_fdmt_near, nsp_rfi and nsp_boxcar were synthesized but not laid out (known issue 11) | Every unit routed, no violation, no negative slack | `pnr` |
+| Layout of every unit, reduced build, under the port budgets that synthesis uses and with the reset release timed | Fails. nsp_cand routes and meets every check (row below). nsp_cluster fails at its outputs by 67.4 ps after clock tree synthesis and did not finish detailed routing, nsp_fdmt_far_items, nsp_ingest and nsp_ctrl fail at their outputs after clock tree synthesis by 407.8 to 685.5 ps at the slow corner, nsp_ladder did not finish macro placement, nsp_mem failed in clock tree synthesis at hold repair, and nsp_fdmt_far, nsp_fdmt_near, nsp_rfi and nsp_boxcar were synthesized but not laid out (known issue 11) | Every unit routed, no violation, no negative slack | The flow and configuration of `pnr`, run one unit at a time up to the step that *Implementation* names |
 | Layout of nsp_cand, reduced build, on the RTL of this tree, under the port budgets that synthesis uses and with the reset release timed | Routed in 89 minutes at a peak of 16.4 GB, 58,838 cells, 0 DRC violations, 0 unrouted nets. Setup slack 27.0 ps at the slow corner, at `mem_write_valid_o`, and 238.4 ps at the fast corner. Hold 46.2 and 19.9 ps, recovery 772.8 and 1,005.4 ps, removal 255.6 and 114.6 ps | Routed, no violation, no negative slack | `pnr` (`PNR_UNITS=nsp_cand:reduced PNR_CORES=3`) |
 | Gate-level checks of the synthesized and the routed nsp_cand netlist, on the RTL of this tree, without delays | 22 of 22 unit cases pass on each, every control output known in the 32 cycles after a reset from unknown values | Pass | `pnr-check`, and `pnr-check` with `PNR_CHECK_NETLIST` naming `6_final.v` |
 | CI on a fresh clone with an empty HOME, on the RTL and tests of this tree, 8 cores | Passes in 31.9 minutes, 188 CPU minutes, beside a layout whose detailed route was held for the run and a clock tree synthesis at low priority: `lint`, `elab`, `test` 551 passed and 12 strict expected failures in 23.2 minutes, `coverage`, `formal` 12 proofs closed, `mutant-proofs` 4 closed, `mutants` 58 passed and 14 retired | About 30 minutes on 8 cores | `.ci/run` |
